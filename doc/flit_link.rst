@@ -1,0 +1,102 @@
+Flit, SECDED code and link
+==========================
+
+The flit fields follow *TPNoC: An Efficient Topology Reconfigurable NoC Generator*, section 3.3,
+Table 2 (head, tail, VC ID, DestID, SrcID, payload). The poison bit, the SECDED code and its
+bit ordering are the team's own specification; the reference paper has no error protection.
+
+Header
+------
+
+``hdr_t`` (``ORI_TYPEDEF_NOC`` in ``rtl/include/ori_typedef.svh``), most significant field first:
+
+========  ======================  ===========================================================
+field     width                   meaning
+========  ======================  ===========================================================
+head      1                       first flit of a packet
+tail      1                       last flit of a packet (a single-flit packet has both)
+poison    1                       the packet's data is not trustworthy (section "Errors")
+vc        clog2(VCs) = 2          virtual channel, equal to the message class
+dst       clog2(routers)          destination node ID = router index
+src       clog2(routers)          source node ID
+========  ======================  ===========================================================
+
+Header width: 13 bits on the edge-compute fabric (16 routers), 11 on the sensor hub (8 routers).
+Every flit carries the full header, as in the reference paper.
+
+Flit
+----
+
+``flit_t`` = ``{hdr_chk, hdr, pl_chk, payload}``. The header codeword is ``{hdr_chk, hdr}``, the
+payload codeword ``{pl_chk, payload}``.
+
+==============  ================  ================
+codeword        edge-compute      sensor hub
+==============  ================  ================
+header          (19,13)           (16,11)
+payload         (72,64)           (39,32)
+flit            91 bits           55 bits
+==============  ================  ================
+
+SECDED code (team specification)
+--------------------------------
+
+For ``k`` data bits the code has ``r`` check bits, the smallest ``r`` with
+``2^(r-1) >= k + r`` (``ori_pkg::secded_chk_w``). A codeword is ``c = {chk[r-1:0],
+data[k-1:0]}``: codeword bit ``i < k`` is data bit ``i``, bit ``k + j`` is check bit ``j``.
+
+Parity-check matrix ``H`` (``r`` rows, ``k + r`` columns), a Hsiao code (all columns of odd
+weight):
+
+* column of check bit ``j``: the unit vector ``e_j`` (only row ``j`` set);
+* columns of the data bits: list every ``r``-bit value ``v`` whose population count is odd and at
+  least 3, ordered by population count and then by numeric value (ascending); data bit ``i``
+  takes the ``i``-th value of that list. Row ``j`` of a column is bit ``j`` of the value.
+
+Encoding: ``chk[j] = XOR over i of (data[i] AND h_i[j])``.
+
+Decoding: syndrome ``s = H * c`` over GF(2), that is the recomputed check bits XOR the received
+ones.
+
+* ``s == 0``: no error.
+* ``s`` equal to a column of ``H``: a single-bit error in that bit; it is flipped, in data or
+  check bits, so the corrected output is again a codeword. Flag ``single``.
+* any other ``s`` (every nonzero even-weight syndrome, and odd-weight ones that match no column):
+  uncorrectable. Flag ``double``. The data are passed through uncorrected.
+
+Every single-bit error is corrected and every double-bit error detected; errors of three or
+more bits may be miscorrected, as with any SECDED code.
+
+Link
+----
+
+Per direction between an output port and the input port it faces:
+
+* forward ``link_fwd_t`` = ``{flit, valid[VCs-1:0]}``: ``valid`` is one-hot or zero; the bit set
+  names the VC buffer the flit goes to and the credit it consumed;
+* backward ``link_bwd_t`` = ``{credit[VCs-1:0]}``: one credit per VC per cycle, any combination.
+
+The sender's output register is the link register: ``valid`` and ``flit`` are flop outputs, and
+the receiver uses the flit in the cycle it arrives. Credits are flop outputs of the receiver and
+are usable by the sender in the cycle they arrive (zero bubble). The valid and credit wires are
+not protected in this release (see the known-issues list).
+
+The header's ``vc`` field must agree with the one-hot ``valid``; credit accounting uses
+``valid`` only, so a corrupt header never disturbs it.
+
+Credit flow control
+-------------------
+
+The sender keeps one counter per VC that starts at the receiver's buffer depth, is decremented
+when a flit is granted to that output VC and incremented by a returned credit. A VC may be
+granted when its counter is nonzero or a credit arrives in the same cycle. The receiver returns
+one credit for each flit that leaves its buffer, and for each flit it discards. The loop (grant,
+link register, arrival and grant at the receiver, credit register) is 3 cycles, below both
+buffer depths (6 and 4), so one VC streams one flit per cycle.
+
+Message classes
+---------------
+
+As the reference paper maps them (section 3.3): VC0 responses (B, R), VC1 write data (W), VC2
+requests (AW, AR). The output VC equals the input VC, so a header never changes along its path;
+routers forward codewords as they are, except to set poison or to close a truncated packet.

@@ -1,0 +1,246 @@
+Network generation and NI flit port
+===================================
+
+ori_network
+-----------
+
+``ori_network`` (``rtl/network``) instantiates one ``ori_router`` per router of the
+configuration and joins every port that has a neighbour (``ori_pkg::neighbor`` and
+``ori_pkg::neighbor_port``) to the facing port of that neighbour: the output link of one is the
+input link of the other, in both directions. Topologies: X by Y mesh, ring of N (East toward
+router i+1, West toward i-1), and the ring-with-mesh hybrid of *TPNoC: An Efficient Topology
+Reconfigurable NoC Generator*, section 5 (ring routers ``0 .. ring_size-1``, mesh routers after
+them, id = ring_size + y * mesh_x + x; the bridge joins ring router 0's South port to the first
+mesh router's West port). A port without a neighbour or endpoint is absent in the router.
+
+.. code-block:: systemverilog
+
+   module ori_network #(
+     parameter ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
+     parameter type           hdr_t      = logic,
+     parameter type           flit_t     = logic,
+     parameter type           link_fwd_t = logic,
+     parameter type           link_bwd_t = logic
+   ) (
+     input  logic                                        clk_i,
+     input  logic                                        rst_ni,
+     // Endpoint links, indexed by endpoint (ori_pkg::ep_router gives its router)
+     input  link_fwd_t            [NumEp-1:0]            ep_fwd_i,   // NI to router Local input
+     output link_bwd_t            [NumEp-1:0]            ep_bwd_o,
+     output link_fwd_t            [NumEp-1:0]            ep_fwd_o,   // router Local output to NI
+     input  link_bwd_t            [NumEp-1:0]            ep_bwd_i,
+     // Node registers, per router
+     input  ori_pkg::node_req_t   [NumRouters-1:0]       node_req_i,
+     output ori_pkg::node_rsp_t   [NumRouters-1:0]       node_rsp_o,
+     // Error events, per router and input port
+     output ori_pkg::err_evt_t    [NumRouters-1:0][NumPorts-1:0] hdr_err_o,
+     output ori_pkg::err_evt_t    [NumRouters-1:0][NumPorts-1:0] pl_err_o
+   );
+
+``NumEp = ori_pkg::num_ep(Cfg)``, ``NumRouters = ori_pkg::num_routers(Cfg)``. The network adds no
+logic of its own between routers: links are wires between link registers.
+
+ori_ni_flit_port
+----------------
+
+The single boundary between a network interface's packer and unpacker and the network
+(``rtl/ni``). One channel per message class on each side.
+
+.. code-block:: systemverilog
+
+   module ori_ni_flit_port #(
+     parameter ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
+     parameter int unsigned   NodeId     = 0,
+     parameter type           hdr_t      = logic,
+     parameter type           flit_t     = logic,
+     parameter type           link_fwd_t = logic,
+     parameter type           link_bwd_t = logic,
+     parameter type           ni_flit_t  = logic
+   ) (
+     input  logic                                   clk_i,
+     input  logic                                   rst_ni,
+     // Injection from the packer, indexed by ori_pkg::msg_class_e
+     input  logic              [NumClasses-1:0]     inj_valid_i,
+     output logic              [NumClasses-1:0]     inj_ready_o,
+     input  ni_flit_t          [NumClasses-1:0]     inj_flit_i,   // node = destination
+     // Ejection to the unpacker
+     output logic              [NumClasses-1:0]     ej_valid_o,
+     input  logic              [NumClasses-1:0]     ej_ready_i,
+     output ni_flit_t          [NumClasses-1:0]     ej_flit_o,    // node = source
+     // Link to the router's Local input and from its Local output
+     output link_fwd_t                              out_fwd_o,
+     input  link_bwd_t                              out_bwd_i,
+     input  link_fwd_t                              in_fwd_i,
+     output link_bwd_t                              in_bwd_o,
+     // Error events of the ejection port
+     output ori_pkg::err_evt_t                      hdr_err_o,
+     output ori_pkg::err_evt_t                      pl_err_o
+   );
+
+Injection:
+
+* Each class has a class queue of two entries (``inj_ready_o`` = not full); a packet's flits
+  of one class keep their order. The packer must present a class's packet as consecutive flits
+  (head ... tail); packets of different classes may interleave at flit granularity on the link,
+  since each class is a separate VC.
+* Each cycle a round-robin among classes whose queue front has a credit for its VC (VC =
+  class) picks one flit; its header ``{head, tail, poison 0, vc, dst = node, src = NodeId}`` and
+  payload are SECDED-encoded and written to the link register ``out_fwd_o`` with the one-hot
+  ``valid`` of its VC. Credit counters start at ``Cfg.vc_depth`` (the router's input buffer).
+* Zero-load latency: a flit accepted in cycle ``t`` (``inj_valid_i && inj_ready_o``) is on
+  ``out_fwd_o`` in cycle ``t+1`` (an empty class queue is bypassed).
+
+Ejection:
+
+* The flit on ``in_fwd_i`` is checked as a router input checks it: header correction or the
+  arrival state machine with ``Drain`` and the rebuilt poisoned tail (router specification,
+  "Errors"), payload correction or poison. A good flit whose ``dst`` is not ``NodeId`` is
+  discarded (``ErrRoute``) with its packet, as a route error.
+* Accepted flits are written, corrected, into a per-VC buffer of ``Cfg.ni_depth`` entries;
+  ``ej_valid_o[c]`` is set while buffer ``c`` is not empty, ``ej_flit_o[c]`` is its front
+  ``{head, tail, poison, node = src, payload}``.
+* A credit goes back on ``in_bwd_o`` (register output) for every flit the unpacker takes and
+  for every flit discarded.
+* Zero-load latency: a flit that arrives in cycle ``t`` is offered on ``ej_valid_o`` in cycle
+  ``t+1``.
+
+Latency
+-------
+
+Head-flit latency as the reference paper measures it (section 4.2): from the cycle the packer
+hands the head flit to the ingress flit port to the cycle the egress flit port hands it to the
+unpacker. With 1 cycle of injection, 2 cycles per router and 1 cycle of ejection, a path through
+``n`` routers takes ``2n + 2`` cycles at zero load (16 corner to corner on the 4x4 mesh); the
+budget of the requirements is ``2n + 4`` (18).
+
+Microarchitecture
+-----------------
+
+This section describes the implementation of ``ori_link_rx``, ``ori_ni_flit_port`` and
+``ori_network`` (``rtl/ni``, ``rtl/network``). The behaviour is the one specified above and in the
+router specification ("Errors"); where those leave a choice, the choice made is stated here.
+
+ori_link_rx (arrival check)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Shared by every router input port and by the NI ejection port. All outputs are combinational
+from the arriving link word ``in_fwd_i`` and the per-VC state registers; the state and the
+arrival header registers update at the end of the arrival cycle.
+
+* Header check: ``ori_secded_dec`` over ``{hdr_chk, hdr}``. The VC index is encoded from the
+  one-hot ``valid``. A header is *good* when it is correctable (``double`` clear) and its
+  corrected ``vc`` equals that index; the corrected fields decide everything that follows.
+* Per-VC arrival state ``ExpectHead`` / ``InPacket`` / ``Drain`` (reset ``ExpectHead``), and per VC
+  arrival header registers ``src`` and ``dst`` (datapath, loaded by an accepted head, no reset;
+  read only in ``InPacket``, which an accepted head always precedes).
+
+  .. list-table::
+     :header-rows: 1
+
+     * - state, arriving flit
+       - action
+       - next state
+     * - ExpectHead or Drain, bad header
+       - discard
+       - Drain
+     * - ExpectHead or Drain, good head for this node
+       - accept, load the arrival registers
+       - InPacket, or ExpectHead if tail
+     * - ExpectHead or Drain, good head for another node (``CheckDst`` only)
+       - discard (``ErrRoute``)
+       - Drain, or ExpectHead if tail
+     * - ExpectHead or Drain, good non-head flit
+       - discard (``ErrHdrUncorr`` in ExpectHead only)
+       - Drain, or ExpectHead if tail
+     * - InPacket, good
+       - accept
+       - ExpectHead if tail, else InPacket
+     * - InPacket, bad header
+       - accept as rebuilt poisoned tail
+       - Drain
+
+* Rebuilt tail: ``{head 0, tail 1, poison 1, vc, dst, src}`` from the VC's arrival registers,
+  encoded by one ``ori_secded_enc`` per VC directly from those registers, so the encoder is not on
+  the arrival path; the arriving flit only selects the codeword. The payload stays as received.
+* ``acc_flit_o`` carries the corrected header codeword (check bits included), or the rebuilt one.
+  ``acc_clean_o`` is set for an accepted flit with zero header syndrome that was not rebuilt.
+* ``CheckDst`` compares the corrected ``dst`` of head flits with ``NodeId``. A good body flit
+  whose ``dst`` differs inside a packet can only come from an error of three or more bits; like a
+  good head in ``InPacket`` it is not handled in this release.
+* Events (``hdr_err_o``), one per cycle, in priority order: ``ErrHdrUncorr`` for an
+  uncorrectable header, ``ErrVcMismatch`` for a correctable header with the wrong ``vc`` (a
+  corrected header with the wrong ``vc`` reports the mismatch, not the correction), ``ErrRoute``
+  for a head for another node, ``ErrHdrUncorr`` for a good non-head flit in ``ExpectHead``,
+  ``ErrHdrCorr`` for a corrected single-bit error. The header check reports in every state,
+  ``Drain`` included, so every soft error on a header is counted even when its flit is
+  discarded. The syndrome field is the header syndrome as computed (zero for a stray non-head
+  flit unless it was also corrected); SrcID and DestID are the corrected fields, or the arrival
+  registers for a rebuilt tail.
+
+ori_ni_flit_port
+~~~~~~~~~~~~~~~~
+
+A wrapper of ``ori_ni_inject`` and ``ori_ni_eject``; the two sides share nothing but the clock
+and reset.
+
+Injection (``ori_ni_inject``), latency path: ``inj_flit_i`` -> class queue bypass -> one-hot
+grant select -> header build -> ``ori_secded_enc`` (header and payload) -> link register.
+
+* Class queue per class: ``ori_fifo`` of two entries. ``inj_ready_o`` is its not-full flag, a
+  register decode, so there is no path from credits or arbitration back to the packer. The front
+  of a class is the queue head, or ``inj_flit_i`` when the queue is empty (bypass). A flit that is
+  accepted but not granted in its cycle is written to the queue; a granted bypass flit is not.
+* Arbitration: ``ori_rr_arb`` over the classes whose front is valid and whose VC has a credit;
+  the pointer moves on every grant. One flit per cycle leaves the port.
+* Header ``{head, tail, poison 0, vc = class, dst = node, src = NodeId}``; the packer's poison
+  bit is not carried into the network.
+* Credits: one ``ori_credit_counter`` per VC (``Depth = Cfg.vc_depth``), consumed by the grant,
+  returned by ``out_bwd_i`` and usable in the cycle the credit arrives.
+* Link register: ``valid`` is reset control state, the flit a datapath register loaded on a
+  grant.
+
+Ejection (``ori_ni_eject``), latency path: ``in_fwd_i`` -> ``ori_link_rx`` (header check and
+arrival state, write enable) and, in parallel, ``ori_secded_dec`` on the payload -> per-VC
+buffer write. The buffer output is a register, so ``ej_valid_o`` rises in the cycle after
+arrival.
+
+* ``ori_link_rx`` with ``CheckDst = 1``.
+* Payload: corrected data are written; an uncorrectable payload sets poison in the buffered
+  flit. Event ``ErrPlCorr`` for a single-bit error, ``ErrPlUncorr`` for an uncorrectable payload
+  whose header poison is clear (a rebuilt tail is always poisoned, so it never reports
+  ``ErrPlUncorr``). Payload events are reported for accepted flits only; both event outputs are
+  combinational in the arrival cycle and are registered by their consumer.
+* Buffers: one ``ori_fifo`` of ``Cfg.ni_depth`` entries per VC, of ``ni_flit_t`` ``{head, tail,
+  poison, node = src, payload}``. An arriving flit always finds space, since the router held a
+  credit for it (assertion ``NoBufOverflow``).
+* Credit return: per VC the credits due in a cycle are the flit taken by the unpacker, the flit
+  discarded at arrival and the owed count. One is registered onto ``in_bwd_o``, the rest stay in
+  the owed count; buffered flits, owed credits and credits in flight together never exceed the
+  buffer depth, which bounds the count (assertion ``OwedBounded``).
+* Credit loop of the ejection port: a router grant in cycle ``t`` arrives at the NI in ``t+2``,
+  is readable in ``t+3`` and, taken at once, returns its credit in ``t+4``, usable by the router
+  in that cycle. The loop is 4 cycles, one more than between routers since the ejection buffer
+  has no bypass; ``Cfg.ni_depth >= 4`` (``ori_pkg::cfg_is_legal``) therefore still lets one VC
+  stream one flit per cycle into an unpacker that is always ready.
+
+ori_network
+~~~~~~~~~~~
+
+Only wiring and elaboration checks. Per router ``r`` a generate block instantiates
+``ori_router`` with ``RouterId = r`` and per port ``p``:
+
+* Local port: endpoint index ``e`` = the number of routers below ``r`` with an endpoint; the
+  input link is ``ep_fwd_i[e]`` and the output credits ``ep_bwd_i[e]``. An elaboration check
+  confirms ``ori_pkg::ep_router(Cfg, e) == r``. The outputs ``ep_fwd_o[e]`` and ``ep_bwd_o[e]``
+  take the router's Local output link and Local input credits.
+* Other ports with a neighbour ``n = ori_pkg::neighbor(Cfg, r, p)``: the input link is the
+  output link of port ``ori_pkg::neighbor_port(Cfg, r, p)`` of router ``n``, the output credits
+  that port's input credits. An elaboration check confirms that this facing port leads back to
+  ``r``, so both directions of every link pair up.
+* Absent ports: inputs tied to ``'0``; their outputs (zero by the router specification) are left
+  unconnected.
+
+Elaboration checks: ``ori_pkg::cfg_is_legal``, at least one endpoint, and ``$bits`` of
+``hdr_t``, ``flit_t``, ``link_fwd_t`` and ``link_bwd_t`` against the ``ori_pkg`` widths. The same
+``$bits`` checks are in ``ori_link_rx`` and ``ori_ni_flit_port``; ``ori_ni_eject`` also checks that
+the payload syndrome fits ``ori_pkg::MaxSyndW``.

@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# Build and run one test of dv/tests/NAME under Verilator, assertions on, from a random initial
+# state (+verilator+rand+reset+2) on the test's fixed seed.
+#   dv/tests/NAME/test.f     Verilator arguments: sources, -G parameters, --top-module
+#   dv/tests/NAME/prepare    optional: run with the build folder as $1 before the build
+#   dv/tests/NAME/plusargs   optional: run-time arguments (one line)
+#   dv/tests/NAME/seed       optional: the fixed seed (default 1)
+# test.f may name the repository root as $ORI_ROOT (e.g. -CFLAGS -I$ORI_ROOT/dv/model).
+# A test passes when the simulation exits 0, prints "TEST PASSED" and prints no "TEST FAILED"
+# and no %Error. Writes build/tests/NAME/{build.log,run.log,status}.
+set -uo pipefail
+name="$1"
+src="dv/tests/${name}"
+out="build/tests/${name}"
+mkdir -p "${out}/obj"
+export ORI_ROOT="${PWD}"
+echo FAIL > "${out}/status"
+if [[ ! -f "${src}/test.f" ]]; then
+  echo "FAIL ${name}: no ${src}/test.f"
+  exit 1
+fi
+if [[ -x "${src}/prepare" ]]; then
+  if ! "${src}/prepare" "${out}" > "${out}/prepare.log" 2>&1; then
+    echo "FAIL ${name}: prepare step failed (${out}/prepare.log)"
+    exit 1
+  fi
+fi
+if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -j "${VERILATOR_JOBS:-2}" \
+    -CFLAGS "-O1 -std=c++17" -Mdir "${out}/obj" -o Vtb -f "${src}/test.f" \
+    > "${out}/build.log" 2>&1; then
+  echo "FAIL ${name}: build failed (${out}/build.log)"
+  exit 1
+fi
+seed=1
+[[ -f "${src}/seed" ]] && seed="$(tr -d '[:space:]' < "${src}/seed")"
+plusargs=""
+[[ -f "${src}/plusargs" ]] && plusargs="$(cat "${src}/plusargs")"
+# shellcheck disable=SC2086
+(cd "${out}" && timeout "${TEST_TIMEOUT:-900}" ./obj/Vtb +verilator+seed+"${seed}" \
+    +verilator+rand+reset+2 ${plusargs}) > "${out}/run.log" 2>&1
+rc=$?
+if [[ ${rc} -eq 0 ]] && grep -q "TEST PASSED" "${out}/run.log" \
+    && ! grep -q -e "TEST FAILED" -e "%Error" "${out}/run.log"; then
+  echo PASS > "${out}/status"
+  echo "PASS ${name}"
+  exit 0
+fi
+echo "FAIL ${name}: exit ${rc} (${out}/run.log)"
+exit 1

@@ -1,0 +1,6 @@
+-f rtl/pkg/pkg.f
+-f rtl/tech/tech.f
+-f rtl/common/common.f
+-f rtl/ni/ni.f
+-f rtl/router/router.f
+-f rtl/network/network.f

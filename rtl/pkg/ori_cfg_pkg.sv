@@ -1,0 +1,137 @@
+// ori_cfg_pkg: the shipped configurations of Oriole-NoC.
+//   EdgeCfg / EdgeYxCfg: edge-compute fabric, 4x4 mesh, XY or YX dimension-order routing,
+//     64-bit flits and AXI data, MIs at routers 0-7, SIs at routers 8-15 (12 and 13 AXI4-Lite).
+//   HubCfg: sensor-hub fabric, ring 0-1-2-3 bridged (ring 0 SOUTH to router 4 WEST) to a 2x2
+//     mesh 4-7, table-driven up-down routing, 32-bit flits and AXI data, 4-flit VC buffers,
+//     MIs at routers 1, 2 (AXI4) and 5 (AXI4-Lite), SIs at 3 (AXI4-Lite), 6 and 7 (AXI4).
+// No logic.
+package ori_cfg_pkg;
+
+  import ori_pkg::*;
+
+  // Region i of the edge fabric maps 256 MiB at i * 256 MiB to the SI at router 8 + i; the
+  // upper half of the 32-bit space is unmapped at reset and answers DECERR.
+  function automatic addr_region_t [NumAddrRegions-1:0] edge_addr_map();
+    addr_region_t [NumAddrRegions-1:0] map;
+    map = '0;
+    for (int unsigned i = 0; i < 8; i++) begin
+      map[i].base   = CfgAddrW'(i) << 28;
+      map[i].limit  = (CfgAddrW'(i) << 28) | CfgAddrW'(32'h0FFF_FFFF);
+      map[i].dest   = MaxNodeW'(8 + i);
+      map[i].enable = 1'b1;
+    end
+    return map;
+  endfunction
+
+  function automatic ep_e [MaxRouters-1:0] edge_ep();
+    ep_e [MaxRouters-1:0] ep;
+    for (int unsigned r = 0; r < MaxRouters; r++) begin
+      if (r < 8) ep[r] = EpMiAxi4;
+      else if (r == 12 || r == 13) ep[r] = EpSiAxiLite;
+      else if (r < 16) ep[r] = EpSiAxi4;
+      else ep[r] = EpNone;
+    end
+    return ep;
+  endfunction
+
+  localparam cfg_t EdgeCfg = '{
+      topo: TopoMesh,
+      routing: RouteXy,
+      route_tbl: RouteTblNone,
+      mesh_x: 4,
+      mesh_y: 4,
+      ring_size: 0,
+      flit_data_w: 64,
+      axi_addr_w: 32,
+      axi_data_w: 64,
+      axi_id_w: 8,
+      axi_user_w: 1,
+      vc_per_class: 1,
+      vc_depth: 6,
+      ni_depth: 6,
+      mi_outstanding: 16,
+      si_outstanding: 16,
+      cdc_depth: 8,
+      ep: edge_ep(),
+      addr_map: edge_addr_map()
+  };
+
+  localparam cfg_t EdgeYxCfg = '{
+      topo: TopoMesh,
+      routing: RouteYx,
+      route_tbl: RouteTblNone,
+      mesh_x: 4,
+      mesh_y: 4,
+      ring_size: 0,
+      flit_data_w: 64,
+      axi_addr_w: 32,
+      axi_data_w: 64,
+      axi_id_w: 8,
+      axi_user_w: 1,
+      vc_per_class: 1,
+      vc_depth: 6,
+      ni_depth: 6,
+      mi_outstanding: 16,
+      si_outstanding: 16,
+      cdc_depth: 8,
+      ep: edge_ep(),
+      addr_map: edge_addr_map()
+  };
+
+  // Sensor hub: regions 0-2 map 256 MiB each to the SIs at routers 6, 7 and 3.
+  function automatic addr_region_t [NumAddrRegions-1:0] hub_addr_map();
+    addr_region_t [NumAddrRegions-1:0] map;
+    map    = '0;
+    map[0] = '{base: 64'h0000_0000, limit: 64'h0FFF_FFFF, dest: 5'd6, enable: 1'b1};
+    map[1] = '{base: 64'h1000_0000, limit: 64'h1FFF_FFFF, dest: 5'd7, enable: 1'b1};
+    map[2] = '{base: 64'h2000_0000, limit: 64'h2FFF_FFFF, dest: 5'd3, enable: 1'b1};
+    return map;
+  endfunction
+
+  function automatic ep_e [MaxRouters-1:0] hub_ep();
+    ep_e [MaxRouters-1:0] ep;
+    for (int unsigned r = 0; r < MaxRouters; r++) ep[r] = EpNone;
+    ep[1] = EpMiAxi4;
+    ep[2] = EpMiAxi4;
+    ep[3] = EpSiAxiLite;
+    ep[5] = EpMiAxiLite;
+    ep[6] = EpSiAxi4;
+    ep[7] = EpSiAxi4;
+    return ep;
+  endfunction
+
+  localparam cfg_t HubCfg = '{
+      topo: TopoHybrid,
+      routing: RouteUpdown,
+      route_tbl: RouteTblHub,
+      mesh_x: 2,
+      mesh_y: 2,
+      ring_size: 4,
+      flit_data_w: 32,
+      axi_addr_w: 32,
+      axi_data_w: 32,
+      axi_id_w: 8,
+      axi_user_w: 1,
+      vc_per_class: 1,
+      vc_depth: 4,
+      ni_depth: 4,
+      mi_outstanding: 16,
+      si_outstanding: 16,
+      cdc_depth: 8,
+      ep: hub_ep(),
+      addr_map: hub_addr_map()
+  };
+
+  // Selection by index, for wrappers that take an integer parameter (lint and elaboration
+  // tops): 0 edge XY, 1 edge YX, 2 sensor hub.
+  function automatic cfg_t cfg_by_index(input int unsigned index);
+    cfg_t cfg;
+    unique case (index)
+      0:       cfg = EdgeCfg;
+      1:       cfg = EdgeYxCfg;
+      default: cfg = HubCfg;
+    endcase
+    return cfg;
+  endfunction
+
+endpackage
