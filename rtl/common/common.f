@@ -1,0 +1,8 @@
+rtl/common/ori_parity.sv
+rtl/common/ori_secded_enc.sv
+rtl/common/ori_secded_dec.sv
+rtl/common/ori_rr_arb.sv
+rtl/common/ori_fifo.sv
+rtl/common/ori_credit_counter.sv
+rtl/common/ori_sync.sv
+rtl/common/ori_rst_sync.sv
