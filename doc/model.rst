@@ -1,0 +1,208 @@
+C++ reference model
+===================
+
+``dv/model`` is the reference model that tests compare the design with. It is written from the
+specification (architecture, flit and router documents), never from the RTL, and is reached
+from SystemVerilog tests over DPI-C.
+
+Configurations
+--------------
+
+The model describes the configurations itself (it does not read the RTL packages). The index
+matches ``ori_cfg_pkg::cfg_by_index`` and extends it with a test-only ring:
+
+=====  ===================================================================================
+index  configuration
+=====  ===================================================================================
+0      edge-compute, 4x4 mesh, XY
+1      edge-compute, 4x4 mesh, YX
+2      sensor hub: ring 0-1-2-3 bridged (0.South to 4.West) to 2x2 mesh 4-7, up-down
+3      test ring of 6 routers (East to i+1, West to i-1), up-down, endpoints at every router
+=====  ===================================================================================
+
+Up-down tables
+--------------
+
+Root: router 0 (ring and hybrid). Levels are breadth-first distances from the root. A link
+between ``a`` and ``b`` is *up* from ``a`` to ``b`` when ``b`` has the lower level, or the same
+level and the lower router index; the other direction is *down*. A legal path is zero or more up
+hops followed by zero or more down hops (reference paper section 3.2.2: no turn from a down link
+to an up link). For each router, destination and phase the table gives the first hop of a
+shortest legal path (ties: lowest output port number); phase down allows only down hops. An
+entry with no legal path is invalid. The phase label of an input port is *down* when the link
+into it is travelled downward, *up* otherwise; the local port is up.
+
+Legality check (``ori_model_check_tables``): no entry takes a down-to-up turn given its input
+phases, every destination with an endpoint is reached from every endpoint by following the
+table, and the channel dependency graph of the table routes is acyclic.
+
+Generator
+---------
+
+``ori_gen_tables`` writes ``rtl/pkg/ori_route_tbl_pkg.sv`` (``make tables``): the default tables
+and phase labels of the hub (``RouteTblHub``) and the test ring (``RouteTblRing6``).
+
+DPI functions
+-------------
+
+.. code-block:: systemverilog
+
+   import "DPI-C" function int ori_model_num_routers(input int cfg);
+   import "DPI-C" function int ori_model_neighbor(input int cfg, input int router, input int port);
+   // output port (0..4) of a head flit at router arriving on in_port for dst; -1: route error
+   import "DPI-C" function int ori_model_route(input int cfg, input int router, input int in_port,
+                                               input int dst);
+   // routers on the path src..dst, both included (1 when src == dst)
+   import "DPI-C" function int ori_model_path_len(input int cfg, input int src, input int dst);
+   // table entry {valid, port[2:0]} as an integer, -1 for dimension-order configurations
+   import "DPI-C" function int ori_model_table_entry(input int cfg, input int router,
+                                                     input int dst, input int phase);
+   import "DPI-C" function int ori_model_in_phase(input int cfg, input int router, input int port);
+   // 1 when the tables pass the legality check
+   import "DPI-C" function int ori_model_check_tables(input int cfg);
+   // zero-load head-flit latency budget of the requirements: 2 per router plus 4
+   import "DPI-C" function int ori_model_latency_budget(input int cfg, input int src, input int dst);
+
+Model internals
+---------------
+
+Files: ``ori_model.h`` / ``ori_model.cpp`` (configurations, topology, routes, tables, check),
+``ori_model_dpi.cpp`` (the DPI-C functions above, ``extern "C"``), ``ori_gen_tables.cpp`` (the
+package generator), ``ori_model_selftest.cpp`` and ``model.mk`` (build rules: ``make model``
+runs the self test and checks that ``rtl/pkg/ori_route_tbl_pkg.sv`` is what the generator writes;
+``make tables`` rewrites it). A Verilator build that imports the DPI functions lists
+``dv/model/ori_model.cpp`` and ``dv/model/ori_model_dpi.cpp`` as sources (``ORI_MODEL_DPI_SRCS``
+in ``model.mk``). Everything is built with ``g++ -std=c++17 -O2 -Wall -Wextra -Werror``.
+
+**Configurations.** Each index carries topology, routing, mesh size, ring size and the set of
+routers with an endpoint: 0 and 1 the 4x4 mesh with an endpoint at every router; 2 the hub with
+endpoints at routers 1, 2, 3, 5, 6 and 7 (none at 0 and 4); 3 the six-router ring with an
+endpoint at every router.
+
+**Topology.** Mesh router ``id = base + y * mesh_x + x`` (base 0 for the mesh, ``ring_size`` for
+the hybrid); North is +y, East +x. Ring router ``i``: East to ``i+1``, West to ``i-1``, modulo
+the ring size. Hybrid bridge: ring router 0 South and the first mesh router West face each
+other. The facing port of North is South and of East is West (and back), except across the
+bridge. A port is present when it has a neighbour, the Local port when the router has an
+endpoint.
+
+**Dimension order.** XY: East or West while the x coordinates differ, then North or South; YX
+the other way round; equal coordinates give Local.
+
+**Up-down tables.** Levels are the breadth-first distances from router 0 over the links. A link
+from ``a`` to ``b`` is up when ``b`` has the lower level, or the same level and the lower index.
+The phase label of an input port is the orientation of the link that arrives on it (down when
+travelled downward); the Local port, and in the package an absent port, is up. For each
+destination with an endpoint the model computes ``dist[router][phase]``, the fewest hops of a
+legal path from a router entered in that phase, by relaxing until nothing changes over the
+states ``(router, phase)``: from the up phase any link may be taken and the next state's phase is
+that link's orientation; from the down phase only down links. The entry at ``router`` for
+``phase`` is then Local at the destination, otherwise the lowest port whose hop is allowed and
+leads to a state with ``dist`` one less; with no finite ``dist`` it is invalid. A destination
+without an endpoint has only invalid entries (a legal path ends in the destination's Local
+port), so a packet addressed to hub routers 0 or 4 is a route error at its first router.
+
+**Routing function** (``ori_model_route``): the router specification's route computation. The
+phase is the label of the input port; the result is -1 (route error) for an invalid entry, a
+destination beyond the router count, an output port that is absent (also a mesh destination
+equal to a router without Local port) or equal to the input port, and for an input port that
+is absent at the router. A head flit injected at a router for that same router therefore gets
+-1 (its Local output equals its Local input). ``ori_model_path_len`` walks the routing function
+from ``src`` (Local input, up phase) until Local at ``dst`` and counts routers; -1 for a route
+error or a walk longer than the router count. ``ori_model_latency_budget`` is
+``2 * path_len + 4``. Every DPI function returns -1 for an argument out of range;
+``ori_model_in_phase`` gives 0 (up) on the dimension-order configurations, as
+``RouteTblNone`` does in the package.
+
+**Legality check** (``ori_model_check_tables``), for given tables:
+
+1. tables sized for the configuration; every phase label equal to the orientation of its
+   input link;
+2. no down-to-up turn: for every present input reached over a down link and every destination,
+   the entry selected by the input's label is invalid, Local, or a down link;
+3. every endpoint reaches every other endpoint by walking the routing function;
+4. the channel dependency graph is acyclic: its nodes are the router-to-router channels
+   ``(router, output port)``, its edges the consecutive channel pairs of the walks from every
+   endpoint to every other router (walks that end in a route error contribute the channels they
+   used); a depth-first search looks for a cycle.
+
+On the dimension-order configurations there are no tables; items 3 and 4 are checked on the
+XY or YX routing function. ``ori_gen_tables`` refuses to write the package when its tables fail
+the check.
+
+**Generated package.** ``ori_route_tbl_pkg`` holds, per table set, one function per phase with a
+``case`` on the router that assigns the row of entries indexed by destination, and one for the
+phase labels indexed by port; ``default_entry`` and ``in_phase`` select by ``route_tbl_e``.
+``RouteTblNone``, a router or destination beyond the set's router count and an out-of-range port
+give the invalid entry ``{valid 0, port Local}`` and ``PhaseUp``.
+
+Sensor-hub tables (``RouteTblHub``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Levels by router 0..7: 0, 1, 2, 1, 1, 2, 2, 3. Each cell is ``up/down``: the output port of the
+entry for phase up and phase down (L Local, N North, E East, S South, W West, ``-`` invalid), as
+written by ``ori_gen_tables`` (``make tables``).
+
+======  =====  =====  =====  =====  =====  =====  =====  =====
+router  d0     d1     d2     d3     d4     d5     d6     d7
+======  =====  =====  =====  =====  =====  =====  =====  =====
+0       -/-    E/E    E/E    W/W    -/-    S/S    S/S    S/S
+1       -/-    L/L    E/E    W/-    -/-    W/-    W/-    W/-
+2       -/-    W/-    L/L    E/-    -/-    E/-    E/-    E/-
+3       -/-    E/-    W/W    L/L    -/-    E/-    E/-    E/-
+4       -/-    W/-    W/-    W/-    -/-    E/E    N/N    N/N
+5       -/-    W/-    W/-    W/-    -/-    L/L    W/-    N/N
+6       -/-    S/-    S/-    S/-    -/-    S/-    L/L    E/E
+7       -/-    S/-    S/-    S/-    -/-    S/-    W/-    L/L
+======  =====  =====  =====  =====  =====  =====  =====  =====
+
+Phase labels of the hub's input ports (``--``: port absent, ``PhaseUp`` in the package):
+
+======  =====  =====  =====  =====  =====
+router  L      N      E      S      W
+======  =====  =====  =====  =====  =====
+0       --     --     up     up     up
+1       up     --     up     --     down
+2       up     --     down   --     down
+3       up     --     down   --     up
+4       --     up     up     --     down
+5       up     up     --     --     down
+6       up     --     up     down   --
+7       up     --     --     down   down
+======  =====  =====  =====  =====  =====
+
+Examples: router 1 to 3 goes West through router 0 (up, then down), since the hop 1 to 2 is
+down and 2 to 3 up; router 2 to 5 has two four-hop paths (through 3 or 1) and takes East, the
+lower port; router 5 to 6 goes through 4, since 7 to 6 would be a down-to-up turn.
+
+Test-ring tables (``RouteTblRing6``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Levels by router 0..5: 0, 1, 2, 3, 2, 1.
+
+======  =====  =====  =====  =====  =====  =====
+router  d0     d1     d2     d3     d4     d5
+======  =====  =====  =====  =====  =====  =====
+0       L/L    E/E    E/E    E/E    W/W    W/W
+1       W/-    L/L    E/E    E/E    W/-    W/-
+2       W/-    W/-    L/L    E/E    W/-    W/-
+3       E/-    W/-    W/-    L/L    E/-    E/-
+4       E/-    E/-    E/-    W/W    L/L    E/-
+5       E/-    E/-    E/-    W/W    W/W    L/L
+======  =====  =====  =====  =====  =====  =====
+
+Phase labels: Local up at every router; East down at routers 3, 4 and 5; West down at routers 1,
+2 and 3; all other inputs up.
+
+Self test
+~~~~~~~~~
+
+``ori_model_selftest`` (``make model``) checks the model, partly through the DPI functions,
+against facts worked out by hand from the specification: router counts; neighbours and facing
+ports of mesh, ring and bridge, and the symmetry of every link; XY and YX first hops (router 5
+to 10 goes East under XY and North under YX); path lengths (7 routers corner to corner, budget
+18); the hub's and ring's levels, phase labels, tie-breaks and invalid entries; that the default
+tables of all four configurations pass the legality check; and that deliberately illegal tables
+are rejected: a down-to-up turn, an invalid entry on a used path, a forwarding loop, a wrong phase
+label, a ring that sends every packet East (dependency cycle), tables of the wrong size. Result
+when this section was written: 142 passed, 0 failed.

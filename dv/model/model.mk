@@ -1,0 +1,43 @@
+# dv/model/model.mk: build rules of the reference model, for `include dv/model/model.mk` in
+# the top Makefile (run from the repository root).
+#   make model         self test of the model, then a check that rtl/pkg/ori_route_tbl_pkg.sv is
+#                      what the generator writes today
+#   make tables        regenerate rtl/pkg/ori_route_tbl_pkg.sv and format it with Verible
+# A Verilator build whose SystemVerilog imports the model's DPI-C functions lists
+# $(ORI_MODEL_DPI_SRCS) as sources on its command line.
+BUILD ?= build
+ORI_MODEL_DIR := dv/model
+ORI_MODEL_OUT := $(BUILD)/model
+ORI_MODEL_CXX ?= g++
+ORI_MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Werror
+ORI_MODEL_HDRS := $(ORI_MODEL_DIR)/ori_model.h
+ORI_MODEL_SRCS := $(ORI_MODEL_DIR)/ori_model.cpp
+ORI_MODEL_DPI_SRCS := $(ORI_MODEL_SRCS) $(ORI_MODEL_DIR)/ori_model_dpi.cpp
+ORI_ROUTE_TBL_PKG := rtl/pkg/ori_route_tbl_pkg.sv
+ORI_VERIBLE_FLAGS := --flagfile lint/verible_format.flags
+
+.PHONY: model tables
+
+$(ORI_MODEL_OUT)/ori_gen_tables: $(ORI_MODEL_DIR)/ori_gen_tables.cpp $(ORI_MODEL_SRCS) \
+    $(ORI_MODEL_HDRS)
+	@mkdir -p $(@D)
+	$(ORI_MODEL_CXX) $(ORI_MODEL_CXXFLAGS) -o $@ $(ORI_MODEL_DIR)/ori_gen_tables.cpp \
+	  $(ORI_MODEL_SRCS)
+
+# The self test also calls the DPI-C functions, so it links ori_model_dpi.cpp.
+$(ORI_MODEL_OUT)/ori_model_selftest: $(ORI_MODEL_DIR)/ori_model_selftest.cpp \
+    $(ORI_MODEL_DPI_SRCS) $(ORI_MODEL_HDRS)
+	@mkdir -p $(@D)
+	$(ORI_MODEL_CXX) $(ORI_MODEL_CXXFLAGS) -o $@ $(ORI_MODEL_DIR)/ori_model_selftest.cpp \
+	  $(ORI_MODEL_DPI_SRCS)
+
+model: $(ORI_MODEL_OUT)/ori_model_selftest $(ORI_MODEL_OUT)/ori_gen_tables
+	$(ORI_MODEL_OUT)/ori_model_selftest
+	@$(ORI_MODEL_OUT)/ori_gen_tables > $(ORI_MODEL_OUT)/ori_route_tbl_pkg.sv
+	@verible-verilog-format $(ORI_VERIBLE_FLAGS) --inplace $(ORI_MODEL_OUT)/ori_route_tbl_pkg.sv
+	@diff -q $(ORI_MODEL_OUT)/ori_route_tbl_pkg.sv $(ORI_ROUTE_TBL_PKG) \
+	  || { echo "$(ORI_ROUTE_TBL_PKG) differs from the generator: run make tables"; exit 1; }
+
+tables: $(ORI_MODEL_OUT)/ori_gen_tables
+	$(ORI_MODEL_OUT)/ori_gen_tables > $(ORI_ROUTE_TBL_PKG)
+	verible-verilog-format $(ORI_VERIBLE_FLAGS) --inplace $(ORI_ROUTE_TBL_PKG)
