@@ -190,6 +190,15 @@ first-error registers that consume these events belong to the register and statu
 A good flit with head set that arrives while the VC is ``InPacket`` can only come from an error
 of three or more bits; it is not handled in this release (known-issues list).
 
+Route events carry syndrome zero. A route event is registered and reported on ``hdr_err_o`` of
+its port in the first cycle, at least one cycle after the head was removed, in which that port
+has no arrival event; a further route-error removal on that port waits while a registered route
+event is still unreported, so no event is lost.
+
+A head flit requests the switch only while its output VC is free (it is then allocated in the
+same cycle, speculatively). A flit that bypasses an empty buffer requests on the link's valid
+in its arrival cycle; its grant is used only if the header check finds the header good.
+
 Node registers
 --------------
 
@@ -220,3 +229,189 @@ Assertions
 One-hot0 link valid on each input; no buffer overflow; credit counters within ``[0, depth]``;
 switch and VC grants one-hot0 per output; a stage-1 register valid only with a granted
 credit; no flit forwarded on an output VC that its input VC does not hold.
+
+Microarchitecture
+-----------------
+
+This section describes the RTL in ``rtl/router`` (file list ``rtl/router/router.f``). It adds
+no behaviour to the specification above.
+
+Block diagram
+~~~~~~~~~~~~~
+
+.. code-block:: text
+
+                      ori_router
+   in_fwd_i[p] --+-> ori_router_input [p]  (one per present port) ------------------------+
+                 |    ori_link_rx: header SECDED check, arrival FSM, disc_o, hdr event    |
+                 |    ori_router_route x2: route(raw dst), route(corrected dst)           |
+                 |    ori_router_vc_buf x NumVc: flits + stored route, bypass             |
+                 |    departure FSM per VC, requests, route-error removal, credit return  |
+                 |    stage-1 register  -->  ori_router_pl_check (stage 2)  --> st2_flit  |
+   in_bwd_o[p] <-+    (credit register)                                                   |
+                                                                                          |
+            va_req, sa_req, nonspec, port, front_ok, tail (per input port and VC)         |
+                 v                         v                                              |
+         ori_router_vc_alloc       ori_router_sw_alloc                                    |
+         rr arbiter per output VC  rr arbiter per input port (over VCs), then per         |
+         busy flags (free_o)       output port (over inputs, non-speculative first)       |
+                 |                         | out_sel[o][i], consume[o][v], release[o][v]  |
+                 v                         v                                              |
+         ori_router_output [o] (one per present port): credit counters, crossbar  <------+
+         select register, crossbar, output link register  --> out_fwd_o[o]
+   out_bwd_i[o] --> credit counters --> credit_avail[o][v] --> requests of all inputs
+
+   node_req_i --> ori_router_route_tbl (table[dst][phase] + parity, one-cycle ack) --> node_rsp_o
+                  table contents --> route computation of every input port
+
+Modules
+~~~~~~~
+
+``ori_router`` (top). Generates an input and an output unit per present port
+(``ori_pkg::port_en``); absent ports drive ``'0`` and their inputs are collected into a
+``unused_*`` sink. Holds no logic besides the wiring between units; signals are arrays indexed
+``[input port][VC]`` or ``[output port][VC]``.
+
+``ori_router_input`` (one input port).
+
+* ``ori_link_rx`` (shared with the NI ejection port) gives per cycle ``acc_valid[v]``,
+  ``acc_flit`` (header corrected or rebuilt), ``acc_clean``, ``disc[v]`` and the arrival-side
+  header event.
+* Two ``ori_router_route`` instances: one on ``in_fwd_i.flit.hdr.dst`` as received (used by a
+  flit that bypasses an empty buffer, so route computation runs beside the header check), one on
+  ``acc_flit.hdr.dst`` (stored with the flit). Both agree whenever the header was clean.
+* ``ori_router_vc_buf`` per VC: ``Cfg.vc_depth`` entries of ``{flit, port (one-hot), rt_err}``,
+  one-hot read and write pointers, an occupancy count. Every accepted flit is written at the
+  write pointer (write enable = ``acc_valid[v]``, independent of allocation); the pointer
+  advances unless the flit bypassed an empty buffer and left in the same cycle. Front signals:
+  ``front_valid`` = not empty or the raw link valid of the VC; ``front_ok`` = not empty or the
+  flit was accepted with a clean header; front flit and route from the oldest entry, or from
+  the link when empty.
+* Departure FSM per VC (``dep_state_q``: ``DepIdle``, ``DepActive``, ``DepDiscard``) and the
+  locked output port ``lock_port_q`` (one-hot), see "State machines".
+* Requests per VC: ``va_req`` = front valid, Idle, no route error. ``sa_req`` = Active with a
+  credit on the locked port's VC, or a valid Idle head with a credit and a free output VC on its
+  route. ``sa_nonspec`` = Active. ``port`` = locked port (Active) or front route (Idle).
+  Requesting only when the output VC is free keeps speculative switch grants from being wasted
+  on output VCs that another packet holds.
+* Route-error removal: among VCs in Idle whose confirmed front head has a route error, the
+  lowest is removed (credit, ``ErrRoute`` event) and the VC goes to Discard unless the head is
+  also the tail. One per cycle per port.
+* Credit return: ``credit_q[v]`` (the ``in_bwd_o`` register) is set when the VC's front flit
+  leaves (switch grant, Discard, route-error removal), when ``ori_link_rx`` discards an arrival,
+  or while ``owed_q[v]`` is nonzero. Departure and arrival discard in one cycle send one credit
+  and increment ``owed_q``; a cycle with neither sends an owed credit and decrements it. The
+  counter update selects among ``owed_q``, ``owed_q + 1`` and ``owed_q - 1``.
+* Header-side events: ``hdr_err_o`` is the arrival event when there is one, else the held
+  route event ``rt_evt_q``. A route event is always registered and reported in the first cycle
+  without an arrival event on that port (at least one cycle after the removal); a new removal
+  waits while the held event cannot be reported in the current cycle, so no event is lost.
+* Stage-1 register: ``st1_flit_q`` loads the front flit of the input-stage choice ``sa_sel``
+  whenever there is one (data enable ahead of the used grant); ``st1_valid_q`` and the one-hot
+  ``st1_vc_q`` take the used grant ``sa_gnt``.
+* ``ori_router_pl_check`` (stage 2) on the stage-1 register: ``ori_secded_dec`` on the payload
+  codeword; the corrected codeword is forwarded (unchanged on a double error); on a double
+  error with poison clear, poison is set and the header re-encoded by ``ori_secded_enc``; the
+  payload event ``pl_err_o`` is raised while ``st1_valid_q`` is set.
+
+``ori_router_route``. Dimension order: a constant array ``Rom[dst] = {err, one-hot port}``
+computed at elaboration by a constant function from ``ori_pkg::coord_x/coord_y`` of this router
+and every destination value (including values beyond the router count, which are errors), so
+the circuit is a decoder of ``NodeW`` bits. Up-down: ``tbl_entry_i[dst][Phase]`` with
+``Phase = ori_route_tbl_pkg::in_phase(...)`` a constant of the input port, parity check
+``^{par, entry}``, port decode; error for an out-of-range destination, parity error,
+``valid == 0``, a port code beyond the last port, an absent output port or the input port itself.
+
+``ori_router_route_tbl``. Up-down configurations: ``entry_q[dst][phase]`` and ``par_q``
+(control state, reset to ``default_entry`` and its parity). Address decode from
+``offset = addr - RouteTblBase``: hit when ``addr >= RouteTblBase``, ``offset < 8 *
+NumRouters`` and ``offset[1:0] == 0``; ``phase = offset[2]``, ``dst = offset[3 +: NodeW]``.
+The response register ``rsp_q`` holds ``{ack, err, rdata}`` for exactly one cycle after
+``req`` and is zero otherwise. Dimension-order configurations have no table: every access is
+acknowledged with ``err``; the table outputs are zero.
+
+``ori_router_vc_alloc``. Per present output port ``o`` and VC ``v`` an ``ori_rr_arb`` (one
+level) over the input ports with ``va_req[i][v] && port[i][v][o] && !busy_q[o][v]``. A grant is
+used when ``front_ok`` of the granted input VC is set; the used grant advances the pointer and
+sets ``busy_q``; ``release[o][v]`` (tail switch grant) clears it: ``busy_d = (busy_q | used) &
+~release``. ``free_o = ~busy_q``. Simulation only: ``holder_q[o][v]`` (one-hot input port)
+backs the assertion that every forwarded flit's input VC holds its output VC.
+
+``ori_router_sw_alloc``. Input stage: per present input port an ``ori_rr_arb`` over its VCs'
+``sa_req`` (one level in this release). Output stage: per present output port an
+``ori_rr_arb`` with two levels over the input ports whose chosen VC targets it, level 1 for
+non-speculative requests. ``used[i] = won[i] && ok(chosen) && (nonspec(chosen) ||
+va_gnt(chosen))``. Only used grants reach ``gnt_o`` (input VC leaves), ``out_sel_o``,
+``consume_o`` (credit), ``release_o`` and the pointer updates of both stages.
+
+``ori_router_output``. One ``ori_credit_counter`` per VC (depth ``Cfg.ni_depth`` on Local,
+``Cfg.vc_depth`` elsewhere; ``avail_o`` includes the credit arriving on ``out_bwd_i``). The
+crossbar select ``sel_q`` (one-hot over input ports) and ``vc_q`` (one-hot VC) register the
+used grant at the end of stage 1. Stage 2: AND-OR crossbar of the checked stage-1 flits into
+the output link register (``link_valid_q`` reset, ``link_flit_q`` enabled by ``|sel_q``).
+
+Stage-1 critical path
+~~~~~~~~~~~~~~~~~~~~~
+
+Two sources start the cycle: the input link (flop outputs of the upstream router) and the
+router's own registers (buffer entries with stored routes, pointers, ``lock_port_q``,
+``busy_q``, credit counts and arbiter masks); the downstream credit wires ``out_bwd_i`` are flop
+outputs as well.
+
+#. Bypass route: ``dst`` as received -> constant route decoder (dimension order) or
+   ``NumRouters``-to-1 table mux and parity (up-down) -> one-hot port. A buffered head's route
+   comes from its entry (read mux only).
+#. Request: AND-OR of the one-hot port with ``credit_avail`` (``count != 0 || out_bwd_i``) and
+   ``free``; no adder.
+#. VC allocation (round robin over input ports) and input-stage switch allocation (round robin
+   over VCs) in parallel.
+#. Mux of the chosen VC's port and non-speculative bit; output-stage round robin over input
+   ports with two priority levels.
+#. ``used`` = won AND ``front_ok`` AND (non-speculative OR VC grant). ``front_ok`` of a
+   bypassing flit is the only place where the header check (``ori_link_rx``: SECDED syndrome
+   and the arrival FSM) joins the path, at the last AND.
+#. ``used`` fans out to register inputs only: stage-1 valid and VC, crossbar select, credit
+   counters, buffer pointers and level, departure state, VC busy flags, arbiter masks and the
+   credit-return register. The stage-1 data register is loaded with the input-stage choice,
+   which is known one arbiter earlier.
+
+A flit whose header is corrected or rebuilt, or that the arrival FSM discards, never has
+``front_ok`` set in its arrival cycle: its grants are not used (pointers hold, no credit is
+consumed, the VC is not taken), the output port stays idle for that cycle, and a corrected flit
+competes from its buffer entry in the next cycle.
+
+Stage 2 is the payload decoder (XOR tree, column match, correction), the header re-encoder on
+the poison path, and a ``NumPorts``-to-1 AND-OR crossbar into the output link register.
+
+State machines
+~~~~~~~~~~~~~~
+
+Arrival side: in ``ori_link_rx`` (``ExpectHead``, ``InPacket``, ``Drain``), as specified in
+"Errors"; its microarchitecture is in the network and NI document.
+
+Departure side, per input VC (``front_ok`` below means the front flit is confirmed):
+
+========== ============================================================== ============
+state      condition                                                      next
+========== ============================================================== ============
+DepIdle    confirmed head with route error selected for removal, tail     DepIdle
+DepIdle    confirmed head with route error selected for removal, no tail  DepDiscard
+DepIdle    VC grant used, switch grant used for a tail                    DepIdle
+DepIdle    VC grant used otherwise (locks ``lock_port_q``)                DepActive
+DepActive  switch grant used for a tail                                   DepIdle
+DepDiscard confirmed front flit removed, tail                             DepIdle
+========== ============================================================== ============
+
+In ``DepDiscard`` every confirmed front flit is removed in its cycle (credit returned, no
+event). Any other case keeps the state. A front flit in ``DepIdle`` is taken as a head flit;
+the arrival FSM guarantees that, except for the unhandled case of a good head inside a packet
+(specification, "Errors").
+
+Output VC (in ``ori_router_vc_alloc``): free -> busy on a used VC grant unless the same cycle
+sends the packet's tail; busy -> free on the tail's used switch grant. Free is seen by requests
+from the next cycle.
+
+Timing of a route-table write: the table register updates at the end of the ``req`` cycle. A
+head flit is routed as it arrives and stores its route in the buffer, so a head already
+buffered before the write keeps the old route; the driver writes tables only while the fabric
+is idle.

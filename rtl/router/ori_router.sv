@@ -1,0 +1,230 @@
+// ori_router: virtual-channel wormhole router with two pipeline stages, after "TPNoC: An
+// Efficient Topology Reconfigurable NoC Generator", section 3.2.2; the error handling is the
+// team's own specification (router document, section "Errors").
+// Stage 1: per input port (ori_router_input) header check, VC buffer write or bypass, route
+// computation, then VC allocation (ori_router_vc_alloc) and input-first switch allocation
+// (ori_router_sw_alloc) in the same cycle; the winner of each input port goes into its stage-1
+// register and its credit is consumed at the output (ori_router_output).
+// Stage 2: payload check and correction of each stage-1 register, crossbar, output link
+// register. Zero load: a flit on in_fwd_i in cycle t is on out_fwd_o in cycle t+1 and at the
+// next router in t+2.
+// Links: credit flow control per VC (flit_link document, "Link"); in_bwd_o and out_fwd_o are
+// register outputs; out_bwd_i credits are usable in the cycle they arrive.
+// Node registers: route table (up-down), one-cycle ack. Absent ports (ori_pkg::port_en) have no
+// logic; their outputs are zero and their inputs are ignored.
+`include "ori_assert.svh"
+
+module ori_router #(
+    parameter ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
+    parameter int unsigned   RouterId   = 0,
+    parameter type           hdr_t      = logic,
+    parameter type           flit_t     = logic,
+    parameter type           link_fwd_t = logic,
+    parameter type           link_bwd_t = logic
+) (
+    // Clock and reset
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // Input links, indexed by ori_pkg::port_e
+    input  link_fwd_t          [ori_pkg::NumPorts-1:0] in_fwd_i,
+    output link_bwd_t          [ori_pkg::NumPorts-1:0] in_bwd_o,
+    // Output links
+    output link_fwd_t          [ori_pkg::NumPorts-1:0] out_fwd_o,
+    input  link_bwd_t          [ori_pkg::NumPorts-1:0] out_bwd_i,
+    // Node registers (status chain): route table
+    input  ori_pkg::node_req_t                         node_req_i,
+    output ori_pkg::node_rsp_t                         node_rsp_o,
+    // Error events, per input port
+    output ori_pkg::err_evt_t  [ori_pkg::NumPorts-1:0] hdr_err_o,
+    output ori_pkg::err_evt_t  [ori_pkg::NumPorts-1:0] pl_err_o
+);
+
+  localparam int unsigned NumPorts = ori_pkg::NumPorts;
+  localparam int unsigned NumVc = ori_pkg::num_vc(Cfg);
+  localparam int unsigned NumRouters = ori_pkg::num_routers(Cfg);
+  localparam logic [NumPorts-1:0] PortEn = ori_pkg::port_en(Cfg, RouterId);
+
+  // ------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ------------------------------------------------------------------------------------------
+  `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
+  `ORI_ASSERT_INIT(RouterIdInRange, RouterId < NumRouters)
+  `ORI_ASSERT_INIT(HdrTypeWidth, $bits(hdr_t) == ori_pkg::hdr_w(Cfg))
+  `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
+  `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::flit_w(Cfg) + NumVc)
+  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
+  `ORI_ASSERT_INIT(TwoPortsOrMore, $countones(PortEn) >= 2)
+
+  // ------------------------------------------------------------------------------------------
+  // Route table and node registers
+  // ------------------------------------------------------------------------------------------
+  ori_pkg::route_entry_t [NumRouters-1:0][1:0] tbl_entry;
+  logic                  [NumRouters-1:0][1:0] tbl_par;
+
+  ori_router_route_tbl #(
+      .Cfg     (Cfg),
+      .RouterId(RouterId)
+  ) u_route_tbl (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .node_req_i (node_req_i),
+      .node_rsp_o (node_rsp_o),
+      .tbl_entry_o(tbl_entry),
+      .tbl_par_o  (tbl_par)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Signals between the units: [in] or [out] first, then VC, then port.
+  // ------------------------------------------------------------------------------------------
+  logic  [NumPorts-1:0][   NumVc-1:0]               va_req;
+  logic  [NumPorts-1:0][   NumVc-1:0]               sa_req;
+  logic  [NumPorts-1:0][   NumVc-1:0]               sa_nonspec;
+  logic  [NumPorts-1:0][   NumVc-1:0][NumPorts-1:0] req_port;
+  logic  [NumPorts-1:0][   NumVc-1:0]               front_ok;
+  logic  [NumPorts-1:0][   NumVc-1:0]               front_tail;
+  logic  [NumPorts-1:0][   NumVc-1:0]               va_gnt;
+  logic  [NumPorts-1:0][   NumVc-1:0]               sa_sel;
+  logic  [NumPorts-1:0][   NumVc-1:0]               sa_gnt;
+  logic  [NumPorts-1:0][NumPorts-1:0]               out_sel;  // [out][in]
+  logic  [NumPorts-1:0][   NumVc-1:0]               out_consume;  // [out][vc]
+  logic  [NumPorts-1:0][   NumVc-1:0]               out_release;  // [out][vc]
+  logic  [NumPorts-1:0][   NumVc-1:0]               credit_avail;  // [out][vc]
+  logic  [NumPorts-1:0][   NumVc-1:0]               vc_free;  // [out][vc]
+  flit_t [NumPorts-1:0]                             st2_flit;  // [in]
+
+  // ------------------------------------------------------------------------------------------
+  // Input ports
+  // ------------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NumPorts; p++) begin : g_in
+    if (PortEn[p]) begin : g_present
+      ori_router_input #(
+          .Cfg       (Cfg),
+          .RouterId  (RouterId),
+          .InPort    (ori_pkg::port_e'(p)),
+          .hdr_t     (hdr_t),
+          .flit_t    (flit_t),
+          .link_fwd_t(link_fwd_t),
+          .link_bwd_t(link_bwd_t)
+      ) u_input (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .in_fwd_i      (in_fwd_i[p]),
+          .in_bwd_o      (in_bwd_o[p]),
+          .tbl_entry_i   (tbl_entry),
+          .tbl_par_i     (tbl_par),
+          .va_req_o      (va_req[p]),
+          .sa_req_o      (sa_req[p]),
+          .sa_nonspec_o  (sa_nonspec[p]),
+          .port_o        (req_port[p]),
+          .front_ok_o    (front_ok[p]),
+          .front_tail_o  (front_tail[p]),
+          .credit_avail_i(credit_avail),
+          .vc_free_i     (vc_free),
+          .va_gnt_i      (va_gnt[p]),
+          .sa_sel_i      (sa_sel[p]),
+          .sa_gnt_i      (sa_gnt[p]),
+          .st2_flit_o    (st2_flit[p]),
+          .hdr_err_o     (hdr_err_o[p]),
+          .pl_err_o      (pl_err_o[p])
+      );
+    end else begin : g_absent
+      assign in_bwd_o[p]   = '0;
+      assign va_req[p]     = '0;
+      assign sa_req[p]     = '0;
+      assign sa_nonspec[p] = '0;
+      assign req_port[p]   = '0;
+      assign front_ok[p]   = '0;
+      assign front_tail[p] = '0;
+      assign st2_flit[p]   = '0;
+      assign hdr_err_o[p]  = '0;
+      assign pl_err_o[p]   = '0;
+
+      logic unused_in;
+      assign unused_in = ^{in_fwd_i[p], va_gnt[p], sa_sel[p], sa_gnt[p]};
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Allocators
+  // ------------------------------------------------------------------------------------------
+  ori_router_vc_alloc #(
+      .NumPorts(NumPorts),
+      .NumVc   (NumVc),
+      .PortEn  (PortEn)
+  ) u_vc_alloc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (va_req),
+      .port_i   (req_port),
+      .ok_i     (front_ok),
+      .gnt_o    (va_gnt),
+      .release_i(out_release),
+      .free_o   (vc_free),
+      .fwd_sel_i(out_sel),
+      .fwd_vc_i (out_consume)
+  );
+
+  ori_router_sw_alloc #(
+      .NumPorts(NumPorts),
+      .NumVc   (NumVc),
+      .PortEn  (PortEn)
+  ) u_sw_alloc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (sa_req),
+      .nonspec_i(sa_nonspec),
+      .port_i   (req_port),
+      .va_gnt_i (va_gnt),
+      .ok_i     (front_ok),
+      .tail_i   (front_tail),
+      .in_sel_o (sa_sel),
+      .gnt_o    (sa_gnt),
+      .out_sel_o(out_sel),
+      .consume_o(out_consume),
+      .release_o(out_release)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Output ports
+  // ------------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NumPorts; p++) begin : g_out
+    if (PortEn[p]) begin : g_present
+      ori_router_output #(
+          .Cfg       (Cfg),
+          .OutPort   (ori_pkg::port_e'(p)),
+          .flit_t    (flit_t),
+          .link_fwd_t(link_fwd_t),
+          .link_bwd_t(link_bwd_t)
+      ) u_output (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .sel_i         (out_sel[p]),
+          .consume_i     (out_consume[p]),
+          .credit_avail_o(credit_avail[p]),
+          .st2_flit_i    (st2_flit),
+          .out_fwd_o     (out_fwd_o[p]),
+          .out_bwd_i     (out_bwd_i[p])
+      );
+    end else begin : g_absent
+      assign out_fwd_o[p]    = '0;
+      assign credit_avail[p] = '0;
+
+      logic unused_out;
+      assign unused_out = ^{out_bwd_i[p], out_sel[p], out_consume[p]};
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NumPorts; p++) begin : g_assert
+    // Nothing is granted to or from an absent port.
+    if (!PortEn[p]) begin : g_absent_assert
+      `ORI_ASSERT(NoGrantToAbsent, (out_sel[p] == '0) && (out_consume[p] == '0), clk_i, rst_ni)
+      `ORI_ASSERT(NoGrantFromAbsent, (sa_gnt[p] == '0) && (va_gnt[p] == '0), clk_i, rst_ni)
+    end else begin : g_present_assert
+      `ORI_ASSERT_ONEHOT0(InValidOnehot, in_fwd_i[p].valid, clk_i, rst_ni)
+    end
+  end
+
+endmodule

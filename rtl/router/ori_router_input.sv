@@ -1,0 +1,429 @@
+// ori_router_input: one input port of the router (stage 1, and the payload check of stage 2).
+// Arrival: ori_link_rx checks the header and runs the per-VC arrival state machine; accepted
+// flits enter their VC buffer (ori_router_vc_buf) with the route of their corrected header, or
+// bypass an empty buffer. Route computation runs twice: on the header as received (for a
+// bypassing flit, beside the header check) and on the corrected header (stored).
+// Departure, per VC: Idle (the front flit is a head: VC and switch requests), Active (output
+// port and VC locked: switch requests), Discard (front flits removed up to the tail). A head
+// with a route error is removed (ErrRoute), one VC per cycle. Requests of a bypassing flit are
+// raised from the raw link valid; the allocators use a grant only with front_ok_o, which
+// includes the header check, so a flit whose header was corrected competes from the buffer.
+// Stage-1 register: the used switch grant's flit and VC. Stage 2: ori_router_pl_check.
+// Credits: one credit per flit that leaves or is discarded, registered on in_bwd_o; a second
+// credit of a VC in the same cycle is counted and sent later. Header-side events: the link
+// checker's have priority; a route event waits in a register for a cycle without one.
+`include "ori_assert.svh"
+
+module ori_router_input #(
+    parameter  ori_pkg::cfg_t  Cfg        = ori_cfg_pkg::EdgeCfg,
+    parameter  int unsigned    RouterId   = 0,
+    parameter  ori_pkg::port_e InPort     = ori_pkg::PortLocal,
+    parameter  type            hdr_t      = logic,
+    parameter  type            flit_t     = logic,
+    parameter  type            link_fwd_t = logic,
+    parameter  type            link_bwd_t = logic,
+    localparam int unsigned    NumPorts   = ori_pkg::NumPorts,
+    localparam int unsigned    NumVc      = ori_pkg::num_vc(Cfg),
+    localparam int unsigned    NumRouters = ori_pkg::num_routers(Cfg)
+) (
+    // Clock and reset
+    input logic clk_i,
+    input logic rst_ni,
+    // Input link
+    input link_fwd_t in_fwd_i,
+    output link_bwd_t in_bwd_o,
+    // Route table contents, indexed [dst][phase]
+    input ori_pkg::route_entry_t [NumRouters-1:0][1:0] tbl_entry_i,
+    input logic [NumRouters-1:0][1:0] tbl_par_i,
+    // Allocation requests, per VC
+    output logic [NumVc-1:0] va_req_o,
+    output logic [NumVc-1:0] sa_req_o,
+    output logic [NumVc-1:0] sa_nonspec_o,
+    output logic [NumVc-1:0][NumPorts-1:0] port_o,
+    output logic [NumVc-1:0] front_ok_o,
+    output logic [NumVc-1:0] front_tail_o,
+    // Output VC state, per output port and VC
+    input logic [NumPorts-1:0][NumVc-1:0] credit_avail_i,
+    input logic [NumPorts-1:0][NumVc-1:0] vc_free_i,
+    // Allocation results, per VC
+    input logic [NumVc-1:0] va_gnt_i,
+    input logic [NumVc-1:0] sa_sel_i,  // input-stage choice
+    input logic [NumVc-1:0] sa_gnt_i,  // used switch grant
+    // Checked stage-1 flit, to the crossbar
+    output flit_t st2_flit_o,
+    // Error events of this port
+    output ori_pkg::err_evt_t hdr_err_o,
+    output ori_pkg::err_evt_t pl_err_o
+);
+
+  localparam int unsigned Depth = Cfg.vc_depth;
+  localparam int unsigned OwedW = $clog2(Depth + 1);
+  localparam int unsigned EvtVcW = $bits(hdr_err_o.vc);
+  localparam int unsigned MaxNodeW = ori_pkg::MaxNodeW;
+
+  `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
+  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
+  `ORI_ASSERT_INIT(EvtVcFits, NumVc <= (1 << EvtVcW))
+
+  // Departure state of one VC.
+  typedef enum logic [1:0] {
+    DepIdle    = 2'd0,  // the front flit, if any, is a head flit: route and allocate
+    DepActive  = 2'd1,  // output port and VC locked by the head; the tail releases them
+    DepDiscard = 2'd2   // the head had no route: remove flits up to and including the tail
+  } dep_state_e;
+
+  // ------------------------------------------------------------------------------------------
+  // Arrival check
+  // ------------------------------------------------------------------------------------------
+  logic              [NumVc-1:0] acc_valid;
+  flit_t                         acc_flit;
+  logic                          acc_clean;
+  logic              [NumVc-1:0] arr_disc;
+  ori_pkg::err_evt_t             arr_evt;
+
+  ori_link_rx #(
+      .Cfg       (Cfg),
+      .NodeId    (RouterId),
+      .CheckDst  (1'b0),
+      .hdr_t     (hdr_t),
+      .flit_t    (flit_t),
+      .link_fwd_t(link_fwd_t)
+  ) u_link_rx (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_fwd_i   (in_fwd_i),
+      .acc_valid_o(acc_valid),
+      .acc_flit_o (acc_flit),
+      .acc_clean_o(acc_clean),
+      .disc_o     (arr_disc),
+      .hdr_err_o  (arr_evt)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Route computation: on the destination as received (bypass, the short path) and on the
+  // corrected one (stored with the flit). They agree whenever the header was clean.
+  // ------------------------------------------------------------------------------------------
+  logic [NumPorts-1:0] raw_port;
+  logic                raw_rt_err;
+  logic [NumPorts-1:0] acc_port;
+  logic                acc_rt_err;
+
+  ori_router_route #(
+      .Cfg     (Cfg),
+      .RouterId(RouterId),
+      .InPort  (InPort)
+  ) u_route_raw (
+      .dst_i      (in_fwd_i.flit.hdr.dst),
+      .tbl_entry_i(tbl_entry_i),
+      .tbl_par_i  (tbl_par_i),
+      .port_o     (raw_port),
+      .err_o      (raw_rt_err)
+  );
+
+  ori_router_route #(
+      .Cfg     (Cfg),
+      .RouterId(RouterId),
+      .InPort  (InPort)
+  ) u_route_acc (
+      .dst_i      (acc_flit.hdr.dst),
+      .tbl_entry_i(tbl_entry_i),
+      .tbl_par_i  (tbl_par_i),
+      .port_o     (acc_port),
+      .err_o      (acc_rt_err)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // VC buffers
+  // ------------------------------------------------------------------------------------------
+  logic  [NumVc-1:0]               front_valid;
+  logic  [NumVc-1:0]               front_ok;
+  flit_t [NumVc-1:0]               front_flit;
+  logic  [NumVc-1:0][NumPorts-1:0] front_port;
+  logic  [NumVc-1:0]               front_rt_err;
+  logic  [NumVc-1:0]               front_tail;
+  logic  [NumVc-1:0]               pop;
+
+  for (genvar v = 0; v < NumVc; v++) begin : g_vc_buf
+    ori_router_vc_buf #(
+        .Depth   (Depth),
+        .NumPorts(NumPorts),
+        .flit_t  (flit_t)
+    ) u_vc_buf (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .arr_raw_valid_i(in_fwd_i.valid[v]),
+        .arr_valid_i    (acc_valid[v]),
+        .arr_clean_i    (acc_clean),
+        .arr_flit_i     (acc_flit),
+        .arr_port_i     (acc_port),
+        .arr_rt_err_i   (acc_rt_err),
+        .raw_port_i     (raw_port),
+        .raw_rt_err_i   (raw_rt_err),
+        .front_valid_o  (front_valid[v]),
+        .front_ok_o     (front_ok[v]),
+        .front_flit_o   (front_flit[v]),
+        .front_port_o   (front_port[v]),
+        .front_rt_err_o (front_rt_err[v]),
+        .pop_i          (pop[v])
+    );
+
+    assign front_tail[v] = front_flit[v].hdr.tail;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Allocation requests
+  // ------------------------------------------------------------------------------------------
+  dep_state_e [NumVc-1:0]               dep_state_q;
+  dep_state_e [NumVc-1:0]               dep_state_d;
+  logic       [NumVc-1:0][NumPorts-1:0] lock_port_q;
+  logic       [NumVc-1:0][NumPorts-1:0] lock_port_d;
+
+  // Credit and output VC state per output port, for each VC (column of the [out][vc] arrays).
+  logic       [NumVc-1:0][NumPorts-1:0] avail_col;
+  logic       [NumVc-1:0][NumPorts-1:0] free_col;
+
+  always_comb begin : output_state_columns
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      for (int unsigned o = 0; o < NumPorts; o++) begin
+        avail_col[v][o] = credit_avail_i[o][v];
+        free_col[v][o]  = vc_free_i[o][v];
+      end
+    end
+  end
+
+  // A head flit asks for a switch only when its output VC is free now (else the VC allocation
+  // cannot succeed in this cycle) and has a credit; a locked VC asks when it has a credit.
+  always_comb begin : requests
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      logic idle;
+      logic active;
+      logic head_ok;
+      idle = (dep_state_q[v] == DepIdle);
+      active = (dep_state_q[v] == DepActive);
+      head_ok = front_valid[v] && idle && !front_rt_err[v];
+      va_req_o[v] = head_ok;
+      sa_req_o[v]     = (front_valid[v] && active && |(lock_port_q[v] & avail_col[v])) ||
+                        (head_ok && |(front_port[v] & avail_col[v] & free_col[v]));
+      sa_nonspec_o[v] = active;
+      port_o[v] = active ? lock_port_q[v] : front_port[v];
+    end
+  end
+
+  assign front_ok_o   = front_ok;
+  assign front_tail_o = front_tail;
+
+  // ------------------------------------------------------------------------------------------
+  // Removal without forwarding: heads with a route error (one VC per cycle, lowest first, and
+  // only when its event can be taken) and every flit in Discard.
+  // ------------------------------------------------------------------------------------------
+  logic [NumVc-1:0] rt_rm_cand;
+  logic [NumVc-1:0] rt_rm_sel;
+  logic [NumVc-1:0] disc_pop;
+  logic             rt_evt_pend;
+  logic             arr_evt_present;
+  logic             rt_rm_allow;
+
+  assign arr_evt_present = (arr_evt.kind != ori_pkg::ErrNone);
+  assign rt_rm_allow     = !rt_evt_pend || !arr_evt_present;
+
+  always_comb begin : removal
+    logic below;
+    below = 1'b0;
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      rt_rm_cand[v] = (dep_state_q[v] == DepIdle) && front_ok[v] && front_rt_err[v];
+      rt_rm_sel[v]  = rt_rm_cand[v] && !below && rt_rm_allow;
+      below         = below || rt_rm_cand[v];
+      disc_pop[v]   = (dep_state_q[v] == DepDiscard) && front_ok[v];
+      pop[v]        = sa_gnt_i[v] || disc_pop[v] || rt_rm_sel[v];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Departure state
+  // ------------------------------------------------------------------------------------------
+  always_comb begin : departure_fsm
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      dep_state_d[v] = dep_state_q[v];
+      lock_port_d[v] = lock_port_q[v];
+      unique case (dep_state_q[v])
+        DepIdle: begin
+          if (rt_rm_sel[v]) begin
+            dep_state_d[v] = front_tail[v] ? DepIdle : DepDiscard;
+          end else if (va_gnt_i[v] && front_ok[v]) begin
+            lock_port_d[v] = front_port[v];
+            dep_state_d[v] = (sa_gnt_i[v] && front_tail[v]) ? DepIdle : DepActive;
+          end
+        end
+        DepActive: begin
+          if (sa_gnt_i[v] && front_tail[v]) dep_state_d[v] = DepIdle;
+        end
+        DepDiscard: begin
+          if (disc_pop[v] && front_tail[v]) dep_state_d[v] = DepIdle;
+        end
+        default: dep_state_d[v] = DepIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : departure_reg
+    if (!rst_ni) begin
+      for (int unsigned v = 0; v < NumVc; v++) begin
+        dep_state_q[v] <= DepIdle;
+      end
+      lock_port_q <= '0;
+    end else begin
+      dep_state_q <= dep_state_d;
+      lock_port_q <= lock_port_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Credit return: at most two credits of a VC fall due in a cycle (one from the departure
+  // side, one from a discard at arrival); one is sent, the other is owed.
+  // ------------------------------------------------------------------------------------------
+  logic [NumVc-1:0]            credit_d;
+  logic [NumVc-1:0]            credit_q;
+  logic [NumVc-1:0][OwedW-1:0] owed_d;
+  logic [NumVc-1:0][OwedW-1:0] owed_q;
+
+  always_comb begin : credit_next
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      logic owed_any;
+      owed_any    = (owed_q[v] != '0);
+      credit_d[v] = pop[v] || arr_disc[v] || owed_any;
+      owed_d[v]   = owed_q[v];
+      if (pop[v] && arr_disc[v]) begin
+        owed_d[v] = owed_q[v] + 1'b1;
+      end else if (!pop[v] && !arr_disc[v] && owed_any) begin
+        owed_d[v] = owed_q[v] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : credit_reg
+    if (!rst_ni) begin
+      credit_q <= '0;
+      owed_q   <= '0;
+    end else begin
+      credit_q <= credit_d;
+      owed_q   <= owed_d;
+    end
+  end
+
+  always_comb begin : credit_out
+    in_bwd_o        = '0;
+    in_bwd_o.credit = credit_q;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Header-side events: the link checker's event of this cycle first; a route event is held
+  // in rt_evt_q and reported in the first cycle without one. A new route removal waits while
+  // a held event cannot be reported, so no event is lost.
+  // ------------------------------------------------------------------------------------------
+  ori_pkg::err_evt_t rt_evt_d;
+  ori_pkg::err_evt_t rt_evt_q;
+  ori_pkg::err_evt_t rt_evt_new;
+
+  assign rt_evt_pend = (rt_evt_q.kind != ori_pkg::ErrNone);
+
+  always_comb begin : route_event
+    rt_evt_new      = '0;
+    rt_evt_new.kind = ori_pkg::ErrRoute;
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      if (rt_rm_sel[v]) begin
+        rt_evt_new.vc  = EvtVcW'(v);
+        rt_evt_new.src = MaxNodeW'(front_flit[v].hdr.src);
+        rt_evt_new.dst = MaxNodeW'(front_flit[v].hdr.dst);
+      end
+    end
+    if (|rt_rm_sel) begin
+      rt_evt_d = rt_evt_new;
+    end else if (!arr_evt_present) begin
+      rt_evt_d = '0;
+    end else begin
+      rt_evt_d = rt_evt_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : route_event_reg
+    if (!rst_ni) begin
+      rt_evt_q <= '0;
+    end else begin
+      rt_evt_q <= rt_evt_d;
+    end
+  end
+
+  assign hdr_err_o = arr_evt_present ? arr_evt : rt_evt_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Stage-1 register. The data register loads the input-stage choice (ahead of the used
+  // grant); valid and VC take the used grant.
+  // ------------------------------------------------------------------------------------------
+  logic              st1_valid_q;
+  logic  [NumVc-1:0] st1_vc_q;
+  flit_t             st1_flit_q;
+  flit_t             st1_flit_d;
+
+  always_comb begin : st1_select
+    st1_flit_d = '0;
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      if (sa_sel_i[v]) st1_flit_d = st1_flit_d | front_flit[v];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : st1_ctrl_reg
+    if (!rst_ni) begin
+      st1_valid_q <= 1'b0;
+      st1_vc_q    <= '0;
+    end else begin
+      st1_valid_q <= |sa_gnt_i;
+      st1_vc_q    <= sa_gnt_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : st1_data_reg
+    if (|sa_sel_i) begin
+      st1_flit_q <= st1_flit_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Stage 2: payload check
+  // ------------------------------------------------------------------------------------------
+  ori_router_pl_check #(
+      .Cfg   (Cfg),
+      .hdr_t (hdr_t),
+      .flit_t(flit_t)
+  ) u_pl_check (
+      .valid_i (st1_valid_q),
+      .vc_i    (st1_vc_q),
+      .flit_i  (st1_flit_q),
+      .flit_o  (st2_flit_o),
+      .pl_err_o(pl_err_o)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  `ORI_ASSERT(RawRouteOnehot, raw_rt_err || $onehot(raw_port), clk_i, rst_ni)
+  `ORI_ASSERT(AccRouteOnehot, acc_rt_err || $onehot(acc_port), clk_i, rst_ni)
+  `ORI_ASSERT(RawRouteZeroOnErr, !raw_rt_err || (raw_port == '0), clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(SaSelOnehot, sa_sel_i, clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(SaGntOnehot, sa_gnt_i, clk_i, rst_ni)
+  `ORI_ASSERT(SaGntIsSel, (sa_gnt_i & ~sa_sel_i) == '0, clk_i, rst_ni)
+  `ORI_ASSERT(St1VcWithValid, st1_valid_q == (|st1_vc_q), clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(St1VcOnehot, st1_vc_q, clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(RouteRemoveOnehot, rt_rm_sel, clk_i, rst_ni)
+  for (genvar v = 0; v < NumVc; v++) begin : g_vc_assert
+    `ORI_ASSERT(StateLegal, dep_state_q[v] != 2'd3, clk_i, rst_ni)
+    `ORI_ASSERT(SaGntOnlyReq, sa_gnt_i[v] |-> (sa_req_o[v] && front_ok[v]), clk_i, rst_ni)
+    `ORI_ASSERT(VaGntOnlyReq, va_gnt_i[v] |-> va_req_o[v], clk_i, rst_ni)
+    // A speculative switch grant is used only together with its VC allocation.
+    `ORI_ASSERT(SpecGntWithVa, (sa_gnt_i[v] && !sa_nonspec_o[v]) |-> va_gnt_i[v], clk_i, rst_ni)
+    `ORI_ASSERT(LockOnehot, (dep_state_q[v] == DepActive) |-> $onehot(lock_port_q[v]), clk_i,
+                rst_ni)
+    `ORI_ASSERT(PopOnce, $onehot0({sa_gnt_i[v], disc_pop[v], rt_rm_sel[v]}), clk_i, rst_ni)
+    `ORI_ASSERT(OwedInRange, owed_q[v] <= OwedW'(Depth), clk_i, rst_ni)
+  end
+
+endmodule
