@@ -8,3 +8,259 @@ specification (the NumPy SECDED matrix, the testbench SECDED encoder), never fro
 Each section lists its tests, the requirement or specification item each checks, and what it
 does not check. What is not tested yet is listed at the end and in the known-issues list.
 
+
+Router
+------
+
+Bench ``dv/tb/router`` (top ``tb``, parameters ``CfgIdx`` and ``RouterId``): one ``ori_router``
+with a link driver on every input port (credits start at ``Cfg.vc_depth``), a link receiver on
+every output port (a VC buffer of ``Cfg.ni_depth`` on Local, ``Cfg.vc_depth`` elsewhere,
+returning credits after a random delay), an error-event monitor and the node register port.
+Link agents: ``dv/agents/link``; flit and SECDED helpers written from the flit document:
+``dv/common/ori_tb_flit_pkg.sv``. Expected output ports come from ``ori_model_route`` over DPI;
+expected codewords, syndromes and rebuilt headers from the bench's own SECDED code. Latency is
+counted from the cycle a flit is visible on the input link to the cycle it is visible on the
+output link (which the next router sees): 2 per the router specification, "Pipeline".
+
+``router_random_edge_r5``, ``router_random_edge_r0``, ``router_random_edgeyx_r6``,
+``router_random_hub_r0``, ``router_random_hub_r4``, ``router_random_hub_r5``
+  Requirement: router input unit, route computation (XY, YX, up-down from the reset-default
+  tables), VC and switch allocation, crossbar and output unit, credit flow control, 2-cycle
+  routers; router specification "Pipeline", "Route computation", "Allocation", "Credits and
+  flow control", "Reset". Configurations: edge XY router 5 (all ports) and router 0 (corner,
+  pruned ports), edge YX router 6, hub routers 0 (no Local port), 4 (bridge) and 5.
+  Checks: zero load, one 3-flit packet per present input port and VC, every flit exactly 2
+  cycles (``RESULT router_zero_load_latency_*``); one VC streaming 64 flits without
+  backpressure at 1 flit/cycle (``RESULT router_vc_stream_*``); random packets of 1 to 8 flits
+  to random destinations on every present input and VC with random injection gaps and random
+  backpressure on every output: no flit lost, duplicated, reordered within its input VC or
+  corrupted, packets contiguous on each output VC, header VC equal to the link VC, a packet the
+  model drops (route -1) never appears and raises ErrRoute with its VC, SrcID and DestID;
+  credits conserved at quiescence (every driver counter back at depth, every receiver credit
+  returned, no credit beyond depth, no flit without credit); reset asserted for 4 cycles under
+  traffic, then traffic resumed and checked from fresh state; a saturating phase with long
+  backpressure; absent ports drive nothing; random initial state from the runner.
+  Not checked: fairness of the round-robin arbiters and the speculative switch-allocation
+  priority (only their outcome: ordering and progress); latency under load against a figure;
+  up-down tables other than the reset defaults (the tables are reprogrammed only in
+  ``router_errors_hub_r5``).
+
+``router_errors_edge_r5``, ``router_errors_hub_r5``
+  Requirement: reliability unit items on single-bit correction, poison and uncorrectable
+  headers, the requirements' corner case "an uncorrectable header while the same input's
+  previous packet is still leaving", route-table parity; router specification "Errors" and
+  "Node registers".
+  Checks: a single-bit error on every header codeword bit (data and check bits) and on sampled
+  payload bits (all payload check bits among them) is corrected, the flit leaves intact, and
+  ErrHdrCorr / ErrPlCorr is reported with the VC, the bench decoder's syndrome, SrcID and
+  DestID; an uncorrectable header on a head flit while the previous packet of that input VC
+  waits behind a slow output: the previous packet leaves intact, the bad packet is drained to
+  its tail, the next packet leaves; an uncorrectable single-flit packet: draining stops at the
+  next good head; an uncorrectable header in the middle of a packet: the flit leaves as a tail
+  with the rebuilt header ``{head 0, tail 1, poison 1, vc, dst, src}`` and the payload as
+  received, the rest is discarded; a body flit without a head (ErrHdrUncorr, syndrome zero); a
+  header VC that disagrees with the link valid (ErrVcMismatch); an uncorrectable payload: poison
+  set once, header re-encoded, payload as received, ErrPlUncorr once; an already poisoned flit
+  with an uncorrectable payload leaves as received with no event; every case drained with all
+  credits returned. Node registers: unmapped address and, on the dimension-order router, table
+  addresses answer err with the one-cycle ack; on the hub: read-back of every reset-default
+  entry against ``ori_model_table_entry`` (``{valid, port}``, stored parity, no parity error),
+  a destination beyond the router count answers err, a write with ``wdata[8]`` set reads back
+  inverted parity and the parity-error flag and makes the next packet ErrRoute and discarded to
+  its tail, an invalid entry gives ErrRoute, the restored entry routes again.
+  Not checked: the one-cycle allocation delay of a flit whose header was corrected (its latency
+  is not measured); two errors in different ports in the same cycle; a good head arriving
+  ``InPacket`` (not handled in this release, known-issues list); soft errors on valid and credit
+  wires (out of scope of this release).
+
+NI flit port and arrival checker
+--------------------------------
+
+Bench ``dv/tb/ni/tb_ni_flit_port.sv`` (top ``tb``, parameters ``CfgSel`` and ``NodeId``,
+plusarg ``+ni_test=inject|eject|errors``): one ``ori_ni_flit_port`` with the NI agent
+(``dv/agents/ni``: packet source on the injection channels, sink with random ``ej_ready_i``)
+and the link agent (``dv/agents/link``: a receiver on ``out_fwd_o`` with a VC buffer of
+``Cfg.vc_depth`` that returns credits after a random delay, a driver on ``in_fwd_i`` whose
+counters start at ``Cfg.ni_depth``). Bench ``dv/tb/ni/tb_ni_link_rx.sv`` (parameters
+``CfgSel``, ``NodeId``, ``CheckDst``): one ``ori_link_rx`` driven by the link driver. Expected
+values: encoded flits, syndromes and rebuilt headers from the bench's own SECDED code
+(``dv/common/ori_tb_flit_pkg.sv``); arrival decisions and events from a reference of the
+router specification's "Errors" rules and the NI flit port's dst check, written in the bench
+(``dv/tb/ni/ori_ni_arrival_model.svh``). Edge tests use node 5, hub tests node 6. Latency is
+counted from the handshake cycle (``inj_valid_i && inj_ready_o``) to the cycle the flit is on
+``out_fwd_o``, and from the cycle a flit is on ``in_fwd_i`` to the first cycle it is offered on
+``ej_valid_o``, as the NI flit port specification states them.
+
+``ni_inject_edge``, ``ni_inject_hub``
+  Requirement: flit and link layer (SECDED on header and payload, per-VC credit flow control
+  over a registered link), channel-to-VC mapping; NI flit port specification "Injection".
+  Checks, every cycle: ``out_fwd_o`` valid one-hot0 (at most one flit per cycle); each flit is
+  bit for bit the bench's encoding of header ``{head, tail, poison 0, vc = class, dst, src =
+  NodeId}`` and payload of the oldest flit accepted on that class (order within a class,
+  valid bit = class); no flit on a VC without a credit (counter from ``Cfg.vc_depth``, a
+  returned credit usable in its cycle); ``inj_ready_o[c]`` exactly while the two-entry class
+  queue (flits accepted and not yet on the link) is not full. Phases: zero load, single packets
+  of 1 to 4 flits on each class, every flit exactly 1 cycle (``RESULT
+  ni_inject_latency_cfg*``, target 1); one class and then three classes streaming 16-flit
+  packets with credits returned in the next cycle, 1 flit per cycle on the link (``RESULT
+  ni_inject_throughput_1vc_*``, ``..._3vc_*``, target 1.0); 3,000 random packets of 1 to
+  8 flits on the three classes, random gaps between packets, credit delays of 0 to 6 and 0 to 20
+  cycles (classes wait for credits, ``inj_ready_o`` goes low); reset for 3 cycles under traffic,
+  ``out_fwd_o`` idle in reset, traffic resumed from fresh state; at the end every credit home.
+  Not checked: the round-robin order among classes (only ordering within a class, throughput
+  and progress); a packer that drops ``inj_valid_i`` inside a packet (the source presents a
+  packet's flits back to back); the poison input bit at 1 (the source drives 0).
+
+``ni_eject_edge``, ``ni_eject_hub``
+  Requirement: per-VC credit flow control, ejection buffer, 1-cycle ejection; NI flit port
+  specification "Ejection".
+  Checks, every cycle: ``ej_valid_o[c]`` exactly while a flit of VC ``c`` that arrived in an
+  earlier cycle is waiting (a flit arriving in cycle t is offered in t+1; order per VC);
+  ``ej_flit_o`` ``{head, tail, poison, node = src, payload}`` of every flit taken; no header or
+  payload event; no credit on ``in_bwd_o`` before its flit was taken (cumulative count per VC),
+  every credit home at the end, no credit beyond depth. Phases: zero load (``RESULT
+  ni_eject_latency_*``, target 1); one VC streaming 16 packets of 8 flits with the sink always
+  ready (``RESULT ni_eject_throughput_*``, target 1.0); 2,000 random packets of 1 to 8 flits
+  on the three VCs with random idle cycles on the link and ``ej_ready_i`` high 30 to 100 percent
+  of the cycles per class (buffers fill to ``Cfg.ni_depth``); reset for 3 cycles under traffic.
+  Not checked: the exact cycle of each credit (only that none is early and none is lost).
+
+``ni_eject_errors_edge``, ``ni_eject_errors_hub``
+  Requirement: reliability unit (single-bit errors corrected in place and reported,
+  uncorrectable payload poisons the packet, uncorrectable header discarded at that input
+  draining exactly to its tail), the requirements' corner case "an uncorrectable header while
+  the same input's previous packet is still leaving"; router specification "Errors" applied at
+  the ejection port, plus the NI flit port's dst check.
+  Checks: those of ``ni_eject_*`` against the reference arrival model, plus ``hdr_err_o`` in
+  the arrival cycle (kind, VC from the link valid, syndrome, SrcID and DestID as received,
+  corrected where correctable, from the arrival registers for a rebuilt tail; none in other
+  cycles) and each expected ``pl_err_o`` event exactly once, between arrival and the cycle after
+  the take, none other. Directed scenarios, each with its own count: single-bit header and
+  payload errors on heads, bodies, tails and a single-flit packet (corrected, ErrHdrCorr /
+  ErrPlCorr); an uncorrectable head at ExpectHead (5 flits discarded, the next packet
+  delivered); an uncorrectable single-flit packet (the drain stops at the next good head); an
+  uncorrectable header in the middle of a packet (poisoned tail with the rebuilt header
+  delivered, the rest drained); an uncorrectable payload while the flit waits 30 cycles in the
+  buffer (poison set, ErrPlUncorr once); an already poisoned packet with an uncorrectable
+  payload (no event, poison delivered); VC mismatch on a head and in the middle of a packet; a
+  good head for another node, multi-flit and single-flit (ErrRoute, packet discarded); body
+  flits without their head (ErrHdrUncorr with syndrome zero, drained to the tail); an
+  uncorrectable head while the previous packet of that VC waits in the buffer (it leaves
+  intact). Then 2,000 random packets with a flit error in 15 percent of the flits and a
+  packet-level case (poisoned, another node, no head) in 10 percent of the packets, random
+  backpressure, reset under traffic. Every event kind of the ejection port must occur.
+  Not checked: a header event and a route event in the same cycle (a corrected head for
+  another node); a corrected header whose ``vc`` disagrees with the link valid (the
+  specification does not order these two); a good head arriving ``InPacket`` (not handled in
+  this release, known-issues list); errors of three or more bits.
+
+``ni_link_rx_edge_dst``, ``ni_link_rx_hub_nodst``
+  Requirement: router specification "Errors" (header check, arrival state machine, rebuilt
+  tail) for the arrival checker shared by router inputs (``CheckDst`` 0, hub) and the NI
+  ejection port (``CheckDst`` 1, edge).
+  Checks, every cycle, against the reference arrival model: ``acc_valid_o`` and ``disc_o``
+  (one-hot0 on the link VC), ``acc_flit_o`` (corrected header, or the rebuilt poisoned tail
+  re-encoded, payload as received), ``acc_clean_o`` of an accepted flit, ``hdr_err_o``; nothing
+  without a flit. A directed sequence takes every transition of the state machine once; then
+  3,000 random packets with 20 percent flit errors and 15 percent packet-level cases,
+  interleaved on three VCs, with reset twice under traffic (in packets and drains); with
+  ``CheckDst`` 0 a packet for another node is accepted.
+  Not checked: as for ``ni_eject_errors_*``; the arrival registers' contents other than through
+  the rebuilt tail.
+
+Common cells and SECDED code
+----------------------------
+
+Benches ``dv/tests/<test>/tb.sv`` (top ``tb``) with their classes in ``dv/tb/common``: one
+interface and one checker class per cell (stimulus, reference model, checks and cover counters),
+several parameterizations of the cell in one bench, inputs driven after the falling clock edge
+and outputs compared before the rising edge. Each bench ends with ``TEST PASSED`` only when its
+checkers found no mismatch, every cover counter was hit and no ``$error`` or failed assertion
+(from the design's concurrent assertions) occurred in the simulation
+(``dv/tb/common/ori_tb_error_count.cpp``). The test lists pass ``-Werror-USERFATAL`` so that a
+failed elaboration check (```ORI_ASSERT_INIT``) stops the build.
+
+``secded_vectors``
+  Requirement: SECDED on header and payload, "checked for every single- and double-bit error
+  against a NumPy parity-check matrix"; flit document "SECDED code"; common-cell document
+  ``ori_secded_enc`` / ``ori_secded_dec``.
+  Reference: ``dv/model/secded_ref.py`` builds ``H`` from the text of the flit document (check
+  bit count, column order, codeword layout) and, in ``prepare``, checks the properties the
+  document claims: ``r`` the smallest with ``2^(r-1) >= k + r``, every column of odd weight,
+  data columns of weight at least 3 in the stated order, check-bit columns unit vectors,
+  columns distinct and nonzero, ``H`` of full rank; then, exhaustively, every single-bit
+  syndrome nonzero and distinct, every double-bit syndrome nonzero and equal to no column, so
+  the minimum distance is at least 4, and a weight-4 codeword, so it is exactly 4. A failed
+  property fails ``prepare`` and the test. It then writes one vector file per width.
+  Checks, for (16,11) and (19,13) headers and (39,32) and (72,64) payloads: the encoder
+  output for all zeros, all ones, walking ones and walking zeros, and for every data word of
+  the 11- and 13-bit codes or 4,096 random words (fixed seed) of the 32- and 64-bit codes;
+  each such codeword decoded clean (syndrome 0, no flag, unchanged); for nine codewords (all
+  zeros, all ones, two alternating patterns, five random) every single-bit error position and
+  every double-bit error pair of the whole codeword, data and check bits: syndrome, corrected
+  codeword and data, ``single_o`` and ``double_o`` against the reference; independently of the
+  file's expected fields, a single error is corrected back to the error-free codeword and a
+  double error is passed through unchanged; the bench's check-bit count
+  (``ori_pkg::secded_chk_w``) equals the reference's; the number of vectors read equals the
+  number written. Figures: ``RESULT secded_<n>_<k>_single_positions``, ``_double_positions``
+  (distinct positions checked, target all ``n`` and ``n(n-1)/2``), ``_single_checked`` and
+  ``_double_checked`` (vectors).
+  Not checked: errors of three or more bits (the code may miscorrect them, as the flit document
+  states); data widths other than the four shipped ones; logic depth or timing.
+
+``fifo_random``
+  Requirement: common-cell document ``ori_fifo`` (handshakes, level, clear, no fall-through,
+  write and read in the same cycle); the house rule of reset under traffic.
+  Checks, for ``Depth`` 1, 2, 3 and 6 (16-bit entries), every cycle against a queue model:
+  ``wr_ready_o`` (low when full, also in a cycle with a read), ``rd_valid_o``, ``level_o``,
+  ``rd_data_o`` (oldest entry), no X on the outputs; a directed sequence (write and read
+  together when empty: the write is taken and readable only the next cycle; fill, then write
+  and read together when full: only the read is taken; clear while full with a write and a
+  read offered: the clear wins; refill and drain in order) run at the start and at the end;
+  random traffic in phases of different write and read rates (balanced, filling, draining,
+  both at 100 percent, writes only), a clear in 1 of 128 cycles with random traffic,
+  asynchronous reset asserted between edges under traffic twice (outputs empty while in reset,
+  traffic resumed from the empty state). Cover counters that must be nonzero: write and read
+  offered when full and when empty, write backpressure, read stall, clear with traffic, reset
+  under traffic, full.
+  Not checked: ``data_t`` other than a 16-bit vector; the contents of entries after a clear or
+  reset (only that they are no longer readable).
+
+``rr_arb_random``
+  Requirement: switch and VC allocation "round-robin among VCs of equal priority"; common-cell
+  document ``ori_rr_arb`` (grant one-hot or zero, only to requesters, highest level first,
+  first at or after the pointer, pointer moved by ``update_i`` only; levels above
+  ``NumLevels - 1`` count as the top level and ``prio_i`` is ignored with one level; pointer 0
+  after reset, as its implementation section states).
+  Checks, for ``NumReq`` 1, 3, 5 and 8, each with ``NumLevels`` 1 and 3, every cycle: ``gnt_o``,
+  ``gnt_valid_o`` and ``gnt_idx_o`` against a reference arbiter written from that text; on their
+  own: ``gnt_o`` one-hot0 and a subset of ``req_i``, no requester of a higher level passed over;
+  while all levels are equal, every requester that keeps requesting is granted within
+  ``NumReq`` used grants (``RESULT rr_arb_n<N>_l<L>_grants_to_serve``, the longest wait seen,
+  target at most ``NumReq``). Stimulus: a directed part (the reset pointer holds without
+  ``update_i``, a full rotation with all requesting, each requester alone), random requests,
+  levels (including values above the top level) and updates, phases in which a requester keeps
+  its request until granted, a phase where a lowest-level requester keeps requesting against
+  higher levels, ``update_i`` with no request, asynchronous reset under traffic. Cover counters
+  that must be nonzero: used and held grants, update without a request, pointer wrap, a lower
+  level passed over and a clamped level (three levels), reset under traffic.
+  Not checked: the speculative and non-speculative ordering of the switch allocator (a router
+  test); arbiters wider than 8 requesters.
+
+``credit_counter_random``
+  Requirement: "credit counters, zero-bubble credit return"; flit document "Credit flow
+  control" (one VC streams one flit per cycle over the 3-cycle loop); common-cell document
+  ``ori_credit_counter``.
+  Checks, for ``Depth`` 1, 3, 4 and 6, every cycle against a counter model: ``count_o`` (reset
+  value ``Depth``, minus a consume, plus a return), ``avail_o`` (count above 0 or a credit
+  arriving: zero bubble), ``full_o``, count never above ``Depth``, no X. Stimulus: a directed
+  drain to 0, a cycle without credit (``avail_o`` low), consumes of a credit arriving at count 0
+  (count stays 0), refill; random consumes and returns at several rates, legal only (a consume
+  with ``avail_o``, a return while a credit is outstanding); a loop phase in which every credit
+  returns exactly 3 cycles after its consume and the sender consumes whenever it can
+  (``RESULT credit_counter_d<D>_loop3_rate``, target 1.000 flits/cycle for ``Depth`` >= 3);
+  asynchronous reset under traffic (count back to ``Depth`` while in reset). Cover counters
+  that must be nonzero: zero-bubble consume, stall at 0, consume and return together above 0
+  (``Depth`` > 1), full, reset under traffic.
+  Not checked: illegal stimulus (a consume without credit, a return with none outstanding);
+  the cell's assertions for these cases are not exercised by this test.

@@ -1,0 +1,5 @@
++incdir+dv/tb/router
+dv/common/ori_model_dpi_pkg.sv
+dv/tb/router/ori_router_ctl_if.sv
+dv/tb/router/ori_router_tb_pkg.sv
+dv/tb/router/tb.sv
