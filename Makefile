@@ -41,7 +41,10 @@ lint-slang:
 
 lint-format:
 	@echo "verible-verilog-format --verify: $(words $(SV_FILES)) files"
-	@verible-verilog-format --flagfile lint/verible_format.flags --verify $(SV_FILES)
+	@bad=0; for f in $(SV_FILES); do \
+	  verible-verilog-format --flagfile lint/verible_format.flags --verify $$f > /dev/null 2>&1 \
+	    || { echo "not formatted: $$f"; bad=1; }; \
+	done; [[ $$bad -eq 0 ]]
 
 # ---------------------------------------------------------------------------------------------
 # Tests run in parallel; the summary counts every test. A test listed in $(KNOWN_FAILING)

@@ -22,8 +22,7 @@ expected codewords, syndromes and rebuilt headers from the bench's own SECDED co
 counted from the cycle a flit is visible on the input link to the cycle it is visible on the
 output link (which the next router sees): 2 per the router specification, "Pipeline".
 
-``router_random_edge_r5``, ``router_random_edge_r0``, ``router_random_edgeyx_r6``,
-``router_random_hub_r0``, ``router_random_hub_r4``, ``router_random_hub_r5``
+``router_random_edge_r5``, ``router_random_edge_r0``, ``router_random_edgeyx_r6``, ``router_random_hub_r0``, ``router_random_hub_r4``, ``router_random_hub_r5``
   Requirement: router input unit, route computation (XY, YX, up-down from the reset-default
   tables), VC and switch allocation, crossbar and output unit, credit flow control, 2-cycle
   routers; router specification "Pipeline", "Route computation", "Allocation", "Credits and
@@ -101,7 +100,7 @@ counted from the handshake cycle (``inj_valid_i && inj_ready_o``) to the cycle t
   returned credit usable in its cycle); ``inj_ready_o[c]`` exactly while the two-entry class
   queue (flits accepted and not yet on the link) is not full. Phases: zero load, single packets
   of 1 to 4 flits on each class, every flit exactly 1 cycle (``RESULT
-  ni_inject_latency_cfg*``, target 1); one class and then three classes streaming 16-flit
+  ni_inject_latency_*``, target 1); one class and then three classes streaming 16-flit
   packets with credits returned in the next cycle, 1 flit per cycle on the link (``RESULT
   ni_inject_throughput_1vc_*``, ``..._3vc_*``, target 1.0); 3,000 random packets of 1 to
   8 flits on the three classes, random gaps between packets, credit delays of 0 to 6 and 0 to 20

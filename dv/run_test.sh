@@ -26,7 +26,7 @@ if [[ -x "${src}/prepare" ]]; then
   fi
 fi
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j "${VERILATOR_JOBS:-2}" \
+    -Werror-USERFATAL --x-assign unique --x-initial unique -j "${VERILATOR_JOBS:-2}" \
     -CFLAGS "-O1 -std=c++17" -Mdir "${out}/obj" -o Vtb -f "${src}/test.f" \
     > "${out}/build.log" 2>&1; then
   echo "FAIL ${name}: build failed (${out}/build.log)"

@@ -1,0 +1,70 @@
+// tb (secded_vectors): ori_secded_enc and ori_secded_dec at the four shipped data widths,
+// (16,11) and (19,13) headers, (39,32) and (72,64) payloads, against the vector files that the
+// NumPy reference writes into the build folder (prepare). Every single- and double-bit error
+// position of nine codewords per width is checked.
+module tb;
+  import ori_tb_secded_pkg::*;
+
+  localparam int unsigned NumWidths = 4;
+  localparam int unsigned Widths[NumWidths] = '{11, 13, 32, 64};
+  localparam int unsigned TimeoutNs = 10_000_000;
+
+  bit          done  [NumWidths];
+  int unsigned errors[NumWidths];
+
+  for (genvar g = 0; g < NumWidths; g++) begin : g_width
+    localparam int unsigned DataW = Widths[g];
+    localparam int unsigned ChkW = ori_pkg::secded_chk_w(DataW);
+
+    ori_tb_secded_if #(
+        .DataW(DataW),
+        .ChkW (ChkW)
+    ) secded_if ();
+
+    ori_secded_enc #(
+        .DataW(DataW)
+    ) i_enc (
+        .data_i(secded_if.enc_data),
+        .cw_o  (secded_if.enc_cw)
+    );
+
+    ori_secded_dec #(
+        .DataW(DataW)
+    ) i_dec (
+        .cw_i      (secded_if.dec_cw_in),
+        .cw_o      (secded_if.dec_cw_out),
+        .data_o    (secded_if.dec_data),
+        .syndrome_o(secded_if.dec_syndrome),
+        .single_o  (secded_if.dec_single),
+        .double_o  (secded_if.dec_double)
+    );
+
+    initial begin : run
+      ori_tb_secded_checker #(DataW, ChkW) vec_checker;
+      vec_checker = new(secded_if, $sformatf("secded_%0d.vec", DataW));
+      vec_checker.run();
+      vec_checker.report();
+      errors[g] = vec_checker.errors;
+      done[g]   = 1'b1;
+    end
+  end
+
+  initial begin : main
+    int unsigned total_errors;
+    fork
+      begin
+        for (int unsigned i = 0; i < NumWidths; i++) wait (done[i]);
+      end
+      begin
+        #(TimeoutNs * 1ns);
+        $error("watchdog: the vector checks did not finish within %0d ns", TimeoutNs);
+      end
+    join_any
+    total_errors = 0;
+    for (int unsigned i = 0; i < NumWidths; i++) begin
+      if (!done[i]) total_errors++;
+      total_errors += errors[i];
+    end
+    ori_tb_util_pkg::ori_tb_finish(total_errors);
+  end
+endmodule
