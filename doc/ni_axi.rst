@@ -111,7 +111,8 @@ with RLAST on the last, each with RRESP DECERR; the local response comes only af
 transactions of the same AXI ID and direction have completed (the local responder counts as a
 destination of its own in the same-ID rule below). Node registers: region ``i`` at
 ``0x000 + 16 * i``: ``+0`` base, ``+4`` limit, ``+8`` ``{enable[31], dest[4:0]}``; 32-bit
-addresses; the driver reprograms regions only while the MI is quiet.
+addresses; the driver reprograms regions only while the MI is quiet. A write of a destination
+beyond the router count answers ``err`` and is not applied.
 
 Burst legality
 ~~~~~~~~~~~~~~
@@ -120,7 +121,9 @@ Answered locally with SLVERR (never entering the network), after earlier same-ID
 and counted as a protocol error: AxLEN above 15; WRAP with a length other than 2, 4, 8 or 16
 beats; AxSIZE above ``log2(StrbW)``; an INCR burst that crosses a 4 KiB boundary; a FIXED burst
 longer than 16 beats is covered by the first rule. A WRAP start address that is not aligned to
-the transfer size is also SLVERR.
+the transfer size is also SLVERR, and so is the reserved AxBURST value 3. An illegal burst
+whose address also misses the map is answered SLVERR. A locally answered write whose WLAST
+disagrees with its AxLEN keeps its DECERR or SLVERR and is logged as a protocol error.
 
 Outstanding table and tags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -130,9 +133,10 @@ Outstanding table and tags
 * A tag (4 bits) names an active (direction, AXI ID) at this MI; all outstanding transactions of
   one (direction, ID) share its tag, and the tag is free again when the last of them completes.
   A tag entry holds direction, AXI ID, destination (or local) and a count.
-* A request whose (direction, ID) is active with a different destination stalls (AxREADY low)
-  until the active ones complete; same (direction, ID) and destination goes ahead with the same
-  tag.
+* A request whose (direction, ID) is active with a different destination waits at the issue
+  stage until the active ones complete (AxREADY falls when the request queue behind it fills);
+  same (direction, ID) and destination goes ahead with the same tag. Later requests of the same
+  direction wait behind it, in order.
 * Per tag, responses return in order (the SI keeps one AXI ID per tag), so a B or an R packet
   with tag ``t`` belongs to the oldest outstanding transaction of tag ``t``.
 * Each transaction entry holds direction, tag, ``len`` and a timer field (the timeout is part
@@ -149,7 +153,9 @@ Write path
 * A burst whose WLAST comes before beat ``len + 1`` is completed with WSTRB 0 beats; one whose
   WLAST is missing at beat ``len + 1`` has its extra beats consumed up to WLAST and dropped.
   Either case is logged as a protocol error and the B is SLVERR.
-* B: from VC0, matched by tag; BID = the tag's AXI ID; a poisoned B flit answers SLVERR.
+* B: from VC0, matched by tag; BID = the tag's AXI ID. A poisoned B flit whose tag names an
+  active network write completes the oldest write of that tag with SLVERR; otherwise it is
+  discarded and logged, and the timeout resolves the transaction.
 
 Read path
 ~~~~~~~~~
@@ -208,7 +214,7 @@ An AXI4 manager port facing a subordinate.
   change inside a burst starts a new packet.
 * Writes: AWs always drain from VC2 into the pending-write store, one FIFO per source sized to
   the MI outstanding limit, so it cannot fill (through ``ori_tech_ram_1p`` where it exceeds
-  4,096 bits). Per source, W packets arrive in AW order; a W packet is matched to the oldest
+  4,096 bits, or ``ori_tech_ram_2p``). Per source, W packets arrive in AW order; a W packet is matched to the oldest
   pending AW of its source. A W packet whose AW has not arrived yet is held at the head of the
   VC1 ejection buffer until it arrives, which it must, since VC2 always drains. The AW is issued
   (within 16 outstanding writes) when its W packet is at hand, and its beats follow.
@@ -217,7 +223,12 @@ An AXI4 manager port facing a subordinate.
   source's pending-write store, so its W packet is drained; the manager side is resolved by
   the timeout.
 * B and R responses of the subordinate go back on VC0 to the source named by the ID's upper
-  bits, with the tag of its lower bits.
+  bits, with the tag of its lower bits. An R packet also ends where the subordinate interleaves
+  beats of another ID. The W head carries the first beat's WUSER, which the SI drives on every
+  beat; an R packet's ``user`` is the RUSER of its first beat. A B for a burst with a poisoned
+  or missing beat is SLVERR whatever the subordinate answered. A W head whose ``beats_m1``
+  differs from its AW's ``len`` is answered SLVERR (the AW's ``len`` is used).
+* A request whose head flit is poisoned is treated as the type its received type bit gives.
 
 AXI4-Lite SI
 ~~~~~~~~~~~~
@@ -225,7 +236,8 @@ AXI4-Lite SI
 ``Lite = 1``: each burst is split into single transfers with the INCR, WRAP or FIXED address
 sequence; a write burst returns one B with the worst response (DECERR over SLVERR over OKAY), a
 read burst each R beat as it comes; order is kept with a FIFO of {source, tag}. An exclusive
-access (AxLOCK) gets OKAY, which tells the manager it failed.
+access (AxLOCK) gets OKAY, which tells the manager it failed. Toward the AXI4-Lite subordinate,
+AxSIZE is the full data width and WLAST is 1.
 
 Events
 ------
@@ -240,3 +252,315 @@ Throughput
 No interface may limit one manager streaming 16-beat bursts with 8 outstanding: the packer and
 unpacker move one flit per NoC cycle, the address decode and tag lookup are pipelined, and
 buffers hold two whole bursts.
+
+MI microarchitecture
+--------------------
+
+This section describes the implementation of ``ori_ni_mi`` (``rtl/ni``, file list
+``rtl/ni/ni_mi.f``); the port list and the behaviour above are unchanged. Direction index 0 is
+the write (AW) direction and 1 the read (AR) direction throughout.
+
+Modules
+~~~~~~~
+
+=========================  =====================================================================
+module                     function
+=========================  =====================================================================
+``ori_ni_mi``              top: AXI4-Lite field mapping, issue stage, wiring, event pulses
+``ori_ni_mi_req_front``    per direction a two-entry AXI queue and the registered decode stage
+``ori_ni_mi_decode``       16 address regions, two parallel lookup ports, node registers
+``ori_ni_mi_check``        burst legality, combinational
+``ori_ni_mi_tags``         tag table and outstanding table
+``ori_ni_mi_req_pack``     request queue and VC2 serializer
+``ori_ni_mi_wbuf``         W buffer of 16 beats with segment bookkeeping
+``ori_ni_mi_w_pack``       W order queue and VC1 packer, WLAST mismatch handling
+``ori_ni_mi_local_rsp``    local DECERR and SLVERR responses
+``ori_ni_mi_rsp_unpack``   VC0 unpacker: B and R, poison, truncated and unattributable packets
+``ori_ni_mi_rsp_merge``    merge with the local responses, ID lookup, B and R output queues
+=========================  =====================================================================
+
+Request path
+~~~~~~~~~~~~
+
+* AXI queue: an ``ori_fifo`` of two entries per direction; AxREADY is its not-full flag, a
+  register. AxREGION is dropped. With ``Lite = 1`` the entry is written with ID 0, AxLEN 0,
+  AxSIZE ``log2(StrbW)`` and INCR.
+* Decode stage: the queue front goes through the region compare (per region
+  ``base <= addr <= limit`` and ``enable``; a priority select gives the lowest matching index)
+  and the burst check, and the result is registered with the request as ``{request, dest,
+  local, resp}``. A request that fails the burst check is local with SLVERR, also where its
+  address misses; otherwise a miss is local with DECERR. The decode register reloads in the
+  cycle its request issues, so one request per cycle and direction passes.
+* Issue stage: both decoded requests are looked up in the tag table in parallel. A direction
+  may issue when a slot is free, its (direction, ID) has no active tag toward another
+  destination (the local responder counts as a destination of its own), and its next queue
+  has room (request queue for a network request, W order queue for every AW, local read queue
+  for a local AR). A two-input round-robin (``ori_rr_arb``) grants one direction per cycle. A
+  request that may not issue holds the decode register; AxREADY then falls once the AXI queue
+  behind it is full, and later requests of that direction wait behind it.
+* Zero-load latency: an AW or AR accepted in cycle ``t`` is in the decode register in ``t+2``,
+  issues in ``t+2`` and its first flit is offered to the flit port in ``t+3``.
+
+Tag and outstanding tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Tag table, 16 entries indexed by tag: direction, AXI ID, destination, local flag (fields
+  without reset, written when a free tag is taken), a count of outstanding transactions and a
+  head sequence number (reset). A tag is active while its count is nonzero.
+* Lookup: one comparator per tag on ``(active, direction, ID)``; at most one matches
+  (assertion ``IdMatchOneHot``). A hit with the same destination reuses the tag, a hit with
+  another destination is a conflict, no hit takes the lowest free tag. A free tag always
+  exists while a slot is free, since each active tag holds at least one slot.
+* Outstanding table, ``Cfg.mi_outstanding`` slots: valid (reset), direction, tag, sequence,
+  ``len``, a W error bit and an 8-bit timer field. The timer field is written zero at
+  allocation and not advanced: it is reserved for the timeout of the reliability
+  specification, which is not implemented in this unit. A transaction takes the lowest free
+  slot and the sequence ``head + count`` of its tag.
+* Completion: responses of one tag complete in order, so a completion of tag ``t`` frees the
+  slot whose tag is ``t`` and whose sequence is the tag's head sequence (one comparator per
+  slot), decrements the count and advances the head. Two completion ports per cycle (one B,
+  one R; they name different tags since a tag has one direction) and one allocation, which may
+  name either of those tags.
+* Lookups read the registered tables: an allocation or completion in cycle ``t`` is seen by the
+  lookup in ``t+1``, so back-to-back requests of one ID need no forwarding.
+
+Write path
+~~~~~~~~~~
+
+* W buffer: 16 entries in flops (data, strobes, WUSER, last), written whenever WVALID is high
+  and the buffer is not full, before or after the AW. A segment is the run of beats up to and
+  including a WLAST (every beat with ``Lite = 1``). Each entry also holds its index within its
+  segment (saturating at 16) and whether every strobe of the segment up to and including it is
+  set; a counter holds the number of stored WLAST beats.
+* W order queue: an ``ori_fifo`` of ``Cfg.mi_outstanding`` entries ``{slot, tag, dest, len,
+  local, resp}``, written at AW issue. The W packer works on its front entry and keeps the
+  buffer head at the start of a segment, so a burst is always the head segment.
+* Store-and-forward: with ``len`` from the front entry, the burst is complete when the entry at
+  ``head + len`` is stored (its segment index tells whether it still belongs to the head
+  segment) or when a WLAST is stored at all (the segment ended early). ``partial`` is the
+  inverted all-strobes flag of the entry at ``head + len``, or 1 when the segment ended early;
+  a mismatch is an entry at ``head + len`` without WLAST, or an early end. These are
+  combinational reads of the flop array at one offset, no search.
+* Packet: the head flit is offered in the cycle the burst is complete; then the strobe flits
+  (``FlitW / StrbW`` beats each; beats past ``len`` or past the early WLAST read as zero),
+  then ``len + 1`` beats of ``DataW / FlitW`` flits. After an early WLAST the remaining beats
+  are sent as zero data (their strobes are zero). Without WLAST at beat ``len + 1`` the packer
+  drops the following beats up to WLAST. A mismatch sets the W error bit of the transaction's
+  slot at the head flit and pulses ``proto_err``; its B is then answered SLVERR. The next
+  burst's head flit follows the previous tail in the next cycle.
+* Local writes: the packer takes the beats up to WLAST and pushes ``{tag, resp}`` into the local
+  responder with the last beat, so the local B follows the last W beat. A local write whose
+  WLAST is not at beat ``len + 1`` pulses ``proto_err`` and keeps its DECERR or SLVERR.
+
+Response path
+~~~~~~~~~~~~~
+
+* Unpacker (VC0): a B must be a single flit whose tag is active for a network write; its poison
+  answers SLVERR. An R head must be unpoisoned and name an active network read tag; its
+  ``resp``, ``beats_m1``, ``last`` and ``user`` are registered and the beats follow, one R beat
+  per beat flit (combinational from the ejection channel; the low parts are registered when a
+  beat spans several flits). A poisoned beat flit makes its beat SLVERR. A tail before the
+  announced beats are complete ends the packet: the remaining beats are generated with SLVERR
+  and zero data, RLAST in place. A packet with a poisoned head, an inactive or mismatched tag
+  or a stray non-head flit is drained to its tail and pulses ``discard``; flits after the
+  announced beats are drained the same way. ``poison_rsp`` pulses once per poisoned B and once
+  per R packet with a poisoned or missing beat.
+* Merge: B from the network and from the local responder by round robin per response; R by
+  round robin per packet (a network R packet or a local burst keeps the channel to its final
+  beat). The AXI ID is read from the tag table by tag; the B response becomes SLVERR when the
+  completing slot has its W error bit set. Each goes into a two-entry ``ori_fifo`` toward the
+  AXI port (registered ready on both sides).
+* Completion is signalled when a B or an RLAST beat enters its output queue; responses stay in
+  order behind that point, so the tag may be reused at once. R beats of different AXI IDs may
+  interleave at packet boundaries (AXI4 allows read data interleaving across IDs); beats of
+  one ID do not, since a tag is active toward one destination at a time.
+* VC1 and VC2 carry nothing toward an MI; a flit that arrives there is taken and a head pulses
+  ``discard``. Nothing is injected on VC0.
+
+Events
+~~~~~~
+
+Two sources of one ``ni_evt_t`` kind in one cycle (illegal burst at issue and WLAST mismatch in
+the W packer; discards on VC0, VC1 and VC2) are held in a 4-bit pending count per kind and
+pulsed in the following cycles, so every event reaches the counters.
+
+Throughput
+~~~~~~~~~~
+
+* Requests: one per cycle over both directions through the issue stage.
+* W: one beat per cycle into the W buffer; one flit per cycle into the flit port. A burst of 16
+  full-strobe beats costs 17 VC1 flits (19 with partial strobes on the edge fabric), so in NoC
+  cycles the W channel sustains at most 16 of 17 cycles; at the endpoint clock (400 MHz
+  against 500 MHz) this is above one beat per endpoint cycle.
+* R: one beat per cycle from VC0 to the AXI port; a 16-beat packet costs 17 VC0 flits.
+* No make target measures the MI's throughput on its own yet; the requirement's figure (90 %
+  data-channel utilization at the endpoint clock) is to be measured end to end by the test
+  suite.
+
+Assertions
+~~~~~~~~~~
+
+Elaboration checks on every type parameter width, the configuration (``cfg_is_legal``), the
+reset address map fitting ``axi_addr_w``, ``DataW`` a power-of-two multiple of ``FlitW`` with
+strobes fitting a flit. Concurrent assertions on the tag lookup (one match), allocation on a
+free slot and a free or hit tag, completion on an active tag of the right direction finding
+exactly one slot, queue pushes only when ready, held valid on every output handshake, W buffer
+level and pop, decode-stage issue only when valid, node register acknowledge timing, and
+bounded event counts. AXI inputs that the MI relies on (valid held until ready) are written as
+assumptions.
+
+SI microarchitecture
+--------------------
+
+This section describes the implementation of ``ori_ni_si`` (``rtl/ni``, file list
+``rtl/ni/ni_si.f``). The behaviour is the one specified above ("Packet layouts", "Subordinate
+interface (SI)"); where the specification leaves a choice, the choice made is stated here. All
+units run in the NoC clock; control state is reset, datapath registers are loaded with enables.
+
+.. code-block:: text
+
+   ej VC2 -> ori_ni_si_req_unpack -+-> AR queue ------------------------------+
+                                   '-> ori_ni_si_wstore (per-source FIFOs)    |
+   ej VC1 -> ori_ni_si_w_unpack <--- oldest AW of the source                  |
+               |  beats                 | popped AW (t+1)                     v
+               '--> ori_ni_si_issue: W queue, AW queue (bypass), AR queue -> AXI AW W AR
+                                        | allocation      [ori_ni_si_lite when Lite = 1]
+                    ori_ni_si_btrack <--+-------------------------------- AXI B
+                    ori_ni_si_rbuf   <----------------------------------- AXI R
+   inj VC0 <- ori_ni_si_rsp_pack <- B queue, R descriptors and beats
+
+Internal types are declared once in ``ori_ni_si`` from the configuration and passed down as type
+parameters: ``req_t`` is the request packet layout itself (so a request payload is cast, not
+re-packed), ``src_req_t`` adds the source node, ``w_beat_t`` is a W beat with its error flag,
+``b_rsp_t`` and ``r_desc_t`` carry the response fields to the packer.
+
+Request unpacker (``ori_ni_si_req_unpack``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``ReqFlits = ceil($bits(req_t) / FlitW)`` (1 on the edge fabric, 2 on the hub). Flits before
+  the tail are stored in an assembly register; at the tail the request is complete, combinational
+  from the tail flit.
+* AR: offered to the AR queue (two entries); only a complete AR can hold VC2 (``ej_ready`` low
+  while the queue is full). AW: written to the pending-write store in the same cycle, never
+  refused, so VC2 drains behind any AR that the read limit holds back once the reads complete.
+* A poisoned flit, or a packet with fewer than ``ReqFlits`` flits (a truncated one), makes the
+  request untrusted: an AR is dropped, an AW is stored with the discard mark; ``evt_o.discard``
+  pulses for both. The type bit used is the received one (see the open points below).
+
+Pending-write store (``ori_ni_si_wstore``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* One FIFO per manager interface of the configuration (``ori_pkg::num_mi``; a constant table
+  maps the source node to its index), ``Cfg.mi_outstanding`` entries each, all in one array
+  addressed ``{source index, slot}`` with the slot rounded up to a power of two. Per source a
+  write pointer, a read pointer and a count in flops; no search of the array.
+* The array holds ``req_t``. It is an ``ori_tech_ram_2p`` when ``num_mi * mi_outstanding *
+  $bits(req_t)`` exceeds 4,096 bits (edge fabric: 8 x 16 x 63 = 8,064 bits; one write port for
+  the AWs, one read port for the matches), flops with a registered read otherwise (hub: 3 x 16 x
+  63 = 3,024 bits). A discard-marked AW is not written to the array.
+* Beside the array, per slot in flops: AxLEN[3:0] and the discard mark (5 bits, 640 flops on the
+  edge fabric). The W unpacker reads them combinationally for the oldest entry of the head flit's
+  source, so matching a W head needs no RAM access and costs no cycle.
+* A slot is read only after its count (a register) shows it, so the RAM never reads a word in the
+  cycle it is written. The popped AW appears on ``aw_valid_o`` one cycle after the pop.
+  Assertions: no push to a full FIFO (``NoOverflow``), no pop from an empty one, pushes only from
+  manager nodes, AxLEN below 16.
+
+W unpacker (``ori_ni_si_w_unpack``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* States ``Head``, ``Strb``, ``Data``, ``Fill``, ``Drain``. In ``Head`` the head flit is taken
+  only when its source has a pending AW and, unless that AW is discard-marked, a write slot is
+  free (``slot_avail_i`` from the issue unit); otherwise it stays at the front of VC1.
+* The burst length is the AW's (AxLEN from the store): the subordinate sees exactly
+  ``len + 1`` beats with WLAST on the last. The head's ``beats_m1`` is compared with it; a
+  mismatch answers SLVERR.
+* ``partial``: ``(len >> log2(FlitW / StrbW)) + 1`` strobe flits fill a strobe register of 16
+  beats; each beat reads its slice. Full strobes otherwise. Beats: ``n = DataW / FlitW`` flits,
+  the low parts registered, the beat pushed with its last flit (``ej_ready`` low on that flit
+  until the W queue has room). ``n`` is a power of two with ``FlitW / StrbW >= 1`` (checked at
+  elaboration).
+* Errors: a poisoned part makes its beat WSTRB 0; a poisoned strobe flit zeroes its strobes; a
+  poisoned head zeroes every strobe of the burst and its flits are counted as beats, since the
+  ``partial`` bit cannot be trusted; a tail before the last beat leads to ``Fill`` (WSTRB 0
+  beats up to ``len``, the partly received beat included); flits after the last beat are drained
+  (``Drain``). Any of them sets the error flag carried on the last beat (B SLVERR) and pulses
+  ``evt_o.poison_rsp``. A discard-marked AW drains its W packet in ``Drain`` and issues nothing.
+* No bubble: the head is taken in one cycle and the next flit in the next; the next head follows
+  the tail in the next cycle.
+
+Issue (``ori_ni_si_issue``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ID = ``{source, tag}`` zero-extended to ``Cfg.axi_id_w``; AxREGION 0; the other fields as
+  carried.
+* Reads: ``ar_valid`` is the AR queue's front while fewer than ``Cfg.si_outstanding`` reads are
+  outstanding (AR handshake to the R beat with RLAST taken into the R buffer).
+* Writes: a write slot is taken at the match (``match_o``) and freed when its B is retired;
+  ``slot_avail_o`` is ``count < si_outstanding`` and room in the four-entry AW queue for this AW
+  and the one still on its way from the store. An AW that finds the AW queue empty is offered in
+  the cycle it leaves the store (bypass) and enters the queue only when not taken; so the AW
+  reaches the subordinate one cycle before the first W beat of its burst, and a subordinate
+  that raises WREADY after taking the AW streams without a gap between bursts.
+* W beats leave through a two-entry W queue in match order, which is AW order; they never wait
+  for the AW handshake (AXI4 lets a subordinate wait for WVALID before AWREADY).
+
+Write tracking and B (``ori_ni_si_btrack``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A table of ``Cfg.si_outstanding`` entries ``{valid, {source, tag}, err, older}`` is allocated
+  (lowest free entry) when the store delivers an AW. ``older`` is the set of valid entries with
+  the same ID at allocation; a freed entry's bit is cleared in every ``older`` when it is
+  allocated again.
+* The W bursts leave in allocation order, so an order queue of entry indices names the entry of
+  each burst; the handshake of its last beat records the burst's error flag.
+* A B of ID ``x`` belongs to the valid entry of ID ``x`` whose ``older`` set has no valid entry
+  (AXI4 keeps the B of one ID in order): one comparison per entry, a one-hot hit (assertion
+  ``HitOneHot0``). The B goes to a two-entry B queue with SLVERR when ``err`` is set, else the
+  subordinate's BRESP; BUSER as received. Source and tag are the ID's upper and lower bits.
+
+R buffer (``ori_ni_si_rbuf``) and response packer (``ori_ni_si_rsp_pack``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Beat queue of 32 beats (two whole 16-beat bursts, RDATA only; ``ori_fifo``, 2,048 bits on the
+  edge fabric) and a descriptor queue of four packets.
+* Consecutive beats of one ID and one RRESP form a run; a run closes at RLAST, or when a beat of
+  another ID or RRESP arrives: that beat waits one cycle (``r_ready`` low) while the open run's
+  descriptor is written, then starts a new run. A closed run is one R packet: ``{source, tag,
+  resp, beats_m1, last = RLAST seen, RUSER of its first beat}``. Store-and-forward follows: a
+  descriptor exists only when all of its beats are buffered.
+* The packer arbitrates round-robin (``ori_rr_arb``) between the B queue and the R descriptors
+  between packets, then sends the R packet whole (head, ``n`` flits per beat, low part first),
+  since the flit port needs a class's packet as consecutive flits. The next head follows the
+  tail in the next cycle.
+
+AXI4-Lite conversion (``ori_ni_si_lite``, ``Lite = 1``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Placed between the SI core (which works as for AXI4) and the AXI port. Per direction a split
+  register ``{address, len, size, burst, prot}`` and a transfer count; a burst is taken from the
+  core in the cycle the previous one's last transfer is accepted, so transfers follow at one per
+  cycle. Next address: FIXED the same; INCR the aligned address plus ``2^size``; WRAP the same
+  with the bits inside ``(len + 1) * 2^size`` wrapping; computed on the low 12 bits (an INCR
+  burst never crosses 4 KiB, a WRAP region is at most 2 KiB).
+* Per direction an order FIFO ``{ID, len}`` of ``Cfg.si_outstanding`` entries, written as the
+  burst is taken. Writes: B responses are counted; the final one gives one B with the worst
+  response (DECERR over SLVERR over OKAY). Reads: each R beat goes to the core with the FIFO's
+  ID, RLAST on beat ``len + 1``. EXOKAY is returned as OKAY, so an exclusive access is
+  answered OKAY.
+* Lite port: ID 0, AxLEN 0, AxSIZE the full data width, INCR, no lock, cache, QoS, region or
+  user; WLAST 1. The Lite response ID, RLAST and user fields are ignored.
+
+Latency and throughput
+~~~~~~~~~~~~~~~~~~~~~~
+
+Zero-load, NoC cycles, from the cycle a flit is taken from the flit port or a beat from the AXI
+port: AR ``t+1``; AW ``t+1`` after its W head, first W beat ``t+2``; B flit ``t+1`` after the
+B; R head ``t+1`` after the last beat of its packet (store-and-forward). Lite adds one cycle on
+AW and AR. The AXI outputs are queue registers except the bypassed AW (store read data through
+a multiplexer).
+
+Throughput by construction: every unit takes or sends one flit per cycle and one beat per
+cycle, the only per-packet cycle is a W packet's and an R packet's head flit, the R buffer
+holds two whole bursts and the pending-write store every outstanding AW. No make target
+measures the SI alone; the streaming figure of the requirements is measured on the top bench.

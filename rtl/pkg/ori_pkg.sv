@@ -39,15 +39,6 @@ package ori_pkg;
     MsgReq   = 2'd2
   } msg_class_e;
 
-  // Packet types carried in the first payload bits of a head flit (network interfaces).
-  typedef enum logic [2:0] {
-    PktAw = 3'd0,
-    PktAr = 3'd1,
-    PktW  = 3'd2,
-    PktB  = 3'd3,
-    PktR  = 3'd4
-  } pkt_type_e;
-
   typedef enum logic [1:0] {
     TopoMesh   = 2'd0,
     TopoRing   = 2'd1,
@@ -368,6 +359,18 @@ package ori_pkg;
     logic                 err;    // unmapped address or illegal write
     logic [NodeDataW-1:0] rdata;
   } node_rsp_t;
+
+  // Status-chain word (register specification, "Status chain"): a request travels from the
+  // master to the stop named by node; that stop replaces it with the response word.
+  typedef struct packed {
+    logic                 valid;
+    logic                 rsp;    // 0 request, 1 response
+    logic                 write;
+    logic                 err;    // response: unmapped address or no node
+    logic [MaxNodeW-1:0]  node;   // router index of the stop
+    logic [NodeAddrW-1:0] addr;
+    logic [NodeDataW-1:0] data;   // write data, or read data in a response
+  } chain_t;
 
   // Router node registers: route table entry (dest, phase) at RouteTblBase + 4*(2*dest+phase).
   // Write data [3:0] = {valid, port}; [8] set stores the entry with inverted parity

@@ -1,0 +1,606 @@
+// ori_ni_mi: manager interface, an AXI4 (Lite = 0) or AXI4-Lite (Lite = 1) subordinate port
+// facing a manager, in the NoC clock behind its clock crossing (AXI network interface
+// specification, "Manager interface (MI)").
+// Request path, per direction: two-entry AXI queue (AxREADY is its registered not-full flag),
+// decode stage (address regions and burst legality, registered), issue stage (tag lookup,
+// outstanding limit, same-ID destination rule; one request per cycle over both directions,
+// round-robin), then the request packer on VC2, or the local responder for DECERR and SLVERR.
+// A request that must wait holds the issue stage, and AxREADY falls when its queue fills.
+// Write data: W buffer of one burst, W packer on VC1 in AW order (store-and-forward).
+// Responses: VC0 unpacker, merged with local responses into two-entry B and R output queues.
+// Latency at zero load: AW or AR accepted in cycle t reaches the flit port in cycle t+3 (queue,
+// decode, issue, packer queue); a response flit taken in cycle t is on the AXI port in t+1.
+// Throughput: one request per cycle into the issue stage, one flit per cycle per class into
+// the flit port, one R and one W beat per cycle on the AXI port.
+`include "ori_assert.svh"
+
+module ori_ni_mi #(
+    parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
+    parameter  int unsigned   NodeId     = 0,
+    parameter  bit            Lite       = 1'b0,                  // AXI4-Lite variant
+    parameter  type           axi_req_t  = logic,
+    parameter  type           axi_rsp_t  = logic,
+    parameter  type           ni_flit_t  = logic,
+    localparam int unsigned   NumClasses = ori_pkg::NumClasses
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    // AXI4 subordinate port (NoC clock side of the clock crossing)
+    input  axi_req_t                            axi_req_i,
+    output axi_rsp_t                            axi_rsp_o,
+    // NI flit port, indexed by ori_pkg::msg_class_e
+    output logic               [NumClasses-1:0] inj_valid_o,
+    input  logic               [NumClasses-1:0] inj_ready_i,
+    output ni_flit_t           [NumClasses-1:0] inj_flit_o,
+    input  logic               [NumClasses-1:0] ej_valid_i,
+    output logic               [NumClasses-1:0] ej_ready_o,
+    input  ni_flit_t           [NumClasses-1:0] ej_flit_i,
+    // Node registers (address regions)
+    input  ori_pkg::node_req_t                  node_req_i,
+    output ori_pkg::node_rsp_t                  node_rsp_o,
+    // Events for counters and error logs
+    output ori_pkg::ni_evt_t                    evt_o
+);
+
+  localparam int unsigned AddrW = Cfg.axi_addr_w;
+  localparam int unsigned DataW = Cfg.axi_data_w;
+  localparam int unsigned StrbW = DataW / 8;
+  localparam int unsigned IdW = Cfg.axi_id_w;
+  localparam int unsigned UserW = Cfg.axi_user_w;
+  localparam int unsigned FlitW = Cfg.flit_data_w;
+  localparam int unsigned NodeW = ori_pkg::node_w(Cfg);
+  localparam int unsigned TagW = ori_pkg::TagW;
+  localparam int unsigned NumTags = ori_pkg::NumTags;
+  localparam int unsigned BeatsW = ori_pkg::BeatsW;
+  localparam int unsigned SlotW = ori_pkg::clog2_min1(Cfg.mi_outstanding);
+  localparam int unsigned StrbIdxW = ori_pkg::clog2_min1(ori_pkg::MaxBurstBeats * StrbW / FlitW);
+  localparam int unsigned MaxSize = $clog2(StrbW);
+  localparam int unsigned NumDir = 2;
+  localparam int unsigned DirW = 0;  // index of the write direction (AW)
+  localparam int unsigned DirR = 1;  // index of the read direction (AR)
+  localparam int unsigned AxChanW = IdW + AddrW + 8 + 3 + 2 + 1 + 4 + 3 + 4 + 4 + UserW;
+  localparam int unsigned ReqW = 2 * AxChanW + (DataW + StrbW + 1 + UserW) + 5;
+  localparam int unsigned RspW = (IdW + 2 + UserW) + (IdW + DataW + 2 + 1 + UserW) + 5;
+
+  `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
+  `ORI_ASSERT_INIT(NodeIdInRange, NodeId < ori_pkg::num_routers(Cfg))
+  `ORI_ASSERT_INIT(AxiReqTypeWidth, $bits(axi_req_t) == ReqW)
+  `ORI_ASSERT_INIT(AxiRspTypeWidth, $bits(axi_rsp_t) == RspW)
+  `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + FlitW)
+  `ORI_ASSERT_INIT(ClassIndices,
+                   (ori_pkg::MsgRsp == 0) && (ori_pkg::MsgWdata == 1) && (ori_pkg::MsgReq == 2))
+
+  // Address-channel request as the MI keeps it (AxREGION is not carried).
+  typedef struct packed {
+    logic [IdW-1:0]   id;
+    logic [AddrW-1:0] addr;
+    logic [7:0]       len;
+    logic [2:0]       size;
+    logic [1:0]       burst;
+    logic             lock;
+    logic [3:0]       cache;
+    logic [2:0]       prot;
+    logic [3:0]       qos;
+    logic [UserW-1:0] user;
+  } ax_t;
+
+  // Decoded request: destination, or local with the response it gets.
+  typedef struct packed {
+    ax_t              ax;
+    logic [NodeW-1:0] dest;
+    logic             local_rsp;
+    logic [1:0]       resp;
+  } dec_t;
+
+  // ------------------------------------------------------------------------------------------
+  // AXI address queues. AXI4-Lite requests become one beat of the full data width, INCR, ID 0.
+  // ------------------------------------------------------------------------------------------
+  ax_t  [NumDir-1:0] ax_in;
+  logic [NumDir-1:0] ax_valid_in;
+  logic [NumDir-1:0] ax_ready;
+
+  always_comb begin : ax_input
+    ax_in[DirW] = '{
+        id: axi_req_i.aw.id,
+        addr: axi_req_i.aw.addr,
+        len: axi_req_i.aw.len,
+        size: axi_req_i.aw.size,
+        burst: axi_req_i.aw.burst,
+        lock: axi_req_i.aw.lock,
+        cache: axi_req_i.aw.cache,
+        prot: axi_req_i.aw.prot,
+        qos: axi_req_i.aw.qos,
+        user: axi_req_i.aw.user
+    };
+    ax_in[DirR] = '{
+        id: axi_req_i.ar.id,
+        addr: axi_req_i.ar.addr,
+        len: axi_req_i.ar.len,
+        size: axi_req_i.ar.size,
+        burst: axi_req_i.ar.burst,
+        lock: axi_req_i.ar.lock,
+        cache: axi_req_i.ar.cache,
+        prot: axi_req_i.ar.prot,
+        qos: axi_req_i.ar.qos,
+        user: axi_req_i.ar.user
+    };
+    if (Lite) begin
+      for (int unsigned d = 0; d < NumDir; d++) begin
+        ax_in[d].id    = '0;
+        ax_in[d].len   = '0;
+        ax_in[d].size  = 3'(MaxSize);
+        ax_in[d].burst = ori_pkg::AxiBurstIncr;
+      end
+    end
+    ax_valid_in[DirW] = axi_req_i.aw_valid;
+    ax_valid_in[DirR] = axi_req_i.ar_valid;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Request front end: address queues and the registered decode stage
+  // ------------------------------------------------------------------------------------------
+  dec_t [NumDir-1:0] dec_q;
+  logic [NumDir-1:0] dec_valid_q;
+  logic [NumDir-1:0] issue;
+
+  ori_ni_mi_req_front #(
+      .Cfg  (Cfg),
+      .ax_t (ax_t),
+      .dec_t(dec_t)
+  ) u_req_front (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ax_valid_i (ax_valid_in),
+      .ax_ready_o (ax_ready),
+      .ax_i       (ax_in),
+      .dec_valid_o(dec_valid_q),
+      .dec_o      (dec_q),
+      .issue_i    (issue),
+      .node_req_i (node_req_i),
+      .node_rsp_o (node_rsp_o)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Issue stage: tag lookup for both directions in parallel, then one grant per cycle.
+  // ------------------------------------------------------------------------------------------
+  logic [ NumDir-1:0][  IdW-1:0] lk_id;
+  logic [ NumDir-1:0][NodeW-1:0] lk_dest;
+  logic [ NumDir-1:0]            lk_local;
+  logic [ NumDir-1:0]            lk_hit;
+  logic [ NumDir-1:0]            lk_conflict;
+  logic [ NumDir-1:0][ TagW-1:0] lk_tag;
+  logic                          slot_avail;
+  logic [  SlotW-1:0]            free_slot;
+  logic [ NumDir-1:0]            path_ready;
+  logic [ NumDir-1:0]            can_issue;
+  logic                          issue_dir;
+  logic                          issue_valid;
+  dec_t                          sel;
+  logic [   TagW-1:0]            sel_tag;
+  logic                          sel_hit;
+  logic                          req_ready;
+  logic                          ord_ready;
+  logic                          lar_ready;
+
+  logic                          werr_set;
+  logic [  SlotW-1:0]            werr_slot;
+  logic                          cpl_b;
+  logic [   TagW-1:0]            cpl_b_tag;
+  logic                          cpl_b_werr;
+  logic                          cpl_r;
+  logic [   TagW-1:0]            cpl_r_tag;
+  logic [NumTags-1:0]            tag_active;
+  logic [NumTags-1:0]            tag_dir;
+  logic [NumTags-1:0]            tag_local;
+  logic [NumTags-1:0][  IdW-1:0] tag_id;
+  logic                          tags_idle;
+
+  always_comb begin : lookup_input
+    for (int unsigned d = 0; d < NumDir; d++) begin
+      lk_id[d]    = dec_q[d].ax.id;
+      lk_dest[d]  = dec_q[d].dest;
+      lk_local[d] = dec_q[d].local_rsp;
+    end
+  end
+
+  always_comb begin : issue_check
+    path_ready[DirW] = ord_ready && (dec_q[DirW].local_rsp || req_ready);
+    path_ready[DirR] = dec_q[DirR].local_rsp ? lar_ready : req_ready;
+    for (int unsigned d = 0; d < NumDir; d++) begin
+      can_issue[d] = dec_valid_q[d] && slot_avail && !lk_conflict[d] && path_ready[d];
+    end
+  end
+
+  ori_rr_arb #(
+      .NumReq   (NumDir),
+      .NumLevels(1)
+  ) u_issue_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (can_issue),
+      .prio_i     ('0),
+      .update_i   (issue_valid),
+      .gnt_o      (issue),
+      .gnt_idx_o  (issue_dir),
+      .gnt_valid_o(issue_valid)
+  );
+
+  assign sel     = dec_q[issue_dir];
+  assign sel_tag = lk_tag[issue_dir];
+  assign sel_hit = lk_hit[issue_dir];
+
+  ori_ni_mi_tags #(
+      .Cfg(Cfg)
+  ) u_tags (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lk_id_i      (lk_id),
+      .lk_dest_i    (lk_dest),
+      .lk_local_i   (lk_local),
+      .lk_hit_o     (lk_hit),
+      .lk_conflict_o(lk_conflict),
+      .lk_tag_o     (lk_tag),
+      .slot_avail_o (slot_avail),
+      .free_slot_o  (free_slot),
+      .alloc_i      (issue_valid),
+      .alloc_dir_i  (issue_dir),
+      .alloc_id_i   (sel.ax.id),
+      .alloc_dest_i (sel.dest),
+      .alloc_local_i(sel.local_rsp),
+      .alloc_hit_i  (sel_hit),
+      .alloc_tag_i  (sel_tag),
+      .alloc_len_i  (sel.ax.len),
+      .werr_set_i   (werr_set),
+      .werr_slot_i  (werr_slot),
+      .cpl_b_i      (cpl_b),
+      .cpl_b_tag_i  (cpl_b_tag),
+      .cpl_b_werr_o (cpl_b_werr),
+      .cpl_r_i      (cpl_r),
+      .cpl_r_tag_i  (cpl_r_tag),
+      .tag_active_o (tag_active),
+      .tag_dir_o    (tag_dir),
+      .tag_local_o  (tag_local),
+      .tag_id_o     (tag_id),
+      .idle_o       (tags_idle)
+  );
+
+  // Quiescence is read by the quiesce controller, which is outside this unit.
+  logic unused_tags_idle;
+  assign unused_tags_idle = tags_idle;
+
+  // ------------------------------------------------------------------------------------------
+  // Request packer (VC2)
+  // ------------------------------------------------------------------------------------------
+  logic req_valid;
+
+  assign req_valid = issue_valid && !sel.local_rsp;
+
+  ori_ni_mi_req_pack #(
+      .Cfg      (Cfg),
+      .ni_flit_t(ni_flit_t)
+  ) u_req_pack (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (req_valid),
+      .ready_o    (req_ready),
+      .read_i     (issue_dir),
+      .tag_i      (sel_tag),
+      .dest_i     (sel.dest),
+      .len_i      (sel.ax.len),
+      .size_i     (sel.ax.size),
+      .burst_i    (sel.ax.burst),
+      .lock_i     (sel.ax.lock),
+      .cache_i    (sel.ax.cache),
+      .prot_i     (sel.ax.prot),
+      .qos_i      (sel.ax.qos),
+      .user_i     (sel.ax.user),
+      .addr_i     (sel.ax.addr),
+      .inj_valid_o(inj_valid_o[ori_pkg::MsgReq]),
+      .inj_ready_i(inj_ready_i[ori_pkg::MsgReq]),
+      .inj_flit_o (inj_flit_o[ori_pkg::MsgReq])
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Write data: W buffer and W packer (VC1)
+  // ------------------------------------------------------------------------------------------
+  logic                ord_valid;
+  logic                wb_head_valid;
+  logic [   DataW-1:0] wb_head_data;
+  logic [   UserW-1:0] wb_head_user;
+  logic                wb_head_last;
+  logic                wb_pop;
+  logic [  BeatsW-1:0] wb_len;
+  logic                wb_complete;
+  logic                wb_partial;
+  logic                wb_mismatch;
+  logic [StrbIdxW-1:0] wb_strb_idx;
+  logic [   FlitW-1:0] wb_strb_flit;
+  logic                w_ready;
+  logic                lbp_valid;
+  logic                lbp_ready;
+  logic [    TagW-1:0] lbp_tag;
+  logic [         1:0] lbp_resp;
+  logic                w_proto_err;
+
+  assign ord_valid = issue_valid && (issue_dir == 1'(DirW));
+
+  ori_ni_mi_wbuf #(
+      .Cfg (Cfg),
+      .Lite(Lite)
+  ) u_wbuf (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .w_valid_i   (axi_req_i.w_valid),
+      .w_ready_o   (w_ready),
+      .w_data_i    (axi_req_i.w.data),
+      .w_strb_i    (axi_req_i.w.strb),
+      .w_last_i    (axi_req_i.w.last),
+      .w_user_i    (axi_req_i.w.user),
+      .head_valid_o(wb_head_valid),
+      .head_data_o (wb_head_data),
+      .head_user_o (wb_head_user),
+      .head_last_o (wb_head_last),
+      .pop_i       (wb_pop),
+      .len_i       (wb_len),
+      .complete_o  (wb_complete),
+      .partial_o   (wb_partial),
+      .mismatch_o  (wb_mismatch),
+      .strb_idx_i  (wb_strb_idx),
+      .strb_flit_o (wb_strb_flit)
+  );
+
+  ori_ni_mi_w_pack #(
+      .Cfg      (Cfg),
+      .ni_flit_t(ni_flit_t)
+  ) u_w_pack (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ord_valid_i    (ord_valid),
+      .ord_ready_o    (ord_ready),
+      .ord_slot_i     (free_slot),
+      .ord_tag_i      (sel_tag),
+      .ord_dest_i     (sel.dest),
+      .ord_len_i      (sel.ax.len),
+      .ord_local_i    (sel.local_rsp),
+      .ord_resp_i     (sel.resp),
+      .wb_head_valid_i(wb_head_valid),
+      .wb_head_data_i (wb_head_data),
+      .wb_head_user_i (wb_head_user),
+      .wb_head_last_i (wb_head_last),
+      .wb_pop_o       (wb_pop),
+      .wb_len_o       (wb_len),
+      .wb_complete_i  (wb_complete),
+      .wb_partial_i   (wb_partial),
+      .wb_mismatch_i  (wb_mismatch),
+      .wb_strb_idx_o  (wb_strb_idx),
+      .wb_strb_flit_i (wb_strb_flit),
+      .inj_valid_o    (inj_valid_o[ori_pkg::MsgWdata]),
+      .inj_ready_i    (inj_ready_i[ori_pkg::MsgWdata]),
+      .inj_flit_o     (inj_flit_o[ori_pkg::MsgWdata]),
+      .lb_valid_o     (lbp_valid),
+      .lb_ready_i     (lbp_ready),
+      .lb_tag_o       (lbp_tag),
+      .lb_resp_o      (lbp_resp),
+      .werr_set_o     (werr_set),
+      .werr_slot_o    (werr_slot),
+      .proto_err_o    (w_proto_err)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Local responder
+  // ------------------------------------------------------------------------------------------
+  logic            lar_valid;
+  logic            lb_valid;
+  logic            lb_ready;
+  logic [TagW-1:0] lb_tag;
+  logic [     1:0] lb_resp;
+  logic            lr_valid;
+  logic            lr_ready;
+  logic [TagW-1:0] lr_tag;
+  logic [     1:0] lr_resp;
+  logic            lr_last;
+
+  assign lar_valid = issue_valid && (issue_dir == 1'(DirR)) && sel.local_rsp;
+
+  ori_ni_mi_local_rsp u_local_rsp (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ar_valid_i(lar_valid),
+      .ar_ready_o(lar_ready),
+      .ar_tag_i  (sel_tag),
+      .ar_len_i  (sel.ax.len),
+      .ar_resp_i (sel.resp),
+      .bp_valid_i(lbp_valid),
+      .bp_ready_o(lbp_ready),
+      .bp_tag_i  (lbp_tag),
+      .bp_resp_i (lbp_resp),
+      .b_valid_o (lb_valid),
+      .b_ready_i (lb_ready),
+      .b_tag_o   (lb_tag),
+      .b_resp_o  (lb_resp),
+      .r_valid_o (lr_valid),
+      .r_ready_i (lr_ready),
+      .r_tag_o   (lr_tag),
+      .r_resp_o  (lr_resp),
+      .r_last_o  (lr_last)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Responses: VC0 unpacker and merge
+  // ------------------------------------------------------------------------------------------
+  logic             nb_valid;
+  logic             nb_ready;
+  logic [ TagW-1:0] nb_tag;
+  logic [      1:0] nb_resp;
+  logic [UserW-1:0] nb_user;
+  logic             nr_valid;
+  logic             nr_ready;
+  logic [ TagW-1:0] nr_tag;
+  logic [DataW-1:0] nr_data;
+  logic [      1:0] nr_resp;
+  logic             nr_last;
+  logic             nr_end;
+  logic [UserW-1:0] nr_user;
+  logic             rsp_poison;
+  logic             rsp_discard;
+  logic [  IdW-1:0] b_id;
+  logic [  IdW-1:0] r_id;
+  logic             r_last;
+
+  ori_ni_mi_rsp_unpack #(
+      .Cfg      (Cfg),
+      .ni_flit_t(ni_flit_t)
+  ) u_rsp_unpack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ej_valid_i  (ej_valid_i[ori_pkg::MsgRsp]),
+      .ej_ready_o  (ej_ready_o[ori_pkg::MsgRsp]),
+      .ej_flit_i   (ej_flit_i[ori_pkg::MsgRsp]),
+      .tag_active_i(tag_active),
+      .tag_dir_i   (tag_dir),
+      .tag_local_i (tag_local),
+      .b_valid_o   (nb_valid),
+      .b_ready_i   (nb_ready),
+      .b_tag_o     (nb_tag),
+      .b_resp_o    (nb_resp),
+      .b_user_o    (nb_user),
+      .r_valid_o   (nr_valid),
+      .r_ready_i   (nr_ready),
+      .r_tag_o     (nr_tag),
+      .r_data_o    (nr_data),
+      .r_resp_o    (nr_resp),
+      .r_last_o    (nr_last),
+      .r_end_o     (nr_end),
+      .r_user_o    (nr_user),
+      .poison_o    (rsp_poison),
+      .discard_o   (rsp_discard)
+  );
+
+  ori_ni_mi_rsp_merge #(
+      .Cfg(Cfg)
+  ) u_rsp_merge (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .nb_valid_i  (nb_valid),
+      .nb_ready_o  (nb_ready),
+      .nb_tag_i    (nb_tag),
+      .nb_resp_i   (nb_resp),
+      .nb_user_i   (nb_user),
+      .lb_valid_i  (lb_valid),
+      .lb_ready_o  (lb_ready),
+      .lb_tag_i    (lb_tag),
+      .lb_resp_i   (lb_resp),
+      .nr_valid_i  (nr_valid),
+      .nr_ready_o  (nr_ready),
+      .nr_tag_i    (nr_tag),
+      .nr_data_i   (nr_data),
+      .nr_resp_i   (nr_resp),
+      .nr_last_i   (nr_last),
+      .nr_end_i    (nr_end),
+      .nr_user_i   (nr_user),
+      .lr_valid_i  (lr_valid),
+      .lr_ready_o  (lr_ready),
+      .lr_tag_i    (lr_tag),
+      .lr_resp_i   (lr_resp),
+      .lr_last_i   (lr_last),
+      .tag_id_i    (tag_id),
+      .cpl_b_o     (cpl_b),
+      .cpl_b_tag_o (cpl_b_tag),
+      .cpl_b_werr_i(cpl_b_werr),
+      .cpl_r_o     (cpl_r),
+      .cpl_r_tag_o (cpl_r_tag),
+      .b_valid_o   (axi_rsp_o.b_valid),
+      .b_ready_i   (axi_req_i.b_ready),
+      .b_id_o      (b_id),
+      .b_resp_o    (axi_rsp_o.b.resp),
+      .b_user_o    (axi_rsp_o.b.user),
+      .r_valid_o   (axi_rsp_o.r_valid),
+      .r_ready_i   (axi_req_i.r_ready),
+      .r_id_o      (r_id),
+      .r_data_o    (axi_rsp_o.r.data),
+      .r_resp_o    (axi_rsp_o.r.resp),
+      .r_last_o    (r_last),
+      .r_user_o    (axi_rsp_o.r.user)
+  );
+
+  // AXI4-Lite has no ID and no RLAST: ID 0 and RLAST on every beat.
+  assign axi_rsp_o.aw_ready = ax_ready[DirW];
+  assign axi_rsp_o.ar_ready = ax_ready[DirR];
+  assign axi_rsp_o.w_ready  = w_ready;
+  assign axi_rsp_o.b.id     = Lite ? '0 : b_id;
+  assign axi_rsp_o.r.id     = Lite ? '0 : r_id;
+  assign axi_rsp_o.r.last   = Lite ? 1'b1 : r_last;
+
+  // ------------------------------------------------------------------------------------------
+  // Unused flit port channels: nothing is sent on VC0, and VC1 and VC2 carry no traffic toward
+  // an MI. A flit that arrives there anyway is drained and its packet counted as discarded.
+  // ------------------------------------------------------------------------------------------
+  logic [1:0] stray_head;
+
+  assign inj_valid_o[ori_pkg::MsgRsp] = 1'b0;
+  assign inj_flit_o[ori_pkg::MsgRsp] = '0;
+  assign ej_ready_o[ori_pkg::MsgWdata] = 1'b1;
+  assign ej_ready_o[ori_pkg::MsgReq] = 1'b1;
+  assign stray_head[0] = ej_valid_i[ori_pkg::MsgWdata] && ej_flit_i[ori_pkg::MsgWdata].head;
+  assign stray_head[1] = ej_valid_i[ori_pkg::MsgReq] && ej_flit_i[ori_pkg::MsgReq].head;
+
+  logic unused_stray;
+  assign unused_stray = (^ej_flit_i[ori_pkg::MsgWdata]) ^ (^ej_flit_i[ori_pkg::MsgReq]) ^
+      inj_ready_i[ori_pkg::MsgRsp];
+
+  // ------------------------------------------------------------------------------------------
+  // Events. Two sources of one kind in the same cycle are kept in a pending count and pulsed in
+  // the following cycles, so that the counters see every event.
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned NumEvt = 4;
+  localparam int unsigned EvtSrcW = 2;  // up to three sources of one kind per cycle
+  localparam int unsigned PendW = 4;
+
+  logic [NumEvt-1:0][EvtSrcW-1:0] evt_src;
+  logic [NumEvt-1:0][  PendW-1:0] evt_pend_q;
+  logic [NumEvt-1:0][  PendW-1:0] evt_pend_d;
+  logic [NumEvt-1:0]              evt_out;
+  logic                           issue_proto;
+  logic                           issue_decerr;
+
+  assign issue_proto  = issue_valid && sel.local_rsp && (sel.resp == ori_pkg::AxiRespSlverr);
+  assign issue_decerr = issue_valid && sel.local_rsp && (sel.resp == ori_pkg::AxiRespDecerr);
+
+  // Bit order of ni_evt_t, most significant first: proto_err, decerr, poison_rsp, discard.
+  always_comb begin : event_sources
+    evt_src[3] = EvtSrcW'(issue_proto) + EvtSrcW'(w_proto_err);
+    evt_src[2] = EvtSrcW'(issue_decerr);
+    evt_src[1] = EvtSrcW'(rsp_poison);
+    evt_src[0] = EvtSrcW'(rsp_discard) + EvtSrcW'(stray_head[0]) + EvtSrcW'(stray_head[1]);
+  end
+
+  always_comb begin : event_pending
+    for (int unsigned k = 0; k < NumEvt; k++) begin
+      evt_out[k]    = (evt_pend_q[k] != '0) || (evt_src[k] != '0);
+      evt_pend_d[k] = evt_pend_q[k] + PendW'(evt_src[k]) - PendW'(evt_out[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : event_reg
+    if (!rst_ni) begin
+      evt_pend_q <= '0;
+    end else begin
+      evt_pend_q <= evt_pend_d;
+    end
+  end
+
+  assign evt_o = ori_pkg::ni_evt_t'(evt_out);
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  `ORI_ASSERT(ReqPushWhenReady, req_valid |-> req_ready, clk_i, rst_ni)
+  `ORI_ASSERT(OrdPushWhenReady, ord_valid |-> ord_ready, clk_i, rst_ni)
+  `ORI_ASSERT(LarPushWhenReady, lar_valid |-> lar_ready, clk_i, rst_ni)
+  `ORI_ASSERT(IssueNoConflict, issue_valid |-> !lk_conflict[issue_dir], clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(IssueOneHot, issue, clk_i, rst_ni)
+  for (genvar k = 0; k < NumEvt; k++) begin : g_evt_check
+    `ORI_ASSERT(EventPendingBounded, evt_pend_q[k] < PendW'(12), clk_i, rst_ni)
+  end
+
+endmodule

@@ -1,0 +1,132 @@
+// ori_ni_mi_local_rsp: local responder of the manager interface, for requests that never enter
+// the network (address decode miss: DECERR; illegal burst: SLVERR).
+// Writes: the W packer pushes {tag, resp} with the last W beat of the burst; the B leaves in
+// push order. Reads: the issue stage pushes {tag, len, resp}; len + 1 R beats follow, each with
+// that response, the last with last_o.
+// Ordering against earlier transactions of the same AXI ID is kept by the tag table: a request
+// whose (direction, ID) is active toward the network waits at issue until those complete, so a
+// local response never overtakes them.
+// Handshakes: valid/ready on every port; the push ports take two entries each (ready is the
+// registered not-full flag). Latency: a response pushed in cycle t is offered in cycle t+1.
+`include "ori_assert.svh"
+
+module ori_ni_mi_local_rsp #(
+    localparam int unsigned TagW = ori_pkg::TagW
+) (
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    // Local read requests from the issue stage
+    input  logic            ar_valid_i,
+    output logic            ar_ready_o,
+    input  logic [TagW-1:0] ar_tag_i,
+    input  logic [     7:0] ar_len_i,
+    input  logic [     1:0] ar_resp_i,
+    // Local write responses from the W packer
+    input  logic            bp_valid_i,
+    output logic            bp_ready_o,
+    input  logic [TagW-1:0] bp_tag_i,
+    input  logic [     1:0] bp_resp_i,
+    // B toward the response merge
+    output logic            b_valid_o,
+    input  logic            b_ready_i,
+    output logic [TagW-1:0] b_tag_o,
+    output logic [     1:0] b_resp_o,
+    // R beats toward the response merge
+    output logic            r_valid_o,
+    input  logic            r_ready_i,
+    output logic [TagW-1:0] r_tag_o,
+    output logic [     1:0] r_resp_o,
+    output logic            r_last_o
+);
+
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned LevelW = $clog2(QueueDepth + 1);
+
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    logic [7:0]      len;
+    logic [1:0]      resp;
+  } lar_t;
+
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    logic [1:0]      resp;
+  } lb_t;
+
+  lar_t              ar_wr;
+  lar_t              ar_head;
+  logic              ar_pop;
+  logic [LevelW-1:0] ar_level;
+  lb_t               b_wr;
+  lb_t               b_head;
+  logic [LevelW-1:0] b_level;
+
+  assign ar_wr = '{tag: ar_tag_i, len: ar_len_i, resp: ar_resp_i};
+  assign b_wr  = '{tag: bp_tag_i, resp: bp_resp_i};
+
+  ori_fifo #(
+      .Depth (QueueDepth),
+      .data_t(lar_t)
+  ) u_ar_queue (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clr_i     (1'b0),
+      .wr_valid_i(ar_valid_i),
+      .wr_ready_o(ar_ready_o),
+      .wr_data_i (ar_wr),
+      .rd_valid_o(r_valid_o),
+      .rd_ready_i(ar_pop),
+      .rd_data_o (ar_head),
+      .level_o   (ar_level)
+  );
+
+  ori_fifo #(
+      .Depth (QueueDepth),
+      .data_t(lb_t)
+  ) u_b_queue (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clr_i     (1'b0),
+      .wr_valid_i(bp_valid_i),
+      .wr_ready_o(bp_ready_o),
+      .wr_data_i (b_wr),
+      .rd_valid_o(b_valid_o),
+      .rd_ready_i(b_ready_i),
+      .rd_data_o (b_head),
+      .level_o   (b_level)
+  );
+
+  logic unused_level;
+  assign unused_level = (^ar_level) ^ (^b_level);
+
+  assign b_tag_o      = b_head.tag;
+  assign b_resp_o     = b_head.resp;
+
+  // ------------------------------------------------------------------------------------------
+  // R beat sequence of the read at the queue front
+  // ------------------------------------------------------------------------------------------
+  logic [7:0] beat_q;
+  logic [7:0] beat_d;
+
+  assign r_tag_o  = ar_head.tag;
+  assign r_resp_o = ar_head.resp;
+  assign r_last_o = (beat_q == ar_head.len);
+  assign ar_pop   = r_valid_o && r_ready_i && r_last_o;
+
+  always_comb begin : beat_next
+    beat_d = beat_q;
+    if (r_valid_o && r_ready_i) beat_d = r_last_o ? 8'd0 : beat_q + 8'd1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : beat_reg
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else begin
+      beat_q <= beat_d;
+    end
+  end
+
+  `ORI_ASSERT(ArPushWhenReady, ar_valid_i |-> ar_ready_o, clk_i, rst_ni)
+  `ORI_ASSERT(BeatWithinBurst, r_valid_o |-> (beat_q <= ar_head.len), clk_i, rst_ni)
+
+endmodule
