@@ -1,0 +1,1 @@
+rtl/network/ori_network.sv

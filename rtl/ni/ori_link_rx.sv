@@ -1,0 +1,315 @@
+// ori_link_rx: arrival check of one input link, shared by every router input port and by the
+// NI ejection port. The header codeword {hdr_chk, hdr} is checked and corrected (SECDED); per
+// VC an arrival state machine (ExpectHead, InPacket, Drain) decides for each arriving flit:
+//   - accept, with the corrected header codeword (acc_valid_o, acc_flit_o);
+//   - accept as a rebuilt poisoned tail {head 0, tail 1, poison 1, vc, dst, src} from the
+//     VC's arrival header registers, re-encoded, when a header fails in the middle of a packet;
+//   - discard (disc_o): the receiver returns the flit's credit.
+// With CheckDst set (NI ejection) a good head flit whose dst is not NodeId is discarded with
+// its packet (ErrRoute). The payload is passed as received; its check is the receiver's.
+// Timing: all outputs are combinational from in_fwd_i and the state registers; the state and
+// the arrival header registers update at the end of the arrival cycle. acc_clean_o is set for
+// an accepted flit whose header arrived with zero syndrome and was not rebuilt: only such a
+// flit may bypass the buffer or take part in allocation in its arrival cycle.
+// Handshake: none; the sender's credit guarantees buffer space, so a valid flit is always
+// either accepted or discarded in the cycle it arrives.
+`include "ori_assert.svh"
+
+module ori_link_rx #(
+    parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
+    parameter  int unsigned   NodeId     = 0,
+    parameter  bit            CheckDst   = 1'b0,
+    parameter  type           hdr_t      = logic,
+    parameter  type           flit_t     = logic,
+    parameter  type           link_fwd_t = logic,
+    localparam int unsigned   NumVc      = ori_pkg::num_vc(Cfg)
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // Arriving link word: flit and one-hot0 VC valid
+    input  link_fwd_t                     in_fwd_i,
+    // Accepted flit: header corrected or rebuilt, payload as received
+    output logic              [NumVc-1:0] acc_valid_o,
+    output flit_t                         acc_flit_o,
+    output logic                          acc_clean_o,
+    // Discarded flit: its credit is returned
+    output logic              [NumVc-1:0] disc_o,
+    // Header-side error event of this cycle
+    output ori_pkg::err_evt_t             hdr_err_o
+);
+
+  // ------------------------------------------------------------------------------------------
+  // Widths
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned VcW = ori_pkg::vc_id_w(Cfg);
+  localparam int unsigned NodeW = ori_pkg::node_w(Cfg);
+  localparam int unsigned HdrW = ori_pkg::hdr_w(Cfg);
+  localparam int unsigned HdrChkW = ori_pkg::hdr_chk_w(Cfg);
+  localparam int unsigned HdrCwW = HdrChkW + HdrW;
+  localparam int unsigned EvtVcW = $bits(hdr_err_o.vc);
+
+  // Arrival state of one VC.
+  typedef enum logic [1:0] {
+    ArrExpectHead = 2'd0,  // the next flit must be a head flit
+    ArrInPacket   = 2'd1,  // a packet is arriving; its src and dst are held
+    ArrDrain      = 2'd2   // discard up to and including the next tail
+  } arr_state_e;
+
+  // ------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ------------------------------------------------------------------------------------------
+  `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
+  `ORI_ASSERT_INIT(HdrTypeWidth, $bits(hdr_t) == HdrW)
+  `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
+  `ORI_ASSERT_INIT(LinkTypeWidth, $bits(link_fwd_t) == ori_pkg::flit_w(Cfg) + NumVc)
+  `ORI_ASSERT_INIT(EvtVcFits, NumVc <= (1 << EvtVcW))
+  `ORI_ASSERT_INIT(EvtSyndFits, HdrChkW <= ori_pkg::MaxSyndW)
+  `ORI_ASSERT_INIT(EvtNodeFits, NodeW <= ori_pkg::MaxNodeW)
+  `ORI_ASSERT_INIT(NodeIdInRange, NodeId < ori_pkg::num_routers(Cfg))
+
+  // ------------------------------------------------------------------------------------------
+  // Header check on the bits as received
+  // ------------------------------------------------------------------------------------------
+  logic [  NumVc-1:0] in_valid;
+  logic [ HdrCwW-1:0] hdr_cw_in;
+  logic [ HdrCwW-1:0] hdr_cw_corr;
+  logic [   HdrW-1:0] hdr_data_corr;
+  logic [HdrChkW-1:0] hdr_syndrome;
+  logic               hdr_single;
+  logic               hdr_double;
+  hdr_t               hdr_corr;
+
+  assign in_valid  = in_fwd_i.valid;
+  assign hdr_cw_in = {in_fwd_i.flit.hdr_chk, in_fwd_i.flit.hdr};
+
+  ori_secded_dec #(
+      .DataW(HdrW)
+  ) u_hdr_dec (
+      .cw_i      (hdr_cw_in),
+      .cw_o      (hdr_cw_corr),
+      .data_o    (hdr_data_corr),
+      .syndrome_o(hdr_syndrome),
+      .single_o  (hdr_single),
+      .double_o  (hdr_double)
+  );
+
+  assign hdr_corr = hdr_t'(hdr_data_corr);
+
+  // The poison bit plays no part in the arrival decision; it travels in the codeword.
+  logic unused_hdr_poison;
+  assign unused_hdr_poison = hdr_corr.poison;
+
+  // VC index of the one-hot valid; the header's vc field must agree with it.
+  logic [VcW-1:0] vc_idx;
+
+  always_comb begin : vc_encode
+    vc_idx = '0;
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      if (in_valid[v]) vc_idx = vc_idx | VcW'(v);
+    end
+  end
+
+  // Classification shared by all VCs. A header is good when it is correctable and names the
+  // VC it arrived on; a single-bit error is corrected first, so the corrected fields decide.
+  logic hdr_vc_ok;
+  logic hdr_good;
+  logic dst_ok;
+
+  assign hdr_vc_ok = (hdr_corr.vc == vc_idx);
+  assign hdr_good  = !hdr_double && hdr_vc_ok;
+  assign dst_ok    = !CheckDst || (hdr_corr.dst == NodeW'(NodeId));
+
+  // ------------------------------------------------------------------------------------------
+  // Per-VC arrival state machine
+  // ------------------------------------------------------------------------------------------
+  arr_state_e [NumVc-1:0]            state_q;
+  arr_state_e [NumVc-1:0]            state_d;
+  logic       [NumVc-1:0][NodeW-1:0] arr_src_q;
+  logic       [NumVc-1:0][NodeW-1:0] arr_dst_q;
+  logic       [NumVc-1:0]            arr_load;  // accepted head: load the arrival registers
+  logic       [NumVc-1:0]            acc_valid;
+  logic       [NumVc-1:0]            rebuild;  // accepted as rebuilt poisoned tail
+  logic       [NumVc-1:0]            disc;
+  logic       [NumVc-1:0]            route_err;  // CheckDst: head for another node
+  logic       [NumVc-1:0]            stray;  // good non-head flit where a head was expected
+
+  // A bad header in ExpectHead or Drain starts (or continues) a drain. A good head stops a
+  // drain: the packet that lost its head was a single flit. A good non-head flit outside a
+  // packet is discarded; the drain ends with it when it is a tail.
+  always_comb begin : arrival_fsm
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      state_d[v]   = state_q[v];
+      arr_load[v]  = 1'b0;
+      acc_valid[v] = 1'b0;
+      rebuild[v]   = 1'b0;
+      disc[v]      = 1'b0;
+      route_err[v] = 1'b0;
+      stray[v]     = 1'b0;
+      if (in_valid[v]) begin
+        unique case (state_q[v])
+          ArrInPacket: begin
+            acc_valid[v] = 1'b1;
+            if (!hdr_good) begin
+              rebuild[v] = 1'b1;
+              state_d[v] = ArrDrain;
+            end else if (hdr_corr.tail) begin
+              state_d[v] = ArrExpectHead;
+            end
+          end
+          default: begin
+            if (!hdr_good) begin
+              disc[v]    = 1'b1;
+              state_d[v] = ArrDrain;
+            end else begin
+              if (hdr_corr.head && dst_ok) begin
+                acc_valid[v] = 1'b1;
+                arr_load[v]  = 1'b1;
+              end else begin
+                disc[v]      = 1'b1;
+                route_err[v] = hdr_corr.head;
+                stray[v]     = !hdr_corr.head && (state_q[v] == ArrExpectHead);
+              end
+              if (hdr_corr.tail) begin
+                state_d[v] = ArrExpectHead;
+              end else if (acc_valid[v]) begin
+                state_d[v] = ArrInPacket;
+              end else begin
+                state_d[v] = ArrDrain;
+              end
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : arrival_state_reg
+    if (!rst_ni) begin
+      for (int unsigned v = 0; v < NumVc; v++) begin
+        state_q[v] <= ArrExpectHead;
+      end
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // Arrival header registers: datapath, loaded by an accepted head, read only in InPacket.
+  for (genvar v = 0; v < NumVc; v++) begin : g_arr_hdr
+    always_ff @(posedge clk_i) begin : arr_hdr_reg
+      if (arr_load[v]) begin
+        arr_src_q[v] <= hdr_corr.src;
+        arr_dst_q[v] <= hdr_corr.dst;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Rebuilt poisoned tail per VC, encoded from the arrival registers (off the arrival path)
+  // ------------------------------------------------------------------------------------------
+  logic [NumVc-1:0][HdrCwW-1:0] rebuild_cw;
+
+  for (genvar v = 0; v < NumVc; v++) begin : g_rebuild
+    hdr_t rebuild_hdr;
+
+    always_comb begin : rebuild_fields
+      rebuild_hdr        = '0;
+      rebuild_hdr.head   = 1'b0;
+      rebuild_hdr.tail   = 1'b1;
+      rebuild_hdr.poison = 1'b1;
+      rebuild_hdr.vc     = VcW'(v);
+      rebuild_hdr.dst    = arr_dst_q[v];
+      rebuild_hdr.src    = arr_src_q[v];
+    end
+
+    ori_secded_enc #(
+        .DataW(HdrW)
+    ) u_rebuild_enc (
+        .data_i(rebuild_hdr),
+        .cw_o  (rebuild_cw[v])
+    );
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Outputs
+  // ------------------------------------------------------------------------------------------
+  logic              rebuild_any;
+  logic [HdrCwW-1:0] rebuild_sel_cw;
+  logic [ NodeW-1:0] rebuild_sel_src;
+  logic [ NodeW-1:0] rebuild_sel_dst;
+
+  always_comb begin : rebuild_select
+    rebuild_any     = |rebuild;
+    rebuild_sel_cw  = '0;
+    rebuild_sel_src = '0;
+    rebuild_sel_dst = '0;
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      if (in_valid[v]) begin
+        rebuild_sel_cw  = rebuild_sel_cw | rebuild_cw[v];
+        rebuild_sel_src = rebuild_sel_src | arr_src_q[v];
+        rebuild_sel_dst = rebuild_sel_dst | arr_dst_q[v];
+      end
+    end
+  end
+
+  always_comb begin : acc_flit_build
+    acc_flit_o = in_fwd_i.flit;
+    if (rebuild_any) begin
+      {acc_flit_o.hdr_chk, acc_flit_o.hdr} = rebuild_sel_cw;
+    end else begin
+      {acc_flit_o.hdr_chk, acc_flit_o.hdr} = hdr_cw_corr;
+    end
+  end
+
+  assign acc_valid_o = acc_valid;
+  assign disc_o      = disc;
+  assign acc_clean_o = (|acc_valid) && (hdr_syndrome == '0) && !rebuild_any;
+
+  // One header-side event per cycle. An uncorrectable header outranks a VC mismatch (its vc
+  // field is not trustworthy), both outrank the state machine's own events, and a corrected
+  // single-bit error is reported only when nothing else happened to the flit.
+  always_comb begin : hdr_event
+    hdr_err_o          = '0;
+    hdr_err_o.kind     = ori_pkg::ErrNone;
+    hdr_err_o.vc       = EvtVcW'(vc_idx);
+    hdr_err_o.syndrome = ori_pkg::MaxSyndW'(hdr_syndrome);
+    if (rebuild_any) begin
+      hdr_err_o.src = ori_pkg::MaxNodeW'(rebuild_sel_src);
+      hdr_err_o.dst = ori_pkg::MaxNodeW'(rebuild_sel_dst);
+    end else begin
+      hdr_err_o.src = ori_pkg::MaxNodeW'(hdr_corr.src);
+      hdr_err_o.dst = ori_pkg::MaxNodeW'(hdr_corr.dst);
+    end
+    if (|in_valid) begin
+      if (hdr_double) begin
+        hdr_err_o.kind = ori_pkg::ErrHdrUncorr;
+      end else if (!hdr_vc_ok) begin
+        hdr_err_o.kind = ori_pkg::ErrVcMismatch;
+      end else if (|route_err) begin
+        hdr_err_o.kind = ori_pkg::ErrRoute;
+      end else if (|stray) begin
+        hdr_err_o.kind = ori_pkg::ErrHdrUncorr;
+      end else if (hdr_single) begin
+        hdr_err_o.kind = ori_pkg::ErrHdrCorr;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  `ORI_ASSERT_KNOWN(InValidKnown, in_valid, clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(InValidOnehot, in_valid, clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(AccValidOnehot, acc_valid_o, clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(DiscOnehot, disc_o, clk_i, rst_ni)
+  // Every arriving flit is either accepted or discarded, never both.
+  `ORI_ASSERT(AccOrDisc, (acc_valid_o | disc_o) == in_valid, clk_i, rst_ni)
+  `ORI_ASSERT(AccNotDisc, (acc_valid_o & disc_o) == '0, clk_i, rst_ni)
+  // A rebuilt tail is never offered as clean.
+  `ORI_ASSERT(RebuildNotClean, rebuild_any |-> !acc_clean_o, clk_i, rst_ni)
+  `ORI_ASSERT(NoEventWithoutFlit, !(|in_valid) |-> (hdr_err_o.kind == ori_pkg::ErrNone), clk_i,
+              rst_ni)
+  for (genvar v = 0; v < NumVc; v++) begin : g_state_assert
+    `ORI_ASSERT(StateLegal, state_q[v] != 2'd3, clk_i, rst_ni)
+  end
+
+endmodule

@@ -1,0 +1,236 @@
+// ori_ni_eject: ejection side of the NI flit port. The arriving flit is checked as a router
+// input checks it (ori_link_rx with CheckDst: header correction, arrival state machine, drain,
+// rebuilt poisoned tail, and a head for another node discarded with its packet as a route
+// error); the payload of an accepted flit is corrected, or poison is set when it is
+// uncorrectable. Accepted flits are written {head, tail, poison, node = src, payload} into a
+// per-VC buffer of Cfg.ni_depth entries; ej_valid_o[c] is set while buffer c is not empty.
+// Latency: a flit that arrives in cycle t is offered on ej_valid_o in cycle t+1 (the buffer
+// has no fall-through). Handshake: ej_valid_o/ej_ready_i per class; a flit moves when both
+// are set.
+// Credits: in_bwd_o is a register. One credit per VC is due for each flit the unpacker takes
+// and for each flit discarded at arrival; when two fall due in one cycle the second waits in a
+// per-VC owed count and is sent in a later cycle, so no credit is lost.
+// Error events: hdr_err_o (header side, from ori_link_rx) and pl_err_o (payload side) are
+// combinational in the arrival cycle.
+`include "ori_assert.svh"
+
+module ori_ni_eject #(
+    parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
+    parameter  int unsigned   NodeId     = 0,
+    parameter  type           hdr_t      = logic,
+    parameter  type           flit_t     = logic,
+    parameter  type           link_fwd_t = logic,
+    parameter  type           link_bwd_t = logic,
+    parameter  type           ni_flit_t  = logic,
+    localparam int unsigned   NumClasses = ori_pkg::NumClasses
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    // Ejection to the unpacker, indexed by ori_pkg::msg_class_e
+    output logic              [NumClasses-1:0] ej_valid_o,
+    input  logic              [NumClasses-1:0] ej_ready_i,
+    output ni_flit_t          [NumClasses-1:0] ej_flit_o,   // node = source
+    // Link from the router's Local output
+    input  link_fwd_t                          in_fwd_i,
+    output link_bwd_t                          in_bwd_o,
+    // Error events
+    output ori_pkg::err_evt_t                  hdr_err_o,
+    output ori_pkg::err_evt_t                  pl_err_o
+);
+
+  localparam int unsigned NumVc = ori_pkg::num_vc(Cfg);
+  localparam int unsigned VcW = ori_pkg::vc_id_w(Cfg);
+  localparam int unsigned NodeW = ori_pkg::node_w(Cfg);
+  localparam int unsigned DataW = Cfg.flit_data_w;
+  localparam int unsigned PlChkW = ori_pkg::pl_chk_w(Cfg);
+  localparam int unsigned PlCwW = PlChkW + DataW;
+  localparam int unsigned BufDepth = Cfg.ni_depth;
+  localparam int unsigned BufLevelW = $clog2(BufDepth + 1);
+  localparam int unsigned EvtVcW = $bits(pl_err_o.vc);
+
+  `ORI_ASSERT_INIT(VcIsClass, NumVc == NumClasses)
+  `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + DataW)
+  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
+  `ORI_ASSERT_INIT(EvtSyndFits, PlChkW <= ori_pkg::MaxSyndW)
+  `ORI_ASSERT_INIT(EvtVcFits, VcW <= EvtVcW)
+
+  // ------------------------------------------------------------------------------------------
+  // Header check and arrival state machine
+  // ------------------------------------------------------------------------------------------
+  logic  [NumVc-1:0] acc_valid;
+  flit_t             acc_flit;
+  logic              acc_clean;
+  logic  [NumVc-1:0] disc;
+
+  ori_link_rx #(
+      .Cfg       (Cfg),
+      .NodeId    (NodeId),
+      .CheckDst  (1'b1),
+      .hdr_t     (hdr_t),
+      .flit_t    (flit_t),
+      .link_fwd_t(link_fwd_t)
+  ) u_link_rx (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_fwd_i   (in_fwd_i),
+      .acc_valid_o(acc_valid),
+      .acc_flit_o (acc_flit),
+      .acc_clean_o(acc_clean),
+      .disc_o     (disc),
+      .hdr_err_o  (hdr_err_o)
+  );
+
+  // The ejection buffer is written in the arrival cycle whether or not the header needed
+  // correction; the clean flag matters only to a router's bypass and allocation.
+  logic unused_acc_clean;
+  assign unused_acc_clean = acc_clean;
+
+  // ------------------------------------------------------------------------------------------
+  // Payload check and correction of the accepted flit
+  // ------------------------------------------------------------------------------------------
+  hdr_t              acc_hdr;
+  logic [ PlCwW-1:0] pl_cw_in;
+  logic [ PlCwW-1:0] pl_cw_corr;
+  logic [ DataW-1:0] pl_data;
+  logic [PlChkW-1:0] pl_syndrome;
+  logic              pl_single;
+  logic              pl_double;
+
+  assign acc_hdr  = acc_flit.hdr;
+  assign pl_cw_in = {acc_flit.pl_chk, acc_flit.payload};
+
+  ori_secded_dec #(
+      .DataW(DataW)
+  ) u_pl_dec (
+      .cw_i      (pl_cw_in),
+      .cw_o      (pl_cw_corr),
+      .data_o    (pl_data),
+      .syndrome_o(pl_syndrome),
+      .single_o  (pl_single),
+      .double_o  (pl_double)
+  );
+
+  // Only the data leaves the flit port; the corrected check bits are not needed.
+  logic unused_pl_cw;
+  assign unused_pl_cw = ^pl_cw_corr;
+
+  // Header check bits and the vc field stay behind: the buffer index is the VC.
+  logic unused_acc_hdr;
+  assign unused_acc_hdr = (^acc_flit.hdr_chk) ^ (^acc_hdr.vc);
+
+  ni_flit_t ej_wr_flit;
+  logic     acc_any;
+
+  assign acc_any = |acc_valid;
+
+  always_comb begin : ej_flit_build
+    ej_wr_flit         = '0;
+    ej_wr_flit.head    = acc_hdr.head;
+    ej_wr_flit.tail    = acc_hdr.tail;
+    ej_wr_flit.poison  = acc_hdr.poison || pl_double;
+    ej_wr_flit.node    = acc_hdr.src;
+    ej_wr_flit.payload = pl_data;
+  end
+
+  // Payload event: a corrected error is reported; an uncorrectable one only when poison was
+  // not already set by an earlier port (a rebuilt tail always carries poison).
+  logic [VcW-1:0] acc_vc_idx;
+
+  always_comb begin : acc_vc_encode
+    acc_vc_idx = '0;
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      if (acc_valid[v]) acc_vc_idx = acc_vc_idx | VcW'(v);
+    end
+  end
+
+  always_comb begin : pl_event
+    pl_err_o          = '0;
+    pl_err_o.kind     = ori_pkg::ErrNone;
+    pl_err_o.vc       = EvtVcW'(acc_vc_idx);
+    pl_err_o.syndrome = ori_pkg::MaxSyndW'(pl_syndrome);
+    pl_err_o.src      = ori_pkg::MaxNodeW'(acc_hdr.src);
+    pl_err_o.dst      = ori_pkg::MaxNodeW'(acc_hdr.dst);
+    if (acc_any) begin
+      if (pl_single) begin
+        pl_err_o.kind = ori_pkg::ErrPlCorr;
+      end else if (pl_double && !acc_hdr.poison) begin
+        pl_err_o.kind = ori_pkg::ErrPlUncorr;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Per-VC ejection buffers
+  // ------------------------------------------------------------------------------------------
+  logic [NumVc-1:0] buf_ready;
+  logic [NumVc-1:0] pop;
+
+  for (genvar v = 0; v < NumVc; v++) begin : g_buf
+    logic [BufLevelW-1:0] buf_level;
+
+    ori_fifo #(
+        .Depth (BufDepth),
+        .data_t(ni_flit_t)
+    ) u_buf (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .clr_i     (1'b0),
+        .wr_valid_i(acc_valid[v]),
+        .wr_ready_o(buf_ready[v]),
+        .wr_data_i (ej_wr_flit),
+        .rd_valid_o(ej_valid_o[v]),
+        .rd_ready_i(ej_ready_i[v]),
+        .rd_data_o (ej_flit_o[v]),
+        .level_o   (buf_level)
+    );
+
+    logic unused_buf_level;
+    assign unused_buf_level = ^buf_level;
+  end
+
+  assign pop = ej_valid_o & ej_ready_i;
+
+  // ------------------------------------------------------------------------------------------
+  // Credit return register with owed count. Credits in flight, buffered flits and owed credits
+  // together never exceed the buffer depth, so the owed count fits in BufLevelW bits.
+  // ------------------------------------------------------------------------------------------
+  logic [NumVc-1:0]                credit_d;
+  logic [NumVc-1:0]                credit_q;
+  logic [NumVc-1:0][BufLevelW-1:0] owed_d;
+  logic [NumVc-1:0][BufLevelW-1:0] owed_q;
+
+  always_comb begin : credit_due
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      logic [BufLevelW:0] due;
+      due = (BufLevelW + 1)'(owed_q[v]) + (BufLevelW + 1)'(pop[v]) + (BufLevelW + 1)'(disc[v]);
+      credit_d[v] = (due != '0);
+      owed_d[v] = BufLevelW'(due - (BufLevelW + 1)'(credit_d[v]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : credit_reg
+    if (!rst_ni) begin
+      credit_q <= '0;
+      owed_q   <= '0;
+    end else begin
+      credit_q <= credit_d;
+      owed_q   <= owed_d;
+    end
+  end
+
+  always_comb begin : credit_out
+    in_bwd_o        = '0;
+    in_bwd_o.credit = credit_q;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  // The sender held a credit, so an accepted flit always finds space.
+  `ORI_ASSERT(NoBufOverflow, (acc_valid & ~buf_ready) == '0, clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(CreditOnehotIn, acc_valid | disc, clk_i, rst_ni)
+  for (genvar v = 0; v < NumVc; v++) begin : g_assert
+    `ORI_ASSERT(OwedBounded, owed_q[v] <= BufLevelW'(BufDepth), clk_i, rst_ni)
+  end
+
+endmodule

@@ -1,0 +1,90 @@
+// ori_ni_flit_port: the single boundary between a network interface's packer and unpacker and
+// the network, one channel per message class on each side (VC = class).
+// Injection (ori_ni_inject): class queues of two entries, round-robin among classes with a
+// credit, SECDED encode, link register out_fwd_o; credits from out_bwd_i, usable on arrival.
+// Ejection (ori_ni_eject): header check and arrival state machine (ori_link_rx, a head for
+// another node discarded as a route error), payload correction or poison, per-VC buffers of
+// Cfg.ni_depth entries, credit return register in_bwd_o.
+// Latency: accepted on inj_* in cycle t -> out_fwd_o in t+1; arrival on in_fwd_i in cycle t
+// -> ej_valid_o in t+1. Handshakes: valid/ready per class on both sides.
+// Error events of the ejection port: hdr_err_o and pl_err_o, one cycle each, in the arrival
+// cycle.
+`include "ori_assert.svh"
+
+module ori_ni_flit_port #(
+    parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
+    parameter  int unsigned   NodeId     = 0,
+    parameter  type           hdr_t      = logic,
+    parameter  type           flit_t     = logic,
+    parameter  type           link_fwd_t = logic,
+    parameter  type           link_bwd_t = logic,
+    parameter  type           ni_flit_t  = logic,
+    localparam int unsigned   NumClasses = ori_pkg::NumClasses
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    // Injection from the packer, indexed by ori_pkg::msg_class_e
+    input  logic              [NumClasses-1:0] inj_valid_i,
+    output logic              [NumClasses-1:0] inj_ready_o,
+    input  ni_flit_t          [NumClasses-1:0] inj_flit_i,   // node = destination
+    // Ejection to the unpacker
+    output logic              [NumClasses-1:0] ej_valid_o,
+    input  logic              [NumClasses-1:0] ej_ready_i,
+    output ni_flit_t          [NumClasses-1:0] ej_flit_o,    // node = source
+    // Link to the router's Local input and from its Local output
+    output link_fwd_t                          out_fwd_o,
+    input  link_bwd_t                          out_bwd_i,
+    input  link_fwd_t                          in_fwd_i,
+    output link_bwd_t                          in_bwd_o,
+    // Error events of the ejection port
+    output ori_pkg::err_evt_t                  hdr_err_o,
+    output ori_pkg::err_evt_t                  pl_err_o
+);
+
+  `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
+  `ORI_ASSERT_INIT(HdrTypeWidth, $bits(hdr_t) == ori_pkg::hdr_w(Cfg))
+  `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
+  `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::flit_w(Cfg) + ori_pkg::num_vc(
+                   Cfg))
+  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::num_vc(Cfg))
+  `ORI_ASSERT_INIT(NodeIdInRange, NodeId < ori_pkg::num_routers(Cfg))
+
+  ori_ni_inject #(
+      .Cfg       (Cfg),
+      .NodeId    (NodeId),
+      .hdr_t     (hdr_t),
+      .flit_t    (flit_t),
+      .link_fwd_t(link_fwd_t),
+      .link_bwd_t(link_bwd_t),
+      .ni_flit_t (ni_flit_t)
+  ) u_inject (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inj_valid_i(inj_valid_i),
+      .inj_ready_o(inj_ready_o),
+      .inj_flit_i (inj_flit_i),
+      .out_fwd_o  (out_fwd_o),
+      .out_bwd_i  (out_bwd_i)
+  );
+
+  ori_ni_eject #(
+      .Cfg       (Cfg),
+      .NodeId    (NodeId),
+      .hdr_t     (hdr_t),
+      .flit_t    (flit_t),
+      .link_fwd_t(link_fwd_t),
+      .link_bwd_t(link_bwd_t),
+      .ni_flit_t (ni_flit_t)
+  ) u_eject (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ej_valid_o(ej_valid_o),
+      .ej_ready_i(ej_ready_i),
+      .ej_flit_o (ej_flit_o),
+      .in_fwd_i  (in_fwd_i),
+      .in_bwd_o  (in_bwd_o),
+      .hdr_err_o (hdr_err_o),
+      .pl_err_o  (pl_err_o)
+  );
+
+endmodule

@@ -1,0 +1,232 @@
+// ori_ni_inject: injection side of the NI flit port. One class queue of two entries per message
+// class (VC = class); each cycle a round-robin among the classes whose front flit has a credit
+// for its VC picks one flit, builds its header {head, tail, poison 0, vc, dst, src = NodeId},
+// SECDED-encodes header and payload and writes the link register out_fwd_o.
+// Latency: a flit accepted in cycle t (inj_valid_i && inj_ready_o) is on out_fwd_o in cycle
+// t+1; an empty class queue is bypassed, so the accepting cycle is also the arbitration cycle.
+// Handshakes: inj_ready_o[c] is the not-full flag of the class queue (a register decode, no path
+// from the credits or the arbiter); a class's flits leave in the order they were accepted.
+// Credits: one ori_credit_counter per VC, reset to Cfg.vc_depth (the router's input buffer); a
+// credit on out_bwd_i is usable in the cycle it arrives.
+`include "ori_assert.svh"
+
+module ori_ni_inject #(
+    parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
+    parameter  int unsigned   NodeId     = 0,
+    parameter  type           hdr_t      = logic,
+    parameter  type           flit_t     = logic,
+    parameter  type           link_fwd_t = logic,
+    parameter  type           link_bwd_t = logic,
+    parameter  type           ni_flit_t  = logic,
+    localparam int unsigned   NumClasses = ori_pkg::NumClasses
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // Injection from the packer, indexed by ori_pkg::msg_class_e
+    input  logic      [NumClasses-1:0] inj_valid_i,
+    output logic      [NumClasses-1:0] inj_ready_o,
+    input  ni_flit_t  [NumClasses-1:0] inj_flit_i,   // node = destination
+    // Link to the router's Local input
+    output link_fwd_t                  out_fwd_o,
+    input  link_bwd_t                  out_bwd_i
+);
+
+  localparam int unsigned NumVc = ori_pkg::num_vc(Cfg);
+  localparam int unsigned VcW = ori_pkg::vc_id_w(Cfg);
+  localparam int unsigned NodeW = ori_pkg::node_w(Cfg);
+  localparam int unsigned HdrW = ori_pkg::hdr_w(Cfg);
+  localparam int unsigned HdrCwW = ori_pkg::hdr_chk_w(Cfg) + HdrW;
+  localparam int unsigned DataW = Cfg.flit_data_w;
+  localparam int unsigned PlCwW = ori_pkg::pl_chk_w(Cfg) + DataW;
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned QueueLevelW = $clog2(QueueDepth + 1);
+  localparam int unsigned CreditW = $clog2(Cfg.vc_depth + 1);
+  localparam int unsigned ArbIdxW = $clog2(NumClasses > 1 ? NumClasses : 2);
+
+  `ORI_ASSERT_INIT(VcIsClass, NumVc == NumClasses)
+  `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + DataW)
+  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
+  `ORI_ASSERT_INIT(VcIdxFits, ArbIdxW <= VcW)
+
+  // ------------------------------------------------------------------------------------------
+  // Class queues with bypass: the front of class c is its queue head, or the input flit when
+  // the queue is empty.
+  // ------------------------------------------------------------------------------------------
+  logic     [NumClasses-1:0] queue_wr;
+  logic     [NumClasses-1:0] queue_rd;
+  logic     [NumClasses-1:0] queue_valid;
+  ni_flit_t [NumClasses-1:0] queue_data;
+  logic     [NumClasses-1:0] front_valid;
+  ni_flit_t [NumClasses-1:0] front_flit;
+  logic     [NumClasses-1:0] bypass;
+  logic     [NumClasses-1:0] gnt;
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_queue
+    logic [QueueLevelW-1:0] queue_level;
+
+    ori_fifo #(
+        .Depth (QueueDepth),
+        .data_t(ni_flit_t)
+    ) u_queue (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .clr_i     (1'b0),
+        .wr_valid_i(queue_wr[c]),
+        .wr_ready_o(inj_ready_o[c]),
+        .wr_data_i (inj_flit_i[c]),
+        .rd_valid_o(queue_valid[c]),
+        .rd_ready_i(queue_rd[c]),
+        .rd_data_o (queue_data[c]),
+        .level_o   (queue_level)
+    );
+
+    logic unused_queue_level;
+    assign unused_queue_level = ^queue_level;
+  end
+
+  always_comb begin : queue_ctrl
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      front_valid[c] = queue_valid[c] || inj_valid_i[c];
+      front_flit[c]  = queue_valid[c] ? queue_data[c] : inj_flit_i[c];
+      bypass[c]      = gnt[c] && !queue_valid[c];
+      queue_rd[c]    = gnt[c] && queue_valid[c];
+      queue_wr[c]    = inj_valid_i[c] && inj_ready_o[c] && !bypass[c];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Credits and class arbitration
+  // ------------------------------------------------------------------------------------------
+  logic [  NumVc-1:0] credit_avail;
+  logic [  NumVc-1:0] arb_req;
+  logic [ArbIdxW-1:0] gnt_idx;
+  logic               gnt_valid;
+
+  for (genvar v = 0; v < NumVc; v++) begin : g_credit
+    logic               credit_full;
+    logic [CreditW-1:0] credit_count;
+
+    ori_credit_counter #(
+        .Depth(Cfg.vc_depth)
+    ) u_credit (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .consume_i(gnt[v]),
+        .return_i (out_bwd_i.credit[v]),
+        .avail_o  (credit_avail[v]),
+        .full_o   (credit_full),
+        .count_o  (credit_count)
+    );
+
+    logic unused_credit;
+    assign unused_credit = credit_full ^ (^credit_count);
+  end
+
+  assign arb_req = front_valid & credit_avail;
+
+  ori_rr_arb #(
+      .NumReq   (NumClasses),
+      .NumLevels(1)
+  ) u_class_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (arb_req),
+      .prio_i     ('0),
+      .update_i   (gnt_valid),
+      .gnt_o      (gnt),
+      .gnt_idx_o  (gnt_idx),
+      .gnt_valid_o(gnt_valid)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Header build and encode of the granted flit (one-hot select, then the encoders)
+  // ------------------------------------------------------------------------------------------
+  ni_flit_t              sel_flit;
+  hdr_t                  sel_hdr;
+  logic     [HdrCwW-1:0] hdr_cw;
+  logic     [ PlCwW-1:0] pl_cw;
+
+  always_comb begin : grant_select
+    sel_flit = '0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      if (gnt[c]) sel_flit = sel_flit | front_flit[c];
+    end
+  end
+
+  always_comb begin : header_build
+    sel_hdr        = '0;
+    sel_hdr.head   = sel_flit.head;
+    sel_hdr.tail   = sel_flit.tail;
+    sel_hdr.poison = 1'b0;
+    sel_hdr.vc     = VcW'(gnt_idx);
+    sel_hdr.dst    = sel_flit.node;
+    sel_hdr.src    = NodeW'(NodeId);
+  end
+
+  // The packer's poison bit is not carried into the network on injection.
+  logic unused_sel_poison;
+  assign unused_sel_poison = sel_flit.poison;
+
+  ori_secded_enc #(
+      .DataW(HdrW)
+  ) u_hdr_enc (
+      .data_i(sel_hdr),
+      .cw_o  (hdr_cw)
+  );
+
+  ori_secded_enc #(
+      .DataW(DataW)
+  ) u_pl_enc (
+      .data_i(sel_flit.payload),
+      .cw_o  (pl_cw)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Link register: valid is control state (reset), the flit is datapath (enable, no reset).
+  // ------------------------------------------------------------------------------------------
+  logic  [NumVc-1:0] out_valid_q;
+  flit_t             out_flit_d;
+  flit_t             out_flit_q;
+
+  always_comb begin : link_flit_build
+    out_flit_d                              = '0;
+    {out_flit_d.hdr_chk, out_flit_d.hdr}    = hdr_cw;
+    {out_flit_d.pl_chk, out_flit_d.payload} = pl_cw;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : link_valid_reg
+    if (!rst_ni) begin
+      out_valid_q <= '0;
+    end else begin
+      out_valid_q <= gnt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : link_flit_reg
+    if (gnt_valid) begin
+      out_flit_q <= out_flit_d;
+    end
+  end
+
+  always_comb begin : link_out
+    out_fwd_o       = '0;
+    out_fwd_o.flit  = out_flit_q;
+    out_fwd_o.valid = out_valid_q;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  `ORI_ASSERT_ONEHOT0(GntOnehot, gnt, clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(OutValidOnehot, out_valid_q, clk_i, rst_ni)
+  `ORI_ASSERT(GntHasCredit, (gnt & ~credit_avail) == '0, clk_i, rst_ni)
+  `ORI_ASSERT(GntHasFlit, (gnt & ~front_valid) == '0, clk_i, rst_ni)
+  `ORI_ASSERT(GntValidAgrees, gnt_valid == (|gnt), clk_i, rst_ni)
+  `ORI_ASSERT_KNOWN(InjValidKnown, inj_valid_i, clk_i, rst_ni)
+  `ORI_ASSERT_KNOWN(CreditKnown, out_bwd_i.credit, clk_i, rst_ni)
+  for (genvar c = 0; c < NumClasses; c++) begin : g_assert
+    // A bypassed flit was offered by the packer in this cycle and the queue is empty.
+    `ORI_ASSERT(BypassFromInput, bypass[c] |-> (inj_valid_i[c] && inj_ready_o[c]), clk_i, rst_ni)
+  end
+
+endmodule
