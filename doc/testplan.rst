@@ -263,3 +263,84 @@ failed elaboration check (```ORI_ASSERT_INIT``) stops the build.
   (``Depth`` > 1), full, reset under traffic.
   Not checked: illegal stimulus (a consume without credit, a return with none outstanding);
   the cell's assertions for these cases are not exercised by this test.
+
+Network
+-------
+
+Bench ``dv/tb/network`` (top ``tb``, parameter ``CfgSel``: the reference model's configuration
+index, 0 edge XY, 1 edge YX, 2 sensor hub, 3 the test ring of six routers declared in
+``dv/tb/network/ori_net_cfg_pkg.sv``; plusarg ``+NET_TEST=traffic|saturate|perf``): one
+``ori_network`` with one ``ori_ni_flit_port`` at every endpoint (``ori_pkg::ep_router``), types
+from ``ORI_TYPEDEF_NOC``, node register ports idle. Each port is driven by the NI-side agent
+(``dv/agents/ni``: a packet source per class with an unbounded source queue, a sink with a
+random ``ej_ready_i`` probability that reassembles packets). Expected values: a scoreboard of
+the packets sent (exactly once, in order per (source, destination, VC), payload, length, head
+and tail framing, source node, class, poison clear); path lengths and latency budgets from the
+reference model (``ori_model_path_len``, ``ori_model_latency_budget``); buffer capacities from
+the configuration as the specification defines them. Every router and NI error event is
+reported and counted; a fault-free run must have none. Credits: the bench keeps, per endpoint
+link and VC, flits sent minus credits returned, in both directions, which must be zero after
+each drain; then a credit probe runs for every ordered endpoint pair and every VC: with the
+destination sink stalled, the source must be able to hand over exactly ``2 + routers *
+vc_depth + ni_depth`` flits (two-entry NI class queue, one VC buffer per router on the path,
+the NI ejection buffer), so one lost or extra credit on any link of the path fails. A
+watchdog fails a test when no flit is delivered for 2,000 cycles while packets are outstanding,
+and a global limit when the test does not end.
+
+``network_traffic_edge_xy``, ``network_traffic_edge_yx``, ``network_traffic_hub``, ``network_traffic_ring6``
+  Requirement: network generation for mesh, ring and hybrid (network specification
+  "ori_network": every neighbour joined to its facing port), XY, YX and up-down routing from
+  the reset-default tables, wormhole VC flow with credits, message classes on separate VCs,
+  NI flit port injection and ejection, reset.
+  Checks: first one packet for every (source, destination, class), then 12 phases of 400
+  cycles of Bernoulli packet creation (1 to 30 percent per cycle and source, 1 to 8 flits,
+  random class and destination other than the source) with each sink's ready probability
+  redrawn per phase (20, 50, 80 or 100 percent, some classes 5 to 100); drain, quiescence
+  (nothing outstanding, no partial packet, all endpoint-link credit balances zero, no error
+  event) and the credit probe of every pair; then traffic, a reset of 10 cycles under traffic
+  (outstanding packets dropped from the scoreboard), three more phases, drain, quiescence and
+  the credit probe again.
+  Not checked: packets from an endpoint to itself (a route to the input port is a route error
+  by the router specification); error injection and error events under errors (router and NI
+  tests); tables reprogrammed through the node registers; fairness between sources (only
+  progress and order); links between routers are observed only through the end-to-end checks
+  and the credit probe, not signal by signal.
+
+``network_saturate_hub``
+  Requirement: corner case "saturating all-to-all traffic on the hybrid under a
+  forward-progress watchdog".
+  Checks: for 20,000 cycles every source keeps at least three packets queued per class
+  (random destination, 1 to 8 flits); sinks always ready for the first half, 70 percent in the
+  second; the watchdog (2,000 cycles without a delivered flit while packets are outstanding)
+  and the scoreboard all along; then drain, quiescence and the credit probe. The delivered
+  rate is printed for information (no target).
+  Not checked: deadlock freedom in general (one seed and one workload; the tables' legality
+  is the model's check ``ori_model_check_tables``).
+
+``network_perf_edge``
+  Requirement: zero-load head-flit latency of at most 2 cycles per router plus 4 (18 corner to
+  corner); average latency at 0.1 flits/node/cycle within 25 percent of zero-load; at least
+  0.30 flits/node/cycle accepted before average latency passes three times zero-load; on the
+  edge fabric with XY routing.
+  Checks: zero load: for every ordered endpoint pair one 4-flit packet at a time, sinks always
+  ready, head latency from the source's ``inj_valid && inj_ready`` cycle to the destination's
+  ``ej_valid && ej_ready`` cycle, each pair against ``ori_model_latency_budget``; the number
+  of pairs at the specification's 2 per router plus 2 is printed
+  (``RESULT zero_load_latency_corner``, router 0 to router 15). Load: 4-flit packets, class
+  uniform over three, Bernoulli packet creation per node at rate / 4 per cycle, destination
+  uniform over the other 15 nodes, sinks always ready; each point on an empty network with
+  1,000 cycles of warm-up and a 2,000-cycle window (8,000 for the zero-load reference at rate
+  0.01), then injection stops and the network drains; packets created in the window are
+  measured from their creation cycle (the first cycle their source can present them, source
+  queueing included) to tail ejection; accepted throughput = flits ejected in the window per
+  node and cycle. Sweep 0.05 to 0.6 in steps of 0.05, stopped two points past three times the
+  zero-load latency, then three bisection steps between the highest rate at or below that
+  line and the lowest above it (between 0.6 and 1.0 when the sweep stays below it); a point
+  whose measured packets do not drain within 6,000 cycles counts as above the line and is
+  followed by a reset. ``RESULT avg_latency_0p1`` (rate 0.10) against 1.25 times the
+  zero-load reference; ``RESULT saturation_throughput``: the accepted throughput of the
+  highest measured rate whose latency is at or below three times zero-load. The sweep table
+  (rate, accepted, average latency) is printed. The test fails when a target is missed; all
+  figures are printed regardless.
+  Not checked: latency under load on the hub or with YX routing (no target); the knee is
+  resolved only to the bisection's last step; other traffic patterns (transpose, hot spot).

@@ -1,0 +1,262 @@
+// tb: network bench. ori_network of configuration CfgSel (ori_net_cfg_pkg::net_cfg; the same
+// index as the reference model) with one ori_ni_flit_port at every endpoint, each driven by
+// the NI-side agent over an ori_ni_if. The endpoint links are copied into ori_net_mon_if for
+// the credit balance check, and every error event of the routers and NI ejection ports is
+// reported and counted (a fault-free run must have none). Node register ports are idle.
+// Plusargs: +NET_TEST=traffic|saturate|perf selects the test; +NET_MAX_CYCLES=n the global
+// watchdog (default 2,000,000 cycles), after which the test fails.
+`include "ori_typedef.svh"
+
+module tb #(
+    parameter int unsigned CfgSel = 0
+);
+
+  import ori_pkg::*;
+  import ori_net_tb_pkg::*;
+
+  localparam cfg_t Cfg = ori_net_cfg_pkg::net_cfg(CfgSel);
+  localparam int unsigned NumEp = num_ep(Cfg);
+  localparam int unsigned NumRouters = num_routers(Cfg);
+  localparam int unsigned NodeW = node_w(Cfg);
+
+  `ORI_TYPEDEF_NOC(ori, Cfg)
+
+  // ------------------------------------------------------------------------------------------
+  // Clock and reset: 2 ns period; power-on reset for 10 cycles, plus resets asked for by the
+  // tests through the monitor.
+  // ------------------------------------------------------------------------------------------
+  logic clk;
+  logic por_n;
+  logic rst_n;
+
+  initial begin
+    clk   = 1'b0;
+    por_n = 1'b0;
+    repeat (10) @(posedge clk);
+    por_n <= 1'b1;
+  end
+
+  always #1ns clk = ~clk;
+
+  ori_net_mon_if u_mon (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
+  assign rst_n = por_n & ~u_mon.rst_req;
+
+  // ------------------------------------------------------------------------------------------
+  // Network
+  // ------------------------------------------------------------------------------------------
+  ori_link_fwd_t [     NumEp-1:0]               ni_to_net_fwd;
+  ori_link_bwd_t [     NumEp-1:0]               net_to_ni_bwd;
+  ori_link_fwd_t [     NumEp-1:0]               net_to_ni_fwd;
+  ori_link_bwd_t [     NumEp-1:0]               ni_to_net_bwd;
+  node_req_t     [NumRouters-1:0]               node_req;
+  node_rsp_t     [NumRouters-1:0]               node_rsp;
+  err_evt_t      [NumRouters-1:0][NumPorts-1:0] net_hdr_err;
+  err_evt_t      [NumRouters-1:0][NumPorts-1:0] net_pl_err;
+  err_evt_t      [     NumEp-1:0]               ni_hdr_err;
+  err_evt_t      [     NumEp-1:0]               ni_pl_err;
+
+  assign node_req = '0;
+
+  ori_network #(
+      .Cfg       (Cfg),
+      .hdr_t     (ori_hdr_t),
+      .flit_t    (ori_flit_t),
+      .link_fwd_t(ori_link_fwd_t),
+      .link_bwd_t(ori_link_bwd_t)
+  ) u_network (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .ep_fwd_i  (ni_to_net_fwd),
+      .ep_bwd_o  (net_to_ni_bwd),
+      .ep_fwd_o  (net_to_ni_fwd),
+      .ep_bwd_i  (ni_to_net_bwd),
+      .node_req_i(node_req),
+      .node_rsp_o(node_rsp),
+      .hdr_err_o (net_hdr_err),
+      .pl_err_o  (net_pl_err)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Endpoints: NI flit port, agent interface and adapter
+  // ------------------------------------------------------------------------------------------
+  virtual ori_ni_if ni_bus[NumEp];
+
+  for (genvar e = 0; e < NumEp; e++) begin : gen_ep
+    logic         [NumClasses-1:0] inj_valid;
+    logic         [NumClasses-1:0] inj_ready;
+    ori_ni_flit_t [NumClasses-1:0] inj_flit;
+    logic         [NumClasses-1:0] ej_valid;
+    logic         [NumClasses-1:0] ej_ready;
+    ori_ni_flit_t [NumClasses-1:0] ej_flit;
+
+    ori_ni_if u_bus (
+        .clk_i (clk),
+        .rst_ni(rst_n)
+    );
+
+    ori_ni_if_adapter #(
+        .NodeW    (NodeW),
+        .DataW    (Cfg.flit_data_w),
+        .ni_flit_t(ori_ni_flit_t)
+    ) u_adapter (
+        .bus        (u_bus),
+        .inj_valid_o(inj_valid),
+        .inj_ready_i(inj_ready),
+        .inj_flit_o (inj_flit),
+        .ej_valid_i (ej_valid),
+        .ej_ready_o (ej_ready),
+        .ej_flit_i  (ej_flit)
+    );
+
+    ori_ni_flit_port #(
+        .Cfg       (Cfg),
+        .NodeId    (ep_router(Cfg, e)),
+        .hdr_t     (ori_hdr_t),
+        .flit_t    (ori_flit_t),
+        .link_fwd_t(ori_link_fwd_t),
+        .link_bwd_t(ori_link_bwd_t),
+        .ni_flit_t (ori_ni_flit_t)
+    ) u_flit_port (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .inj_valid_i(inj_valid),
+        .inj_ready_o(inj_ready),
+        .inj_flit_i (inj_flit),
+        .ej_valid_o (ej_valid),
+        .ej_ready_i (ej_ready),
+        .ej_flit_o  (ej_flit),
+        .out_fwd_o  (ni_to_net_fwd[e]),
+        .out_bwd_i  (net_to_ni_bwd[e]),
+        .in_fwd_i   (net_to_ni_fwd[e]),
+        .in_bwd_o   (ni_to_net_bwd[e]),
+        .hdr_err_o  (ni_hdr_err[e]),
+        .pl_err_o   (ni_pl_err[e])
+    );
+
+    initial ni_bus[e] = u_bus;
+
+    assign u_mon.inj_valid[e]  = ni_to_net_fwd[e].valid;
+    assign u_mon.inj_credit[e] = net_to_ni_bwd[e].credit;
+    assign u_mon.ej_valid[e]   = net_to_ni_fwd[e].valid;
+    assign u_mon.ej_credit[e]  = ni_to_net_bwd[e].credit;
+  end
+
+  for (genvar e = NumEp; e < ori_pkg::MaxRouters; e++) begin : gen_no_ep
+    assign u_mon.inj_valid[e]  = '0;
+    assign u_mon.inj_credit[e] = '0;
+    assign u_mon.ej_valid[e]   = '0;
+    assign u_mon.ej_credit[e]  = '0;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Error events: none is expected in a fault-free run.
+  // ------------------------------------------------------------------------------------------
+  function automatic string evt_text(err_evt_t evt);
+    return $sformatf(
+        "%s vc %0d syndrome %h src %0d dst %0d",
+        evt.kind.name(),
+        evt.vc,
+        evt.syndrome,
+        evt.src,
+        evt.dst
+    );
+  endfunction
+
+  initial u_mon.err_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned r = 0; r < NumRouters; r++) begin
+        for (int unsigned p = 0; p < NumPorts; p++) begin
+          if (net_hdr_err[r][p].kind != ErrNone) begin
+            u_mon.err_count <= u_mon.err_count + 1;
+            $error("cycle %0d: router %0d port %0d header event %s", u_mon.cycle, r, p, evt_text(
+                   net_hdr_err[r][p]));
+          end
+          if (net_pl_err[r][p].kind != ErrNone) begin
+            u_mon.err_count <= u_mon.err_count + 1;
+            $error("cycle %0d: router %0d port %0d payload event %s", u_mon.cycle, r, p, evt_text(
+                   net_pl_err[r][p]));
+          end
+        end
+      end
+      for (int unsigned e = 0; e < NumEp; e++) begin
+        if (ni_hdr_err[e].kind != ErrNone || ni_pl_err[e].kind != ErrNone) begin
+          u_mon.err_count <= u_mon.err_count + 1;
+          $error("cycle %0d: NI %0d ejection events: header %s, payload %s", u_mon.cycle,
+                 ep_router(Cfg, e), evt_text(ni_hdr_err[e]), evt_text(ni_pl_err[e]));
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Test
+  // ------------------------------------------------------------------------------------------
+  int unsigned max_cycles;
+
+  initial begin
+    ori_net_env           env;
+    ori_net_traffic_test  traffic;
+    ori_net_saturate_test saturate;
+    ori_net_perf_test     perf;
+    string                test_name;
+    int unsigned          failures;
+    if (!$value$plusargs("NET_TEST=%s", test_name)) test_name = "traffic";
+    if (ori_model_dpi_pkg::ori_model_num_routers(int'(CfgSel)) != int'(NumRouters)) begin
+      $error("reference model configuration %0d has %0d routers, bench %0d", CfgSel,
+             ori_model_dpi_pkg::ori_model_num_routers(int'(CfgSel)), NumRouters);
+      $display("TEST FAILED");
+      $finish;
+    end
+    @(posedge clk);
+    env = new(CfgSel, Cfg, u_mon);
+    for (int unsigned e = 0; e < NumEp; e++) env.connect(ni_bus[e]);
+    env.start();
+    while (!rst_n) @(posedge clk);
+    repeat (5) @(posedge clk);
+    $display("network bench: configuration %0d, %0d routers, %0d endpoints, test %s", CfgSel,
+             NumRouters, NumEp, test_name);
+    failures = 0;
+    case (test_name)
+      "traffic": begin
+        traffic = new(env);
+        traffic.run();
+      end
+      "saturate": begin
+        saturate = new(env);
+        saturate.run();
+      end
+      "perf": begin
+        perf = new(env);
+        perf.run();
+        failures += perf.errors;
+      end
+      default: begin
+        $error("unknown test %s", test_name);
+        failures++;
+      end
+    endcase
+    repeat (10) @(posedge clk);
+    failures += env.errors + env.sb.errors + u_mon.err_count;
+    $display(
+        "network bench: %0d packets checked, failures: %0d env, %0d scoreboard, %0d error events",
+        env.sb.matched, env.errors, env.sb.errors, u_mon.err_count);
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    if (!$value$plusargs("NET_MAX_CYCLES=%d", max_cycles)) max_cycles = 2000000;
+    repeat (max_cycles) @(posedge clk);
+    $error("global watchdog: %0d cycles without the end of the test", max_cycles);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,13 @@
+--timescale 1ns/1ps
+-f rtl/pkg/pkg.f
+-f rtl/tech/tech.f
+-f rtl/common/common.f
+-f rtl/ni/ni.f
+-f dv/agents/link/link.f
+-f dv/agents/ni/ni_agent.f
+-f dv/tb/ni/ni_tb.f
+dv/tb/ni/tb_ni_link_rx.sv
+-GCfgSel=2
+-GNodeId=6
+-GCheckDst=0
+--top-module tb
