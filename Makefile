@@ -51,8 +51,9 @@ lint-format:
 # (and in doc/known_issues.rst) still runs and is counted as failed, but does not fail the
 # target; any other failure does.
 test: model
-	@rm -f $(BUILD)/tests/summary.txt
-	@printf '%s\n' $(TESTS) | xargs -P $(JOBS) -I{} bash dv/run_test.sh {} \
+	@rm -rf $(BUILD)/builds $(BUILD)/tests
+	@mkdir -p $(BUILD)/tests
+	@printf '%s\n' $(TESTS) | ORI_REUSE_BUILD=1 xargs -P $(JOBS) -I{} bash dv/run_test.sh {} \
 	  | tee $(BUILD)/tests.log || true
 	@pass=0; fail=0; unexpected=0; \
 	for t in $(TESTS); do \

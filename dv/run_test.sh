@@ -7,12 +7,13 @@
 #   dv/tests/NAME/seed       optional: the fixed seed (default 1)
 # test.f may name the repository root as $ORI_ROOT (e.g. -CFLAGS -I$ORI_ROOT/dv/model).
 # A test passes when the simulation exits 0, prints "TEST PASSED" and prints no "TEST FAILED"
-# and no %Error. Writes build/tests/NAME/{build.log,run.log,status}.
+# and no %Error. Writes build/tests/NAME/{build.log,run.log,status}; the simulator is built in
+# build/builds/, shared by the tests whose test.f is the same.
 set -uo pipefail
 name="$1"
 src="dv/tests/${name}"
 out="build/tests/${name}"
-mkdir -p "${out}/obj"
+mkdir -p "${out}"
 export ORI_ROOT="${PWD}"
 echo FAIL > "${out}/status"
 if [[ ! -f "${src}/test.f" ]]; then
@@ -25,10 +26,22 @@ if [[ -x "${src}/prepare" ]]; then
     exit 1
   fi
 fi
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -Werror-USERFATAL --x-assign unique --x-initial unique -j "${VERILATOR_JOBS:-2}" \
-    -CFLAGS "-O1 -std=c++17" -Mdir "${out}/obj" -o Vtb -f "${src}/test.f" \
-    > "${out}/build.log" 2>&1; then
+# Tests with the same test.f share one build (they differ in plusargs only); a lock keeps two
+# parallel runs from building it twice. make test empties build/builds first and sets
+# ORI_REUSE_BUILD=1; a run on its own always rebuilds, so no stale simulator is ever used.
+key="$(md5sum < "${src}/test.f" | cut -c1-16)"
+obj="build/builds/${key}"
+[[ "${ORI_REUSE_BUILD:-0}" == 1 ]] || rm -rf "${obj}"
+mkdir -p "${obj}"
+(
+  flock 9
+  if [[ ! -x "${obj}/Vtb" ]]; then
+    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      -Werror-USERFATAL --x-assign unique --x-initial unique -j "${VERILATOR_JOBS:-2}" \
+      -CFLAGS "-O1 -std=c++17" -Mdir "${obj}" -o Vtb -f "${src}/test.f"
+  fi
+) 9> "${obj}.lock" > "${out}/build.log" 2>&1
+if [[ ! -x "${obj}/Vtb" ]]; then
   echo "FAIL ${name}: build failed (${out}/build.log)"
   exit 1
 fi
@@ -37,8 +50,9 @@ seed=1
 plusargs=""
 [[ -f "${src}/plusargs" ]] && plusargs="$(cat "${src}/plusargs")"
 # shellcheck disable=SC2086
-(cd "${out}" && timeout "${TEST_TIMEOUT:-900}" ./obj/Vtb +verilator+seed+"${seed}" \
-    +verilator+rand+reset+2 ${plusargs}) > "${out}/run.log" 2>&1
+(cd "${out}" && timeout "${TEST_TIMEOUT:-900}" "${ORI_ROOT}/${obj}/Vtb" \
+    +verilator+seed+"${seed}" +verilator+rand+reset+2 +verilator+error+limit+100 \
+    ${plusargs}) > "${out}/run.log" 2>&1
 rc=$?
 if [[ ${rc} -eq 0 ]] && grep -q "TEST PASSED" "${out}/run.log" \
     && ! grep -q -e "TEST FAILED" -e "%Error" "${out}/run.log"; then
