@@ -1,0 +1,174 @@
+// ori_chain_master: master of the status chain, driven by the CHAIN_* global registers.
+// A go pulse while idle sends one request word {node, addr, write, data} on chain_o and sets
+// busy; the access ends when the matching response word (valid, rsp, same node and addr)
+// arrives on chain_i, or with err after TimeoutCycles = 64 + 4 * NumStops cycles without one.
+// A go while busy is ignored and sets the sticky overrun flag (overrun_clr_i clears it; a set
+// in the same cycle wins). Every other word that returns on chain_i is dropped: a request word
+// that no stop took, or a late response of an access that already timed out.
+// Latency: chain_o is a register, the request word leaves the cycle after go; busy rises the
+// cycle after go and falls the cycle after the response word arrives (a response in the
+// cycle the time-out expires completes the access without err). done, err and rdata change
+// in that same cycle; rdata only on a read response.
+`include "ori_assert.svh"
+
+module ori_chain_master #(
+    parameter int unsigned NumStops = 16
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    // CHAIN_CMD, CHAIN_ADDR, CHAIN_WDATA and CHAIN_CLEAR register fields
+    input  logic                                     go_i,           // one-cycle pulse
+    input  logic                                     write_i,        // with go_i: 1 write, 0 read
+    input  logic            [ ori_pkg::MaxNodeW-1:0] node_i,
+    input  logic            [ori_pkg::NodeAddrW-1:0] addr_i,
+    input  logic            [ori_pkg::NodeDataW-1:0] wdata_i,
+    input  logic                                     overrun_clr_i,  // one-cycle pulse
+    // CHAIN_STATUS and CHAIN_RDATA register fields
+    output logic                                     busy_o,
+    output logic                                     done_o,
+    output logic                                     err_o,
+    output logic                                     overrun_o,
+    output logic            [ori_pkg::NodeDataW-1:0] rdata_o,
+    // Status chain: to the first stop, from the last
+    output ori_pkg::chain_t                          chain_o,
+    input  ori_pkg::chain_t                          chain_i
+);
+
+  localparam int unsigned TimeoutCycles = 64 + 4 * NumStops;
+  localparam int unsigned TimerW = $clog2(TimeoutCycles + 1);
+  localparam logic [TimerW-1:0] TimerLoad = TimerW'(TimeoutCycles - 1);
+
+  `ORI_ASSERT_INIT(StopsInRange, (NumStops >= 1) && (NumStops <= ori_pkg::MaxRouters))
+
+  logic                                     busy_q;
+  logic                                     busy_d;
+  logic                                     done_q;
+  logic                                     done_d;
+  logic                                     err_q;
+  logic                                     err_d;
+  logic                                     overrun_q;
+  logic                                     overrun_d;
+  logic            [            TimerW-1:0] timer_q;
+  logic            [            TimerW-1:0] timer_d;
+  logic            [ori_pkg::NodeDataW-1:0] rdata_q;
+  // Outstanding access: the request word as sent, compared with the returning response.
+  ori_pkg::chain_t                          req_word;
+  logic                                     req_valid_q;
+  ori_pkg::chain_t                          req_q;
+
+  logic                                     start;
+  logic                                     rsp_match;
+  logic                                     timeout;
+  logic                                     finish;
+
+  // ------------------------------------------------------------------------------------------
+  // Start, completion and time-out
+  // ------------------------------------------------------------------------------------------
+  assign start = go_i && !busy_q;
+
+  // The node, addr and write fields of a response are those of its request, so a late
+  // response of an earlier access to another register never completes the current one.
+  assign rsp_match = busy_q && chain_i.valid && chain_i.rsp && (chain_i.node == req_q.node) &&
+      (chain_i.addr == req_q.addr) && (chain_i.write == req_q.write);
+  assign timeout = busy_q && !rsp_match && (timer_q == '0);
+  assign finish = rsp_match || timeout;
+
+  always_comb begin
+    req_word       = '0;
+    req_word.valid = 1'b1;
+    req_word.rsp   = 1'b0;
+    req_word.write = write_i;
+    req_word.node  = node_i;
+    req_word.addr  = addr_i;
+    req_word.data  = write_i ? wdata_i : '0;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Status next state
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    busy_d = busy_q;
+    done_d = done_q;
+    err_d  = err_q;
+    if (start) begin
+      busy_d = 1'b1;
+      done_d = 1'b0;
+      err_d  = 1'b0;
+    end else if (finish) begin
+      busy_d = 1'b0;
+      done_d = 1'b1;
+      err_d  = timeout || chain_i.err;
+    end
+  end
+
+  always_comb begin
+    overrun_d = overrun_q;
+    if (overrun_clr_i) overrun_d = 1'b0;
+    if (go_i && busy_q) overrun_d = 1'b1;
+  end
+
+  always_comb begin
+    timer_d = timer_q;
+    if (start) timer_d = TimerLoad;
+    else if (busy_q && (timer_q != '0)) timer_d = timer_q - TimerW'(1);
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Registers
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q      <= 1'b0;
+      done_q      <= 1'b0;
+      err_q       <= 1'b0;
+      overrun_q   <= 1'b0;
+      timer_q     <= '0;
+      req_valid_q <= 1'b0;
+    end else begin
+      busy_q      <= busy_d;
+      done_q      <= done_d;
+      err_q       <= err_d;
+      overrun_q   <= overrun_d;
+      timer_q     <= timer_d;
+      req_valid_q <= start;
+    end
+  end
+
+  // Datapath: the request word is loaded on start, the read data on a read response.
+  always_ff @(posedge clk_i) begin
+    if (start) req_q <= req_word;
+  end
+
+  // CHAIN_RDATA reads zero until the first read completes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+    end else if (rsp_match && !req_q.write) begin
+      rdata_q <= chain_i.data;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Outputs: the request word is on chain_o for exactly one cycle.
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    chain_o       = req_q;
+    chain_o.valid = req_valid_q;
+  end
+
+  assign busy_o    = busy_q;
+  assign done_o    = done_q;
+  assign err_o     = err_q;
+  assign overrun_o = overrun_q;
+  assign rdata_o   = rdata_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  `ORI_ASSERT(RequestWhileBusy, chain_o.valid |-> busy_q, clk_i, rst_ni)
+  `ORI_ASSERT(RequestIsRequest, chain_o.valid |-> !chain_o.rsp, clk_i, rst_ni)
+  `ORI_ASSERT(StartOnlyWhenIdle, start |=> busy_q && !done_q, clk_i, rst_ni)
+  `ORI_ASSERT(BusyEnds, busy_q |-> ##[0:TimeoutCycles] !busy_q, clk_i, rst_ni)
+  `ORI_ASSERT_KNOWN(ChainValidKnown, chain_i.valid, clk_i, rst_ni)
+
+endmodule

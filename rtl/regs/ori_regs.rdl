@@ -1,0 +1,207 @@
+// ori_regs.rdl: global registers of Oriole-NoC (register specification, "Global registers").
+// 32-bit registers at byte addresses, reached over APB4 in clk_noc through ori_cfg.
+// Generated from this file by `make regs` (rtl/regs/regs.mk):
+//   rtl/regs/ori_regs_pkg.sv, rtl/regs/ori_regs.sv  PeakRDL regblock, APB4 CPU interface
+//   sw/ori_regs.h                                   PeakRDL cheader
+// Configuration readback fields are hardware-written inputs that ori_cfg ties to constants
+// of its Cfg parameter. CHAIN_STATUS and CHAIN_RDATA are driven by ori_chain_master, which
+// also holds the sticky overrun flag; CHAIN_CMD and CHAIN_CLEAR fields are one-cycle pulses.
+
+addrmap ori_regs {
+  name = "Oriole-NoC global registers";
+  desc = "Identification, configuration readback, control and the status-chain window.";
+
+  default regwidth = 32;
+  default accesswidth = 32;
+
+  reg {
+    name = "Identification";
+    field {
+      sw = r;
+      hw = na;
+      desc = "ASCII \"ORIN\".";
+    } id[31:0] = 32'h4F52494E;
+  } ID @ 0x000;
+
+  reg {
+    name = "Version";
+    field {
+      sw = r;
+      hw = na;
+      desc = "Minor version.";
+    } minor[15:0] = 16'd0;
+    field {
+      sw = r;
+      hw = na;
+      desc = "Major version.";
+    } major[31:16] = 16'd1;
+  } VERSION @ 0x004;
+
+  reg {
+    name = "Topology readback";
+    field {
+      sw = r;
+      hw = w;
+      desc = "Topology: 0 mesh, 1 ring, 2 hybrid.";
+    } topo[1:0];
+    field {
+      sw = r;
+      hw = w;
+      desc = "Routing: 0 XY, 1 YX, 2 up-down.";
+    } routing[3:2];
+    field {
+      sw = r;
+      hw = w;
+      desc = "Number of routers.";
+    } routers[15:8];
+    field {
+      sw = r;
+      hw = w;
+      desc = "Mesh columns.";
+    } mesh_x[23:16];
+    field {
+      sw = r;
+      hw = w;
+      desc = "Mesh rows.";
+    } mesh_y[31:24];
+  } CFG_TOPO @ 0x008;
+
+  reg {
+    name = "Width readback";
+    field {
+      sw = r;
+      hw = w;
+      desc = "Flit payload bits.";
+    } flit_data_w[7:0];
+    field {
+      sw = r;
+      hw = w;
+      desc = "AXI data bits.";
+    } axi_data_w[15:8];
+    field {
+      sw = r;
+      hw = w;
+      desc = "VC buffer depth in flits.";
+    } vc_depth[23:16];
+    field {
+      sw = r;
+      hw = w;
+      desc = "Ring routers.";
+    } ring_size[31:24];
+  } CFG_WIDTH @ 0x00C;
+
+  reg {
+    name = "Endpoint readback";
+    field {
+      sw = r;
+      hw = w;
+      desc = "Number of endpoints.";
+    } endpoints[7:0];
+    field {
+      sw = r;
+      hw = w;
+      desc = "Number of manager interfaces (MIs).";
+    } mis[15:8];
+    field {
+      sw = r;
+      hw = w;
+      desc = "Number of subordinate interfaces (SIs).";
+    } sis[23:16];
+  } CFG_EP @ 0x010;
+
+  reg {
+    name = "Control";
+    field {
+      sw = rw;
+      hw = r;
+      desc = "Clock-gate enable of the routers.";
+    } clkgate_en[0:0] = 1'b1;
+    field {
+      sw = rw;
+      hw = r;
+      desc = "Error report enable.";
+    } err_report_en[1:1] = 1'b1;
+  } CTRL @ 0x014;
+
+  reg {
+    name = "Status-chain address";
+    field {
+      sw = rw;
+      hw = r;
+      desc = "Node register byte offset.";
+    } offset[11:0] = 12'd0;
+    field {
+      sw = rw;
+      hw = r;
+      desc = "Node: router index.";
+    } node[20:16] = 5'd0;
+  } CHAIN_ADDR @ 0x020;
+
+  reg {
+    name = "Status-chain write data";
+    field {
+      sw = rw;
+      hw = r;
+      desc = "Write data of the next chain write.";
+    } wdata[31:0] = 32'd0;
+  } CHAIN_WDATA @ 0x024;
+
+  reg {
+    name = "Status-chain command";
+    field {
+      sw = w;
+      hw = r;
+      singlepulse;
+      desc = "Write 1: start an access. Ignored while busy, and then sets CHAIN_STATUS.overrun.";
+    } go[0:0] = 1'b0;
+    field {
+      sw = w;
+      hw = r;
+      singlepulse;
+      desc = "1 write, 0 read; taken with go.";
+    } write[1:1] = 1'b0;
+  } CHAIN_CMD @ 0x028;
+
+  reg {
+    name = "Status-chain status";
+    field {
+      sw = r;
+      hw = w;
+      desc = "An access is in progress.";
+    } busy[0:0];
+    field {
+      sw = r;
+      hw = w;
+      desc = "The last access completed; cleared by the next go.";
+    } done[1:1];
+    field {
+      sw = r;
+      hw = w;
+      desc = "The last access failed: the node answered err, or no answer within the time-out.";
+    } err[2:2];
+    field {
+      sw = r;
+      hw = w;
+      desc = "A go arrived while busy (sticky; cleared through CHAIN_CLEAR).";
+    } overrun[3:3];
+  } CHAIN_STATUS @ 0x02C;
+
+  reg {
+    name = "Status-chain read data";
+    field {
+      sw = r;
+      hw = w;
+      desc = "Read data of the last completed read.";
+    } rdata[31:0];
+  } CHAIN_RDATA @ 0x030;
+
+  reg {
+    name = "Status-chain clear";
+    field {
+      sw = w;
+      hw = r;
+      singlepulse;
+      desc = "Write 1 to clear CHAIN_STATUS.overrun.";
+    } overrun[3:3] = 1'b0;
+  } CHAIN_CLEAR @ 0x034;
+};
