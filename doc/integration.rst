@@ -1,0 +1,264 @@
+Integration guide
+=================
+
+Top level
+---------
+
+``ori_noc`` (``rtl/top``) is the fabric. The configuration wrappers ``ori_noc_edge`` and
+``ori_noc_hub`` instantiate it with a shipped configuration and the configuration's types, and
+are the modules an SoC instantiates. The types of each shipped configuration are in a package:
+``ori_edge_types_pkg`` and ``ori_hub_types_pkg`` (``rtl/top``), each declaring with the typedef
+macros ``hdr_t``, ``flit_t``, ``link_fwd_t``, ``link_bwd_t``, ``ni_flit_t``, the AXI bundles
+``axi_aw_chan_t`` ... ``axi_req_t``, ``axi_rsp_t`` and the APB bundles ``apb_req_t``,
+``apb_rsp_t``.
+
+.. code-block:: systemverilog
+
+   module ori_noc #(
+     parameter ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
+     parameter type           hdr_t      = logic,
+     parameter type           flit_t     = logic,
+     parameter type           link_fwd_t = logic,
+     parameter type           link_bwd_t = logic,
+     parameter type           ni_flit_t  = logic,
+     parameter type           axi_req_t  = logic,
+     parameter type           axi_rsp_t  = logic,
+     parameter type           apb_req_t  = logic,
+     parameter type           apb_rsp_t  = logic
+   ) (
+     // NoC clock and reset
+     input  logic                         clk_noc_i,
+     input  logic                         rst_noc_ni,
+     // Configuration clock, reset and APB4 subordinate port
+     input  logic                         clk_cfg_i,
+     input  logic                         rst_cfg_ni,
+     input  apb_req_t                     apb_req_i,
+     output apb_rsp_t                     apb_rsp_o,
+     // Endpoint clocks and resets, indexed by endpoint (ascending router order)
+     input  logic     [NumEp-1:0]         clk_ep_i,
+     input  logic     [NumEp-1:0]         rst_ep_ni,
+     // Manager interfaces: AXI4 subordinate ports, indexed by MI (ascending router order)
+     input  axi_req_t [NumMi-1:0]         mi_req_i,
+     output axi_rsp_t [NumMi-1:0]         mi_rsp_o,
+     // Subordinate interfaces: AXI4 manager ports, indexed by SI (ascending router order)
+     output axi_req_t [NumSi-1:0]         si_req_o,
+     input  axi_rsp_t [NumSi-1:0]         si_rsp_i,
+     // Test
+     input  logic                         scan_mode_i
+   );
+
+``NumEp``, ``NumMi``, ``NumSi`` are ``ori_pkg::num_ep``, ``num_mi``, ``num_si`` of ``Cfg``. MI
+``m`` is the ``m``-th router (ascending) whose endpoint is an MI, and its clock is
+``clk_ep_i[e]`` where ``e`` is that router's endpoint index; likewise for SIs. An AXI4-Lite
+interface uses the same bundles; the fields AXI4-Lite lacks are ignored on input and driven to
+zero (or the full-width, single-beat values) on output.
+
+Inside, per endpoint: ``ori_axi_cdc`` (endpoint clock to NoC clock, resets of both sides as the
+clock-crossing document says), ``ori_ni_mi`` or ``ori_ni_si`` with ``Lite`` from
+``Cfg.ep``, and ``ori_ni_flit_port``; the network ``ori_network``; the APB crossing
+``ori_apb_cdc`` and ``ori_cfg`` (register block and status-chain master); one chain stop per
+router, connected to the router's node register port and, for an MI, to the MI's.
+
+Clocks and resets
+-----------------
+
+* ``clk_noc_i`` 500 MHz, ``clk_ep_i[e]`` 400 MHz each (asynchronous to each other and to the
+  NoC clock), ``clk_cfg_i`` 100 MHz.
+* Resets are active low and asynchronous; each is synchronized in every domain that uses it
+  (``ori_rst_sync``). An endpoint reset resets both sides of that endpoint's clock crossing; the
+  rest of the fabric keeps running. ``scan_mode_i`` makes every reset synchronizer pass its pin
+  reset.
+
+Bring-up
+--------
+
+1. Release ``rst_noc_ni``, ``rst_cfg_ni`` and the endpoint resets (any order).
+2. Read ``ID`` and the configuration registers over APB.
+3. Program the MI address regions through the status chain (node = the MI's router,
+   offsets ``0x000 + 16 * i``), unless the reset defaults of the configuration fit.
+4. On ring and hybrid fabrics, load and read back the up-down tables through the chain (node =
+   router, offset ``0x400 + 4 * (2 * dst + phase)``), checking the parity-error bit.
+5. Start traffic.
+
+``sw/`` holds the register header generated from the SystemRDL source and a small driver that
+does steps 2 to 4 over a two-function register-access layer.
+
+Driver
+------
+
+The C driver in ``sw/`` brings the fabric up (steps 2 to 4 of "Bring-up"); the top-level
+testbench runs the same code over DPI-C. Plain C11 (``gcc -std=c11 -Wall -Wextra -Werror
+-O2``), no dynamic allocation, and every wait on the hardware is a poll loop with a bound.
+
+======================================  ======================================================
+file                                    content
+======================================  ======================================================
+``sw/ori_regs.h``                       generated register header (``make regs``); the driver
+                                        takes every global register offset and field from it
+``sw/ori_noc_drv.h``                    API, HAL, node register encodings, error codes
+``sw/ori_noc_drv.c``                    init, status-chain access, MI regions, table load/verify
+``sw/ori_noc_topo.c``                   topology from the configuration registers, up-down tables
+``sw/dpi/ori_noc_drv_dpi.c``            DPI-C bridge for the SystemVerilog testbench
+``sw/test/ori_noc_drv_selftest.c``      host self test against a fake register file
+``sw/test/ori_noc_drv_model_check.c``   computed tables against the C++ reference model
+``sw/sw.mk``                            ``make sw``: library, bridge compile, both tests
+``dv/common/ori_drv_dpi_pkg.sv``        DPI-C imports and the stepped-way task (``ori_drv_run``)
+``dv/common/ori_drv_apb_port.svh``      APB port class of the stepped way
+======================================  ======================================================
+
+HAL
+~~~
+
+The platform supplies two functions; ``offset`` is the byte offset in the global register
+block (``ID`` at 0), ``ctx`` the pointer given to ``ori_noc_init``:
+
+.. code-block:: c
+
+   uint32_t ori_hal_read32(void *ctx, uint32_t offset);
+   void     ori_hal_write32(void *ctx, uint32_t offset, uint32_t value);
+
+The HAL reports no bus errors; the driver does not address unmapped registers.
+
+Context and API
+~~~~~~~~~~~~~~~
+
+``ori_noc_t`` (caller storage) holds the HAL context, ``ID``, ``VERSION``, the fabric
+description read from ``CFG_TOPO``, ``CFG_WIDTH`` and ``CFG_EP`` (``ori_noc_fabric_t``:
+topology, routing, routers, mesh x and y, ring size, widths, VC depth, endpoint counts), the
+poll bound ``poll_limit`` (``ORI_NOC_POLL_LIMIT`` = 1000 ``CHAIN_STATUS`` reads unless
+changed) and the diagnostics of the last failure (node, offset, status, read value). Every
+function returns 0 or a negative error code.
+
+====================================  ============================================================
+function                              effect
+====================================  ============================================================
+``ori_noc_init``                      checks ``ID`` ("ORIN") and ``VERSION`` major 1, reads the
+                                      configuration registers and checks they describe a legal
+                                      fabric (router count equal to the topology's, up-down
+                                      exactly on ring and hybrid, MIs + SIs = endpoints); clears
+                                      a stale ``CHAIN_STATUS.overrun``
+``ori_noc_node_read`` / ``_write``    one status-chain access (below)
+``ori_noc_set_region``                MI region ``{base, limit, dest, enable}``: writes
+                                      ``{enable 0, dest}`` first, then base, limit and
+                                      ``{enable, dest}``, then reads all three back
+``ori_noc_get_region``                reads one region back
+``ori_noc_updown_compute``            up-down tables from the fabric description and an endpoint
+                                      table (below); ``ORI_NOC_ENOTABLE`` on a mesh
+``ori_noc_updown_load``               writes every entry ``(dst, phase)`` of every router
+``ori_noc_updown_verify``             reads every entry back: entry bits equal, parity-error bit
+                                      clear
+``ori_noc_route_entry_write``         one entry, optionally with inverted parity (error injection)
+``ori_noc_route_entry_read``          one entry, raw (entry, stored parity, parity-error bit)
+``ori_noc_check_endpoints``           endpoint table against ``CFG_EP``'s MI and SI counts
+``ori_noc_bringup``                   init, endpoint check, and on up-down fabrics compute, load
+                                      and verify; regions stay at their reset values unless
+                                      ``ori_noc_set_region`` is called
+``ori_noc_strerror``                  text of an error code
+====================================  ============================================================
+
+The endpoint table (``ori_pkg::ep_e`` per router) is not in the configuration registers; the
+functions that need it take it as an argument (``uint8_t ep_kind[]``, one entry per router).
+Tables may also be given as data: fill ``ori_noc_updown_t.entry[router][dst][phase]`` with
+``{valid[3], port[2:0]}`` and call load and verify.
+
+Status-chain access
+~~~~~~~~~~~~~~~~~~~
+
+1. Poll ``CHAIN_STATUS`` until ``busy`` is low (``ORI_NOC_EBUSY`` after ``poll_limit``
+   reads); a set ``overrun`` here belongs to an earlier access and is cleared through
+   ``CHAIN_CLEAR`` and counted (``stale_overruns``).
+2. Write ``CHAIN_ADDR`` ``{node, offset}``, for a write ``CHAIN_WDATA``, then ``CHAIN_CMD``
+   with ``go`` (and ``write``).
+3. Poll ``CHAIN_STATUS`` until ``busy`` is low and ``done`` high (``ORI_NOC_ETIMEOUT`` after
+   ``poll_limit`` reads). ``overrun`` set: cleared, ``ORI_NOC_EOVERRUN``. ``err`` set:
+   ``ORI_NOC_ECHAIN``. A read then takes ``CHAIN_RDATA``.
+
+Ordering this relies on: the register block applies ``go`` one cycle after the APB access
+phase and raises ``busy`` one cycle later, while the next APB transfer first crosses the
+APB clock crossing; so the first status read after the ``CHAIN_CMD`` write never sees the
+``done`` of the previous access. A bus without that crossing, with back-to-back transfers in
+the NoC clock, would break this; none is shipped.
+
+Error codes
+~~~~~~~~~~~
+
+==========================  =====  ===========================================================
+code                        value  meaning
+==========================  =====  ===========================================================
+``ORI_NOC_OK``              0      success
+``ORI_NOC_EINVAL``          -1     argument out of range (node, offset, region, destination,
+                                   endpoint kind, table size) or a null pointer
+``ORI_NOC_EID``             -2     ``ID`` is not 0x4F52494E
+``ORI_NOC_EVERSION``        -3     ``VERSION`` major is not 1
+``ORI_NOC_ECONFIG``         -4     configuration registers inconsistent, or an endpoint table
+                                   that disagrees with ``CFG_EP``
+``ORI_NOC_EBUSY``           -5     ``busy`` did not fall before an access
+``ORI_NOC_ETIMEOUT``        -6     an access did not complete within ``poll_limit`` reads
+``ORI_NOC_ECHAIN``          -7     ``CHAIN_STATUS.err``: the node answered ``err`` (unmapped
+                                   offset, absent node, illegal write) or the chain master
+                                   timed out
+``ORI_NOC_EOVERRUN``        -8     ``overrun`` was set during the access (cleared)
+``ORI_NOC_EVERIFY``         -9     read-back differs from what was written
+``ORI_NOC_EPARITY``         -10    a route-table entry reads back with its parity-error bit
+``ORI_NOC_ENOTABLE``        -11    table operation on a dimension-order fabric
+``ORI_NOC_ESTATE``          -12    context not initialized (or, over DPI, no tables computed
+                                   yet, or a stepped command still running)
+==========================  =====  ===========================================================
+
+Up-down tables
+~~~~~~~~~~~~~~
+
+``ori_noc_updown_compute`` follows the model specification, "Up-down tables", written again
+from that text: topology as in "Model internals" (mesh routers from ``ring_size``, ring East
+``i + 1`` and West ``i - 1``, bridge 0.South to the first mesh router's West), breadth-first
+levels from router 0, a hop up when it goes to a lower level or to the lower index at the same
+level, input-port phase labels from the orientation of the arriving link (Local and absent
+ports up), per destination with an endpoint the fewest legal hops ``dist[router][phase]`` by
+relaxation until no change, then per entry Local at the destination or the lowest port whose
+hop is allowed and one hop closer; no legal path, or a destination without endpoint, gives
+the invalid entry ``{valid 0, port Local}``. The phase labels are fixed in the routers (the
+generated table package); the driver computes them only to check them against the model.
+
+DPI-C bridge
+~~~~~~~~~~~~
+
+``sw/dpi/ori_noc_drv_dpi.c`` holds one driver context for the simulation and offers two ways to  
+the registers, both in ``ori_drv_dpi_pkg``:
+
+* Direct: ``import "DPI-C" context task`` ``ori_drv_init``, ``ori_drv_run_bringup``,
+  ``ori_drv_node_read``, ``ori_drv_node_write``, ``ori_drv_set_region``,
+  ``ori_drv_get_region``, ``ori_drv_updown_verify``, ``ori_drv_inject_route_parity``, each
+  with an ``output int result``. The HAL calls the tasks that the testbench exports:
+  ``export "DPI-C" task ori_tb_apb_read`` (``input int addr, output int data``) and
+  ``ori_tb_apb_write`` (``input int addr, input int data``), ``addr`` the byte offset.
+  Verilator (5.052) refuses timing controls inside an exported task, so in Verilator these
+  exports must complete in zero time (a register model or a back door), and C reaches them
+  only from an imported ``context`` task. When the calling scope does not hold the exports,
+  ``ori_drv_set_scope($sformatf("%m"))`` from the exporting module names it.
+* Stepped, for an APB agent that takes time: ``ori_drv_run(port, cmd, args, outs, result)``
+  starts the command on a driver thread (POSIX threads) and performs each transfer the driver
+  asks for through ``port``, an object of a class that extends ``ori_drv_apb_port`` (tasks
+  ``read`` and ``write``, implemented by the testbench's APB agent). The driver thread and the
+  simulation alternate strictly under one mutex, and the driver thread never calls the
+  simulator.
+* Without register access: ``ori_drv_set_endpoint(router, kind)`` (the endpoint table used by
+  the next bring-up), ``ori_drv_table_entry(router, dst, phase)`` (tables of the last
+  bring-up, -1 when none), ``ori_drv_fabric(field)``, ``ori_drv_strerror(err)``.
+
+A Verilator build lists ``sw/dpi/ori_noc_drv_dpi.c``, ``sw/ori_noc_drv.c`` and
+``sw/ori_noc_topo.c`` as sources (``ORI_SW_DPI_SRCS`` in ``sw/sw.mk``) with  
+``-CFLAGS -I<repository>/sw``; Verilator compiles them as C++, and ``make sw`` compiles the
+bridge both as C11 and as C++.
+
+What was run
+~~~~~~~~~~~~
+
+``make sw``: the self test (fake register file of the global registers and of a chain that
+keeps MI regions and route tables with parity; chain protocol use, errors, poll bounds,
+regions, the computed hub and test-ring tables against the tables printed in the model
+specification, parity injection) gave 205 passed, 0 failed; the comparison with the C++
+reference model (every entry and phase label of configurations 0 to 3) gave 280 passed, 0
+failed. The DPI bridge was compiled and run under Verilator 5.052 with a small bench whose
+exported tasks model the sensor hub's registers (both ways, bring-up, regions, parity
+injection); that bench is not in the test suite. The driver has not yet run against the RTL
+of ``ori_noc``: the top-level testbench does not exist yet.

@@ -1,0 +1,404 @@
+/* ori_noc_drv_dpi.c: DPI-C bridge that runs the fabric's C driver from a SystemVerilog
+ * testbench (imports in dv/common/ori_drv_dpi_pkg.sv; integration guide, "Driver").
+ *
+ * Two ways to reach the register block, one driver:
+ *  - Direct: the imported context tasks (ori_drv_init, ori_drv_run_bringup, ...) run the
+ *    driver at once, and its HAL calls the SystemVerilog-exported tasks ori_tb_apb_read and
+ *    ori_tb_apb_write. Verilator refuses timing controls inside exported tasks, so there the
+ *    exported tasks must complete in zero time (a register model or a back door).
+ *  - Stepped: for an APB agent that takes simulation time. ori_drv_step_start starts a
+ *    command on a driver thread; each ori_drv_step_next returns the next APB transfer the
+ *    driver asks for, which the SystemVerilog side performs (ori_drv_dpi_pkg::ori_drv_run)
+ *    and answers with ori_drv_step_rdata. The driver thread and the simulation run in strict
+ *    alternation under one mutex, so the driver never runs while the simulation does and
+ *    never calls into the simulator.
+ *
+ * Verilator compiles this file as C++; it is also plain C11 for the host build. One fabric
+ * per simulation: the driver context is a single static instance.
+ */
+#if !defined(__cplusplus) && !defined(_POSIX_C_SOURCE)
+#define _POSIX_C_SOURCE 200809L
+#endif
+
+#include <pthread.h>
+#include <stddef.h>
+#include <stdint.h>
+#include <string.h>
+
+#include "ori_noc_drv.h"
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Exported by the testbench (export "DPI-C" task). IEEE 1800 gives an exported task an int
+ * return value (disable status); Verilator declares it void. */
+#ifdef VERILATOR
+#define ORI_DRV_EXPORT_RET void
+#else
+#define ORI_DRV_EXPORT_RET int
+#endif
+extern ORI_DRV_EXPORT_RET ori_tb_apb_read(int addr, int *data);
+extern ORI_DRV_EXPORT_RET ori_tb_apb_write(int addr, int data);
+
+/* Commands shared by both ways (values of ori_drv_dpi_pkg::ori_drv_cmd_e). */
+enum {
+  ORI_DRV_CMD_INIT = 0,          /* ori_noc_init */
+  ORI_DRV_CMD_BRINGUP = 1,       /* ori_noc_bringup with the endpoint table set before */
+  ORI_DRV_CMD_NODE_READ = 2,     /* a0 node, a1 offset -> o0 value */
+  ORI_DRV_CMD_NODE_WRITE = 3,    /* a0 node, a1 offset, a2 value */
+  ORI_DRV_CMD_SET_REGION = 4,    /* a0 MI router, a1 region, a2 base, a3 limit, a4 dest,
+                                    a5 enable */
+  ORI_DRV_CMD_GET_REGION = 5,    /* a0 MI router, a1 region -> o0 base, o1 limit, o2 dest,
+                                    o3 enable */
+  ORI_DRV_CMD_UPDOWN_VERIFY = 6, /* verify the tables computed by the last bring-up */
+  ORI_DRV_CMD_ROUTE_INJECT = 7,  /* a0 router, a1 dst, a2 phase: rewrite the entry with
+                                    inverted parity */
+  ORI_DRV_CMD_NUM = 8
+};
+
+#define ORI_DRV_NUM_ARGS 6
+#define ORI_DRV_NUM_OUTS 4
+
+/* HAL contexts: which way the current command reaches the registers. */
+static int g_way_direct;
+static int g_way_stepped;
+
+static ori_noc_t g_noc;
+static ori_noc_updown_t g_tbl;
+static int g_tbl_valid;
+static uint8_t g_ep[ORI_NOC_MAX_ROUTERS];
+static svScope g_scope;
+
+/* ------------------------------------------------------------------------------------------ */
+/* Stepped way: hand-over between the simulation and the driver thread                         */
+/* ------------------------------------------------------------------------------------------ */
+enum { TURN_SIM = 0, TURN_DRIVER = 1 };
+
+static pthread_mutex_t g_mu = PTHREAD_MUTEX_INITIALIZER;
+static pthread_cond_t g_cv = PTHREAD_COND_INITIALIZER;
+static int g_turn = TURN_SIM;
+static int g_running;  /* a stepped command has started and not been collected */
+static int g_finished; /* the driver thread has ended the command */
+static pthread_t g_thread;
+static int g_op_write;
+static uint32_t g_op_addr;
+static uint32_t g_op_wdata;
+static uint32_t g_op_rdata;
+static int g_cmd;
+static uint32_t g_args[ORI_DRV_NUM_ARGS];
+static uint32_t g_outs[ORI_DRV_NUM_OUTS];
+static int g_result;
+
+/* Called on the driver thread: post one transfer and wait for the simulation's answer. */
+static uint32_t stepped_transfer(int write, uint32_t addr, uint32_t wdata)
+{
+  uint32_t rdata;
+  pthread_mutex_lock(&g_mu);
+  g_op_write = write;
+  g_op_addr = addr;
+  g_op_wdata = wdata;
+  g_turn = TURN_SIM;
+  pthread_cond_broadcast(&g_cv);
+  while (g_turn != TURN_DRIVER) pthread_cond_wait(&g_cv, &g_mu);
+  rdata = g_op_rdata;
+  pthread_mutex_unlock(&g_mu);
+  return rdata;
+}
+
+/* ------------------------------------------------------------------------------------------ */
+/* HAL                                                                                         */
+/* ------------------------------------------------------------------------------------------ */
+uint32_t ori_hal_read32(void *ctx, uint32_t offset)
+{
+  int data = 0;
+  if (ctx == &g_way_stepped) return stepped_transfer(0, offset, 0);
+  if (g_scope != NULL) svSetScope(g_scope);
+  ori_tb_apb_read((int)offset, &data);
+  return (uint32_t)data;
+}
+
+void ori_hal_write32(void *ctx, uint32_t offset, uint32_t value)
+{
+  if (ctx == &g_way_stepped) {
+    (void)stepped_transfer(1, offset, value);
+    return;
+  }
+  if (g_scope != NULL) svSetScope(g_scope);
+  ori_tb_apb_write((int)offset, (int)value);
+}
+
+/* ------------------------------------------------------------------------------------------ */
+/* Commands                                                                                    */
+/* ------------------------------------------------------------------------------------------ */
+static int run_cmd(void *way, int cmd, const uint32_t *a, uint32_t *o)
+{
+  int rc;
+  int enable = 0;
+  memset(o, 0, ORI_DRV_NUM_OUTS * sizeof(*o));
+  /* The HAL context is chosen per command; the fabric description stays. */
+  g_noc.hal_ctx = way;
+  switch (cmd) {
+    case ORI_DRV_CMD_INIT: return ori_noc_init(&g_noc, way);
+    case ORI_DRV_CMD_BRINGUP:
+      g_tbl_valid = 0;
+      rc = ori_noc_bringup(&g_noc, way, g_ep, &g_tbl);
+      g_tbl_valid = (rc == ORI_NOC_OK && g_noc.fabric.routing == ORI_NOC_ROUTE_UPDOWN);
+      return rc;
+    case ORI_DRV_CMD_NODE_READ: return ori_noc_node_read(&g_noc, a[0], a[1], &o[0]);
+    case ORI_DRV_CMD_NODE_WRITE: return ori_noc_node_write(&g_noc, a[0], a[1], a[2]);
+    case ORI_DRV_CMD_SET_REGION:
+      return ori_noc_set_region(&g_noc, a[0], a[1], a[2], a[3], a[4], a[5] != 0);
+    case ORI_DRV_CMD_GET_REGION:
+      rc = ori_noc_get_region(&g_noc, a[0], a[1], &o[0], &o[1], &o[2], &enable);
+      o[3] = (uint32_t)enable;
+      return rc;
+    case ORI_DRV_CMD_UPDOWN_VERIFY:
+      if (!g_tbl_valid) return ORI_NOC_ESTATE;
+      return ori_noc_updown_verify(&g_noc, &g_tbl);
+    case ORI_DRV_CMD_ROUTE_INJECT:
+      if (!g_tbl_valid || a[0] >= g_tbl.num_routers || a[1] >= g_tbl.num_routers ||
+          a[2] >= ORI_NOC_NUM_PHASES) {
+        return g_tbl_valid ? ORI_NOC_EINVAL : ORI_NOC_ESTATE;
+      }
+      return ori_noc_route_entry_write(&g_noc, a[0], a[1], a[2], g_tbl.entry[a[0]][a[1]][a[2]],
+                                       1);
+    default: return ORI_NOC_EINVAL;
+  }
+}
+
+static int run_direct(int cmd, const uint32_t *a, uint32_t *o)
+{
+  if (g_running) return ORI_NOC_ESTATE; /* a stepped command owns the driver */
+  return run_cmd(&g_way_direct, cmd, a, o);
+}
+
+/* ------------------------------------------------------------------------------------------ */
+/* Functions without register access                                                           */
+/* ------------------------------------------------------------------------------------------ */
+
+/* Scope of the module that exports ori_tb_apb_read and ori_tb_apb_write, for callers whose
+ * own scope does not hold the exports. 0, or -1 when the name is not a scope. */
+int ori_drv_set_scope(const char *scope_name)
+{
+  svScope s = svGetScopeFromName(scope_name);
+  if (s == NULL) return -1;
+  g_scope = s;
+  return 0;
+}
+
+/* Endpoint table entry (ori_noc_ep_e) of one router, used by the next bring-up. */
+int ori_drv_set_endpoint(int router, int kind)
+{
+  if (router < 0 || router >= (int)ORI_NOC_MAX_ROUTERS || kind < ORI_NOC_EP_NONE ||
+      kind > ORI_NOC_EP_SI_AXI4_LITE) {
+    return ORI_NOC_EINVAL;
+  }
+  g_ep[router] = (uint8_t)kind;
+  return ORI_NOC_OK;
+}
+
+/* Entry {valid, port} computed by the last successful bring-up; -1 when none. */
+int ori_drv_table_entry(int router, int dst, int phase)
+{
+  if (!g_tbl_valid || router < 0 || dst < 0 || phase < 0 ||
+      router >= (int)g_tbl.num_routers || dst >= (int)g_tbl.num_routers ||
+      phase >= (int)ORI_NOC_NUM_PHASES) {
+    return -1;
+  }
+  return g_tbl.entry[router][dst][phase];
+}
+
+/* Fabric description read by the last init: 0 topology, 1 routing, 2 routers, 3 mesh x,
+ * 4 mesh y, 5 ring size, 6 endpoints, 7 MIs, 8 SIs; -1 before init or for another index. */
+int ori_drv_fabric(int field)
+{
+  const ori_noc_fabric_t *f = &g_noc.fabric;
+  if (!g_noc.initialized) return -1;
+  switch (field) {
+    case 0: return (int)f->topo;
+    case 1: return (int)f->routing;
+    case 2: return (int)f->num_routers;
+    case 3: return (int)f->mesh_x;
+    case 4: return (int)f->mesh_y;
+    case 5: return (int)f->ring_size;
+    case 6: return (int)f->num_ep;
+    case 7: return (int)f->num_mi;
+    case 8: return (int)f->num_si;
+    default: return -1;
+  }
+}
+
+const char *ori_drv_strerror(int err) { return ori_noc_strerror(err); }
+
+/* ------------------------------------------------------------------------------------------ */
+/* Direct way: imported context tasks. Each returns 0 (not disabled).                          */
+/* ------------------------------------------------------------------------------------------ */
+int ori_drv_init(int *result)
+{
+  uint32_t a[ORI_DRV_NUM_ARGS] = {0};
+  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  *result = run_direct(ORI_DRV_CMD_INIT, a, o);
+  return 0;
+}
+
+int ori_drv_run_bringup(int *result)
+{
+  uint32_t a[ORI_DRV_NUM_ARGS] = {0};
+  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  *result = run_direct(ORI_DRV_CMD_BRINGUP, a, o);
+  return 0;
+}
+
+int ori_drv_node_read(int node, int offset, int *value, int *result)
+{
+  uint32_t a[ORI_DRV_NUM_ARGS] = {0};
+  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  a[0] = (uint32_t)node;
+  a[1] = (uint32_t)offset;
+  *result = run_direct(ORI_DRV_CMD_NODE_READ, a, o);
+  *value = (int)o[0];
+  return 0;
+}
+
+int ori_drv_node_write(int node, int offset, int value, int *result)
+{
+  uint32_t a[ORI_DRV_NUM_ARGS] = {0};
+  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  a[0] = (uint32_t)node;
+  a[1] = (uint32_t)offset;
+  a[2] = (uint32_t)value;
+  *result = run_direct(ORI_DRV_CMD_NODE_WRITE, a, o);
+  return 0;
+}
+
+int ori_drv_set_region(int mi_router, int region, int base, int limit, int dest, int enable,
+                       int *result)
+{
+  uint32_t a[ORI_DRV_NUM_ARGS] = {0};
+  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  a[0] = (uint32_t)mi_router;
+  a[1] = (uint32_t)region;
+  a[2] = (uint32_t)base;
+  a[3] = (uint32_t)limit;
+  a[4] = (uint32_t)dest;
+  a[5] = (uint32_t)enable;
+  *result = run_direct(ORI_DRV_CMD_SET_REGION, a, o);
+  return 0;
+}
+
+int ori_drv_get_region(int mi_router, int region, int *base, int *limit, int *dest, int *enable,
+                       int *result)
+{
+  uint32_t a[ORI_DRV_NUM_ARGS] = {0};
+  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  a[0] = (uint32_t)mi_router;
+  a[1] = (uint32_t)region;
+  *result = run_direct(ORI_DRV_CMD_GET_REGION, a, o);
+  *base = (int)o[0];
+  *limit = (int)o[1];
+  *dest = (int)o[2];
+  *enable = (int)o[3];
+  return 0;
+}
+
+int ori_drv_updown_verify(int *result)
+{
+  uint32_t a[ORI_DRV_NUM_ARGS] = {0};
+  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  *result = run_direct(ORI_DRV_CMD_UPDOWN_VERIFY, a, o);
+  return 0;
+}
+
+int ori_drv_inject_route_parity(int router, int dst, int phase, int *result)
+{
+  uint32_t a[ORI_DRV_NUM_ARGS] = {0};
+  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  a[0] = (uint32_t)router;
+  a[1] = (uint32_t)dst;
+  a[2] = (uint32_t)phase;
+  *result = run_direct(ORI_DRV_CMD_ROUTE_INJECT, a, o);
+  return 0;
+}
+
+/* ------------------------------------------------------------------------------------------ */
+/* Stepped way: imported functions (they never call an exported task)                          */
+/* ------------------------------------------------------------------------------------------ */
+static void *driver_thread(void *arg)
+{
+  int rc;
+  (void)arg;
+  pthread_mutex_lock(&g_mu);
+  while (g_turn != TURN_DRIVER) pthread_cond_wait(&g_cv, &g_mu);
+  pthread_mutex_unlock(&g_mu);
+  rc = run_cmd(&g_way_stepped, g_cmd, g_args, g_outs);
+  pthread_mutex_lock(&g_mu);
+  g_result = rc;
+  g_finished = 1;
+  g_turn = TURN_SIM;
+  pthread_cond_broadcast(&g_cv);
+  pthread_mutex_unlock(&g_mu);
+  return NULL;
+}
+
+/* Start a command on the driver thread. 0, or -1 when a command is still running or the
+ * thread cannot be created. */
+int ori_drv_step_start(int cmd, int a0, int a1, int a2, int a3, int a4, int a5)
+{
+  if (g_running || cmd < 0 || cmd >= ORI_DRV_CMD_NUM) return -1;
+  g_cmd = cmd;
+  g_args[0] = (uint32_t)a0;
+  g_args[1] = (uint32_t)a1;
+  g_args[2] = (uint32_t)a2;
+  g_args[3] = (uint32_t)a3;
+  g_args[4] = (uint32_t)a4;
+  g_args[5] = (uint32_t)a5;
+  g_finished = 0;
+  g_turn = TURN_SIM;
+  if (pthread_create(&g_thread, NULL, driver_thread, NULL) != 0) return -1;
+  g_running = 1;
+  return 0;
+}
+
+/* Let the driver run to its next transfer. 1: a transfer is asked for (write, addr, wdata);
+ * answer a read with ori_drv_step_rdata before the next call. 0: the command has ended
+ * (ori_drv_step_result). -1: no command running. */
+int ori_drv_step_next(int *write, int *addr, int *wdata)
+{
+  int finished;
+  if (!g_running) return -1;
+  pthread_mutex_lock(&g_mu);
+  g_turn = TURN_DRIVER;
+  pthread_cond_broadcast(&g_cv);
+  while (g_turn != TURN_SIM) pthread_cond_wait(&g_cv, &g_mu);
+  finished = g_finished;
+  *write = g_op_write;
+  *addr = (int)g_op_addr;
+  *wdata = (int)g_op_wdata;
+  pthread_mutex_unlock(&g_mu);
+  if (finished) {
+    pthread_join(g_thread, NULL);
+    g_running = 0;
+    g_finished = 0;
+    g_op_rdata = 0;
+    return 0;
+  }
+  return 1;
+}
+
+void ori_drv_step_rdata(int rdata) { g_op_rdata = (uint32_t)rdata; }
+
+/* Result code and outputs of the command that ended last. */
+int ori_drv_step_result(int *o0, int *o1, int *o2, int *o3)
+{
+  *o0 = (int)g_outs[0];
+  *o1 = (int)g_outs[1];
+  *o2 = (int)g_outs[2];
+  *o3 = (int)g_outs[3];
+  return g_result;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,683 @@
+/* ori_noc_drv_selftest.c: host self test of the driver against a fake register file.
+ *
+ * The fake is a C model of the global registers (register specification, "Global
+ * registers") and of a status chain whose stops keep the node registers: the MI address
+ * regions (AXI network interface specification, "Address decode") and the up-down route
+ * tables with their parity bit (router specification, "Node registers"). It counts every use
+ * of the chain window that the protocol forbids. The expected tables are the ones printed in
+ * the model specification, "Model internals", copied here as text.
+ *
+ * Prints one line per failed check and "N passed, N failed" at the end; exit status 1 when
+ * any check failed.
+ */
+#include <stddef.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "ori_noc_drv.h"
+#include "ori_regs.h"
+
+/* ------------------------------------------------------------------------------------------ */
+/* Checks                                                                                      */
+/* ------------------------------------------------------------------------------------------ */
+static unsigned g_pass;
+static unsigned g_fail;
+
+static void check(int cond, const char *what, long got, long want)
+{
+  if (cond) {
+    g_pass++;
+  } else {
+    g_fail++;
+    printf("FAIL: %s (got %ld, expected %ld)\n", what, got, want);
+  }
+}
+
+/* Each argument is evaluated once: got is often the call under test. */
+static void check_eq(long got, long want, const char *what) { check(got == want, what, got, want); }
+#define CHECK_EQ(got, want, what) check_eq((long)(got), (long)(want), (what))
+
+/* ------------------------------------------------------------------------------------------ */
+/* Fake register file                                                                          */
+/* ------------------------------------------------------------------------------------------ */
+#define OFF(reg) ((uint32_t)offsetof(ori_regs_t, reg))
+
+typedef struct {
+  /* configuration */
+  uint32_t id;
+  uint32_t version;
+  uint32_t cfg_topo;
+  uint32_t cfg_width;
+  uint32_t cfg_ep;
+  uint32_t num_routers;
+  int updown;
+  uint8_t ep[ORI_NOC_MAX_ROUTERS];
+  uint32_t latency; /* CHAIN_STATUS reads that still see busy after a go */
+  /* global registers */
+  uint32_t ctrl;
+  uint32_t chain_addr;
+  uint32_t chain_wdata;
+  int busy;
+  int done;
+  int err;
+  int overrun;
+  uint32_t rdata;
+  /* access in flight */
+  uint32_t acc_addr;
+  uint32_t acc_wdata;
+  int acc_write;
+  uint32_t countdown;
+  /* node registers */
+  uint32_t region[ORI_NOC_MAX_ROUTERS][ORI_NOC_NUM_REGIONS][3];
+  uint8_t tbl_entry[ORI_NOC_MAX_ROUTERS][ORI_NOC_MAX_ROUTERS][2];
+  uint8_t tbl_par[ORI_NOC_MAX_ROUTERS][ORI_NOC_MAX_ROUTERS][2];
+  /* faults */
+  int hang;                 /* an access never completes */
+  int overrun_in_access;    /* a foreign go arrives while the next access is busy */
+  uint32_t limit_stuck_low; /* these bits of every written limit read back as zero */
+  /* protocol use */
+  unsigned violations;    /* chain window written or go while busy, RDATA read too early */
+  unsigned bad_register;  /* access to an unmapped offset or a write to a read-only one */
+  unsigned status_reads;
+  unsigned chain_writes;
+  unsigned chain_reads;
+  unsigned clears;
+  int first_ctrl_write_enable; /* enable bit of the first region control write, -1: none */
+} fake_t;
+
+static uint32_t parity4(uint32_t v)
+{
+  v &= 0xFu;
+  return ((v >> 3) ^ (v >> 2) ^ (v >> 1) ^ v) & 1u;
+}
+
+static void fake_init(fake_t *f, int hub)
+{
+  memset(f, 0, sizeof(*f));
+  f->id = 0x4F52494Eu;
+  f->version = 0x00010000u;
+  f->latency = 3;
+  f->ctrl = 0x3u;
+  f->first_ctrl_write_enable = -1;
+  if (hub) {
+    /* Sensor hub: hybrid, up-down, 8 routers, 2x2 mesh, ring 4, 32/32 bits, depth 4. */
+    f->cfg_topo = 2u | (2u << 2) | (8u << 8) | (2u << 16) | (2u << 24);
+    f->cfg_width = 32u | (32u << 8) | (4u << 16) | (4u << 24);
+    f->cfg_ep = 6u | (3u << 8) | (3u << 16);
+    f->num_routers = 8;
+    f->updown = 1;
+    f->ep[1] = ORI_NOC_EP_MI_AXI4;
+    f->ep[2] = ORI_NOC_EP_MI_AXI4;
+    f->ep[3] = ORI_NOC_EP_SI_AXI4_LITE;
+    f->ep[5] = ORI_NOC_EP_MI_AXI4_LITE;
+    f->ep[6] = ORI_NOC_EP_SI_AXI4;
+    f->ep[7] = ORI_NOC_EP_SI_AXI4;
+  } else {
+    /* Edge compute: 4x4 mesh, XY, 64/64 bits, depth 6. */
+    uint32_t r;
+    f->cfg_topo = 0u | (0u << 2) | (16u << 8) | (4u << 16) | (4u << 24);
+    f->cfg_width = 64u | (64u << 8) | (6u << 16);
+    f->cfg_ep = 16u | (8u << 8) | (8u << 16);
+    f->num_routers = 16;
+    f->updown = 0;
+    for (r = 0; r < 16; r++) {
+      f->ep[r] = (r < 8) ? ORI_NOC_EP_MI_AXI4
+                 : (r == 12 || r == 13) ? ORI_NOC_EP_SI_AXI4_LITE
+                                        : ORI_NOC_EP_SI_AXI4;
+    }
+  }
+}
+
+static int fake_is_mi(const fake_t *f, uint32_t node)
+{
+  return f->ep[node] == ORI_NOC_EP_MI_AXI4 || f->ep[node] == ORI_NOC_EP_MI_AXI4_LITE;
+}
+
+/* Node access at a stop; returns 1 for err. */
+static int fake_node_access(fake_t *f, uint32_t node, uint32_t offset, int write, uint32_t wdata,
+                            uint32_t *rdata)
+{
+  *rdata = 0;
+  if (node >= f->num_routers) return 1; /* no stop: the master times out with err */
+  if (offset < 0x400u) {
+    const uint32_t region = offset >> 4;
+    const uint32_t reg = (offset >> 2) & 3u;
+    if (!fake_is_mi(f, node) || offset >= 0x100u || reg == 3u) return 1;
+    if (write) {
+      if (reg == 2u && (wdata & ORI_NOC_MI_CTRL_DEST_MASK) >= f->num_routers) return 1;
+      if (reg == 2u && f->first_ctrl_write_enable < 0) {
+        f->first_ctrl_write_enable = (wdata & ORI_NOC_MI_CTRL_ENABLE) != 0;
+      }
+      if (reg == 1u) wdata &= ~f->limit_stuck_low;
+      if (reg == 2u) wdata &= ORI_NOC_MI_CTRL_ENABLE | ORI_NOC_MI_CTRL_DEST_MASK;
+      f->region[node][region][reg] = wdata;
+    } else {
+      *rdata = f->region[node][region][reg];
+    }
+    return 0;
+  }
+  if (offset < 0x800u) {
+    const uint32_t idx = (offset - 0x400u) >> 2;
+    const uint32_t dst = idx >> 1;
+    const uint32_t ph = idx & 1u;
+    if (!f->updown || dst >= f->num_routers) return 1;
+    if (write) {
+      f->tbl_entry[node][dst][ph] = (uint8_t)(wdata & 0xFu);
+      f->tbl_par[node][dst][ph] =
+          (uint8_t)(parity4(wdata) ^ ((wdata & ORI_NOC_ROUTE_WR_INJECT_PARITY) ? 1u : 0u));
+    } else {
+      const uint32_t e = f->tbl_entry[node][dst][ph];
+      const uint32_t p = f->tbl_par[node][dst][ph];
+      *rdata = e | (p << 4) | ((p ^ parity4(e)) << 5);
+    }
+    return 0;
+  }
+  return 1;
+}
+
+static void fake_step(fake_t *f)
+{
+  if (!f->busy || f->hang) return;
+  if (f->countdown > 0) {
+    f->countdown--;
+    return;
+  }
+  {
+    const uint32_t node = (f->acc_addr >> 16) & 0x1Fu;
+    const uint32_t offset = f->acc_addr & 0xFFFu;
+    uint32_t rdata = 0;
+    f->err = fake_node_access(f, node, offset, f->acc_write, f->acc_wdata, &rdata);
+    if (!f->acc_write) f->rdata = rdata;
+    f->busy = 0;
+    f->done = 1;
+  }
+}
+
+static uint32_t fake_read(fake_t *f, uint32_t offset)
+{
+  if (offset == OFF(ID)) return f->id;
+  if (offset == OFF(VERSION)) return f->version;
+  if (offset == OFF(CFG_TOPO)) return f->cfg_topo;
+  if (offset == OFF(CFG_WIDTH)) return f->cfg_width;
+  if (offset == OFF(CFG_EP)) return f->cfg_ep;
+  if (offset == OFF(CTRL)) return f->ctrl;
+  if (offset == OFF(CHAIN_ADDR)) return f->chain_addr;
+  if (offset == OFF(CHAIN_WDATA)) return f->chain_wdata;
+  if (offset == OFF(CHAIN_CMD) || offset == OFF(CHAIN_CLEAR)) return 0;
+  if (offset == OFF(CHAIN_STATUS)) {
+    uint32_t s;
+    f->status_reads++;
+    if (f->busy && f->overrun_in_access) {
+      f->overrun = 1;
+      f->overrun_in_access = 0;
+    }
+    s = (f->busy ? ORI_REGS__CHAIN_STATUS__BUSY_bm : 0u) |
+        (f->done ? ORI_REGS__CHAIN_STATUS__DONE_bm : 0u) |
+        (f->err ? ORI_REGS__CHAIN_STATUS__ERR_bm : 0u) |
+        (f->overrun ? ORI_REGS__CHAIN_STATUS__OVERRUN_bm : 0u);
+    fake_step(f);
+    return s;
+  }
+  if (offset == OFF(CHAIN_RDATA)) {
+    if (f->busy || !f->done) f->violations++;
+    f->chain_reads++;
+    return f->rdata;
+  }
+  f->bad_register++;
+  return 0;
+}
+
+static void fake_write(fake_t *f, uint32_t offset, uint32_t value)
+{
+  if (offset == OFF(CTRL)) {
+    f->ctrl = value & 3u;
+  } else if (offset == OFF(CHAIN_ADDR)) {
+    if (f->busy) f->violations++;
+    f->chain_addr = value & (ORI_REGS__CHAIN_ADDR__OFFSET_bm | ORI_REGS__CHAIN_ADDR__NODE_bm);
+  } else if (offset == OFF(CHAIN_WDATA)) {
+    if (f->busy) f->violations++;
+    f->chain_wdata = value;
+  } else if (offset == OFF(CHAIN_CMD)) {
+    if ((value & ORI_REGS__CHAIN_CMD__GO_bm) == 0) return;
+    if (f->busy) {
+      f->violations++;
+      f->overrun = 1;
+      return;
+    }
+    f->acc_addr = f->chain_addr;
+    f->acc_wdata = f->chain_wdata;
+    f->acc_write = (value & ORI_REGS__CHAIN_CMD__WRITE_bm) != 0;
+    f->busy = 1;
+    f->done = 0;
+    f->err = 0;
+    f->countdown = f->latency;
+    if (f->acc_write) f->chain_writes++;
+  } else if (offset == OFF(CHAIN_CLEAR)) {
+    if (value & ORI_REGS__CHAIN_CLEAR__OVERRUN_bm) f->overrun = 0;
+    f->clears++;
+  } else {
+    f->bad_register++;
+  }
+}
+
+/* HAL of the platform: here, the fake. */
+uint32_t ori_hal_read32(void *ctx, uint32_t offset) { return fake_read((fake_t *)ctx, offset); }
+
+void ori_hal_write32(void *ctx, uint32_t offset, uint32_t value)
+{
+  fake_write((fake_t *)ctx, offset, value);
+}
+
+/* ------------------------------------------------------------------------------------------ */
+/* Expected tables, as printed in the model specification, "Model internals"                   */
+/* ------------------------------------------------------------------------------------------ */
+static const char *const kHubTable[8] = {
+    "-/- E/E E/E W/W -/- S/S S/S S/S", "-/- L/L E/E W/- -/- W/- W/- W/-",
+    "-/- W/- L/L E/- -/- E/- E/- E/-", "-/- E/- W/W L/L -/- E/- E/- E/-",
+    "-/- W/- W/- W/- -/- E/E N/N N/N", "-/- W/- W/- W/- -/- L/L W/- N/N",
+    "-/- S/- S/- S/- -/- S/- L/L E/E", "-/- S/- S/- S/- -/- S/- W/- L/L",
+};
+static const uint8_t kHubLevels[8] = {0, 1, 2, 1, 1, 2, 2, 3};
+/* Phase labels, ports L N E S W: u up, d down, - absent (up). */
+static const char *const kHubLabels[8] = {
+    "--uuu", "u-u-d", "u-d-d", "u-d-u", "-uu-d", "uu--d", "u-ud-", "u--dd",
+};
+
+static const char *const kRing6Table[6] = {
+    "L/L E/E E/E E/E W/W W/W", "W/- L/L E/E E/E W/- W/-", "W/- W/- L/L E/E W/- W/-",
+    "E/- W/- W/- L/L E/- E/-", "E/- E/- E/- W/W L/L E/-", "E/- E/- E/- W/W W/W L/L",
+};
+static const uint8_t kRing6Levels[6] = {0, 1, 2, 3, 2, 1};
+
+static uint8_t entry_of(char c)
+{
+  switch (c) {
+    case 'L': return ORI_NOC_ROUTE_ENTRY_VALID | ORI_NOC_PORT_LOCAL;
+    case 'N': return ORI_NOC_ROUTE_ENTRY_VALID | ORI_NOC_PORT_NORTH;
+    case 'E': return ORI_NOC_ROUTE_ENTRY_VALID | ORI_NOC_PORT_EAST;
+    case 'S': return ORI_NOC_ROUTE_ENTRY_VALID | ORI_NOC_PORT_SOUTH;
+    case 'W': return ORI_NOC_ROUTE_ENTRY_VALID | ORI_NOC_PORT_WEST;
+    default: return ORI_NOC_ROUTE_ENTRY_INVALID;
+  }
+}
+
+/* Compare computed tables with rows of "up/down" cells; returns the number of differences. */
+static unsigned compare_table(const ori_noc_updown_t *t, const char *const *rows, uint32_t n)
+{
+  unsigned diff = 0;
+  uint32_t r;
+  uint32_t d;
+  for (r = 0; r < n; r++) {
+    for (d = 0; d < n; d++) {
+      const char *cell = rows[r] + 4 * d;
+      if (t->entry[r][d][ORI_NOC_PHASE_UP] != entry_of(cell[0]) ||
+          t->entry[r][d][ORI_NOC_PHASE_DOWN] != entry_of(cell[2])) {
+        printf("  table differs at router %u dst %u: got %x/%x, document %c/%c\n", r, d,
+               t->entry[r][d][0], t->entry[r][d][1], cell[0], cell[2]);
+        diff++;
+      }
+    }
+  }
+  return diff;
+}
+
+/* ------------------------------------------------------------------------------------------ */
+/* Tests                                                                                       */
+/* ------------------------------------------------------------------------------------------ */
+static fake_t g_fake;
+static ori_noc_t g_noc;
+static ori_noc_updown_t g_tbl;
+
+static void test_init(void)
+{
+  fake_t *f = &g_fake;
+  ori_noc_t *n = &g_noc;
+  uint32_t v = 0;
+
+  fake_init(f, 1);
+  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_OK, "init hub");
+  CHECK_EQ(n->fabric.topo, ORI_NOC_TOPO_HYBRID, "hub topology");
+  CHECK_EQ(n->fabric.routing, ORI_NOC_ROUTE_UPDOWN, "hub routing");
+  CHECK_EQ(n->fabric.num_routers, 8, "hub routers");
+  CHECK_EQ(n->fabric.mesh_x, 2, "hub mesh x");
+  CHECK_EQ(n->fabric.mesh_y, 2, "hub mesh y");
+  CHECK_EQ(n->fabric.ring_size, 4, "hub ring size");
+  CHECK_EQ(n->fabric.flit_data_w, 32, "hub flit width");
+  CHECK_EQ(n->fabric.axi_data_w, 32, "hub AXI data width");
+  CHECK_EQ(n->fabric.vc_depth, 4, "hub VC depth");
+  CHECK_EQ(n->fabric.num_ep, 6, "hub endpoints");
+  CHECK_EQ(n->fabric.num_mi, 3, "hub MIs");
+  CHECK_EQ(n->fabric.num_si, 3, "hub SIs");
+  CHECK_EQ(f->bad_register, 0, "init touches mapped registers only");
+
+  fake_init(f, 0);
+  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_OK, "init edge");
+  CHECK_EQ(n->fabric.topo, ORI_NOC_TOPO_MESH, "edge topology");
+  CHECK_EQ(n->fabric.num_routers, 16, "edge routers");
+  CHECK_EQ(n->fabric.num_mi, 8, "edge MIs");
+
+  fake_init(f, 1);
+  f->id = 0x12345678u;
+  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_EID, "wrong ID");
+  CHECK_EQ(ori_noc_node_read(n, 1, 0, &v), ORI_NOC_ESTATE, "access after failed init");
+  fake_init(f, 1);
+  f->version = 0x00020000u;
+  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_EVERSION, "major version 2");
+  fake_init(f, 1);
+  f->version = 0x00010007u;
+  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_OK, "minor version 7 accepted");
+  fake_init(f, 1);
+  f->cfg_topo = (f->cfg_topo & ~0xFF00u) | (9u << 8);
+  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_ECONFIG, "router count disagrees with topology");
+  fake_init(f, 0);
+  f->cfg_topo |= 2u << 2;
+  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_ECONFIG, "mesh with up-down routing");
+  fake_init(f, 1);
+  f->cfg_ep = 6u | (3u << 8) | (2u << 16);
+  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_ECONFIG, "endpoint counts disagree");
+  fake_init(f, 1);
+  f->overrun = 1;
+  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_OK, "init with a stale overrun");
+  CHECK_EQ(f->overrun, 0, "stale overrun cleared by init");
+  CHECK_EQ(n->stale_overruns, 1, "stale overrun counted");
+
+  memset(n, 0, sizeof(*n));
+  CHECK_EQ(ori_noc_node_read(n, 1, 0, &v), ORI_NOC_ESTATE, "access before init");
+  CHECK_EQ(ori_noc_init(NULL, f), ORI_NOC_EINVAL, "null context");
+}
+
+static void test_chain(void)
+{
+  fake_t *f = &g_fake;
+  ori_noc_t *n = &g_noc;
+  uint32_t v = 0;
+  unsigned reads;
+
+  fake_init(f, 1);
+  ori_noc_init(n, f);
+  CHECK_EQ(ori_noc_node_write(n, 2, 0x24, 0xCAFE0000u), ORI_NOC_OK, "chain write");
+  CHECK_EQ(f->region[2][2][1], 0xCAFE0000u, "chain write reached the node");
+  CHECK_EQ(f->chain_addr, (2u << 16) | 0x24u, "CHAIN_ADDR {node, offset}");
+  CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_OK, "chain read");
+  CHECK_EQ(v, 0xCAFE0000u, "chain read data");
+  CHECK_EQ(f->chain_reads, 1, "CHAIN_RDATA read once per read");
+  CHECK_EQ(f->chain_writes, 1, "one write command per write");
+
+  f->latency = 0;
+  CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_OK, "chain read, no busy poll");
+  CHECK_EQ(v, 0xCAFE0000u, "chain read data, no busy poll");
+  f->latency = 50;
+  CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_OK, "chain read, 50 busy polls");
+  f->latency = 3;
+
+  CHECK_EQ(ori_noc_node_read(n, 3, 0x00, &v), ORI_NOC_ECHAIN, "SI answers err");
+  CHECK_EQ(n->fail_node, 3, "failing node recorded");
+  CHECK_EQ(ori_noc_node_read(n, 1, 0x800, &v), ORI_NOC_ECHAIN, "offset 0x800 answers err");
+  CHECK_EQ(ori_noc_node_read(n, 1, 0x1000, &v), ORI_NOC_EINVAL, "offset beyond 12 bits");
+  CHECK_EQ(ori_noc_node_read(n, 1, 0x2, &v), ORI_NOC_EINVAL, "misaligned offset");
+  CHECK_EQ(ori_noc_node_read(n, 8, 0x0, &v), ORI_NOC_EINVAL, "node beyond router count");
+  CHECK_EQ(ori_noc_node_read(n, 1, 0x0, NULL), ORI_NOC_EINVAL, "null read pointer");
+  CHECK_EQ(ori_noc_node_write(n, 1, 0x8, 31u), ORI_NOC_ECHAIN, "dest beyond routers: err");
+
+  /* An access that never completes ends after poll_limit status reads. */
+  f->hang = 1;
+  n->poll_limit = 40;
+  reads = f->status_reads;
+  CHECK_EQ(ori_noc_node_read(n, 1, 0x0, &v), ORI_NOC_ETIMEOUT, "access never completes");
+  CHECK_EQ(f->status_reads - reads, 41, "time-out after the poll limit (1 idle + 40 reads)");
+  /* The hung access keeps busy: the next access does not start. */
+  reads = f->chain_writes;
+  CHECK_EQ(ori_noc_node_write(n, 1, 0x0, 1u), ORI_NOC_EBUSY, "busy never falls");
+  CHECK_EQ(f->chain_writes, reads, "no go while busy");
+  CHECK_EQ(f->overrun, 0, "driver caused no overrun");
+  f->hang = 0;
+  n->poll_limit = ORI_NOC_POLL_LIMIT;
+  CHECK_EQ(ori_noc_node_read(n, 1, 0x0, &v), ORI_NOC_OK, "access after the hang resolves");
+
+  /* Overrun found before an access is stale: cleared and counted, the access goes on. */
+  f->overrun = 1;
+  CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_OK, "stale overrun before access");
+  CHECK_EQ(f->overrun, 0, "stale overrun cleared");
+  /* Overrun raised during the access: reported, and cleared. */
+  f->overrun_in_access = 1;
+  CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_EOVERRUN, "overrun during access");
+  CHECK_EQ(f->overrun, 0, "overrun cleared after the access");
+
+  CHECK_EQ(f->bad_register, 0, "chain accesses use mapped registers only");
+  /* The fake's own go while busy (overrun_in_access) is not a driver violation. */
+  CHECK_EQ(f->violations, 0, "no chain protocol violation");
+}
+
+static void test_regions(void)
+{
+  fake_t *f = &g_fake;
+  ori_noc_t *n = &g_noc;
+  uint32_t base = 0;
+  uint32_t limit = 0;
+  uint32_t dest = 0;
+  int enable = 0;
+
+  fake_init(f, 1);
+  ori_noc_init(n, f);
+  f->region[5][4][2] = ORI_NOC_MI_CTRL_ENABLE | 6u; /* enabled before reprogramming */
+  CHECK_EQ(ori_noc_set_region(n, 5, 4, 0x40000000u, 0x4FFFFFFFu, 7, 1), ORI_NOC_OK,
+           "set region");
+  CHECK_EQ(f->first_ctrl_write_enable, 0, "region disabled before base and limit change");
+  CHECK_EQ(f->region[5][4][0], 0x40000000u, "region base stored");
+  CHECK_EQ(f->region[5][4][1], 0x4FFFFFFFu, "region limit stored");
+  CHECK_EQ(f->region[5][4][2], ORI_NOC_MI_CTRL_ENABLE | 7u, "region {enable, dest} stored");
+  CHECK_EQ(ori_noc_get_region(n, 5, 4, &base, &limit, &dest, &enable), ORI_NOC_OK,
+           "get region");
+  CHECK_EQ(base, 0x40000000u, "read-back base");
+  CHECK_EQ(limit, 0x4FFFFFFFu, "read-back limit");
+  CHECK_EQ(dest, 7, "read-back dest");
+  CHECK_EQ(enable, 1, "read-back enable");
+  CHECK_EQ(ori_noc_get_region(n, 5, 4, NULL, NULL, &dest, NULL), ORI_NOC_OK,
+           "get region, null outputs");
+  CHECK_EQ(ori_noc_set_region(n, 1, 15, 0, 0xFFFFFFFFu, 3, 0), ORI_NOC_OK,
+           "set region 15 disabled");
+  CHECK_EQ(f->region[1][15][2], 3u, "disabled region keeps dest");
+
+  CHECK_EQ(ori_noc_set_region(n, 5, 16, 0, 1, 3, 1), ORI_NOC_EINVAL, "region 16");
+  CHECK_EQ(ori_noc_set_region(n, 5, 0, 0, 1, 8, 1), ORI_NOC_EINVAL, "dest beyond routers");
+  CHECK_EQ(ori_noc_set_region(n, 8, 0, 0, 1, 3, 1), ORI_NOC_EINVAL, "router beyond count");
+  CHECK_EQ(ori_noc_set_region(n, 6, 0, 0, 1, 3, 1), ORI_NOC_ECHAIN, "region of an SI");
+  f->limit_stuck_low = 0x1u;
+  CHECK_EQ(ori_noc_set_region(n, 2, 0, 0x0u, 0x0FFFFFFFu, 6, 1), ORI_NOC_EVERIFY,
+           "limit bit stuck: read-back mismatch");
+  CHECK_EQ(n->fail_offset, 0x4u, "mismatching register recorded");
+  CHECK_EQ(n->fail_rdata, 0x0FFFFFFEu, "mismatching value recorded");
+  CHECK_EQ(f->violations, 0, "regions: no chain protocol violation");
+  CHECK_EQ(f->bad_register, 0, "regions: mapped registers only");
+}
+
+static void test_compute(void)
+{
+  ori_noc_fabric_t fab;
+  uint8_t ep[ORI_NOC_MAX_ROUTERS];
+  uint32_t r;
+  uint32_t p;
+  unsigned diff;
+
+  /* Sensor hub. */
+  memset(&fab, 0, sizeof(fab));
+  fab.topo = ORI_NOC_TOPO_HYBRID;
+  fab.routing = ORI_NOC_ROUTE_UPDOWN;
+  fab.num_routers = 8;
+  fab.mesh_x = 2;
+  fab.mesh_y = 2;
+  fab.ring_size = 4;
+  memset(ep, 0, sizeof(ep));
+  ep[1] = ORI_NOC_EP_MI_AXI4;
+  ep[2] = ORI_NOC_EP_MI_AXI4;
+  ep[3] = ORI_NOC_EP_SI_AXI4_LITE;
+  ep[5] = ORI_NOC_EP_MI_AXI4_LITE;
+  ep[6] = ORI_NOC_EP_SI_AXI4;
+  ep[7] = ORI_NOC_EP_SI_AXI4;
+  CHECK_EQ(ori_noc_updown_compute(&fab, ep, &g_tbl), ORI_NOC_OK, "compute hub");
+  CHECK_EQ(g_tbl.num_routers, 8, "hub table size");
+  diff = compare_table(&g_tbl, kHubTable, 8);
+  CHECK_EQ(diff, 0, "hub tables equal the model specification's table (128 entries)");
+  for (r = 0; r < 8; r++) CHECK_EQ(g_tbl.level[r], kHubLevels[r], "hub level");
+  for (r = 0; r < 8; r++) {
+    for (p = 0; p < ORI_NOC_NUM_PORTS; p++) {
+      const uint8_t want = (kHubLabels[r][p] == 'd') ? ORI_NOC_PHASE_DOWN : ORI_NOC_PHASE_UP;
+      CHECK_EQ(g_tbl.in_phase[r][p], want, "hub phase label");
+    }
+  }
+  /* Topology facts used by the tables. */
+  CHECK_EQ(ori_noc_topo_neighbor(&fab, 0, ORI_NOC_PORT_SOUTH), 4, "bridge 0.South to 4");
+  CHECK_EQ(ori_noc_topo_neighbor(&fab, 4, ORI_NOC_PORT_WEST), 0, "bridge 4.West to 0");
+  CHECK_EQ(ori_noc_topo_facing_port(&fab, 0, ORI_NOC_PORT_SOUTH), ORI_NOC_PORT_WEST,
+           "bridge facing port at 0");
+  CHECK_EQ(ori_noc_topo_facing_port(&fab, 4, ORI_NOC_PORT_WEST), ORI_NOC_PORT_SOUTH,
+           "bridge facing port at 4");
+  CHECK_EQ(ori_noc_topo_neighbor(&fab, 6, ORI_NOC_PORT_WEST), -1, "router 6 has no West");
+  CHECK_EQ(ori_noc_topo_neighbor(&fab, 3, ORI_NOC_PORT_EAST), 0, "ring wraps 3 to 0");
+  CHECK_EQ(ori_noc_topo_neighbor(&fab, 5, ORI_NOC_PORT_NORTH), 7, "mesh 5 North to 7");
+
+  /* Test ring of six routers, an endpoint at every router. */
+  memset(&fab, 0, sizeof(fab));
+  fab.topo = ORI_NOC_TOPO_RING;
+  fab.routing = ORI_NOC_ROUTE_UPDOWN;
+  fab.num_routers = 6;
+  fab.ring_size = 6;
+  memset(ep, ORI_NOC_EP_SI_AXI4, sizeof(ep));
+  CHECK_EQ(ori_noc_updown_compute(&fab, ep, &g_tbl), ORI_NOC_OK, "compute ring6");
+  diff = compare_table(&g_tbl, kRing6Table, 6);
+  CHECK_EQ(diff, 0, "ring6 tables equal the model specification's table (72 entries)");
+  for (r = 0; r < 6; r++) CHECK_EQ(g_tbl.level[r], kRing6Levels[r], "ring6 level");
+  for (r = 0; r < 6; r++) {
+    const int east_down = (r == 3 || r == 4 || r == 5);
+    const int west_down = (r == 1 || r == 2 || r == 3);
+    CHECK_EQ(g_tbl.in_phase[r][ORI_NOC_PORT_LOCAL], ORI_NOC_PHASE_UP, "ring6 Local up");
+    CHECK_EQ(g_tbl.in_phase[r][ORI_NOC_PORT_EAST], east_down, "ring6 East label");
+    CHECK_EQ(g_tbl.in_phase[r][ORI_NOC_PORT_WEST], west_down, "ring6 West label");
+  }
+
+  /* Ring of five (levels 0, 1, 2, 2, 1): the link 2-3 joins equal levels, so it is up from
+   * 3 to 2 (lower index) and down from 2 to 3. Worked out by hand from the rule. */
+  fab.num_routers = 5;
+  fab.ring_size = 5;
+  CHECK_EQ(ori_noc_updown_compute(&fab, ep, &g_tbl), ORI_NOC_OK, "compute ring5");
+  CHECK_EQ(g_tbl.level[3], 2, "ring5 level of router 3");
+  CHECK_EQ(g_tbl.entry[3][2][ORI_NOC_PHASE_UP], ORI_NOC_ROUTE_ENTRY_VALID | ORI_NOC_PORT_WEST,
+           "ring5 3 to 2, up: West, an up hop between equal levels");
+  CHECK_EQ(g_tbl.entry[3][2][ORI_NOC_PHASE_DOWN], ORI_NOC_ROUTE_ENTRY_INVALID,
+           "ring5 3 to 2, down: invalid");
+  CHECK_EQ(g_tbl.entry[2][3][ORI_NOC_PHASE_DOWN], ORI_NOC_ROUTE_ENTRY_VALID | ORI_NOC_PORT_EAST,
+           "ring5 2 to 3, down: East, a down hop between equal levels");
+  CHECK_EQ(g_tbl.entry[4][2][ORI_NOC_PHASE_UP], ORI_NOC_ROUTE_ENTRY_VALID | ORI_NOC_PORT_EAST,
+           "ring5 4 to 2, up: East over the root, the two-hop path takes a down-up turn");
+  CHECK_EQ(g_tbl.entry[4][2][ORI_NOC_PHASE_DOWN], ORI_NOC_ROUTE_ENTRY_INVALID,
+           "ring5 4 to 2, down: invalid");
+  CHECK_EQ(g_tbl.in_phase[2][ORI_NOC_PORT_EAST], ORI_NOC_PHASE_UP, "ring5 2.East label up");
+  CHECK_EQ(g_tbl.in_phase[3][ORI_NOC_PORT_WEST], ORI_NOC_PHASE_DOWN, "ring5 3.West label down");
+
+  /* Mesh: no tables; bad arguments. */
+  fab.topo = ORI_NOC_TOPO_MESH;
+  fab.routing = ORI_NOC_ROUTE_XY;
+  fab.mesh_x = 4;
+  fab.mesh_y = 4;
+  fab.num_routers = 16;
+  CHECK_EQ(ori_noc_updown_compute(&fab, ep, &g_tbl), ORI_NOC_ENOTABLE, "compute on a mesh");
+  fab.topo = ORI_NOC_TOPO_RING;
+  fab.routing = ORI_NOC_ROUTE_UPDOWN;
+  fab.ring_size = 6;
+  fab.num_routers = 5;
+  CHECK_EQ(ori_noc_updown_compute(&fab, ep, &g_tbl), ORI_NOC_EINVAL, "router count mismatch");
+  fab.num_routers = 6;
+  ep[2] = 7;
+  CHECK_EQ(ori_noc_updown_compute(&fab, ep, &g_tbl), ORI_NOC_EINVAL, "unknown endpoint kind");
+  CHECK_EQ(ori_noc_updown_compute(&fab, NULL, &g_tbl), ORI_NOC_EINVAL, "null endpoint table");
+}
+
+static void test_load_verify(void)
+{
+  fake_t *f = &g_fake;
+  ori_noc_t *n = &g_noc;
+  uint32_t r;
+  uint32_t d;
+  uint32_t ph;
+  unsigned diff = 0;
+  uint32_t raw = 0;
+
+  fake_init(f, 1);
+  CHECK_EQ(ori_noc_bringup(n, f, f->ep, &g_tbl), ORI_NOC_OK, "bring-up of the hub");
+  CHECK_EQ(f->chain_writes, 128, "every entry of every router written once");
+  CHECK_EQ(f->chain_reads, 128, "every entry read back once");
+  for (r = 0; r < 8; r++) {
+    for (d = 0; d < 8; d++) {
+      for (ph = 0; ph < 2; ph++) {
+        if (f->tbl_entry[r][d][ph] != g_tbl.entry[r][d][ph]) diff++;
+        if (f->tbl_par[r][d][ph] != parity4(g_tbl.entry[r][d][ph])) diff++;
+      }
+    }
+  }
+  CHECK_EQ(diff, 0, "node tables equal the computed tables, with good parity");
+  CHECK_EQ(compare_table(&g_tbl, kHubTable, 8), 0, "loaded tables are the document's");
+  CHECK_EQ(f->violations, 0, "load and verify: no chain protocol violation");
+  CHECK_EQ(f->bad_register, 0, "load and verify: mapped registers only");
+
+  /* Parity error injection on one entry is found by verify. */
+  CHECK_EQ(ori_noc_route_entry_write(n, 6, 7, ORI_NOC_PHASE_DOWN, g_tbl.entry[6][7][1], 1),
+           ORI_NOC_OK, "inject route-table parity error");
+  CHECK_EQ(ori_noc_route_entry_read(n, 6, 7, ORI_NOC_PHASE_DOWN, &raw), ORI_NOC_OK,
+           "read injected entry");
+  CHECK_EQ((raw & ORI_NOC_ROUTE_RD_PARITY_ERR) != 0, 1, "parity-error bit reads set");
+  CHECK_EQ(ori_noc_updown_verify(n, &g_tbl), ORI_NOC_EPARITY, "verify finds the parity error");
+  CHECK_EQ(n->fail_node, 6, "parity error router");
+  CHECK_EQ(n->fail_offset, 0x400u + 4u * (2u * 7u + 1u), "parity error offset");
+  CHECK_EQ(ori_noc_updown_load(n, &g_tbl), ORI_NOC_OK, "reload");
+  CHECK_EQ(ori_noc_updown_verify(n, &g_tbl), ORI_NOC_OK, "verify after reload");
+
+  /* A changed entry is found by verify. */
+  f->tbl_entry[2][5][0] = ORI_NOC_ROUTE_ENTRY_VALID | ORI_NOC_PORT_WEST;
+  f->tbl_par[2][5][0] = (uint8_t)parity4(f->tbl_entry[2][5][0]);
+  CHECK_EQ(ori_noc_updown_verify(n, &g_tbl), ORI_NOC_EVERIFY, "verify finds a changed entry");
+  CHECK_EQ(n->fail_node, 2, "changed entry router");
+  CHECK_EQ(n->fail_offset, 0x400u + 4u * (2u * 5u), "changed entry offset");
+
+  /* Endpoint table that disagrees with CFG_EP. */
+  fake_init(f, 1);
+  {
+    uint8_t ep[ORI_NOC_MAX_ROUTERS];
+    memcpy(ep, f->ep, sizeof(ep));
+    ep[0] = ORI_NOC_EP_MI_AXI4;
+    CHECK_EQ(ori_noc_bringup(n, f, ep, &g_tbl), ORI_NOC_ECONFIG,
+             "endpoint table disagrees with CFG_EP");
+    CHECK_EQ(f->chain_writes, 0, "no table written after the endpoint mismatch");
+  }
+
+  /* Edge mesh: bring-up reads the configuration and touches no node. */
+  fake_init(f, 0);
+  CHECK_EQ(ori_noc_bringup(n, f, f->ep, NULL), ORI_NOC_OK, "bring-up of the edge mesh");
+  CHECK_EQ(f->chain_writes + f->chain_reads, 0, "mesh bring-up uses no chain access");
+  CHECK_EQ(ori_noc_route_entry_write(n, 0, 1, 0, 0x8u, 0), ORI_NOC_ENOTABLE,
+           "route entry on a mesh");
+  g_tbl.num_routers = 16;
+  CHECK_EQ(ori_noc_updown_load(n, &g_tbl), ORI_NOC_ENOTABLE, "load on a mesh");
+}
+
+static void test_strerror(void)
+{
+  int e;
+  unsigned unknown = 0;
+  for (e = ORI_NOC_ESTATE; e <= ORI_NOC_OK; e++) {
+    if (strcmp(ori_noc_strerror(e), "unknown error") == 0) unknown++;
+  }
+  CHECK_EQ(unknown, 0, "every error code has a text");
+  CHECK_EQ(strcmp(ori_noc_strerror(-99), "unknown error"), 0, "unknown code");
+}
+
+int main(void)
+{
+  test_init();
+  test_chain();
+  test_regions();
+  test_compute();
+  test_load_verify();
+  test_strerror();
+  printf("%u passed, %u failed\n", g_pass, g_fail);
+  return g_fail == 0 ? 0 : 1;
+}
