@@ -69,7 +69,7 @@ fixed-width structs come from packages. Every parameter is checked at elaboratio
         |- ori_axi_cdc (rtl/cdc)  five async FIFOs (AW W B AR R), reset synchronizers
         '- ori_ni_mi | ori_ni_si (rtl/ni)  AXI4 or AXI4-Lite bridge, packer/unpacker, NI flit port
 
-rtl/common holds FIFOs, arbiters, SECDED and parity, counters, the CDC FIFO and synchronizer cells;
+rtl/common holds FIFOs, arbiters, SECDED and parity, counters and synchronizer cells, rtl/cdc the CDC FIFO;
 rtl/tech holds the technology wrappers (1- and 2-port synchronous RAM, clock gate, two-flop
 synchronizer) with behavioural models; syn/ maps them to ASAP7.
 

@@ -50,6 +50,45 @@ Asynchronous FIFO with gray-coded pointers (``rtl/cdc``).
 ori_axi_cdc
 -----------
 
+.. code-block:: systemverilog
+
+   module ori_axi_cdc #(
+     parameter ori_pkg::cfg_t Cfg         = ori_cfg_pkg::EdgeCfg,
+     parameter bit            EpIsManager = 1'b1,  // 1: MI, 0: SI
+     parameter int unsigned   WDepth      = EpIsManager ? 32 : Cfg.cdc_depth,
+     parameter int unsigned   RDepth      = EpIsManager ? Cfg.cdc_depth : 32,
+     parameter type           aw_chan_t   = logic,  // `ORI_TYPEDEF_AXI channel types
+     parameter type           w_chan_t    = logic,
+     parameter type           b_chan_t    = logic,
+     parameter type           ar_chan_t   = logic,
+     parameter type           r_chan_t    = logic,
+     parameter type           axi_req_t   = logic,  // `ORI_TYPEDEF_AXI bundles
+     parameter type           axi_rsp_t   = logic
+   ) (
+     // Endpoint clock domain
+     input  logic     ep_clk_i,
+     input  logic     ep_rst_ni,      // endpoint reset, asynchronous
+     // NoC clock domain
+     input  logic     noc_clk_i,
+     input  logic     noc_rst_ni,     // NoC reset, asynchronous
+     // Test
+     input  logic     scan_mode_i,    // 1: the reset synchronizers pass the pin resets
+     // Manager side: the endpoint when EpIsManager = 1, else the SI (NoC clock)
+     input  axi_req_t axi_mgr_req_i,
+     output axi_rsp_t axi_mgr_rsp_o,
+     // Subordinate side: the MI (NoC clock) when EpIsManager = 1, else the endpoint
+     output axi_req_t axi_sub_req_o,
+     input  axi_rsp_t axi_sub_rsp_i
+   );
+
+``EpIsManager`` only chooses which clock and reset drive each side; the AXI ports are named by
+role because a port's direction cannot depend on a parameter. At an MI (``EpIsManager = 1``)
+the endpoint's AXI manager drives ``axi_mgr_req_i`` in ``ep_clk_i`` and the MI takes
+``axi_sub_req_o`` in ``noc_clk_i``. At an SI (``EpIsManager = 0``) the SI drives
+``axi_mgr_req_i`` in ``noc_clk_i`` and the endpoint's AXI subordinate takes ``axi_sub_req_o``
+in ``ep_clk_i``. ``WDepth`` and ``RDepth`` default to the depths below (32 is two bursts of
+``ori_pkg::MaxBurstBeats``); AW, AR and B are ``Cfg.cdc_depth`` deep.
+
 The five AXI channels of one interface, each through an ``ori_cdc_fifo``: AW, W and AR from the
 manager side to the subordinate side, B and R back. Depths: AW, AR and B ``Cfg.cdc_depth``
 (8); W at an MI and R at an SI hold two whole bursts (32 entries); the other direction's W or R
@@ -64,6 +103,30 @@ Traffic is fenced first by quiesce (architecture, section 9).
 ori_apb_cdc
 -----------
 
+.. code-block:: systemverilog
+
+   module ori_apb_cdc #(
+     parameter int unsigned AddrW     = 32,
+     parameter int unsigned DataW     = 32,     // 8, 16 or 32
+     parameter type         apb_req_t = logic,  // `ORI_TYPEDEF_APB(prefix, AddrW, DataW)
+     parameter type         apb_rsp_t = logic
+   ) (
+     // Configuration clock domain: APB4 subordinate port
+     input  logic     cfg_clk_i,
+     input  logic     cfg_rst_ni,     // synchronized in clk_cfg
+     input  apb_req_t apb_cfg_req_i,
+     output apb_rsp_t apb_cfg_rsp_o,
+     // NoC clock domain: APB4 manager port toward the register block
+     input  logic     noc_clk_i,
+     input  logic     noc_rst_ni,     // synchronized in clk_noc
+     output apb_req_t apb_noc_req_o,
+     input  apb_rsp_t apb_noc_rsp_i
+   );
+
+``rtl/include/ori_apb_typedef.svh`` declares the bundles: ```ORI_TYPEDEF_APB(prefix, AddrW,
+DataW)`` gives ``prefix_req_t`` {psel, penable, pwrite, paddr, pwdata, pstrb, pprot} and
+``prefix_rsp_t`` {pready, prdata, pslverr}.
+
 Carries one APB4 transfer at a time from ``clk_cfg`` to ``clk_noc`` and its response back:
 a four-phase request/acknowledge handshake (request level toggles through ``ori_sync``, the
 transfer's address, data, strobe, protection and direction held stable in the source domain
@@ -74,3 +137,180 @@ ori_rst_sync
 
 Asynchronous assert, synchronous de-assert through two flops; in scan mode (``scan_mode_i``)
 the pin reset passes directly.
+
+Microarchitecture
+-----------------
+
+This section describes the RTL in ``rtl/cdc`` (file list ``rtl/cdc/cdc.f``; it needs
+``rtl/common`` for ``ori_sync`` and ``ori_rst_sync`` and ``rtl/tech`` for ``ori_tech_sync``). It
+adds no behaviour to the specification above. Cycle counts below follow from the register
+stages of the RTL; they assume each synchronizer's first flop resolves to the new value at the
+first edge after the change, and give one more edge of the receiving clock where it resolves
+late.
+
+ori_cdc_fifo: implementation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* Write domain registers: ``wr_bin_q``, ``wr_gray_q`` (``log2(Depth) + 1`` bits) and
+  ``wr_full_q``. ``wr_gray_q`` is loaded with the gray code of the next binary pointer, so the
+  crossing bits come straight from flops, with no logic between them and the synchronizers.
+  ``wr_full_q`` is registered from the next write pointer and the synchronized read pointer
+  (equal except for the two top bits, inverted) and resets to 1: ``wr_ready_o`` is low during
+  the write side's reset and rises at the first write-clock edge after it.
+* Read domain registers: ``rd_bin_q``, ``rd_gray_q`` and ``rd_valid_q``, registered from the
+  next read pointer and the synchronized write pointer (different means not empty); resets to
+  0. ``rd_valid_o`` falls only after a read (asserted, ``RdValidHeld``).
+* Storage: ``Depth`` entries of ``data_t`` in flops without reset, written at
+  ``wr_bin_q[log2(Depth)-1:0]``. ``rd_data_o`` is a ``Depth``-to-1 multiplexer addressed by
+  ``rd_bin_q``; an entry is selected only after its write pointer has crossed, so the
+  multiplexer inputs it selects have been stable for at least two read-clock edges.
+* Both flags are conservative: each compares against a synchronized copy that lags the other
+  side's pointer, so the FIFO may report full or empty a few cycles late, never wrongly.
+* Latency. Write clock: a write updates ``wr_gray_q`` at its edge. Read clock: the two
+  synchronizer flops capture it at the first and second read edges after it, and ``rd_valid_q``
+  rises at the third (the fourth if the first flop resolves late). Back: a read updates
+  ``rd_gray_q``; the freed entry is seen by ``wr_full_q`` at the third write-clock edge after
+  the read (fourth if late), and the next write can be taken at the edge after that.
+* Full throughput. Take the slower clock period ``Ts``. An entry's slot goes round a loop: the
+  write, the first edge of the read clock after it (less than one read period), two
+  synchronizer edges and the ``rd_valid_q`` edge, the read, the first write edge after it (less
+  than one write period), two synchronizer edges and the ``wr_full_q`` edge, and the next write
+  into the slot. That is less than four read periods plus four write periods, at most
+  ``8 * Ts``; with equal clocks the two waits for the first edge add up to one period and the
+  loop is ``7 * Ts``. ``Depth >= 8`` entries therefore cover the loop, and the slower side never
+  waits for the faster one: one entry per slower-side cycle. A late-resolving synchronizer flop
+  lengthens one loop by one period of its clock and can cost the slower side at most one cycle
+  for that occurrence.
+* Reset sequence. Both resets assert together (asynchronously); every pointer, flag and
+  synchronizer flop of that side clears at once, so the FIFO is empty on both sides and the
+  write side not ready. Each side then leaves reset on an edge of its own clock, in either
+  order: a write side released first fills at most ``Depth`` entries against the reset
+  synchronized read pointer (zero), which the read side, once released, sees and reads
+  normally. A read side released first sees an empty FIFO until the first write has crossed.
+* One-sided reset. The reset of one side alone leaves the other side's pointer and its
+  synchronized copy of the reset side's pointer stale: the FIFO would lose or repeat entries.
+  It is not supported: ``NoOneSidedRdReset`` and ``NoOneSidedWrReset`` fail if the other
+  side's reset falls while this side is out of reset at a clock edge of this side, i.e. the two
+  resets must assert before the next edge of either clock. ``ori_axi_cdc`` meets this by
+  construction.
+* Assertions: ``NoWriteWhenFull`` and ``NoReadWhenEmpty`` recompute occupancy in binary from
+  the synchronized gray pointers (independently of the gray compares) at each write and read;
+  ``WrLevelInRange`` and ``RdLevelInRange`` bound it by ``Depth``; ``WrGrayOneBit`` and
+  ``RdGrayOneBit`` check that a crossing pointer changes by at most one bit per clock of its
+  domain; ``WrGrayMatchesBin`` and ``RdGrayMatchesBin`` tie the gray and binary registers;
+  ``RdValidHeld``; the two one-sided reset checks; known values on ``wr_ready_o`` and
+  ``rd_valid_o``. Elaboration checks: ``Depth >= 8`` and a power of two.
+
+ori_axi_cdc: implementation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* Five ``ori_cdc_fifo`` instances: ``u_aw_fifo``, ``u_w_fifo`` (``WDepth``) and ``u_ar_fifo``
+  written on the manager side; ``u_b_fifo`` and ``u_r_fifo`` (``RDepth``) written on the
+  subordinate side. Each channel's valid, ready and payload map one to one onto a FIFO's write
+  or read port: no logic is added, so each AXI output is a FIFO register (valid, ready) or the
+  FIFO's read multiplexer (payload), and no valid depends on a ready.
+* ``EpIsManager`` selects, in a generate branch of plain wiring, which of ``ep_clk_i`` /
+  ``noc_clk_i`` and of the two side resets drives the manager side and the subordinate side.
+* Reset synchronizers: four ``ori_rst_sync`` instances, ``u_ep_rst_in_ep``,
+  ``u_noc_rst_in_ep`` (clocked by ``ep_clk_i``), ``u_ep_rst_in_noc`` and ``u_noc_rst_in_noc``
+  (clocked by ``noc_clk_i``). The endpoint-side reset is the AND of the first two, the NoC-side
+  reset the AND of the last two. Each input to the AND asserts asynchronously with its pin and
+  releases on an edge of the same clock, so the side reset does too, without a glitch on
+  release. In scan mode every synchronizer passes its pin reset, and both side resets are
+  ``ep_rst_ni && noc_rst_ni``, driven by the test controller.
+* Reset sequence. Either pin reset falling clears both sides of all five FIFOs at once
+  (``EpSideResetWithPins``, ``NocSideResetWithPins``). After the later of the two pin resets
+  rises, each side reset rises at the second edge of its own clock, and the FIFO write sides
+  become ready at the third.
+* One-sided reset of the interface (endpoint reset with the NoC running, or the reverse):
+  both sides of this interface's FIFOs are reset, so nothing stale is left inside the crossing,
+  and the rest of the fabric keeps running. The network interface is not reset by it: during
+  the reset it sees every FIFO output valid low and every FIFO ready low, so it holds what it
+  was sending; after the reset the FIFOs are empty. Entries that were inside the FIFOs when the
+  reset asserted are lost, and a valid that was high toward the NoC side falls without a
+  handshake. Quiesce (architecture, section 9) is therefore required before an endpoint reset:
+  it leaves nothing outstanding, so no entry is in the FIFOs and no response can arrive.
+* Per-channel latency and throughput are those of ``ori_cdc_fifo``: valid at the receiving side
+  three (four) receiving-clock edges after the handshake; one beat per cycle of the slower
+  clock, which is the endpoint clock (400 MHz) for both directions at both interface kinds.
+
+ori_apb_cdc: implementation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* Configuration domain: state register ``cfg_state_q`` (``CfgIdle``, ``CfgReq``, ``CfgDone``,
+  ``CfgAckWait``), the request flop ``req_q`` (its own register, so the crossing bit cannot
+  glitch as a state decode could), the transfer register ``cfg_xfer_q`` {pwrite, paddr, pwdata,
+  pstrb, pprot} and the response register ``cfg_result_q`` {prdata, pslverr}. In ``CfgIdle``
+  with ``psel`` and the synchronized ack low, the transfer is loaded and ``req_q`` rises. In
+  ``CfgReq`` the synchronized ack high loads the response from the NoC side and ends the state;
+  ``CfgDone`` drives ``pready`` (``pslverr`` only with it) for one cycle with ``req_q`` low;
+  ``CfgAckWait`` waits for the synchronized ack to fall.
+* NoC domain: ``noc_state_q`` (``NocIdle``, ``NocSetup``, ``NocAccess``, ``NocAck``), the
+  acknowledge flop ``ack_q``, ``abort_q`` and the registers ``noc_xfer_q`` and
+  ``noc_result_q``. The synchronized req high in ``NocIdle`` copies ``cfg_xfer_q`` into
+  ``noc_xfer_q``; ``NocSetup`` and ``NocAccess`` are the APB4 setup and access phases (``psel``
+  and ``penable`` decoded from the state, address and data from ``noc_xfer_q``), so the register
+  block's decode starts from NoC-domain flops. ``pready`` in ``NocAccess`` loads
+  ``noc_result_q`` and enters ``NocAck`` (``ack_q`` high) until the synchronized req falls.
+* Stability. ``cfg_xfer_q`` changes only in ``CfgIdle`` and is copied by the NoC side at least
+  two NoC edges after it was loaded (req's synchronizer); ``noc_result_q`` changes only at a
+  completion and is copied at least two configuration edges after it was loaded (ack's
+  synchronizer); neither changes until the other side has answered through the handshake.
+* Latency, zero-wait register block, 100 MHz configuration clock against the 500 MHz NoC clock:
+  configuration cycle 1 is the setup phase (capture, req rises); the NoC side sees req two to
+  three NoC edges later and completes setup and access in two more, ack rises with the third;
+  the configuration side sees ack two edges after it and raises ``pready`` at the next. That is
+  6 to 8 configuration cycles from setup to the ``pready`` cycle. The next transfer is taken
+  when the synchronized ack is low again, about three configuration cycles after ``pready``.
+  Throughput is one transfer at a time, as specified; configuration accesses have no throughput
+  target.
+* Reset sequence: ``cfg_rst_ni`` and ``noc_rst_ni`` are the synchronized resets of their
+  domains. Control state (states, ``req_q``, ``ack_q``, ``abort_q``) is reset; the transfer and
+  response registers are datapath registers without reset, used only after a handshake has
+  loaded them.
+* Configuration-side reset during a transfer: ``req_q`` falls. A NoC side in ``NocSetup`` or
+  ``NocAccess`` sets ``abort_q``, completes the bus transfer (APB4 has no abort) and returns
+  to ``NocIdle`` without an ack, so a later request is never answered with this transfer's
+  response. If the NoC side was in ``NocAck``, its ack falls normally; the configuration side
+  takes no new transfer until it has. This relies on req staying low for longer than one NoC
+  period, which the reset plus one configuration cycle guarantees at the specified clocks.
+* NoC-side reset during a transfer: ``ack_q`` falls and the NoC state returns to ``NocIdle``.
+  The configuration side, still in ``CfgReq``, keeps req high, and the NoC side runs the
+  transfer again after its reset, from the held ``cfg_xfer_q``. A write interrupted by a NoC
+  reset is therefore performed after the reset; the register block itself was reset with it.
+* Assertions: ``CfgSetupThenAccess`` and ``CfgReqStable`` (```ORI_ASSUME``: the APB4 manager
+  holds psel and the transfer stable from setup to completion); ``CfgPreadyInAccess`` (pready
+  only in an access phase, for the transfer that was captured); ``CfgXferHeldWhileReq`` (the
+  crossing transfer register is stable while req is high); ``ReqRisesWithAckLow`` and
+  ``AckRisesWithReqHigh`` (four-phase order); ``NocSetupThenAccess`` and ``NocReqStable``
+  (APB4 manager rules on the NoC port); known values on both ``pready`` and ``psel`` outputs.
+  Elaboration checks: ``DataW`` 8, 16 or 32, ``AddrW`` 1 to 32, and the bundle widths.
+
+Synchronizer cells at each crossing
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+============================  ====================  ============================================
+Crossing                      Direction             Cell
+============================  ====================  ============================================
+FIFO write pointer (gray)     write to read domain  one ``ori_sync`` per bit (two
+                                                    ``ori_tech_sync`` flops), read-side reset
+FIFO read pointer (gray)      read to write domain  one ``ori_sync`` per bit, write-side reset
+FIFO storage                  write to read domain  none: held stable, selected only after the
+                                                    pointer has crossed
+Endpoint reset                into both domains     ``ori_rst_sync`` (two flops) per domain
+NoC reset                     into both domains     ``ori_rst_sync`` per domain
+APB request ``req_q``         clk_cfg to clk_noc    ``ori_sync``
+APB acknowledge ``ack_q``     clk_noc to clk_cfg    ``ori_sync``
+APB transfer ``cfg_xfer_q``   clk_cfg to clk_noc    none: held while req is high, copied into
+                                                    ``noc_xfer_q``
+APB response                  clk_noc to clk_cfg    none: ``noc_result_q`` held while ack is
+                                                    high, copied into ``cfg_result_q``
+============================  ====================  ============================================
+
+Timing constraints for these crossings (for the SDC): the input of the first flop of every
+``ori_tech_sync`` is an asynchronous crossing; the bits of one gray pointer need a maximum delay
+(``set_max_delay -datapath_only``) of at most one period of the faster of the two clocks, so
+that they cannot arrive out of order; the paths from the FIFO storage flops through the read
+multiplexer, and from ``cfg_xfer_q`` and ``noc_result_q`` to their copies, need a maximum delay
+below two periods of the receiving clock, so that the data settle before the synchronized
+pointer or handshake bit that releases them.

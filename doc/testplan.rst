@@ -344,3 +344,100 @@ and a global limit when the test does not end.
   figures are printed regardless.
   Not checked: latency under load on the hub or with YX routing (no target); the knee is
   resolved only to the bisection's last step; other traffic patterns (transpose, hot spot).
+
+Clock-domain crossing
+---------------------
+
+Benches in ``dv/tb/cdc`` (top ``tb``), written from the clock-domain crossing document
+(``ori_cdc_fifo``, ``ori_axi_cdc``, ``ori_apb_cdc``, ``ori_rst_sync``) and the common-cell
+document (``ori_rst_sync``). Clocks are generated in the bench with their real periods in
+picoseconds and random start phases (from the fixed seed). Each side of a crossing is driven
+and sampled 50 ps after its own rising edge, and a handshake is decided at the next rising
+edge from the values driven and sampled then. Each bench prints ``TEST PASSED`` only when its
+checkers found no mismatch, every cover counter was hit and no ``$error`` or failed
+assertion of the design occurred; a watchdog fails a hang.
+
+``cdc_fifo_400_500``, ``cdc_fifo_500_400``, ``cdc_fifo_100_500``, ``cdc_fifo_500_100``, ``cdc_fifo_333_500``, ``cdc_fifo_500_77``
+  Requirement: "gray-coded asynchronous FIFOs" at every interface; clock-domain crossing
+  document ``ori_cdc_fifo`` (Depth entries, not full / not empty, throughput of one entry per
+  cycle of the slower side, latency 3 to 4 read-clock cycles, both sides reset together).
+  Bench ``tb_cdc_fifo.sv`` with ``ori_tb_cdc_fifo_checker``: ``Depth`` 8 and 32 (32-bit words,
+  a sequence number in the top half), each instance on its own clock pair; write/read clocks
+  400/500, 500/400, 100/500, 500/100, 333/500 (period 3.004 ns) and 500/77 MHz (12.988 ns).
+  Checks, against a scoreboard queue: every word read once, in order, unchanged (no loss,
+  duplicate or reorder); ``rd_valid_o`` never high with no word outstanding (also right after
+  a reset), once high it stays high with ``rd_data_o`` unchanged until read; ``wr_ready_o``
+  falls only with a write; never more than ``Depth`` words outstanding; no X on the
+  handshake outputs out of reset. Phases: no stalls on either side (warm-up, then a window of
+  4,000 cycles of the slower clock: ``RESULT cdc_fifo_<w>_<r>_d<D>_throughput``, words taken on
+  the slower side per slower-clock cycle, target 1.0; the test fails below it; again for 1,000
+  cycles after the resets, ``_throughput_after_reset``); latency: 200 single words into the
+  empty FIFO, the reader always ready, the read clock stretched by a random fraction of a
+  period before each, counted as read-clock edges after the write's edge up to the edge after
+  which ``rd_valid_o`` is high (``RESULT ..._latency_min`` target at least 3,
+  ``..._latency_max`` target at most 4; the test fails outside); fill with the reader stalled:
+  exactly ``Depth`` words are taken and ``wr_ready_o`` stays low (twice); 16 phases of random
+  write and read rates (10 to 100 percent each); three resets of both sides with words in
+  flight, asserted together between edges, each side released two of its own clock edges
+  after the pin (as ``ori_axi_cdc`` does it), ``rd_valid_o`` low at once, ``wr_ready_o`` high
+  once released, nothing readable, then traffic restarts. Cover counters that must be hit:
+  writes stalled by a full FIFO, read stalls, three resets with words in flight, two fills.
+  Not checked: metastability (the simulation resolves every sample; the latency in simulation
+  is the lower bound of the specified range); a one-sided reset (not supported by the
+  specification); words offered while a side is in reset; the gray code itself (one bit per
+  clock), which the design's own assertions check; depths other than 8 and 32.
+
+``cdc_axi_mi``, ``cdc_axi_si``
+  Requirement: clock-domain crossing document ``ori_axi_cdc`` (five channels, each an
+  asynchronous FIFO in its direction; depths; reset of one side empties both sides of that
+  interface while the other keeps running); at 400 MHz endpoint and 500 MHz NoC clock, on the
+  edge-compute configuration's AXI bundles, ``EpIsManager`` 1 (MI) and 0 (SI).
+  Bench ``tb_cdc_axi.sv`` with one ``ori_tb_cdc_chan`` per channel (AW, W, AR from the manager
+  side to the subordinate side; B, R back): random beats held until taken, random sink
+  readiness. Checks per channel as for the FIFO (in order, no loss or duplicate, no beat
+  with none in flight, valid and data held until taken, no X out of reset). Phases: eight
+  phases of 2,000 endpoint cycles with random rates on all five channels at once; depth: all
+  sinks stalled, all sources offering, beats taken per channel (``RESULT
+  cdc_axi_<mi|si>_<ch>_depth``, target ``Cfg.cdc_depth`` = 8 for AW, AR, B and the W or R of
+  the other direction, two 16-beat bursts = 32 for W at the MI and R at the SI; the test
+  fails on any difference); two endpoint resets and one NoC reset, each asserted between
+  edges with beats in flight on every channel while the other pin stays high and its clock
+  runs: the sources stop at the assertion (the fence quiesce provides), the sinks stay
+  ready; every valid low at once, no beat on either side until traffic resumes 30 endpoint
+  cycles after the release, then in-order traffic again.
+  Not checked: AXI protocol rules above the valid/ready pair (bursts, IDs; the channels carry
+  random payloads); ``scan_mode_i`` high; latency and throughput of the channels (covered
+  for the cell by the ``cdc_fifo_*`` tests, not measured through ``ori_axi_cdc``); beats
+  offered during a reset; other clock ratios.
+
+``cdc_apb_100_500``
+  Requirement: clock-domain crossing document ``ori_apb_cdc`` (one APB4 transfer at a time
+  from ``clk_cfg`` to ``clk_noc`` and its response back); configuration clock 100 MHz, NoC
+  500 MHz.
+  Bench ``tb_cdc_apb.sv`` with ``ori_tb_cdc_apb_checker``: 3,000 random reads and writes
+  (random address, data, strobe and protection; back to back or with 1 to 2 idle cycles)
+  from an APB4 manager on the configuration side; on the NoC side a register model (256
+  words, strobes honoured, ``pslverr`` and no write for addresses with bit 12 set) with zero
+  wait states for the first fifth and 0 to 5 random wait states after. Checks: each
+  configuration-side transfer appears exactly once on the NoC side with the same direction,
+  address, protection and, for writes, data and strobe, as a setup phase followed by an
+  access phase held stable until ``pready``; no NoC-side transfer without one waiting; the
+  configuration side completes only after the NoC-side transfer, with its ``prdata`` (reads)
+  and ``pslverr``; the number of transfers on both sides is equal. The configuration cycles
+  from setup phase to ``pready`` are printed for information (no target in the
+  specification). Cover: reads, writes, ``pslverr``, wait states, back-to-back transfers.
+  Not checked: a reset of either side during a transfer; other clock ratios.
+
+``cdc_rst_sync``
+  Requirement: "reset synchronizers at every interface"; ``ori_rst_sync``: asynchronous
+  assertion, synchronous release through two flops, ``scan_mode_i`` passes the pin reset.
+  Bench ``tb_cdc_rst_sync.sv`` (500 MHz): 200 assertions and releases at random points between
+  edges (``rst_no`` low 1 ps after ``rst_ni`` falls, low while ``rst_ni`` is low, high exactly
+  at the second rising edge after the release: ``RESULT cdc_rst_sync_release_edges_min`` and
+  ``_max``, target 2); 20 pulses shorter than a quarter period; with the clock stopped the
+  assertion is immediate and no release happens until the clock restarts (then two edges);
+  ``rst_no`` never rises outside a rising clock edge out of scan mode; in scan mode, entered
+  and left in reset, ``rst_no`` follows ``rst_ni`` in both directions with and without a
+  clock.
+  Not checked: a change of ``scan_mode_i`` out of reset (static in functional operation by
+  specification); metastability of the first flop.

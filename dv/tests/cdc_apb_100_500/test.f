@@ -1,0 +1,15 @@
+--timescale 1ns/1ps
+-Werror-USERFATAL
+-f rtl/pkg/pkg.f
+-f rtl/tech/tech.f
+-f rtl/common/common.f
+-f rtl/cdc/cdc.f
++incdir+dv/tb/cdc
+dv/tb/common/ori_tb_error_count.cpp
+dv/tb/common/ori_tb_util_pkg.sv
+dv/tb/cdc/ori_tb_cdc_apb_if.sv
+dv/tb/cdc/ori_tb_cdc_apb_pkg.sv
+dv/tb/cdc/tb_cdc_apb.sv
+-GCfgPeriodPs=10000
+-GNocPeriodPs=2000
+--top-module tb

@@ -1,0 +1,17 @@
+--timescale 1ns/1ps
+-Werror-USERFATAL
+-f rtl/pkg/pkg.f
+-f rtl/tech/tech.f
+-f rtl/common/common.f
+-f rtl/cdc/cdc.f
++incdir+dv/tb/cdc
+dv/tb/common/ori_tb_error_count.cpp
+dv/tb/common/ori_tb_util_pkg.sv
+dv/tb/cdc/ori_tb_cdc_fifo_if.sv
+dv/tb/cdc/ori_tb_cdc_fifo_pkg.sv
+dv/tb/cdc/tb_cdc_fifo.sv
+-GWrPeriodPs=2000
+-GRdPeriodPs=12988
+-GWrMhz=500
+-GRdMhz=77
+--top-module tb

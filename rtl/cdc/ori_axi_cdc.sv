@@ -1,0 +1,216 @@
+// ori_axi_cdc: clock crossing of one AXI4 interface between its endpoint clock and the NoC
+// clock. AW, W and AR pass through an ori_cdc_fifo each from the manager side to the
+// subordinate side, B and R back. EpIsManager = 1 (MI): the endpoint is the AXI manager and
+// the MI the subordinate; EpIsManager = 0 (SI): the SI is the manager and the endpoint the
+// subordinate. The parameter only chooses which clock and reset drive each side.
+// Depths: AW, AR and B Cfg.cdc_depth; W (WDepth) and R (RDepth) two whole bursts in the
+// direction toward the network interface's store-and-forward buffer (W at an MI, R at an SI),
+// Cfg.cdc_depth in the other.
+// Handshakes: every channel is a plain AXI valid/ready pair; valid and ready outputs are
+// registers of the FIFOs. Latency per channel: three to four cycles of the receiving clock
+// from the handshake to valid; one beat per cycle of the slower clock.
+// Resets: ep_rst_ni and noc_rst_ni are each synchronized into both domains (ori_rst_sync);
+// each side of the FIFOs is reset while either is asserted (asynchronous assertion, release
+// two edges of its own clock after the later pin reset rises). scan_mode_i passes the pin
+// resets through. Outstanding traffic must be fenced by quiesce before either reset.
+`include "ori_assert.svh"
+
+module ori_axi_cdc #(
+    parameter ori_pkg::cfg_t Cfg         = ori_cfg_pkg::EdgeCfg,
+    parameter bit            EpIsManager = 1'b1,
+    parameter int unsigned   WDepth      = EpIsManager ? 2 * ori_pkg::MaxBurstBeats : Cfg.cdc_depth,
+    parameter int unsigned   RDepth      = EpIsManager ? Cfg.cdc_depth : 2 * ori_pkg::MaxBurstBeats,
+    parameter type           aw_chan_t   = logic,
+    parameter type           w_chan_t    = logic,
+    parameter type           b_chan_t    = logic,
+    parameter type           ar_chan_t   = logic,
+    parameter type           r_chan_t    = logic,
+    parameter type           axi_req_t   = logic,
+    parameter type           axi_rsp_t   = logic
+) (
+    // Endpoint clock domain
+    input  logic     ep_clk_i,
+    input  logic     ep_rst_ni,      // endpoint reset, asynchronous
+    // NoC clock domain
+    input  logic     noc_clk_i,
+    input  logic     noc_rst_ni,     // NoC reset, asynchronous
+    // Test
+    input  logic     scan_mode_i,    // 1: the reset synchronizers pass the pin resets
+    // Manager side: the endpoint when EpIsManager = 1, else the SI (NoC clock)
+    input  axi_req_t axi_mgr_req_i,
+    output axi_rsp_t axi_mgr_rsp_o,
+    // Subordinate side: the MI (NoC clock) when EpIsManager = 1, else the endpoint
+    output axi_req_t axi_sub_req_o,
+    input  axi_rsp_t axi_sub_rsp_i
+);
+
+  localparam int unsigned ChanDepth = Cfg.cdc_depth;
+  localparam int unsigned ReqHandshakeW = 5;  // aw_valid, w_valid, b_ready, ar_valid, r_ready
+  localparam int unsigned RspHandshakeW = 5;  // aw_ready, ar_ready, w_ready, b_valid, r_valid
+
+  `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
+  `ORI_ASSERT_INIT(AxiReqTypeWidth, $bits(axi_req_t) == $bits(aw_chan_t) + $bits(w_chan_t) + $bits
+                   (ar_chan_t) + ReqHandshakeW)
+  `ORI_ASSERT_INIT(AxiRspTypeWidth, $bits(axi_rsp_t) == $bits(b_chan_t) + $bits(r_chan_t)
+                   + RspHandshakeW)
+
+  // Pin resets synchronized into each domain
+  logic ep_rst_in_ep_n;
+  logic noc_rst_in_ep_n;
+  logic ep_rst_in_noc_n;
+  logic noc_rst_in_noc_n;
+  // Reset of each side of the FIFOs
+  logic ep_side_rst_n;
+  logic noc_side_rst_n;
+  // Clock and reset of the manager and subordinate sides
+  logic mgr_clk;
+  logic mgr_rst_n;
+  logic sub_clk;
+  logic sub_rst_n;
+
+  // ------------------------------------------------------------------------------------------
+  // Reset synchronizers. Each side's reset is the AND of two synchronized resets of its own
+  // domain, so it asserts as soon as either pin reset asserts and releases on an edge of its
+  // own clock. Both sides therefore enter reset together, as ori_cdc_fifo requires, and leave
+  // it independently.
+  // ------------------------------------------------------------------------------------------
+  ori_rst_sync u_ep_rst_in_ep (
+      .clk_i      (ep_clk_i),
+      .rst_ni     (ep_rst_ni),
+      .scan_mode_i(scan_mode_i),
+      .rst_no     (ep_rst_in_ep_n)
+  );
+
+  ori_rst_sync u_noc_rst_in_ep (
+      .clk_i      (ep_clk_i),
+      .rst_ni     (noc_rst_ni),
+      .scan_mode_i(scan_mode_i),
+      .rst_no     (noc_rst_in_ep_n)
+  );
+
+  ori_rst_sync u_ep_rst_in_noc (
+      .clk_i      (noc_clk_i),
+      .rst_ni     (ep_rst_ni),
+      .scan_mode_i(scan_mode_i),
+      .rst_no     (ep_rst_in_noc_n)
+  );
+
+  ori_rst_sync u_noc_rst_in_noc (
+      .clk_i      (noc_clk_i),
+      .rst_ni     (noc_rst_ni),
+      .scan_mode_i(scan_mode_i),
+      .rst_no     (noc_rst_in_noc_n)
+  );
+
+  assign ep_side_rst_n  = ep_rst_in_ep_n && noc_rst_in_ep_n;
+  assign noc_side_rst_n = ep_rst_in_noc_n && noc_rst_in_noc_n;
+
+  // ------------------------------------------------------------------------------------------
+  // Side selection: wiring only, fixed at elaboration.
+  // ------------------------------------------------------------------------------------------
+  if (EpIsManager) begin : g_ep_manager
+    assign mgr_clk   = ep_clk_i;
+    assign mgr_rst_n = ep_side_rst_n;
+    assign sub_clk   = noc_clk_i;
+    assign sub_rst_n = noc_side_rst_n;
+  end else begin : g_ep_subordinate
+    assign mgr_clk   = noc_clk_i;
+    assign mgr_rst_n = noc_side_rst_n;
+    assign sub_clk   = ep_clk_i;
+    assign sub_rst_n = ep_side_rst_n;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Manager to subordinate: AW, W, AR
+  // ------------------------------------------------------------------------------------------
+  ori_cdc_fifo #(
+      .Depth (ChanDepth),
+      .data_t(aw_chan_t)
+  ) u_aw_fifo (
+      .wr_clk_i  (mgr_clk),
+      .wr_rst_ni (mgr_rst_n),
+      .wr_valid_i(axi_mgr_req_i.aw_valid),
+      .wr_ready_o(axi_mgr_rsp_o.aw_ready),
+      .wr_data_i (axi_mgr_req_i.aw),
+      .rd_clk_i  (sub_clk),
+      .rd_rst_ni (sub_rst_n),
+      .rd_valid_o(axi_sub_req_o.aw_valid),
+      .rd_ready_i(axi_sub_rsp_i.aw_ready),
+      .rd_data_o (axi_sub_req_o.aw)
+  );
+
+  ori_cdc_fifo #(
+      .Depth (WDepth),
+      .data_t(w_chan_t)
+  ) u_w_fifo (
+      .wr_clk_i  (mgr_clk),
+      .wr_rst_ni (mgr_rst_n),
+      .wr_valid_i(axi_mgr_req_i.w_valid),
+      .wr_ready_o(axi_mgr_rsp_o.w_ready),
+      .wr_data_i (axi_mgr_req_i.w),
+      .rd_clk_i  (sub_clk),
+      .rd_rst_ni (sub_rst_n),
+      .rd_valid_o(axi_sub_req_o.w_valid),
+      .rd_ready_i(axi_sub_rsp_i.w_ready),
+      .rd_data_o (axi_sub_req_o.w)
+  );
+
+  ori_cdc_fifo #(
+      .Depth (ChanDepth),
+      .data_t(ar_chan_t)
+  ) u_ar_fifo (
+      .wr_clk_i  (mgr_clk),
+      .wr_rst_ni (mgr_rst_n),
+      .wr_valid_i(axi_mgr_req_i.ar_valid),
+      .wr_ready_o(axi_mgr_rsp_o.ar_ready),
+      .wr_data_i (axi_mgr_req_i.ar),
+      .rd_clk_i  (sub_clk),
+      .rd_rst_ni (sub_rst_n),
+      .rd_valid_o(axi_sub_req_o.ar_valid),
+      .rd_ready_i(axi_sub_rsp_i.ar_ready),
+      .rd_data_o (axi_sub_req_o.ar)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Subordinate to manager: B, R
+  // ------------------------------------------------------------------------------------------
+  ori_cdc_fifo #(
+      .Depth (ChanDepth),
+      .data_t(b_chan_t)
+  ) u_b_fifo (
+      .wr_clk_i  (sub_clk),
+      .wr_rst_ni (sub_rst_n),
+      .wr_valid_i(axi_sub_rsp_i.b_valid),
+      .wr_ready_o(axi_sub_req_o.b_ready),
+      .wr_data_i (axi_sub_rsp_i.b),
+      .rd_clk_i  (mgr_clk),
+      .rd_rst_ni (mgr_rst_n),
+      .rd_valid_o(axi_mgr_rsp_o.b_valid),
+      .rd_ready_i(axi_mgr_req_i.b_ready),
+      .rd_data_o (axi_mgr_rsp_o.b)
+  );
+
+  ori_cdc_fifo #(
+      .Depth (RDepth),
+      .data_t(r_chan_t)
+  ) u_r_fifo (
+      .wr_clk_i  (sub_clk),
+      .wr_rst_ni (sub_rst_n),
+      .wr_valid_i(axi_sub_rsp_i.r_valid),
+      .wr_ready_o(axi_sub_req_o.r_ready),
+      .wr_data_i (axi_sub_rsp_i.r),
+      .rd_clk_i  (mgr_clk),
+      .rd_rst_ni (mgr_rst_n),
+      .rd_valid_o(axi_mgr_rsp_o.r_valid),
+      .rd_ready_i(axi_mgr_req_i.r_ready),
+      .rd_data_o (axi_mgr_rsp_o.r)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions: each side is in reset whenever either pin reset is asserted (sampled on its
+  // own clock, not disabled by reset).
+  // ------------------------------------------------------------------------------------------
+  `ORI_ASSERT(EpSideResetWithPins, !(ep_rst_ni && noc_rst_ni) |-> !ep_side_rst_n, ep_clk_i, 1'b1)
+  `ORI_ASSERT(NocSideResetWithPins, !(ep_rst_ni && noc_rst_ni) |-> !noc_side_rst_n, noc_clk_i, 1'b1)
+
+endmodule
