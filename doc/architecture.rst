@@ -281,9 +281,11 @@ a tied-off placeholder.
 11. Memories
 ------------
 
-Every RAM goes through ori_ram_1p or ori_ram_2p (synchronous). Arrays over 4,096 bits map to the
-ASAP7 platform's fakeram macros (one port, no write mask) in the flow; the SI pending-write store on
-the edge fabric is one. VC buffers, CDC FIFOs, address regions and route tables are flops.
+Every RAM goes through ori_tech_ram_1p or ori_tech_ram_2p (synchronous). Arrays over 4,096 bits map to the
+ASAP7 platform's macros in the flow: ``ori_tech_ram_1p`` to the one-port fakeram (no write
+mask), ``ori_tech_ram_2p`` to the register-file macro (one read and one write port). The SI
+pending-write store on the edge fabric is such an array (two-port: an AW is written while a W
+head reads). VC buffers, CDC FIFOs, address regions and route tables are flops.
 
 12. Verification
 ----------------

@@ -92,7 +92,12 @@ when a flit is granted to that output VC and incremented by a returned credit. A
 granted when its counter is nonzero or a credit arrives in the same cycle. The receiver returns
 one credit for each flit that leaves its buffer, and for each flit it discards. The loop (grant,
 link register, arrival and grant at the receiver, credit register) is 3 cycles, below both
-buffer depths (6 and 4), so one VC streams one flit per cycle.
+buffer depths (6 and 4), so one VC streams one flit per cycle. Toward an NI ejection port,
+whose buffer has no bypass, the loop is 4 cycles, equal to the hub's NI buffer depth of 4, so
+one flit per cycle still streams there, with no margin.
+
+A packet must not be addressed to its own router: at the local input that is a route back to
+the input port, which is a route error (router specification, "Route computation").
 
 Message classes
 ---------------

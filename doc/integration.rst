@@ -262,3 +262,142 @@ failed. The DPI bridge was compiled and run under Verilator 5.052 with a small b
 exported tasks model the sensor hub's registers (both ways, bring-up, regions, parity
 injection); that bench is not in the test suite. The driver has not yet run against the RTL
 of ``ori_noc``: the top-level testbench does not exist yet.
+
+Top-level microarchitecture
+---------------------------
+
+This section describes the implementation of ``ori_noc``, the wrappers and the type packages
+(``rtl/top``). The port list above is the specification; where it leaves a choice, the choice
+made is stated here.
+
+Block diagram
+~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   apb_req_i/apb_rsp_o (clk_cfg)
+     -> ori_apb_cdc -> ori_cfg (clk_noc) --chain[0]--> stop 0 -> stop 1 -> ... -> stop N-1
+                          ^                                                          |
+                          '---------------------- chain[N] -------------------------'
+   stop r: router port -> ori_network node_req_i[r] / node_rsp_o[r]
+           NI port     -> ori_ni_mi node_req_i / node_rsp_o   (router r has an MI)
+                          answered err by the stop             (otherwise)
+
+   endpoint e at router r = ori_pkg::ep_router(Cfg, e):
+   MI:  mi_req_i[m] (clk_ep_i[e]) -> ori_axi_cdc (EpIsManager 1) -> ori_ni_mi (Lite)
+   SI:  si_req_o[s] (clk_ep_i[e]) <- ori_axi_cdc (EpIsManager 0) <- ori_ni_si (Lite)
+        -> ori_ni_flit_port (NodeId r) -> ep_fwd_i[e] / ep_bwd_o[e] -> ori_network, router r
+                                       <- ep_fwd_o[e] / ep_bwd_i[e] <-
+
+``m`` (``s``) is the number of MIs (SIs) at routers below ``r``; ``Lite`` is set for
+``EpMiAxiLite`` and ``EpSiAxiLite``. Every instance is connected by name; ``ori_noc`` has no
+logic of its own beyond the reset synchronizers and wiring.
+
+Types
+~~~~~
+
+``ori_edge_types_pkg`` and ``ori_hub_types_pkg`` declare the flit and link types with
+``ORI_TYPEDEF_NOC`` (prefix ``edge`` or ``hub``, aliased to ``hdr_t`` ... ``ni_flit_t``), the AXI
+bundles with ``ORI_TYPEDEF_AXI`` (prefix ``axi``) from the configuration's AXI widths, and the
+APB4 bundles with ``ORI_TYPEDEF_APB`` (prefix ``apb``, 32-bit address and data). ``EdgeYxCfg``
+differs from ``EdgeCfg`` only in its routing, so ``ori_noc_edge`` uses the edge package for both
+values of ``RouteYx`` and checks at elaboration that the widths agree.
+
+The parameter list of ``ori_noc`` carries the request and response bundles but not the five
+channel types that ``ori_axi_cdc`` stores in its FIFOs. ``ori_noc`` declares them itself with
+``ORI_TYPEDEF_AXI`` from ``Cfg`` and checks at elaboration that ``$bits`` of ``axi_req_t`` and
+``axi_rsp_t`` equal those of its own bundles; the units check the flit and link types. The
+APB bundles are checked against 32-bit address and data.
+
+Clock domains
+~~~~~~~~~~~~~
+
+=====================================  ========================================================
+unit                                   clock
+=====================================  ========================================================
+``ori_apb_cdc``                        ``clk_cfg_i`` (APB4 side), ``clk_noc_i`` (register side)
+``ori_cfg``, ``ori_chain_stop``        ``clk_noc_i``
+``ori_network``, ``ori_ni_flit_port``  ``clk_noc_i``
+``ori_ni_mi``, ``ori_ni_si``           ``clk_noc_i``
+``ori_axi_cdc`` of endpoint ``e``      ``clk_ep_i[e]`` (endpoint side), ``clk_noc_i`` (NI side)
+=====================================  ========================================================
+
+No other logic runs in an endpoint clock, and no signal crosses between clocks outside
+``ori_axi_cdc`` and ``ori_apb_cdc``.
+
+Reset tree
+~~~~~~~~~~
+
+* ``rst_noc_ni`` -> ``ori_rst_sync`` in ``clk_noc_i`` -> ``ori_apb_cdc`` (register side),
+  ``ori_cfg``, every chain stop, ``ori_network``, every NI and NI flit port.
+* ``rst_cfg_ni`` -> ``ori_rst_sync`` in ``clk_cfg_i`` -> ``ori_apb_cdc`` (APB4 side).
+* ``rst_ep_ni[e]`` and ``rst_noc_ni`` -> ``ori_axi_cdc`` of endpoint ``e``, which synchronizes
+  both pin resets into both of its clocks and resets each side of its FIFOs while either is
+  asserted (clock-domain crossing document). An endpoint reset therefore empties that
+  endpoint's FIFOs on both sides and leaves the NI, the network and the other endpoints
+  running; the NI itself is reset only by the NoC reset, and traffic is fenced by quiesce
+  before an endpoint reset.
+* ``scan_mode_i`` reaches every reset synchronizer (the two above and the four inside each
+  ``ori_axi_cdc``), which then pass their pin reset.
+
+The NoC-side FIFO reset of an ``ori_axi_cdc`` and the NoC reset of its NI come from separate
+synchronizers of the same pin; they may release one NoC cycle apart. Either order is safe
+provided that an NI in reset presents no valid: a FIFO side in reset neither presents nor
+accepts a transfer (its valid resets low and its full flag high).
+
+Status-chain order
+~~~~~~~~~~~~~~~~~~
+
+``chain[0]`` (``ori_cfg.chain_o``) enters the stop of router 0; the stop of router ``r``
+drives ``chain[r+1]``; ``chain[N]`` returns to ``ori_cfg.chain_i``. Each stop has
+``StopId = r``, ``HasRouter = 1`` and ``HasNi = 1`` only where router ``r`` has an MI (the
+only NI with node registers in this release), so an access to an SI or to a router without
+an endpoint at offsets ``0x000 - 0x3FF`` is answered ``err`` by the stop.
+
+Outputs left for the reliability unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Nothing consumes these outputs in this release; ``ori_noc`` collects them, unchanged, as
+``rel_*`` signals in one section, for the error capture, counters, interrupts and clock gates
+of the reliability unit:
+
+* ``rel_router_hdr_err``, ``rel_router_pl_err``: ``ori_network`` error events per router and
+  input port;
+* ``rel_ni_hdr_err``, ``rel_ni_pl_err``: error events of each NI ejection port, per endpoint;
+* ``rel_ni_evt``: ``ori_pkg::ni_evt_t`` of each NI, per endpoint;
+* ``rel_ctrl_clkgate_en``, ``rel_ctrl_err_report_en``: the CTRL fields of ``ori_cfg``.
+
+The ports of section 10 of the architecture that belong to units not yet built
+(``irq_error_o``, ``irq_timeout_o``, ``qreq_i``, ``qack_o``, ``scan_en_i``) are not in the
+port list; they arrive with those units.
+
+Wrappers, lint top and file lists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ori_noc_edge`` (``RouteYx`` selects ``EdgeYxCfg``) and ``ori_noc_hub`` instantiate ``ori_noc``
+with their configuration and types and add no logic. ``lint/ori_lint_top.sv`` instantiates
+``ori_noc_edge`` (``CfgSel`` 0: XY, 1: YX) or ``ori_noc_hub`` (``CfgSel`` 2) and brings every
+port out as plain vectors. ``rtl/ori_noc.f`` lists the whole design in compile order; the
+synthesis settings expand it.
+
+Timing constraints and flow settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/ori_noc.sdc`` serves both wrappers (by ``DESIGN_NAME``), in picoseconds, the unit of the
+ASAP7 liberty files: ``clk_noc`` 2000, one ``clk_ep_<e>`` of 2500 per endpoint, ``clk_cfg``
+10000. Each clock is its own asynchronous group, declared with ``-allow_paths`` so that the
+crossing bounds apply: every path from one clock to another is bounded by
+``set_max_delay -ignore_clock_latency`` of one destination period (gray pointers into the
+first synchronizer flop; FIFO storage and APB transfer registers, held stable by their
+handshake), and hold is not checked across clocks. Pin resets are false paths into their
+synchronizers; ``scan_mode_i`` is held at 0 by case analysis (functional mode). Input and
+output delays are 30 % of the period of each port's clock: APB4 ports on ``clk_cfg``, each MI
+and SI bundle and endpoint reset on its endpoint clock, ``rst_noc_ni`` and ``scan_mode_i`` on
+``clk_noc``.
+
+``syn/config_hub.mk`` (layout gate) and ``syn/config_edge.mk`` (synthesis of the main
+configuration) hold the OpenROAD flow settings for ASAP7. The edge settings add the 1R1W
+register file ``fakeregfile_128x64`` for the SI pending-write store (128 words of 63 bits);
+the sensor hub has no array above 4,096 bits. The synthesis view of ``ori_tech_ram_2p`` that
+instantiates that macro is not in the repository yet; until it is, synthesis of the edge
+fabric builds the store from flops. Neither flow has been run yet.

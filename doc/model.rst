@@ -206,3 +206,59 @@ tables of all four configurations pass the legality check; and that deliberately
 are rejected: a down-to-up turn, an invalid entry on a used path, a forwarding loop, a wrong phase
 label, a ring that sends every packet East (dependency cycle), tables of the wrong size. Result
 when this section was written: 142 passed, 0 failed.
+
+AXI network interfaces
+----------------------
+
+``ori_model_axi.h`` / ``ori_model_axi.cpp`` model the MI's address decode, the burst legality
+rules and the packet sizes of the AXI network interface specification; ``ori_model_axi_dpi.cpp``
+holds their DPI-C functions (imports in ``dv/common/ori_model_axi_dpi_pkg.sv``). A Verilator
+build that imports them lists ``dv/model/ori_model_axi.cpp`` and
+``dv/model/ori_model_axi_dpi.cpp`` as sources. Configuration indices are those above; index 3
+(test ring) has no AXI interfaces and every function returns -1 for it.
+
+**Address map.** 16 regions ``{base, limit, dest, enable}``, ``limit`` inclusive. Reset map of
+the edge fabric (indices 0 and 1): region ``i`` (0..7) maps ``[i * 2^28, i * 2^28 + 2^28 - 1]``
+to router ``8 + i``, regions 8..15 disabled, so ``0x8000_0000`` and above misses. Sensor hub
+(index 2): regions 0, 1 and 2 map the first three 256 MiB blocks to routers 6, 7 and 3, the
+rest disabled. The lowest enabled region with ``base <= addr <= limit`` wins. Each index has
+one programmable map, at its reset values until a test changes it, as the driver reprograms the
+node registers.
+
+**Legality** (AXI4; AXI4-Lite requests are single full-width INCR beats and always legal):
+``AxLEN <= 15``; ``AxBURST`` is FIXED, INCR or WRAP (the reserved value 3 is illegal); a WRAP
+burst has 2, 4, 8 or 16 beats and a start address aligned to the transfer size;
+``2^AxSIZE <= StrbW``; an INCR burst from the size-aligned start address for
+``(AxLEN + 1) * 2^AxSIZE`` bytes stays in the 4 KiB page of its start address.
+
+**Expected outcome** (``ori_model_axi_expect``): an illegal burst is SLVERR whatever its address
+(legality is checked first: the specification does not order the two checks, and the model
+reads a malformed request as a protocol error); otherwise a decode miss is DECERR and a hit
+gives the region's destination node.
+
+**Packet sizes**: request ``ceil((1 + 4 + 8 + 3 + 2 + 1 + 4 + 3 + 4 + UserW + AddrW) / FlitW)``
+flits (1 on the edge fabric, 2 on the hub); W ``1 + beats * DataW / FlitW`` plus
+``ceil(beats * StrbW / FlitW)`` strobe flits when partial; B 1; R ``1 + beats * DataW / FlitW``.
+
+.. code-block:: systemverilog
+
+   import "DPI-C" function int ori_model_axi_reset_map(input int cfg);
+   import "DPI-C" function int ori_model_axi_set_region(input int cfg, input int idx,
+       input longint base, input longint limit, input int dest, input int enable);
+   // field: 0 base, 1 limit, 2 dest, 3 enable
+   import "DPI-C" function longint ori_model_axi_region(input int cfg, input int idx,
+                                                        input int field);
+   // index of the matching region, -2 on a miss
+   import "DPI-C" function int ori_model_axi_match(input int cfg, input longint addr);
+   // 1 legal, 0 illegal
+   import "DPI-C" function int ori_model_axi_burst_legal(input int cfg, input longint addr,
+       input int len, input int size, input int burst, input int lite);
+   // destination node >= 0, -2 SLVERR (illegal burst), -3 DECERR (miss)
+   import "DPI-C" function int ori_model_axi_expect(input int cfg, input longint addr,
+       input int len, input int size, input int burst, input int lite);
+   import "DPI-C" function int ori_model_axi_req_flits(input int cfg);
+   import "DPI-C" function int ori_model_axi_w_flits(input int cfg, input int beats,
+                                                     input int partial);
+   import "DPI-C" function int ori_model_axi_r_flits(input int cfg, input int beats);
+
+The AXI part has no self test of its own yet; the MI tests exercise it against the design.

@@ -88,13 +88,14 @@ Injection:
   payload are SECDED-encoded and written to the link register ``out_fwd_o`` with the one-hot
   ``valid`` of its VC. Credit counters start at ``Cfg.vc_depth`` (the router's input buffer).
 * Zero-load latency: a flit accepted in cycle ``t`` (``inj_valid_i && inj_ready_o``) is on
-  ``out_fwd_o`` in cycle ``t+1`` (an empty class queue is bypassed).
+  ``out_fwd_o`` in cycle ``t+2``: the class queue is a register stage (no bypass), so the
+  packer's logic and the class arbitration with the SECDED encoder are in different cycles.
 
 Ejection:
 
 * The flit on ``in_fwd_i`` is checked as a router input checks it: header correction or the
   arrival state machine with ``Drain`` and the rebuilt poisoned tail (router specification,
-  "Errors"), payload correction or poison. A good flit whose ``dst`` is not ``NodeId`` is
+  "Errors"), payload correction or poison. A good head flit whose ``dst`` is not ``NodeId`` is
   discarded (``ErrRoute``) with its packet, as a route error.
 * Accepted flits are written, corrected, into a per-VC buffer of ``Cfg.ni_depth`` entries;
   ``ej_valid_o[c]`` is set while buffer ``c`` is not empty, ``ej_flit_o[c]`` is its front
@@ -109,9 +110,9 @@ Latency
 
 Head-flit latency as the reference paper measures it (section 4.2): from the cycle the packer
 hands the head flit to the ingress flit port to the cycle the egress flit port hands it to the
-unpacker. With 1 cycle of injection, 2 cycles per router and 1 cycle of ejection, a path through
-``n`` routers takes ``2n + 2`` cycles at zero load (16 corner to corner on the 4x4 mesh); the
-budget of the requirements is ``2n + 4`` (18).
+unpacker. With 2 cycles of injection, 2 cycles per router and 1 cycle of ejection, a path
+through ``n`` routers takes ``2n + 3`` cycles at zero load (17 corner to corner on the 4x4
+mesh); the budget of the requirements is ``2n + 4`` (18).
 
 Microarchitecture
 -----------------

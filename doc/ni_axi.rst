@@ -36,15 +36,18 @@ prot      3         AxPROT
 qos       4         AxQOS
 user      UserW     AxUSER
 addr      AddrW     AxADDR
+wseq      4         AW only: write sequence number (see "Write sequence numbers")
 ========  ========  ======================================================
 
-63 bits on both shipped fabrics: one flit on the edge fabric, two on the hub. AxREGION is not
-carried; the SI drives it to zero.
+AR: 63 bits on both shipped fabrics, one flit on the edge fabric and two on the hub. AW: 67
+bits, two flits on the edge fabric and three on the hub. AxREGION is not carried; the SI drives
+it to zero.
 
 Write data (VC1): a head flit, the strobe flits if any, then the beats.
 
 * Head flit payload: ``tag`` (4), ``beats_m1`` (4, beats minus one), ``partial`` (1: strobe
-  flits follow), ``user`` (UserW, WUSER of the first beat); the rest zero.
+  flits follow), ``wseq`` (4, the write sequence number of its AW), ``user`` (UserW, WUSER of
+  the first beat); the rest zero.
 * Strobe flits, only when ``partial``: the strobes of all beats concatenated, beat 0 in the least
   significant bits, ``ceil(beats * StrbW / FlitW)`` flits. A burst whose strobes are all ones
   sets ``partial = 0`` and costs no strobe flit.
@@ -60,8 +63,29 @@ Read data (VC0): a head flit then the beats.
 * An RRESP change inside a burst ends the packet and starts a new R packet with the new
   response; ``last`` is set only on the final packet.
 
-Packet sizes on the edge fabric: request 1 flit; W ``1 + beats`` (``+1`` or ``+2`` strobe
+Packet sizes on the edge fabric: AR 1 flit, AW 2; W ``1 + beats`` (``+1`` or ``+2`` strobe
 flits); B 1; R ``1 + beats``.
+
+Write sequence numbers
+~~~~~~~~~~~~~~~~~~~~~~
+
+An AW and its W packet travel on different VCs, and the network may discard either of them (an
+uncorrectable header, a route error). So that a lost packet never pairs the other writes of a
+source with the wrong data, every MI keeps a 4-bit write counter per destination, incremented
+for each AW it sends to that destination; the AW and its W packet carry the value (``wseq``).
+The SI keeps ``wseq`` with each pending AW and compares it, at a W head, with the oldest pending
+AW of the W's source: ``d = (W.wseq - AW.wseq) mod 16``.
+
+* ``d = 0``: they belong together.
+* ``d`` in 1 .. 7 (the W is newer): the AW's own W packet was lost. The AW is issued with
+  ``len + 1`` beats of WSTRB 0 and its B is answered SLVERR (event ``poison_rsp``); the W stays
+  at the head and is compared with the source's next AW.
+* ``d`` in 8 .. 15 (the W is older): its AW was lost. The W packet is drained (event
+  ``discard``).
+* A W packet held at the head of VC1 for want of its AW for longer than the timeout limit is
+  drained (event ``discard``): its AW was lost and no later AW of that source came.
+
+The MI resolves the lost transaction's manager side by its timeout.
 
 Store-and-forward: a W packet enters the network only when its whole burst is in the MI's W
 buffer, an R packet only when its beats are in the SI's R buffer, so packets move at one flit
@@ -97,6 +121,9 @@ An AXI4 subordinate port facing a manager.
      // Node registers (address regions)
      input  ori_pkg::node_req_t                     node_req_i,
      output ori_pkg::node_rsp_t                     node_rsp_o,
+     // Timeout timebase (ori_cfg): one-cycle tick and the limit in ticks (0: off)
+     input  logic                                   timeout_tick_i,
+     input  logic              [TimeoutW-1:0]       timeout_limit_i,
      // Events for counters and error logs
      output ori_pkg::ni_evt_t                       evt_o
    );
@@ -112,7 +139,7 @@ transactions of the same AXI ID and direction have completed (the local responde
 destination of its own in the same-ID rule below). Node registers: region ``i`` at
 ``0x000 + 16 * i``: ``+0`` base, ``+4`` limit, ``+8`` ``{enable[31], dest[4:0]}``; 32-bit
 addresses; the driver reprograms regions only while the MI is quiet. A write of a destination
-beyond the router count answers ``err`` and is not applied.
+that is not an SI answers ``err`` and is not applied.
 
 Burst legality
 ~~~~~~~~~~~~~~
@@ -153,9 +180,9 @@ Write path
 * A burst whose WLAST comes before beat ``len + 1`` is completed with WSTRB 0 beats; one whose
   WLAST is missing at beat ``len + 1`` has its extra beats consumed up to WLAST and dropped.
   Either case is logged as a protocol error and the B is SLVERR.
-* B: from VC0, matched by tag; BID = the tag's AXI ID. A poisoned B flit whose tag names an
-  active network write completes the oldest write of that tag with SLVERR; otherwise it is
-  discarded and logged, and the timeout resolves the transaction.
+* B: from VC0, matched by tag; BID = the tag's AXI ID. A poisoned B flit cannot be attributed
+  (its tag is in the poisoned payload): it is discarded and logged, and the timeout resolves
+  the transaction.
 
 Read path
 ~~~~~~~~~
@@ -167,6 +194,20 @@ Read path
   toward the manager: the missing beats with RRESP SLVERR and RLAST in place.
 * A packet whose head flit is poisoned cannot be attributed: it is discarded and logged; the
   transaction is resolved by the timeout.
+
+Timeout
+~~~~~~~
+
+A shared timebase ticks every ``TIMEOUT_PRESCALE + 1`` NoC cycles (``ori_cfg``, broadcast to
+every NI). Each outstanding network transaction counts ticks from its issue; when its count
+reaches ``TIMEOUT_LIMIT`` (0 disables the timeout) the MI answers it locally with SLVERR (a
+read gets ``len + 1`` beats with RLAST on the last), in order with the other transactions of its
+ID, marks its tag to drop one late response, and pulses the ``timeout`` event. A late response
+of that tag is dropped (a B, or every beat of the R burst up to the packet with ``last``) and
+counted; a drop mark that no response has used is retired after a second limit, so a response
+that was lost for good never costs a later transaction its response. A response dropped by
+mistake in that window makes its own transaction time out in turn: every case ends in a
+reported response.
 
 AXI4-Lite MI
 ~~~~~~~~~~~~
@@ -201,6 +242,9 @@ An AXI4 manager port facing a subordinate.
      input  logic              [NumClasses-1:0]     ej_valid_i,
      output logic              [NumClasses-1:0]     ej_ready_o,
      input  ni_flit_t          [NumClasses-1:0]     ej_flit_i,
+     // Timeout timebase (ori_cfg), for a W packet whose AW never comes
+     input  logic                                   timeout_tick_i,
+     input  logic              [TimeoutW-1:0]       timeout_limit_i,
      // Events
      output ori_pkg::ni_evt_t                       evt_o
    );
@@ -214,10 +258,13 @@ An AXI4 manager port facing a subordinate.
   change inside a burst starts a new packet.
 * Writes: AWs always drain from VC2 into the pending-write store, one FIFO per source sized to
   the MI outstanding limit, so it cannot fill (through ``ori_tech_ram_1p`` where it exceeds
-  4,096 bits, or ``ori_tech_ram_2p``). Per source, W packets arrive in AW order; a W packet is matched to the oldest
+  4,096 bits: ``ori_tech_ram_2p``, which the flow maps to the platform's register-file macro,
+  one read and one write port). Per source, W packets arrive in AW order; a W packet is matched to the oldest
   pending AW of its source. A W packet whose AW has not arrived yet is held at the head of the
   VC1 ejection buffer until it arrives, which it must, since VC2 always drains. The AW is issued
   (within 16 outstanding writes) when its W packet is at hand, and its beats follow.
+* The SI takes a W packet's head from VC1 only when its W buffer has room for the whole burst,
+  so a subordinate that holds WREADY low never holds VC1 in the network.
 * A poisoned W beat is written with WSTRB 0 and the B is SLVERR. A truncated W packet is
   completed with WSTRB 0 beats. An AW whose head flit is poisoned leaves a discard mark in its
   source's pending-write store, so its W packet is drained; the manager side is resolved by
@@ -244,7 +291,7 @@ Events
 
 ``ori_pkg::ni_evt_t`` pulses, one cycle each, for the counters and error logs of the register
 block: protocol error (illegal burst, WLAST mismatch), DECERR, poisoned response, discarded
-unattributable packet.
+unattributable packet, timeout (MI) and dropped late response (MI).
 
 Throughput
 ----------

@@ -158,7 +158,7 @@ Every input port checks header and payload of every flit.
   - ``ExpectHead`` and a good head flit: accepted; to ``InPacket`` unless it is also the tail.
   - ``ExpectHead`` and a bad header: discarded, credit returned; to ``Drain``.
   - ``ExpectHead`` and a good flit without head set: discarded, event ``ErrHdrUncorr`` with
-    syndrome zero; to ``Drain`` unless it has tail set.
+    syndrome zero (unless the header was also corrected); to ``Drain`` unless it has tail set.
   - ``Drain`` and a good flit with head set: draining stops (the lost packet was a single
     flit); the flit is processed as in ``ExpectHead``.
   - ``Drain`` and any other flit: discarded, credit returned; to ``ExpectHead`` if it is a good

@@ -441,3 +441,223 @@ assertion of the design occurred; a watchdog fails a hang.
   clock.
   Not checked: a change of ``scan_mode_i`` out of reset (static in functional operation by
   specification); metastability of the first flop.
+
+
+Subordinate interface (SI)
+--------------------------
+
+Bench ``dv/tb/si`` (top ``tb`` in ``tb_si.sv``, parameters ``CfgSel``, ``NodeId``, ``Lite``;
+plusarg ``+si_test=random|directed|reset|lite``): one ``ori_ni_si``. Its ejection inputs are
+driven by ``ori_si_flit_drv`` as the NI flit port's ejection buffers would present them (per
+class a queue of flits, a presented flit held until taken, random gaps, per-class hold), acting
+as every MI node of the configuration and never exceeding ``Cfg.mi_outstanding`` transactions
+per source, as an MI guarantees; its injection outputs go to ``ori_ni_sink`` (random ready);
+its AXI manager port to a memory-backed subordinate agent (``dv/agents/axi``; AXI4-Lite agent
+for ``Lite = 1``) with random ready, valid and latency, watched by ``ori_axi_checker``. The
+request, W, B and R layouts of the AXI network interface specification ("Packet layouts") are
+written independently in ``ori_si_layout``. The subordinates answer by address
+(``ori_si_resp_map``): SLVERR and DECERR pages, a page where RRESP changes from word to word
+inside a read burst, a page where the words of a write answer differently (B = the worst).
+Expected values: the transactions sent and the subordinate agent's own responses and data;
+for AXI4-Lite, a reference memory built from the AXI address sequences.
+
+``si_random_edge`` (edge, SI at router 9), ``si_random_hub`` (sensor hub, SI at router 6)
+  Requirement: SI ID remapping, W packets that overtake their AW, 16 outstanding; SI
+  specification "Subordinate interface", "Packet layouts".
+  Checks, per outgoing ID at quiescence of each of six phases of 150 random transactions from all
+  MI sources (every burst type, length 1 to 16, every size, full and partial strobes, random tags,
+  lock, cache, prot, qos, user; backpressure knobs redrawn per phase; VC2 held now and then so
+  that W packets are presented ahead of their AW; 6 % of the writes to the OKAY pages with
+  poisoned beats, 4 % truncated): outgoing ID ``{source, tag}``; AW/AR fields as sent, AxREGION
+  zero; per beat WSTRB as sent (all ones when the packet had no strobe flits), zero for a poisoned
+  beat and for every beat from a truncation on, WDATA under the strobes, WUSER of beat 0, WLAST on
+  beat ``len + 1`` (subordinate agent and checker); one B packet per write to the source, with its
+  tag and the subordinate's response (SLVERR where a beat was poisoned or the packet truncated); R
+  packets per burst to the source, with the tag, beats and data of the subordinate in order, a new
+  packet exactly where RRESP changes, ``last`` on the final packet only, the layout's flit count;
+  nothing on a class other than VC0; the AXI4 protocol checker throughout. Figure:
+  ``RESULT si_w_ahead_of_aw`` (W packets presented before their AW was taken, target at least
+  1). The 32-bit hub fabric covers two-flit requests and four strobe bits per beat.
+  Not checked: BUSER/RUSER other than the subordinate's zero; WUSER of beats after the first
+  (the layout carries only the first); cycle timing and throughput (no figure measured here);
+  the ``evt_o`` pulses (counted and printed only).
+
+``si_directed_edge`` (edge, SI at router 9)
+  Requirement: as above, directed.
+  Checks: VC2 held while six W packets of two sources are presented: no AW issued in 300
+  cycles, at least one W packet ahead of its AW, every write completed correctly once VC2 is
+  released; 24 writes, 23 of them with one or two poisoned beats (WSTRB 0, B SLVERR); 30 writes
+  of which 18 truncated by a poisoned tail at a random beat (missing beats completed with WSTRB 0, B
+  SLVERR), mixed with clean writes; poisoned AW heads on three sources between clean writes and
+  reads (no AXI write and no B for them, their W packets drained, the following writes of each
+  source matched to the right W packet); a subordinate with 400 cycles latency and 32 reads
+  and 32 writes from four sources: at most and exactly 16 reads and 16 writes outstanding at
+  the AXI port (``RESULT si_max_outstanding_reads``, ``RESULT si_max_outstanding_writes``,
+  target 16); every burst type with every size and every legal length, read and write, full
+  and partial strobes (288 transactions); 120 random transactions with 25 % ready and valid on
+  every channel of both sides.
+  Not checked: a W packet whose head or strobe flit is poisoned (no rule in the
+  specification); the manager-side timeout of a poisoned AW (MI).
+
+``si_reset_edge`` (edge, SI at router 9)
+  Requirement: reset under traffic.
+  Checks: three times: random traffic with backpressure, reset asserted for 6 cycles at a
+  random point with transactions in flight on every channel, everything in flight dropped,
+  then 200 random transactions checked as in ``si_random_edge`` from the fresh state (no stale
+  response, no lost or duplicated transaction, protocol checker clean).
+  Not checked: behaviour during the reset cycles themselves beyond the checker's rules.
+
+``si_lite_edge`` (edge, AXI4-Lite SI at router 12)
+  Requirement: AXI4-Lite SI; specification "AXI4-Lite SI".
+  Checks: four phases of 160 random transactions (every burst type, length and size, partial
+  strobes, 10 % exclusive on OKAY pages) from all sources: write bursts reach the subordinate
+  as one single transfer per beat (count), and the subordinate's memory after each phase
+  equals a reference memory that applies each beat at its INCR, WRAP or FIXED address with
+  its lanes and strobes; one B per burst with the worst response of its transfers (DECERR
+  over SLVERR over OKAY); every R beat with the data of the reference memory in its lanes and
+  the subordinate's response, packets with ``last`` on the burst's final packet; exclusive
+  reads and writes answered OKAY; per source and tag, responses in order.
+  Not checked: the memory effect of an exclusive write (the specification does not say whether
+  it is performed; those slots are not compared); the exact packetization of Lite R data (any
+  split with one response per packet is accepted); order between different sources; the
+  number of single transfers outstanding at the AXI4-Lite port (up to 165 reads seen; the
+  specification states 16 outstanding reads for the SI without saying whether it counts Lite
+  transfers).
+
+
+End to end: MI to SI through the network
+----------------------------------------
+
+Bench ``dv/tb/e2e`` (top ``tb`` in ``tb_e2e.sv``, parameter ``CfgSel``; plusarg
+``+e2e_test=random|lite``): ``ori_network`` of the configuration; at every MI router
+``ori_ni_mi`` (``Lite`` from the configuration) and ``ori_ni_flit_port`` behind an AXI manager
+agent (AXI4-Lite manager on an MI-Lite), at every SI router ``ori_ni_si`` and
+``ori_ni_flit_port`` in front of a memory-backed subordinate agent (AXI4-Lite on an SI-Lite)
+answering by ``ori_si_resp_map``; ``ori_axi_checker`` on every AXI port (burst legality at the
+SIs only, since the managers send illegal bursts on purpose); ``ori_e2e_ovt_mon`` at each SI's
+flit port counts W packets offered before their AW was taken. Expected outcomes: the
+reference model over DPI (``ori_model_axi_expect``: destination, SLVERR for an illegal burst,
+DECERR for an address outside the map) and ``ori_e2e_scoreboard``'s reference memory. Each
+manager owns a window per SI; a phase writes fresh 256-byte slots of one half and reads the
+other half, so every read is predicted exactly; the memories are compared after each phase.
+
+``e2e_random_edge`` (edge XY), ``e2e_random_hub`` (sensor hub)
+  Requirement: items 1 to 9 end to end (AXI4 bursts through the final routers and interfaces),
+  the requirements' corner case "W overtaking AW across VCs", MI address decode and DECERR,
+  burst legality, SI-Lite and (hub, router 5) MI-Lite.
+  Checks: eight phases of 60 transactions per manager (edge 3,840 in all, hub 1,440): random
+  bursts of every type, length, size and strobe pattern, IDs 0 to 15, all managers to all
+  subordinates, 4 % outside the map (DECERR on every beat, RLAST in place), 3 % illegal bursts
+  (SLVERR); phases with no backpressure, random backpressure and W-before-AW managers, slow
+  subordinate read data (VC2 backs up behind reads while W packets move on VC1) and heavy
+  backpressure. Every B and R response (RESP per beat, RDATA in the beat's lanes, RLAST, ID and
+  order per ID through the agents' matching) against the prediction; each subordinate's memory
+  against the reference after each phase; no protocol violation on any AXI port. Figure:
+  ``RESULT e2e_w_ahead_of_aw`` (target at least 1).
+  Not checked: latency and throughput figures (other tests measure those); reprogrammed
+  address regions; timeouts and poisoned packets inside the network (SI bench covers poisoned
+  and truncated W packets at the SI boundary); reset under traffic end to end.
+
+``e2e_lite_edge`` (edge XY)
+  Requirement: AXI4-Lite SIs at routers 12 and 13 of the edge configuration.
+  Checks: as ``e2e_random_edge`` with all traffic (2,560 transactions) to the two SI-Lite
+  routers, including exclusive reads and writes (answered OKAY).
+  Not checked: the MI-Lite on the edge fabric (the edge configuration has none; the hub's
+  router 5 is covered by ``e2e_random_hub``).
+
+
+Registers and status chain
+--------------------------
+
+Benches in ``dv/tb/regs`` (top ``tb``), written from the register specification ("Global
+registers", "Status chain"), the router specification ("Node registers") and the AXI network
+interface specification ("Address decode"). APB4 stimulus comes from the APB manager agent
+``dv/agents/apb`` (``ori_apb_manager``: blocking ``read``, ``write`` and ``write_strb``,
+``idle``; random idle cycles between transfers in ``[idle_min, idle_max]``, back-to-back
+transfers at zero, random request values while ``psel`` is low, a ``pready`` time-out of
+``max_wait`` cycles reported as an error; ``ori_apb_if_adapter`` maps ``ori_apb_if`` onto a
+design's ``ORI_TYPEDEF_APB`` structs). Expected values: the bench's own table of the global
+registers (offsets, fields, reset values, ``ori_tb_regs_pkg``), configuration readback numbers
+typed in the bench from the architecture's configuration table, node register contents from
+node models written from the node specifications (``ori_tb_router_node``, ``ori_tb_ni_node``)
+and, at the top level, reset route-table entries from the C++ model (``ori_model_table_entry``)
+and the reset address map of the configuration. Cycles are counted in ``clk_noc``.
+
+``regs_global``
+  Requirement: item 13 (register block on APB4); register specification "Global registers".
+  Three ``ori_cfg`` instances in parallel: edge XY and edge YX (32-bit APB address), sensor hub
+  (12-bit APB address); the chain output returns to its input through one register.
+  Checks: reset value of every register (ID, VERSION 1.0, CFG_TOPO, CFG_WIDTH, CFG_EP against
+  the architecture's numbers, CTRL 0x3, CHAIN_STATUS 0, CHAIN_CMD and CHAIN_CLEAR read zero);
+  CTRL outputs after reset; writes of random, all-ones and zero values to every RO register
+  change nothing and answer without PSLVERR; CTRL read/write for every field value with the
+  reserved bits written ones (read zero), ``clkgate_en_o`` and ``err_report_en_o`` unchanged in
+  the access phase and equal to the written value in the next cycle; CHAIN_ADDR (field mask
+  0x001F0FFF) and CHAIN_WDATA with all-ones, zero, walking ones and random values; every byte
+  strobe pattern; ``paddr[1:0]`` ignored; PSLVERR on reads and writes of the four unmapped
+  offsets of the block and of addresses with a bit set above the block (each such bit, aliases
+  of CTRL and CHAIN_WDATA, random), with no register changed; 400 random transfers over the
+  map and beyond it with 0 to 3 idle cycles against a shadow of the storage fields; a
+  CHAIN_CMD go reads busy, then done and err once the unanswered request times out; reset
+  with every storage field away from its reset value.
+  Not checked: reset values of CHAIN_ADDR, CHAIN_WDATA and CHAIN_RDATA (the specification
+  gives none); APB wait states (the block has none; the top-level tests cross the APB CDC);
+  ``pprot`` (random, ignored).
+
+``regs_chain_n16`` (edge configuration, 16 stops), ``regs_chain_n8`` (sensor hub, 8 stops)
+  Requirement: item 13 (status chain to the routers); register specification "Status chain".
+  One ``ori_cfg`` and a chain of ``ori_chain_stop`` with a router and an NI node model at each
+  stop; stop 3 is built without a router, every stop with index mod 3 = 2 without an NI;
+  every link of the chain is watched.
+  Checks, for every access: exactly one request word on the master's output with the
+  CHAIN_ADDR, CHAIN_WDATA and write fields (data zero for a read); the right node model (and
+  no other) sees the request in the cycle the word reaches its stop (request word cycle +
+  stop index), absent nodes and offsets from 0x800 up see nothing; the response word on the
+  master's input with ``rsp``, ``err``, ``node``, ``addr``, ``write`` and data (the node's read
+  data, zero for a write or a stop error) in the cycle node ack + N - stop index (or request +
+  N for an error from the stop); an index with no stop returns the request word unanswered
+  after N cycles; CHAIN_STATUS (busy low, done, err, overrun) and CHAIN_RDATA. Directed: every
+  stop with router, NI, beyond-count, NI-invalid and 0x800-0xFFF offsets, indices N to N+2 and
+  31. Busy cycles counted from the request word to the first CHAIN_STATUS read showing busy
+  low, exact by running each access twice with the reads shifted by one cycle, against the
+  register specification's "Latency": ``RESULT chain_busy_router_n16`` 18 (N + 2),
+  ``chain_busy_ni_lat1`` N + 2, ``chain_busy_ni_lat2`` N + 3, ``chain_busy_stop_err`` N + 1,
+  ``chain_busy_timeout`` and ``chain_busy_mute_node`` 64 + 4 * N (128 and 96). Done and err
+  cleared by the next go; a go while busy sets overrun, sends no word and leaves the access in
+  progress; overrun sticky, kept by CHAIN_CLEAR without bit 3, cleared with it; CHAIN_RDATA
+  kept across a write; 60 back-to-back accesses (no idle cycles, status polled right after the
+  go); 300 random accesses with 0 to 4 APB idle cycles and node latencies of 1 to 4 cycles; a
+  node that never answers (time-out, a later access to the open stop forwarded and timed out,
+  the released late answer dropped by the idle master); 24 late answers at 64 + 4 * N + d
+  cycles (d = 0 to 46) against a new access to the same stop, served when the stop closed
+  before the new request arrived (the late word then reaches the busy master and must not
+  complete it) and forwarded and timed out otherwise (both cases counted, each required);
+  a late answer ready in the cycle a forwarded word arrives (forwarded word first, answer one
+  cycle later on the stop's output, and the same collision at a later stop delays that stop's
+  answer by one cycle); reset with an access open at a stop and with a word in the middle of
+  the chain (no word on any link afterwards, CHAIN_STATUS zero, the stop usable again).
+  Not checked: a go and a CHAIN_CLEAR pulse in the same cycle (one APB transfer at a time
+  cannot make them meet); a node that acknowledges without a request (the stop's own
+  assertion covers it); the error summary and interrupts (not built).
+
+``regs_chain_top_edge`` (``ori_noc_edge``, XY), ``regs_chain_top_hub`` (``ori_noc_hub``)
+  Requirement: item 13 through the real chain of every router and MI; router specification
+  "Node registers"; AXI network interface specification "Address decode".
+  The whole fabric over its APB4 port in ``clk_cfg`` (100 MHz) through the APB CDC, ``clk_noc``
+  500 MHz, endpoint clocks 400 MHz, AXI ports idle, 0 to 2 idle cycles between transfers.
+  Checks: ID, VERSION, CFG_TOPO, CFG_EP and CTRL through the crossing; at every MI router
+  every region register (16 x base, limit, ``{enable, dest}``): reset value from the
+  configuration's reset address map, write and read back of random values, a destination
+  beyond the router count answered err and not applied (read back unchanged), reset map
+  restored; hub: every route-table entry of every router (8 routers x 8 destinations x 2
+  phases): reset value ``{valid, port}`` from ``ori_model_table_entry`` with the even parity
+  bit and no parity error, write and read back of a random entry, a write with the injection
+  bit (8) read back with inverted parity and the parity-error flag, the reset entry restored;
+  entries of destinations beyond the router count and offset 0x7FC answered err; edge: table
+  offsets answered err at every router (dimension order); NI offsets answered err at SI
+  routers and routers without an endpoint; offsets 0x800 and 0xFFC answered err at every
+  router; node indices with no stop answered err after the time-out.
+  Not checked: busy-cycle counts through the crossing (the chain benches count them);
+  offsets +12 of a region and 0x100 - 0x3FF at an MI (the specification gives them no
+  behaviour); traffic routed with reprogrammed regions or tables; the edge YX fabric (same
+  chain, covered by ``regs_global`` for its readback only).

@@ -435,6 +435,14 @@ package ori_pkg;
   localparam int unsigned BeatsW = 4;  // beats minus one in W and R packet heads
   localparam int unsigned MaxBurstBeats = 16;
   localparam int unsigned AxiRespW = 2;
+  localparam int unsigned AxiLenW = 8;
+  localparam int unsigned AxiSizeW = 3;
+  localparam int unsigned AxiBurstW = 2;
+  localparam int unsigned AxiCacheW = 4;
+  localparam int unsigned AxiProtW = 3;
+  localparam int unsigned AxiQosW = 4;
+  localparam int unsigned WseqW = 4;  // write sequence number per (MI, destination)
+  localparam int unsigned TimeoutW = 16;  // timeout limit and prescaler fields
 
   typedef enum logic [1:0] {
     AxiRespOkay   = 2'b00,
@@ -450,6 +458,8 @@ package ori_pkg;
   } axi_burst_e;
 
   typedef struct packed {
+    logic timeout;     // MI: a transaction timed out and was answered SLVERR
+    logic late_drop;   // MI: a late response of a timed-out transaction dropped
     logic proto_err;   // illegal burst or WLAST mismatch, answered SLVERR
     logic decerr;      // address decode miss, answered DECERR
     logic poison_rsp;  // a poisoned or truncated packet completed with SLVERR
