@@ -5,7 +5,8 @@
 #   dv/tests/NAME/prepare    optional: run with the build folder as $1 before the build
 #   dv/tests/NAME/plusargs   optional: run-time arguments (one line)
 #   dv/tests/NAME/seed       optional: the fixed seed (default 1)
-# test.f may name the repository root as $ORI_ROOT (e.g. -CFLAGS -I$ORI_ROOT/dv/model).
+# test.f may name the repository root as $(ORI_ROOT) (e.g. -CFLAGS -I$(ORI_ROOT)/dv/model);
+# the C++ build runs make, which expands it from the environment.
 # A test passes when the simulation exits 0, prints "TEST PASSED" and prints no "TEST FAILED"
 # and no %Error. Writes build/tests/NAME/{build.log,run.log,status}; the simulator is built in
 # build/builds/, shared by the tests whose test.f is the same.

@@ -8,7 +8,7 @@
 -f dv/tb/router/router_tb.f
 dv/model/ori_model.cpp
 dv/model/ori_model_dpi.cpp
--CFLAGS -I$ORI_ROOT/dv/model
+-CFLAGS -I$(ORI_ROOT)/dv/model
 -GCfgIdx=1
 -GRouterId=6
 --top-module tb

@@ -1,0 +1,52 @@
+// ori_si_tb_pkg: classes of the SI bench (dv/tb/si): packet layouts, transactions, the
+// ejection-side flit driver, the subordinates, the scoreboard and the test. Needs
+// ori_axi_agent_pkg and ori_ni_agent_pkg (dv/tb/si/si_tb.f gives the order).
+// Members of the bench's classes are written in one class and read in another, which the
+// per-variable lint reports as undriven or unused.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+package ori_si_tb_pkg;
+
+  import ori_axi_agent_pkg::ori_axi_item;
+  import ori_axi_agent_pkg::ori_axi_burst;
+  import ori_axi_agent_pkg::ori_axi_subordinate;
+  import ori_axi_agent_pkg::ori_axi_lite_subordinate;
+  import ori_ni_agent_pkg::ori_ni_packet;
+  import ori_ni_agent_pkg::ori_ni_sink;
+
+  localparam int unsigned MaxPayW = 128;  // flit payload bound of the NI agent
+  localparam int unsigned MaxDataW = ori_axi_agent_pkg::MaxDataW;
+  localparam int unsigned MaxStrbW = ori_axi_agent_pkg::MaxStrbW;
+  localparam int unsigned MaxIdW = ori_axi_agent_pkg::MaxIdW;
+
+  // One flit at the SI's ejection inputs: node is the source.
+  typedef struct {
+    bit                 head;
+    bit                 tail;
+    bit                 poison;
+    int unsigned        node;
+    logic [MaxPayW-1:0] payload;
+  } ori_si_flit_t;
+
+  // Fields of a B flit or an R head flit; rest holds the bits above the fields.
+  typedef struct {
+    bit                 is_r;
+    bit [3:0]           tag;
+    bit [1:0]           resp;
+    bit [3:0]           beats_m1;
+    bit                 last;
+    bit [7:0]           user;
+    logic [MaxPayW-1:0] rest;
+  } ori_si_rsp_head_t;
+
+  `include "ori_si_txn.svh"
+  `include "ori_si_layout.svh"
+  `include "ori_si_rx_pkt.svh"
+  `include "ori_si_resp_map.svh"
+  `include "ori_si_sub.svh"
+  `include "ori_si_lite_sub.svh"
+  `include "ori_si_flit_drv.svh"
+  `include "ori_si_scoreboard.svh"
+  `include "ori_si_test.svh"
+
+endpackage

@@ -1,0 +1,67 @@
+// ori_si_txn: one transaction as a manager interface would send it to the SI under test:
+// source node, direction, tag and address fields, the write beats, and the faults the test
+// applies to its packets (poisoned beats, a truncated W packet, a poisoned AW head).
+// exp_strb() gives the WSTRB the SI must drive for each beat (zero for a poisoned beat and
+// for every beat from the truncation point on).
+class ori_si_txn;
+
+  int unsigned                src;
+  bit                         is_write;
+  bit          [         3:0] tag;
+  bit          [         7:0] len;
+  bit          [         2:0] size;
+  bit          [         1:0] burst;
+  bit                         lock;
+  bit          [         3:0] cache;
+  bit          [         2:0] prot;
+  bit          [         3:0] qos;
+  bit          [         7:0] user;
+  bit          [        63:0] addr;
+  bit          [MaxDataW-1:0] wdata                                                            [$];
+  bit          [MaxStrbW-1:0] wstrb                                                            [$];
+  bit          [         7:0] wuser                                                            [$];
+  bit                         partial;
+  // Faults
+  bit                         poison_beat                                                      [$];
+  int                         trunc_at;  // -1: none; else the beat replaced by a poisoned tail
+  bit                         aw_poison;
+  int unsigned                serial;
+
+  function new();
+    trunc_at  = -1;
+    aw_poison = 1'b0;
+    partial   = 1'b0;
+  endfunction
+
+  function int unsigned beats();
+    return int'(len) + 1;
+  endfunction
+
+  function bit faulty();
+    if (trunc_at >= 0) return 1'b1;
+    foreach (poison_beat[k]) if (poison_beat[k]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit [MaxStrbW-1:0] exp_strb(int unsigned k);
+    if (trunc_at >= 0 && k >= trunc_at) return '0;
+    if (poison_beat[k]) return '0;
+    return wstrb[k];
+  endfunction
+
+  function string sprint();
+    return $sformatf(
+        "%s#%0d src=%0d tag=%0d addr=%0h len=%0d size=%0d burst=%0d lock=%0d",
+        is_write ? "W" : "R",
+        serial,
+        src,
+        tag,
+        addr,
+        len,
+        size,
+        burst,
+        lock
+    );
+  endfunction
+
+endclass

@@ -1,0 +1,9 @@
+--timescale 1ns/1ps
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+dv/tb/common/ori_tb_error_count.cpp
+dv/tb/common/ori_tb_util_pkg.sv
+dv/formal/ori_credit_counter_sva_chk.sv
+dv/tests/formal_sva_credit_counter/tb.sv
+-GDepth=6
+--top-module tb

@@ -1,0 +1,10 @@
+--timescale 1ns/1ps
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+dv/tb/common/ori_tb_error_count.cpp
+dv/tb/common/ori_tb_util_pkg.sv
+dv/formal/ori_rr_arb_sva_chk.sv
+dv/tests/formal_sva_rr_arb/tb.sv
+-GNumReq=5
+-GNumLevels=3
+--top-module tb

@@ -1,0 +1,6 @@
+--timescale 1ns/1ps
+-f rtl/pkg/pkg.f
+-f rtl/regs/regs.f
+-f dv/tb/regs/regs_tb.f
+dv/tb/regs/tb_regs_global.sv
+--top-module tb
