@@ -12,7 +12,8 @@ ORI_MODEL_CXX ?= g++
 ORI_MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Werror
 ORI_MODEL_HDRS := $(ORI_MODEL_DIR)/ori_model.h
 ORI_MODEL_SRCS := $(ORI_MODEL_DIR)/ori_model.cpp
-ORI_MODEL_DPI_SRCS := $(ORI_MODEL_SRCS) $(ORI_MODEL_DIR)/ori_model_dpi.cpp
+ORI_MODEL_DPI_SRCS := $(ORI_MODEL_SRCS) $(ORI_MODEL_DIR)/ori_model_dpi.cpp \
+    $(ORI_MODEL_DIR)/ori_model_axi.cpp $(ORI_MODEL_DIR)/ori_model_axi_dpi.cpp
 ORI_ROUTE_TBL_PKG := rtl/pkg/ori_route_tbl_pkg.sv
 ORI_VERIBLE_FLAGS := --flagfile lint/verible_format.flags
 

@@ -1,0 +1,73 @@
+// ori_axi_if: AXI4 (and AXI4-Lite) channel bundle for the class-based AXI agents
+// (ori_axi_agent_pkg). Fields are sized to the largest legal configuration (MaxAddrW, MaxDataW,
+// MaxIdW, MaxUserW); ori_axi_if_req_adapter and ori_axi_if_rsp_adapter map them onto a
+// configuration's ORI_TYPEDEF_AXI request and response structs, low bits first.
+// A transfer takes place on a channel in a cycle with valid and ready both high, sampled at
+// the rising edge that ends the cycle. cycle counts rising clock edges from time zero.
+interface ori_axi_if (
+    input logic clk_i,
+    input logic rst_ni
+);
+
+  localparam int unsigned MaxAddrW = 64;
+  localparam int unsigned MaxDataW = 128;
+  localparam int unsigned MaxStrbW = MaxDataW / 8;
+  localparam int unsigned MaxIdW = 16;
+  localparam int unsigned MaxUserW = 8;
+
+  // Write address
+  logic                       aw_valid;
+  logic                       aw_ready;
+  logic        [  MaxIdW-1:0] aw_id;
+  logic        [MaxAddrW-1:0] aw_addr;
+  logic        [         7:0] aw_len;
+  logic        [         2:0] aw_size;
+  logic        [         1:0] aw_burst;
+  logic                       aw_lock;
+  logic        [         3:0] aw_cache;
+  logic        [         2:0] aw_prot;
+  logic        [         3:0] aw_qos;
+  logic        [         3:0] aw_region;
+  logic        [MaxUserW-1:0] aw_user;
+  // Write data
+  logic                       w_valid;
+  logic                       w_ready;
+  logic        [MaxDataW-1:0] w_data;
+  logic        [MaxStrbW-1:0] w_strb;
+  logic                       w_last;
+  logic        [MaxUserW-1:0] w_user;
+  // Write response
+  logic                       b_valid;
+  logic                       b_ready;
+  logic        [  MaxIdW-1:0] b_id;
+  logic        [         1:0] b_resp;
+  logic        [MaxUserW-1:0] b_user;
+  // Read address
+  logic                       ar_valid;
+  logic                       ar_ready;
+  logic        [  MaxIdW-1:0] ar_id;
+  logic        [MaxAddrW-1:0] ar_addr;
+  logic        [         7:0] ar_len;
+  logic        [         2:0] ar_size;
+  logic        [         1:0] ar_burst;
+  logic                       ar_lock;
+  logic        [         3:0] ar_cache;
+  logic        [         2:0] ar_prot;
+  logic        [         3:0] ar_qos;
+  logic        [         3:0] ar_region;
+  logic        [MaxUserW-1:0] ar_user;
+  // Read data
+  logic                       r_valid;
+  logic                       r_ready;
+  logic        [  MaxIdW-1:0] r_id;
+  logic        [MaxDataW-1:0] r_data;
+  logic        [         1:0] r_resp;
+  logic                       r_last;
+  logic        [MaxUserW-1:0] r_user;
+
+  int unsigned                cycle;
+
+  initial cycle = 0;
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+endinterface

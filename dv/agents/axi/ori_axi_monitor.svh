@@ -1,0 +1,175 @@
+// ori_axi_monitor: passive observer of an ori_axi_if. Rebuilds transactions from the
+// handshakes (W beats attributed to AWs in order, B and R to the oldest outstanding
+// transaction of their ID and direction), puts completed ones into done_q, and counts beats
+// and busy cycles per channel for utilization figures. It drives nothing.
+class ori_axi_monitor;
+
+  string name;
+  virtual ori_axi_if vif;
+  ori_axi_item aw_q[$];  // AWs waiting for W beats
+  ori_axi_item wbeat_q[$];  // W beats that arrived before their AW
+  ori_axi_item wr_os[int][$];  // writes waiting for B, per ID
+  ori_axi_item rd_os[int][$];  // reads waiting for R, per ID
+  ori_axi_item done_q[$];
+  // Counters: handshakes per channel and cycles with valid high
+  int unsigned n_aw;
+  int unsigned n_w;
+  int unsigned n_b;
+  int unsigned n_ar;
+  int unsigned n_r;
+  int unsigned r_valid_cycles;
+  int unsigned w_valid_cycles;
+  int unsigned first_r_cycle;
+  int unsigned last_r_cycle;
+  int unsigned first_w_cycle;
+  int unsigned last_w_cycle;
+  bit record;  // keep transactions in done_q
+  bit trace;  // print every handshake (+axi_trace)
+
+  function new(string name, virtual ori_axi_if vif);
+    this.name = name;
+    this.vif  = vif;
+    record    = 1'b1;
+    trace     = $test$plusargs("axi_trace");
+    reset_counts();
+  endfunction
+
+  function void reset_counts();
+    n_aw           = 0;
+    n_w            = 0;
+    n_b            = 0;
+    n_ar           = 0;
+    n_r            = 0;
+    r_valid_cycles = 0;
+    w_valid_cycles = 0;
+    first_r_cycle  = 0;
+    last_r_cycle   = 0;
+    first_w_cycle  = 0;
+    last_w_cycle   = 0;
+  endfunction
+
+  function void clear();
+    aw_q.delete();
+    wbeat_q.delete();
+    wr_os.delete();
+    rd_os.delete();
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk_i);
+      if (!vif.rst_ni) begin
+        clear();
+        continue;
+      end
+      step();
+    end
+  endtask
+
+  function void step();
+    ori_axi_item it;
+    if (trace) print_handshakes();
+    if (vif.r_valid) r_valid_cycles++;
+    if (vif.w_valid) w_valid_cycles++;
+    if (vif.aw_valid && vif.aw_ready) begin
+      it          = new();
+      it.is_write = 1'b1;
+      it.id       = vif.aw_id;
+      it.addr     = vif.aw_addr;
+      it.len      = vif.aw_len;
+      it.size     = vif.aw_size;
+      it.burst    = vif.aw_burst;
+      it.t_addr   = vif.cycle;
+      aw_q.push_back(it);
+      wr_os[int'(it.id)].push_back(it);
+      n_aw++;
+    end
+    if (vif.w_valid && vif.w_ready) begin
+      if (n_w == 0) first_w_cycle = vif.cycle;
+      last_w_cycle = vif.cycle;
+      n_w++;
+      it = new();
+      it.wdata.push_back(vif.w_data);
+      it.wstrb.push_back(vif.w_strb);
+      it.rlast.push_back(vif.w_last);
+      wbeat_q.push_back(it);
+    end
+    attribute_w();
+    if (vif.ar_valid && vif.ar_ready) begin
+      it          = new();
+      it.is_write = 1'b0;
+      it.id       = vif.ar_id;
+      it.addr     = vif.ar_addr;
+      it.len      = vif.ar_len;
+      it.size     = vif.ar_size;
+      it.burst    = vif.ar_burst;
+      it.t_addr   = vif.cycle;
+      rd_os[int'(it.id)].push_back(it);
+      n_ar++;
+    end
+    if (vif.b_valid && vif.b_ready) begin
+      n_b++;
+      if (wr_os.exists(int'(vif.b_id)) && wr_os[int'(vif.b_id)].size() > 0) begin
+        it = wr_os[int'(vif.b_id)].pop_front();
+        it.resp.push_back(vif.b_resp);
+        it.t_done = vif.cycle;
+        it.done   = 1'b1;
+        if (record) done_q.push_back(it);
+      end
+    end
+    if (vif.r_valid && vif.r_ready) begin
+      if (n_r == 0) first_r_cycle = vif.cycle;
+      last_r_cycle = vif.cycle;
+      n_r++;
+      if (rd_os.exists(int'(vif.r_id)) && rd_os[int'(vif.r_id)].size() > 0) begin
+        it = rd_os[int'(vif.r_id)][0];
+        it.rdata.push_back(vif.r_data);
+        it.resp.push_back(vif.r_resp);
+        it.rlast.push_back(vif.r_last);
+        if (vif.r_last) begin
+          void'(rd_os[int'(vif.r_id)].pop_front());
+          it.t_done = vif.cycle;
+          it.done   = 1'b1;
+          if (record) done_q.push_back(it);
+        end
+      end
+    end
+  endfunction
+
+  function void print_handshakes();
+    if (vif.aw_valid && vif.aw_ready) begin
+      $display("%0d %s AW id=%0h addr=%0h len=%0d size=%0d burst=%0d", vif.cycle, name, vif.aw_id,
+               vif.aw_addr, vif.aw_len, vif.aw_size, vif.aw_burst);
+    end
+    if (vif.w_valid && vif.w_ready) begin
+      $display("%0d %s W strb=%0h last=%0d", vif.cycle, name, vif.w_strb, vif.w_last);
+    end
+    if (vif.b_valid && vif.b_ready) begin
+      $display("%0d %s B id=%0h resp=%0d", vif.cycle, name, vif.b_id, vif.b_resp);
+    end
+    if (vif.ar_valid && vif.ar_ready) begin
+      $display("%0d %s AR id=%0h addr=%0h len=%0d size=%0d burst=%0d", vif.cycle, name, vif.ar_id,
+               vif.ar_addr, vif.ar_len, vif.ar_size, vif.ar_burst);
+    end
+    if (vif.r_valid && vif.r_ready) begin
+      $display("%0d %s R id=%0h resp=%0d last=%0d", vif.cycle, name, vif.r_id, vif.r_resp,
+               vif.r_last);
+    end
+  endfunction
+
+  // Moves W beats into the oldest AW that still needs them, up to WLAST.
+  function void attribute_w();
+    ori_axi_item it;
+    while (aw_q.size() > 0 && wbeat_q.size() > 0) begin
+      it = wbeat_q.pop_front();
+      aw_q[0].wdata.push_back(it.wdata[0]);
+      aw_q[0].wstrb.push_back(it.wstrb[0]);
+      aw_q[0].w_beats++;
+      if (it.rlast[0]) begin
+        aw_q[0].w_done = 1'b1;
+        void'(aw_q.pop_front());
+      end
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,66 @@
+// ori_model_axi_dpi_pkg: DPI-C imports of the AXI network interface model (dv/model,
+// ori_model_axi.cpp and ori_model_axi_dpi.cpp). Tests take the expected destination or local
+// response of every request and the packet sizes from here, never from the design.
+// Configuration index: 0 edge XY, 1 edge YX, 2 sensor hub (3, the test ring, has no AXI).
+// Each index has one programmable address map, at its reset values until changed. Every
+// function returns -1 for an argument out of range.
+package ori_model_axi_dpi_pkg;
+
+  // Outcomes of ori_model_axi_expect besides a destination node (>= 0).
+  localparam int ExpectSlverr = -2;  // illegal burst, answered SLVERR by the MI
+  localparam int ExpectDecerr = -3;  // address decode miss, answered DECERR by the MI
+
+  // Restores the reset address map of the configuration.
+  import "DPI-C" function int ori_model_axi_reset_map(input int cfg);
+  // Reprograms region idx (0..15), as the driver does through the node registers.
+  import "DPI-C" function int ori_model_axi_set_region(
+    input int     cfg,
+    input int     idx,
+    input longint base,
+    input longint limit,
+    input int     dest,
+    input int     enable
+  );
+  // One field of region idx: 0 base, 1 limit (inclusive), 2 dest, 3 enable.
+  import "DPI-C" function longint ori_model_axi_region(
+    input int cfg,
+    input int idx,
+    input int field
+  );
+  // Index of the lowest enabled region holding addr; -2 on a miss.
+  import "DPI-C" function int ori_model_axi_match(
+    input int     cfg,
+    input longint addr
+  );
+  // 1 when the burst is legal under the specification's rules (always for lite = 1).
+  import "DPI-C" function int ori_model_axi_burst_legal(
+    input int     cfg,
+    input longint addr,
+    input int     len,
+    input int     size,
+    input int     burst,
+    input int     lite
+  );
+  // Destination node, ExpectSlverr (checked first) or ExpectDecerr.
+  import "DPI-C" function int ori_model_axi_expect(
+    input int     cfg,
+    input longint addr,
+    input int     len,
+    input int     size,
+    input int     burst,
+    input int     lite
+  );
+  // Packet sizes in flits: request, W packet of beats (1..16) with or without strobe flits,
+  // R packet of beats.
+  import "DPI-C" function int ori_model_axi_req_flits(input int cfg);
+  import "DPI-C" function int ori_model_axi_w_flits(
+    input int cfg,
+    input int beats,
+    input int partial
+  );
+  import "DPI-C" function int ori_model_axi_r_flits(
+    input int cfg,
+    input int beats
+  );
+
+endpackage

@@ -1,0 +1,128 @@
+// ori_model_axi.cpp: AXI network interface model (ori_model_axi.h, doc/model.rst).
+#include "ori_model_axi.h"
+
+#include <vector>
+
+namespace ori {
+namespace axi {
+
+namespace {
+
+// Edge-compute fabric: region i (0..7) maps 256 MiB at i * 256 MiB to the SI at router 8 + i;
+// regions 8..15 are disabled, so the upper half of the 32-bit space misses.
+std::array<Region, kNumRegions> edge_map() {
+  std::array<Region, kNumRegions> map{};
+  for (int i = 0; i < 8; ++i) {
+    map[i].base = static_cast<uint64_t>(i) << 28;
+    map[i].limit = (static_cast<uint64_t>(i) << 28) | 0x0FFFFFFFull;
+    map[i].dest = 8 + i;
+    map[i].enable = true;
+  }
+  return map;
+}
+
+// Sensor hub: regions 0..2 map 256 MiB each to the SIs at routers 6, 7 and 3.
+std::array<Region, kNumRegions> hub_map() {
+  std::array<Region, kNumRegions> map{};
+  const int dest[3] = {6, 7, 3};
+  for (int i = 0; i < 3; ++i) {
+    map[i].base = static_cast<uint64_t>(i) << 28;
+    map[i].limit = (static_cast<uint64_t>(i) << 28) | 0x0FFFFFFFull;
+    map[i].dest = dest[i];
+    map[i].enable = true;
+  }
+  return map;
+}
+
+const std::vector<AxiConfig>& axi_configs() {
+  static const std::vector<AxiConfig> list = {
+      {0, 32, 64, 64, 1, edge_map()},
+      {1, 32, 64, 64, 1, edge_map()},
+      {2, 32, 32, 32, 1, hub_map()},
+  };
+  return list;
+}
+
+int log2_exact(int value) {
+  int n = 0;
+  while ((1 << n) < value) ++n;
+  return n;
+}
+
+int ceil_div(int a, int b) { return (a + b - 1) / b; }
+
+}  // namespace
+
+const AxiConfig* axi_config(int index) {
+  if (index < 0 || index >= static_cast<int>(axi_configs().size())) return nullptr;
+  return &axi_configs()[index];
+}
+
+int AddrMap::match(uint64_t addr) const {
+  for (int i = 0; i < kNumRegions; ++i) {
+    const Region& r = region[i];
+    if (r.enable && r.base <= addr && addr <= r.limit) return i;
+  }
+  return -1;
+}
+
+bool burst_legal(const AxiConfig& cfg, uint64_t addr, int len, int size, int burst, bool lite) {
+  if (lite) return true;
+  const int strb_w = cfg.data_w / 8;
+  if (len < 0 || len > 15) return false;
+  if (size < 0 || size > log2_exact(strb_w)) return false;
+  if (burst < kBurstFixed || burst > kBurstWrap) return false;
+  const uint64_t bytes = 1ull << size;
+  if (burst == kBurstWrap) {
+    if (len != 1 && len != 3 && len != 7 && len != 15) return false;
+    if ((addr & (bytes - 1)) != 0) return false;
+  }
+  if (burst == kBurstIncr) {
+    const uint64_t last = (addr & ~(bytes - 1)) + bytes * static_cast<uint64_t>(len + 1) - 1;
+    if ((addr >> 12) != (last >> 12)) return false;
+  }
+  return true;
+}
+
+int expect(const AxiConfig& cfg, const AddrMap& map, uint64_t addr, int len, int size, int burst,
+           bool lite) {
+  if (!burst_legal(cfg, addr, len, size, burst, lite)) return kExpectSlverr;
+  const int r = map.match(addr);
+  if (r < 0) return kExpectDecerr;
+  return map.region[r].dest;
+}
+
+// Request: type 1, tag, len 8, size 3, burst 2, lock 1, cache 4, prot 3, qos 4, user, addr.
+int req_flits(const AxiConfig& cfg) {
+  return ceil_div(1 + kTagW + 8 + 3 + 2 + 1 + 4 + 3 + 4 + cfg.user_w + cfg.addr_w, cfg.flit_w);
+}
+
+int strb_flits(const AxiConfig& cfg, int beats) {
+  return ceil_div(beats * (cfg.data_w / 8), cfg.flit_w);
+}
+
+int w_flits(const AxiConfig& cfg, int beats, bool partial) {
+  const int per_beat = cfg.data_w / cfg.flit_w;
+  return 1 + (partial ? strb_flits(cfg, beats) : 0) + beats * per_beat;
+}
+
+int b_flits(const AxiConfig& /*cfg*/) { return 1; }
+
+int r_flits(const AxiConfig& cfg, int beats) { return 1 + beats * (cfg.data_w / cfg.flit_w); }
+
+AddrMap& dpi_map(int index) {
+  static std::vector<AddrMap> maps;
+  static std::vector<bool> init;
+  if (maps.empty()) {
+    maps.resize(axi_configs().size());
+    init.assign(axi_configs().size(), false);
+  }
+  if (!init[index]) {
+    maps[index].reset(axi_configs()[index]);
+    init[index] = true;
+  }
+  return maps[index];
+}
+
+}  // namespace axi
+}  // namespace ori

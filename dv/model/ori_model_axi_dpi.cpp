@@ -1,0 +1,88 @@
+// ori_model_axi_dpi.cpp: DPI-C functions of the AXI network interface model (doc/model.rst,
+// "AXI network interfaces"; imports in dv/common/ori_model_axi_dpi_pkg.sv). Compile together
+// with ori_model_axi.cpp. Every function returns -1 for an argument out of range. Each
+// configuration index has one programmable address map, at its reset values until changed.
+#include <cstdint>
+
+#include "ori_model_axi.h"
+
+namespace {
+
+const ori::axi::AxiConfig* cfg_of(int cfg) { return ori::axi::axi_config(cfg); }
+
+bool region_ok(int idx) { return idx >= 0 && idx < ori::axi::kNumRegions; }
+
+}  // namespace
+
+extern "C" {
+
+int ori_model_axi_reset_map(int cfg) {
+  const ori::axi::AxiConfig* c = cfg_of(cfg);
+  if (c == nullptr) return -1;
+  ori::axi::dpi_map(cfg).reset(*c);
+  return 0;
+}
+
+int ori_model_axi_set_region(int cfg, int idx, int64_t base, int64_t limit, int dest,
+                             int enable) {
+  if (cfg_of(cfg) == nullptr || !region_ok(idx)) return -1;
+  ori::axi::Region& r = ori::axi::dpi_map(cfg).region[idx];
+  r.base = static_cast<uint64_t>(base);
+  r.limit = static_cast<uint64_t>(limit);
+  r.dest = dest;
+  r.enable = enable != 0;
+  return 0;
+}
+
+// field: 0 base, 1 limit, 2 dest, 3 enable.
+int64_t ori_model_axi_region(int cfg, int idx, int field) {
+  if (cfg_of(cfg) == nullptr || !region_ok(idx)) return -1;
+  const ori::axi::Region& r = ori::axi::dpi_map(cfg).region[idx];
+  switch (field) {
+    case 0: return static_cast<int64_t>(r.base);
+    case 1: return static_cast<int64_t>(r.limit);
+    case 2: return r.dest;
+    case 3: return r.enable ? 1 : 0;
+    default: return -1;
+  }
+}
+
+// Index of the matching region, -2 on a miss.
+int ori_model_axi_match(int cfg, int64_t addr) {
+  if (cfg_of(cfg) == nullptr) return -1;
+  const int r = ori::axi::dpi_map(cfg).match(static_cast<uint64_t>(addr));
+  return r < 0 ? -2 : r;
+}
+
+int ori_model_axi_burst_legal(int cfg, int64_t addr, int len, int size, int burst, int lite) {
+  const ori::axi::AxiConfig* c = cfg_of(cfg);
+  if (c == nullptr) return -1;
+  return ori::axi::burst_legal(*c, static_cast<uint64_t>(addr), len, size, burst, lite != 0) ? 1
+                                                                                              : 0;
+}
+
+int ori_model_axi_expect(int cfg, int64_t addr, int len, int size, int burst, int lite) {
+  const ori::axi::AxiConfig* c = cfg_of(cfg);
+  if (c == nullptr) return -1;
+  return ori::axi::expect(*c, ori::axi::dpi_map(cfg), static_cast<uint64_t>(addr), len, size,
+                          burst, lite != 0);
+}
+
+int ori_model_axi_req_flits(int cfg) {
+  const ori::axi::AxiConfig* c = cfg_of(cfg);
+  return c == nullptr ? -1 : ori::axi::req_flits(*c);
+}
+
+int ori_model_axi_w_flits(int cfg, int beats, int partial) {
+  const ori::axi::AxiConfig* c = cfg_of(cfg);
+  if (c == nullptr || beats < 1 || beats > 16) return -1;
+  return ori::axi::w_flits(*c, beats, partial != 0);
+}
+
+int ori_model_axi_r_flits(int cfg, int beats) {
+  const ori::axi::AxiConfig* c = cfg_of(cfg);
+  if (c == nullptr || beats < 1 || beats > 16) return -1;
+  return ori::axi::r_flits(*c, beats);
+}
+
+}  // extern "C"

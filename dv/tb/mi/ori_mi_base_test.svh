@@ -1,0 +1,99 @@
+// ori_mi_base_test: common part of the MI tests: reset, waiting for the bench to drain, the
+// address windows of the configuration (mapped regions and the unmapped space) and the final
+// checks (nothing left in flight, no mismatch).
+virtual class ori_mi_base_test;
+
+  ori_mi_env    env;
+  virtual ori_mi_ctl_if ctl;
+  int unsigned  errors;
+
+  function new(ori_mi_env env, virtual ori_mi_ctl_if ctl);
+    this.env = env;
+    this.ctl = ctl;
+    errors   = 0;
+  endfunction
+
+  pure virtual task run();
+
+  function void fail(string msg);
+    $error("test: %s", msg);
+    errors++;
+  endfunction
+
+  task cycles(int unsigned n);
+    repeat (n) @(posedge ctl.clk_i);
+  endtask
+
+  task reset(int unsigned n = 5);
+    ctl.rst_n <= 1'b0;
+    cycles(n);
+    env.clear();
+    ctl.rst_n <= 1'b1;
+    cycles(2);
+  endtask
+
+  // Waits until every queued transaction has completed, at most max_cycles.
+  task drain(string what, int unsigned max_cycles = 200000);
+    int unsigned n;
+    n = 0;
+    while (!env.idle() && n < max_cycles) begin
+      @(posedge ctl.clk_i);
+      n++;
+    end
+    if (!env.idle()) begin
+      fail($sformatf(
+           "%s: not drained after %0d cycles (manager idle %0d, %0d records open)",
+           what,
+           max_cycles,
+           env.mgr.idle(),
+           env.sb.recs.size()
+           ));
+    end
+  endtask
+
+  // Address windows: mapped = inside an enabled reset region of the model; unmapped = a miss.
+  function void use_mapped_windows();
+    env.mgr.addr_base.delete();
+    env.mgr.addr_span.delete();
+    for (int i = 0; i < ori_pkg::NumAddrRegions; i++) begin
+      if (ori_model_axi_dpi_pkg::ori_model_axi_region(env.cfg_idx, i, 3) == 1) begin
+        // Low and high 64 KiB of each region, so that accesses meet its edges too.
+        env.mgr.addr_base.push_back(64'(ori_model_axi_dpi_pkg::ori_model_axi_region(
+                                    env.cfg_idx, i, 0)));
+        env.mgr.addr_span.push_back(64'h1_0000);
+        env.mgr.addr_base.push_back(64'(ori_model_axi_dpi_pkg::ori_model_axi_region(
+                                    env.cfg_idx, i, 1)) - 64'hFFFF);
+        env.mgr.addr_span.push_back(64'h1_0000);
+      end
+    end
+  endfunction
+
+  function void use_unmapped_window();
+    env.mgr.addr_base.delete();
+    env.mgr.addr_span.delete();
+    env.mgr.addr_base.push_back(64'hF000_0000);
+    env.mgr.addr_span.push_back(64'h0100_0000);
+  endfunction
+
+  // A random burst: kind 0 legal and mapped, 1 unmapped (DECERR), 2 illegal and mapped
+  // (SLVERR), 3 legal and mapped with a misplaced WLAST (writes).
+  function ori_axi_item make(bit is_write, int kind);
+    ori_axi_item it;
+    if (kind == 1) use_unmapped_window();
+    else use_mapped_windows();
+    env.mgr.gen_illegal = (kind == 2);
+    it                  = env.mgr.rand_burst(is_write);
+    env.mgr.gen_illegal = 1'b0;
+    if (kind == 3 && is_write) begin
+      if (it.len > 0 && $urandom_range(1)) it.w_beats = $urandom_range(int'(it.len), 1);
+      else it.w_beats = int'(it.len) + 1 + $urandom_range(3, 1);
+    end
+    return it;
+  endfunction
+
+  function void final_checks();
+    if (!env.idle()) fail("transactions left in flight at the end");
+    if (env.sb.n_checked == 0) fail("no transaction checked");
+  endfunction
+
+endclass

@@ -1,0 +1,39 @@
+// ori_mi_rec: the scoreboard's record of one transaction accepted at the MI's AXI port: the
+// manager agent's item, the outcome the model expects (destination node, or a local SLVERR or
+// DECERR), whether its WLAST was misplaced on purpose, and what the SI-side emulator saw and
+// answered (tag, request and W packet seen, response sent, per-beat data check mask).
+class ori_mi_rec;
+
+  ori_axi_item it;
+  int exp_code;  // destination node >= 0, ExpectSlverr or ExpectDecerr
+  bit wlast_bad;  // WLAST not on beat len + 1
+  int tag;  // tag of its request packet, -1 before it is seen
+  int w_tag;  // tag of its W packet, -1 before it is seen
+  bit req_seen;
+  bit w_seen;
+  bit rsp_built;
+  bit rsp_sent;
+  int unsigned t_due;  // cycle from which the emulator may answer
+  bit data_chk[$];  // per R beat: compare data (not poisoned, not truncated)
+
+  function new(ori_axi_item it);
+    this.it   = it;
+    tag       = -1;
+    w_tag     = -1;
+    req_seen  = 1'b0;
+    w_seen    = 1'b0;
+    rsp_built = 1'b0;
+    rsp_sent  = 1'b0;
+    wlast_bad = it.is_write && (it.w_beats != it.beats());
+  endfunction
+
+  function bit network();
+    return exp_code >= 0;
+  endfunction
+
+  // (direction, AXI ID) as one key
+  function int key();
+    return (it.is_write ? 0 : 65536) + int'(it.id);
+  endfunction
+
+endclass

@@ -1,0 +1,331 @@
+// ori_mi_scoreboard: end-to-end checks of the MI between its AXI port (manager agent) and its
+// flit port (SI-side emulator). Each accepted AW and AR gets a record with the outcome the
+// reference model expects (ori_model_axi_expect). Checks:
+//   request packets: one per network-bound request, per direction and destination in
+//     acceptance order, with
+//     the AXI fields, the destination node and tag rules (one tag per active (direction, ID),
+//     no tag shared by two active ones); none for a local response;
+//   same-ID ordering: a request reaches the network only when every earlier transaction of
+//     its (direction, ID) to another network destination has been answered by the emulator
+//     (the MI may count a transaction complete when its response arrives, before the manager
+//     takes it; the order of responses at the AXI port is checked separately);
+//   W packets: per destination in AW order, tag of their AW, beats_m1 = len,
+//     partial exactly when some strobe is zero, the strobes (zero for beats missing before an
+//     early WLAST) and the data of enabled bytes;
+//   responses at the AXI port: B and R beats as the emulator answered (SLVERR for poisoned or
+//     missing beats and for a WLAST mismatch), or the local SLVERR / DECERR with len + 1 R
+//     beats; data of every beat that was not poisoned;
+//   outstanding: network transactions between their request packet and the end of their
+//     response packet never exceed Cfg.mi_outstanding.
+class ori_mi_scoreboard;
+
+  ori_axi_manager mgr;
+  ori_mi_layout lay;
+  int cfg_idx;
+  bit lite;
+  int unsigned max_os;
+  ori_mi_rec recs[int];
+  ori_mi_rec req_q[int][$];  // per req_key(direction, destination): request not yet seen
+  ori_mi_rec w_q[int][$];  // per destination: writes whose W packet is not yet seen
+  ori_mi_rec open_q[int][$];  // per (direction, ID) key, not completed at the AXI port
+  int tag_key[16];
+  int unsigned tag_cnt[16];
+  int unsigned in_flight;
+  int unsigned max_in_flight;
+  int unsigned errors;
+  int unsigned n_checked;
+  int unsigned n_net;
+  int unsigned n_decerr;
+  int unsigned n_slverr;
+  int unsigned n_wlast_bad;
+
+  function new(ori_axi_manager mgr, ori_mi_layout lay, int cfg_idx, bit lite, int unsigned max_os);
+    this.mgr      = mgr;
+    this.lay      = lay;
+    this.cfg_idx  = cfg_idx;
+    this.lite     = lite;
+    this.max_os   = max_os;
+    errors        = 0;
+    n_checked     = 0;
+    n_net         = 0;
+    n_decerr      = 0;
+    n_slverr      = 0;
+    n_wlast_bad   = 0;
+    max_in_flight = 0;
+    clear();
+  endfunction
+
+  function void clear();
+    recs.delete();
+    req_q.delete();
+    w_q.delete();
+    open_q.delete();
+    for (int t = 0; t < 16; t++) begin
+      tag_key[t] = -1;
+      tag_cnt[t] = 0;
+    end
+    in_flight = 0;
+  endfunction  // Request order holds per direction and destination (one path, one VC per class).
+  function int req_key(bit is_write, int dest);
+    return (is_write ? 0 : 64) + dest;
+  endfunction
+
+  function void fail(string msg);
+    $error("scoreboard: %s", msg);
+    errors++;
+  endfunction
+
+  function bit idle();
+    return recs.size() == 0;
+  endfunction
+
+  // Accepted requests and completed transactions of this cycle.
+  function void step();
+    while (mgr.aw_acc_q.size() > 0) accept(mgr.aw_acc_q.pop_front());
+    while (mgr.ar_acc_q.size() > 0) accept(mgr.ar_acc_q.pop_front());
+    while (mgr.done_q.size() > 0) complete(mgr.done_q.pop_front());
+  endfunction
+
+  function void accept(ori_axi_item it);
+    ori_mi_rec r;
+    r = new(it);
+    r.exp_code = ori_model_axi_dpi_pkg::ori_model_axi_expect(
+        cfg_idx, longint'(it.addr), int'(it.len), int'(it.size), int'(it.burst), int'(lite));
+    if (r.exp_code == -1) fail($sformatf("model refused %s", it.sprint()));
+    recs[int'(it.serial)] = r;
+    open_q[r.key()].push_back(r);
+    if (r.network()) begin
+      req_q[req_key(it.is_write, r.exp_code)].push_back(r);
+      if (it.is_write) w_q[r.exp_code].push_back(r);
+    end
+  endfunction
+
+  // A request packet from the emulator; returns its record, or null when none matches.
+  function ori_mi_rec on_request(ori_mi_req_t q, int node, int unsigned cycle);
+    ori_mi_rec r;
+    int        d;
+    d = req_key(!q.is_ar, node);
+    if (!req_q.exists(d) || req_q[d].size() == 0) begin
+      fail($sformatf(
+           "%s request packet (tag %0d addr %0h) at node %0d with none expected",
+           q.is_ar ? "AR" : "AW",
+           q.tag,
+           q.addr,
+           node
+           ));
+      return null;
+    end
+    r = req_q[d].pop_front();
+    check_req_fields(r, q, node);
+    r.tag      = int'(q.tag);
+    r.req_seen = 1'b1;
+    check_tag(r);
+    check_order(r);
+    if (r.it.is_write && r.w_seen && r.w_tag != r.tag) begin
+      fail($sformatf("%s: W packet tag %0d, AW tag %0d", r.it.sprint(), r.w_tag, r.tag));
+    end
+    in_flight++;
+    if (in_flight > max_in_flight) max_in_flight = in_flight;
+    if (in_flight > max_os) begin
+      fail($sformatf("%0d network transactions in flight, limit %0d", in_flight, max_os));
+    end
+    return r;
+  endfunction
+
+  function void check_req_fields(ori_mi_rec r, ori_mi_req_t q, int node);
+    ori_axi_item it;
+    bit          ok;
+    it = r.it;
+    ok = (node == r.exp_code) && (q.addr == (it.addr & ((64'(1) << lay.addr_w) - 1))) && !q.rest;
+    if (lite) begin
+      ok &= (q.len == 0) && (q.size == $clog2(lay.strb_w())) &&
+          (q.burst == ori_pkg::AxiBurstIncr) && (q.prot == it.prot);
+    end else begin
+      ok &= (q.len == it.len) && (q.size == it.size) && (q.burst == it.burst) &&
+          (q.lock == it.lock) && (q.cache == it.cache) && (q.prot == it.prot) &&
+          (q.qos == it.qos) && (q.user == it.user);
+    end
+    if (!ok) begin
+      $display("%s to node %0d: request packet node %0d addr %0h len %0d size %0d burst %0d",
+               it.sprint(), r.exp_code, node, q.addr, q.len, q.size, q.burst);
+      fail($sformatf(
+           "request packet lock %0d cache %0h prot %0h qos %0h user %0h rest %0d",
+           q.lock,
+           q.cache,
+           q.prot,
+           q.qos,
+           q.user,
+           q.rest
+           ));
+    end
+  endfunction
+
+  // One tag per active (direction, ID), and a tag names one of them at a time.
+  function void check_tag(ori_mi_rec r);
+    int t;
+    t = r.tag;
+    if (tag_cnt[t] > 0 && tag_key[t] != r.key()) begin
+      fail($sformatf("%s got tag %0d, active for key %0h", r.it.sprint(), t, tag_key[t]));
+    end
+    for (int u = 0; u < 16; u++) begin
+      if (u != t && tag_cnt[u] > 0 && tag_key[u] == r.key()) begin
+        fail($sformatf(
+             "%s got tag %0d while its (direction, ID) is active on tag %0d", r.it.sprint(), t, u));
+      end
+    end
+    tag_key[t] = r.key();
+    tag_cnt[t]++;
+  endfunction
+
+  // Earlier same-(direction, ID) transactions to another network destination must have been
+  // answered.
+  function void check_order(ori_mi_rec r);
+    int        k;
+    ori_mi_rec o;
+    k = r.key();
+    for (int i = 0; i < open_q[k].size(); i++) begin
+      o = open_q[k][i];
+      if (o.it.serial >= r.it.serial) break;
+      if (o.network() && o.exp_code != r.exp_code && !o.rsp_sent) begin
+        fail($sformatf(
+             "%s (to %0d) entered the network before %s (to %0d) completed",
+             r.it.sprint(),
+             r.exp_code,
+             o.it.sprint(),
+             o.exp_code
+             ));
+      end
+    end
+  endfunction
+
+  // A W packet: beats and strobes as sent by the manager (checked against the oldest
+  // network-bound write whose W packet is still due).
+  function ori_mi_rec on_w(int node, bit [3:0] tag, int unsigned beats_m1, bit partial,
+                           bit [7:0] user, bit [MaxStrbW-1:0] strb[$], bit [MaxDataW-1:0] data[$]);
+    ori_mi_rec                  r;
+    ori_axi_item                it;
+    bit          [MaxStrbW-1:0] exp_strb;
+    bit          [MaxStrbW-1:0] full;
+    bit                         exp_partial;
+    if (!w_q.exists(node) || w_q[node].size() == 0) begin
+      fail($sformatf("W packet (tag %0d) at node %0d with no write due", tag, node));
+      return null;
+    end
+    r    = w_q[node].pop_front();
+    it   = r.it;
+    full = (MaxStrbW'(1) << lay.strb_w()) - 1;
+    if (beats_m1 != int'(it.len)) begin
+      fail($sformatf("%s: W packet beats_m1 %0d", it.sprint(), beats_m1));
+      return r;
+    end
+    if (user != (it.wuser[0] & ((8'(1) << lay.user_w) - 1))) begin
+      fail($sformatf("%s: W packet user %0h, WUSER %0h", it.sprint(), user, it.wuser[0]));
+    end
+    exp_partial = 1'b0;
+    for (int unsigned k = 0; k <= int'(it.len); k++) begin
+      exp_strb = (k < it.w_beats && k < it.wstrb.size()) ? it.wstrb[k] & full : '0;
+      if (exp_strb != full) exp_partial = 1'b1;
+      if (strb[k] != exp_strb) begin
+        fail($sformatf("%s beat %0d: strobe %0h, expected %0h", it.sprint(), k, strb[k], exp_strb));
+      end
+      for (int unsigned b = 0; b < lay.strb_w(); b++) begin
+        if (exp_strb[b] && data[k][8*b+:8] != it.wdata[k][8*b+:8]) begin
+          fail($sformatf(
+               "%s beat %0d byte %0d: data %0h, expected %0h",
+               it.sprint(),
+               k,
+               b,
+               data[k][8*b+:8],
+               it.wdata[k][8*b+:8]
+               ));
+        end
+      end
+    end
+    if (partial != exp_partial) begin
+      fail($sformatf("%s: partial %0d, expected %0d", it.sprint(), partial, exp_partial));
+    end
+    r.w_seen = 1'b1;
+    r.w_tag  = int'(tag);
+    if (r.req_seen && r.tag != int'(tag)) begin
+      fail($sformatf("%s: W packet tag %0d, AW tag %0d", it.sprint(), tag, r.tag));
+    end
+    return r;
+  endfunction
+
+  // The emulator has sent the last flit of the response of r.
+  function void on_response_sent(ori_mi_rec r);
+    r.rsp_sent = 1'b1;
+    if (tag_cnt[r.tag] > 0) tag_cnt[r.tag]--;
+    in_flight--;
+  endfunction
+
+  // A transaction completed at the AXI port.
+  function void complete(ori_axi_item it);
+    ori_mi_rec                r;
+    bit        [         1:0] code;
+    bit        [MaxDataW-1:0] data_mask;
+    data_mask = (MaxDataW'(1) << lay.data_w) - 1;
+    if (!recs.exists(int'(it.serial))) begin
+      fail($sformatf("%s completed without a record", it.sprint()));
+      return;
+    end
+    r = recs[int'(it.serial)];
+    recs.delete(int'(it.serial));
+    if (open_q[r.key()].size() == 0 || open_q[r.key()][0] != r) begin
+      fail($sformatf("%s completed out of order for its ID", it.sprint()));
+    end else begin
+      void'(open_q[r.key()].pop_front());
+    end
+    n_checked++;
+    if (r.wlast_bad) n_wlast_bad++;
+    if (!r.network()) begin
+      code = (r.exp_code == ori_model_axi_dpi_pkg::ExpectDecerr) ? ori_pkg::AxiRespDecerr :
+          ori_pkg::AxiRespSlverr;
+      if (code == ori_pkg::AxiRespDecerr) n_decerr++;
+      else n_slverr++;
+      if (it.is_write) begin
+        if (it.resp[0] != code) begin
+          fail($sformatf("%s: BRESP %0d, expected local %0d", it.sprint(), it.resp[0], code));
+        end
+      end else begin
+        if (it.resp.size() != it.beats()) begin
+          fail($sformatf("%s: %0d R beats, expected %0d", it.sprint(), it.resp.size(), it.beats()));
+        end
+        foreach (it.resp[k]) begin
+          if (it.resp[k] != code) begin
+            fail($sformatf(
+                 "%s beat %0d: RRESP %0d, expected local %0d", it.sprint(), k, it.resp[k], code));
+          end
+        end
+      end
+      return;
+    end
+    n_net++;
+    if (!r.rsp_sent) begin
+      fail($sformatf("%s completed before the emulator answered it", it.sprint()));
+      return;
+    end
+    if (it.is_write) begin
+      if (it.resp[0] != it.exp_resp[0]) begin
+        fail($sformatf("%s: BRESP %0d, expected %0d", it.sprint(), it.resp[0], it.exp_resp[0]));
+      end
+    end else begin
+      if (it.resp.size() != it.beats()) begin
+        fail($sformatf("%s: %0d R beats, expected %0d", it.sprint(), it.resp.size(), it.beats()));
+        return;
+      end
+      foreach (it.resp[k]) begin
+        if (it.resp[k] != it.exp_resp[k]) begin
+          fail($sformatf(
+               "%s beat %0d: RRESP %0d, expected %0d", it.sprint(), k, it.resp[k], it.exp_resp[k]));
+        end
+        if (r.data_chk[k] && ((it.rdata[k] ^ it.exp_rdata[k]) & data_mask) != '0) begin
+          fail($sformatf(
+               "%s beat %0d: RDATA %0h, expected %0h", it.sprint(), k, it.rdata[k], it.exp_rdata[k]
+               ));
+        end
+      end
+    end
+  endfunction
+
+endclass

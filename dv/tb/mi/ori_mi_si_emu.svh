@@ -1,0 +1,361 @@
+// ori_mi_si_emu: SI-side emulator on the MI's flit port, written from the packet layouts of
+// the AXI network interface specification. It takes request packets (VC2) and W packets (VC1)
+// with random ready, decodes them and hands them to the scoreboard, and answers as an SI
+// would: per tag in order, across tags in random order, after lat_min..lat_max cycles, with a
+// B flit or R packets on VC0 (random valid gaps, held until ready). Error injection, each a
+// percent per response: an error response (SLVERR or DECERR), a poisoned B flit, an RRESP
+// change inside a burst (a new R packet), a poisoned R beat, a truncated final R packet
+// (closed by a poisoned tail). The expected responses are written into the manager's item.
+// With hold set no response is started. One step per rising clock edge.
+// Unit mode (my_node < 0): the emulator sits on the MI's own flit port and stands for every
+// destination; a packet's node is its destination. Network mode: it sits on the flit port of
+// the SI at router my_node; packets arrive with node = source (the MI at mi_node) and its
+// responses are injected toward mi_node. Poison is not carried on injection, so the poison
+// and truncation knobs apply in unit mode only.
+class ori_mi_si_emu;
+
+  virtual ori_mi_flit_if vif;
+  ori_mi_scoreboard sb;
+  ori_mi_layout lay;
+  // Knobs
+  int unsigned inj_ready_pct[ori_pkg::NumClasses];
+  int unsigned ej_valid_pct;
+  int unsigned lat_min;
+  int unsigned lat_max;
+  int unsigned err_resp_pct;
+  int unsigned poison_b_pct;
+  int unsigned poison_r_pct;
+  int unsigned resp_change_pct;
+  int unsigned trunc_pct;
+  bit hold;
+  int my_node;
+  int mi_node;
+  // Receive state per class
+  bit [127:0] rx_pl[ori_pkg::NumClasses][$];
+  int rx_node[ori_pkg::NumClasses];
+  // Answer state
+  ori_mi_rec pend[16][$];  // per tag, in request order
+  ori_mi_tx_flit_t tx_q[$];
+  bit tx_presenting;
+  int unsigned n_req;
+  int unsigned n_w;
+  int unsigned n_b;
+  int unsigned n_r_pkts;
+  int unsigned n_inj_flits[ori_pkg::NumClasses];
+  int unsigned first_inj_cycle[ori_pkg::NumClasses];
+  int unsigned last_inj_cycle[ori_pkg::NumClasses];
+  int unsigned first_gap_cycle[ori_pkg::NumClasses];  // first cycle without a flit
+  int unsigned errors;
+
+  function new(virtual ori_mi_flit_if vif, ori_mi_scoreboard sb, ori_mi_layout lay);
+    this.vif = vif;
+    this.sb  = sb;
+    this.lay = lay;
+    foreach (inj_ready_pct[c]) inj_ready_pct[c] = 100;
+    ej_valid_pct    = 100;
+    lat_min         = 0;
+    lat_max         = 0;
+    err_resp_pct    = 0;
+    poison_b_pct    = 0;
+    poison_r_pct    = 0;
+    resp_change_pct = 0;
+    trunc_pct       = 0;
+    hold            = 1'b0;
+    my_node         = -1;
+    mi_node         = -1;
+    errors          = 0;
+    clear();
+    reset_counts();
+  endfunction
+
+  function void clear();
+    foreach (rx_pl[c]) begin
+      rx_pl[c].delete();
+      rx_node[c] = -1;
+    end
+    foreach (pend[t]) pend[t].delete();
+    tx_q.delete();
+    tx_presenting = 1'b0;
+  endfunction
+
+  function void reset_counts();
+    n_req    = 0;
+    n_w      = 0;
+    n_b      = 0;
+    n_r_pkts = 0;
+    foreach (n_inj_flits[c]) begin
+      n_inj_flits[c]     = 0;
+      first_inj_cycle[c] = 0;
+      last_inj_cycle[c]  = 0;
+      first_gap_cycle[c] = 0;
+    end
+  endfunction
+
+  function void fail(string msg);
+    $error("si_emu: %s", msg);
+    errors++;
+  endfunction
+
+  function bit chance(int unsigned pct);
+    return (pct >= 100) || ($urandom_range(99) < pct);
+  endfunction
+
+  function bit idle();
+    bit busy;
+    busy = tx_q.size() > 0;
+    foreach (pend[t]) busy |= pend[t].size() > 0;
+    foreach (rx_pl[c]) busy |= rx_pl[c].size() > 0;
+    return !busy;
+  endfunction
+
+  function void drive_idle();
+    vif.inj_ready <= '0;
+    vif.ej_valid  <= '0;
+    vif.ej_head   <= '0;
+    vif.ej_tail   <= '0;
+    vif.ej_poison <= '0;
+  endfunction
+
+  function void step();
+    // Injection handshakes of the ending cycle
+    for (int c = 0; c < ori_pkg::NumClasses; c++) begin
+      if (n_inj_flits[c] > 0 && first_gap_cycle[c] == 0 && !vif.inj_valid[c]) begin
+        first_gap_cycle[c] = vif.cycle;
+      end
+      if (vif.inj_valid[c] && vif.inj_ready[c]) begin
+        if (n_inj_flits[c] == 0) first_inj_cycle[c] = vif.cycle;
+        last_inj_cycle[c] = vif.cycle;
+        n_inj_flits[c]++;
+        rx_flit(c, vif.inj_head[c], vif.inj_tail[c], int'(vif.inj_node[c]), vif.inj_payload[c]);
+      end
+    end
+    // Ejection handshake of the ending cycle
+    if (tx_presenting && vif.ej_valid[ori_pkg::MsgRsp] && vif.ej_ready[ori_pkg::MsgRsp]) begin
+      if (tx_q[0].final_flit) sb.on_response_sent(tx_q[0].rec);
+      void'(tx_q.pop_front());
+      tx_presenting = 1'b0;
+    end
+    build_responses();
+    // Next cycle
+    for (int c = 0; c < ori_pkg::NumClasses; c++) vif.inj_ready[c] <= chance(inj_ready_pct[c]);
+    if (!tx_presenting) tx_presenting = tx_q.size() > 0 && chance(ej_valid_pct);
+    vif.ej_valid                  <= '0;
+    vif.ej_valid[ori_pkg::MsgRsp] <= tx_presenting;
+    if (tx_presenting) begin
+      vif.ej_head[ori_pkg::MsgRsp]    <= tx_q[0].head;
+      vif.ej_tail[ori_pkg::MsgRsp]    <= tx_q[0].tail;
+      vif.ej_poison[ori_pkg::MsgRsp]  <= tx_q[0].poison;
+      vif.ej_node[ori_pkg::MsgRsp]    <= ori_pkg::MaxNodeW'(tx_q[0].node);
+      vif.ej_payload[ori_pkg::MsgRsp] <= tx_q[0].payload;
+    end
+  endfunction
+
+  function void rx_flit(int c, bit head, bit tail, int node, bit [127:0] pl);
+    if (head != (rx_pl[c].size() == 0)) begin
+      fail($sformatf("class %0d: head=%0d on flit %0d of a packet", c, head, rx_pl[c].size()));
+    end
+    if (rx_pl[c].size() == 0) rx_node[c] = node;
+    else if (node != rx_node[c]) fail($sformatf("class %0d: node changes inside a packet", c));
+    rx_pl[c].push_back(pl & ((128'(1) << lay.flit_w) - 1));
+    if (!tail) return;
+    case (c)
+      ori_pkg::MsgReq:   rx_request(rx_pl[c], rx_node[c]);
+      ori_pkg::MsgWdata: rx_w(rx_pl[c], rx_node[c]);
+      default:           fail("a packet injected on the response class");
+    endcase
+    rx_pl[c].delete();
+  endfunction
+
+  function void rx_request(bit [127:0] pl[$], int node);
+    ori_mi_req_t q;
+    ori_mi_rec   r;
+    n_req++;
+    if (pl.size() != lay.req_flits()) begin
+      fail($sformatf("request packet of %0d flits, layout %0d", pl.size(), lay.req_flits()));
+      return;
+    end
+    lay.unpack_req(lay.join_flits(pl), q);
+    if (my_node >= 0 && node != mi_node) begin
+      fail($sformatf("request packet from node %0d, the MI is node %0d", node, mi_node));
+    end
+    r = sb.on_request(q, (my_node >= 0) ? my_node : node, vif.cycle);
+    if (r == null) return;
+    pend[r.tag].push_back(r);
+    r.t_due = vif.cycle + $urandom_range(lat_max, lat_min);
+  endfunction
+
+  function void rx_w(bit [127:0] pl[$], int node);
+    bit                   [         3:0] tag;
+    int unsigned                         beats_m1;
+    int unsigned                         beats;
+    int unsigned                         nsf;
+    int unsigned                         fpb;
+    bit                                  partial;
+    bit                   [         7:0] user;
+    bit                                  rest;
+    bit                   [       127:0] sp       [$];
+    ori_mi_layout::bits_t                sbits;
+    bit                   [MaxStrbW-1:0] strb     [$];
+    bit                   [MaxDataW-1:0] data     [$];
+    bit                   [MaxDataW-1:0] d;
+    ori_mi_rec                           r;
+    n_w++;
+    lay.unpack_w_head(ori_mi_layout::bits_t'(pl[0]), tag, beats_m1, partial, user, rest);
+    if (rest) fail("W head flit: bits above the fields are not zero");
+    beats = beats_m1 + 1;
+    nsf   = partial ? lay.strb_flits(beats) : 0;
+    fpb   = lay.flits_per_beat();
+    if (pl.size() != 1 + nsf + beats * fpb) begin
+      fail($sformatf(
+           "W packet tag %0d of %0d flits, layout %0d (beats %0d partial %0d)",
+           tag,
+           pl.size(),
+           1 + nsf + beats * fpb,
+           beats,
+           partial
+           ));
+      return;
+    end
+    for (int unsigned i = 0; i < nsf; i++) sp.push_back(pl[1+i]);
+    sbits = lay.join_flits(sp);
+    for (int unsigned k = 0; k < beats; k++) begin
+      strb.push_back(
+          partial ? MaxStrbW'(sbits >> (k * lay.strb_w())) &
+                     ((MaxStrbW'(1) << lay.strb_w()) - 1) : (MaxStrbW'(1) << lay.strb_w()) - 1);
+      d = '0;
+      for (int unsigned f = 0; f < fpb; f++) begin
+        d |= MaxDataW'(pl[1+nsf+k*fpb+f]) << (f * lay.flit_w);
+      end
+      data.push_back(d);
+    end
+    if (my_node >= 0 && node != mi_node) begin
+      fail($sformatf("W packet from node %0d, the MI is node %0d", node, mi_node));
+    end
+    r = sb.on_w((my_node >= 0) ? my_node : node, tag, beats_m1, partial, user, strb, data);
+  endfunction
+
+  function bit [1:0] rand_resp();
+    if (!chance(err_resp_pct) || err_resp_pct == 0) return ori_pkg::AxiRespOkay;
+    return $urandom_range(1) ? ori_pkg::AxiRespSlverr : ori_pkg::AxiRespDecerr;
+  endfunction
+
+  function bit [1:0] other_resp(bit [1:0] prev);
+    bit [1:0] v;
+    do v = 2'($urandom_range(3)); while (v == prev || v == ori_pkg::AxiRespExokay);
+    return v;
+  endfunction
+
+  // Starts the answer of one random tag whose oldest transaction is due.
+  function void build_responses();
+    int        cand[$];
+    int        t;
+    ori_mi_rec r;
+    if (hold || tx_q.size() > 2 * (lay.flits_per_beat() * 16 + 1)) return;
+    for (int u = 0; u < 16; u++) begin
+      if (pend[u].size() > 0) begin
+        r = pend[u][0];
+        if (r.t_due <= vif.cycle && (!r.it.is_write || r.w_seen)) cand.push_back(u);
+      end
+    end
+    if (cand.size() == 0) return;
+    t = cand[$urandom_range(cand.size()-1)];
+    r = pend[t].pop_front();
+    if (r.it.is_write) build_b(r);
+    else build_r(r);
+    r.rsp_built = 1'b1;
+  endfunction
+
+  function void push_flit(bit head, bit tail, bit poison, int node, ori_mi_layout::bits_t pl,
+                          ori_mi_rec r, bit final_flit);
+    ori_mi_tx_flit_t f;
+    f.head       = head;
+    f.tail       = tail;
+    f.poison     = poison;
+    f.node       = (my_node >= 0) ? mi_node : node;
+    f.payload    = 128'(pl) & ((128'(1) << lay.flit_w) - 1);
+    f.rec        = r;
+    f.final_flit = final_flit;
+    tx_q.push_back(f);
+  endfunction
+
+  function void build_b(ori_mi_rec r);
+    bit [1:0] resp;
+    bit       poison;
+    resp   = rand_resp();
+    poison = chance(poison_b_pct) && poison_b_pct > 0;
+    push_flit(1'b1, 1'b1, poison, r.exp_code, lay.pack_b(
+              4'(r.tag), resp, 8'($urandom()) & ((8'(1) << lay.user_w) - 1)), r, 1'b1);
+    r.it.exp_resp.delete();
+    r.it.exp_resp.push_back((poison || r.wlast_bad) ? ori_pkg::AxiRespSlverr : resp);
+    r.it.exp_known = 1'b1;
+    n_b++;
+  endfunction
+
+  // R packets of one burst: segments of one RRESP each, optional poisoned beat, optional
+  // truncation of the final packet.
+  function void build_r(ori_mi_rec r);
+    int unsigned                beats;
+    int unsigned                seg_start[$];
+    int unsigned                split;
+    bit          [         1:0] resp;
+    bit          [MaxDataW-1:0] d;
+    int unsigned                fpb;
+    beats = r.it.beats();
+    fpb   = lay.flits_per_beat();
+    seg_start.push_back(0);
+    if (beats > 1 && chance(resp_change_pct) && resp_change_pct > 0) begin
+      split = $urandom_range(beats - 1, 1);
+      seg_start.push_back(split);
+      if (split + 1 < beats && $urandom_range(1))
+        seg_start.push_back($urandom_range(beats - 1, split + 1));
+    end
+    r.it.exp_resp.delete();
+    r.it.exp_rdata.delete();
+    r.data_chk.delete();
+    resp = rand_resp();
+    for (int unsigned s = 0; s < seg_start.size(); s++) begin
+      int unsigned b0;
+      int unsigned b1;
+      int unsigned sent;
+      int          poison_beat;
+      int          trunc_beat;
+      bit          final_seg;
+      b0        = seg_start[s];
+      b1        = (s + 1 < seg_start.size()) ? seg_start[s+1] : beats;
+      final_seg = (s + 1 == seg_start.size());
+      if (s > 0) resp = other_resp(resp);
+      poison_beat = (chance(poison_r_pct) && poison_r_pct > 0) ? int'($urandom_range(b1 - 1, b0)) :
+          -1;
+      trunc_beat = (final_seg && b1 - b0 >= 2 && chance(trunc_pct) && trunc_pct > 0) ?
+          int'($urandom_range(b1 - 2, b0)) : -1;
+      sent = (trunc_beat >= 0) ? int'(trunc_beat) + 1 - b0 : b1 - b0;
+      push_flit(
+          1'b1, 1'b0, 1'b0, r.exp_code, lay.pack_r_head(
+          4'(r.tag), resp, b1 - b0 - 1, final_seg, 8'($urandom()) & ((8'(1) << lay.user_w) - 1)), r,
+          1'b0);
+      for (int unsigned k = b0; k < b1; k++) begin
+        bit poisoned;
+        bit is_tail;
+        d = {$urandom(), $urandom(), $urandom(), $urandom()};
+        d &= (MaxDataW'(1) << lay.data_w) - 1;
+        if (k < b0 + sent) begin
+          poisoned = (int'(k) == poison_beat) || (int'(k) == trunc_beat);
+          is_tail  = (k + 1 == b0 + sent);
+          for (int unsigned f = 0; f < fpb; f++) begin
+            push_flit(1'b0, is_tail && f + 1 == fpb, poisoned && f + 1 == fpb, r.exp_code,
+                      ori_mi_layout::bits_t'(d >> (f * lay.flit_w)), r,
+                      final_seg && is_tail && f + 1 == fpb);
+          end
+        end else begin
+          poisoned = 1'b1;  // missing after a truncation
+        end
+        r.it.exp_resp.push_back(poisoned ? ori_pkg::AxiRespSlverr : resp);
+        r.it.exp_rdata.push_back(d);
+        r.data_chk.push_back(!poisoned);
+      end
+      n_r_pkts++;
+    end
+    r.it.exp_known = 1'b1;
+  endfunction
+
+endclass
