@@ -1,0 +1,158 @@
+// ori_tb_regs_pkg: register and status-chain benches (regs_global, regs_chain_*,
+// regs_chain_top_*). The bench's own table of the global registers, typed from the register
+// specification ("Global registers"), never taken from the generated register block; node
+// models, the software access class and the test classes:
+//   ori_tb_node_model, ori_tb_router_node, ori_tb_ni_node  node register port models
+//   ori_tb_chain_sw      chain accesses through CHAIN_* over an APB manager
+//   ori_tb_global_test   regs_global: one ori_cfg instance
+//   ori_tb_chain_test    regs_chain_*: ori_cfg with a chain of stops and node models
+//   ori_tb_top_test      regs_chain_top_*: the chain of ori_noc_edge or ori_noc_hub
+// Compile after dv/agents/apb (apb_agent.f) and dv/tb/common/ori_tb_util_pkg.sv.
+package ori_tb_regs_pkg;
+
+  import ori_apb_agent_pkg::*;
+
+  // ------------------------------------------------------------------------------------------
+  // Global registers (byte offsets) and fields
+  // ------------------------------------------------------------------------------------------
+  localparam bit [31:0] RegId = 32'h000;
+  localparam bit [31:0] RegVersion = 32'h004;
+  localparam bit [31:0] RegCfgTopo = 32'h008;
+  localparam bit [31:0] RegCfgWidth = 32'h00C;
+  localparam bit [31:0] RegCfgEp = 32'h010;
+  localparam bit [31:0] RegCtrl = 32'h014;
+  localparam bit [31:0] RegChainAddr = 32'h020;
+  localparam bit [31:0] RegChainWdata = 32'h024;
+  localparam bit [31:0] RegChainCmd = 32'h028;
+  localparam bit [31:0] RegChainStatus = 32'h02C;
+  localparam bit [31:0] RegChainRdata = 32'h030;
+  localparam bit [31:0] RegChainClear = 32'h034;
+
+  localparam int unsigned BlockAddrW = 6;  // the block decodes 64 bytes
+  localparam int unsigned NumMapped = 12;
+  localparam int unsigned NumUnmapped = 4;
+  localparam bit [31:0] MappedRegs[NumMapped] = '{
+      RegId,
+      RegVersion,
+      RegCfgTopo,
+      RegCfgWidth,
+      RegCfgEp,
+      RegCtrl,
+      RegChainAddr,
+      RegChainWdata,
+      RegChainCmd,
+      RegChainStatus,
+      RegChainRdata,
+      RegChainClear
+  };
+  localparam bit [31:0] UnmappedRegs[NumUnmapped] = '{32'h018, 32'h01C, 32'h038, 32'h03C};
+
+  localparam bit [31:0] IdValue = 32'h4F52494E;  // ASCII "ORIN"
+  localparam bit [31:0] VersionValue = 32'h0001_0000;  // major 1, minor 0
+  localparam bit [31:0] CtrlMask = 32'h0000_0003;
+  localparam bit [31:0] CtrlReset = 32'h0000_0003;
+  localparam int unsigned CtrlClkgateEn = 0;
+  localparam int unsigned CtrlErrReportEn = 1;
+  localparam bit [31:0] ChainAddrMask = 32'h001F_0FFF;  // node [20:16], offset [11:0]
+  localparam int unsigned StatusBusy = 0;
+  localparam int unsigned StatusDone = 1;
+  localparam int unsigned StatusErr = 2;
+  localparam int unsigned StatusOverrun = 3;
+  localparam bit [31:0] ClearOverrun = 32'h0000_0008;
+
+  // Chain node offsets
+  localparam bit [11:0] RouterBase = 12'h400;
+  localparam bit [11:0] NodeEnd = 12'h800;
+
+  // Configuration readback numbers of one configuration.
+  typedef struct {
+    int unsigned topo;
+    int unsigned routing;
+    int unsigned routers;
+    int unsigned mesh_x;
+    int unsigned mesh_y;
+    int unsigned flit_w;
+    int unsigned axi_data_w;
+    int unsigned vc_depth;
+    int unsigned ring_size;
+    int unsigned ep;
+    int unsigned mi;
+    int unsigned si;
+  } ori_tb_cfg_expect_t;
+
+  // One access seen at a node register port.
+  typedef struct {
+    bit                          write;
+    bit [ori_pkg::NodeAddrW-1:0] addr;
+    bit [ori_pkg::NodeDataW-1:0] wdata;
+    bit [ori_pkg::NodeDataW-1:0] rdata;
+    bit                          err;
+    int unsigned                 req_cycle;
+    int unsigned                 ack_cycle;
+  } ori_tb_node_access_t;
+
+  // One word seen on a chain link.
+  typedef struct {
+    ori_pkg::chain_t word;
+    int unsigned     cycle;
+  } ori_tb_chain_obs_t;
+
+  // paddr[1:0] select no register; a node index has 5 bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit [31:0] reg_offset(bit [31:0] addr);
+    return {addr[31:2], 2'b00};
+  endfunction
+
+  function automatic bit is_mapped(bit [31:0] offset);
+    for (int unsigned i = 0; i < NumMapped; i++) begin
+      if (MappedRegs[i] == offset) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic string reg_name(bit [31:0] offset);
+    unique case (offset)
+      RegId:          return "ID";
+      RegVersion:     return "VERSION";
+      RegCfgTopo:     return "CFG_TOPO";
+      RegCfgWidth:    return "CFG_WIDTH";
+      RegCfgEp:       return "CFG_EP";
+      RegCtrl:        return "CTRL";
+      RegChainAddr:   return "CHAIN_ADDR";
+      RegChainWdata:  return "CHAIN_WDATA";
+      RegChainCmd:    return "CHAIN_CMD";
+      RegChainStatus: return "CHAIN_STATUS";
+      RegChainRdata:  return "CHAIN_RDATA";
+      RegChainClear:  return "CHAIN_CLEAR";
+      default:        return $sformatf("0x%03h", offset);
+    endcase
+  endfunction
+
+  function automatic bit [31:0] strb_mask(bit [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  function automatic bit [31:0] chain_addr_value(int unsigned node, bit [11:0] offset);
+    bit [31:0] value;
+    value        = {20'h0, offset};
+    value[20:16] = 5'(node);
+    return value;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Test classes discard task outputs they do not compare (the read data of a write, an err
+  // already checked through CHAIN_STATUS) and set fields of each other's objects, which the
+  // linter's use and driver analysis does not follow.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  `include "ori_tb_node_model.svh"
+  `include "ori_tb_router_node.svh"
+  `include "ori_tb_ni_node.svh"
+  `include "ori_tb_chain_sw.svh"
+  `include "ori_tb_global_test.svh"
+  `include "ori_tb_chain_test.svh"
+  `include "ori_tb_top_test.svh"
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,145 @@
+// tb: regs_chain bench. ori_cfg of configuration CfgSel (ori_cfg_pkg::cfg_by_index: 0 the
+// edge fabric, N = 16 stops; 2 the sensor hub, N = 8) with a chain of N ori_chain_stop
+// instances; at each stop a router node model and an NI node model (ori_tb_router_node,
+// ori_tb_ni_node). Stops without a router (index 3) and without an NI (index mod 3 = 2) are
+// built with HasRouter or HasNi zero and their models check that they are never addressed.
+// Every link of the chain is watched (ori_tb_chain_if). ori_tb_chain_test runs the steps.
+// Clock period 2 ns; a watchdog ends a hung run with TEST FAILED.
+`include "ori_apb_typedef.svh"
+
+// The test layout names every bench's top module tb (--top-module tb).
+/* verilator lint_off DECLFILENAME */
+module tb #(
+    parameter int unsigned CfgSel = 0
+);
+
+  localparam ori_pkg::cfg_t Cfg = ori_cfg_pkg::cfg_by_index(CfgSel);
+  localparam int unsigned N = ori_pkg::num_routers(Cfg);
+  localparam int unsigned WatchdogNs = 4000000;
+
+  `ORI_TYPEDEF_APB(tb_apb, 32, 32)
+
+  function automatic bit stop_has_router(int unsigned k);
+    return k != 3;
+  endfunction
+
+  function automatic bit stop_has_ni(int unsigned k);
+    return (k % 3) != 2;
+  endfunction
+
+  logic clk;
+  initial clk = 1'b0;
+  always #1ns clk = ~clk;
+
+  ori_tb_regs_ctl_if u_ctl (.clk_i(clk));
+  ori_apb_if u_apb (
+      .clk_i (clk),
+      .rst_ni(u_ctl.rst_n)
+  );
+
+  tb_apb_req_t                  apb_req;
+  tb_apb_rsp_t                  apb_rsp;
+  ori_pkg::chain_t        [N:0] chain;
+  virtual ori_tb_chain_if       link_vif[N+1];
+  virtual ori_tb_node_if        rtr_vif [  N];
+  virtual ori_tb_node_if        ni_vif  [  N];
+
+  ori_apb_if_adapter #(
+      .AddrW    (32),
+      .apb_req_t(tb_apb_req_t),
+      .apb_rsp_t(tb_apb_rsp_t)
+  ) u_adapt (
+      .bus      (u_apb),
+      .apb_req_o(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
+  ori_cfg #(
+      .Cfg      (Cfg),
+      .AddrW    (32),
+      .apb_req_t(tb_apb_req_t),
+      .apb_rsp_t(tb_apb_rsp_t)
+  ) u_cfg (
+      .clk_i          (clk),
+      .rst_ni         (u_ctl.rst_n),
+      .apb_req_i      (apb_req),
+      .apb_rsp_o      (apb_rsp),
+      .chain_o        (chain[0]),
+      .chain_i        (chain[N]),
+      .clkgate_en_o   (u_ctl.clkgate_en),
+      .err_report_en_o(u_ctl.err_report_en)
+  );
+
+  for (genvar k = 0; k <= N; k++) begin : g_link
+    ori_tb_chain_if u_link (.clk_i(clk));
+    assign u_link.word = chain[k];
+    initial link_vif[k] = u_link;
+  end
+
+  for (genvar k = 0; k < N; k++) begin : g_stop
+    ori_tb_node_if u_rtr (
+        .clk_i (clk),
+        .rst_ni(u_ctl.rst_n)
+    );
+    ori_tb_node_if u_ni (
+        .clk_i (clk),
+        .rst_ni(u_ctl.rst_n)
+    );
+
+    ori_chain_stop #(
+        .StopId   (k),
+        .HasRouter(stop_has_router(k)),
+        .HasNi    (stop_has_ni(k))
+    ) u_stop (
+        .clk_i       (clk),
+        .rst_ni      (u_ctl.rst_n),
+        .chain_i     (chain[k]),
+        .chain_o     (chain[k+1]),
+        .router_req_o(u_rtr.req),
+        .router_rsp_i(u_rtr.rsp),
+        .ni_req_o    (u_ni.req),
+        .ni_rsp_i    (u_ni.rsp)
+    );
+
+    // At most one node of a stop sees a request in a cycle.
+    always @(posedge clk) begin
+      if (u_ctl.rst_n && u_rtr.req.req && u_ni.req.req) begin
+        $error("stop %0d: router and NI requests in the same cycle", k);
+      end
+    end
+
+    initial begin
+      rtr_vif[k] = u_rtr;
+      ni_vif[k]  = u_ni;
+    end
+  end
+
+  initial u_ctl.rst_n = 1'b0;
+
+  initial begin : main
+    ori_apb_agent_pkg::ori_apb_manager mgr;
+    ori_tb_regs_pkg::ori_tb_chain_test test;
+    int unsigned                       mismatches;
+    @(posedge clk);
+    mgr  = new("apb", u_apb);
+    test = new($sformatf("regs_chain.n%0d", N), mgr, u_ctl, N);
+    for (int unsigned k = 0; k <= N; k++) test.link[k] = link_vif[k];
+    for (int unsigned k = 0; k < N; k++) begin
+      test.has_router[k] = stop_has_router(k);
+      test.has_ni[k] = stop_has_ni(k);
+      test.rtr[k] = new($sformatf("router_node%0d", k), rtr_vif[k], stop_has_router(k), k, N, 1'b1);
+      test.ni[k] = new($sformatf("ni_node%0d", k), ni_vif[k], stop_has_ni(k), k, N);
+    end
+    test.run();
+    mismatches = test.errors + test.node_errors();
+    ori_tb_util_pkg::ori_tb_finish(mismatches);
+  end
+
+  initial begin : watchdog
+    #(WatchdogNs * 1ns);
+    $error("watchdog: the test did not end within %0d ns", WatchdogNs);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
