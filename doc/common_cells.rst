@@ -102,6 +102,65 @@ Credit counter of one output VC, ``Depth`` = the receiver's buffer depth.
 
 Resets to ``Depth``. Assertions: no consume without ``avail_o``, never above ``Depth``.
 
+ori_credit_return
+-----------------
+Credit return register of a receiver with ``NumVc`` VC buffers of ``Depth`` entries each.
+
+.. code-block:: systemverilog
+
+   module ori_credit_return #(
+     parameter int unsigned NumVc = 3,
+     parameter int unsigned Depth = 6
+   ) (
+     input  logic             clk_i,
+     input  logic             rst_ni,
+     input  logic [NumVc-1:0] leave_i,   // a flit left the buffer (or was removed from it)
+     input  logic [NumVc-1:0] disc_i,    // an arriving flit was discarded
+     output logic [NumVc-1:0] credit_o   // register output, to the link's credit wires
+   );
+
+Per VC up to two credits fall due in a cycle. ``credit_o`` is set in the next cycle when any is
+due or owed; the second of two is kept in an owed count and sent in a later cycle. No credit is
+lost. Assertion: the owed count never exceeds ``Depth``.
+
+ori_onehot_mux
+--------------
+AND-OR multiplexer with a one-hot0 select.
+
+.. code-block:: systemverilog
+
+   module ori_onehot_mux #(
+     parameter int unsigned NumIn = 2,
+     parameter type data_t = logic
+   ) (
+     input  logic                clk_i,    // for the assertion only
+     input  logic                rst_ni,   // for the assertion only
+     input  logic  [NumIn-1:0]   sel_i,    // one-hot0
+     input  data_t [NumIn-1:0]   data_i,
+     output data_t               data_o    // OR of the selected inputs; zero when sel_i is zero
+   );
+
+Combinational. The one-hot0 check on ``sel_i`` is a concurrent assertion (```ORI_ASSERT_ONEHOT0``),
+sampled at the clock edge and disabled in reset; the clock and reset ports serve it only.
+
+ori_link_tx
+-----------
+Link transmit register of an output port (flit document, "Link").
+
+.. code-block:: systemverilog
+
+   module ori_link_tx #(
+     parameter type link_fwd_t = logic
+   ) (
+     input  logic      clk_i,
+     input  logic      rst_ni,
+     input  link_fwd_t fwd_i,   // next link word {flit, valid}
+     output link_fwd_t fwd_o    // link register: flit and valid are flop outputs
+   );
+
+``valid`` is reset and loaded every cycle; the flit has no reset and is loaded only in a cycle
+with a ``valid`` bit set. Latency one cycle. Assertion: ``valid`` one-hot0 on both sides.
+
 Technology wrappers (rtl/tech)
 ------------------------------
 
@@ -138,10 +197,11 @@ are disabled while ``rst_ni`` is low.
 ori_secded_enc: implementation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 ``ChkW`` is a ``localparam`` of the parameter port list, equal to
-``ori_pkg::secded_chk_w(DataW)``; only ``DataW`` is set by the instance (4 to 128). A constant
-function builds the table of data columns at elaboration exactly as the code specifies: for each
-odd weight from 3 up to ``ChkW``, every ``ChkW``-bit value of that weight in ascending order,
-the first ``DataW`` of them. A second constant function transposes it into one row mask per check
+``ori_pkg::secded_chk_w(DataW)``; only ``DataW`` is set by the instance (4 to 128). The table of
+data columns is built at elaboration from ``ori_pkg::secded_data_col(DataW, i)``, the one
+definition that encoder and decoder share, exactly as the code specifies: for each odd weight
+from 3 up to ``ChkW``, every ``ChkW``-bit value of that weight in ascending order, the first
+``DataW`` of them. A second constant function transposes it into one row mask per check
 bit, and check bit ``j`` is ``^(data_i & row_j)``: one XOR tree per check bit, of at most about
 ``DataW / 2`` inputs (36 on the (72,64) code). The elaboration check ``ColTblComplete`` fails if
 the list of odd-weight values were shorter than ``DataW``. Combinational, no clock; the output
@@ -149,9 +209,9 @@ codeword is ``{chk, data_i}``.
 
 ori_secded_dec: implementation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-The same constant function builds the columns of the whole codeword (the data columns, then the
-unit vectors of the check bits), and the elaboration check ``ColTblHsiao`` confirms that every
-column is of odd weight and that no two columns are equal. The logic has three levels:
+The columns of the whole codeword are the data columns from the same package function
+``ori_pkg::secded_data_col``, then the unit vectors of the check bits; the elaboration check
+``ColTblHsiao`` confirms that every column is of odd weight and that no two columns are equal. The logic has three levels:
 
 * syndrome: per check bit, an XOR tree over the data bits of its row and the received check bit
   (``H * c`` over GF(2));
@@ -224,6 +284,35 @@ the count then stays at 0. ``full_o`` and ``count_o`` are decoded from the regis
 ``NoConsumeWithoutCredit`` (``consume_i`` implies ``avail_o``), ``NoReturnWhenFull`` (a credit
 cannot come back when none is outstanding) and ``CountInRange`` (count never above ``Depth``;
 a count below zero would need a consume without credit).
+
+ori_credit_return: implementation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Per VC a credit register ``credit_q`` and an owed count ``owed_q`` of ``clog2(Depth + 1)`` bits,
+both reset to zero. ``credit_d = leave_i || disc_i || owed_q != 0``. The count update is a
+select among ``owed_q + 1`` (both due), ``owed_q - 1`` (none due and ``owed_q`` nonzero) and
+``owed_q``, so no adder of the due count is needed. The bound holds because every owed credit
+belongs to a buffer slot that the sender counts as taken: buffered flits, owed credits and
+credits in flight of a VC never exceed ``Depth``. Assertion ``OwedBounded``. Users: every router
+input port (``ori_router_input``) and the NI ejection port (``ori_ni_eject``).
+
+ori_onehot_mux: implementation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+``data_o`` is the OR over ``i`` of ``data_i[i]`` where ``sel_i[i]`` is set: one AND per data bit
+and input and a ``NumIn``-input OR tree per data bit, no priority chain and no index decode. A
+select with two bits set would OR two inputs together; the assertion ``SelOnehot`` rules it out.
+The assertion form chosen is the concurrent one: a combinational immediate assertion would also
+fire on a select that settles within the cycle and on registers of random initial value before
+reset, which the concurrent form (sampled at the edge, disabled in reset) does not. Users: the
+stage-1 register select (``ori_router_input``), the crossbar (``ori_router_output``), the VC
+buffer read (``ori_router_vc_buf``), the input-stage field select (``ori_router_sw_alloc``), the
+class select at injection (``ori_ni_inject``) and the rebuilt-tail select (``ori_link_rx``).
+
+ori_link_tx: implementation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Two registers: ``valid_q`` (``$bits(fwd_i.valid)`` bits, reset, loaded every cycle) and ``flit_q``
+(``$bits(fwd_i.flit)`` bits, no reset, enabled by ``|fwd_i.valid``). ``fwd_o`` is
+``{flit_q, valid_q}``. Assertions ``ValidInOnehot`` and ``ValidOutOnehot``. Users: every router
+output port (``ori_router_output``) and the NI injection port (``ori_ni_inject``).
 
 ori_tech_clkgate: implementation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

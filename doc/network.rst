@@ -162,7 +162,9 @@ arrival header registers update at the end of the arrival cycle.
 
 * Rebuilt tail: ``{head 0, tail 1, poison 1, vc, dst, src}`` from the VC's arrival registers,
   encoded by one ``ori_secded_enc`` per VC directly from those registers, so the encoder is not on
-  the arrival path; the arriving flit only selects the codeword. The payload stays as received.
+  the arrival path; the arriving flit only selects the codeword (an ``ori_onehot_mux`` on the
+  link valid, which also selects the VC's ``src`` and ``dst`` for the event). The payload stays
+  as received.
 * ``acc_flit_o`` carries the corrected header codeword (check bits included), or the rebuilt one.
   ``acc_clean_o`` is set for an accepted flit with zero header syndrome that was not rebuilt.
 * ``CheckDst`` compares the corrected ``dst`` of head flits with ``NodeId``. A good body flit
@@ -184,21 +186,28 @@ ori_ni_flit_port
 A wrapper of ``ori_ni_inject`` and ``ori_ni_eject``; the two sides share nothing but the clock
 and reset.
 
-Injection (``ori_ni_inject``), latency path: ``inj_flit_i`` -> class queue bypass -> one-hot
-grant select -> header build -> ``ori_secded_enc`` (header and payload) -> link register.
+Injection (``ori_ni_inject``), two cycles: ``inj_flit_i`` -> class queue write (cycle ``t``);
+class queue head -> one-hot grant select -> header build -> ``ori_secded_enc`` (header and
+payload) -> link register (cycle ``t+1``), so the link word is on ``out_fwd_o`` in ``t+2``.
 
-* Class queue per class: ``ori_fifo`` of two entries. ``inj_ready_o`` is its not-full flag, a
-  register decode, so there is no path from credits or arbitration back to the packer. The front
-  of a class is the queue head, or ``inj_flit_i`` when the queue is empty (bypass). A flit that is
-  accepted but not granted in its cycle is written to the queue; a granted bypass flit is not.
+* Class queue per class: ``ori_fifo`` of two entries, a register stage without bypass: every
+  accepted flit is written, and the front of a class is its queue head only. The packer's logic
+  therefore ends at the queue write, and the arbitration and encoder path starts from flops.
+  ``inj_ready_o`` is the not-full flag, a register decode, so there is no path from credits or
+  arbitration back to the packer. With two entries one class still streams one flit per cycle
+  (a write and a read in the same cycle keep the level).
 * Arbitration: ``ori_rr_arb`` over the classes whose front is valid and whose VC has a credit;
   the pointer moves on every grant. One flit per cycle leaves the port.
 * Header ``{head, tail, poison 0, vc = class, dst = node, src = NodeId}``; the packer's poison
   bit is not carried into the network.
 * Credits: one ``ori_credit_counter`` per VC (``Depth = Cfg.vc_depth``), consumed by the grant,
   returned by ``out_bwd_i`` and usable in the cycle the credit arrives.
-* Link register: ``valid`` is reset control state, the flit a datapath register loaded on a
-  grant.
+* Grant select: ``ori_onehot_mux`` on the class grant.
+* Link register: ``ori_link_tx``; ``valid`` is reset control state, the flit a datapath register
+  loaded on a grant.
+* Assertions ``PacketStartsWithHead`` and ``NoHeadInsidePacket`` (per class, from a
+  simulation-only in-packet flag): the flits of a class leave as head ... tail, with no flit of
+  another packet of that class in between, which the packer must guarantee.
 
 Ejection (``ori_ni_eject``), latency path: ``in_fwd_i`` -> ``ori_link_rx`` (header check and
 arrival state, write enable) and, in parallel, ``ori_secded_dec`` on the payload -> per-VC
@@ -209,13 +218,15 @@ arrival.
 * Payload: corrected data are written; an uncorrectable payload sets poison in the buffered
   flit. Event ``ErrPlCorr`` for a single-bit error, ``ErrPlUncorr`` for an uncorrectable payload
   whose header poison is clear (a rebuilt tail is always poisoned, so it never reports
-  ``ErrPlUncorr``). Payload events are reported for accepted flits only; both event outputs are
+  ``ErrPlUncorr``). The event is built by ``ori_pkg::pl_event``, shared with the router's
+  payload check. Payload events are reported for accepted flits only; both event outputs are
   combinational in the arrival cycle and are registered by their consumer.
 * Buffers: one ``ori_fifo`` of ``Cfg.ni_depth`` entries per VC, of ``ni_flit_t`` ``{head, tail,
   poison, node = src, payload}``. An arriving flit always finds space, since the router held a
   credit for it (assertion ``NoBufOverflow``).
-* Credit return: per VC the credits due in a cycle are the flit taken by the unpacker, the flit
-  discarded at arrival and the owed count. One is registered onto ``in_bwd_o``, the rest stay in
+* Credit return (``ori_credit_return``, shared with the router input port): per VC the credits
+  due in a cycle are the flit taken by the unpacker, the flit discarded at arrival and the owed
+  count. One is registered onto ``in_bwd_o``, the rest stay in
   the owed count; buffered flits, owed credits and credits in flight together never exceed the
   buffer depth, which bounds the count (assertion ``OwedBounded``).
 * Credit loop of the ejection port: a router grant in cycle ``t`` arrives at the NI in ``t+2``,

@@ -281,7 +281,8 @@ Modules
   flit that bypasses an empty buffer, so route computation runs beside the header check), one on
   ``acc_flit.hdr.dst`` (stored with the flit). Both agree whenever the header was clean.
 * ``ori_router_vc_buf`` per VC: ``Cfg.vc_depth`` entries of ``{flit, port (one-hot), rt_err}``,
-  one-hot read and write pointers, an occupancy count. Every accepted flit is written at the
+  one-hot read and write pointers (the read is an ``ori_onehot_mux`` on the read pointer), an
+  occupancy count. Every accepted flit is written at the
   write pointer (write enable = ``acc_valid[v]``, independent of allocation); the pointer
   advances unless the flit bypassed an empty buffer and left in the same cycle. Front signals:
   ``front_valid`` = not empty or the raw link valid of the VC; ``front_ok`` = not empty or the
@@ -296,23 +297,24 @@ Modules
   on output VCs that another packet holds.
 * Route-error removal: among VCs in Idle whose confirmed front head has a route error, the
   lowest is removed (credit, ``ErrRoute`` event) and the VC goes to Discard unless the head is
-  also the tail. One per cycle per port.
-* Credit return: ``credit_q[v]`` (the ``in_bwd_o`` register) is set when the VC's front flit
-  leaves (switch grant, Discard, route-error removal), when ``ori_link_rx`` discards an arrival,
-  or while ``owed_q[v]`` is nonzero. Departure and arrival discard in one cycle send one credit
-  and increment ``owed_q``; a cycle with neither sends an owed credit and decrements it. The
-  counter update selects among ``owed_q``, ``owed_q + 1`` and ``owed_q - 1``.
+  also the tail. One per cycle per port. The lowest candidate is ``ori_pkg::lowest_onehot``.
+* Credit return: ``ori_credit_return`` (common cells), shared with the NI ejection port. Its
+  register (``in_bwd_o``) is set when the VC's front flit leaves (switch grant, Discard,
+  route-error removal: ``leave_i``), when ``ori_link_rx`` discards an arrival (``disc_i``), or
+  while its owed count is nonzero. Departure and arrival discard in one cycle send one credit
+  and increment the owed count; a cycle with neither sends an owed credit and decrements it.
 * Header-side events: ``hdr_err_o`` is the arrival event when there is one, else the held
   route event ``rt_evt_q``. A route event is always registered and reported in the first cycle
   without an arrival event on that port (at least one cycle after the removal); a new removal
   waits while the held event cannot be reported in the current cycle, so no event is lost.
 * Stage-1 register: ``st1_flit_q`` loads the front flit of the input-stage choice ``sa_sel``
-  whenever there is one (data enable ahead of the used grant); ``st1_valid_q`` and the one-hot
-  ``st1_vc_q`` take the used grant ``sa_gnt``.
+  (selected by an ``ori_onehot_mux``) whenever there is one (data enable ahead of the used
+  grant); ``st1_valid_q`` and the one-hot ``st1_vc_q`` take the used grant ``sa_gnt``.
 * ``ori_router_pl_check`` (stage 2) on the stage-1 register: ``ori_secded_dec`` on the payload
   codeword; the corrected codeword is forwarded (unchanged on a double error); on a double
   error with poison clear, poison is set and the header re-encoded by ``ori_secded_enc``; the
-  payload event ``pl_err_o`` is raised while ``st1_valid_q`` is set.
+  payload event ``pl_err_o`` is raised while ``st1_valid_q`` is set. The event is built by
+  ``ori_pkg::pl_event``, the function the NI ejection port uses too.
 
 ``ori_router_route``. Dimension order: a constant array ``Rom[dst] = {err, one-hot port}``
 computed at elaboration by a constant function from ``ori_pkg::coord_x/coord_y`` of this router
@@ -327,7 +329,8 @@ the circuit is a decoder of ``NodeW`` bits. Up-down: ``tbl_entry_i[dst][Phase]``
 ``offset = addr - RouteTblBase``: hit when ``addr >= RouteTblBase``, ``offset < 8 *
 NumRouters`` and ``offset[1:0] == 0``; ``phase = offset[2]``, ``dst = offset[3 +: NodeW]``.
 The response register ``rsp_q`` holds ``{ack, err, rdata}`` for exactly one cycle after
-``req`` and is zero otherwise. Dimension-order configurations have no table: every access is
+``req`` and is zero otherwise. Assertion ``WrEnOnehot``: the per-entry write enables are
+one-hot0. Dimension-order configurations have no table: every access is
 acknowledged with ``err``; the table outputs are zero.
 
 ``ori_router_vc_alloc``. Per present output port ``o`` and VC ``v`` an ``ori_rr_arb`` (one
@@ -338,7 +341,8 @@ sets ``busy_q``; ``release[o][v]`` (tail switch grant) clears it: ``busy_d = (bu
 backs the assertion that every forwarded flit's input VC holds its output VC.
 
 ``ori_router_sw_alloc``. Input stage: per present input port an ``ori_rr_arb`` over its VCs'
-``sa_req`` (one level in this release). Output stage: per present output port an
+``sa_req`` (one level in this release); an ``ori_onehot_mux`` on its grant selects the chosen
+VC's port, non-speculative bit, VC grant and ``ok``. Output stage: per present output port an
 ``ori_rr_arb`` with two levels over the input ports whose chosen VC targets it, level 1 for
 non-speculative requests. ``used[i] = won[i] && ok(chosen) && (nonspec(chosen) ||
 va_gnt(chosen))``. Only used grants reach ``gnt_o`` (input VC leaves), ``out_sel_o``,
@@ -347,8 +351,9 @@ va_gnt(chosen))``. Only used grants reach ``gnt_o`` (input VC leaves), ``out_sel
 ``ori_router_output``. One ``ori_credit_counter`` per VC (depth ``Cfg.ni_depth`` on Local,
 ``Cfg.vc_depth`` elsewhere; ``avail_o`` includes the credit arriving on ``out_bwd_i``). The
 crossbar select ``sel_q`` (one-hot over input ports) and ``vc_q`` (one-hot VC) register the
-used grant at the end of stage 1. Stage 2: AND-OR crossbar of the checked stage-1 flits into
-the output link register (``link_valid_q`` reset, ``link_flit_q`` enabled by ``|sel_q``).
+used grant at the end of stage 1. Stage 2: AND-OR crossbar (``ori_onehot_mux`` on ``sel_q``) of
+the checked stage-1 flits into the output link register ``ori_link_tx`` (valid from ``vc_q``,
+reset; flit enabled by a set valid bit, which is set exactly when ``sel_q`` is nonzero).
 
 Stage-1 critical path
 ~~~~~~~~~~~~~~~~~~~~~

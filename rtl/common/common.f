@@ -4,5 +4,8 @@ rtl/common/ori_secded_dec.sv
 rtl/common/ori_rr_arb.sv
 rtl/common/ori_fifo.sv
 rtl/common/ori_credit_counter.sv
+rtl/common/ori_credit_return.sv
+rtl/common/ori_onehot_mux.sv
+rtl/common/ori_link_tx.sv
 rtl/common/ori_sync.sv
 rtl/common/ori_rst_sync.sv

@@ -4,7 +4,8 @@
 // exactly when the FIFO is full. It is a register output: a read in the same cycle does not
 // raise it, so a full FIFO takes its next write in the cycle after the read.
 // Read side: rd_valid_o is high when the FIFO holds an entry and rd_data_o is the entry at the
-// read pointer (a register output); the entry leaves when rd_ready_i is high. No fall-through:
+// read pointer (a Depth:1 multiplexer behind the storage flops, selected by the read-pointer
+// register); the entry leaves when rd_ready_i is high. No fall-through:
 // an entry written into an empty FIFO is readable in the next cycle (latency one cycle).
 // Write and read in the same cycle are allowed whenever wr_ready_o and rd_valid_o are both
 // high. clr_i empties the FIFO at the next edge and drops a write or read of that cycle.

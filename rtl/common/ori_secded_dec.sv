@@ -26,25 +26,16 @@ module ori_secded_dec #(
   localparam int unsigned CwW = ChkW + DataW;
   localparam int unsigned MinDataW = 4;
   localparam int unsigned MaxDataW = 128;
-  localparam int unsigned MinColWeight = 3;
 
   typedef logic [CwW-1:0][ChkW-1:0] col_tbl_t;
   typedef logic [ChkW-1:0][CwW-1:0] row_tbl_t;
 
-  // Columns of H for the whole codeword: data columns by population count, then by value
-  // (the encoder's table), followed by the unit vectors of the check bits.
+  // Columns of H for the whole codeword: the data columns (ori_pkg::secded_data_col, shared
+  // with the encoder), followed by the unit vectors of the check bits.
   function automatic col_tbl_t cw_cols();
-    col_tbl_t    cols;
-    int unsigned idx;
-    cols = '0;
-    idx  = 0;
-    for (int unsigned weight = MinColWeight; weight <= ChkW; weight += 2) begin
-      for (int unsigned value = 0; value < (1 << ChkW); value++) begin
-        if (($countones(value) == weight) && (idx < DataW)) begin
-          cols[idx] = ChkW'(value);
-          idx++;
-        end
-      end
+    col_tbl_t cols;
+    for (int unsigned i = 0; i < DataW; i++) begin
+      cols[i] = ChkW'(ori_pkg::secded_data_col(DataW, i));
     end
     for (int unsigned j = 0; j < ChkW; j++) begin
       cols[DataW+j]    = '0;

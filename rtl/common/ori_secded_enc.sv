@@ -3,9 +3,9 @@
 // DataW data bits, ChkW = ori_pkg::secded_chk_w(DataW) check bits. The codeword is
 // {chk, data}: bit i < DataW is data bit i, bit DataW + j is check bit j.
 // Parity-check columns of the data bits: every ChkW-bit value of odd population count of at
-// least 3, ordered by population count and then by value; data bit i takes the i-th value.
-// The table is built by a constant function at elaboration; check bit j is the XOR of the data
-// bits whose column has row j set.
+// least 3, ordered by population count and then by value; data bit i takes the i-th value
+// (ori_pkg::secded_data_col, the decoder's source too). The table is built at elaboration;
+// check bit j is the XOR of the data bits whose column has row j set.
 // Combinational, no clock and no state. Depth: one XOR tree per check bit.
 `include "ori_assert.svh"
 
@@ -19,24 +19,15 @@ module ori_secded_enc #(
 
   localparam int unsigned MinDataW = 4;
   localparam int unsigned MaxDataW = 128;
-  localparam int unsigned MinColWeight = 3;
 
   typedef logic [DataW-1:0][ChkW-1:0] col_tbl_t;
   typedef logic [ChkW-1:0][DataW-1:0] row_tbl_t;
 
-  // Parity-check columns of the data bits, by population count, then by value.
+  // Parity-check columns of the data bits (ori_pkg::secded_data_col, shared with the decoder).
   function automatic col_tbl_t data_cols();
-    col_tbl_t    cols;
-    int unsigned idx;
-    cols = '0;
-    idx  = 0;
-    for (int unsigned weight = MinColWeight; weight <= ChkW; weight += 2) begin
-      for (int unsigned value = 0; value < (1 << ChkW); value++) begin
-        if (($countones(value) == weight) && (idx < DataW)) begin
-          cols[idx] = ChkW'(value);
-          idx++;
-        end
-      end
+    col_tbl_t cols;
+    for (int unsigned i = 0; i < DataW; i++) begin
+      cols[i] = ChkW'(ori_pkg::secded_data_col(DataW, i));
     end
     return cols;
   endfunction

@@ -66,6 +66,7 @@ module ori_link_rx #(
   `ORI_ASSERT_INIT(EvtSyndFits, HdrChkW <= ori_pkg::MaxSyndW)
   `ORI_ASSERT_INIT(EvtNodeFits, NodeW <= ori_pkg::MaxNodeW)
   `ORI_ASSERT_INIT(NodeIdInRange, NodeId < ori_pkg::num_routers(Cfg))
+  `ORI_ASSERT_INIT(VcFitsFn, NumVc <= ori_pkg::OnehotFnW)
 
   // ------------------------------------------------------------------------------------------
   // Header check on the bits as received
@@ -102,12 +103,7 @@ module ori_link_rx #(
   // VC index of the one-hot valid; the header's vc field must agree with it.
   logic [VcW-1:0] vc_idx;
 
-  always_comb begin : vc_encode
-    vc_idx = '0;
-    for (int unsigned v = 0; v < NumVc; v++) begin
-      if (in_valid[v]) vc_idx = vc_idx | VcW'(v);
-    end
-  end
+  assign vc_idx = VcW'(ori_pkg::onehot_to_idx(ori_pkg::OnehotFnW'(in_valid)));
 
   // Classification shared by all VCs. A header is good when it is correctable and names the
   // VC it arrived on; a single-bit error is corrected first, so the corrected fields decide.
@@ -232,24 +228,42 @@ module ori_link_rx #(
   // ------------------------------------------------------------------------------------------
   // Outputs
   // ------------------------------------------------------------------------------------------
-  logic              rebuild_any;
-  logic [HdrCwW-1:0] rebuild_sel_cw;
-  logic [ NodeW-1:0] rebuild_sel_src;
-  logic [ NodeW-1:0] rebuild_sel_dst;
+  // Rebuilt codeword and arrival registers of the arriving flit's VC, selected by the one-hot
+  // link valid.
+  typedef struct packed {
+    logic [HdrCwW-1:0] cw;
+    logic [NodeW-1:0]  src;
+    logic [NodeW-1:0]  dst;
+  } rebuild_t;
 
-  always_comb begin : rebuild_select
-    rebuild_any     = |rebuild;
-    rebuild_sel_cw  = '0;
-    rebuild_sel_src = '0;
-    rebuild_sel_dst = '0;
+  logic                  rebuild_any;
+  rebuild_t [ NumVc-1:0] rebuild_vc;
+  rebuild_t              rebuild_sel;
+  logic     [HdrCwW-1:0] rebuild_sel_cw;
+  logic     [ NodeW-1:0] rebuild_sel_src;
+  logic     [ NodeW-1:0] rebuild_sel_dst;
+
+  always_comb begin : rebuild_fields_per_vc
     for (int unsigned v = 0; v < NumVc; v++) begin
-      if (in_valid[v]) begin
-        rebuild_sel_cw  = rebuild_sel_cw | rebuild_cw[v];
-        rebuild_sel_src = rebuild_sel_src | arr_src_q[v];
-        rebuild_sel_dst = rebuild_sel_dst | arr_dst_q[v];
-      end
+      rebuild_vc[v] = '{cw: rebuild_cw[v], src: arr_src_q[v], dst: arr_dst_q[v]};
     end
   end
+
+  ori_onehot_mux #(
+      .NumIn (NumVc),
+      .data_t(rebuild_t)
+  ) u_rebuild_mux (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .sel_i (in_valid),
+      .data_i(rebuild_vc),
+      .data_o(rebuild_sel)
+  );
+
+  assign rebuild_any     = |rebuild;
+  assign rebuild_sel_cw  = rebuild_sel.cw;
+  assign rebuild_sel_src = rebuild_sel.src;
+  assign rebuild_sel_dst = rebuild_sel.dst;
 
   always_comb begin : acc_flit_build
     acc_flit_o = in_fwd_i.flit;
@@ -309,7 +323,7 @@ module ori_link_rx #(
   `ORI_ASSERT(NoEventWithoutFlit, !(|in_valid) |-> (hdr_err_o.kind == ori_pkg::ErrNone), clk_i,
               rst_ni)
   for (genvar v = 0; v < NumVc; v++) begin : g_state_assert
-    `ORI_ASSERT(StateLegal, state_q[v] != 2'd3, clk_i, rst_ni)
+    `ORI_ASSERT(StateLegal, state_q[v] inside {ArrExpectHead, ArrInPacket, ArrDrain}, clk_i, rst_ni)
   end
 
 endmodule

@@ -53,6 +53,7 @@ module ori_ni_eject #(
   `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
   `ORI_ASSERT_INIT(EvtSyndFits, PlChkW <= ori_pkg::MaxSyndW)
   `ORI_ASSERT_INIT(EvtVcFits, VcW <= EvtVcW)
+  `ORI_ASSERT_INIT(VcFitsFn, NumVc <= ori_pkg::OnehotFnW)
 
   // ------------------------------------------------------------------------------------------
   // Header check and arrival state machine
@@ -132,32 +133,19 @@ module ori_ni_eject #(
     ej_wr_flit.payload = pl_data;
   end
 
-  // Payload event: a corrected error is reported; an uncorrectable one only when poison was
-  // not already set by an earlier port (a rebuilt tail always carries poison).
-  logic [VcW-1:0] acc_vc_idx;
-
-  always_comb begin : acc_vc_encode
-    acc_vc_idx = '0;
-    for (int unsigned v = 0; v < NumVc; v++) begin
-      if (acc_valid[v]) acc_vc_idx = acc_vc_idx | VcW'(v);
-    end
-  end
-
-  always_comb begin : pl_event
-    pl_err_o          = '0;
-    pl_err_o.kind     = ori_pkg::ErrNone;
-    pl_err_o.vc       = EvtVcW'(acc_vc_idx);
-    pl_err_o.syndrome = ori_pkg::MaxSyndW'(pl_syndrome);
-    pl_err_o.src      = ori_pkg::MaxNodeW'(acc_hdr.src);
-    pl_err_o.dst      = ori_pkg::MaxNodeW'(acc_hdr.dst);
-    if (acc_any) begin
-      if (pl_single) begin
-        pl_err_o.kind = ori_pkg::ErrPlCorr;
-      end else if (pl_double && !acc_hdr.poison) begin
-        pl_err_o.kind = ori_pkg::ErrPlUncorr;
-      end
-    end
-  end
+  // Payload event (ori_pkg::pl_event, shared with the router's payload check): a corrected
+  // error is reported; an uncorrectable one only when poison was not already set by an
+  // earlier port (a rebuilt tail always carries poison).
+  assign pl_err_o = ori_pkg::pl_event(
+      acc_any,
+      pl_single,
+      pl_double,
+      acc_hdr.poison,
+      ori_pkg::OnehotFnW'(acc_valid),
+      ori_pkg::MaxSyndW'(pl_syndrome),
+      ori_pkg::MaxNodeW'(acc_hdr.src),
+      ori_pkg::MaxNodeW'(acc_hdr.dst)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Per-VC ejection buffers
@@ -191,36 +179,25 @@ module ori_ni_eject #(
   assign pop = ej_valid_o & ej_ready_i;
 
   // ------------------------------------------------------------------------------------------
-  // Credit return register with owed count. Credits in flight, buffered flits and owed credits
-  // together never exceed the buffer depth, so the owed count fits in BufLevelW bits.
+  // Credit return register with owed count (ori_credit_return). Credits in flight, buffered
+  // flits and owed credits together never exceed the buffer depth, which bounds the count.
   // ------------------------------------------------------------------------------------------
-  logic [NumVc-1:0]                credit_d;
-  logic [NumVc-1:0]                credit_q;
-  logic [NumVc-1:0][BufLevelW-1:0] owed_d;
-  logic [NumVc-1:0][BufLevelW-1:0] owed_q;
+  logic [NumVc-1:0] credit;
 
-  always_comb begin : credit_due
-    for (int unsigned v = 0; v < NumVc; v++) begin
-      logic [BufLevelW:0] due;
-      due = (BufLevelW + 1)'(owed_q[v]) + (BufLevelW + 1)'(pop[v]) + (BufLevelW + 1)'(disc[v]);
-      credit_d[v] = (due != '0);
-      owed_d[v] = BufLevelW'(due - (BufLevelW + 1)'(credit_d[v]));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : credit_reg
-    if (!rst_ni) begin
-      credit_q <= '0;
-      owed_q   <= '0;
-    end else begin
-      credit_q <= credit_d;
-      owed_q   <= owed_d;
-    end
-  end
+  ori_credit_return #(
+      .NumVc(NumVc),
+      .Depth(BufDepth)
+  ) u_credit_return (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .leave_i (pop),
+      .disc_i  (disc),
+      .credit_o(credit)
+  );
 
   always_comb begin : credit_out
     in_bwd_o        = '0;
-    in_bwd_o.credit = credit_q;
+    in_bwd_o.credit = credit;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -229,8 +206,5 @@ module ori_ni_eject #(
   // The sender held a credit, so an accepted flit always finds space.
   `ORI_ASSERT(NoBufOverflow, (acc_valid & ~buf_ready) == '0, clk_i, rst_ni)
   `ORI_ASSERT_ONEHOT0(CreditOnehotIn, acc_valid | disc, clk_i, rst_ni)
-  for (genvar v = 0; v < NumVc; v++) begin : g_assert
-    `ORI_ASSERT(OwedBounded, owed_q[v] <= BufLevelW'(BufDepth), clk_i, rst_ni)
-  end
 
 endmodule

@@ -1,11 +1,12 @@
 // ori_ni_flit_port: the single boundary between a network interface's packer and unpacker and
 // the network, one channel per message class on each side (VC = class).
-// Injection (ori_ni_inject): class queues of two entries, round-robin among classes with a
-// credit, SECDED encode, link register out_fwd_o; credits from out_bwd_i, usable on arrival.
+// Injection (ori_ni_inject): class queues of two entries (a register stage, no bypass),
+// round-robin among classes with a credit, SECDED encode, link register out_fwd_o; credits
+// from out_bwd_i, usable on arrival.
 // Ejection (ori_ni_eject): header check and arrival state machine (ori_link_rx, a head for
 // another node discarded as a route error), payload correction or poison, per-VC buffers of
 // Cfg.ni_depth entries, credit return register in_bwd_o.
-// Latency: accepted on inj_* in cycle t -> out_fwd_o in t+1; arrival on in_fwd_i in cycle t
+// Latency: accepted on inj_* in cycle t -> out_fwd_o in t+2; arrival on in_fwd_i in cycle t
 // -> ej_valid_o in t+1. Handshakes: valid/ready per class on both sides.
 // Error events of the ejection port: hdr_err_o and pl_err_o, one cycle each, in the arrival
 // cycle.

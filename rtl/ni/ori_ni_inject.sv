@@ -3,9 +3,11 @@
 // for its VC picks one flit, builds its header {head, tail, poison 0, vc, dst, src = NodeId},
 // SECDED-encodes header and payload and writes the link register out_fwd_o.
 // Latency: a flit accepted in cycle t (inj_valid_i && inj_ready_o) is on out_fwd_o in cycle
-// t+1; an empty class queue is bypassed, so the accepting cycle is also the arbitration cycle.
+// t+2 at the earliest. The class queue is a register stage without bypass: the packer's logic
+// ends at the queue, and arbitration, select and encode start from its registers in t+1.
 // Handshakes: inj_ready_o[c] is the not-full flag of the class queue (a register decode, no path
-// from the credits or the arbiter); a class's flits leave in the order they were accepted.
+// from the credits or the arbiter); a class's flits leave in the order they were accepted, and
+// the packer presents each class's packet as consecutive flits head ... tail (asserted).
 // Credits: one ori_credit_counter per VC, reset to Cfg.vc_depth (the router's input buffer); a
 // credit on out_bwd_i is usable in the cycle it arrives.
 `include "ori_assert.svh"
@@ -47,18 +49,16 @@ module ori_ni_inject #(
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + DataW)
   `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
   `ORI_ASSERT_INIT(VcIdxFits, ArbIdxW <= VcW)
+  `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
 
   // ------------------------------------------------------------------------------------------
-  // Class queues with bypass: the front of class c is its queue head, or the input flit when
-  // the queue is empty.
+  // Class queues, no bypass: every accepted flit is written, and the front of class c is its
+  // queue head. This keeps the packer's combinational logic out of the arbitration and
+  // encode path (one cycle more at injection).
   // ------------------------------------------------------------------------------------------
   logic     [NumClasses-1:0] queue_wr;
-  logic     [NumClasses-1:0] queue_rd;
-  logic     [NumClasses-1:0] queue_valid;
-  ni_flit_t [NumClasses-1:0] queue_data;
   logic     [NumClasses-1:0] front_valid;
   ni_flit_t [NumClasses-1:0] front_flit;
-  logic     [NumClasses-1:0] bypass;
   logic     [NumClasses-1:0] gnt;
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_queue
@@ -74,9 +74,9 @@ module ori_ni_inject #(
         .wr_valid_i(queue_wr[c]),
         .wr_ready_o(inj_ready_o[c]),
         .wr_data_i (inj_flit_i[c]),
-        .rd_valid_o(queue_valid[c]),
-        .rd_ready_i(queue_rd[c]),
-        .rd_data_o (queue_data[c]),
+        .rd_valid_o(front_valid[c]),
+        .rd_ready_i(gnt[c]),
+        .rd_data_o (front_flit[c]),
         .level_o   (queue_level)
     );
 
@@ -84,15 +84,7 @@ module ori_ni_inject #(
     assign unused_queue_level = ^queue_level;
   end
 
-  always_comb begin : queue_ctrl
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      front_valid[c] = queue_valid[c] || inj_valid_i[c];
-      front_flit[c]  = queue_valid[c] ? queue_data[c] : inj_flit_i[c];
-      bypass[c]      = gnt[c] && !queue_valid[c];
-      queue_rd[c]    = gnt[c] && queue_valid[c];
-      queue_wr[c]    = inj_valid_i[c] && inj_ready_o[c] && !bypass[c];
-    end
-  end
+  assign queue_wr = inj_valid_i & inj_ready_o;
 
   // ------------------------------------------------------------------------------------------
   // Credits and class arbitration
@@ -146,12 +138,16 @@ module ori_ni_inject #(
   logic     [HdrCwW-1:0] hdr_cw;
   logic     [ PlCwW-1:0] pl_cw;
 
-  always_comb begin : grant_select
-    sel_flit = '0;
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      if (gnt[c]) sel_flit = sel_flit | front_flit[c];
-    end
-  end
+  ori_onehot_mux #(
+      .NumIn (NumClasses),
+      .data_t(ni_flit_t)
+  ) u_grant_mux (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .sel_i (gnt),
+      .data_i(front_flit),
+      .data_o(sel_flit)
+  );
 
   always_comb begin : header_build
     sel_hdr        = '0;
@@ -182,51 +178,56 @@ module ori_ni_inject #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Link register: valid is control state (reset), the flit is datapath (enable, no reset).
+  // Link register (ori_link_tx): valid is control state (reset), the flit is datapath (loaded
+  // with a grant, no reset).
   // ------------------------------------------------------------------------------------------
-  logic  [NumVc-1:0] out_valid_q;
-  flit_t             out_flit_d;
-  flit_t             out_flit_q;
+  link_fwd_t link_d;
 
-  always_comb begin : link_flit_build
-    out_flit_d                              = '0;
-    {out_flit_d.hdr_chk, out_flit_d.hdr}    = hdr_cw;
-    {out_flit_d.pl_chk, out_flit_d.payload} = pl_cw;
+  always_comb begin : link_next
+    link_d                                    = '0;
+    {link_d.flit.hdr_chk, link_d.flit.hdr}    = hdr_cw;
+    {link_d.flit.pl_chk, link_d.flit.payload} = pl_cw;
+    link_d.valid                              = gnt;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : link_valid_reg
-    if (!rst_ni) begin
-      out_valid_q <= '0;
-    end else begin
-      out_valid_q <= gnt;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : link_flit_reg
-    if (gnt_valid) begin
-      out_flit_q <= out_flit_d;
-    end
-  end
-
-  always_comb begin : link_out
-    out_fwd_o       = '0;
-    out_fwd_o.flit  = out_flit_q;
-    out_fwd_o.valid = out_valid_q;
-  end
+  ori_link_tx #(
+      .link_fwd_t(link_fwd_t)
+  ) u_link_tx (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .fwd_i (link_d),
+      .fwd_o (out_fwd_o)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
   `ORI_ASSERT_ONEHOT0(GntOnehot, gnt, clk_i, rst_ni)
-  `ORI_ASSERT_ONEHOT0(OutValidOnehot, out_valid_q, clk_i, rst_ni)
   `ORI_ASSERT(GntHasCredit, (gnt & ~credit_avail) == '0, clk_i, rst_ni)
   `ORI_ASSERT(GntHasFlit, (gnt & ~front_valid) == '0, clk_i, rst_ni)
   `ORI_ASSERT(GntValidAgrees, gnt_valid == (|gnt), clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(InjValidKnown, inj_valid_i, clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(CreditKnown, out_bwd_i.credit, clk_i, rst_ni)
-  for (genvar c = 0; c < NumClasses; c++) begin : g_assert
-    // A bypassed flit was offered by the packer in this cycle and the queue is empty.
-    `ORI_ASSERT(BypassFromInput, bypass[c] |-> (inj_valid_i[c] && inj_ready_o[c]), clk_i, rst_ni)
+  // Packet contiguity per class: the flits of a class leave as head ... tail, with no flit of
+  // another packet of that class in between. in_pkt_q[c] (checks only, removed by synthesis)
+  // is set while a packet of class c has left its head but not yet its tail.
+`ifndef SYNTHESIS
+  logic [NumClasses-1:0] in_pkt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : in_pkt_reg
+    if (!rst_ni) begin
+      in_pkt_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        if (gnt[c]) in_pkt_q[c] <= !sel_flit.tail;
+      end
+    end
   end
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_assert
+    `ORI_ASSERT(PacketStartsWithHead, (gnt[c] && !in_pkt_q[c]) |-> sel_flit.head, clk_i, rst_ni)
+    `ORI_ASSERT(NoHeadInsidePacket, (gnt[c] && in_pkt_q[c]) |-> !sel_flit.head, clk_i, rst_ni)
+  end
+`endif
 
 endmodule

@@ -466,4 +466,92 @@ package ori_pkg;
     logic discard;     // an unattributable packet (poisoned head) discarded
   } ni_evt_t;
 
+  // ==========================================================================================
+  // Helper functions shared by the units (one definition, so that their users cannot drift
+  // apart). Combinational; constant when called with constant arguments.
+  // ==========================================================================================
+
+  // Width of the vector arguments and results of the one-hot helpers below; callers extend
+  // their vector to it and truncate the result.
+  localparam int unsigned OnehotFnW = 32;
+
+  // Smallest population count of a data column of the SECDED code (Hsiao: odd, at least 3).
+  localparam int unsigned SecdedMinColWeight = 3;
+
+  // Column of data bit i in the parity-check matrix of the SECDED code for k data bits (flit
+  // document, "SECDED code"): the i-th r-bit value of odd population count of at least 3,
+  // ordered by population count and then by value, r = secded_chk_w(k). Zero when the list is
+  // shorter than i + 1 (the callers check that at elaboration).
+  function automatic int unsigned secded_data_col(input int unsigned k, input int unsigned i);
+    int unsigned r;
+    int unsigned idx;
+    int unsigned col;
+    bit          found;
+    r     = secded_chk_w(k);
+    idx   = 0;
+    col   = 0;
+    found = 1'b0;
+    for (int unsigned weight = SecdedMinColWeight; weight <= r; weight += 2) begin
+      for (int unsigned value = 0; value < (1 << r); value++) begin
+        if (!found && ($countones(value) == weight)) begin
+          if (idx == i) begin
+            col   = value;
+            found = 1'b1;
+          end
+          idx++;
+        end
+      end
+    end
+    return col;
+  endfunction
+
+  // The lowest set bit of vec alone (zero when vec is zero): a prefix OR of the bits below
+  // each one, no serial search.
+  function automatic logic [OnehotFnW-1:0] lowest_onehot(input logic [OnehotFnW-1:0] vec);
+    logic [OnehotFnW-1:0] result;
+    logic                 below;
+    below = 1'b0;
+    for (int unsigned b = 0; b < OnehotFnW; b++) begin
+      result[b] = vec[b] && !below;
+      below     = below || vec[b];
+    end
+    return result;
+  endfunction
+
+  // Index of the set bit of a one-hot vector: the OR of the indices of the set bits, so a
+  // one-hot0 input gives its index or zero.
+  function automatic int unsigned onehot_to_idx(input logic [OnehotFnW-1:0] onehot);
+    int unsigned idx;
+    idx = 0;
+    for (int unsigned b = 0; b < OnehotFnW; b++) begin
+      if (onehot[b]) idx = idx | b;
+    end
+    return idx;
+  endfunction
+
+  // Payload-side error event of a router input (stage 2) or the NI ejection port, from the
+  // payload decoder's flags: ErrPlCorr for a corrected single-bit error, ErrPlUncorr for an
+  // uncorrectable payload whose header poison is still clear (with poison set an earlier port
+  // logged it), ErrNone otherwise or without a flit. vc_onehot is the link's one-hot valid.
+  function automatic err_evt_t pl_event(
+      input logic valid, input logic single, input logic double, input logic poison,
+      input logic [OnehotFnW-1:0] vc_onehot, input logic [MaxSyndW-1:0] syndrome,
+      input logic [MaxNodeW-1:0] src, input logic [MaxNodeW-1:0] dst);
+    err_evt_t evt;
+    evt          = '0;
+    evt.kind     = ErrNone;
+    evt.vc       = ($bits(evt.vc))'(onehot_to_idx(vc_onehot));
+    evt.syndrome = syndrome;
+    evt.src      = src;
+    evt.dst      = dst;
+    if (valid) begin
+      if (single) begin
+        evt.kind = ErrPlCorr;
+      end else if (double && !poison) begin
+        evt.kind = ErrPlUncorr;
+      end
+    end
+    return evt;
+  endfunction
+
 endpackage

@@ -9,9 +9,10 @@
 // raised from the raw link valid; the allocators use a grant only with front_ok_o, which
 // includes the header check, so a flit whose header was corrected competes from the buffer.
 // Stage-1 register: the used switch grant's flit and VC. Stage 2: ori_router_pl_check.
-// Credits: one credit per flit that leaves or is discarded, registered on in_bwd_o; a second
-// credit of a VC in the same cycle is counted and sent later. Header-side events: the link
-// checker's have priority; a route event waits in a register for a cycle without one.
+// Credits: one credit per flit that leaves or is discarded, registered on in_bwd_o
+// (ori_credit_return); a second credit of a VC in the same cycle is owed and sent later.
+// Header-side events: the link checker's have priority; a route event waits in a register for
+// a cycle without one.
 `include "ori_assert.svh"
 
 module ori_router_input #(
@@ -57,7 +58,7 @@ module ori_router_input #(
 );
 
   localparam int unsigned Depth = Cfg.vc_depth;
-  localparam int unsigned OwedW = $clog2(Depth + 1);
+  localparam int unsigned OnehotFnW = ori_pkg::OnehotFnW;
   localparam int unsigned EvtVcW = $bits(hdr_err_o.vc);
   localparam int unsigned MaxNodeW = ori_pkg::MaxNodeW;
 
@@ -226,17 +227,15 @@ module ori_router_input #(
   assign arr_evt_present = (arr_evt.kind != ori_pkg::ErrNone);
   assign rt_rm_allow     = !rt_evt_pend || !arr_evt_present;
 
-  always_comb begin : removal
-    logic below;
-    below = 1'b0;
+  always_comb begin : removal_cand
     for (int unsigned v = 0; v < NumVc; v++) begin
       rt_rm_cand[v] = (dep_state_q[v] == DepIdle) && front_ok[v] && front_rt_err[v];
-      rt_rm_sel[v]  = rt_rm_cand[v] && !below && rt_rm_allow;
-      below         = below || rt_rm_cand[v];
       disc_pop[v]   = (dep_state_q[v] == DepDiscard) && front_ok[v];
-      pop[v]        = sa_gnt_i[v] || disc_pop[v] || rt_rm_sel[v];
     end
   end
+
+  assign rt_rm_sel = NumVc'(ori_pkg::lowest_onehot(OnehotFnW'(rt_rm_cand))) & {NumVc{rt_rm_allow}};
+  assign pop       = sa_gnt_i | disc_pop | rt_rm_sel;
 
   // ------------------------------------------------------------------------------------------
   // Departure state
@@ -281,38 +280,22 @@ module ori_router_input #(
   // Credit return: at most two credits of a VC fall due in a cycle (one from the departure
   // side, one from a discard at arrival); one is sent, the other is owed.
   // ------------------------------------------------------------------------------------------
-  logic [NumVc-1:0]            credit_d;
-  logic [NumVc-1:0]            credit_q;
-  logic [NumVc-1:0][OwedW-1:0] owed_d;
-  logic [NumVc-1:0][OwedW-1:0] owed_q;
+  logic [NumVc-1:0] credit;
 
-  always_comb begin : credit_next
-    for (int unsigned v = 0; v < NumVc; v++) begin
-      logic owed_any;
-      owed_any    = (owed_q[v] != '0);
-      credit_d[v] = pop[v] || arr_disc[v] || owed_any;
-      owed_d[v]   = owed_q[v];
-      if (pop[v] && arr_disc[v]) begin
-        owed_d[v] = owed_q[v] + 1'b1;
-      end else if (!pop[v] && !arr_disc[v] && owed_any) begin
-        owed_d[v] = owed_q[v] - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : credit_reg
-    if (!rst_ni) begin
-      credit_q <= '0;
-      owed_q   <= '0;
-    end else begin
-      credit_q <= credit_d;
-      owed_q   <= owed_d;
-    end
-  end
+  ori_credit_return #(
+      .NumVc(NumVc),
+      .Depth(Depth)
+  ) u_credit_return (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .leave_i (pop),
+      .disc_i  (arr_disc),
+      .credit_o(credit)
+  );
 
   always_comb begin : credit_out
     in_bwd_o        = '0;
-    in_bwd_o.credit = credit_q;
+    in_bwd_o.credit = credit;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -364,12 +347,16 @@ module ori_router_input #(
   flit_t             st1_flit_q;
   flit_t             st1_flit_d;
 
-  always_comb begin : st1_select
-    st1_flit_d = '0;
-    for (int unsigned v = 0; v < NumVc; v++) begin
-      if (sa_sel_i[v]) st1_flit_d = st1_flit_d | front_flit[v];
-    end
-  end
+  ori_onehot_mux #(
+      .NumIn (NumVc),
+      .data_t(flit_t)
+  ) u_st1_mux (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .sel_i (sa_sel_i),
+      .data_i(front_flit),
+      .data_o(st1_flit_d)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : st1_ctrl_reg
     if (!rst_ni) begin
@@ -415,7 +402,7 @@ module ori_router_input #(
   `ORI_ASSERT_ONEHOT0(St1VcOnehot, st1_vc_q, clk_i, rst_ni)
   `ORI_ASSERT_ONEHOT0(RouteRemoveOnehot, rt_rm_sel, clk_i, rst_ni)
   for (genvar v = 0; v < NumVc; v++) begin : g_vc_assert
-    `ORI_ASSERT(StateLegal, dep_state_q[v] != 2'd3, clk_i, rst_ni)
+    `ORI_ASSERT(StateLegal, dep_state_q[v] inside {DepIdle, DepActive, DepDiscard}, clk_i, rst_ni)
     `ORI_ASSERT(SaGntOnlyReq, sa_gnt_i[v] |-> (sa_req_o[v] && front_ok[v]), clk_i, rst_ni)
     `ORI_ASSERT(VaGntOnlyReq, va_gnt_i[v] |-> va_req_o[v], clk_i, rst_ni)
     // A speculative switch grant is used only together with its VC allocation.
@@ -423,7 +410,6 @@ module ori_router_input #(
     `ORI_ASSERT(LockOnehot, (dep_state_q[v] == DepActive) |-> $onehot(lock_port_q[v]), clk_i,
                 rst_ni)
     `ORI_ASSERT(PopOnce, $onehot0({sa_gnt_i[v], disc_pop[v], rt_rm_sel[v]}), clk_i, rst_ni)
-    `ORI_ASSERT(OwedInRange, owed_q[v] <= OwedW'(Depth), clk_i, rst_ni)
   end
 
 endmodule

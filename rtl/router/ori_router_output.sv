@@ -2,8 +2,9 @@
 // Stage 1 (end): the used switch grant of this port is registered as a one-hot select over
 // the input ports (sel_q) and the one-hot output VC (vc_q); the flit itself waits in the
 // granted input port's stage-1 register.
-// Stage 2: the crossbar selects the checked stage-1 flit of the selected input port into the
-// output link register (out_fwd_o: flit and one-hot valid are flop outputs).
+// Stage 2: the crossbar (ori_onehot_mux) selects the checked stage-1 flit of the selected
+// input port into the output link register (ori_link_tx: flit and one-hot valid are flop
+// outputs on out_fwd_o).
 // Credits: one ori_credit_counter per VC, reset to the receiver's buffer depth (Cfg.ni_depth on
 // the Local port, Cfg.vc_depth elsewhere), decremented by a used switch grant in stage 1 and
 // incremented by a credit on out_bwd_i, which is usable in the cycle it arrives
@@ -82,36 +83,36 @@ module ori_router_output #(
   // ------------------------------------------------------------------------------------------
   // Crossbar and output link register (stage 2)
   // ------------------------------------------------------------------------------------------
-  flit_t             xbar_flit;
-  flit_t             link_flit_q;
-  logic  [NumVc-1:0] link_valid_q;
+  flit_t     xbar_flit;
+  link_fwd_t link_d;
 
-  always_comb begin : crossbar
-    xbar_flit = '0;
-    for (int unsigned i = 0; i < NumPorts; i++) begin
-      if (sel_q[i]) xbar_flit = xbar_flit | st2_flit_i[i];
-    end
+  ori_onehot_mux #(
+      .NumIn (NumPorts),
+      .data_t(flit_t)
+  ) u_crossbar (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .sel_i (sel_q),
+      .data_i(st2_flit_i),
+      .data_o(xbar_flit)
+  );
+
+  // The flit register loads when a VC bit is set, which is exactly when sel_q is nonzero
+  // (both register the same used grant).
+  always_comb begin : link_next
+    link_d       = '0;
+    link_d.flit  = xbar_flit;
+    link_d.valid = vc_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : link_valid_reg
-    if (!rst_ni) begin
-      link_valid_q <= '0;
-    end else begin
-      link_valid_q <= vc_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : link_flit_reg
-    if (|sel_q) begin
-      link_flit_q <= xbar_flit;
-    end
-  end
-
-  always_comb begin : link_out
-    out_fwd_o       = '0;
-    out_fwd_o.flit  = link_flit_q;
-    out_fwd_o.valid = link_valid_q;
-  end
+  ori_link_tx #(
+      .link_fwd_t(link_fwd_t)
+  ) u_link_tx (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .fwd_i (link_d),
+      .fwd_o (out_fwd_o)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -119,7 +120,7 @@ module ori_router_output #(
   `ORI_ASSERT_ONEHOT0(SelOnehot, sel_i, clk_i, rst_ni)
   `ORI_ASSERT_ONEHOT0(ConsumeOnehot, consume_i, clk_i, rst_ni)
   `ORI_ASSERT(SelWithVc, (|sel_i) == (|consume_i), clk_i, rst_ni)
-  `ORI_ASSERT_ONEHOT0(LinkValidOnehot, link_valid_q, clk_i, rst_ni)
+  `ORI_ASSERT(SelQWithVcQ, (|sel_q) == (|vc_q), clk_i, rst_ni)
   for (genvar v = 0; v < NumVc; v++) begin : g_credit_assert
     // A stage-1 register is loaded only with a credit of its output VC.
     `ORI_ASSERT(ConsumeWithCredit, consume_i[v] |-> credit_avail_o[v], clk_i, rst_ni)

@@ -32,12 +32,14 @@ module ori_router_pl_check #(
   localparam int unsigned EvtVcW = $bits(pl_err_o.vc);
   localparam int unsigned MaxSyndW = ori_pkg::MaxSyndW;
   localparam int unsigned MaxNodeW = ori_pkg::MaxNodeW;
+  localparam int unsigned OnehotFnW = ori_pkg::OnehotFnW;
 
   `ORI_ASSERT_INIT(HdrTypeWidth, $bits(hdr_t) == HdrW)
   `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
   `ORI_ASSERT_INIT(EvtSyndFits, PlChkW <= MaxSyndW)
   `ORI_ASSERT_INIT(EvtVcFits, NumVc <= (1 << EvtVcW))
   `ORI_ASSERT_INIT(EvtNodeFits, ori_pkg::node_w(Cfg) <= MaxNodeW)
+  `ORI_ASSERT_INIT(VcFitsFn, NumVc <= OnehotFnW)
 
   // ------------------------------------------------------------------------------------------
   // Payload decode and correction
@@ -91,30 +93,18 @@ module ori_router_pl_check #(
   // ------------------------------------------------------------------------------------------
   // Event
   // ------------------------------------------------------------------------------------------
-  logic [EvtVcW-1:0] vc_idx;
-
-  always_comb begin : vc_encode
-    vc_idx = '0;
-    for (int unsigned v = 0; v < NumVc; v++) begin
-      if (vc_i[v]) vc_idx = vc_idx | EvtVcW'(v);
-    end
-  end
-
-  always_comb begin : pl_event
-    pl_err_o          = '0;
-    pl_err_o.kind     = ori_pkg::ErrNone;
-    pl_err_o.vc       = vc_idx;
-    pl_err_o.syndrome = MaxSyndW'(pl_syndrome);
-    pl_err_o.src      = MaxNodeW'(flit_i.hdr.src);
-    pl_err_o.dst      = MaxNodeW'(flit_i.hdr.dst);
-    if (valid_i) begin
-      if (pl_single) begin
-        pl_err_o.kind = ori_pkg::ErrPlCorr;
-      end else if (set_poison) begin
-        pl_err_o.kind = ori_pkg::ErrPlUncorr;
-      end
-    end
-  end
+  // Built by ori_pkg::pl_event, shared with the NI ejection port; its ErrPlUncorr condition
+  // (double error, poison clear) is set_poison.
+  assign pl_err_o = ori_pkg::pl_event(
+      valid_i,
+      pl_single,
+      pl_double,
+      flit_i.hdr.poison,
+      OnehotFnW'(vc_i),
+      MaxSyndW'(pl_syndrome),
+      MaxNodeW'(flit_i.hdr.src),
+      MaxNodeW'(flit_i.hdr.dst)
+  );
 
   // Combinational module: the one-hot VC is checked by the owner of the stage-1 register.
 

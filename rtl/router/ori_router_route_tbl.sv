@@ -129,6 +129,9 @@ module ori_router_route_tbl #(
     assign tbl_entry_o = entry_q;
     assign tbl_par_o   = par_q;
 
+    // One address decodes to at most one table entry.
+    `ORI_ASSERT_ONEHOT0(WrEnOnehot, wr_en, clk_i, rst_ni)
+
     // Write data bits beyond the entry and the injection bit carry no function.
     logic unused_wdata;
     assign unused_wdata = ^{node_req_i.wdata[NodeDataW-1:ori_pkg::RouteTblInjBit+1],

@@ -48,6 +48,14 @@ module ori_router_sw_alloc #(
   `ORI_ASSERT_INIT(NumPortsInRange, NumPorts >= 2)
   `ORI_ASSERT_INIT(NumVcInRange, NumVc >= 1)
 
+  // Request fields of one input VC, as the input stage passes them to the output stage.
+  typedef struct packed {
+    logic [NumPorts-1:0] port;
+    logic                nonspec;
+    logic                va_gnt;
+    logic                ok;
+  } chosen_t;
+
   // Input stage results, per input port.
   logic [NumPorts-1:0][   NumVc-1:0] in_gnt;
   logic [NumPorts-1:0]               in_valid;
@@ -85,20 +93,36 @@ module ori_router_sw_alloc #(
           .gnt_valid_o(in_valid[i])
       );
 
-      always_comb begin : chosen
-        in_port[i]    = '0;
-        in_nonspec[i] = 1'b0;
-        in_va_gnt[i]  = 1'b0;
-        in_ok[i]      = 1'b0;
+      // Fields of the chosen VC, one-hot selected by the input-stage grant.
+      chosen_t [NumVc-1:0] vc_fields;
+      chosen_t             chosen;
+
+      always_comb begin : chosen_fields
         for (int unsigned v = 0; v < NumVc; v++) begin
-          if (in_gnt[i][v]) begin
-            in_port[i]    = in_port[i] | port_i[i][v];
-            in_nonspec[i] = in_nonspec[i] | nonspec_i[i][v];
-            in_va_gnt[i]  = in_va_gnt[i] | va_gnt_i[i][v];
-            in_ok[i]      = in_ok[i] | ok_i[i][v];
-          end
+          vc_fields[v] = '{
+              port: port_i[i][v],
+              nonspec: nonspec_i[i][v],
+              va_gnt: va_gnt_i[i][v],
+              ok: ok_i[i][v]
+          };
         end
       end
+
+      ori_onehot_mux #(
+          .NumIn (NumVc),
+          .data_t(chosen_t)
+      ) u_chosen_mux (
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .sel_i (in_gnt[i]),
+          .data_i(vc_fields),
+          .data_o(chosen)
+      );
+
+      assign in_port[i]    = chosen.port;
+      assign in_nonspec[i] = chosen.nonspec;
+      assign in_va_gnt[i]  = chosen.va_gnt;
+      assign in_ok[i]      = chosen.ok;
     end else begin : g_absent
       assign in_gnt[i]     = '0;
       assign in_valid[i]   = 1'b0;

@@ -79,12 +79,16 @@ module ori_router_vc_buf #(
     end
   end
 
-  always_comb begin : head_read
-    head_entry = '0;
-    for (int unsigned e = 0; e < Depth; e++) begin
-      if (rd_ptr_q[e]) head_entry = head_entry | mem_q[e];
-    end
-  end
+  ori_onehot_mux #(
+      .NumIn (Depth),
+      .data_t(entry_t)
+  ) u_head_mux (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .sel_i (rd_ptr_q),
+      .data_i(mem_q),
+      .data_o(head_entry)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Front: the stored head, or the bypassing flit on the link.
