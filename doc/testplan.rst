@@ -464,7 +464,7 @@ for AXI4-Lite, a reference memory built from the AXI address sequences.
 ``si_random_edge`` (edge, SI at router 9), ``si_random_hub`` (sensor hub, SI at router 6)
   Requirement: SI ID remapping, W packets that overtake their AW, 16 outstanding; SI
   specification "Subordinate interface", "Packet layouts".
-  Checks, per outgoing ID at quiescence of each of six phases of 150 random transactions from all
+  Checks, per outgoing ID at quiescence of each of ten phases of 300 random transactions from all
   MI sources (every burst type, length 1 to 16, every size, full and partial strobes, random tags,
   lock, cache, prot, qos, user; backpressure knobs redrawn per phase; VC2 held now and then so
   that W packets are presented ahead of their AW; 6 % of the writes to the OKAY pages with
@@ -509,7 +509,7 @@ for AXI4-Lite, a reference memory built from the AXI address sequences.
 
 ``si_lite_edge`` (edge, AXI4-Lite SI at router 12)
   Requirement: AXI4-Lite SI; specification "AXI4-Lite SI".
-  Checks: four phases of 160 random transactions (every burst type, length and size, partial
+  Checks: six phases of 250 random transactions (every burst type, length and size, partial
   strobes, 10 % exclusive on OKAY pages) from all sources: write bursts reach the subordinate
   as one single transfer per beat (count), and the subordinate's memory after each phase
   equals a reference memory that applies each beat at its INCR, WRAP or FIXED address with
@@ -620,9 +620,10 @@ and the reset address map of the configuration. Cycles are counted in ``clk_noc`
   stop with router, NI, beyond-count, NI-invalid and 0x800-0xFFF offsets, indices N to N+2 and
   31. Busy cycles counted from the request word to the first CHAIN_STATUS read showing busy
   low, exact by running each access twice with the reads shifted by one cycle, against the
-  register specification's "Latency": ``RESULT chain_busy_router_n16`` 18 (N + 2),
-  ``chain_busy_ni_lat1`` N + 2, ``chain_busy_ni_lat2`` N + 3, ``chain_busy_stop_err`` N + 1,
-  ``chain_busy_timeout`` and ``chain_busy_mute_node`` 64 + 4 * N (128 and 96). Done and err
+  register specification's "Latency", as ``RESULT`` lines with the suffix ``_n16`` or ``_n8``:
+  ``chain_busy_router`` and ``chain_busy_router_stop0`` N + 2, ``chain_busy_ni_lat1`` N + 2,
+  ``chain_busy_ni_lat2`` N + 3, ``chain_busy_stop_err`` N + 1, ``chain_busy_timeout`` and
+  ``chain_busy_mute_node`` 64 + 4 * N (128 and 96). Done and err
   cleared by the next go; a go while busy sets overrun, sends no word and leaves the access in
   progress; overrun sticky, kept by CHAIN_CLEAR without bit 3, cleared with it; CHAIN_RDATA
   kept across a write; 60 back-to-back accesses (no idle cycles, status polled right after the
@@ -644,15 +645,16 @@ and the reset address map of the configuration. Cycles are counted in ``clk_noc`
   Requirement: item 13 through the real chain of every router and MI; router specification
   "Node registers"; AXI network interface specification "Address decode".
   The whole fabric over its APB4 port in ``clk_cfg`` (100 MHz) through the APB CDC, ``clk_noc``
-  500 MHz, endpoint clocks 400 MHz, AXI ports idle, 0 to 2 idle cycles between transfers.
+  500 MHz, endpoint clocks 400 MHz, AXI ports idle, 0 or 1 idle cycles between transfers.
   Checks: ID, VERSION, CFG_TOPO, CFG_EP and CTRL through the crossing; at every MI router
   every region register (16 x base, limit, ``{enable, dest}``): reset value from the
   configuration's reset address map, write and read back of random values, a destination
-  beyond the router count answered err and not applied (read back unchanged), reset map
-  restored; hub: every route-table entry of every router (8 routers x 8 destinations x 2
-  phases): reset value ``{valid, port}`` from ``ori_model_table_entry`` with the even parity
-  bit and no parity error, write and read back of a random entry, a write with the injection
-  bit (8) read back with inverted parity and the parity-error flag, the reset entry restored;
+  beyond the router count answered err and not applied (read back unchanged) in one region
+  per MI, and there the reset values written back; hub: every route-table entry of every
+  router (8 routers x 8 destinations x 2 phases): reset value ``{valid, port}`` from
+  ``ori_model_table_entry`` with the even parity bit and no parity error, write and read back
+  of a random entry, a write with the injection bit (8) read back with inverted parity and
+  the parity-error flag, the reset entry restored;
   entries of destinations beyond the router count and offset 0x7FC answered err; edge: table
   offsets answered err at every router (dimension order); NI offsets answered err at SI
   routers and routers without an endpoint; offsets 0x800 and 0xFFC answered err at every
@@ -661,3 +663,345 @@ and the reset address map of the configuration. Cycles are counted in ``clk_noc`
   offsets +12 of a region and 0x100 - 0x3FF at an MI (the specification gives them no
   behaviour); traffic routed with reprogrammed regions or tables; the edge YX fabric (same
   chain, covered by ``regs_global`` for its readback only).
+
+Top level
+---------
+
+Bench ``dv/env/tb_top.sv`` (top ``tb``, parameter ``CfgSel``: 0 ``ori_noc_edge`` XY, 2
+``ori_noc_hub``), environment ``dv/env`` (``ori_top_env_pkg``: configuration object,
+environment, traffic virtual sequence, end-to-end scoreboard with one reference memory per SI,
+coverage collector; test classes in ``dv/env/tests``, chosen by ``+top_test``). Clocks: NoC
+500 MHz, every endpoint 400 MHz, APB 100 MHz, each with a random phase from the seed. An AXI
+manager agent on every MI (the AXI4-Lite manager at an AXI4-Lite MI), a memory-backed
+subordinate agent (zero-wait or random latency) and a monitor on every SI, ``ori_axi_checker``
+on every port (burst rules off at the MIs, which are sent illegal bursts on purpose), the APB
+agent on the configuration port. Every test starts with the fabric's C driver over DPI
+(``ori_drv_dpi_pkg``, the stepped way: each register access of the driver is one APB transfer
+of the agent): the ID register read by the bench, the driver's bring-up (ID and version check,
+configuration readback compared with the configuration, up-down tables on the hub), region 8
+(edge) or 3 (hub) programmed on every MI to map the first unmapped 256 MiB block to the last SI
+and read back by the driver, region 0 of the first MI read back and compared with the model's
+reset map. Expected responses come from ``ori_model_axi_expect`` (destination, DECERR on a
+decode miss, SLVERR for an illegal burst) with the same region programmed into the model; read
+data from the reference memory (a read byte is checked only when no write to it was in flight
+during the read, since AXI does not order them; writes of different managers and different AXI
+IDs use disjoint address windows, so every final byte is determined). Checks on every
+transaction: BRESP, RRESP of every beat, ``len + 1`` R beats with RLAST on the last, per-ID
+order (the manager agent matches each response to the oldest open transaction of its ID),
+read data, and that the destination SI's subordinate finished the transfer before the
+response reached the manager. At each SI: the address decodes to that SI in the model, the
+AXI ID's upper bits name an MI router (AXI4 SIs), single full-width transfers at an AXI4-Lite
+SI. At the end: nothing open, the number of transfers at each SI equals the prediction
+(skipped after a reset loses transactions), every subordinate memory equals the reference
+memory. Coverage (``--coverage-user``, plain crosses; no threshold yet): routes (MI x SI), VC
+occupancy on the endpoint links (which VCs carry a flit in a cycle, per endpoint and
+direction), burst shapes (length x size x type x strobe kind), error classes (direction x
+OKAY, SLVERR, DECERR); the bench prints its own bin counts (``COVERAGE`` lines), since
+Verilator's ``get_coverage()`` returns 0. The five edge tests share one build (same
+``test.f``).
+
+``top_ref_placement``
+  Requirement: the directed test of the reference placement (*TPNoC: An Efficient Topology
+  Reconfigurable NoC Generator*, section 4.1): managers at routers 0 and 1, subordinates at 15
+  and 8. Each manager writes 12 random bursts to each subordinate (random shapes, data and
+  strobes, zero-wait agents), then reads every burst back with the same address, length, size
+  and type; each read byte is compared with what was written. Every transaction is printed
+  (``PKT``, address handshake to last response in endpoint cycles).
+  Not checked: NoC-cycle head-flit latency (the network bench measures it).
+
+``top_random_edge``
+  Requirement: items 7 to 9 and 11 end to end; the AXI network interface specification
+  (address decode, burst legality, ordering). 120 transactions per MI from all eight MIs to
+  all eight SIs (the AXI4-Lite SIs at routers 12 and 13 included) and to the programmed
+  region: INCR, WRAP and FIXED, 1 to 16 beats, narrow sizes, partial strobes, AXI IDs 0 to 15,
+  3 % to the unmapped block (DECERR), 3 % illegal bursts of every rule (SLVERR); valid 70 %
+  and ready 60 % on every channel of every port, subordinate latency 0 to 20 cycles with read
+  data interleaved across IDs.
+  Not checked: exclusive accesses, AxUSER/WUSER/BUSER/RUSER values, AxCACHE/AxPROT/AxQOS at
+  the SI.
+
+``top_ordering_edge``
+  Requirement: item 8 (a same-ID request to a different destination stalls), item 9 (W
+  overtaking AW), DECERR on a miss. (1) The MI at router 2 sends 16 reads, then 16 writes,
+  all of one ID, alternating between a subordinate answering after 60 to 80 cycles (router 8)
+  and a zero-wait one (router 9): every response must match its own request. (2) DECERR
+  requests between same-ID requests to the slow subordinate: R with ``len + 1`` DECERR beats,
+  in order. (3) The managers at routers 3 to 6 send 96 requests to the SI at router 10, whose
+  subordinate answers after 150 to 200 cycles, so requests back up on VC2, while the manager
+  at router 7 writes 16-beat bursts to it.
+  Not checked: that a W packet actually arrived before its AW in (3) (not visible at the
+  ports); the stall itself is checked only through its effect on response order and data.
+
+``top_reset_edge``
+  Requirement: reset under traffic (sign-off: "reset under traffic"); integration guide
+  "Clocks and resets". (1) NoC reset with every endpoint reset in the middle of random traffic
+  from all MIs (about 140 transactions open; their write bytes become unknown to the
+  scoreboard), bring-up again, random traffic to completion. (2) Endpoint reset of the MI at
+  router 3 while the other seven MIs send (its own traffic completed first). (3) Endpoint
+  reset of the SI at router 11 while the MIs send to the other SIs (traffic to it drained
+  first).
+  Not checked: an endpoint reset with transactions of that endpoint in flight (it needs the
+  quiesce handshake of the architecture, not built yet); the transfer counts at the SIs after
+  a reset.
+
+``top_hub``
+  Requirement: item 3 (up-down tables loaded at boot), items 7 to 9 and 11 on the sensor-hub
+  fabric. The driver computes the tables from the configuration registers and the endpoint
+  table, loads and verifies them (read-back and parity-error bit) in the bring-up; the bench
+  compares each of the 128 entries with ``ori_model_table_entry`` (port compared where the
+  model's entry is valid) and runs the driver's verification again. Then random traffic as in
+  ``top_random_edge`` (150 per MI) from the MIs at routers 1, 2 and the AXI4-Lite MI at router
+  5 to the AXI4-Lite SI at router 3 and the SIs at 6 and 7.
+  Not checked: route-table parity injection (the register benches do it), saturating traffic
+  under a forward-progress watchdog.
+
+``top_perf_edge``
+  Requirement: the streaming target (at least 90 % data-channel utilization at the endpoint
+  clock, one manager, 16-beat bursts, 8 outstanding, zero-wait subordinate) and the AXI-level
+  zero-load latency of the architecture, section 7. MI at router 0 to SI at router 15:
+  one single-beat read and one single-beat write on the idle fabric (``RESULT
+  axi_read_latency``, ``axi_write_latency``, address handshake to response handshake, endpoint
+  cycles; the requirements give no target); 64 reads of 16 beats, then 64 writes, 8
+  outstanding: beats / cycles from the first to the last beat at the MI port (``RESULT
+  stream_read_utilization``, ``stream_write_utilization``, target >= 90). The test fails when a
+  figure misses its target.
+  Not checked: head-flit latency in NoC cycles and the load figures (network bench).
+
+Manager interface (MI)
+----------------------
+
+Benches ``dv/tb/mi/tb.sv`` (unit, top ``tb``, parameters ``CfgSel``, ``NodeId``, ``Lite``) and
+``dv/tb/mi/tb_net.sv`` (in the network), plusarg ``+mi_test=random|directed|stream|reset``.
+Unit bench: ``ori_ni_mi`` with the AXI manager agent (``dv/agents/axi``, through
+``ori_axi_if`` and ``ori_axi_if_req_adapter``) on its AXI port, ``ori_axi_checker``
+(``dv/common``) on the same port with the burst-legality and WLAST rules off (the tests break
+them on purpose; handshake stability, BID/RID of outstanding IDs, B after the last W beat and
+RLAST placement stay on), and an SI-side emulator on its NI flit port that decodes request and
+W packets and answers with B and R packets, all in the layouts of the AXI network interface
+specification, "Packet layouts", written for the bench (``ori_mi_layout``). Network bench: the
+same MI at router 1 of the edge fabric (``-GNodeId=1``) with its ``ori_ni_flit_port``, ``ori_network`` and an
+emulator behind the flit port of every SI router (8 to 15). Expected values: the destination,
+local SLVERR (illegal burst) or DECERR (miss) of each request from the reference model
+(``ori_model_axi_expect``, model document "AXI network interfaces"); write packet contents from
+what the manager agent sent; B and R responses from what the emulator answered. The scoreboard
+(``ori_mi_scoreboard``) checks request packets (per direction and destination in acceptance
+order, every AXI field, destination node, no bits above the fields), the tag rules (one tag per
+active (direction, ID), no tag shared by two active ones), that a request enters the network
+only after earlier same-ID transactions to other destinations were answered, W packets (per
+destination in AW order, tag of their AW, ``beats_m1 = len``, ``partial`` exactly when some
+strobe is zero, strobe flits, data of enabled bytes, WUSER of the first beat), the responses at
+the AXI port (B and each R beat, RRESP and RDATA, order per ID, RLAST on beat ``len + 1``), that
+at most ``Cfg.mi_outstanding`` network transactions are in flight, and that the MI's
+``proto_err`` and ``decerr`` event pulses count the local SLVERR plus WLAST-mismatch
+transactions and the DECERR transactions (``discard`` never pulses). A test passes only without
+any scoreboard mismatch, agent protocol error or failed assertion.
+
+``mi_random_edge``, ``mi_random_hub`` (MI at router 1), ``mi_lite_random_hub`` (AXI4-Lite MI at router 5)
+  Requirement: item 8 (address regions and DECERR, VC mapping, outstanding table, same-ID stall),
+  the reliability items "uncorrectable payload error poisons the packet, the interface answers
+  SLVERR"; specification "Address decode", "Burst legality", "Outstanding table and tags", "Write
+  path", "Read path", "AXI4-Lite MI".
+  Checks: 3,000 random transactions: about 76 % legal bursts of every length 1..16, type, size and
+  strobe pattern (30 % partial, 30 % narrow) into the low and high 64 KiB of every mapped region,
+  10 % to the unmapped space (DECERR: W consumed, ``len + 1`` R beats), 8 % illegal (one legality
+  rule broken at random, mapped address: SLVERR, nothing enters the network), 6 % writes with
+  WLAST early or late (B SLVERR, W packet completed with zero strobes or cut at ``len + 1``); IDs
+  0..31 (more active IDs than tags), up to 24 transactions offered, W beats before their AW; 70 %
+  valid and ready on every AXI channel and on every flit-port channel; the emulator answers out of
+  order across tags after 0..40 cycles with 10 % error responses, 5 % poisoned B flits, 5 %
+  poisoned R beats, 10 % RRESP changes inside a burst (new R packets), 5 % truncated final R
+  packets (missing beats SLVERR, RLAST in place). The hub runs the two-flit request layout; the
+  AXI4-Lite MI gets single full-width beats of ID 0 and is checked for ``len 0``, full size and
+  INCR in its request packets.
+  Not checked: a poisoned head flit (resolved by the timeout, not built yet); the timeout;
+  node-register reprogramming of the regions (the register port stays idle); an illegal burst to
+  an unmapped address (the specification does not order the two checks; the model answers SLVERR);
+  AxREADY low during a same-ID stall (only that the request waits before entering the network: the
+  MI may accept it into its request queue first).
+
+``mi_directed_edge``, ``mi_directed_hub`` (MI at router 2), ``mi_lite_directed_hub``
+  Requirement: as above, directed.
+  Checks: every legal burst shape (INCR and FIXED of 1..16 beats, WRAP of 2, 4, 8, 16 beats, every
+  size, full and partial strobes) written and read; single-beat writes and reads at ``base - 1``,
+  ``base``, ``limit`` and ``limit + 1`` of every enabled region; 40 illegal bursts; a same-ID
+  write and read to a second destination do not enter the network while the first is unanswered
+  (responses held 300 cycles) and complete in order; a DECERR write and read held back behind an
+  unanswered same-ID transaction; with every response held, exactly ``Cfg.mi_outstanding``
+  requests enter the network (``RESULT mi_edge_outstanding_max``, ``mi_hub_``, ``mi_lite_hub_``,
+  target 16); a 16-beat burst's W beats are all accepted before its AW is presented.
+  Not checked: as above.
+
+``mi_stream_edge``
+  Requirement: "Throughput" (no interface limits one manager streaming 16-beat bursts; the packer
+  and unpacker move one flit per cycle) and the requirements' streaming figure.
+  Checks: 64 reads then 64 writes of 16 full-width beats, 8 outstanding, zero-wait emulator, no
+  backpressure. Reads: R beats per cycle at the AXI port from the third burst's first beat to the
+  last beat (``RESULT mi_edge_stream_r_beats_per_cycle``, target 16/17 = 0.941, the bound of one
+  flit per cycle with a head flit per 16-beat R packet; ``RESULT mi_edge_stream_r_util``, target
+  0.90). Writes: W flits per cycle entering the flit port from the first to the last W flit
+  (``RESULT mi_edge_stream_w_flits_per_cycle``, target 1.0). Result when this section was written:
+  R 0.942 (passes), W 0.945: one idle cycle after every 17-flit W packet while WVALID and the flit
+  port's ready were high, so the test fails (reported for the known-issues list).
+  Not checked: the endpoint-clock utilization through the clock crossing (``top_perf_edge``).
+
+``mi_reset_edge``
+  Requirement: reset under traffic.
+  Checks: four times, random traffic with backpressure is cut by a reset at a random cycle;
+  BVALID, RVALID and the injection valids are low during reset; after the last reset 300
+  transactions complete and pass the scoreboard.
+  Not checked: which in-flight transactions are lost (all are forgotten by the bench).
+
+``mi_net_random_edge``, ``mi_net_directed_edge``, ``mi_net_stream_edge``, ``mi_net_reset_edge``
+  Requirement: as the unit tests, with the real ``ori_ni_flit_port`` and ``ori_network`` between
+  the MI and the SI-side emulators; per source-destination order of requests and W packets through
+  the network.
+  Checks: as the unit tests (2,000 random transactions), without poisoned flits and truncation
+  (poison is not carried on injection); no error event at any router or flit port; the stream
+  figures at the MI's AXI port (R) and at the SI flit port (W), ``RESULT mi_net_edge_*``
+  (``mi_net_stream_edge`` fails on the W figure as ``mi_stream_edge`` does).
+  Not checked: bit errors in the network (the router and network benches inject them).
+
+AXI agents and protocol checker
+  ``dv/agents/axi`` (manager, memory-backed subordinate, AXI4-Lite variants, monitor) and
+  ``dv/common/ori_axi_checker.sv`` are exercised by the MI tests above (manager, monitor,
+  checker). The subordinate agents and the checker's burst-legality and WLAST rules are not
+  used by an MI test; they were run back to back with the manager on a scratch bench (2,100
+  transactions, random backpressure and latency, out-of-order responses, write/read-back of 50
+  INCR bursts) and the checker fired on illegal bursts and on misplaced WLAST; that bench is not
+  part of ``make test``.
+
+
+Formal
+------
+
+``make -f dv/formal/formal.mk formal`` runs every ``dv/formal/*.sby`` with SymbiYosys (Yosys
+``read_slang``; engines ``abc pdr`` or ``smtbmc yices``) and fails unless every task of every
+proof reports PASS: a failed, undecided (UNKNOWN), timed-out (240 s per proof) or errored task,
+a task without a status and a missing tool (``sby``, ``yosys``, ``yosys-abc``,
+``yosys-smtbmc``, ``yices-smt2``) are failures. Per-task results: ``build/formal/summary.txt``.
+Every proof is unbounded: PDR, or k-induction (a basecase BMC of the stated depth plus the
+induction step). The run took 42 s in total on this machine (``cdc_fifo`` ``ptr`` 37 s, every
+other task 1 s or less).
+
+Each harness ``dv/formal/ori_<cell>_fv.sv`` instantiates the cell, leaves every input free and
+states the properties as immediate assertions under ```ifdef FORMAL`` (``read_slang`` takes no
+implication or sequence), against models kept in the harness and written from the common-cell
+and clock-crossing documents: a pointer model, counts of handshakes, tracked words. ``read_slang``
+defines ``SYNTHESIS``, so the cells' own ```ORI_ASSERT`` checks are empty in the proofs; they are
+active in the simulation benches below. The same properties are written as concurrent SVA in
+``dv/formal/ori_<cell>_sva_chk.sv`` and run under Verilator in the ``formal_sva_*`` tests on
+random stimulus (the cells' own assertions run there too); each bench also fails if its
+stimulus did not reach the states that make the properties non-vacuous.
+
+A planted-bug check was run by hand (not part of the target) on copies in the scratch build
+folder, each with one deliberate change, and every proof concerned then failed:
+a fairness bound of ``NumReq - 2``; an arbiter copy whose pointer update sets every mask bit
+(``GntIsNextInOrder``, step 2); a credit model reset to ``Depth - 1``; inverted expected data
+of tracked word A (``ori_fifo``, step 2) and B (``ori_fifo`` ``Depth = 3``: PDR found the
+failure but the SymbiYosys trace conversion ended in an internal error, so the task reported
+ERROR, also a failure; ``ori_cdc_fifo``, step 12); a full bound of ``Depth - 1`` (step 17);
+flag latency bounds of 2 edges instead of 3 (``WrReadyLatency`` step 29, ``RdValidLatency``
+step 8); a synchronized pointer required equal to the real one (step 5); a CDC FIFO copy whose
+full compare inverts no pointer bit (stays full after reset: ``WrReadyLatency``, step 7); and a
+copy that inverts only the top bit (the binary rule applied to gray code: ``NoWriteWhenFull``,
+step 19). The arbiter copy and the CDC FIFO copy without inverted bits were also run in the
+``formal_sva_rr_arb`` and ``formal_sva_cdc_fifo`` benches and failed there
+(``GntIsNextInOrder`` at 11 ns, ``WrReadyLatency`` at 19 ns).
+
+ori_rr_arb (``rr_arb.sby``)
+  Tasks (``NumReq`` / ``NumLevels``): ``n1_l1``, ``n4_l1``, ``n8_l1``, ``n5_l3``. Engine
+  ``abc pdr``. Assumption: reset in the first cycle; requests, priorities, ``update_i`` and
+  ``rst_ni`` free afterwards. Result: all PASS.
+  Properties: ``GntOneHot0``; ``GntOnlyToReq``; ``GntWhenReq``; ``GntValidIsAnyGnt``;
+  ``GntIdxMatchesGnt``; ``GntTopLevel`` (the grant is of the highest requested level, a
+  ``prio_i`` above the top level counting as the top level); ``GntIsNextInOrder`` (the grant is
+  exactly the first requester of that level at or after a pointer model that starts at 0 and
+  moves one past the index of a used grant, wrapping); ``GntHeldNoUpdate`` (without
+  ``update_i``, unchanged requests and priorities get the same grant); ``GntFair``
+  (``NumLevels = 1``: per requester, a counter of used grants to others while its request is
+  held, cleared when it drops or is granted with ``update_i``, never exceeds ``NumReq - 1``).
+  Not checked: fairness between levels (a higher level may starve a lower one, as specified);
+  fairness with ``NumLevels > 1``.
+
+ori_credit_counter (``credit_counter.sby``)
+  Tasks ``d1``, ``d6``, ``d8`` (``Depth``). Engine ``smtbmc yices``, k-induction, depth 4;
+  the induction step closed at the first step. Assumptions: reset in the first cycle; no
+  consume without ``avail_o``; no return while ``full_o`` (both are credit-loop rules of the
+  specification). Result: all PASS.
+  Properties: ``CountMatchesModel`` (``count_o`` equals a model: ``Depth`` after reset, minus one
+  per consume alone, plus one per return alone); ``CountInRange`` (never above ``Depth``);
+  ``AvailDecode`` (``avail_o`` exactly when count > 0 or ``return_i``); ``FullDecode``.
+
+ori_fifo (``fifo.sby``)
+  Tasks ``d1``, ``d3``, ``d4`` (``Depth``; 2-bit data). Engine ``abc pdr``. Assumption: reset in
+  the first cycle; writes, reads, ``clr_i`` and ``rst_ni`` free afterwards (the properties need
+  no assumption on the ready/valid inputs: a write is taken only with ``wr_ready_o``, a read
+  only with ``rd_valid_o``). Result: all PASS.
+  Properties: ``LevelMatchesModel`` (``level_o`` equals accepted writes minus reads since reset
+  or flush); ``LevelInRange``; ``NoOverflow`` (that count never exceeds ``Depth``);
+  ``NoUnderflow`` (no read accepted at count 0); ``WrReadyDecode`` (``wr_ready_o`` exactly when
+  not full, so low when full also with a read in the cycle); ``RdValidDecode`` (exactly when not
+  empty: no fall-through); tracked words: a word A and a later word B, chosen by free inputs
+  among the accepted writes, each with a position (entries ahead of it, decremented by every
+  read): ``TrackedAData`` and ``TrackedBData`` (the read at position 0 returns the written
+  value), ``TrackedOrder`` (A ahead of B), ``TrackedAInside`` and ``TrackedBInside`` (a tracked
+  word is inside the FIFO until read; a flush drops the tracking).
+
+ori_cdc_fifo (``cdc_fifo.sby``)
+  ``Depth = 8`` (the smallest legal depth), 2-bit data. Multiclock mode: ``wr_clk_i`` and
+  ``rd_clk_i`` are free inputs, so the clocks have any ratio and phase and their edges may
+  coincide. Reset as specified: one free asynchronous reset asserts both sides together; each
+  side is released by a flop of its own clock, either side first. The synchronizer flops are
+  ideal flops (metastability not modelled; with a flop that resolves late the latency bounds
+  below would be one edge longer). The pointers, synchronized pointers and storage are
+  observed inside the cell (``wr_bin_q``, ``wr_gray_q``, ``rd_bin_q``, ``rd_gray_q`` named by
+  the clock-crossing document; ``wr_gray_sync``, ``rd_gray_sync``, ``mem_q`` the cell's names
+  for the synchronized copies and the storage); the harness decodes gray to binary itself.
+  Result: both tasks PASS.
+  Task ``ptr``, engine ``abc pdr``: ``WrGrayOneBit`` and ``RdGrayOneBit`` (at most one bit
+  changes per edge of the pointer's own clock); ``WrGrayIsCount``, ``RdGrayIsCount``,
+  ``WrBinIsCount``, ``RdBinIsCount`` (the pointers equal the counts of accepted writes and
+  reads); ``OccInRange`` (writes minus reads in [0, ``Depth``]); ``WrSyncNotAhead`` (the write
+  pointer seen by the read side lies between the read pointer and the real write pointer);
+  ``RdSyncNotAhead`` (the read pointer seen by the write side lies between the write pointer
+  less ``Depth`` and the real read pointer); ``NoWriteWhenFull`` (``wr_ready_o`` only while fewer
+  than ``Depth`` entries are held); ``NoReadWhenEmpty`` (``rd_valid_o`` only while an entry is
+  held); ``WrReadyLatency`` and ``RdValidLatency`` (a flag that is conservatively full or empty
+  clears by the third edge of its own clock at which the FIFO is not full or not empty, after
+  reset or after the other side's handshake; two edges is not enough, see the planted bugs).
+  Task ``data``, engine ``smtbmc yices``, k-induction, depth 20, induction closed at the first
+  step, with the ``ptr`` properties as assumptions (sound because task ``ptr`` proves them; a
+  design that fails ``ptr`` can pass ``data``, and the target fails on ``ptr``): tracked word A
+  and a later word B, chosen at write edges by free inputs; ``TrackedAData`` and
+  ``TrackedBData`` (the read at the tracked word's write count returns its value);
+  ``TrackedOrder`` (B is read after A); lemmas ``TrackedFlags``, ``TrackedAInside``,
+  ``TrackedBInside``, ``TrackedAStored``, ``TrackedBStored`` (the entry keeps its value until
+  read), ``TrackedBAfterA``.
+  Not checked: one-sided resets (not supported by the specification); metastability; the data
+  settling constraint of the storage paths (a timing constraint, not a logic property).
+
+Simulation benches of the same properties (``dv/formal/ori_*_sva_chk.sv``)
+  ``formal_sva_rr_arb`` (``NumReq = 4``, ``NumLevels = 1``) and ``formal_sva_rr_arb_l3``
+  (5 / 3): 20,000 cycles of random requests held for runs of cycles, random priorities,
+  ``update_i`` 3 in 4, resets under traffic; fails unless the fairness count reached
+  ``NumReq - 1`` (plain round robin) or requests of two levels met in at least a tenth of the
+  cycles. Result: 14,004 and 14,530 used grants, fairness count 3 of 3, 13,035 mixed-level
+  cycles; PASS.
+  ``formal_sva_credit_counter`` (``Depth = 6``): a sender that consumes only with ``avail_o``
+  and a receiver that returns only while credits are outstanding, phases that drain and
+  refill, resets under traffic; the two formal assumptions are assertions here. Fails unless
+  count 0, ``Depth`` and a zero-bubble consume were reached (8,149, 905 and 2,141 cycles);
+  PASS.
+  ``formal_sva_fifo`` (``Depth = 4``) and ``formal_sva_fifo_d3`` (3): 20,000 cycles, 8-bit data,
+  fill and drain phases, flushes and resets under traffic; fails unless full, empty and both
+  tracked-word checks were reached (A checked 1,135 and 1,186 times, B 358 and 308); PASS.
+  ``formal_sva_cdc_fifo`` (write 400 MHz, read 500 MHz, 700 ps phase) and
+  ``formal_sva_cdc_fifo_slow_rd`` (write 500 MHz, read 100 MHz): 20,000 write cycles, 8-bit
+  data, fill and drain phases, an asynchronous reset of both sides at random times with
+  release by a flop of each side's clock; each property checked at the clock of the side it
+  constrains, occupancy at both. Fails unless the FIFO was full and both tracked words were
+  checked (A 34 and 26, B 34 and 25; the tracking is one word pair per reset, as in the
+  harness); PASS.
+  Not checked in simulation: clock ratios other than these two; the tracked words cover one
+  pair per reset interval, not every word (every word is covered by the proof, where the pair
+  is chosen freely).
