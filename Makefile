@@ -13,7 +13,7 @@ JOBS ?= $(shell nproc)
 
 # Shipped configurations, by ori_cfg_pkg::cfg_by_index: 0 edge XY, 1 edge YX, 2 sensor hub.
 CONFIGS := 0 1 2
-DESIGN_F := rtl/ori_network.f
+DESIGN_F := rtl/ori_noc.f
 LINT_TOP := ori_lint_top
 BUILD := build
 

@@ -397,7 +397,8 @@ and SI bundle and endpoint reset on its endpoint clock, ``rst_noc_ni`` and ``sca
 
 ``syn/config_hub.mk`` (layout gate) and ``syn/config_edge.mk`` (synthesis of the main
 configuration) hold the OpenROAD flow settings for ASAP7. The edge settings add the 1R1W
-register file ``fakeregfile_128x64`` for the SI pending-write store (128 words of 63 bits);
-the sensor hub has no array above 4,096 bits. The synthesis view of ``ori_tech_ram_2p`` that
-instantiates that macro is not in the repository yet; until it is, synthesis of the edge
-fabric builds the store from flops. Neither flow has been run yet.
+register file ``fakeregfile_128x64`` for the SI pending-write store: 128 words of 63 bits in
+the current RTL, one macro; 67 bits with the write sequence number of the NI specification,
+two macros side by side. The sensor hub has no array above 4,096 bits. The synthesis view of
+``ori_tech_ram_2p`` that instantiates that macro is not in the repository yet; until it is,
+synthesis of the edge fabric builds the store from flops. Neither flow has been run yet.

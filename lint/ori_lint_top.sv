@@ -1,60 +1,95 @@
 // ori_lint_top: lint and elaboration top for the shipped configurations, selected by index
-// (ori_cfg_pkg::cfg_by_index: 0 edge XY, 1 edge YX, 2 sensor hub). It declares the
-// configuration's types, instantiates the network and brings every port out as a plain
-// vector, so that lint and Yosys see the whole design with nothing left unconnected.
-`include "ori_typedef.svh"
+// (ori_cfg_pkg::cfg_by_index: 0 edge XY, 1 edge YX, 2 sensor hub). It instantiates the
+// configuration wrapper an SoC uses, ori_noc_edge (RouteYx = CfgSel == 1) or ori_noc_hub, and
+// brings every port out, the bundles as plain vectors of the width of the configuration's
+// types, so that lint and Yosys see the whole design with nothing left unconnected.
+`include "ori_assert.svh"
 
 module ori_lint_top #(
-    parameter  int unsigned   CfgSel     = 0,
-    localparam ori_pkg::cfg_t Cfg        = ori_cfg_pkg::cfg_by_index(CfgSel),
-    localparam int unsigned   NumEp      = ori_pkg::num_ep(Cfg),
-    localparam int unsigned   NumRouters = ori_pkg::num_routers(Cfg),
-    localparam int unsigned   LinkFwdW   = ori_pkg::flit_w(Cfg) + ori_pkg::num_vc(Cfg),
-    localparam int unsigned   LinkBwdW   = ori_pkg::num_vc(Cfg)
+    parameter int unsigned CfgSel = 0,
+    localparam bit IsHub = (CfgSel == 2),
+    localparam ori_pkg::cfg_t Cfg = ori_cfg_pkg::cfg_by_index(CfgSel),
+    localparam int unsigned NumEp = ori_pkg::num_ep(Cfg),
+    localparam int unsigned NumMi = ori_pkg::num_mi(Cfg),
+    localparam int unsigned NumSi = ori_pkg::num_si(Cfg),
+    localparam int unsigned AxiReqW = IsHub ? $bits(
+        ori_hub_types_pkg::axi_req_t
+    ) : $bits(
+        ori_edge_types_pkg::axi_req_t
+    ),
+    localparam int unsigned AxiRspW = IsHub ? $bits(
+        ori_hub_types_pkg::axi_rsp_t
+    ) : $bits(
+        ori_edge_types_pkg::axi_rsp_t
+    ),
+    localparam int unsigned ApbReqW = IsHub ? $bits(
+        ori_hub_types_pkg::apb_req_t
+    ) : $bits(
+        ori_edge_types_pkg::apb_req_t
+    ),
+    localparam int unsigned ApbRspW = IsHub ? $bits(
+        ori_hub_types_pkg::apb_rsp_t
+    ) : $bits(
+        ori_edge_types_pkg::apb_rsp_t
+    )
 ) (
-    input  logic                                                       clk_i,
-    input  logic                                                       rst_ni,
-    // Endpoint links as plain vectors
-    input  logic               [     NumEp-1:0][         LinkFwdW-1:0] ep_fwd_i,
-    output logic               [     NumEp-1:0][         LinkBwdW-1:0] ep_bwd_o,
-    output logic               [     NumEp-1:0][         LinkFwdW-1:0] ep_fwd_o,
-    input  logic               [     NumEp-1:0][         LinkBwdW-1:0] ep_bwd_i,
-    // Node registers and error events
-    input  ori_pkg::node_req_t [NumRouters-1:0]                        node_req_i,
-    output ori_pkg::node_rsp_t [NumRouters-1:0]                        node_rsp_o,
-    output ori_pkg::err_evt_t  [NumRouters-1:0][ori_pkg::NumPorts-1:0] hdr_err_o,
-    output ori_pkg::err_evt_t  [NumRouters-1:0][ori_pkg::NumPorts-1:0] pl_err_o
+    // NoC clock and reset
+    input  logic                            clk_noc_i,
+    input  logic                            rst_noc_ni,
+    // Configuration clock, reset and APB4 subordinate port
+    input  logic                            clk_cfg_i,
+    input  logic                            rst_cfg_ni,
+    input  logic [ApbReqW-1:0]              apb_req_i,
+    output logic [ApbRspW-1:0]              apb_rsp_o,
+    // Endpoint clocks and resets
+    input  logic [  NumEp-1:0]              clk_ep_i,
+    input  logic [  NumEp-1:0]              rst_ep_ni,
+    // Manager interfaces
+    input  logic [  NumMi-1:0][AxiReqW-1:0] mi_req_i,
+    output logic [  NumMi-1:0][AxiRspW-1:0] mi_rsp_o,
+    // Subordinate interfaces
+    output logic [  NumSi-1:0][AxiReqW-1:0] si_req_o,
+    input  logic [  NumSi-1:0][AxiRspW-1:0] si_rsp_i,
+    // Test
+    input  logic                            scan_mode_i
 );
 
-  `ORI_TYPEDEF_NOC(ori, Cfg)
+  `ORI_ASSERT_INIT(CfgSelInRange, CfgSel <= 2)
 
-  ori_link_fwd_t [NumEp-1:0] ep_fwd_in;
-  ori_link_bwd_t [NumEp-1:0] ep_bwd_out;
-  ori_link_fwd_t [NumEp-1:0] ep_fwd_out;
-  ori_link_bwd_t [NumEp-1:0] ep_bwd_in;
-
-  assign ep_fwd_in = ep_fwd_i;
-  assign ep_bwd_in = ep_bwd_i;
-  assign ep_bwd_o  = ep_bwd_out;
-  assign ep_fwd_o  = ep_fwd_out;
-
-  ori_network #(
-      .Cfg       (Cfg),
-      .hdr_t     (ori_hdr_t),
-      .flit_t    (ori_flit_t),
-      .link_fwd_t(ori_link_fwd_t),
-      .link_bwd_t(ori_link_bwd_t)
-  ) u_network (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .ep_fwd_i  (ep_fwd_in),
-      .ep_bwd_o  (ep_bwd_out),
-      .ep_fwd_o  (ep_fwd_out),
-      .ep_bwd_i  (ep_bwd_in),
-      .node_req_i(node_req_i),
-      .node_rsp_o(node_rsp_o),
-      .hdr_err_o (hdr_err_o),
-      .pl_err_o  (pl_err_o)
-  );
+  if (IsHub) begin : g_hub
+    ori_noc_hub u_noc (
+        .clk_noc_i  (clk_noc_i),
+        .rst_noc_ni (rst_noc_ni),
+        .clk_cfg_i  (clk_cfg_i),
+        .rst_cfg_ni (rst_cfg_ni),
+        .apb_req_i  (apb_req_i),
+        .apb_rsp_o  (apb_rsp_o),
+        .clk_ep_i   (clk_ep_i),
+        .rst_ep_ni  (rst_ep_ni),
+        .mi_req_i   (mi_req_i),
+        .mi_rsp_o   (mi_rsp_o),
+        .si_req_o   (si_req_o),
+        .si_rsp_i   (si_rsp_i),
+        .scan_mode_i(scan_mode_i)
+    );
+  end else begin : g_edge
+    ori_noc_edge #(
+        .RouteYx(CfgSel == 1)
+    ) u_noc (
+        .clk_noc_i  (clk_noc_i),
+        .rst_noc_ni (rst_noc_ni),
+        .clk_cfg_i  (clk_cfg_i),
+        .rst_cfg_ni (rst_cfg_ni),
+        .apb_req_i  (apb_req_i),
+        .apb_rsp_o  (apb_rsp_o),
+        .clk_ep_i   (clk_ep_i),
+        .rst_ep_ni  (rst_ep_ni),
+        .mi_req_i   (mi_req_i),
+        .mi_rsp_o   (mi_rsp_o),
+        .si_req_o   (si_req_o),
+        .si_rsp_i   (si_rsp_i),
+        .scan_mode_i(scan_mode_i)
+    );
+  end
 
 endmodule

@@ -21,3 +21,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/ori_regs.sv" -match "*s_apb_paddr*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/ori_regs.sv" -match "*is_valid_rw*"
 // The generated package's block size constant; ori_cfg uses the address width constant.
 lint_off -rule UNUSEDPARAM -file "*rtl/regs/ori_regs_pkg.sv" -match "*ORI_REGS_SIZE*"
+
+// ori_noc collects, as rel_* signals, unit outputs (error events, NI events, CTRL fields)
+// that the reliability unit will consume; they are listed in the known-issues list.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ori_noc.sv" -match "*'rel_*"
+// ori_axi_cdc's reset assertions sample the endpoint pin reset (top-level name rst_ep_ni),
+// which its flops use asynchronously.
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ep_ni'*"

@@ -1,0 +1,269 @@
+// ori_top_scoreboard: end-to-end scoreboard of the top-level tests. Every response is
+// predicted when its request is sent, from the model's address map and burst rules
+// (ori_model_axi_expect: destination, DECERR on a decode miss, SLVERR for an illegal burst),
+// and read data from the reference memory of the destination SI; nothing is taken from the
+// design. Checks at the manager: response code of the B and of every R beat, len + 1 R beats
+// with RLAST on the last, per-ID order (the agent matches each response to the oldest
+// outstanding transaction of its ID and direction, so a reordered response shows as a wrong
+// response code, wrong data or a missing subordinate transaction), read data, and that a
+// response for a transaction that reached a subordinate comes only after the subordinate
+// finished it. Checks at each SI: the address decodes to that SI, the AXI ID carries a
+// manager router in its upper bits (AXI4 SIs), single full-width transfers at an AXI4-Lite SI,
+// and at the end the number of transfers equals the prediction and the subordinate memories
+// equal the reference.
+class ori_top_scoreboard;
+
+  ori_top_cfg cfg;
+  ori_top_cov cov;
+  ori_top_refmem refmem[MaxPorts];
+  ori_top_txn txn[int][int];  // [mi][serial]
+  int unsigned si_done[bit [71:0]];  // completed SI transfers by {si, write, addr}
+  int unsigned exp_si_xfer[MaxPorts];
+  int unsigned got_si_xfer[MaxPorts];
+  bit counts_valid;
+  int unsigned errors;
+  int unsigned n_txn;
+  int unsigned n_bytes_checked;
+  // Latency statistics in endpoint cycles (address handshake to last response)
+  int unsigned lat_sum[2];
+  int unsigned lat_cnt[2];
+  int unsigned lat_max[2];
+
+  function new(ori_top_cfg cfg, ori_top_cov cov, ori_axi_subordinate sub[MaxPorts]);
+    this.cfg = cfg;
+    this.cov = cov;
+    for (int unsigned s = 0; s < cfg.num_si; s++) refmem[s] = new(sub[s], cfg.data_w / 8);
+    counts_valid    = 1'b1;
+    errors          = 0;
+    n_txn           = 0;
+    n_bytes_checked = 0;
+    lat_sum         = '{0, 0};
+    lat_cnt         = '{0, 0};
+    lat_max         = '{0, 0};
+  endfunction
+
+  function void fail(string msg);
+    $error("scoreboard: %s", msg);
+    errors++;
+  endfunction
+
+  function bit [71:0] xfer_key(int unsigned si, bit is_write, bit [63:0] addr);
+    return {si[6:0], is_write, addr};
+  endfunction
+
+  // Called when the test queues a transaction at manager mi (after the agent's send()).
+  function void on_send(int unsigned mi, ori_axi_item it);
+    ori_top_txn t;
+    int         exp;
+    t = new(it, mi);
+    exp = ori_model_axi_expect(
+        cfg.model_cfg,
+        longint'(it.addr),
+        int'(it.len),
+        int'(it.size),
+        int'(it.burst),
+        int'(cfg.mi_lite[mi])
+    );
+    if (exp == ExpectSlverr) begin
+      t.exp_resp = ori_pkg::AxiRespSlverr;
+    end else if (exp == ExpectDecerr) begin
+      t.exp_resp = ori_pkg::AxiRespDecerr;
+    end else if (exp >= 0) begin
+      t.dest_router = exp;
+      t.si          = cfg.si_of_router(exp);
+      if (t.si < 0)
+        fail($sformatf("model maps %s to router %0d, which has no SI", it.sprint(), exp));
+    end else begin
+      fail($sformatf("model rejects %s (%0d)", it.sprint(), exp));
+    end
+    if (it.is_write && t.si >= 0) refmem[t.si].write_sent(it);
+    txn[mi][int'(it.serial)] = t;
+  endfunction
+
+  function int unsigned pending();
+    int unsigned n;
+    n = 0;
+    foreach (txn[m]) n += txn[m].size();
+    return n;
+  endfunction
+
+  function int unsigned pending_to_si(int si);
+    int unsigned n;
+    n = 0;
+    foreach (txn[m, k]) if (txn[m][k].si == si) n++;
+    return n;
+  endfunction
+
+  // A transaction completed at manager mi.
+  function void on_mi_done(int unsigned mi, ori_axi_item it);
+    ori_top_txn  t;
+    string       msg;
+    int unsigned bad;
+    int unsigned lat;
+    int unsigned d;
+    bit          partial;
+    bit          resp_ok;
+    if (!txn.exists(mi) || !txn[mi].exists(int'(it.serial))) begin
+      fail($sformatf("MI %0d: completed %s was never sent", mi, it.sprint()));
+      return;
+    end
+    t = txn[mi][int'(it.serial)];
+    txn[mi].delete(int'(it.serial));
+    n_txn++;
+    resp_ok = 1'b1;
+    if (it.is_write) begin
+      if (it.resp.size() != 1 || it.resp[0] != t.exp_resp) begin
+        fail($sformatf(
+             "MI %0d %s: BRESP %0d expected %0d",
+             mi,
+             it.sprint(),
+             (it.resp.size() > 0) ? it.resp[0] : 2'bxx,
+             t.exp_resp
+             ));
+        resp_ok = 1'b0;
+      end
+    end else begin
+      if (it.rdata.size() != it.beats()) begin
+        fail($sformatf(
+             "MI %0d %s: %0d R beats expected %0d", mi, it.sprint(), it.rdata.size(), it.beats()));
+        resp_ok = 1'b0;
+      end
+      foreach (it.resp[k]) begin
+        if (it.resp[k] != t.exp_resp) begin
+          fail($sformatf(
+               "MI %0d %s: RRESP %0d on beat %0d expected %0d",
+               mi,
+               it.sprint(),
+               it.resp[k],
+               k,
+               t.exp_resp
+               ));
+          resp_ok = 1'b0;
+          break;
+        end
+      end
+    end
+    if (t.si >= 0) begin
+      // The subordinate finished this transfer (its first transfer at an AXI4-Lite SI)
+      // before the manager got the response.
+      if (si_done.exists(
+              xfer_key(t.si, it.is_write, it.addr)
+          ) && si_done[xfer_key(
+              t.si, it.is_write, it.addr
+          )] > 0) begin
+        si_done[xfer_key(t.si, it.is_write, it.addr)]--;
+      end else begin
+        fail($sformatf(
+             "MI %0d %s: response before SI %0d (router %0d) finished the transfer",
+             mi,
+             it.sprint(),
+             t.si,
+             t.dest_router
+             ));
+      end
+      exp_si_xfer[t.si] += cfg.si_lite[t.si] ? it.beats() : 1;
+      if (it.is_write) begin
+        refmem[t.si].write_end(it, resp_ok);
+      end else if (resp_ok) begin
+        bad = refmem[t.si].check_read(it, t.t_sent, msg, n_bytes_checked);
+        if (bad > 0)
+          fail($sformatf(
+               "MI %0d %s from SI %0d: %0d bytes differ, first %s", mi, it.sprint(), t.si, bad, msg
+               ));
+      end
+    end
+    d   = it.is_write ? 0 : 1;
+    lat = it.t_done - it.t_addr;
+    lat_sum[d] += lat;
+    lat_cnt[d]++;
+    if (lat > lat_max[d]) lat_max[d] = lat;
+    partial = 1'b0;
+    if (it.is_write) begin
+      foreach (it.wstrb[k]) begin
+        if ((it.wstrb[k] & ori_axi_burst::lane_mask(
+                it.addr, it.len, it.size, it.burst, k, cfg.data_w / 8
+            )) != ori_axi_burst::lane_mask(
+                it.addr, it.len, it.size, it.burst, k, cfg.data_w / 8
+            )) begin
+          partial = 1'b1;
+        end
+      end
+    end
+    cov.sample_txn(mi, t.si, it, t.exp_resp, partial);
+    if (cfg.log_txn) begin
+      $display("PKT mi_router=%0d dest_router=%0d %s resp=%0d cycles=%0d", cfg.mi_router[mi],
+               t.dest_router, it.sprint(), t.exp_resp, lat);
+    end
+  endfunction
+
+  // A transfer completed at SI si (seen by its monitor).
+  function void on_si_done(int unsigned si, ori_axi_item it);
+    int          region;
+    int unsigned src;
+    got_si_xfer[si]++;
+    region = ori_model_axi_match(cfg.model_cfg, longint'(it.addr));
+    if (region < 0 || ori_model_axi_region(cfg.model_cfg, region, 2) != cfg.si_router[si]) begin
+      fail($sformatf(
+           "SI %0d (router %0d): %s does not decode to this SI", si, cfg.si_router[si], it.sprint()
+           ));
+    end
+    if (cfg.si_lite[si]) begin
+      if (it.len != 0 || it.size != $clog2(cfg.data_w / 8)) begin
+        fail($sformatf("SI %0d (AXI4-Lite): %s is not one full-width transfer", si, it.sprint()));
+      end
+    end else begin
+      src = int'(it.id) >> ori_pkg::TagW;
+      if (cfg.mi_of_router(src) < 0) begin
+        fail($sformatf("SI %0d: %s ID names router %0d, which has no MI", si, it.sprint(), src));
+      end
+    end
+    if (it.resp.size() == 0 || it.resp[0] != ori_pkg::AxiRespOkay) begin
+      fail($sformatf("SI %0d: %s answered non-OKAY by the subordinate", si, it.sprint()));
+    end
+    if (!si_done.exists(xfer_key(si, it.is_write, it.addr))) begin
+      si_done[xfer_key(si, it.is_write, it.addr)] = 0;
+    end
+    si_done[xfer_key(si, it.is_write, it.addr)]++;
+  endfunction
+
+  // Every transaction of manager mi that is still open is lost (reset): writes that may have
+  // reached a subordinate leave their bytes unknown; transfer counts are no longer predicted.
+  function void drop_mi(int unsigned mi);
+    if (!txn.exists(mi)) return;
+    foreach (txn[mi][k]) begin
+      if (txn[mi][k].it.is_write && txn[mi][k].si >= 0)
+        refmem[txn[mi][k].si].write_end(txn[mi][k].it, 1'b0);
+    end
+    if (txn[mi].size() > 0) counts_valid = 1'b0;
+    txn.delete(mi);
+  endfunction
+
+  // End of test: nothing open, transfer counts and final memory contents.
+  function void final_check();
+    int unsigned checked;
+    if (pending() > 0) fail($sformatf("%0d transactions never completed", pending()));
+    for (int unsigned s = 0; s < cfg.num_si; s++) begin
+      if (counts_valid && exp_si_xfer[s] != got_si_xfer[s]) begin
+        fail($sformatf(
+             "SI %0d (router %0d): %0d transfers, expected %0d",
+             s,
+             cfg.si_router[s],
+             got_si_xfer[s],
+             exp_si_xfer[s]
+             ));
+      end
+      checked = 0;
+      if (refmem[s].check_final(checked) > 0) fail($sformatf("SI %0d memory differs", s));
+      n_bytes_checked += checked;
+    end
+    $display("SCOREBOARD %0d transactions, %0d bytes checked, %0d errors%s", n_txn,
+             n_bytes_checked, errors, counts_valid ? "" : " (transfer counts not checked: reset)");
+    for (int d = 0; d < 2; d++) begin
+      if (lat_cnt[d] > 0) begin
+        $display("SCOREBOARD %s latency: mean %0d max %0d endpoint cycles over %0d",
+                 d ? "read" : "write", lat_sum[d] / lat_cnt[d], lat_max[d], lat_cnt[d]);
+      end
+    end
+  endfunction
+
+endclass

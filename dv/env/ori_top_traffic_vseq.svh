@@ -1,0 +1,90 @@
+// ori_top_traffic_vseq: constrained-random traffic virtual sequence. One thread per active
+// manager sends txn_per_mi transactions, keeping at most cap of them queued or outstanding:
+// reads and writes (write_pct), every burst shape the manager agent draws (FIXED, INCR, WRAP,
+// 1 to 16 beats, narrow sizes, partial strobes), AXI IDs 0..id_max, destinations drawn from
+// the SIs the environment enables (the region programmed at bring-up for the last SI half of
+// the time), requests to an unmapped block (decerr_pct) and illegal bursts (slverr_pct, AXI4
+// MIs only). stop ends every thread after its current transaction.
+class ori_top_traffic_vseq;
+
+  ori_top_env  env;
+  bit          mi_active  [MaxPorts];
+  bit          si_allowed [MaxPorts];
+  int unsigned txn_per_mi;
+  int unsigned write_pct;
+  int unsigned decerr_pct;
+  int unsigned slverr_pct;
+  int unsigned cap;
+  bit          stop;
+  int unsigned sent;
+
+  function new(ori_top_env env);
+    this.env   = env;
+    txn_per_mi = env.cfg.txn_per_mi;
+    write_pct  = env.cfg.write_pct;
+    decerr_pct = env.cfg.decerr_pct;
+    slverr_pct = env.cfg.slverr_pct;
+    cap        = env.cfg.max_outstanding + 2;
+    stop       = 1'b0;
+    sent       = 0;
+    for (int unsigned m = 0; m < MaxPorts; m++) mi_active[m] = (m < env.cfg.num_mi);
+    for (int unsigned s = 0; s < MaxPorts; s++) si_allowed[s] = (s < env.cfg.num_si);
+  endfunction
+
+  function ori_axi_item gen(int unsigned m);
+    ori_axi_manager mgr;
+    ori_axi_item    it;
+    bit             is_write;
+    int unsigned    id;
+    int unsigned    s;
+    int unsigned    cand     [$];
+    mgr      = env.mgr[m];
+    is_write = ($urandom_range(99) < write_pct);
+    id       = env.cfg.mi_lite[m] ? 0 : $urandom_range(env.cfg.id_max);
+    for (int unsigned k = 0; k < env.cfg.num_si; k++) begin
+      if (si_allowed[k] && env.si_enabled[k]) cand.push_back(k);
+    end
+    mgr.addr_base.delete();
+    mgr.addr_span.delete();
+    if ($urandom_range(99) < decerr_pct || cand.size() == 0) begin
+      mgr.addr_base.push_back(env.miss_base + 64'(m) * 64'h0100_0000 + 64'(id) * 64'h4000);
+    end else begin
+      s = cand[$urandom_range(cand.size()-1)];
+      mgr.addr_base.push_back(env.window(s, m, id, $urandom_range(1)));
+    end
+    mgr.addr_span.push_back(64'h4000);
+    mgr.gen_illegal = !env.cfg.mi_lite[m] && ($urandom_range(99) < slverr_pct);
+    it              = mgr.rand_burst(is_write);
+    mgr.gen_illegal = 1'b0;
+    it.id           = MaxIdW'(id);
+    return it;
+  endfunction
+
+  task automatic run_mi(int unsigned m);
+    for (int unsigned n = 0; n < txn_per_mi && !stop; n++) begin
+      while (env.queued(m) >= cap && !stop) @(posedge env.ctl.clk_noc);
+      if (stop) break;
+      env.send(m, gen(m));
+      sent++;
+      if ($urandom_range(3) == 0) @(posedge env.ctl.clk_noc);
+    end
+  endtask
+
+  // Returns when every thread has finished (the outer fork isolates the wait from the agent
+  // processes that the caller started).
+  task run();
+    fork
+      begin
+        for (int unsigned m = 0; m < env.cfg.num_mi; m++) begin
+          automatic int unsigned mm = m;
+          if (!mi_active[mm]) continue;
+          fork
+            run_mi(mm);
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+endclass

@@ -1,0 +1,18 @@
++incdir+dv/env
++incdir+dv/common
+-f dv/agents/axi/axi_agent.f
+-f dv/agents/apb/apb_agent.f
+dv/common/ori_model_dpi_pkg.sv
+dv/common/ori_model_axi_dpi_pkg.sv
+dv/common/ori_axi_checker.sv
+dv/common/ori_drv_dpi_pkg.sv
+dv/env/ori_top_ctl_if.sv
+dv/env/ori_top_env_pkg.sv
+dv/env/tb_top.sv
+dv/model/ori_model.cpp
+dv/model/ori_model_dpi.cpp
+dv/model/ori_model_axi.cpp
+dv/model/ori_model_axi_dpi.cpp
+sw/ori_noc_drv.c
+sw/ori_noc_topo.c
+sw/dpi/ori_noc_drv_dpi.c

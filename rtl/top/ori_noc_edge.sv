@@ -1,0 +1,69 @@
+// ori_noc_edge: the edge-compute fabric, the module an SoC instantiates (integration guide,
+// "Top level"). ori_noc with ori_cfg_pkg::EdgeCfg (XY routing) or, with RouteYx = 1,
+// EdgeYxCfg (YX routing), and the types of ori_edge_types_pkg; both configurations have the
+// same widths, so one set of types serves them.
+// 4x4 mesh; 16 endpoints: MIs (AXI4) at routers 0-7, SIs at routers 8-15, the SIs at routers
+// 12 and 13 AXI4-Lite. AXI4 64-bit data, 32-bit address, 8-bit ID.
+// Latency and handshakes: those of ori_noc; no logic of its own.
+`include "ori_assert.svh"
+
+module ori_noc_edge #(
+    parameter bit RouteYx = 1'b0,  // 1: YX
+    localparam ori_pkg::cfg_t Cfg = RouteYx ? ori_cfg_pkg::EdgeYxCfg : ori_cfg_pkg::EdgeCfg,
+    localparam int unsigned NumEp = ori_pkg::num_ep(Cfg),
+    localparam int unsigned NumMi = ori_pkg::num_mi(Cfg),
+    localparam int unsigned NumSi = ori_pkg::num_si(Cfg)
+) (
+    // NoC clock and reset
+    input  logic                                     clk_noc_i,
+    input  logic                                     rst_noc_ni,
+    // Configuration clock, reset and APB4 subordinate port
+    input  logic                                     clk_cfg_i,
+    input  logic                                     rst_cfg_ni,
+    input  ori_edge_types_pkg::apb_req_t             apb_req_i,
+    output ori_edge_types_pkg::apb_rsp_t             apb_rsp_o,
+    // Endpoint clocks and resets, indexed by endpoint (ascending router order)
+    input  logic                         [NumEp-1:0] clk_ep_i,
+    input  logic                         [NumEp-1:0] rst_ep_ni,
+    // Manager interfaces: AXI4 subordinate ports, indexed by MI (ascending router order)
+    input  ori_edge_types_pkg::axi_req_t [NumMi-1:0] mi_req_i,
+    output ori_edge_types_pkg::axi_rsp_t [NumMi-1:0] mi_rsp_o,
+    // Subordinate interfaces: AXI4 manager ports, indexed by SI (ascending router order)
+    output ori_edge_types_pkg::axi_req_t [NumSi-1:0] si_req_o,
+    input  ori_edge_types_pkg::axi_rsp_t [NumSi-1:0] si_rsp_i,
+    // Test
+    input  logic                                     scan_mode_i
+);
+
+  // The types are declared for EdgeCfg; the routing is the only difference of EdgeYxCfg.
+  `ORI_ASSERT_INIT(TypesMatchCfg, ori_pkg::flit_w(Cfg) == ori_pkg::flit_w(ori_edge_types_pkg::Cfg
+                   ) && (Cfg.axi_data_w == ori_edge_types_pkg::Cfg.axi_data_w))
+
+  ori_noc #(
+      .Cfg       (Cfg),
+      .hdr_t     (ori_edge_types_pkg::hdr_t),
+      .flit_t    (ori_edge_types_pkg::flit_t),
+      .link_fwd_t(ori_edge_types_pkg::link_fwd_t),
+      .link_bwd_t(ori_edge_types_pkg::link_bwd_t),
+      .ni_flit_t (ori_edge_types_pkg::ni_flit_t),
+      .axi_req_t (ori_edge_types_pkg::axi_req_t),
+      .axi_rsp_t (ori_edge_types_pkg::axi_rsp_t),
+      .apb_req_t (ori_edge_types_pkg::apb_req_t),
+      .apb_rsp_t (ori_edge_types_pkg::apb_rsp_t)
+  ) u_noc (
+      .clk_noc_i  (clk_noc_i),
+      .rst_noc_ni (rst_noc_ni),
+      .clk_cfg_i  (clk_cfg_i),
+      .rst_cfg_ni (rst_cfg_ni),
+      .apb_req_i  (apb_req_i),
+      .apb_rsp_o  (apb_rsp_o),
+      .clk_ep_i   (clk_ep_i),
+      .rst_ep_ni  (rst_ep_ni),
+      .mi_req_i   (mi_req_i),
+      .mi_rsp_o   (mi_rsp_o),
+      .si_req_o   (si_req_o),
+      .si_rsp_i   (si_rsp_i),
+      .scan_mode_i(scan_mode_i)
+  );
+
+endmodule

@@ -1,0 +1,61 @@
+// ori_noc_hub: the sensor-hub fabric, the module an SoC instantiates (integration guide,
+// "Top level"). ori_noc with ori_cfg_pkg::HubCfg and the types of ori_hub_types_pkg.
+// Ring 0-1-2-3 bridged to a 2x2 mesh 4-7, table-driven up-down routing; six endpoints: MIs at
+// routers 1, 2 (AXI4) and 5 (AXI4-Lite), SIs at routers 3 (AXI4-Lite), 6 and 7 (AXI4).
+// AXI4 32-bit data, 32-bit address, 8-bit ID.
+// Latency and handshakes: those of ori_noc; no logic of its own.
+module ori_noc_hub #(
+    localparam ori_pkg::cfg_t Cfg   = ori_cfg_pkg::HubCfg,
+    localparam int unsigned   NumEp = ori_pkg::num_ep(Cfg),
+    localparam int unsigned   NumMi = ori_pkg::num_mi(Cfg),
+    localparam int unsigned   NumSi = ori_pkg::num_si(Cfg)
+) (
+    // NoC clock and reset
+    input  logic                                    clk_noc_i,
+    input  logic                                    rst_noc_ni,
+    // Configuration clock, reset and APB4 subordinate port
+    input  logic                                    clk_cfg_i,
+    input  logic                                    rst_cfg_ni,
+    input  ori_hub_types_pkg::apb_req_t             apb_req_i,
+    output ori_hub_types_pkg::apb_rsp_t             apb_rsp_o,
+    // Endpoint clocks and resets, indexed by endpoint (ascending router order)
+    input  logic                        [NumEp-1:0] clk_ep_i,
+    input  logic                        [NumEp-1:0] rst_ep_ni,
+    // Manager interfaces: AXI4 subordinate ports, indexed by MI (ascending router order)
+    input  ori_hub_types_pkg::axi_req_t [NumMi-1:0] mi_req_i,
+    output ori_hub_types_pkg::axi_rsp_t [NumMi-1:0] mi_rsp_o,
+    // Subordinate interfaces: AXI4 manager ports, indexed by SI (ascending router order)
+    output ori_hub_types_pkg::axi_req_t [NumSi-1:0] si_req_o,
+    input  ori_hub_types_pkg::axi_rsp_t [NumSi-1:0] si_rsp_i,
+    // Test
+    input  logic                                    scan_mode_i
+);
+
+  ori_noc #(
+      .Cfg       (Cfg),
+      .hdr_t     (ori_hub_types_pkg::hdr_t),
+      .flit_t    (ori_hub_types_pkg::flit_t),
+      .link_fwd_t(ori_hub_types_pkg::link_fwd_t),
+      .link_bwd_t(ori_hub_types_pkg::link_bwd_t),
+      .ni_flit_t (ori_hub_types_pkg::ni_flit_t),
+      .axi_req_t (ori_hub_types_pkg::axi_req_t),
+      .axi_rsp_t (ori_hub_types_pkg::axi_rsp_t),
+      .apb_req_t (ori_hub_types_pkg::apb_req_t),
+      .apb_rsp_t (ori_hub_types_pkg::apb_rsp_t)
+  ) u_noc (
+      .clk_noc_i  (clk_noc_i),
+      .rst_noc_ni (rst_noc_ni),
+      .clk_cfg_i  (clk_cfg_i),
+      .rst_cfg_ni (rst_cfg_ni),
+      .apb_req_i  (apb_req_i),
+      .apb_rsp_o  (apb_rsp_o),
+      .clk_ep_i   (clk_ep_i),
+      .rst_ep_ni  (rst_ep_ni),
+      .mi_req_i   (mi_req_i),
+      .mi_rsp_o   (mi_rsp_o),
+      .si_req_o   (si_req_o),
+      .si_rsp_i   (si_rsp_i),
+      .scan_mode_i(scan_mode_i)
+  );
+
+endmodule

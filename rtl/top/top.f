@@ -1,0 +1,5 @@
+rtl/top/ori_edge_types_pkg.sv
+rtl/top/ori_hub_types_pkg.sv
+rtl/top/ori_noc.sv
+rtl/top/ori_noc_edge.sv
+rtl/top/ori_noc_hub.sv
