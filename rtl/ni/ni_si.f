@@ -5,5 +5,6 @@ rtl/ni/ori_ni_si_issue.sv
 rtl/ni/ori_ni_si_btrack.sv
 rtl/ni/ori_ni_si_rbuf.sv
 rtl/ni/ori_ni_si_rsp_pack.sv
+rtl/ni/ori_ni_si_lite_split.sv
 rtl/ni/ori_ni_si_lite.sv
 rtl/ni/ori_ni_si.sv

@@ -1,9 +1,9 @@
 // ori_ni_si: subordinate interface, an AXI4 (Lite = 0) or AXI4-Lite (Lite = 1) manager port
 // facing a subordinate, joined to the network by the NI flit port (inj_* / ej_*).
 // Requests (VC2): ARs go to the read issue queue, AWs to the pending-write store (one FIFO per
-// source). W packets (VC1) are matched to the oldest pending AW of their source; the AW is
-// then issued with ID = {source, tag} and the beats follow. B and R (VC0) go back to the
-// source named by the ID's upper bits, R packets store-and-forward from a two-burst R buffer.
+// source). W packets (VC1) are matched to the oldest pending AW of their source by write
+// sequence number; the AW is then issued with ID = {source, tag} and the beats follow. B and R
+// (VC0) go back to the source named by the ID's upper bits, R packets store-and-forward.
 // Latency (zero load, NoC cycles): request flit taken from ej_* in t -> AR on axi_req_o in
 // t+1; W head taken in t -> AW in t+1, first W beat in t+2 (one flit per beat); B taken on
 // axi_rsp_i in t -> B flit on inj_* in t+1; last R beat taken in t -> R head on inj_* in t+1.
@@ -18,7 +18,8 @@ module ori_ni_si #(
     parameter  type           axi_req_t  = logic,
     parameter  type           axi_rsp_t  = logic,
     parameter  type           ni_flit_t  = logic,
-    localparam int unsigned   NumClasses = ori_pkg::NumClasses
+    localparam int unsigned   NumClasses = ori_pkg::NumClasses,
+    localparam int unsigned   TimeoutW   = ori_pkg::TimeoutW
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -32,6 +33,9 @@ module ori_ni_si #(
     input  logic             [NumClasses-1:0] ej_valid_i,
     output logic             [NumClasses-1:0] ej_ready_o,
     input  ni_flit_t         [NumClasses-1:0] ej_flit_i,
+    // Timeout timebase (ori_cfg), for a W packet whose AW never comes
+    input  logic                              timeout_tick_i,
+    input  logic             [  TimeoutW-1:0] timeout_limit_i,
     // Events
     output ori_pkg::ni_evt_t                  evt_o
 );
@@ -49,6 +53,13 @@ module ori_ni_si #(
   localparam int unsigned RspVc = int'(ori_pkg::MsgRsp);
   localparam int unsigned WdataVc = int'(ori_pkg::MsgWdata);
   localparam int unsigned ReqVc = int'(ori_pkg::MsgReq);
+  localparam int unsigned WseqW = ori_pkg::WseqW;
+  // W queue: a whole burst and two beats, so that a W head is taken when the burst fits and
+  // bursts still stream without a bubble behind a zero-wait subordinate.
+  localparam int unsigned WQDepth = ori_pkg::MaxBurstBeats + 2;
+  localparam int unsigned WFreeW = $clog2(WQDepth + 1);
+  localparam int unsigned EvtPendW = 4;
+  localparam logic [EvtPendW-1:0] EvtPendMax = '1;
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
   `ORI_ASSERT_INIT(NodeIdIsSi, (NodeId < ori_pkg::num_routers(Cfg)) && ori_pkg::is_si(
@@ -60,7 +71,8 @@ module ori_ni_si #(
 
   // ------------------------------------------------------------------------------------------
   // Internal types. req_t is the request packet layout (AXI network interface specification,
-  // "Packet layouts"), least significant field last in the declaration.
+  // "Packet layouts"), least significant field last in the declaration: the whole AR, and the
+  // AW without its write sequence number, which follows addr in an AW packet.
   // ------------------------------------------------------------------------------------------
   typedef struct packed {
     logic [AddrW-1:0] addr;
@@ -108,45 +120,56 @@ module ori_ni_si #(
   // ------------------------------------------------------------------------------------------
   // Signals between the units
   // ------------------------------------------------------------------------------------------
-  axi_req_t                      core_req;  // AXI4 side of the core (before the Lite conversion)
-  axi_rsp_t                      core_rsp;
-  axi_req_t                      issue_req;
-  logic                          ar_valid;
-  logic                          ar_ready;
-  src_req_t                      ar_req;
-  logic                          aw_push;
-  src_req_t                      aw_push_req;
-  logic                          aw_push_discard;
-  logic                          req_discard;
-  logic             [ NodeW-1:0] query_src;
-  logic                          query_avail;
-  logic             [BeatsW-1:0] query_len;
-  logic                          query_discard;
-  logic                          store_pop;
-  logic                          aw_pop_valid;
-  src_req_t                      aw_pop_req;
-  logic                          wr_match;
-  logic                          slot_avail;
-  logic                          wr_done;
-  logic                          beat_valid;
-  logic                          beat_ready;
-  w_beat_t                       beat;
-  logic                          w_poison;
-  logic                          w_last;
-  logic                          w_err;
-  logic                          b_ready;
-  logic                          b_valid;
-  logic                          b_pack_ready;
-  b_rsp_t                        b_rsp;
-  logic                          r_ready;
-  logic                          r_last;
-  logic                          desc_valid;
-  logic                          desc_ready;
-  r_desc_t                       desc;
-  logic             [ DataW-1:0] rbeat_data;
-  logic                          rbeat_pop;
-  ori_pkg::ni_evt_t              evt_d;
-  ori_pkg::ni_evt_t              evt_q;
+  axi_req_t                        core_req;  // AXI4 side of the core (before the Lite conversion)
+  axi_rsp_t                        core_rsp;
+  axi_req_t                        issue_req;
+  logic                            ar_valid;
+  logic                            ar_ready;
+  src_req_t                        ar_req;
+  logic                            aw_push;
+  src_req_t                        aw_push_req;
+  logic             [   WseqW-1:0] aw_push_wseq;
+  logic                            aw_push_discard;
+  logic                            aw_push_drop;
+  logic                            req_discard;
+  logic             [   NodeW-1:0] query_src;
+  logic                            query_src_mi;
+  logic                            query_avail;
+  logic             [  BeatsW-1:0] query_len;
+  logic             [   WseqW-1:0] query_wseq;
+  logic                            query_discard;
+  logic             [  WFreeW-1:0] w_free;
+  logic                            w_discard;
+  logic                            rsp_discard;
+  logic                            store_pop;
+  logic                            aw_pop_valid;
+  src_req_t                        aw_pop_req;
+  logic                            wr_match;
+  logic                            slot_avail;
+  logic                            wr_done;
+  logic                            beat_valid;
+  logic                            beat_ready;
+  w_beat_t                         beat;
+  logic                            w_poison;
+  logic                            w_last;
+  logic                            w_err;
+  logic                            b_ready;
+  logic                            b_valid;
+  logic                            b_pack_ready;
+  b_rsp_t                          b_rsp;
+  logic                            r_ready;
+  logic                            r_last;
+  logic                            desc_valid;
+  logic                            desc_ready;
+  r_desc_t                         desc;
+  logic             [   DataW-1:0] rbeat_data;
+  logic                            rbeat_pop;
+  ori_pkg::ni_evt_t                evt_d;
+  ori_pkg::ni_evt_t                evt_q;
+  logic             [         1:0] discard_src;  // discards this cycle (VC0, VC1, VC2)
+  logic             [  EvtPendW:0] discard_sum;
+  logic             [EvtPendW-1:0] discard_pend_d;
+  logic             [EvtPendW-1:0] discard_pend_q;
 
   // ------------------------------------------------------------------------------------------
   // Requests (VC2) and the pending-write store
@@ -167,6 +190,7 @@ module ori_ni_si #(
       .ar_o        (ar_req),
       .aw_valid_o  (aw_push),
       .aw_o        (aw_push_req),
+      .aw_wseq_o   (aw_push_wseq),
       .aw_discard_o(aw_push_discard),
       .discard_o   (req_discard)
   );
@@ -180,10 +204,14 @@ module ori_ni_si #(
       .rst_ni         (rst_ni),
       .push_i         (aw_push),
       .push_data_i    (aw_push_req),
+      .push_wseq_i    (aw_push_wseq),
       .push_discard_i (aw_push_discard),
+      .push_drop_o    (aw_push_drop),
       .query_src_i    (query_src),
+      .query_src_mi_o (query_src_mi),
       .query_avail_o  (query_avail),
       .query_len_o    (query_len),
+      .query_wseq_o   (query_wseq),
       .query_discard_o(query_discard),
       .pop_i          (store_pop),
       .aw_valid_o     (aw_pop_valid),
@@ -196,7 +224,8 @@ module ori_ni_si #(
   ori_ni_si_w_unpack #(
       .Cfg      (Cfg),
       .ni_flit_t(ni_flit_t),
-      .w_beat_t (w_beat_t)
+      .w_beat_t (w_beat_t),
+      .WQDepth  (WQDepth)
   ) u_w_unpack (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -204,16 +233,22 @@ module ori_ni_si #(
       .ej_ready_o     (ej_ready_o[WdataVc]),
       .ej_flit_i      (ej_flit_i[WdataVc]),
       .query_src_o    (query_src),
+      .query_src_mi_i (query_src_mi),
       .query_avail_i  (query_avail),
       .query_len_i    (query_len),
+      .query_wseq_i   (query_wseq),
       .query_discard_i(query_discard),
       .pop_o          (store_pop),
       .match_o        (wr_match),
       .slot_avail_i   (slot_avail),
+      .w_free_i       (w_free),
+      .timeout_tick_i (timeout_tick_i),
+      .timeout_limit_i(timeout_limit_i),
       .beat_valid_o   (beat_valid),
       .beat_ready_i   (beat_ready),
       .beat_o         (beat),
-      .poison_o       (w_poison)
+      .poison_o       (w_poison),
+      .discard_o      (w_discard)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -224,7 +259,8 @@ module ori_ni_si #(
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t),
       .src_req_t(src_req_t),
-      .w_beat_t (w_beat_t)
+      .w_beat_t (w_beat_t),
+      .WQDepth  (WQDepth)
   ) u_issue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -239,6 +275,7 @@ module ori_ni_si #(
       .beat_valid_i(beat_valid),
       .beat_ready_o(beat_ready),
       .beat_i      (beat),
+      .w_free_o    (w_free),
       .w_last_o    (w_last),
       .w_err_o     (w_err),
       .r_last_i    (r_last),
@@ -314,17 +351,20 @@ module ori_ni_si #(
   );
 
   // The SI injects only responses and takes no responses. A VC0 flit cannot reach an SI in a
-  // correct network (no node sends it one); it is taken and dropped so the VC never blocks.
+  // correct network (no node sends it one); it is taken and dropped so the VC never blocks,
+  // and each stray head pulses discard.
   assign inj_valid_o[WdataVc] = 1'b0;
   assign inj_flit_o[WdataVc]  = '0;
   assign inj_valid_o[ReqVc]   = 1'b0;
   assign inj_flit_o[ReqVc]    = '0;
   assign ej_ready_o[RspVc]    = 1'b1;
+  assign rsp_discard          = ej_valid_i[RspVc] && ej_flit_i[RspVc].head;
 
   logic unused_inj_ready;
   logic unused_ej_rsp;
   assign unused_inj_ready = inj_ready_i[WdataVc] ^ inj_ready_i[ReqVc];
-  assign unused_ej_rsp    = ej_valid_i[RspVc] ^ (^ej_flit_i[RspVc]);
+  assign unused_ej_rsp    = ^{ej_flit_i[RspVc].tail, ej_flit_i[RspVc].poison,
+                              ej_flit_i[RspVc].node, ej_flit_i[RspVc].payload};
 
   // ------------------------------------------------------------------------------------------
   // AXI4-Lite conversion
@@ -348,19 +388,36 @@ module ori_ni_si #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Events, registered
+  // Events, registered. poison_rsp has one source (the W unpacker). discard has three, one
+  // per VC (an AW that is both poisoned and from a non-MI source is one VC2 discard): the
+  // ones beyond the pulse of this cycle wait in a pending count, pulsed in the following
+  // cycles; the count saturates at EvtPendMax, so only a sustained flood past one discard per
+  // cycle can lose a count.
   // ------------------------------------------------------------------------------------------
+  always_comb begin : discard_count
+    discard_src    = 2'(req_discard || aw_push_drop) + 2'(w_discard) + 2'(rsp_discard);
+    discard_sum    = (EvtPendW + 1)'(discard_pend_q) + (EvtPendW + 1)'(discard_src);
+    discard_pend_d = discard_pend_q;
+    if (discard_sum > (EvtPendW + 1)'(EvtPendMax)) begin
+      discard_pend_d = EvtPendMax;
+    end else if (discard_sum != '0) begin
+      discard_pend_d = EvtPendW'(discard_sum - 1'b1);
+    end
+  end
+
   always_comb begin : evt_build
     evt_d            = '0;
     evt_d.poison_rsp = w_poison;
-    evt_d.discard    = req_discard;
+    evt_d.discard    = (discard_sum != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : evt_reg
     if (!rst_ni) begin
-      evt_q <= '0;
+      evt_q          <= '0;
+      discard_pend_q <= '0;
     end else begin
-      evt_q <= evt_d;
+      evt_q          <= evt_d;
+      discard_pend_q <= discard_pend_d;
     end
   end
 

@@ -5,8 +5,9 @@
 // Writes: a write slot is taken when its W packet is matched (wr_match_i) and freed when its B
 // is retired (wr_done_i); slot_avail_o also reserves room in the AW queue for the AW that the
 // pending-write store delivers one cycle after the match. AWs leave in match order, and the W
-// beats in the same order through a two-entry W queue, so W data follow their AW as AXI4
-// requires. W beats do not wait for the AW handshake (a subordinate may take W first).
+// beats in the same order through a W queue of a whole burst and two beats (w_free_o: free
+// entries; the W unpacker takes a burst only when all of its beats fit), so W data follow their
+// AW as AXI4 requires. W beats do not wait for the AW handshake (a subordinate may take W first).
 // ID = {source, tag}, zero-extended to Cfg.axi_id_w; AxREGION 0.
 // Latency: AR and W one cycle through their queues (register outputs); an AW that finds its
 // queue empty is offered in the cycle it arrives from the store (bypass), else from the queue.
@@ -14,37 +15,44 @@
 `include "ori_assert.svh"
 
 module ori_ni_si_issue #(
-    parameter ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
-    parameter type           axi_req_t = logic,
-    parameter type           axi_rsp_t = logic,
-    parameter type           src_req_t = logic,
-    parameter type           w_beat_t  = logic
+    parameter  ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
+    parameter  type           axi_req_t = logic,
+    parameter  type           axi_rsp_t = logic,
+    parameter  type           src_req_t = logic,
+    parameter  type           w_beat_t  = logic,
+    // W queue entries: one whole burst plus the two beats of the previous one that may still be
+    // queued when the next head arrives behind a zero-wait subordinate, so bursts stream
+    // without a bubble
+    parameter  int unsigned   WQDepth   = ori_pkg::MaxBurstBeats + 2,
+    localparam int unsigned   WFreeW    = $clog2(WQDepth + 1)
 ) (
-    input  logic     clk_i,
-    input  logic     rst_ni,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
     // AR from the request unpacker
-    input  logic     ar_valid_i,
-    output logic     ar_ready_o,
-    input  src_req_t ar_i,
+    input  logic                  ar_valid_i,
+    output logic                  ar_ready_o,
+    input  src_req_t              ar_i,
     // AW popped from the pending-write store (never refused)
-    input  logic     aw_valid_i,
-    input  src_req_t aw_i,
+    input  logic                  aw_valid_i,
+    input  src_req_t              aw_i,
     // Write slots
-    input  logic     wr_match_i,
-    output logic     slot_avail_o,
-    input  logic     wr_done_i,
+    input  logic                  wr_match_i,
+    output logic                  slot_avail_o,
+    input  logic                  wr_done_i,
     // W beats from the W unpacker
-    input  logic     beat_valid_i,
-    output logic     beat_ready_o,
-    input  w_beat_t  beat_i,
+    input  logic                  beat_valid_i,
+    output logic                  beat_ready_o,
+    input  w_beat_t               beat_i,
+    // Free entries of the W queue
+    output logic     [WFreeW-1:0] w_free_o,
     // Last W beat accepted by the subordinate
-    output logic     w_last_o,
-    output logic     w_err_o,
+    output logic                  w_last_o,
+    output logic                  w_err_o,
     // Last R beat accepted by the R buffer
-    input  logic     r_last_i,
+    input  logic                  r_last_i,
     // AXI manager port: AW, W and AR (b_ready and r_ready are driven elsewhere)
-    output axi_req_t axi_req_o,
-    input  axi_rsp_t axi_rsp_i
+    output axi_req_t              axi_req_o,
+    input  axi_rsp_t              axi_rsp_i
 );
 
   localparam int unsigned TagW = ori_pkg::TagW;
@@ -55,10 +63,31 @@ module ori_ni_si_issue #(
   localparam int unsigned ArQDepth = 2;
   localparam int unsigned AwQDepth = 4;
   localparam int unsigned AwQLevelW = $clog2(AwQDepth + 1);
-  localparam int unsigned WQDepth = 2;
   localparam logic [CntW-1:0] MaxCnt = CntW'(MaxOut);
 
+  typedef type (axi_req_o.aw) ax_chan_t;
+
   `ORI_ASSERT_INIT(IdFitsSourceTag, NodeW + TagW <= IdW)
+  `ORI_ASSERT_INIT(WQueueHoldsBurst, WQDepth >= ori_pkg::MaxBurstBeats)
+  // The AXI bundle declares AW and AR with the same fields in the same order (ori_axi_typedef).
+  `ORI_ASSERT_INIT(AwArSameLayout, $bits(axi_req_o.aw) == $bits(axi_req_o.ar))
+
+  // AXI address channel of a request: ID = {source, tag}, AxREGION 0, the rest as carried.
+  function automatic ax_chan_t ax_from_req(input src_req_t r);
+    ax_chan_t ax;
+    ax       = '0;
+    ax.id    = IdW'({r.src, r.req.tag});
+    ax.addr  = r.req.addr;
+    ax.len   = r.req.len;
+    ax.size  = r.req.size;
+    ax.burst = r.req.burst;
+    ax.lock  = r.req.lock;
+    ax.cache = r.req.cache;
+    ax.prot  = r.req.prot;
+    ax.qos   = r.req.qos;
+    ax.user  = r.req.user;
+    return ax;
+  endfunction
 
   logic                              arq_valid;
   logic                              arq_ready;
@@ -118,7 +147,7 @@ module ori_ni_si_issue #(
       .level_o   (awq_level)
   );
 
-  logic [$clog2(WQDepth+1)-1:0] unused_w_queue_level;
+  logic [$clog2(WQDepth+1)-1:0] w_queue_level;
 
   ori_fifo #(
       .Depth (WQDepth),
@@ -133,7 +162,7 @@ module ori_ni_si_issue #(
       .rd_valid_o(wq_valid),
       .rd_ready_i(wq_ready),
       .rd_data_o (wq_data),
-      .level_o   (unused_w_queue_level)
+      .level_o   (w_queue_level)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -143,16 +172,7 @@ module ori_ni_si_issue #(
     axi_req_o          = '0;
     // AW
     axi_req_o.aw_valid = awq_valid || aw_valid_i;
-    axi_req_o.aw.id    = IdW'({aw_front.src, aw_front.req.tag});
-    axi_req_o.aw.addr  = aw_front.req.addr;
-    axi_req_o.aw.len   = aw_front.req.len;
-    axi_req_o.aw.size  = aw_front.req.size;
-    axi_req_o.aw.burst = aw_front.req.burst;
-    axi_req_o.aw.lock  = aw_front.req.lock;
-    axi_req_o.aw.cache = aw_front.req.cache;
-    axi_req_o.aw.prot  = aw_front.req.prot;
-    axi_req_o.aw.qos   = aw_front.req.qos;
-    axi_req_o.aw.user  = aw_front.req.user;
+    axi_req_o.aw       = ax_from_req(aw_front);
     // W
     axi_req_o.w_valid  = wq_valid;
     axi_req_o.w.data   = wq_data.data;
@@ -161,16 +181,7 @@ module ori_ni_si_issue #(
     axi_req_o.w.user   = wq_data.user;
     // AR: held back at the read limit
     axi_req_o.ar_valid = arq_valid && (rd_cnt_q != MaxCnt);
-    axi_req_o.ar.id    = IdW'({arq_data.src, arq_data.req.tag});
-    axi_req_o.ar.addr  = arq_data.req.addr;
-    axi_req_o.ar.len   = arq_data.req.len;
-    axi_req_o.ar.size  = arq_data.req.size;
-    axi_req_o.ar.burst = arq_data.req.burst;
-    axi_req_o.ar.lock  = arq_data.req.lock;
-    axi_req_o.ar.cache = arq_data.req.cache;
-    axi_req_o.ar.prot  = arq_data.req.prot;
-    axi_req_o.ar.qos   = arq_data.req.qos;
-    axi_req_o.ar.user  = arq_data.req.user;
+    axi_req_o.ar       = ax_from_req(arq_data);
   end
 
   // AW queue bypass: an AW that finds the queue empty is offered at once, so it reaches the
@@ -186,6 +197,7 @@ module ori_ni_si_issue #(
   assign w_fire = wq_valid && wq_ready;
   assign w_last_o = w_fire && wq_data.last;
   assign w_err_o = wq_data.err;
+  assign w_free_o = WFreeW'(WQDepth) - w_queue_level;
 
   // ------------------------------------------------------------------------------------------
   // Outstanding counts. A write slot is free when fewer than MaxOut writes are matched and

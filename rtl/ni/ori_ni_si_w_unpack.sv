@@ -1,47 +1,60 @@
 // ori_ni_si_w_unpack: W unpacker of the subordinate interface (VC1).
-// A W packet is matched to the oldest pending AW of its source (ori_ni_si_wstore). Its head
-// flit waits at the front of VC1 until that AW is in the store and, unless the AW carries the
-// discard mark, a write slot is free (slot_avail_i); then the head is taken and the AW popped
-// (pop_o; match_o for a write that will be issued). The burst length is the AW's.
-// After the head: strobe flits (partial set) into a strobe register, then n flits per beat,
-// low part first; a beat goes to beat_o with the last flit of its beat, one flit per cycle.
-// Errors: a poisoned part gives the beat WSTRB 0; a poisoned strobe flit zeroes its strobes; a
-// poisoned head zeroes every strobe of the burst (its flits are drained as beats); a packet
-// that ends early is completed with WSTRB 0 beats (state Fill); flits after the last beat are
-// drained to the tail. Any of these sets err on the last beat (B SLVERR) and pulses poison_o.
-// A discard-marked AW drains its W packet to the tail and issues nothing.
-// Latency: head taken in t, first beat (one flit per beat, full strobes) on beat_o in t+1.
-// Handshakes: ej valid/ready (ready low on the last flit of a beat until beat_ready_i).
+// A W head is compared with the oldest pending AW of its source (ori_ni_si_wstore) by write
+// sequence number, d = (W.wseq - AW.wseq) mod 16: d = 0 (or a poisoned head, whose wseq is
+// unknown) pairs them; d in 1..7 means the AW's W packet was lost: the AW is issued with len + 1
+// WSTRB 0 beats (state Fill, SLVERR) and the head stays; d in 8..15 means the W's AW was lost:
+// the W is drained. A head waits at the front of VC1 while its source has no pending AW; after
+// timeout_limit_i ticks of waiting (0: never), or at once for a source that is no MI, it is
+// drained. A discard-marked AW drains its W packet and issues nothing.
+// An AW is paired or filled only when a write slot is free (slot_avail_i) and the W queue has
+// room for its whole burst (w_free_i), so a beat is never refused and VC1 never waits on WREADY.
+// After the head: strobe flits (partial set) into a strobe register, then n flits per beat, low
+// part first; a beat goes to beat_o with the last flit of its beat, one flit per cycle.
+// Errors: a poisoned part or strobe flit zeroes its strobes, a poisoned head every strobe; an
+// early tail leads to Fill; flits after the last beat are drained. Each sets err on the last
+// beat (B SLVERR) and pulses poison_o; a drained W packet pulses discard_o.
+// Latency: head taken in t, first beat on beat_o in t+1. Handshake: ej valid/ready.
 `include "ori_assert.svh"
 
 module ori_ni_si_w_unpack #(
     parameter  ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
     parameter  type           ni_flit_t = logic,
     parameter  type           w_beat_t  = logic,
+    parameter  int unsigned   WQDepth   = ori_pkg::MaxBurstBeats + 2,  // W queue entries
     localparam int unsigned   NodeW     = ori_pkg::node_w(Cfg),
-    localparam int unsigned   BeatsW    = ori_pkg::BeatsW
+    localparam int unsigned   BeatsW    = ori_pkg::BeatsW,
+    localparam int unsigned   WseqW     = ori_pkg::WseqW,
+    localparam int unsigned   TimeoutW  = ori_pkg::TimeoutW,
+    localparam int unsigned   WFreeW    = $clog2(WQDepth + 1)
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     // VC1 ejection
-    input  logic                  ej_valid_i,
-    output logic                  ej_ready_o,
-    input  ni_flit_t              ej_flit_i,
+    input  logic                    ej_valid_i,
+    output logic                    ej_ready_o,
+    input  ni_flit_t                ej_flit_i,
     // Pending-write store: oldest AW of the head flit's source
-    output logic     [ NodeW-1:0] query_src_o,
-    input  logic                  query_avail_i,
-    input  logic     [BeatsW-1:0] query_len_i,
-    input  logic                  query_discard_i,
-    output logic                  pop_o,
-    // Write slots: match_o takes one
-    output logic                  match_o,
-    input  logic                  slot_avail_i,
+    output logic     [   NodeW-1:0] query_src_o,
+    input  logic                    query_src_mi_i,
+    input  logic                    query_avail_i,
+    input  logic     [  BeatsW-1:0] query_len_i,
+    input  logic     [   WseqW-1:0] query_wseq_i,
+    input  logic                    query_discard_i,
+    output logic                    pop_o,
+    // Write slots (match_o takes one) and free entries of the W queue
+    output logic                    match_o,
+    input  logic                    slot_avail_i,
+    input  logic     [  WFreeW-1:0] w_free_i,
+    // Timeout timebase: one-cycle tick, limit in ticks (0: off)
+    input  logic                    timeout_tick_i,
+    input  logic     [TimeoutW-1:0] timeout_limit_i,
     // W beats
-    output logic                  beat_valid_o,
-    input  logic                  beat_ready_i,
-    output w_beat_t               beat_o,
-    // Event: a burst was completed with SLVERR (poisoned or truncated packet)
-    output logic                  poison_o
+    output logic                    beat_valid_o,
+    input  logic                    beat_ready_i,
+    output w_beat_t                 beat_o,
+    // Events: a burst completed with SLVERR; a W packet drained without its AW
+    output logic                    poison_o,
+    output logic                    discard_o
 );
 
   localparam int unsigned TagW = ori_pkg::TagW;
@@ -61,11 +74,12 @@ module ori_ni_si_w_unpack #(
   `ORI_ASSERT_INIT(DataIsFlitMultiple, (DataW >= FlitW) && (DataW == FlitsPerBeat * FlitW))
   `ORI_ASSERT_INIT(FlitsPerBeatPow2, (FlitsPerBeat & (FlitsPerBeat - 1)) == 0)
   `ORI_ASSERT_INIT(StrbFitFlit, (BeatsPerStrbFlit >= 1) && (BeatsPerStrbFlit * StrbW == FlitW))
-  `ORI_ASSERT_INIT(HeadFitsFlit, 2 * TagW + 1 + UserW <= FlitW)
+  `ORI_ASSERT_INIT(HeadFitsFlit, TagW + BeatsW + 1 + WseqW + UserW <= FlitW)
 
   // W head flit payload, least significant field last.
   typedef struct packed {
     logic [UserW-1:0]  user;
+    logic [WseqW-1:0]  wseq;
     logic              partial;
     logic [BeatsW-1:0] beats_m1;
     logic [TagW-1:0]   tag;
@@ -75,7 +89,7 @@ module ori_ni_si_w_unpack #(
     StHead  = 3'd0,  // waiting for a head flit and its AW
     StStrb  = 3'd1,  // strobe flits
     StData  = 3'd2,  // beat flits
-    StFill  = 3'd3,  // packet ended early: WSTRB 0 beats up to the AW's length
+    StFill  = 3'd3,  // packet ended early, or lost: WSTRB 0 beats up to the AW's length
     StDrain = 3'd4   // flits up to the tail are dropped
   } state_e;
 
@@ -84,6 +98,22 @@ module ori_ni_si_w_unpack #(
   w_head_t                                 head;
   logic                                    take;
   logic                                    head_take;
+  logic                                    at_head;  // a head flit waits in StHead
+  logic    [         WseqW-1:0]            wseq_diff;
+  logic                                    seq_newer;  // d in 1..7: the AW's W was lost
+  logic                                    seq_older;  // d in 8..15: the W's AW was lost
+  logic                                    aw_ok;  // pending AW without the discard mark
+  logic                                    room;  // write slot and W queue room for len + 1
+  logic                                    hd_pair;
+  logic                                    hd_fill;
+  logic                                    hd_mark;
+  logic                                    hd_lost_aw;
+  logic                                    hd_orphan;
+  logic                                    wait_aw;
+  logic    [      TimeoutW-1:0]            wait_cnt_d;
+  logic    [      TimeoutW-1:0]            wait_cnt_q;
+  logic                                    expired_d;
+  logic                                    expired_q;
   logic    [        BeatsW-1:0]            len_q;
   logic    [        BeatsW-1:0]            beat_cnt_d;
   logic    [        BeatsW-1:0]            beat_cnt_q;
@@ -115,22 +145,57 @@ module ori_ni_si_w_unpack #(
   assign strb_last   = StrbIdxW'(len_q >> StrbShift);
   assign take        = ej_valid_i && ej_ready_o;
   assign head_take   = take && (state_q == StHead);
+  assign at_head     = ej_valid_i && (state_q == StHead);
   assign strb_flat   = strb_q;
 
   // ------------------------------------------------------------------------------------------
-  // Flit handshake and store pop
+  // Head decision. The sequence compare is a 4-bit subtract of the head's wseq and the side
+  // flop of the source's oldest AW; a poisoned head has no trusted wseq and is paired.
+  // ------------------------------------------------------------------------------------------
+  assign wseq_diff   = head.wseq - query_wseq_i;
+  assign seq_older   = wseq_diff[WseqW-1];
+  assign seq_newer   = !seq_older && (wseq_diff != '0);
+  assign aw_ok       = query_avail_i && !query_discard_i;
+  assign room        = slot_avail_i && (w_free_i > WFreeW'(query_len_i));
+
+  assign hd_pair     = aw_ok && room && (ej_flit_i.poison || (wseq_diff == '0));
+  assign hd_fill     = aw_ok && room && !ej_flit_i.poison && seq_newer;
+  assign hd_mark     = query_avail_i && query_discard_i;
+  assign hd_lost_aw  = aw_ok && !ej_flit_i.poison && seq_older;
+  assign hd_orphan   = !query_avail_i && (!query_src_mi_i || expired_q);
+
+  // ------------------------------------------------------------------------------------------
+  // Wait for a missing AW: ticks are counted while the head's source has no pending AW; the
+  // count restarts with every head. The limit compare is registered (expired_q), off the
+  // ej_ready path.
+  // ------------------------------------------------------------------------------------------
+  assign wait_aw     = at_head && !query_avail_i && query_src_mi_i;
+
+  always_comb begin : wait_next
+    wait_cnt_d = wait_cnt_q;
+    if (!wait_aw || head_take) begin
+      wait_cnt_d = '0;
+    end else if (timeout_tick_i && (wait_cnt_q != '1)) begin
+      wait_cnt_d = wait_cnt_q + 1'b1;
+    end
+    expired_d = wait_aw && !head_take && (timeout_limit_i != '0) && (wait_cnt_q >= timeout_limit_i);
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Flit handshake, store pop, slot and events
   // ------------------------------------------------------------------------------------------
   always_comb begin : ready_select
     unique case (state_q)
-      StHead:  ej_ready_o = query_avail_i && (query_discard_i || slot_avail_i);
+      StHead:  ej_ready_o = hd_pair || hd_mark || hd_lost_aw || hd_orphan;
       StData:  ej_ready_o = !last_part || beat_ready_i;
       StFill:  ej_ready_o = 1'b0;
       default: ej_ready_o = 1'b1;
     endcase
   end
 
-  assign pop_o   = head_take;
-  assign match_o = head_take && !query_discard_i;
+  assign pop_o     = at_head && (hd_pair || hd_fill || hd_mark);
+  assign match_o   = at_head && (hd_pair || hd_fill);
+  assign discard_o = at_head && (hd_lost_aw || hd_orphan);
 
   // ------------------------------------------------------------------------------------------
   // Beat output: a data beat with the last part of its flits, or a fill beat
@@ -170,12 +235,11 @@ module ori_ni_si_w_unpack #(
     state_d = state_q;
     unique case (state_q)
       StHead: begin
-        if (head_take) begin
-          if (query_discard_i) state_d = ej_flit_i.tail ? StHead : StDrain;
-          else if (ej_flit_i.tail) state_d = StFill;
-          else if (head.partial && !ej_flit_i.poison) state_d = StStrb;
-          else state_d = StData;
-        end
+        if (at_head && hd_fill) state_d = StFill;
+        else if (head_take && !hd_pair) state_d = ej_flit_i.tail ? StHead : StDrain;
+        else if (head_take && ej_flit_i.tail) state_d = StFill;
+        else if (head_take && head.partial && !ej_flit_i.poison) state_d = StStrb;
+        else if (head_take) state_d = StData;
       end
       StStrb: begin
         if (take && ej_flit_i.tail) state_d = StFill;
@@ -202,14 +266,14 @@ module ori_ni_si_w_unpack #(
     strb_idx_d    = strb_idx_q;
     err_d         = err_q;
     part_poison_d = part_poison_q;
-    if (head_take) begin
-      beat_cnt_d    = '0;
-      part_d        = '0;
-      strb_idx_d    = '0;
+    if (match_o) begin
+      beat_cnt_d = '0;
+      part_d = '0;
+      strb_idx_d = '0;
       part_poison_d = 1'b0;
-      // A poisoned head, a head that is also the tail, or a beat count that disagrees with
-      // the AW: the burst is answered SLVERR.
-      err_d         = ej_flit_i.poison || ej_flit_i.tail || (head.beats_m1 != query_len_i);
+      // A lost W packet, a poisoned head, a head that is also the tail, or a beat count that
+      // disagrees with the AW: the burst is answered SLVERR.
+      err_d = hd_fill || ej_flit_i.poison || ej_flit_i.tail || (head.beats_m1 != query_len_i);
     end else if (state_q == StStrb && take) begin
       strb_idx_d = strb_idx_q + 1'b1;
       err_d      = err_q || ej_flit_i.poison || ej_flit_i.tail;
@@ -231,6 +295,8 @@ module ori_ni_si_w_unpack #(
       strb_idx_q    <= '0;
       err_q         <= 1'b0;
       part_poison_q <= 1'b0;
+      wait_cnt_q    <= '0;
+      expired_q     <= 1'b0;
     end else begin
       state_q       <= state_d;
       beat_cnt_q    <= beat_cnt_d;
@@ -238,18 +304,20 @@ module ori_ni_si_w_unpack #(
       strb_idx_q    <= strb_idx_d;
       err_q         <= err_d;
       part_poison_q <= part_poison_d;
+      wait_cnt_q    <= wait_cnt_d;
+      expired_q     <= expired_d;
     end
   end
 
   // ------------------------------------------------------------------------------------------
-  // Burst fields (datapath, loaded with the head)
+  // Burst fields (datapath, loaded when an AW is paired or filled)
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin : burst_reg
-    if (head_take) begin
+    if (match_o) begin
       len_q       <= query_len_i;
       partial_q   <= head.partial && !ej_flit_i.poison;
       zero_strb_q <= ej_flit_i.poison;
-      user_q      <= ej_flit_i.poison ? '0 : head.user;
+      user_q      <= (ej_flit_i.poison || hd_fill) ? '0 : head.user;
     end
   end
 
@@ -283,6 +351,10 @@ module ori_ni_si_w_unpack #(
               (ej_valid_i && state_q inside {StStrb, StData, StDrain}) |-> !ej_flit_i.head, clk_i,
               rst_ni)
   `ORI_ASSERT(BeatHeldStable, (beat_valid_o && !beat_ready_i) |=> beat_valid_o, clk_i, rst_ni)
+  // Room for the whole burst was reserved when its AW was paired: no beat waits on WREADY.
+  `ORI_ASSERT(BeatRoomReserved, beat_valid_o |-> beat_ready_i, clk_i, rst_ni)
   `ORI_ASSERT(StateLegal, state_q inside {StHead, StStrb, StData, StFill, StDrain}, clk_i, rst_ni)
+  `ORI_ASSERT(HeadOneCase, at_head |-> $onehot0({hd_pair, hd_fill, hd_mark, hd_lost_aw, hd_orphan}),
+              clk_i, rst_ni)
 
 endmodule

@@ -3,14 +3,15 @@
 // fill: an MI never has more AWs outstanding than that. All FIFOs share one array addressed
 // {source index, slot}; per-source write pointer, read pointer and count are flops.
 // The array holds the request fields: an ori_tech_ram_2p when it exceeds 4,096 bits, flops
-// otherwise (same one-cycle read latency). Beside it, in flops, each slot keeps AxLEN[3:0] and
-// the discard mark, so that the W unpacker sees them for the oldest AW of any source without
-// a RAM access.
-// Push: push_i writes at the source's write pointer (never refused). Query: combinational for
-// query_src_i (count != 0, len and discard of its oldest entry). Pop: pop_i removes that entry;
-// a non-discarded entry appears on aw_valid_o / aw_o in the next cycle for one cycle.
+// otherwise (same one-cycle read latency). Beside it, in flops, each slot keeps AxLEN[3:0], the
+// write sequence number and the discard mark, so that the W unpacker sees them for the oldest
+// AW of any source without a RAM access.
+// Push: push_i writes at the source's write pointer (never refused); a push whose source is
+// not a manager interface (a header corrupted past SECDED) is dropped and pulses push_drop_o.
+// Query: combinational for query_src_i. Pop: pop_i removes that source's oldest entry; a
+// non-discarded entry appears on aw_valid_o / aw_o in the next cycle for one cycle.
 // A slot is read at least one cycle after it was written (count is a register), so the RAM
-// never reads the word it writes in the same cycle.
+// never reads the word it writes in the same cycle (assertion NoReadOfWrittenWord).
 `include "ori_assert.svh"
 
 module ori_ni_si_wstore #(
@@ -18,18 +19,23 @@ module ori_ni_si_wstore #(
     parameter  type           req_t     = logic,
     parameter  type           src_req_t = logic,
     localparam int unsigned   NodeW     = ori_pkg::node_w(Cfg),
-    localparam int unsigned   BeatsW    = ori_pkg::BeatsW
+    localparam int unsigned   BeatsW    = ori_pkg::BeatsW,
+    localparam int unsigned   WseqW     = ori_pkg::WseqW
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     // Push from the request unpacker
     input  logic                  push_i,
     input  src_req_t              push_data_i,
+    input  logic     [ WseqW-1:0] push_wseq_i,
     input  logic                  push_discard_i,
+    output logic                  push_drop_o,
     // Oldest entry of a source, for the W unpacker
     input  logic     [ NodeW-1:0] query_src_i,
+    output logic                  query_src_mi_o,
     output logic                  query_avail_o,
     output logic     [BeatsW-1:0] query_len_o,
+    output logic     [ WseqW-1:0] query_wseq_o,
     output logic                  query_discard_o,
     // Pop of the queried source's oldest entry
     input  logic                  pop_i,
@@ -54,6 +60,7 @@ module ori_ni_si_wstore #(
 
   typedef struct packed {
     logic [BeatsW-1:0] len;
+    logic [WseqW-1:0]  wseq;
     logic              discard;
   } side_t;
 
@@ -81,6 +88,7 @@ module ori_ni_si_wstore #(
   `ORI_ASSERT_INIT(HasSources, NumSrc >= 1)
   `ORI_ASSERT_INIT(WordsAddressable, Words <= (1 << AddrW))
 
+  logic                               push_ok;
   logic  [SrcIdxW-1:0]                push_idx;
   logic  [SrcIdxW-1:0]                query_idx;
   logic  [ NumSrc-1:0][    SlotW-1:0] wr_ptr_d;
@@ -103,14 +111,19 @@ module ori_ni_si_wstore #(
 
   assign push_idx        = SrcIdx[push_data_i.src];
   assign query_idx       = SrcIdx[query_src_i];
+  // SrcIdx maps a router without an MI to another source's FIFO: such a push is dropped.
+  assign push_ok         = push_i && SrcIsMi[push_data_i.src];
+  assign push_drop_o     = push_i && !SrcIsMi[push_data_i.src];
 
   // ------------------------------------------------------------------------------------------
   // Query: oldest entry of the queried source
   // ------------------------------------------------------------------------------------------
   assign query_rd_ptr    = rd_ptr_q[query_idx];
   assign query_side      = side_q[query_idx][query_rd_ptr];
+  assign query_src_mi_o  = SrcIsMi[query_src_i];
   assign query_avail_o   = (count_q[query_idx] != '0) && SrcIsMi[query_src_i];
   assign query_len_o     = query_side.len;
+  assign query_wseq_o    = query_side.wseq;
   assign query_discard_o = query_side.discard;
 
   // ------------------------------------------------------------------------------------------
@@ -123,7 +136,7 @@ module ori_ni_si_wstore #(
     for (int unsigned s = 0; s < NumSrc; s++) begin
       logic push_s;
       logic pop_s;
-      push_s = push_i && (push_idx == SrcIdxW'(s));
+      push_s = push_ok && (push_idx == SrcIdxW'(s));
       pop_s  = pop_i && (query_idx == SrcIdxW'(s));
       if (push_s) wr_ptr_d[s] = (wr_ptr_q[s] == LastSlot) ? '0 : wr_ptr_q[s] + 1'b1;
       if (pop_s) rd_ptr_d[s] = (rd_ptr_q[s] == LastSlot) ? '0 : rd_ptr_q[s] + 1'b1;
@@ -145,12 +158,17 @@ module ori_ni_si_wstore #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Side flops: AxLEN[3:0] and discard mark per slot (datapath, written on push)
+  // Side flops: AxLEN[3:0], write sequence number and discard mark per slot (datapath, written
+  // on push)
   // ------------------------------------------------------------------------------------------
-  assign push_side = '{len: push_data_i.req.len[BeatsW-1:0], discard: push_discard_i};
+  assign push_side = '{
+          len: push_data_i.req.len[BeatsW-1:0],
+          wseq: push_wseq_i,
+          discard: push_discard_i
+      };
 
   always_ff @(posedge clk_i) begin : side_reg
-    if (push_i) begin
+    if (push_ok) begin
       side_q[push_idx][wr_ptr_q[push_idx]] <= push_side;
     end
   end
@@ -160,7 +178,7 @@ module ori_ni_si_wstore #(
   // ------------------------------------------------------------------------------------------
   assign wr_addr = {push_idx, wr_ptr_q[push_idx]};
   assign rd_addr = {query_idx, query_rd_ptr};
-  assign ram_wr  = push_i && !push_discard_i;
+  assign ram_wr  = push_ok && !push_discard_i;
   assign ram_rd  = pop_i && !query_discard_o;
 
   if (UseRam) begin : g_ram
@@ -218,9 +236,11 @@ module ori_ni_si_wstore #(
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  `ORI_ASSERT(PushFromManager, push_i |-> SrcIsMi[push_data_i.src], clk_i, rst_ni)
-  `ORI_ASSERT(NoOverflow, push_i |-> (count_q[push_idx] != FullCount), clk_i, rst_ni)
+  `ORI_ASSERT(NoOverflow, push_ok |-> (count_q[push_idx] != FullCount), clk_i, rst_ni)
   `ORI_ASSERT(NoPopWhenEmpty, pop_i |-> query_avail_o, clk_i, rst_ni)
   `ORI_ASSERT(LenInRange, ram_wr |-> (push_data_i.req.len[7:BeatsW] == '0), clk_i, rst_ni)
+  // The 2p RAM model returns the old word on a same-address read and write; the count register
+  // keeps a slot from being read in its write cycle, so that case never arises.
+  `ORI_ASSERT(NoReadOfWrittenWord, (ram_wr && ram_rd) |-> (wr_addr != rd_addr), clk_i, rst_ni)
 
 endmodule

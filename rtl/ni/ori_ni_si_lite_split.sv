@@ -1,0 +1,201 @@
+// ori_ni_si_lite_split: burst splitter of one direction (AW or AR) of the AXI4-Lite conversion
+// at the subordinate interface. A burst of the core (ax_valid_i / ax_ready_o) is split into
+// len + 1 single transfers with the INCR, WRAP or FIXED address sequence (next address within
+// the 4 KiB page: an INCR burst never crosses it, a WRAP region is at most 2 KiB), offered on
+// lite_valid_o / lite_ready_i. At most Cfg.si_outstanding transfers are outstanding at the Lite
+// port: a transfer counts from its address handshake until rsp_done_i (its B, or its R beat).
+// An order FIFO of {ID, len} per burst, written as the burst is taken, names the burst that
+// the next responses belong to (AXI4-Lite answers in order); ord_pop_i removes its front.
+// Latency: a burst taken in t offers its first transfer in t+1, then one per cycle; the next
+// burst is taken in the cycle of the previous one's last transfer handshake.
+`include "ori_assert.svh"
+
+module ori_ni_si_lite_split #(
+    parameter  ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
+    parameter  type           ax_chan_t = logic,                 // AW or AR of the AXI bundle
+    localparam int unsigned   AddrW     = Cfg.axi_addr_w,
+    localparam int unsigned   IdW       = Cfg.axi_id_w,
+    localparam int unsigned   BeatsW    = ori_pkg::BeatsW,
+    localparam int unsigned   ProtW     = ori_pkg::AxiProtW
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    // Bursts from the SI core
+    input  logic                  ax_valid_i,
+    output logic                  ax_ready_o,
+    input  ax_chan_t              ax_i,
+    // Single transfers toward the AXI4-Lite port
+    output logic                  lite_valid_o,
+    input  logic                  lite_ready_i,
+    output logic     [ AddrW-1:0] lite_addr_o,
+    output logic     [ ProtW-1:0] lite_prot_o,
+    // One transfer answered at the Lite port
+    input  logic                  rsp_done_i,
+    // Order FIFO front: the burst of the next response
+    output logic                  ord_valid_o,
+    output logic     [   IdW-1:0] ord_id_o,
+    output logic     [BeatsW-1:0] ord_len_o,
+    input  logic                  ord_pop_i
+);
+
+  localparam int unsigned PageW = 12;  // 4 KiB
+  localparam int unsigned SizeW = ori_pkg::AxiSizeW;
+  localparam int unsigned BurstW = ori_pkg::AxiBurstW;
+  localparam int unsigned OrderDepth = Cfg.si_outstanding;
+  localparam int unsigned MaxOut = Cfg.si_outstanding;
+  localparam int unsigned OutW = $clog2(MaxOut + 1);
+  localparam logic [OutW-1:0] MaxOutCnt = OutW'(MaxOut);
+
+  `ORI_ASSERT_INIT(AddrHoldsPage, AddrW > PageW)
+
+  typedef struct packed {
+    logic [IdW-1:0]    id;
+    logic [BeatsW-1:0] len;
+  } order_t;
+
+  // Burst in progress: current address and the fields of its address sequence.
+  typedef struct packed {
+    logic [AddrW-1:0]  addr;
+    logic [BeatsW-1:0] len;
+    logic [SizeW-1:0]  size;
+    logic [BurstW-1:0] burst;
+    logic [ProtW-1:0]  prot;
+  } split_t;
+
+  // Address of the next transfer of a burst (AXI4 address sequence), within the 4 KiB page.
+  function automatic logic [AddrW-1:0] next_addr(
+      input logic [AddrW-1:0] addr, input logic [BeatsW-1:0] len, input logic [SizeW-1:0] size,
+      input logic [BurstW-1:0] burst);
+    logic [PageW-1:0] step;
+    logic [PageW-1:0] wrap_mask;
+    logic [PageW-1:0] incr;
+    logic [PageW-1:0] low;
+    step      = PageW'(1) << size;
+    wrap_mask = ((PageW'(len) + PageW'(1)) << size) - PageW'(1);
+    incr      = (addr[PageW-1:0] & ~(step - PageW'(1))) + step;
+    unique case (burst)
+      ori_pkg::AxiBurstFixed: low = addr[PageW-1:0];
+      ori_pkg::AxiBurstWrap:  low = (addr[PageW-1:0] & ~wrap_mask) | (incr & wrap_mask);
+      default:                low = incr;
+    endcase
+    return {addr[AddrW-1:PageW], low};
+  endfunction
+
+  logic                busy_d;
+  logic                busy_q;
+  split_t              cur_d;
+  split_t              cur_q;
+  logic   [BeatsW-1:0] cnt_d;
+  logic   [BeatsW-1:0] cnt_q;
+  logic   [  OutW-1:0] out_d;
+  logic   [  OutW-1:0] out_q;
+  logic                take;
+  logic                sub_fire;
+  logic                done;
+  logic                ord_wr_ready;
+  order_t              ord_push;
+  order_t              ord_front;
+
+  // A transfer is offered only below the outstanding limit; the count rises only with a
+  // handshake, so a valid once raised stays until its handshake.
+  assign lite_valid_o = busy_q && (out_q != MaxOutCnt);
+  assign lite_addr_o  = cur_q.addr;
+  assign lite_prot_o  = cur_q.prot;
+  assign sub_fire     = lite_valid_o && lite_ready_i;
+  assign done         = sub_fire && (cnt_q == cur_q.len);
+  assign ax_ready_o   = (!busy_q || done) && ord_wr_ready;
+  assign take         = ax_valid_i && ax_ready_o;
+
+  // ------------------------------------------------------------------------------------------
+  // Split state
+  // ------------------------------------------------------------------------------------------
+  always_comb begin : split_next
+    busy_d = busy_q;
+    cur_d  = cur_q;
+    cnt_d  = cnt_q;
+    if (take) begin
+      busy_d = 1'b1;
+      cnt_d = '0;
+      cur_d = '{
+          addr: ax_i.addr,
+          len: ax_i.len[BeatsW-1:0],
+          size: ax_i.size,
+          burst: ax_i.burst,
+          prot: ax_i.prot
+      };
+    end else if (done) begin
+      busy_d = 1'b0;
+    end else if (sub_fire) begin
+      cnt_d      = cnt_q + 1'b1;
+      cur_d.addr = next_addr(cur_q.addr, cur_q.len, cur_q.size, cur_q.burst);
+    end
+  end
+
+  always_comb begin : out_next
+    out_d = out_q;
+    if (sub_fire && !rsp_done_i) out_d = out_q + 1'b1;
+    if (rsp_done_i && !sub_fire) out_d = out_q - 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_reg
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      cnt_q  <= '0;
+      out_q  <= '0;
+    end else begin
+      busy_q <= busy_d;
+      cnt_q  <= cnt_d;
+      out_q  <= out_d;
+    end
+  end
+
+  // Current transfer (datapath, written on a take or a transfer).
+  always_ff @(posedge clk_i) begin : cur_reg
+    if (take || sub_fire) cur_q <= cur_d;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Order FIFO
+  // ------------------------------------------------------------------------------------------
+  assign ord_push = '{id: ax_i.id, len: ax_i.len[BeatsW-1:0]};
+
+  logic [$clog2(OrderDepth+1)-1:0] unused_order_level;
+
+  ori_fifo #(
+      .Depth (OrderDepth),
+      .data_t(order_t)
+  ) u_order (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clr_i     (1'b0),
+      .wr_valid_i(take),
+      .wr_ready_o(ord_wr_ready),
+      .wr_data_i (ord_push),
+      .rd_valid_o(ord_valid_o),
+      .rd_ready_i(ord_pop_i),
+      .rd_data_o (ord_front),
+      .level_o   (unused_order_level)
+  );
+
+  assign ord_id_o  = ord_front.id;
+  assign ord_len_o = ord_front.len;
+
+  localparam int unsigned LenW = ori_pkg::AxiLenW;
+
+  logic unused_fields;
+  assign unused_fields = ^{ax_i.len[LenW-1:BeatsW], ax_i.lock, ax_i.cache, ax_i.qos, ax_i.region,
+                           ax_i.user};
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  `ORI_ASSERT(LenInRange, ax_valid_i |-> (ax_i.len[ori_pkg::AxiLenW-1:BeatsW] == '0), clk_i, rst_ni)
+  // AXI answers a transfer only after its address handshake, never in the same cycle.
+  `ORI_ASSERT(RspHasTransfer, rsp_done_i |-> (out_q != '0), clk_i, rst_ni)
+  `ORI_ASSERT(OutInRange, out_q <= MaxOutCnt, clk_i, rst_ni)
+  `ORI_ASSERT(OrdPopHasEntry, ord_pop_i |-> ord_valid_o, clk_i, rst_ni)
+  `ORI_ASSERT(LiteValidStable, (lite_valid_o && !lite_ready_i) |=> lite_valid_o, clk_i, rst_ni)
+  `ORI_ASSERT(LiteAddrStable, (lite_valid_o && !lite_ready_i) |=> ($stable(lite_addr_o) && $stable
+                              (lite_prot_o)), clk_i, rst_ni)
+
+endmodule
