@@ -34,7 +34,10 @@ mesh router's West port). A port without a neighbour or endpoint is absent in th
      output ori_pkg::node_rsp_t   [NumRouters-1:0]       node_rsp_o,
      // Error events, per router and input port
      output ori_pkg::err_evt_t    [NumRouters-1:0][NumPorts-1:0] hdr_err_o,
-     output ori_pkg::err_evt_t    [NumRouters-1:0][NumPorts-1:0] pl_err_o
+     output ori_pkg::err_evt_t    [NumRouters-1:0][NumPorts-1:0] pl_err_o,
+     // Error injection, per router and output port
+     input  ori_pkg::inj_t        [NumRouters-1:0][NumPorts-1:0] inj_i,
+     output logic                 [NumRouters-1:0][NumPorts-1:0] inj_fire_o
    );
 
 ``NumEp = ori_pkg::num_ep(Cfg)``, ``NumRouters = ori_pkg::num_routers(Cfg)``. The network adds no
@@ -74,7 +77,10 @@ The single boundary between a network interface's packer and unpacker and the ne
      output link_bwd_t                              in_bwd_o,
      // Error events of the ejection port
      output ori_pkg::err_evt_t                      hdr_err_o,
-     output ori_pkg::err_evt_t                      pl_err_o
+     output ori_pkg::err_evt_t                      pl_err_o,
+     // Error injection on the injection link register (reliability specification)
+     input  ori_pkg::inj_t                          inj_i,
+     output logic                                   inj_fire_o
    );
 
 Injection:

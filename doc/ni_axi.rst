@@ -257,14 +257,14 @@ An AXI4 manager port facing a subordinate.
   R beats are collected in the R buffer (two whole bursts) and sent as R packets; an RRESP
   change inside a burst starts a new packet.
 * Writes: AWs always drain from VC2 into the pending-write store, one FIFO per source sized to
-  the MI outstanding limit, so it cannot fill (through ``ori_tech_ram_1p`` where it exceeds
-  4,096 bits: ``ori_tech_ram_2p``, which the flow maps to the platform's register-file macro,
-  one read and one write port). Per source, W packets arrive in AW order; a W packet is matched to the oldest
+  the MI outstanding limit, so it cannot fill (in ``ori_tech_ram_2p`` where it exceeds 4,096
+  bits; the flow maps it to the platform's register-file macro, one read and one write port). Per source, W packets arrive in AW order; a W packet is matched to the oldest
   pending AW of its source. A W packet whose AW has not arrived yet is held at the head of the
   VC1 ejection buffer until it arrives, which it must, since VC2 always drains. The AW is issued
   (within 16 outstanding writes) when its W packet is at hand, and its beats follow.
 * The SI takes a W packet's head from VC1 only when its W buffer has room for the whole burst,
-  so a subordinate that holds WREADY low never holds VC1 in the network.
+  so a W packet, once its head is taken, drains from the network at one flit per cycle; W
+  packets behind it wait in the network while the subordinate withholds WREADY.
 * A poisoned W beat is written with WSTRB 0 and the B is SLVERR. A truncated W packet is
   completed with WSTRB 0 beats. An AW whose head flit is poisoned leaves a discard mark in its
   source's pending-write store, so its W packet is drained; the manager side is resolved by

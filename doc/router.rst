@@ -32,7 +32,10 @@ Parameters and ports
      output ori_pkg::node_rsp_t                       node_rsp_o,
      // Error events, per input port
      output ori_pkg::err_evt_t  [NumPorts-1:0]        hdr_err_o,
-     output ori_pkg::err_evt_t  [NumPorts-1:0]        pl_err_o
+     output ori_pkg::err_evt_t  [NumPorts-1:0]        pl_err_o,
+     // Error injection per output port (reliability specification)
+     input  ori_pkg::inj_t      [NumPorts-1:0]        inj_i,
+     output logic               [NumPorts-1:0]        inj_fire_o
    );
 
 Ports are ``ori_pkg::port_e``: Local 0, North 1 (+y), East 2 (+x), South 3, West 4. A port is

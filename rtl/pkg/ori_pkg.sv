@@ -367,10 +367,23 @@ package ori_pkg;
     logic                 rsp;    // 0 request, 1 response
     logic                 write;
     logic                 err;    // response: unmapped address or no node
+    logic                 tag;    // master's access tag, echoed in the response
     logic [MaxNodeW-1:0]  node;   // router index of the stop
     logic [NodeAddrW-1:0] addr;
     logic [NodeDataW-1:0] data;   // write data, or read data in a response
   } chain_t;
+
+  // Error injection at an output link register (reliability specification): flip the masked
+  // codeword bits of the next flit (or every flit) of VC vc while arm is set.
+  localparam int unsigned InjHdrMaskW = 32;
+  localparam int unsigned InjPlMaskW = 128;
+
+  typedef struct packed {
+    logic                   arm;
+    logic [1:0]             vc;
+    logic [InjHdrMaskW-1:0] hdr_mask;  // header codeword bits, {hdr_chk, hdr}
+    logic [InjPlMaskW-1:0]  pl_mask;   // payload codeword bits, {pl_chk, payload}
+  } inj_t;
 
   // Router node registers: route table entry (dest, phase) at RouteTblBase + 4*(2*dest+phase).
   // Write data [3:0] = {valid, port}; [8] set stores the entry with inverted parity
