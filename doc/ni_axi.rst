@@ -313,17 +313,22 @@ Modules
 =========================  =====================================================================
 module                     function
 =========================  =====================================================================
-``ori_ni_mi``              top: AXI4-Lite field mapping, issue stage, wiring, event pulses
-``ori_ni_mi_req_front``    per direction a two-entry AXI queue and the registered decode stage
-``ori_ni_mi_decode``       16 address regions, two parallel lookup ports, node registers
+``ori_ni_mi``              top: issue stage, wiring
+``ori_ni_mi_req_front``    AXI4-Lite field mapping, per direction a two-entry AXI queue with
+                           the region match vector and burst check, the registered decode stage
+``ori_ni_mi_decode``       16 address regions: compare ports, select ports, node registers
 ``ori_ni_mi_check``        burst legality, combinational
 ``ori_ni_mi_tags``         tag table and outstanding table
-``ori_ni_mi_req_pack``     request queue and VC2 serializer
+``ori_ni_mi_timeout``      per-slot tick counts, expiry, drop marks, hold of a timed-out tag
+``ori_ni_mi_req_pack``     write sequence counters, request queue and VC2 serializer
 ``ori_ni_mi_wbuf``         W buffer of 16 beats with segment bookkeeping
 ``ori_ni_mi_w_pack``       W order queue and VC1 packer, WLAST mismatch handling
-``ori_ni_mi_local_rsp``    local DECERR and SLVERR responses
-``ori_ni_mi_rsp_unpack``   VC0 unpacker: B and R, poison, truncated and unattributable packets
-``ori_ni_mi_rsp_merge``    merge with the local responses, ID lookup, B and R output queues
+``ori_ni_mi_local_rsp``    local DECERR and SLVERR responses, timeout answers
+``ori_ni_mi_rsp_merge``    response path: unpacker, merge with the local responses, ID lookup
+``ori_ni_mi_rsp_unpack``   VC0 unpacker: B and R, poison, truncated, unattributable and late
+                           packets
+``ori_ni_mi_rsp_queue``    two-input round robin and two-entry output queue (B and R)
+``ori_ni_mi_events``       event pulses with saturating pending counts
 =========================  =====================================================================
 
 Request path
@@ -331,13 +336,18 @@ Request path
 
 * AXI queue: an ``ori_fifo`` of two entries per direction; AxREADY is its not-full flag, a
   register. AxREGION is dropped. With ``Lite = 1`` the entry is written with ID 0, AxLEN 0,
-  AxSIZE ``log2(StrbW)`` and INCR.
-* Decode stage: the queue front goes through the region compare (per region
-  ``base <= addr <= limit`` and ``enable``; a priority select gives the lowest matching index)
-  and the burst check, and the result is registered with the request as ``{request, dest,
-  local, resp}``. A request that fails the burst check is local with SLVERR, also where its
-  address misses; otherwise a miss is local with DECERR. The decode register reloads in the
-  cycle its request issues, so one request per cycle and direction passes.
+  AxSIZE ``log2(StrbW)`` and INCR. The region compare (per region ``base <= addr <= limit``
+  and ``enable``) and the burst check run on the request as it enters the queue; the entry
+  stores the 16-bit match vector and the illegal flag with the request. The driver reprograms
+  regions only while the MI is quiet, so a stored vector is never stale.
+* Decode stage: a priority select of the queue front's match vector gives the lowest matching
+  region and its destination, registered with the request as ``{request, dest, local, resp}``.
+  A request that fails the burst check is local with SLVERR, also where its address misses;
+  otherwise a miss is local with DECERR. The decode register reloads in the cycle its request
+  issues, so one request per cycle and direction passes.
+* A region write whose destination is not an SI (a constant table of ``ori_pkg::is_si`` over
+  ``Cfg.ep``) answers ``err``; an elaboration check requires the same of every enabled reset
+  region.
 * Issue stage: both decoded requests are looked up in the tag table in parallel. A direction
   may issue when a slot is free, its (direction, ID) has no active tag toward another
   destination (the local responder counts as a destination of its own), and its next queue
@@ -347,6 +357,11 @@ Request path
   behind it is full, and later requests of that direction wait behind it.
 * Zero-load latency: an AW or AR accepted in cycle ``t`` is in the decode register in ``t+2``,
   issues in ``t+2`` and its first flit is offered to the flit port in ``t+3``.
+* Write sequence numbers: the request packer keeps a 4-bit counter per destination router; an
+  AW issued toward the network takes its destination's value, which goes into the AW request
+  (after ``addr``) and into the AW's W order entry (for the W head), and increments it. A
+  locally answered AW takes no number. An AR is 63 bits (one flit on the edge fabric, two on
+  the hub), an AW 67 (two and three); the serializer sends the type's flit count.
 
 Tag and outstanding tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -359,10 +374,9 @@ Tag and outstanding tables
   another destination is a conflict, no hit takes the lowest free tag. A free tag always
   exists while a slot is free, since each active tag holds at least one slot.
 * Outstanding table, ``Cfg.mi_outstanding`` slots: valid (reset), direction, tag, sequence,
-  ``len``, a W error bit and an 8-bit timer field. The timer field is written zero at
-  allocation and not advanced: it is reserved for the timeout of the reliability
-  specification, which is not implemented in this unit. A transaction takes the lowest free
-  slot and the sequence ``head + count`` of its tag.
+  ``len`` and a W error bit. A transaction takes the lowest free slot and the sequence
+  ``head + count`` of its tag. A slot is the oldest of its tag when its sequence equals the
+  tag's head sequence (one comparator per slot); the timeout unit reads that flag.
 * Completion: responses of one tag complete in order, so a completion of tag ``t`` frees the
   slot whose tag is ``t`` and whose sequence is the tag's head sequence (one comparator per
   slot), decrements the count and advances the head. Two completion ports per cycle (one B,
@@ -393,8 +407,16 @@ Write path
   then ``len + 1`` beats of ``DataW / FlitW`` flits. After an early WLAST the remaining beats
   are sent as zero data (their strobes are zero). Without WLAST at beat ``len + 1`` the packer
   drops the following beats up to WLAST. A mismatch sets the W error bit of the transaction's
-  slot at the head flit and pulses ``proto_err``; its B is then answered SLVERR. The next
-  burst's head flit follows the previous tail in the next cycle.
+  slot at the head flit and pulses ``proto_err``; its B is then answered SLVERR. The head flit
+  carries ``{tag, beats_m1, partial, wseq, user}``.
+* Beat register: each beat is taken from the W buffer into a register with the flit before its
+  first flit (the head flit, the last strobe flit, or the last flit of the previous beat), and
+  its flits are sent from the register. So the last beat of a burst leaves the buffer one cycle
+  before the tail flit, the W buffer takes the next burst's 16th beat in the tail cycle (its
+  ready is a registered not-full flag), and the next burst is complete when the tail has gone:
+  its head flit follows the tail in the next cycle. Without the register the 16-entry buffer
+  held only 15 beats of the next burst at that point, which cost one idle cycle per packet.
+* The tail flit of a network write marks its slot for the timeout (the W data have left).
 * Local writes: the packer takes the beats up to WLAST and pushes ``{tag, resp}`` into the local
   responder with the last beat, so the local B follows the last W beat. A local write whose
   WLAST is not at beat ``len + 1`` pulses ``proto_err`` and keeps its DECERR or SLVERR.
@@ -402,16 +424,21 @@ Write path
 Response path
 ~~~~~~~~~~~~~
 
-* Unpacker (VC0): a B must be a single flit whose tag is active for a network write; its poison
-  answers SLVERR. An R head must be unpoisoned and name an active network read tag; its
+* Unpacker (VC0, inside ``ori_ni_mi_rsp_merge``): a B must be a single unpoisoned flit whose
+  tag is active for a network write; a poisoned B is discarded (``discard``) and its write is
+  resolved by the timeout. An R head must be unpoisoned and name an active network read tag; its
   ``resp``, ``beats_m1``, ``last`` and ``user`` are registered and the beats follow, one R beat
   per beat flit (combinational from the ejection channel; the low parts are registered when a
   beat spans several flits). A poisoned beat flit makes its beat SLVERR. A tail before the
   announced beats are complete ends the packet: the remaining beats are generated with SLVERR
   and zero data, RLAST in place. A packet with a poisoned head, an inactive or mismatched tag
   or a stray non-head flit is drained to its tail and pulses ``discard``; flits after the
-  announced beats are drained the same way. ``poison_rsp`` pulses once per poisoned B and once
-  per R packet with a poisoned or missing beat.
+  announced beats are drained the same way. ``poison_rsp`` pulses once per R packet with a
+  poisoned or missing beat.
+* Late responses: a clean head whose tag has a drop mark is drained; a B, or an R packet with
+  ``last``, uses one mark and pulses ``late_drop`` (once per dropped response). A clean head of
+  a tag on hold waits at the front of VC0 until the hold clears. ``tag_busy`` names the tag of
+  the head at the front of VC0 and of the R packet in progress.
 * Merge: B from the network and from the local responder by round robin per response; R by
   round robin per packet (a network R packet or a local burst keeps the channel to its final
   beat). The AXI ID is read from the tag table by tag; the B response becomes SLVERR when the
@@ -424,21 +451,54 @@ Response path
 * VC1 and VC2 carry nothing toward an MI; a flit that arrives there is taken and a head pulses
   ``discard``. Nothing is injected on VC0.
 
+Timeout unit
+~~~~~~~~~~~~
+
+* Per slot a 16-bit tick counter, cleared at allocation, incremented on ``timeout_tick_i`` and
+  saturating; the expiry ``count >= timeout_limit_i`` (limit not 0) is registered. A network
+  read is armed at allocation, a network write at its W packet's tail flit, so a timed-out
+  write's B never precedes its W data; a write whose W data the manager never sends does not
+  time out. Local transactions are never armed.
+* A slot may time out when it is valid, armed, expired, not yet answered, the oldest of its tag,
+  and its tag is not busy at the unpacker (no head of that tag at the front of VC0, no R packet
+  of it in progress), and the answer register is free. The lowest such slot is taken (16 parallel
+  conditions and a prefix-OR select, no serial search); at most one per cycle.
+* Taking it: the answer register is loaded with ``{read, tag, len}``; a read's ``len`` is what
+  the network has not delivered (a per-tag count of network R beats already in the AXI queue
+  for the oldest read of the tag). The register pushes into the local responder with priority
+  over the issue stage and the W packer, which see ready low in that cycle. The tag gets a drop
+  mark (a 5-bit saturating count per tag) and a hold; ``timeout`` pulses.
+* Hold: network responses of the tag wait (after a late one has used the mark) until the local
+  answer enters its output queue, which completes the slot through the normal completion ports
+  and frees the slot and, with the last one, the tag. So the answer keeps its place in the tag's
+  response order, and a timeout cannot coincide with a network response of its tag.
+* Drop marks: a per-tag age counter restarts at each new mark and counts ticks while marks
+  remain; when it reaches the limit, all marks of the tag are retired (each is then at least one
+  limit old). A tag that keeps timing out against a destination that never answers saturates
+  its count, which only delays the retirement.
+* Latency: an expiry at a tick is taken one cycle later; the answer is offered to the local
+  responder the cycle after that.
+
 Events
 ~~~~~~
 
-Two sources of one ``ni_evt_t`` kind in one cycle (illegal burst at issue and WLAST mismatch in
-the W packer; discards on VC0, VC1 and VC2) are held in a 4-bit pending count per kind and
-pulsed in the following cycles, so every event reaches the counters.
+``ori_ni_mi_events``: two or three sources of one ``ni_evt_t`` kind in one cycle (illegal burst
+at issue and WLAST mismatch in the W packer; discards on VC0, VC1 and VC2) are held in a 4-bit
+pending count per kind and pulsed in the following cycles, one per cycle, so every event reaches
+the counters. The count saturates at ``PendMax`` = 15; only more than 15 cycles in a row with
+two or more sources of one kind (sustained stray traffic) lose events.
 
 Throughput
 ~~~~~~~~~~
 
 * Requests: one per cycle over both directions through the issue stage.
-* W: one beat per cycle into the W buffer; one flit per cycle into the flit port. A burst of 16
-  full-strobe beats costs 17 VC1 flits (19 with partial strobes on the edge fabric), so in NoC
-  cycles the W channel sustains at most 16 of 17 cycles; at the endpoint clock (400 MHz
-  against 500 MHz) this is above one beat per endpoint cycle.
+* W: one beat per cycle into the W buffer; one flit per cycle into the flit port, with no idle
+  cycle between packets (beat register above). A burst of 16 full-strobe beats costs 17 VC1
+  flits (19 with partial strobes on the edge fabric), so in NoC cycles the W channel sustains at
+  most 16 of 17 cycles; at the endpoint clock (400 MHz against 500 MHz) this is above one beat
+  per endpoint cycle. Through the NI flit port the AW (two flits on the edge fabric) shares the
+  injection link with the W flits: 19 link flits per 16-beat write, 16 beats in 19 NoC cycles,
+  still above one beat per endpoint cycle.
 * R: one beat per cycle from VC0 to the AXI port; a 16-beat packet costs 17 VC0 flits.
 * No make target measures the MI's throughput on its own yet; the requirement's figure (90 %
   data-channel utilization at the endpoint clock) is to be measured end to end by the test
@@ -448,12 +508,14 @@ Assertions
 ~~~~~~~~~~
 
 Elaboration checks on every type parameter width, the configuration (``cfg_is_legal``), the
-reset address map fitting ``axi_addr_w``, ``DataW`` a power-of-two multiple of ``FlitW`` with
-strobes fitting a flit. Concurrent assertions on the tag lookup (one match), allocation on a
-free slot and a free or hit tag, completion on an active tag of the right direction finding
-exactly one slot, queue pushes only when ready, held valid on every output handshake, W buffer
-level and pop, decode-stage issue only when valid, node register acknowledge timing, and
-bounded event counts. AXI inputs that the MI relies on (valid held until ready) are written as
+reset address map fitting ``axi_addr_w`` and naming SIs, ``DataW`` a power-of-two multiple of
+``FlitW`` with strobes fitting a flit. Concurrent assertions on the tag lookup (one match),
+allocation on a free slot and a free or hit tag, completion on an active tag of the right
+direction finding exactly one slot, queue pushes only when ready, held valid on every output
+handshake, W buffer level and pop, a stored beat present at each beat fetch, decode-stage issue
+only when valid, node register acknowledge timing, saturating event counts, one timeout per
+cycle on a tag that is not on hold, no drop-mark use or completion of a tag in the cycle it
+times out, and no network B of a tag on hold. AXI inputs that the MI relies on (valid held until ready) are written as
 assumptions.
 
 SI microarchitecture

@@ -79,6 +79,18 @@ extern "C" {
 #define ORI_REGS__CTRL__ERR_REPORT_EN_bw 1
 #define ORI_REGS__CTRL__ERR_REPORT_EN_reset 0x1
 
+// reg - ori_regs::TIMEOUT_LIMIT
+#define ORI_REGS__TIMEOUT_LIMIT__LIMIT_bm 0xffff
+#define ORI_REGS__TIMEOUT_LIMIT__LIMIT_bp 0
+#define ORI_REGS__TIMEOUT_LIMIT__LIMIT_bw 16
+#define ORI_REGS__TIMEOUT_LIMIT__LIMIT_reset 0x400
+
+// reg - ori_regs::TIMEOUT_PRESCALE
+#define ORI_REGS__TIMEOUT_PRESCALE__PRESCALE_bm 0xffff
+#define ORI_REGS__TIMEOUT_PRESCALE__PRESCALE_bp 0
+#define ORI_REGS__TIMEOUT_PRESCALE__PRESCALE_bw 16
+#define ORI_REGS__TIMEOUT_PRESCALE__PRESCALE_reset 0x3f
+
 // reg - ori_regs::CHAIN_ADDR
 #define ORI_REGS__CHAIN_ADDR__OFFSET_bm 0xfff
 #define ORI_REGS__CHAIN_ADDR__OFFSET_bp 0
@@ -138,7 +150,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t CFG_WIDTH;
     uint32_t CFG_EP;
     uint32_t CTRL;
-    uint8_t RESERVED_18_1f[0x8];
+    uint32_t TIMEOUT_LIMIT;
+    uint32_t TIMEOUT_PRESCALE;
     uint32_t CHAIN_ADDR;
     uint32_t CHAIN_WDATA;
     uint32_t CHAIN_CMD;

@@ -4,10 +4,13 @@
 // Request path, per direction: two-entry AXI queue (AxREADY is its registered not-full flag),
 // decode stage (address regions and burst legality, registered), issue stage (tag lookup,
 // outstanding limit, same-ID destination rule; one request per cycle over both directions,
-// round-robin), then the request packer on VC2, or the local responder for DECERR and SLVERR.
-// A request that must wait holds the issue stage, and AxREADY falls when its queue fills.
+// round-robin), then the request packer on VC2 (an AW with its destination's write sequence
+// number), or the local responder for DECERR and SLVERR. A request that must wait holds the
+// issue stage, and AxREADY falls when its queue fills.
 // Write data: W buffer of one burst, W packer on VC1 in AW order (store-and-forward).
 // Responses: VC0 unpacker, merged with local responses into two-entry B and R output queues.
+// Timeout unit: an expired network transaction is answered SLVERR by the local responder and
+// its late response dropped.
 // Latency at zero load: AW or AR accepted in cycle t reaches the flit port in cycle t+3 (queue,
 // decode, issue, packer queue); a response flit taken in cycle t is on the AXI port in t+1.
 // Throughput: one request per cycle into the issue stage, one flit per cycle per class into
@@ -23,23 +26,26 @@ module ori_ni_mi #(
     parameter  type           ni_flit_t  = logic,
     localparam int unsigned   NumClasses = ori_pkg::NumClasses
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // AXI4 subordinate port (NoC clock side of the clock crossing)
-    input  axi_req_t                            axi_req_i,
-    output axi_rsp_t                            axi_rsp_o,
+    input  axi_req_t                                   axi_req_i,
+    output axi_rsp_t                                   axi_rsp_o,
     // NI flit port, indexed by ori_pkg::msg_class_e
-    output logic               [NumClasses-1:0] inj_valid_o,
-    input  logic               [NumClasses-1:0] inj_ready_i,
-    output ni_flit_t           [NumClasses-1:0] inj_flit_o,
-    input  logic               [NumClasses-1:0] ej_valid_i,
-    output logic               [NumClasses-1:0] ej_ready_o,
-    input  ni_flit_t           [NumClasses-1:0] ej_flit_i,
+    output logic               [       NumClasses-1:0] inj_valid_o,
+    input  logic               [       NumClasses-1:0] inj_ready_i,
+    output ni_flit_t           [       NumClasses-1:0] inj_flit_o,
+    input  logic               [       NumClasses-1:0] ej_valid_i,
+    output logic               [       NumClasses-1:0] ej_ready_o,
+    input  ni_flit_t           [       NumClasses-1:0] ej_flit_i,
     // Node registers (address regions)
-    input  ori_pkg::node_req_t                  node_req_i,
-    output ori_pkg::node_rsp_t                  node_rsp_o,
+    input  ori_pkg::node_req_t                         node_req_i,
+    output ori_pkg::node_rsp_t                         node_rsp_o,
+    // Timeout timebase (ori_cfg): one-cycle tick and the limit in ticks (0: off)
+    input  logic                                       timeout_tick_i,
+    input  logic               [ori_pkg::TimeoutW-1:0] timeout_limit_i,
     // Events for counters and error logs
-    output ori_pkg::ni_evt_t                    evt_o
+    output ori_pkg::ni_evt_t                           evt_o
 );
 
   localparam int unsigned AddrW = Cfg.axi_addr_w;
@@ -52,15 +58,25 @@ module ori_ni_mi #(
   localparam int unsigned TagW = ori_pkg::TagW;
   localparam int unsigned NumTags = ori_pkg::NumTags;
   localparam int unsigned BeatsW = ori_pkg::BeatsW;
-  localparam int unsigned SlotW = ori_pkg::clog2_min1(Cfg.mi_outstanding);
+  localparam int unsigned NumSlots = Cfg.mi_outstanding;
+  localparam int unsigned SlotW = ori_pkg::clog2_min1(NumSlots);
   localparam int unsigned StrbIdxW = ori_pkg::clog2_min1(ori_pkg::MaxBurstBeats * StrbW / FlitW);
-  localparam int unsigned MaxSize = $clog2(StrbW);
+  localparam int unsigned LenW = ori_pkg::AxiLenW;
+  localparam int unsigned SizeW = ori_pkg::AxiSizeW;
+  localparam int unsigned BurstW = ori_pkg::AxiBurstW;
+  localparam int unsigned CacheW = ori_pkg::AxiCacheW;
+  localparam int unsigned ProtW = ori_pkg::AxiProtW;
+  localparam int unsigned QosW = ori_pkg::AxiQosW;
+  localparam int unsigned RespW = ori_pkg::AxiRespW;
+  localparam int unsigned WseqW = ori_pkg::WseqW;
+  localparam int unsigned RegionW = 4;  // AxREGION, not carried
   localparam int unsigned NumDir = 2;
   localparam int unsigned DirW = 0;  // index of the write direction (AW)
   localparam int unsigned DirR = 1;  // index of the read direction (AR)
-  localparam int unsigned AxChanW = IdW + AddrW + 8 + 3 + 2 + 1 + 4 + 3 + 4 + 4 + UserW;
+  localparam int unsigned AxChanW =
+      IdW + AddrW + LenW + SizeW + BurstW + 1 + CacheW + ProtW + QosW + RegionW + UserW;
   localparam int unsigned ReqW = 2 * AxChanW + (DataW + StrbW + 1 + UserW) + 5;
-  localparam int unsigned RspW = (IdW + 2 + UserW) + (IdW + DataW + 2 + 1 + UserW) + 5;
+  localparam int unsigned RspW = (IdW + RespW + UserW) + (IdW + DataW + RespW + 1 + UserW) + 5;
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
   `ORI_ASSERT_INIT(NodeIdInRange, NodeId < ori_pkg::num_routers(Cfg))
@@ -72,16 +88,16 @@ module ori_ni_mi #(
 
   // Address-channel request as the MI keeps it (AxREGION is not carried).
   typedef struct packed {
-    logic [IdW-1:0]   id;
-    logic [AddrW-1:0] addr;
-    logic [7:0]       len;
-    logic [2:0]       size;
-    logic [1:0]       burst;
-    logic             lock;
-    logic [3:0]       cache;
-    logic [2:0]       prot;
-    logic [3:0]       qos;
-    logic [UserW-1:0] user;
+    logic [IdW-1:0]    id;
+    logic [AddrW-1:0]  addr;
+    logic [LenW-1:0]   len;
+    logic [SizeW-1:0]  size;
+    logic [BurstW-1:0] burst;
+    logic              lock;
+    logic [CacheW-1:0] cache;
+    logic [ProtW-1:0]  prot;
+    logic [QosW-1:0]   qos;
+    logic [UserW-1:0]  user;
   } ax_t;
 
   // Decoded request: destination, or local with the response it gets.
@@ -89,70 +105,29 @@ module ori_ni_mi #(
     ax_t              ax;
     logic [NodeW-1:0] dest;
     logic             local_rsp;
-    logic [1:0]       resp;
+    logic [RespW-1:0] resp;
   } dec_t;
 
-  // ------------------------------------------------------------------------------------------
-  // AXI address queues. AXI4-Lite requests become one beat of the full data width, INCR, ID 0.
-  // ------------------------------------------------------------------------------------------
-  ax_t  [NumDir-1:0] ax_in;
-  logic [NumDir-1:0] ax_valid_in;
   logic [NumDir-1:0] ax_ready;
 
-  always_comb begin : ax_input
-    ax_in[DirW] = '{
-        id: axi_req_i.aw.id,
-        addr: axi_req_i.aw.addr,
-        len: axi_req_i.aw.len,
-        size: axi_req_i.aw.size,
-        burst: axi_req_i.aw.burst,
-        lock: axi_req_i.aw.lock,
-        cache: axi_req_i.aw.cache,
-        prot: axi_req_i.aw.prot,
-        qos: axi_req_i.aw.qos,
-        user: axi_req_i.aw.user
-    };
-    ax_in[DirR] = '{
-        id: axi_req_i.ar.id,
-        addr: axi_req_i.ar.addr,
-        len: axi_req_i.ar.len,
-        size: axi_req_i.ar.size,
-        burst: axi_req_i.ar.burst,
-        lock: axi_req_i.ar.lock,
-        cache: axi_req_i.ar.cache,
-        prot: axi_req_i.ar.prot,
-        qos: axi_req_i.ar.qos,
-        user: axi_req_i.ar.user
-    };
-    if (Lite) begin
-      for (int unsigned d = 0; d < NumDir; d++) begin
-        ax_in[d].id    = '0;
-        ax_in[d].len   = '0;
-        ax_in[d].size  = 3'(MaxSize);
-        ax_in[d].burst = ori_pkg::AxiBurstIncr;
-      end
-    end
-    ax_valid_in[DirW] = axi_req_i.aw_valid;
-    ax_valid_in[DirR] = axi_req_i.ar_valid;
-  end
-
   // ------------------------------------------------------------------------------------------
-  // Request front end: address queues and the registered decode stage
+  // Request front end: AXI address channels (AXI4-Lite mapping), queues, decode stage
   // ------------------------------------------------------------------------------------------
   dec_t [NumDir-1:0] dec_q;
   logic [NumDir-1:0] dec_valid_q;
   logic [NumDir-1:0] issue;
 
   ori_ni_mi_req_front #(
-      .Cfg  (Cfg),
-      .ax_t (ax_t),
-      .dec_t(dec_t)
+      .Cfg      (Cfg),
+      .Lite     (Lite),
+      .axi_req_t(axi_req_t),
+      .ax_t     (ax_t),
+      .dec_t    (dec_t)
   ) u_req_front (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .ax_valid_i (ax_valid_in),
+      .axi_req_i  (axi_req_i),
       .ax_ready_o (ax_ready),
-      .ax_i       (ax_in),
       .dec_valid_o(dec_valid_q),
       .dec_o      (dec_q),
       .issue_i    (issue),
@@ -195,6 +170,25 @@ module ori_ni_mi #(
   logic [NumTags-1:0][  IdW-1:0] tag_id;
   logic                          tags_idle;
 
+  // Timeout signals between the tag table, the W packer, the response path and the local
+  // responder.
+  logic                          wdone;
+  logic [  SlotW-1:0]            wdone_slot;
+  logic [NumTags-1:0]            tag_busy;
+  logic                          r_beat;
+  logic [   TagW-1:0]            r_beat_tag;
+  logic                          r_beat_last;
+  logic                          to_valid;
+  logic                          to_ready;
+  logic                          to_read;
+  logic [   TagW-1:0]            to_tag;
+  logic [   LenW-1:0]            to_len;
+  logic [NumTags-1:0]            drop_mark;
+  logic                          drop_use;
+  logic [   TagW-1:0]            drop_use_tag;
+  logic [NumTags-1:0]            rsp_hold;
+  logic                          timeout;
+
   always_comb begin : lookup_input
     for (int unsigned d = 0; d < NumDir; d++) begin
       lk_id[d]    = dec_q[d].ax.id;
@@ -232,36 +226,54 @@ module ori_ni_mi #(
   ori_ni_mi_tags #(
       .Cfg(Cfg)
   ) u_tags (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .lk_id_i      (lk_id),
-      .lk_dest_i    (lk_dest),
-      .lk_local_i   (lk_local),
-      .lk_hit_o     (lk_hit),
-      .lk_conflict_o(lk_conflict),
-      .lk_tag_o     (lk_tag),
-      .slot_avail_o (slot_avail),
-      .free_slot_o  (free_slot),
-      .alloc_i      (issue_valid),
-      .alloc_dir_i  (issue_dir),
-      .alloc_id_i   (sel.ax.id),
-      .alloc_dest_i (sel.dest),
-      .alloc_local_i(sel.local_rsp),
-      .alloc_hit_i  (sel_hit),
-      .alloc_tag_i  (sel_tag),
-      .alloc_len_i  (sel.ax.len),
-      .werr_set_i   (werr_set),
-      .werr_slot_i  (werr_slot),
-      .cpl_b_i      (cpl_b),
-      .cpl_b_tag_i  (cpl_b_tag),
-      .cpl_b_werr_o (cpl_b_werr),
-      .cpl_r_i      (cpl_r),
-      .cpl_r_tag_i  (cpl_r_tag),
-      .tag_active_o (tag_active),
-      .tag_dir_o    (tag_dir),
-      .tag_local_o  (tag_local),
-      .tag_id_o     (tag_id),
-      .idle_o       (tags_idle)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lk_id_i       (lk_id),
+      .lk_dest_i     (lk_dest),
+      .lk_local_i    (lk_local),
+      .lk_hit_o      (lk_hit),
+      .lk_conflict_o (lk_conflict),
+      .lk_tag_o      (lk_tag),
+      .slot_avail_o  (slot_avail),
+      .free_slot_o   (free_slot),
+      .alloc_i       (issue_valid),
+      .alloc_dir_i   (issue_dir),
+      .alloc_id_i    (sel.ax.id),
+      .alloc_dest_i  (sel.dest),
+      .alloc_local_i (sel.local_rsp),
+      .alloc_hit_i   (sel_hit),
+      .alloc_tag_i   (sel_tag),
+      .alloc_len_i   (sel.ax.len),
+      .werr_set_i    (werr_set),
+      .werr_slot_i   (werr_slot),
+      .cpl_b_i       (cpl_b),
+      .cpl_b_tag_i   (cpl_b_tag),
+      .cpl_b_werr_o  (cpl_b_werr),
+      .cpl_r_i       (cpl_r),
+      .cpl_r_tag_i   (cpl_r_tag),
+      .tag_active_o  (tag_active),
+      .tag_dir_o     (tag_dir),
+      .tag_local_o   (tag_local),
+      .tag_id_o      (tag_id),
+      .tick_i        (timeout_tick_i),
+      .limit_i       (timeout_limit_i),
+      .wdone_i       (wdone),
+      .wdone_slot_i  (wdone_slot),
+      .tag_busy_i    (tag_busy),
+      .r_beat_i      (r_beat),
+      .r_beat_tag_i  (r_beat_tag),
+      .r_beat_last_i (r_beat_last),
+      .to_valid_o    (to_valid),
+      .to_ready_i    (to_ready),
+      .to_read_o     (to_read),
+      .to_tag_o      (to_tag),
+      .to_len_o      (to_len),
+      .drop_mark_o   (drop_mark),
+      .drop_use_i    (drop_use),
+      .drop_use_tag_i(drop_use_tag),
+      .hold_o        (rsp_hold),
+      .timeout_o     (timeout),
+      .idle_o        (tags_idle)
   );
 
   // Quiescence is read by the quiesce controller, which is outside this unit.
@@ -271,7 +283,8 @@ module ori_ni_mi #(
   // ------------------------------------------------------------------------------------------
   // Request packer (VC2)
   // ------------------------------------------------------------------------------------------
-  logic req_valid;
+  logic             req_valid;
+  logic [WseqW-1:0] sel_wseq;
 
   assign req_valid = issue_valid && !sel.local_rsp;
 
@@ -295,6 +308,7 @@ module ori_ni_mi #(
       .qos_i      (sel.ax.qos),
       .user_i     (sel.ax.user),
       .addr_i     (sel.ax.addr),
+      .wseq_o     (sel_wseq),
       .inj_valid_o(inj_valid_o[ori_pkg::MsgReq]),
       .inj_ready_i(inj_ready_i[ori_pkg::MsgReq]),
       .inj_flit_o (inj_flit_o[ori_pkg::MsgReq])
@@ -319,7 +333,7 @@ module ori_ni_mi #(
   logic                lbp_valid;
   logic                lbp_ready;
   logic [    TagW-1:0] lbp_tag;
-  logic [         1:0] lbp_resp;
+  logic [   RespW-1:0] lbp_resp;
   logic                w_proto_err;
 
   assign ord_valid = issue_valid && (issue_dir == 1'(DirW));
@@ -361,6 +375,7 @@ module ori_ni_mi #(
       .ord_tag_i      (sel_tag),
       .ord_dest_i     (sel.dest),
       .ord_len_i      (sel.ax.len),
+      .ord_wseq_i     (sel_wseq),
       .ord_local_i    (sel.local_rsp),
       .ord_resp_i     (sel.resp),
       .wb_head_valid_i(wb_head_valid),
@@ -383,22 +398,24 @@ module ori_ni_mi #(
       .lb_resp_o      (lbp_resp),
       .werr_set_o     (werr_set),
       .werr_slot_o    (werr_slot),
+      .wdone_o        (wdone),
+      .wdone_slot_o   (wdone_slot),
       .proto_err_o    (w_proto_err)
   );
 
   // ------------------------------------------------------------------------------------------
   // Local responder
   // ------------------------------------------------------------------------------------------
-  logic            lar_valid;
-  logic            lb_valid;
-  logic            lb_ready;
-  logic [TagW-1:0] lb_tag;
-  logic [     1:0] lb_resp;
-  logic            lr_valid;
-  logic            lr_ready;
-  logic [TagW-1:0] lr_tag;
-  logic [     1:0] lr_resp;
-  logic            lr_last;
+  logic             lar_valid;
+  logic             lb_valid;
+  logic             lb_ready;
+  logic [ TagW-1:0] lb_tag;
+  logic [RespW-1:0] lb_resp;
+  logic             lr_valid;
+  logic             lr_ready;
+  logic [ TagW-1:0] lr_tag;
+  logic [RespW-1:0] lr_resp;
+  logic             lr_last;
 
   assign lar_valid = issue_valid && (issue_dir == 1'(DirR)) && sel.local_rsp;
 
@@ -410,6 +427,11 @@ module ori_ni_mi #(
       .ar_tag_i  (sel_tag),
       .ar_len_i  (sel.ax.len),
       .ar_resp_i (sel.resp),
+      .to_valid_i(to_valid),
+      .to_ready_o(to_ready),
+      .to_read_i (to_read),
+      .to_tag_i  (to_tag),
+      .to_len_i  (to_len),
       .bp_valid_i(lbp_valid),
       .bp_ready_o(lbp_ready),
       .bp_tag_i  (lbp_tag),
@@ -426,101 +448,65 @@ module ori_ni_mi #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Responses: VC0 unpacker and merge
+  // Responses: VC0 unpacker and merge (the unpacker is inside the merge)
   // ------------------------------------------------------------------------------------------
-  logic             nb_valid;
-  logic             nb_ready;
-  logic [ TagW-1:0] nb_tag;
-  logic [      1:0] nb_resp;
-  logic [UserW-1:0] nb_user;
-  logic             nr_valid;
-  logic             nr_ready;
-  logic [ TagW-1:0] nr_tag;
-  logic [DataW-1:0] nr_data;
-  logic [      1:0] nr_resp;
-  logic             nr_last;
-  logic             nr_end;
-  logic [UserW-1:0] nr_user;
-  logic             rsp_poison;
-  logic             rsp_discard;
-  logic [  IdW-1:0] b_id;
-  logic [  IdW-1:0] r_id;
-  logic             r_last;
-
-  ori_ni_mi_rsp_unpack #(
-      .Cfg      (Cfg),
-      .ni_flit_t(ni_flit_t)
-  ) u_rsp_unpack (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ej_valid_i  (ej_valid_i[ori_pkg::MsgRsp]),
-      .ej_ready_o  (ej_ready_o[ori_pkg::MsgRsp]),
-      .ej_flit_i   (ej_flit_i[ori_pkg::MsgRsp]),
-      .tag_active_i(tag_active),
-      .tag_dir_i   (tag_dir),
-      .tag_local_i (tag_local),
-      .b_valid_o   (nb_valid),
-      .b_ready_i   (nb_ready),
-      .b_tag_o     (nb_tag),
-      .b_resp_o    (nb_resp),
-      .b_user_o    (nb_user),
-      .r_valid_o   (nr_valid),
-      .r_ready_i   (nr_ready),
-      .r_tag_o     (nr_tag),
-      .r_data_o    (nr_data),
-      .r_resp_o    (nr_resp),
-      .r_last_o    (nr_last),
-      .r_end_o     (nr_end),
-      .r_user_o    (nr_user),
-      .poison_o    (rsp_poison),
-      .discard_o   (rsp_discard)
-  );
+  logic           rsp_poison;
+  logic           rsp_discard;
+  logic           late_drop;
+  logic [IdW-1:0] b_id;
+  logic [IdW-1:0] r_id;
+  logic           r_last;
 
   ori_ni_mi_rsp_merge #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .ni_flit_t(ni_flit_t)
   ) u_rsp_merge (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .nb_valid_i  (nb_valid),
-      .nb_ready_o  (nb_ready),
-      .nb_tag_i    (nb_tag),
-      .nb_resp_i   (nb_resp),
-      .nb_user_i   (nb_user),
-      .lb_valid_i  (lb_valid),
-      .lb_ready_o  (lb_ready),
-      .lb_tag_i    (lb_tag),
-      .lb_resp_i   (lb_resp),
-      .nr_valid_i  (nr_valid),
-      .nr_ready_o  (nr_ready),
-      .nr_tag_i    (nr_tag),
-      .nr_data_i   (nr_data),
-      .nr_resp_i   (nr_resp),
-      .nr_last_i   (nr_last),
-      .nr_end_i    (nr_end),
-      .nr_user_i   (nr_user),
-      .lr_valid_i  (lr_valid),
-      .lr_ready_o  (lr_ready),
-      .lr_tag_i    (lr_tag),
-      .lr_resp_i   (lr_resp),
-      .lr_last_i   (lr_last),
-      .tag_id_i    (tag_id),
-      .cpl_b_o     (cpl_b),
-      .cpl_b_tag_o (cpl_b_tag),
-      .cpl_b_werr_i(cpl_b_werr),
-      .cpl_r_o     (cpl_r),
-      .cpl_r_tag_o (cpl_r_tag),
-      .b_valid_o   (axi_rsp_o.b_valid),
-      .b_ready_i   (axi_req_i.b_ready),
-      .b_id_o      (b_id),
-      .b_resp_o    (axi_rsp_o.b.resp),
-      .b_user_o    (axi_rsp_o.b.user),
-      .r_valid_o   (axi_rsp_o.r_valid),
-      .r_ready_i   (axi_req_i.r_ready),
-      .r_id_o      (r_id),
-      .r_data_o    (axi_rsp_o.r.data),
-      .r_resp_o    (axi_rsp_o.r.resp),
-      .r_last_o    (r_last),
-      .r_user_o    (axi_rsp_o.r.user)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ej_valid_i    (ej_valid_i[ori_pkg::MsgRsp]),
+      .ej_ready_o    (ej_ready_o[ori_pkg::MsgRsp]),
+      .ej_flit_i     (ej_flit_i[ori_pkg::MsgRsp]),
+      .tag_active_i  (tag_active),
+      .tag_dir_i     (tag_dir),
+      .tag_local_i   (tag_local),
+      .drop_mark_i   (drop_mark),
+      .hold_i        (rsp_hold),
+      .drop_use_o    (drop_use),
+      .drop_use_tag_o(drop_use_tag),
+      .tag_busy_o    (tag_busy),
+      .r_beat_o      (r_beat),
+      .r_beat_tag_o  (r_beat_tag),
+      .r_beat_last_o (r_beat_last),
+      .lb_valid_i    (lb_valid),
+      .lb_ready_o    (lb_ready),
+      .lb_tag_i      (lb_tag),
+      .lb_resp_i     (lb_resp),
+      .lr_valid_i    (lr_valid),
+      .lr_ready_o    (lr_ready),
+      .lr_tag_i      (lr_tag),
+      .lr_resp_i     (lr_resp),
+      .lr_last_i     (lr_last),
+      .tag_id_i      (tag_id),
+      .cpl_b_o       (cpl_b),
+      .cpl_b_tag_o   (cpl_b_tag),
+      .cpl_b_werr_i  (cpl_b_werr),
+      .cpl_r_o       (cpl_r),
+      .cpl_r_tag_o   (cpl_r_tag),
+      .b_valid_o     (axi_rsp_o.b_valid),
+      .b_ready_i     (axi_req_i.b_ready),
+      .b_id_o        (b_id),
+      .b_resp_o      (axi_rsp_o.b.resp),
+      .b_user_o      (axi_rsp_o.b.user),
+      .r_valid_o     (axi_rsp_o.r_valid),
+      .r_ready_i     (axi_req_i.r_ready),
+      .r_id_o        (r_id),
+      .r_data_o      (axi_rsp_o.r.data),
+      .r_resp_o      (axi_rsp_o.r.resp),
+      .r_last_o      (r_last),
+      .r_user_o      (axi_rsp_o.r.user),
+      .poison_o      (rsp_poison),
+      .discard_o     (rsp_discard),
+      .late_drop_o   (late_drop)
   );
 
   // AXI4-Lite has no ID and no RLAST: ID 0 and RLAST on every beat.
@@ -549,47 +535,27 @@ module ori_ni_mi #(
       inj_ready_i[ori_pkg::MsgRsp];
 
   // ------------------------------------------------------------------------------------------
-  // Events. Two sources of one kind in the same cycle are kept in a pending count and pulsed in
-  // the following cycles, so that the counters see every event.
+  // Events
   // ------------------------------------------------------------------------------------------
-  localparam int unsigned NumEvt = 4;
-  localparam int unsigned EvtSrcW = 2;  // up to three sources of one kind per cycle
-  localparam int unsigned PendW = 4;
-
-  logic [NumEvt-1:0][EvtSrcW-1:0] evt_src;
-  logic [NumEvt-1:0][  PendW-1:0] evt_pend_q;
-  logic [NumEvt-1:0][  PendW-1:0] evt_pend_d;
-  logic [NumEvt-1:0]              evt_out;
-  logic                           issue_proto;
-  logic                           issue_decerr;
+  logic issue_proto;
+  logic issue_decerr;
 
   assign issue_proto  = issue_valid && sel.local_rsp && (sel.resp == ori_pkg::AxiRespSlverr);
   assign issue_decerr = issue_valid && sel.local_rsp && (sel.resp == ori_pkg::AxiRespDecerr);
 
-  // Bit order of ni_evt_t, most significant first: proto_err, decerr, poison_rsp, discard.
-  always_comb begin : event_sources
-    evt_src[3] = EvtSrcW'(issue_proto) + EvtSrcW'(w_proto_err);
-    evt_src[2] = EvtSrcW'(issue_decerr);
-    evt_src[1] = EvtSrcW'(rsp_poison);
-    evt_src[0] = EvtSrcW'(rsp_discard) + EvtSrcW'(stray_head[0]) + EvtSrcW'(stray_head[1]);
-  end
-
-  always_comb begin : event_pending
-    for (int unsigned k = 0; k < NumEvt; k++) begin
-      evt_out[k]    = (evt_pend_q[k] != '0) || (evt_src[k] != '0);
-      evt_pend_d[k] = evt_pend_q[k] + PendW'(evt_src[k]) - PendW'(evt_out[k]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : event_reg
-    if (!rst_ni) begin
-      evt_pend_q <= '0;
-    end else begin
-      evt_pend_q <= evt_pend_d;
-    end
-  end
-
-  assign evt_o = ori_pkg::ni_evt_t'(evt_out);
+  ori_ni_mi_events u_events (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .timeout_i     (timeout),
+      .late_drop_i   (late_drop),
+      .issue_proto_i (issue_proto),
+      .w_proto_i     (w_proto_err),
+      .issue_decerr_i(issue_decerr),
+      .poison_i      (rsp_poison),
+      .rsp_discard_i (rsp_discard),
+      .stray_head_i  (stray_head),
+      .evt_o         (evt_o)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -599,8 +565,5 @@ module ori_ni_mi #(
   `ORI_ASSERT(LarPushWhenReady, lar_valid |-> lar_ready, clk_i, rst_ni)
   `ORI_ASSERT(IssueNoConflict, issue_valid |-> !lk_conflict[issue_dir], clk_i, rst_ni)
   `ORI_ASSERT_ONEHOT0(IssueOneHot, issue, clk_i, rst_ni)
-  for (genvar k = 0; k < NumEvt; k++) begin : g_evt_check
-    `ORI_ASSERT(EventPendingBounded, evt_pend_q[k] < PendW'(12), clk_i, rst_ni)
-  end
 
 endmodule

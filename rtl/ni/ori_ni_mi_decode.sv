@@ -1,33 +1,37 @@
 // ori_ni_mi_decode: address decoder of the manager interface. 16 regions {base, limit, dest,
 // enable}, reset to Cfg.addr_map; an address in [base, limit] of an enabled region maps to its
-// dest, and the lowest matching index wins. Two lookup ports (write and read address channel)
-// decode in parallel; the caller registers the result, so the compare is neither in the AXI
-// handshake path nor in the tag lookup.
+// dest, and the lowest matching index wins. The lookup is split in two for timing, with a
+// register between them in the caller: per direction a compare port (addr_i to the match
+// vector of the enabled regions holding it) and a select port (the stored match vector to hit
+// and dest, a priority select and a multiplexer).
 // Node registers: region i at 0x000 + 16 * i: +0 base, +4 limit, +8 {enable[31], dest[4:0]}.
 // An access answers with ack one cycle after req; an unmapped address, a misaligned address or
-// a dest outside the network sets err and a write then changes nothing. The driver reprograms
-// regions only while the MI is quiet, so a request in flight never sees a region change.
-// Latency: lookup combinational; node access one cycle.
+// a dest that is not a subordinate interface sets err and a write then changes nothing. The
+// driver reprograms regions only while the MI is quiet, so a stored match vector never sees a
+// region change. Latency: both lookup ports combinational; node access one cycle.
 `include "ori_assert.svh"
 
 module ori_ni_mi_decode #(
-    parameter  ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
-    localparam int unsigned   NumLookup = 2,
-    localparam int unsigned   AddrW     = Cfg.axi_addr_w,
-    localparam int unsigned   NodeW     = ori_pkg::node_w(Cfg)
+    parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
+    localparam int unsigned   NumLookup  = 2,
+    localparam int unsigned   NumRegions = ori_pkg::NumAddrRegions,
+    localparam int unsigned   AddrW      = Cfg.axi_addr_w,
+    localparam int unsigned   NodeW      = ori_pkg::node_w(Cfg)
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    // Lookup ports, combinational
-    input  logic               [NumLookup-1:0][AddrW-1:0] addr_i,
-    output logic               [NumLookup-1:0]            hit_o,
-    output logic               [NumLookup-1:0][NodeW-1:0] dest_o,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    // Compare ports, combinational
+    input  logic               [NumLookup-1:0][     AddrW-1:0] addr_i,
+    output logic               [NumLookup-1:0][NumRegions-1:0] match_o,
+    // Select ports, combinational
+    input  logic               [NumLookup-1:0][NumRegions-1:0] match_i,
+    output logic               [NumLookup-1:0]                 hit_o,
+    output logic               [NumLookup-1:0][     NodeW-1:0] dest_o,
     // Node registers
-    input  ori_pkg::node_req_t                            node_req_i,
-    output ori_pkg::node_rsp_t                            node_rsp_o
+    input  ori_pkg::node_req_t                                 node_req_i,
+    output ori_pkg::node_rsp_t                                 node_rsp_o
 );
 
-  localparam int unsigned NumRegions = ori_pkg::NumAddrRegions;
   localparam int unsigned RegionW = $clog2(NumRegions);
   localparam int unsigned MaxNodeW = ori_pkg::MaxNodeW;
   localparam int unsigned DataW = ori_pkg::NodeDataW;
@@ -41,9 +45,20 @@ module ori_ni_mi_decode #(
   `ORI_ASSERT_INIT(AddrFitsRegister, AddrW <= DataW)
   `ORI_ASSERT_INIT(NodeFitsField, NodeW <= MaxNodeW)
 
+  // Destinations a region may name: the routers with a subordinate interface (constant table).
+  function automatic logic [ori_pkg::MaxRouters-1:0] si_table();
+    logic [ori_pkg::MaxRouters-1:0] table_bits;
+    table_bits = '0;
+    for (int unsigned r = 0; r < NumRouters; r++) table_bits[r] = ori_pkg::is_si(Cfg.ep[r]);
+    return table_bits;
+  endfunction
+
+  localparam logic [ori_pkg::MaxRouters-1:0] DestIsSi = si_table();
+
   for (genvar i = 0; i < NumRegions; i++) begin : g_reset_check
     `ORI_ASSERT_INIT(ResetBaseFits, (Cfg.addr_map[i].base >> AddrW) == 0)
     `ORI_ASSERT_INIT(ResetLimitFits, (Cfg.addr_map[i].limit >> AddrW) == 0)
+    `ORI_ASSERT_INIT(ResetDestIsSi, !Cfg.addr_map[i].enable || DestIsSi[Cfg.addr_map[i].dest])
   end
 
   logic [NumRegions-1:0][   AddrW-1:0] base_q;
@@ -52,24 +67,26 @@ module ori_ni_mi_decode #(
   logic [NumRegions-1:0]               enable_q;
 
   // ------------------------------------------------------------------------------------------
-  // Lookup: per region two comparators, then a priority select from the highest index down so
-  // that the lowest matching index is the last assignment.
+  // Lookup: per region two comparators (compare port); the lowest matching index selects the
+  // destination (select port: a prefix-OR priority and a one-hot multiplexer).
   // ------------------------------------------------------------------------------------------
   for (genvar p = 0; p < NumLookup; p++) begin : g_lookup
-    logic [NumRegions-1:0] match;
+    logic [NumRegions-1:0] first;
 
     always_comb begin : region_match
       for (int unsigned i = 0; i < NumRegions; i++) begin
-        match[i] = enable_q[i] && (addr_i[p] >= base_q[i]) && (addr_i[p] <= limit_q[i]);
+        match_o[p][i] = enable_q[i] && (addr_i[p] >= base_q[i]) && (addr_i[p] <= limit_q[i]);
       end
     end
 
+    assign first = NumRegions'(ori_pkg::lowest_onehot(ori_pkg::OnehotFnW'(match_i[p])));
+
     always_comb begin : region_select
       dest_o[p] = '0;
-      for (int i = NumRegions - 1; i >= 0; i--) begin
-        if (match[i]) dest_o[p] = dest_q[i][NodeW-1:0];
+      for (int unsigned i = 0; i < NumRegions; i++) begin
+        if (first[i]) dest_o[p] = dest_o[p] | dest_q[i][NodeW-1:0];
       end
-      hit_o[p] = |match;
+      hit_o[p] = |match_i[p];
     end
   end
 
@@ -89,7 +106,7 @@ module ori_ni_mi_decode #(
   assign acc_mapped  = (node_req_i.addr[ori_pkg::NodeAddrW-1:RegionW+4] == '0) &&
       (node_req_i.addr[1:0] == 2'b00) && (acc_reg != 2'd3);
   assign acc_dest_ok = (acc_reg != RegCtrl) || !node_req_i.write ||
-      (node_req_i.wdata[MaxNodeW-1:0] < MaxNodeW'(NumRouters));
+      DestIsSi[node_req_i.wdata[MaxNodeW-1:0]];
   assign acc_err = !acc_mapped || !acc_dest_ok;
   assign acc_wr = node_req_i.req && node_req_i.write && !acc_err;
 
@@ -152,6 +169,5 @@ module ori_ni_mi_decode #(
 
   `ORI_ASSERT(AckFollowsReq, node_req_i.req |=> node_rsp_o.ack, clk_i, rst_ni)
   `ORI_ASSERT(AckOnlyAfterReq, node_rsp_o.ack |-> $past(node_req_i.req), clk_i, rst_ni)
-  `ORI_ASSERT_KNOWN(HitKnown, hit_o, clk_i, rst_ni)
 
 endmodule

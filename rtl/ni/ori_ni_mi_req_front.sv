@@ -1,26 +1,29 @@
 // ori_ni_mi_req_front: request front end of the manager interface, for the write (index 0)
-// and read (index 1) address channels. Each direction has a two-entry queue (ax_ready_o is its
-// registered not-full flag), then a decode stage: the address regions (ori_ni_mi_decode) and
-// the burst legality check (ori_ni_mi_check) of the queue front are registered together with
-// the request, so neither compare is in the AXI handshake path nor in the tag lookup. A miss
-// is marked local with DECERR, an illegal burst local with SLVERR (also where it misses).
-// The decode stage holds its request until issue_i; it reloads in the same cycle, so one
-// request per cycle and direction can pass. Latency: a request accepted in cycle t is in the
-// decode stage in cycle t+2.
+// and read (index 1) address channels. With Lite = 1 a request is first taken as one beat of
+// the full data width, INCR, ID 0. The region compares (ori_ni_mi_decode) and the burst
+// legality check (ori_ni_mi_check) run on the request as it enters its two-entry queue
+// (ax_ready_o is the queue's registered not-full flag) and are stored with it as a match
+// vector and an illegal flag. The decode stage then selects the lowest matching region's
+// destination and registers {request, dest, local, resp}, so no compare is in the AXI
+// handshake path, the decode stage or the tag lookup. A miss is local with DECERR, an illegal
+// burst local with SLVERR (also where it misses). The decode stage holds its request until
+// issue_i; it reloads in the same cycle, so one request per cycle and direction can pass.
+// Latency: a request accepted in cycle t is in the decode stage in cycle t+2.
 `include "ori_assert.svh"
 
 module ori_ni_mi_req_front #(
-    parameter  ori_pkg::cfg_t Cfg    = ori_cfg_pkg::EdgeCfg,
-    parameter  type           ax_t   = logic,
-    parameter  type           dec_t  = logic,
-    localparam int unsigned   NumDir = 2
+    parameter  ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
+    parameter  bit            Lite      = 1'b0,
+    parameter  type           axi_req_t = logic,
+    parameter  type           ax_t      = logic,
+    parameter  type           dec_t     = logic,
+    localparam int unsigned   NumDir    = 2
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
-    // Address channels, by direction
-    input  logic               [NumDir-1:0] ax_valid_i,
+    // AXI port: the AW and AR channels are read; ready by direction (AWREADY, ARREADY)
+    input  axi_req_t                        axi_req_i,
     output logic               [NumDir-1:0] ax_ready_o,
-    input  ax_t                [NumDir-1:0] ax_i,
     // Decode stage toward the issue stage
     output logic               [NumDir-1:0] dec_valid_o,
     output dec_t               [NumDir-1:0] dec_o,
@@ -32,28 +35,114 @@ module ori_ni_mi_req_front #(
 
   localparam int unsigned AddrW = Cfg.axi_addr_w;
   localparam int unsigned NodeW = ori_pkg::node_w(Cfg);
+  localparam int unsigned NumRegions = ori_pkg::NumAddrRegions;
+  localparam int unsigned PageW = 12;  // byte offset within a 4 KiB page
+  localparam int unsigned MaxSize = $clog2(Cfg.axi_data_w / 8);
   localparam int unsigned QueueDepth = 2;
 
-  logic [NumDir-1:0] q_valid;
-  logic [NumDir-1:0] q_pop;
-  ax_t  [NumDir-1:0] q_ax;
+  // Queue entry: the request with its region matches and its legality.
+  typedef struct packed {
+    ax_t                   ax;
+    logic [NumRegions-1:0] match;
+    logic                  illegal;
+  } entry_t;
+
+  ax_t    [NumDir-1:0]                 ax_in;
+  logic   [NumDir-1:0][     AddrW-1:0] in_addr;
+  logic   [NumDir-1:0][NumRegions-1:0] in_match;
+  logic   [NumDir-1:0]                 in_illegal;
+  entry_t [NumDir-1:0]                 in_entry;
+  logic   [NumDir-1:0]                 q_valid;
+  logic   [NumDir-1:0]                 q_pop;
+  entry_t [NumDir-1:0]                 q_entry;
+
+  ax_t    [NumDir-1:0]                 ax_axi;
+  logic   [NumDir-1:0]                 ax_valid;
+
+  // Address channels as the MI keeps them (AxREGION is not carried); index 0 AW, 1 AR.
+  always_comb begin : ax_input
+    ax_axi[0] = '{
+        id: axi_req_i.aw.id,
+        addr: axi_req_i.aw.addr,
+        len: axi_req_i.aw.len,
+        size: axi_req_i.aw.size,
+        burst: axi_req_i.aw.burst,
+        lock: axi_req_i.aw.lock,
+        cache: axi_req_i.aw.cache,
+        prot: axi_req_i.aw.prot,
+        qos: axi_req_i.aw.qos,
+        user: axi_req_i.aw.user
+    };
+    ax_axi[1] = '{
+        id: axi_req_i.ar.id,
+        addr: axi_req_i.ar.addr,
+        len: axi_req_i.ar.len,
+        size: axi_req_i.ar.size,
+        burst: axi_req_i.ar.burst,
+        lock: axi_req_i.ar.lock,
+        cache: axi_req_i.ar.cache,
+        prot: axi_req_i.ar.prot,
+        qos: axi_req_i.ar.qos,
+        user: axi_req_i.ar.user
+    };
+    ax_valid[0] = axi_req_i.aw_valid;
+    ax_valid[1] = axi_req_i.ar_valid;
+  end
+
+  // The W channel and the B and R readies go to the write and response paths; AxREGION is not
+  // carried.
+  logic unused_axi;
+  assign unused_axi = (^axi_req_i.w) ^ axi_req_i.w_valid ^ axi_req_i.b_ready ^
+      axi_req_i.r_ready ^ (^axi_req_i.aw.region) ^ (^axi_req_i.ar.region);
+
+  // AXI4-Lite requests are one beat of the full data width, INCR, ID 0.
+  always_comb begin : lite_map
+    for (int unsigned d = 0; d < NumDir; d++) begin
+      ax_in[d] = ax_axi[d];
+      if (Lite) begin
+        ax_in[d].id    = '0;
+        ax_in[d].len   = '0;
+        ax_in[d].size  = ori_pkg::AxiSizeW'(MaxSize);
+        ax_in[d].burst = ori_pkg::AxiBurstIncr;
+      end
+      in_addr[d] = ax_in[d].addr;
+    end
+  end
+
+  for (genvar d = 0; d < NumDir; d++) begin : g_check
+    ori_ni_mi_check #(
+        .Cfg(Cfg)
+    ) u_check (
+        .len_i    (ax_in[d].len),
+        .size_i   (ax_in[d].size),
+        .burst_i  (ax_in[d].burst),
+        .addr_i   (ax_in[d].addr[PageW-1:0]),
+        .illegal_o(in_illegal[d])
+    );
+  end
+
+  always_comb begin : entry_build
+    for (int unsigned d = 0; d < NumDir; d++) begin
+      in_entry[d] = '{ax: ax_in[d], match: in_match[d], illegal: in_illegal[d]};
+    end
+  end
 
   for (genvar d = 0; d < NumDir; d++) begin : g_ax_queue
     logic [$clog2(QueueDepth+1)-1:0] level;
 
     ori_fifo #(
         .Depth (QueueDepth),
-        .data_t(ax_t)
+        .data_t(entry_t)
     ) u_queue (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .clr_i     (1'b0),
-        .wr_valid_i(ax_valid_i[d]),
+        .wr_valid_i(ax_valid[d]),
         .wr_ready_o(ax_ready_o[d]),
-        .wr_data_i (ax_i[d]),
+        .wr_data_i (in_entry[d]),
         .rd_valid_o(q_valid[d]),
         .rd_ready_i(q_pop[d]),
-        .rd_data_o (q_ax[d]),
+        .rd_data_o (q_entry[d]),
         .level_o   (level)
     );
 
@@ -62,19 +151,18 @@ module ori_ni_mi_req_front #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Decode stage: address regions and burst legality of the queue fronts, registered.
+  // Decode stage: destination select from the stored match vectors, registered.
   // ------------------------------------------------------------------------------------------
-  logic [NumDir-1:0][AddrW-1:0] dec_addr;
-  logic [NumDir-1:0]            dec_hit;
-  logic [NumDir-1:0][NodeW-1:0] dec_dest;
-  logic [NumDir-1:0]            dec_illegal;
-  dec_t [NumDir-1:0]            dec_d;
-  dec_t [NumDir-1:0]            dec_q;
-  logic [NumDir-1:0]            dec_valid_q;
-  logic [NumDir-1:0]            dec_valid_d;
+  logic [NumDir-1:0][NumRegions-1:0] dec_match;
+  logic [NumDir-1:0]                 dec_hit;
+  logic [NumDir-1:0][     NodeW-1:0] dec_dest;
+  dec_t [NumDir-1:0]                 dec_d;
+  dec_t [NumDir-1:0]                 dec_q;
+  logic [NumDir-1:0]                 dec_valid_q;
+  logic [NumDir-1:0]                 dec_valid_d;
 
-  always_comb begin : decode_addr
-    for (int unsigned d = 0; d < NumDir; d++) dec_addr[d] = q_ax[d].addr;
+  always_comb begin : decode_match
+    for (int unsigned d = 0; d < NumDir; d++) dec_match[d] = q_entry[d].match;
   end
 
   ori_ni_mi_decode #(
@@ -82,32 +170,22 @@ module ori_ni_mi_req_front #(
   ) u_decode (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .addr_i    (dec_addr),
+      .addr_i    (in_addr),
+      .match_o   (in_match),
+      .match_i   (dec_match),
       .hit_o     (dec_hit),
       .dest_o    (dec_dest),
       .node_req_i(node_req_i),
       .node_rsp_o(node_rsp_o)
   );
 
-  for (genvar d = 0; d < NumDir; d++) begin : g_check
-    ori_ni_mi_check #(
-        .Cfg(Cfg)
-    ) u_check (
-        .len_i    (q_ax[d].len),
-        .size_i   (q_ax[d].size),
-        .burst_i  (q_ax[d].burst),
-        .addr_i   (q_ax[d].addr[11:0]),
-        .illegal_o(dec_illegal[d])
-    );
-  end
-
   // An illegal burst is answered SLVERR even where its address also misses.
   always_comb begin : decode_result
     for (int unsigned d = 0; d < NumDir; d++) begin
-      dec_d[d].ax        = q_ax[d];
+      dec_d[d].ax        = q_entry[d].ax;
       dec_d[d].dest      = dec_dest[d];
-      dec_d[d].local_rsp = dec_illegal[d] || !dec_hit[d];
-      dec_d[d].resp      = dec_illegal[d] ? ori_pkg::AxiRespSlverr : ori_pkg::AxiRespDecerr;
+      dec_d[d].local_rsp = q_entry[d].illegal || !dec_hit[d];
+      dec_d[d].resp      = q_entry[d].illegal ? ori_pkg::AxiRespSlverr : ori_pkg::AxiRespDecerr;
     end
   end
 
@@ -135,8 +213,8 @@ module ori_ni_mi_req_front #(
   assign dec_valid_o = dec_valid_q;
   assign dec_o       = dec_q;
 
-  `ORI_ASSUME(AxValidHeld0, (ax_valid_i[0] && !ax_ready_o[0]) |=> ax_valid_i[0], clk_i, rst_ni)
-  `ORI_ASSUME(AxValidHeld1, (ax_valid_i[1] && !ax_ready_o[1]) |=> ax_valid_i[1], clk_i, rst_ni)
+  `ORI_ASSUME(AxValidHeld0, (ax_valid[0] && !ax_ready_o[0]) |=> ax_valid[0], clk_i, rst_ni)
+  `ORI_ASSUME(AxValidHeld1, (ax_valid[1] && !ax_ready_o[1]) |=> ax_valid[1], clk_i, rst_ni)
   `ORI_ASSERT(IssueOnlyValid, (issue_i & ~dec_valid_q) == '0, clk_i, rst_ni)
 
 endmodule

@@ -1,8 +1,11 @@
 // ori_ni_mi_req_pack: request packer of the manager interface. Takes issued AW and AR
 // requests, builds the request layout of the AXI network interface specification ("Packet
 // layouts", request on VC2: type, tag, len, size, burst, lock, cache, prot, qos, user, addr,
-// least significant first) and sends it as ReqFlits flits (head on the first, tail on the
-// last) to the VC2 injection channel of the flit port, one flit per cycle.
+// and for an AW wseq, least significant first) and sends it as ArFlits or AwFlits flits (head
+// on the first, tail on the last) to the VC2 injection channel of the flit port, one flit per
+// cycle. Bits past the layout's end are zero. Write sequence numbers: one counter per
+// destination router; an AW takes its destination's value (wseq_o, also for its W packet) and
+// increments it as it is accepted.
 // Handshakes: valid_i/ready_o into a two-entry queue (ready_o is its registered not-full
 // flag); inj_valid_o/inj_ready_i toward the flit port. Requests leave in issue order.
 // Latency: a request accepted in cycle t offers its first flit in cycle t+1.
@@ -14,59 +17,107 @@ module ori_ni_mi_req_pack #(
     localparam int unsigned   TagW      = ori_pkg::TagW,
     localparam int unsigned   AddrW     = Cfg.axi_addr_w,
     localparam int unsigned   UserW     = Cfg.axi_user_w,
-    localparam int unsigned   NodeW     = ori_pkg::node_w(Cfg)
+    localparam int unsigned   NodeW     = ori_pkg::node_w(Cfg),
+    localparam int unsigned   LenW      = ori_pkg::AxiLenW,
+    localparam int unsigned   SizeW     = ori_pkg::AxiSizeW,
+    localparam int unsigned   BurstW    = ori_pkg::AxiBurstW,
+    localparam int unsigned   CacheW    = ori_pkg::AxiCacheW,
+    localparam int unsigned   ProtW     = ori_pkg::AxiProtW,
+    localparam int unsigned   QosW      = ori_pkg::AxiQosW,
+    localparam int unsigned   WseqW     = ori_pkg::WseqW
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
     // Issued request
-    input  logic                 valid_i,
-    output logic                 ready_o,
-    input  logic                 read_i,       // 0 AW, 1 AR
-    input  logic     [ TagW-1:0] tag_i,
-    input  logic     [NodeW-1:0] dest_i,
-    input  logic     [      7:0] len_i,
-    input  logic     [      2:0] size_i,
-    input  logic     [      1:0] burst_i,
-    input  logic                 lock_i,
-    input  logic     [      3:0] cache_i,
-    input  logic     [      2:0] prot_i,
-    input  logic     [      3:0] qos_i,
-    input  logic     [UserW-1:0] user_i,
-    input  logic     [AddrW-1:0] addr_i,
+    input  logic                  valid_i,
+    output logic                  ready_o,
+    input  logic                  read_i,       // 0 AW, 1 AR
+    input  logic     [  TagW-1:0] tag_i,
+    input  logic     [ NodeW-1:0] dest_i,
+    input  logic     [  LenW-1:0] len_i,
+    input  logic     [ SizeW-1:0] size_i,
+    input  logic     [BurstW-1:0] burst_i,
+    input  logic                  lock_i,
+    input  logic     [CacheW-1:0] cache_i,
+    input  logic     [ ProtW-1:0] prot_i,
+    input  logic     [  QosW-1:0] qos_i,
+    input  logic     [ UserW-1:0] user_i,
+    input  logic     [ AddrW-1:0] addr_i,
+    output logic     [ WseqW-1:0] wseq_o,       // write sequence number of this AW
     // VC2 injection channel of the flit port
-    output logic                 inj_valid_o,
-    input  logic                 inj_ready_i,
-    output ni_flit_t             inj_flit_o
+    output logic                  inj_valid_o,
+    input  logic                  inj_ready_i,
+    output ni_flit_t              inj_flit_o
 );
 
   localparam int unsigned FlitW = Cfg.flit_data_w;
-  localparam int unsigned ReqW = 1 + TagW + 8 + 3 + 2 + 1 + 4 + 3 + 4 + UserW + AddrW;
-  localparam int unsigned ReqFlits = (ReqW + FlitW - 1) / FlitW;
-  localparam int unsigned PadW = ReqFlits * FlitW;
-  localparam int unsigned FlitIdxW = ori_pkg::clog2_min1(ReqFlits);
+  localparam int unsigned ArW =
+      1 + TagW + LenW + SizeW + BurstW + 1 + CacheW + ProtW + QosW + UserW + AddrW;
+  localparam int unsigned AwW = ArW + WseqW;
+  localparam int unsigned ArFlits = (ArW + FlitW - 1) / FlitW;
+  localparam int unsigned AwFlits = (AwW + FlitW - 1) / FlitW;
+  localparam int unsigned PadW = AwFlits * FlitW;
+  localparam int unsigned FlitIdxW = ori_pkg::clog2_min1(AwFlits);
+  localparam int unsigned NumDest = 1 << NodeW;
   localparam int unsigned QueueDepth = 2;
 
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + FlitW)
+  `ORI_ASSERT_INIT(AwNotShorter, AwFlits >= ArFlits)
 
   typedef struct packed {
     logic [NodeW-1:0] dest;
-    logic [ReqW-1:0]  bits;
+    logic             read;
+    logic [AwW-1:0]   bits;
   } req_pkt_t;
 
-  req_pkt_t                            wr_pkt;
-  req_pkt_t                            rd_pkt;
-  logic                                rd_valid;
-  logic                                rd_pop;
-  logic     [$clog2(QueueDepth+1)-1:0] queue_level;
-  logic     [            FlitIdxW-1:0] flit_idx_q;
-  logic     [            FlitIdxW-1:0] flit_idx_d;
-  logic                                last_flit;
-  logic     [                PadW-1:0] pad_bits;
+  req_pkt_t                                       wr_pkt;
+  req_pkt_t                                       rd_pkt;
+  logic                                           rd_valid;
+  logic                                           rd_pop;
+  logic     [$clog2(QueueDepth+1)-1:0]            queue_level;
+  logic     [            FlitIdxW-1:0]            flit_idx_q;
+  logic     [            FlitIdxW-1:0]            flit_idx_d;
+  logic     [            FlitIdxW-1:0]            last_idx;
+  logic                                           last_flit;
+  logic     [                PadW-1:0]            pad_bits;
+
+  // ------------------------------------------------------------------------------------------
+  // Write sequence numbers, by destination
+  // ------------------------------------------------------------------------------------------
+  logic     [             NumDest-1:0][WseqW-1:0] wseq_q;
+  logic     [             NumDest-1:0][WseqW-1:0] wseq_d;
+
+  assign wseq_o = wseq_q[dest_i];
+
+  always_comb begin : wseq_next
+    wseq_d = wseq_q;
+    if (valid_i && !read_i) wseq_d[dest_i] = wseq_o + WseqW'(1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : wseq_reg
+    if (!rst_ni) begin
+      wseq_q <= '0;
+    end else begin
+      wseq_q <= wseq_d;
+    end
+  end
 
   // Layout, least significant field first.
   assign wr_pkt.dest = dest_i;
+  assign wr_pkt.read = read_i;
   assign wr_pkt.bits = {
-    addr_i, user_i, qos_i, prot_i, cache_i, lock_i, burst_i, size_i, len_i, tag_i, read_i
+    read_i ? WseqW'(0) : wseq_o,
+    addr_i,
+    user_i,
+    qos_i,
+    prot_i,
+    cache_i,
+    lock_i,
+    burst_i,
+    size_i,
+    len_i,
+    tag_i,
+    read_i
   };
 
   ori_fifo #(
@@ -92,7 +143,8 @@ module ori_ni_mi_req_pack #(
   // Serializer: flit k carries bits [k * FlitW +: FlitW] of the zero-padded layout.
   // ------------------------------------------------------------------------------------------
   assign pad_bits           = PadW'(rd_pkt.bits);
-  assign last_flit          = (flit_idx_q == FlitIdxW'(ReqFlits - 1));
+  assign last_idx           = rd_pkt.read ? FlitIdxW'(ArFlits - 1) : FlitIdxW'(AwFlits - 1);
+  assign last_flit          = (flit_idx_q == last_idx);
   assign rd_pop             = rd_valid && inj_ready_i && last_flit;
 
   always_comb begin : flit_build
@@ -119,8 +171,8 @@ module ori_ni_mi_req_pack #(
     end
   end
 
-  if (ReqFlits < (1 << FlitIdxW)) begin : g_idx_check
-    `ORI_ASSERT(FlitIdxInRange, flit_idx_q <= FlitIdxW'(ReqFlits - 1), clk_i, rst_ni)
+  if (AwFlits < (1 << FlitIdxW)) begin : g_idx_check
+    `ORI_ASSERT(FlitIdxInRange, flit_idx_q <= FlitIdxW'(AwFlits - 1), clk_i, rst_ni)
   end
   `ORI_ASSERT(InjStable, (inj_valid_o && !inj_ready_i) |=> (inj_valid_o && $stable(inj_flit_o)),
               clk_i, rst_ni)

@@ -3,12 +3,15 @@
 // {type 1, tag, resp, beats_m1, last, user} and its beats (DataW / FlitW flits each, low part
 // first) become beats_m1 + 1 R beats with last_o (RLAST) on the final beat of a packet whose
 // last is set, and end_o on the final beat of every packet.
-// Errors: a poisoned B flit answers SLVERR; a poisoned beat flit makes its beat SLVERR; a packet
-// closed by its tail before its beats are complete (a truncated packet) is completed with
-// SLVERR beats, RLAST in place; each such packet pulses poison_o once. A packet whose head is
-// poisoned, or whose tag is not active in the packet's direction toward the network, cannot be
-// attributed: it is drained to its tail and pulses discard_o. Flits after the announced beats
-// are drained the same way.
+// Errors: a poisoned beat flit makes its beat SLVERR; a packet closed by its tail before its
+// beats are complete (a truncated packet) is completed with SLVERR beats, RLAST in place; each
+// such packet pulses poison_o once. A packet whose head is poisoned (a B included), or whose
+// tag is not active in the packet's direction toward the network, cannot be attributed: it is
+// drained to its tail and pulses discard_o. Flits after the announced beats are drained too.
+// Timeout: a clean head of a tag with a drop mark is a late response: its packet is drained,
+// and a B or an R packet with last uses the mark (drop_use_o, late_drop_o). A head of a tag
+// on hold (its timed-out transaction's local answer is pending) waits at the channel front.
+// tag_busy_o names the tag of a head at the front and of a packet in progress.
 // Handshakes: ej_valid_i/ej_ready_o, one flit per cycle; ej_ready_o follows the B or R ready
 // of the response merge for a flit that completes a response. Latency: combinational from the
 // ejection channel to the B and R outputs (the merge registers them).
@@ -20,7 +23,8 @@ module ori_ni_mi_rsp_unpack #(
     localparam int unsigned   NumTags   = ori_pkg::NumTags,
     localparam int unsigned   TagW      = ori_pkg::TagW,
     localparam int unsigned   DataW     = Cfg.axi_data_w,
-    localparam int unsigned   UserW     = Cfg.axi_user_w
+    localparam int unsigned   UserW     = Cfg.axi_user_w,
+    localparam int unsigned   RespW     = ori_pkg::AxiRespW
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -30,26 +34,33 @@ module ori_ni_mi_rsp_unpack #(
     input  ni_flit_t               ej_flit_i,
     // Tag state
     input  logic     [NumTags-1:0] tag_active_i,
-    input  logic     [NumTags-1:0] tag_dir_i,     // 0 write, 1 read
+    input  logic     [NumTags-1:0] tag_dir_i,       // 0 write, 1 read
     input  logic     [NumTags-1:0] tag_local_i,
+    // Timeout: drop marks and holds by tag, busy tags
+    input  logic     [NumTags-1:0] drop_mark_i,
+    input  logic     [NumTags-1:0] hold_i,
+    output logic                   drop_use_o,
+    output logic     [   TagW-1:0] drop_use_tag_o,
+    output logic     [NumTags-1:0] tag_busy_o,
     // B toward the response merge
     output logic                   b_valid_o,
     input  logic                   b_ready_i,
     output logic     [   TagW-1:0] b_tag_o,
-    output logic     [        1:0] b_resp_o,
+    output logic     [  RespW-1:0] b_resp_o,
     output logic     [  UserW-1:0] b_user_o,
     // R beats toward the response merge
     output logic                   r_valid_o,
     input  logic                   r_ready_i,
     output logic     [   TagW-1:0] r_tag_o,
     output logic     [  DataW-1:0] r_data_o,
-    output logic     [        1:0] r_resp_o,
-    output logic                   r_last_o,      // RLAST
-    output logic                   r_end_o,       // final beat of this packet
+    output logic     [  RespW-1:0] r_resp_o,
+    output logic                   r_last_o,        // RLAST
+    output logic                   r_end_o,         // final beat of this packet
     output logic     [  UserW-1:0] r_user_o,
     // Events
     output logic                   poison_o,
-    output logic                   discard_o
+    output logic                   discard_o,
+    output logic                   late_drop_o
 );
 
   localparam int unsigned FlitW = Cfg.flit_data_w;
@@ -61,8 +72,8 @@ module ori_ni_mi_rsp_unpack #(
   localparam int unsigned TypeBit = 0;
   localparam int unsigned TagLsb = 1;
   localparam int unsigned RespLsb = TagLsb + TagW;
-  localparam int unsigned BUserLsb = RespLsb + 2;
-  localparam int unsigned BeatsLsb = RespLsb + 2;
+  localparam int unsigned BUserLsb = RespLsb + RespW;
+  localparam int unsigned BeatsLsb = RespLsb + RespW;
   localparam int unsigned LastBit = BeatsLsb + BeatsW;
   localparam int unsigned RUserLsb = LastBit + 1;
   localparam logic TypeB = 1'b0;
@@ -83,7 +94,7 @@ module ori_ni_mi_rsp_unpack #(
   state_e              state_q;
   state_e              state_d;
   logic   [  TagW-1:0] tag_q;
-  logic   [       1:0] resp_q;
+  logic   [ RespW-1:0] resp_q;
   logic   [BeatsW-1:0] beats_m1_q;
   logic                last_q;
   logic   [ UserW-1:0] user_q;
@@ -102,6 +113,8 @@ module ori_ni_mi_rsp_unpack #(
   logic                hd_is_b;
   logic                b_ok;
   logic                r_ok;
+  logic                hd_late;
+  logic                hd_wait;
   logic                hd_capture;
   logic                beat_end;
   logic                beat_out;
@@ -118,8 +131,11 @@ module ori_ni_mi_rsp_unpack #(
   assign beat_err = ej_flit_i.poison || part_err_q || !beat_end;
   assign pkt_final = (beat_q == beats_m1_q);
 
-  // A B is a single flit (head and tail); its poison answers SLVERR. An R head must be clean.
-  assign b_ok = ej_flit_i.head && ej_flit_i.tail && tag_active_i[hd_tag] &&
+  // A B is a single clean flit (head and tail); an R head must be clean too. A clean head of
+  // a tag with a drop mark is late; one of a tag on hold waits.
+  assign hd_late = ej_flit_i.head && !ej_flit_i.poison && drop_mark_i[hd_tag];
+  assign hd_wait = ej_flit_i.head && !ej_flit_i.poison && !drop_mark_i[hd_tag] && hold_i[hd_tag];
+  assign b_ok = ej_flit_i.head && ej_flit_i.tail && !ej_flit_i.poison && tag_active_i[hd_tag] &&
       (tag_dir_i[hd_tag] == DirWrite) && !tag_local_i[hd_tag];
   assign r_ok = ej_flit_i.head && !ej_flit_i.poison && tag_active_i[hd_tag] &&
       (tag_dir_i[hd_tag] == DirRead) && !tag_local_i[hd_tag];
@@ -149,7 +165,7 @@ module ori_ni_mi_rsp_unpack #(
   // Outputs and flow control
   // ------------------------------------------------------------------------------------------
   assign b_tag_o  = hd_tag;
-  assign b_resp_o = ej_flit_i.poison ? ori_pkg::AxiRespSlverr : pl[RespLsb+:2];
+  assign b_resp_o = pl[RespLsb+:RespW];
   assign b_user_o = pl[BUserLsb+:UserW];
   assign r_tag_o  = tag_q;
   assign r_user_o = user_q;
@@ -166,7 +182,11 @@ module ori_ni_mi_rsp_unpack #(
     part_store = 1'b0;
     unique case (state_q)
       StHead: begin
-        if (hd_is_b && b_ok) begin
+        if (hd_late) begin
+          ej_ready_o = 1'b1;
+        end else if (hd_wait) begin
+          ej_ready_o = 1'b0;
+        end else if (hd_is_b && b_ok) begin
           b_valid_o  = ej_valid_i;
           ej_ready_o = b_ready_i;
         end else begin
@@ -200,6 +220,7 @@ module ori_ni_mi_rsp_unpack #(
     pkt_err_d  = pkt_err_q;
     poison_o   = 1'b0;
     discard_o  = 1'b0;
+    drop_use_o = 1'b0;
     unique case (state_q)
       StHead: begin
         beat_d     = '0;
@@ -207,8 +228,9 @@ module ori_ni_mi_rsp_unpack #(
         part_err_d = 1'b0;
         pkt_err_d  = 1'b0;
         if (ej_go) begin
-          if (hd_is_b && b_ok) begin
-            poison_o = ej_flit_i.poison;
+          if (hd_late) begin
+            drop_use_o = hd_is_b || pl[LastBit];
+            if (!ej_flit_i.tail) state_d = StDiscard;
           end else if (hd_capture) begin
             if (ej_flit_i.tail) begin
               pkt_err_d = 1'b1;
@@ -216,7 +238,8 @@ module ori_ni_mi_rsp_unpack #(
             end else begin
               state_d = StBeats;
             end
-          end else begin
+          end else if (!(hd_is_b && b_ok)) begin
+            // A clean B is one flit and needs no sequencing; anything else is discarded.
             discard_o = 1'b1;
             if (!ej_flit_i.tail) state_d = StDiscard;
           end
@@ -277,10 +300,23 @@ module ori_ni_mi_rsp_unpack #(
   always_ff @(posedge clk_i) begin : head_regs
     if (hd_capture) begin
       tag_q      <= hd_tag;
-      resp_q     <= pl[RespLsb+:2];
+      resp_q     <= pl[RespLsb+:RespW];
       beats_m1_q <= pl[BeatsLsb+:BeatsW];
       last_q     <= pl[LastBit];
       user_q     <= pl[RUserLsb+:UserW];
+    end
+  end
+
+  assign drop_use_tag_o = hd_tag;
+  assign late_drop_o    = drop_use_o;
+
+  // A head at the front (taken or waiting) and a packet whose beats are being delivered.
+  always_comb begin : busy_tags
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      tag_busy_o[t] = ((state_q == StBeats) || (state_q == StPad)) && (tag_q == TagW'(t));
+      if ((state_q == StHead) && ej_valid_i && ej_flit_i.head && (hd_tag == TagW'(t))) begin
+        tag_busy_o[t] = 1'b1;
+      end
     end
   end
 
@@ -291,5 +327,6 @@ module ori_ni_mi_rsp_unpack #(
   `ORI_ASSERT(BHeld, (b_valid_o && !b_ready_i) |=> b_valid_o, clk_i, rst_ni)
   `ORI_ASSERT(RHeld, (r_valid_o && !r_ready_i) |=> r_valid_o, clk_i, rst_ni)
   `ORI_ASSERT(OneResponseKind, !(b_valid_o && r_valid_o), clk_i, rst_ni)
+  `ORI_ASSERT(NoBWhenHeld, b_valid_o |-> !hold_i[hd_tag], clk_i, rst_ni)
 
 endmodule

@@ -5,13 +5,13 @@
 // tag, a conflict (active with a different destination: the request must wait), or the lowest
 // free tag. Lookups see the table as registered; an allocation or completion in cycle t is seen
 // by a lookup in cycle t+1, so requests may issue back to back.
-// Outstanding table, Cfg.mi_outstanding slots: {direction, tag, sequence, len, W error,
-// timer}; a new transaction takes the lowest free slot and the sequence head + count of its
-// tag. Per tag, responses complete in order: a completion of tag t frees the slot whose
-// sequence equals the tag's head sequence (parallel compare of the slots) and advances it.
-// Two completion ports (B and R: one write and one read tag) and one allocation per cycle.
-// The timer field is reserved for the timeout of the reliability specification: written zero
-// at allocation and not advanced here.
+// Outstanding table, Cfg.mi_outstanding slots: {direction, tag, sequence, len, W error}; a new
+// transaction takes the lowest free slot and the sequence head + count of its tag. Per tag,
+// responses complete in order: a completion of tag t frees the slot whose sequence equals the
+// tag's head sequence (parallel compare of the slots) and advances it. Two completion ports
+// (B and R: one write and one read tag) and one allocation per cycle. The timeout unit
+// (ori_ni_mi_timeout) watches the slots, with a flag for the oldest transaction of each tag;
+// its local answer completes through the same ports.
 `include "ori_assert.svh"
 
 module ori_ni_mi_tags #(
@@ -22,7 +22,9 @@ module ori_ni_mi_tags #(
     localparam int unsigned   IdW       = Cfg.axi_id_w,
     localparam int unsigned   NodeW     = ori_pkg::node_w(Cfg),
     localparam int unsigned   NumSlots  = Cfg.mi_outstanding,
-    localparam int unsigned   SlotW     = ori_pkg::clog2_min1(NumSlots)
+    localparam int unsigned   SlotW     = ori_pkg::clog2_min1(NumSlots),
+    localparam int unsigned   LenW      = ori_pkg::AxiLenW,
+    localparam int unsigned   TimeoutW  = ori_pkg::TimeoutW
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -30,12 +32,12 @@ module ori_ni_mi_tags #(
     input  logic [NumLookup-1:0][  IdW-1:0] lk_id_i,
     input  logic [NumLookup-1:0][NodeW-1:0] lk_dest_i,
     input  logic [NumLookup-1:0]            lk_local_i,
-    output logic [NumLookup-1:0]            lk_hit_o,       // active, same destination
-    output logic [NumLookup-1:0]            lk_conflict_o,  // active, other destination
-    output logic [NumLookup-1:0][ TagW-1:0] lk_tag_o,       // hit tag, else lowest free tag
+    output logic [NumLookup-1:0]            lk_hit_o,        // active, same destination
+    output logic [NumLookup-1:0]            lk_conflict_o,   // active, other destination
+    output logic [NumLookup-1:0][ TagW-1:0] lk_tag_o,        // hit tag, else lowest free tag
     // Slot availability
-    output logic                            slot_avail_o,   // fewer than NumSlots outstanding
-    output logic [    SlotW-1:0]            free_slot_o,    // slot the next allocation takes
+    output logic                            slot_avail_o,    // fewer than NumSlots outstanding
+    output logic [    SlotW-1:0]            free_slot_o,     // slot the next allocation takes
     // Allocation (one transaction), with the result of this cycle's lookup
     input  logic                            alloc_i,
     input  logic                            alloc_dir_i,
@@ -44,14 +46,14 @@ module ori_ni_mi_tags #(
     input  logic                            alloc_local_i,
     input  logic                            alloc_hit_i,
     input  logic [     TagW-1:0]            alloc_tag_i,
-    input  logic [          7:0]            alloc_len_i,
+    input  logic [     LenW-1:0]            alloc_len_i,
     // W error mark of a write transaction (WLAST mismatch: its B becomes SLVERR)
     input  logic                            werr_set_i,
     input  logic [    SlotW-1:0]            werr_slot_i,
     // Completion ports: the oldest transaction of the tag completes
     input  logic                            cpl_b_i,
     input  logic [     TagW-1:0]            cpl_b_tag_i,
-    output logic                            cpl_b_werr_o,   // W error of that write
+    output logic                            cpl_b_werr_o,    // W error of that write
     input  logic                            cpl_r_i,
     input  logic [     TagW-1:0]            cpl_r_tag_i,
     // Tag state for the response path, by tag
@@ -59,13 +61,31 @@ module ori_ni_mi_tags #(
     output logic [  NumTags-1:0]            tag_dir_o,
     output logic [  NumTags-1:0]            tag_local_o,
     output logic [  NumTags-1:0][  IdW-1:0] tag_id_o,
+    // Timeout (ori_ni_mi_timeout): timebase, W done, unpacker state, local answer, drop marks
+    input  logic                            tick_i,
+    input  logic [ TimeoutW-1:0]            limit_i,
+    input  logic                            wdone_i,
+    input  logic [    SlotW-1:0]            wdone_slot_i,
+    input  logic [  NumTags-1:0]            tag_busy_i,
+    input  logic                            r_beat_i,
+    input  logic [     TagW-1:0]            r_beat_tag_i,
+    input  logic                            r_beat_last_i,
+    output logic                            to_valid_o,
+    input  logic                            to_ready_i,
+    output logic                            to_read_o,
+    output logic [     TagW-1:0]            to_tag_o,
+    output logic [     LenW-1:0]            to_len_o,
+    output logic [  NumTags-1:0]            drop_mark_o,
+    input  logic                            drop_use_i,
+    input  logic [     TagW-1:0]            drop_use_tag_i,
+    output logic [  NumTags-1:0]            hold_o,
+    output logic                            timeout_o,
     // Status
-    output logic                            idle_o          // nothing outstanding
+    output logic                            idle_o           // nothing outstanding
 );
 
   localparam int unsigned CntW = $clog2(NumSlots + 1);
   localparam int unsigned SeqW = TagW;  // unique over the at most 16 transactions of one tag
-  localparam int unsigned TimerW = 8;  // reserved for the timeout
   localparam logic DirRead = 1'b1;
   localparam logic DirWrite = 1'b0;
 
@@ -80,12 +100,11 @@ module ori_ni_mi_tags #(
   } tag_entry_t;
 
   typedef struct packed {
-    logic              dir;
-    logic [TagW-1:0]   tag;
-    logic [SeqW-1:0]   seq;
-    logic [7:0]        len;
-    logic              werr;
-    logic [TimerW-1:0] timer;
+    logic            dir;
+    logic [TagW-1:0] tag;
+    logic [SeqW-1:0] seq;
+    logic [LenW-1:0] len;
+    logic            werr;
   } slot_entry_t;
 
   tag_entry_t  [ NumTags-1:0]           tag_q;
@@ -237,26 +256,71 @@ module ori_ni_mi_tags #(
 
   always_ff @(posedge clk_i) begin : slot_entry_reg
     if (alloc_i) begin
-      slot_q[free_slot_o].dir   <= alloc_dir_i;
-      slot_q[free_slot_o].tag   <= alloc_tag_i;
-      slot_q[free_slot_o].seq   <= head_seq_q[alloc_tag_i] + SeqW'(cnt_q[alloc_tag_i]);
-      slot_q[free_slot_o].len   <= alloc_len_i;
-      slot_q[free_slot_o].werr  <= 1'b0;
-      slot_q[free_slot_o].timer <= '0;
+      slot_q[free_slot_o].dir  <= alloc_dir_i;
+      slot_q[free_slot_o].tag  <= alloc_tag_i;
+      slot_q[free_slot_o].seq  <= head_seq_q[alloc_tag_i] + SeqW'(cnt_q[alloc_tag_i]);
+      slot_q[free_slot_o].len  <= alloc_len_i;
+      slot_q[free_slot_o].werr <= 1'b0;
     end
     if (werr_set_i) slot_q[werr_slot_i].werr <= 1'b1;
   end
 
   assign idle_o = !(|slot_valid_q);
 
-  // The length and the reserved timer are held for the timeout; nothing reads them here.
-  logic unused_slot_fields;
-  always_comb begin : unused_fields
-    unused_slot_fields = 1'b0;
+  // ------------------------------------------------------------------------------------------
+  // Timeout of the slots
+  // ------------------------------------------------------------------------------------------
+  logic [NumSlots-1:0]           slot_head;
+  logic [NumSlots-1:0][TagW-1:0] slot_tag;
+  logic [NumSlots-1:0]           slot_dir;
+  logic [NumSlots-1:0][LenW-1:0] slot_len;
+
+  always_comb begin : slot_fields
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      unused_slot_fields = unused_slot_fields ^ (^slot_q[s].len) ^ (^slot_q[s].timer);
+      slot_head[s] = (slot_q[s].seq == head_seq_q[slot_q[s].tag]);
+      slot_tag[s]  = slot_q[s].tag;
+      slot_dir[s]  = slot_q[s].dir;
+      slot_len[s]  = slot_q[s].len;
     end
   end
+
+  ori_ni_mi_timeout #(
+      .Cfg(Cfg)
+  ) u_timeout (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tick_i        (tick_i),
+      .limit_i       (limit_i),
+      .alloc_i       (alloc_i),
+      .alloc_slot_i  (free_slot_o),
+      .alloc_net_i   (!alloc_local_i),
+      .alloc_write_i (alloc_dir_i == DirWrite),
+      .wdone_i       (wdone_i),
+      .wdone_slot_i  (wdone_slot_i),
+      .slot_valid_i  (slot_valid_q),
+      .slot_head_i   (slot_head),
+      .slot_tag_i    (slot_tag),
+      .slot_dir_i    (slot_dir),
+      .slot_len_i    (slot_len),
+      .tag_busy_i    (tag_busy_i),
+      .r_beat_i      (r_beat_i),
+      .r_beat_tag_i  (r_beat_tag_i),
+      .r_beat_last_i (r_beat_last_i),
+      .to_valid_o    (to_valid_o),
+      .to_ready_i    (to_ready_i),
+      .to_read_o     (to_read_o),
+      .to_tag_o      (to_tag_o),
+      .to_len_o      (to_len_o),
+      .drop_mark_o   (drop_mark_o),
+      .drop_use_i    (drop_use_i),
+      .drop_use_tag_i(drop_use_tag_i),
+      .hold_o        (hold_o),
+      .cpl_b_i       (cpl_b_i),
+      .cpl_b_tag_i   (cpl_b_tag_i),
+      .cpl_r_i       (cpl_r_i),
+      .cpl_r_tag_i   (cpl_r_tag_i),
+      .timeout_o     (timeout_o)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -1,17 +1,19 @@
 // ori_ni_mi_w_pack: W packer of the manager interface. Holds the W order queue (one entry per
-// issued AW, in AW order: slot, tag, destination, len, local) and attributes the beats of the
-// W buffer to those AWs in order.
+// issued AW, in AW order: slot, tag, destination, len, wseq, local) and attributes the beats of
+// the W buffer to those AWs in order.
 // Network write: once the burst is complete in the W buffer (store-and-forward), sends on VC1
-// the head flit {tag, beats_m1, partial, user}, the strobe flits when partial, then len + 1
-// beats of DataW / FlitW flits each, one flit per cycle. A burst whose WLAST comes early is
-// completed with zero beats (their strobes are zero in the strobe flits); the beats of a burst
-// whose WLAST is missing at beat len + 1 are dropped up to WLAST. Either case marks the
-// transaction's slot (its B becomes SLVERR) and pulses proto_err_o.
+// the head flit {tag, beats_m1, partial, wseq, user}, the strobe flits when partial, then
+// len + 1 beats of DataW / FlitW flits each, one flit per cycle. Each beat is taken from the
+// buffer into a beat register with the flit before its first one, so the buffer has room for
+// the next burst's last beat while this burst's last beat is sent. A burst whose WLAST comes
+// early is completed with zero beats (strobes zero); the beats of a burst whose WLAST is
+// missing at beat len + 1 are dropped up to WLAST. Either case marks the transaction's slot
+// (its B becomes SLVERR) and pulses proto_err_o. wdone_o names the slot with the tail flit.
 // Local write (DECERR or SLVERR): the beats are consumed up to WLAST and the local response
 // {tag, resp} is pushed with the last of them, so the B follows the last W beat.
 // Handshakes: ord_valid_i/ord_ready_o (registered not-full flag); inj_valid_o/inj_ready_i;
-// lb_valid_o/lb_ready_i. Latency: the head flit is offered in the cycle after the burst is
-// complete and its AW entry is at the front; the next burst's head follows the tail directly.
+// lb_valid_o/lb_ready_i. Latency: the head flit is offered in the cycle the burst is complete
+// and its AW entry is at the front; the next burst's head follows the tail in the next cycle.
 `include "ori_assert.svh"
 
 module ori_ni_mi_w_pack #(
@@ -24,6 +26,9 @@ module ori_ni_mi_w_pack #(
     localparam int unsigned UserW = Cfg.axi_user_w,
     localparam int unsigned FlitW = Cfg.flit_data_w,
     localparam int unsigned NodeW = ori_pkg::node_w(Cfg),
+    localparam int unsigned LenW = ori_pkg::AxiLenW,
+    localparam int unsigned RespW = ori_pkg::AxiRespW,
+    localparam int unsigned WseqW = ori_pkg::WseqW,
     localparam int unsigned SlotW = ori_pkg::clog2_min1(Cfg.mi_outstanding),
     localparam int unsigned StrbIdxW = ori_pkg::clog2_min1(ori_pkg::MaxBurstBeats * StrbW / FlitW)
 ) (
@@ -35,9 +40,10 @@ module ori_ni_mi_w_pack #(
     input  logic     [   SlotW-1:0] ord_slot_i,
     input  logic     [    TagW-1:0] ord_tag_i,
     input  logic     [   NodeW-1:0] ord_dest_i,
-    input  logic     [         7:0] ord_len_i,
+    input  logic     [    LenW-1:0] ord_len_i,
+    input  logic     [   WseqW-1:0] ord_wseq_i,       // write sequence number of the AW
     input  logic                    ord_local_i,
-    input  logic     [         1:0] ord_resp_i,       // response of a local write
+    input  logic     [   RespW-1:0] ord_resp_i,       // response of a local write
     // W buffer
     input  logic                    wb_head_valid_i,
     input  logic     [   DataW-1:0] wb_head_data_i,
@@ -58,10 +64,12 @@ module ori_ni_mi_w_pack #(
     output logic                    lb_valid_o,
     input  logic                    lb_ready_i,
     output logic     [    TagW-1:0] lb_tag_o,
-    output logic     [         1:0] lb_resp_o,
-    // Outstanding table: W error mark
+    output logic     [   RespW-1:0] lb_resp_o,
+    // Outstanding table: W error mark; W packet of a network write sent (its tail flit)
     output logic                    werr_set_o,
     output logic     [   SlotW-1:0] werr_slot_o,
+    output logic                    wdone_o,
+    output logic     [   SlotW-1:0] wdone_slot_o,
     // Event
     output logic                    proto_err_o
 );
@@ -71,7 +79,7 @@ module ori_ni_mi_w_pack #(
   localparam int unsigned OrdDepth = Cfg.mi_outstanding;
   localparam int unsigned BeatsPerStrbFlit = FlitW / StrbW;
   localparam int unsigned StrbShift = $clog2(BeatsPerStrbFlit);
-  localparam int unsigned HeadW = TagW + BeatsW + 1 + UserW;
+  localparam int unsigned HeadW = TagW + BeatsW + 1 + WseqW + UserW;
 
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + FlitW)
   `ORI_ASSERT_INIT(
@@ -83,9 +91,10 @@ module ori_ni_mi_w_pack #(
     logic [SlotW-1:0] slot;
     logic [TagW-1:0]  tag;
     logic [NodeW-1:0] dest;
-    logic [7:0]       len;
+    logic [LenW-1:0]  len;
+    logic [WseqW-1:0] wseq;
     logic             local_rsp;
-    logic [1:0]       resp;
+    logic [RespW-1:0] resp;
   } ord_t;
 
   typedef enum logic [2:0] {
@@ -107,6 +116,7 @@ module ori_ni_mi_w_pack #(
           tag: ord_tag_i,
           dest: ord_dest_i,
           len: ord_len_i,
+          wseq: ord_wseq_i,
           local_rsp: ord_local_i,
           resp: ord_resp_i
       };
@@ -140,14 +150,17 @@ module ori_ni_mi_w_pack #(
   logic   [   PartW-1:0] part_d;
   logic                  seg_done_q;  // WLAST of this burst already taken: send zero beats
   logic                  seg_done_d;
-  logic   [         7:0] local_cnt_q;  // index of the next beat of a local write, saturating
-  logic   [         7:0] local_cnt_d;
+  logic   [    LenW-1:0] local_cnt_q;  // index of the next beat of a local write, saturating
+  logic   [    LenW-1:0] local_cnt_d;
+  logic   [   DataW-1:0] beat_data_q;  // the beat being sent, zero after an early WLAST
 
   logic                  flit_go;
   logic                  last_strb;
   logic                  beat_end;
   logic                  tail;
   logic                  head_go;
+  logic                  fetch;  // this flit is the last before a beat: take that beat
+  logic                  fetch_pop;
 
   assign wb_len_o      = ord.len[BeatsW-1:0];
   assign wb_strb_idx_o = strb_idx_q;
@@ -169,16 +182,16 @@ module ori_ni_mi_w_pack #(
       StIdle: begin
         inj_valid_o        = ord_valid && !ord.local_rsp && wb_complete_i;
         inj_flit_o.head    = 1'b1;
-        inj_flit_o.payload = FlitW'({wb_head_user_i, wb_partial_i, wb_len_o, ord.tag});
+        inj_flit_o.payload = FlitW'({wb_head_user_i, ord.wseq, wb_partial_i, wb_len_o, ord.tag});
       end
       StStrb: begin
         inj_valid_o        = 1'b1;
         inj_flit_o.payload = wb_strb_flit_i;
       end
       StBeat: begin
-        inj_valid_o     = 1'b1;
-        inj_flit_o.tail = tail;
-        if (!seg_done_q) inj_flit_o.payload = wb_head_data_i[part_q*FlitW+:FlitW];
+        inj_valid_o        = 1'b1;
+        inj_flit_o.tail    = tail;
+        inj_flit_o.payload = beat_data_q[part_q*FlitW+:FlitW];
       end
       default: ;
     endcase
@@ -187,11 +200,30 @@ module ori_ni_mi_w_pack #(
   // ------------------------------------------------------------------------------------------
   // Beat consumption and the local response
   // ------------------------------------------------------------------------------------------
+  // The next beat is taken with the head flit (no strobe flits), the last strobe flit, or the
+  // last flit of a beat before the tail; after the burst's WLAST the beat register loads zero.
+  always_comb begin : beat_fetch
+    unique case (state_q)
+      StIdle:  fetch = head_go && !wb_partial_i;
+      StStrb:  fetch = flit_go && last_strb;
+      StBeat:  fetch = flit_go && beat_end && !tail;
+      default: fetch = 1'b0;
+    endcase
+    // seg_done_q still describes the previous burst while in StIdle.
+    fetch_pop = fetch && ((state_q == StIdle) || !seg_done_q);
+  end
+
+  always_ff @(posedge clk_i) begin : beat_data_reg
+    if (fetch) beat_data_q <= fetch_pop ? wb_head_data_i : '0;
+  end
+
   always_comb begin : consume
     wb_pop_o   = 1'b0;
     lb_valid_o = 1'b0;
     unique case (state_q)
-      StBeat:  wb_pop_o = flit_go && beat_end && !seg_done_q;
+      StIdle:  wb_pop_o = fetch_pop;
+      StStrb:  wb_pop_o = fetch_pop;
+      StBeat:  wb_pop_o = fetch_pop;
       StDrop:  wb_pop_o = wb_head_valid_i;
       StLocal: begin
         lb_valid_o = wb_head_valid_i && wb_head_last_i;
@@ -226,21 +258,23 @@ module ori_ni_mi_w_pack #(
           state_d = StLocal;
         end else if (head_go) begin
           state_d = wb_partial_i ? StStrb : StBeat;
+          if (fetch_pop && wb_head_last_i) seg_done_d = 1'b1;
         end
       end
       StStrb: begin
         if (flit_go) begin
           strb_idx_d = strb_idx_q + StrbIdxW'(1);
           if (last_strb) state_d = StBeat;
+          if (fetch_pop && wb_head_last_i) seg_done_d = 1'b1;
         end
       end
       StBeat: begin
         if (flit_go) begin
           part_d = beat_end ? '0 : part_q + PartW'(1);
-          if (wb_pop_o && wb_head_last_i) seg_done_d = 1'b1;
+          if (fetch_pop && wb_head_last_i) seg_done_d = 1'b1;
           if (beat_end) beat_d = beat_q + BeatsW'(1);
           if (tail) begin
-            if (seg_done_d) begin
+            if (seg_done_q) begin
               ord_pop = 1'b1;
               state_d = StIdle;
             end else begin
@@ -257,7 +291,7 @@ module ori_ni_mi_w_pack #(
       end
       StLocal: begin
         if (wb_pop_o) begin
-          local_cnt_d = (local_cnt_q == '1) ? local_cnt_q : local_cnt_q + 8'd1;
+          local_cnt_d = (local_cnt_q == '1) ? local_cnt_q : local_cnt_q + LenW'(1);
           if (wb_head_last_i) begin
             ord_pop = 1'b1;
             state_d = StIdle;
@@ -290,15 +324,19 @@ module ori_ni_mi_w_pack #(
   // (whose response keeps its own code).
   assign werr_set_o = head_go && wb_mismatch_i;
   assign werr_slot_o = ord.slot;
+  // At the tail flit the slot is still valid: its B cannot come before the whole W packet.
+  assign wdone_o = (state_q == StBeat) && flit_go && tail;
+  assign wdone_slot_o = ord.slot;
   assign proto_err_o = werr_set_o ||
       ((state_q == StLocal) && wb_pop_o && wb_head_last_i && (local_cnt_q != ord.len));
 
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  `ORI_ASSERT(StoredBeatPresent, (state_q == StBeat && !seg_done_q) |-> wb_head_valid_i, clk_i,
+  `ORI_ASSERT(StoredBeatPresent, fetch_pop |-> wb_head_valid_i, clk_i, rst_ni)
+  `ORI_ASSERT(NetworkBurstLegal,
+              (ord_valid && !ord.local_rsp) |-> (ord.len < LenW'(ori_pkg::MaxBurstBeats)), clk_i,
               rst_ni)
-  `ORI_ASSERT(NetworkBurstLegal, (ord_valid && !ord.local_rsp) |-> (ord.len < 8'd16), clk_i, rst_ni)
   `ORI_ASSERT(InjHeld, (inj_valid_o && !inj_ready_i) |=> inj_valid_o, clk_i, rst_ni)
   `ORI_ASSERT(LocalRspHeld, (lb_valid_o && !lb_ready_i) |=> lb_valid_o, clk_i, rst_ni)
 

@@ -6,10 +6,11 @@
 // paddr bit set) never reaches it and is answered here with pslverr in its access phase; an
 // unmapped address inside the block is answered with pslverr by the block itself.
 // Configuration readback (CFG_TOPO, CFG_WIDTH, CFG_EP) comes from the Cfg parameter. The CTRL
-// fields leave as ports for the top: clock-gate enable and error report enable.
-// Latency: pready in the access phase; CTRL outputs change the cycle after the access phase
-// of their write; a chain access starts the cycle after the access phase of the CHAIN_CMD
-// write.
+// fields and TIMEOUT_LIMIT leave as ports for the top; the timeout timebase gives a one-cycle
+// tick every TIMEOUT_PRESCALE + 1 cycles, shared by the MIs and SIs.
+// Latency: pready in the access phase; CTRL and TIMEOUT_LIMIT outputs change the cycle after
+// the access phase of their write, and a new TIMEOUT_PRESCALE applies from that cycle on; a
+// chain access starts the cycle after the access phase of the CHAIN_CMD write.
 `include "ori_assert.svh"
 
 module ori_cfg #(
@@ -17,19 +18,23 @@ module ori_cfg #(
     parameter  int unsigned   AddrW      = 32,
     parameter  type           apb_req_t  = logic,
     parameter  type           apb_rsp_t  = logic,
-    localparam int unsigned   NumRouters = ori_pkg::num_routers(Cfg)
+    localparam int unsigned   NumRouters = ori_pkg::num_routers(Cfg),
+    localparam int unsigned   TimeoutW   = ori_pkg::TimeoutW
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // APB4 subordinate port, clk_noc (from ori_apb_cdc)
-    input  apb_req_t        apb_req_i,
-    output apb_rsp_t        apb_rsp_o,
+    input  apb_req_t                       apb_req_i,
+    output apb_rsp_t                       apb_rsp_o,
     // Status chain: to the stop of router 0, from the stop of router NumRouters - 1
-    output ori_pkg::chain_t chain_o,
-    input  ori_pkg::chain_t chain_i,
+    output ori_pkg::chain_t                chain_o,
+    input  ori_pkg::chain_t                chain_i,
     // CTRL register fields
-    output logic            clkgate_en_o,    // router clock gates may turn off
-    output logic            err_report_en_o  // error reporting enabled
+    output logic                           clkgate_en_o,     // router clock gates may turn off
+    output logic                           err_report_en_o,  // error reporting enabled
+    // Timeout timebase, to every MI and SI
+    output logic                           timeout_tick_o,   // one-cycle tick
+    output logic            [TimeoutW-1:0] timeout_limit_o   // limit in ticks, 0: no timeout
 );
 
   localparam int unsigned DataW = ori_regs_pkg::ORI_REGS_DATA_WIDTH;
@@ -40,6 +45,11 @@ module ori_cfg #(
   localparam int unsigned NumEp = ori_pkg::num_ep(Cfg);
   localparam int unsigned NumMi = ori_pkg::num_mi(Cfg);
   localparam int unsigned NumSi = ori_pkg::num_si(Cfg);
+  // Widths of the TIMEOUT_LIMIT and TIMEOUT_PRESCALE fields as generated
+  localparam int unsigned LimitFieldW = $bits(ori_regs_pkg::ori_regs__TIMEOUT_LIMIT__limit__out_t);
+  localparam int unsigned PrescaleFieldW = $bits(
+      ori_regs_pkg::ori_regs__TIMEOUT_PRESCALE__prescale__out_t
+  );
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
   `ORI_ASSERT_INIT(AddrWidthLegal, (AddrW >= RegsAddrW) && (AddrW <= 32))
@@ -53,6 +63,8 @@ module ori_cfg #(
   `ORI_ASSERT_INIT(FlitFitsField, Cfg.flit_data_w < (1 << FieldW))
   `ORI_ASSERT_INIT(AxiDataFitsField, Cfg.axi_data_w < (1 << FieldW))
   `ORI_ASSERT_INIT(VcDepthFitsField, Cfg.vc_depth < (1 << FieldW))
+  `ORI_ASSERT_INIT(TimeoutLimitWidth, LimitFieldW == TimeoutW)
+  `ORI_ASSERT_INIT(TimeoutPrescaleWidth, PrescaleFieldW == TimeoutW)
 
   // ------------------------------------------------------------------------------------------
   // APB4 address check: bits above the register block select no register.
@@ -73,7 +85,7 @@ module ori_cfg #(
   assign regs_psel = apb_req_i.psel && !addr_outside;
 
   // The setup phase of an outside transfer arms the local error response of its access phase.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin : outside_rsp_reg
     if (!rst_ni) begin
       outside_rsp_q <= 1'b0;
     end else begin
@@ -81,7 +93,7 @@ module ori_cfg #(
     end
   end
 
-  always_comb begin
+  always_comb begin : apb_rsp_build
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = regs_pready || outside_rsp_q;
     apb_rsp_o.prdata  = outside_rsp_q ? '0 : regs_prdata;
@@ -129,6 +141,39 @@ module ori_cfg #(
   assign err_report_en_o                    = hwif_out.CTRL.err_report_en.value;
 
   // ------------------------------------------------------------------------------------------
+  // Timeout timebase. The count runs 0 .. TIMEOUT_PRESCALE and the tick is registered from
+  // its last value, so ticks are TIMEOUT_PRESCALE + 1 cycles apart (every cycle for 0). The
+  // compare is "at or above", so a prescale written below the running count takes effect at
+  // once instead of after a wrap of the 16-bit count. The limit leaves from its field flops.
+  // ------------------------------------------------------------------------------------------
+  logic [TimeoutW-1:0] prescale;
+  logic [TimeoutW-1:0] tick_cnt_q;
+  logic [TimeoutW-1:0] tick_cnt_d;
+  logic                tick_last;
+  logic                tick_q;
+
+  assign prescale  = hwif_out.TIMEOUT_PRESCALE.prescale.value;
+  assign tick_last = (tick_cnt_q >= prescale);
+
+  always_comb begin : tick_cnt_next
+    tick_cnt_d = tick_cnt_q + TimeoutW'(1);
+    if (tick_last) tick_cnt_d = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : tick_reg
+    if (!rst_ni) begin
+      tick_cnt_q <= '0;
+      tick_q     <= 1'b0;
+    end else begin
+      tick_cnt_q <= tick_cnt_d;
+      tick_q     <= tick_last;
+    end
+  end
+
+  assign timeout_tick_o  = tick_q;
+  assign timeout_limit_o = hwif_out.TIMEOUT_LIMIT.limit.value;
+
+  // ------------------------------------------------------------------------------------------
   // Status-chain master
   // ------------------------------------------------------------------------------------------
   ori_chain_master #(
@@ -165,5 +210,6 @@ module ori_cfg #(
               clk_i, rst_ni)
   `ORI_ASSUME(RequestStable, access_wait |=> $stable(apb_req_i), clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(PselKnown, apb_req_i.psel, clk_i, rst_ni)
+  `ORI_ASSERT(TickCountInRange, tick_cnt_q <= prescale || $changed(prescale), clk_i, rst_ni)
 
 endmodule

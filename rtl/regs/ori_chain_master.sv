@@ -1,14 +1,16 @@
 // ori_chain_master: master of the status chain, driven by the CHAIN_* global registers.
-// A go pulse while idle sends one request word {node, addr, write, data} on chain_o and sets
-// busy; the access ends when the matching response word (valid, rsp, same node and addr)
-// arrives on chain_i, or with err after TimeoutCycles = 64 + 4 * NumStops cycles without one.
-// A go while busy is ignored and sets the sticky overrun flag (overrun_clr_i clears it; a set
-// in the same cycle wins). Every other word that returns on chain_i is dropped: a request word
-// that no stop took, or a late response of an access that already timed out.
+// A go pulse while idle sends one request word {tag, node, addr, write, data} on chain_o and
+// sets busy. The access ends when its response word (valid, rsp, same tag, node, addr and
+// write) arrives on chain_i; with err when its own request word returns unanswered (no stop
+// took it); or with err after TimeoutCycles = 64 + 4 * NumStops cycles without either.
+// The tag flips when an access ends by time-out, so the late response of that access differs
+// from every later request until the next time-out. A go while busy is ignored and sets the
+// sticky overrun flag (overrun_clr_i clears it; a set in the same cycle wins). Every other
+// word that returns on chain_i is dropped.
 // Latency: chain_o is a register, the request word leaves the cycle after go; busy rises the
-// cycle after go and falls the cycle after the response word arrives (a response in the
-// cycle the time-out expires completes the access without err). done, err and rdata change
-// in that same cycle; rdata only on a read response.
+// cycle after go and falls the cycle after the ending word arrives (a word in the cycle the
+// time-out expires ends the access as that word says). done, err and rdata change in that
+// same cycle; rdata only on a read response.
 `include "ori_assert.svh"
 
 module ori_chain_master #(
@@ -48,16 +50,20 @@ module ori_chain_master #(
   logic                                     err_d;
   logic                                     overrun_q;
   logic                                     overrun_d;
+  logic                                     tag_q;
+  logic                                     tag_d;
   logic            [            TimerW-1:0] timer_q;
   logic            [            TimerW-1:0] timer_d;
   logic            [ori_pkg::NodeDataW-1:0] rdata_q;
-  // Outstanding access: the request word as sent, compared with the returning response.
+  // Outstanding access: the request word as sent, compared with the returning words.
   ori_pkg::chain_t                          req_word;
   logic                                     req_valid_q;
   ori_pkg::chain_t                          req_q;
 
   logic                                     start;
+  logic                                     own_word;
   logic                                     rsp_match;
+  logic                                     unanswered;
   logic                                     timeout;
   logic                                     finish;
 
@@ -66,18 +72,25 @@ module ori_chain_master #(
   // ------------------------------------------------------------------------------------------
   assign start = go_i && !busy_q;
 
-  // The node, addr and write fields of a response are those of its request, so a late
-  // response of an earlier access to another register never completes the current one.
-  assign rsp_match = busy_q && chain_i.valid && chain_i.rsp && (chain_i.node == req_q.node) &&
-      (chain_i.addr == req_q.addr) && (chain_i.write == req_q.write);
-  assign timeout = busy_q && !rsp_match && (timer_q == '0);
-  assign finish = rsp_match || timeout;
+  // A word of the outstanding access: the stop keeps tag, node, addr and write of the request
+  // in its response, so a late response of an earlier access to another register, or of an
+  // access that timed out since the last tag change, never ends the current one.
+  assign own_word = busy_q && chain_i.valid && (chain_i.tag == req_q.tag) &&
+      (chain_i.node == req_q.node) && (chain_i.addr == req_q.addr) &&
+      (chain_i.write == req_q.write);
+  assign rsp_match = own_word && chain_i.rsp;
+  // The request word itself came back: no stop took it (a node index beyond the stops, or a
+  // stop still open with an earlier access), so no response can follow.
+  assign unanswered = own_word && !chain_i.rsp;
+  assign timeout = busy_q && !own_word && (timer_q == '0);
+  assign finish = own_word || timeout;
 
-  always_comb begin
+  always_comb begin : req_word_build
     req_word       = '0;
     req_word.valid = 1'b1;
     req_word.rsp   = 1'b0;
     req_word.write = write_i;
+    req_word.tag   = tag_q;
     req_word.node  = node_i;
     req_word.addr  = addr_i;
     req_word.data  = write_i ? wdata_i : '0;
@@ -86,7 +99,7 @@ module ori_chain_master #(
   // ------------------------------------------------------------------------------------------
   // Status next state
   // ------------------------------------------------------------------------------------------
-  always_comb begin
+  always_comb begin : status_next
     busy_d = busy_q;
     done_d = done_q;
     err_d  = err_q;
@@ -97,17 +110,24 @@ module ori_chain_master #(
     end else if (finish) begin
       busy_d = 1'b0;
       done_d = 1'b1;
-      err_d  = timeout || chain_i.err;
+      err_d  = timeout || unanswered || chain_i.err;
     end
   end
 
-  always_comb begin
+  always_comb begin : overrun_next
     overrun_d = overrun_q;
     if (overrun_clr_i) overrun_d = 1'b0;
     if (go_i && busy_q) overrun_d = 1'b1;
   end
 
-  always_comb begin
+  // Only a time-out leaves a response on its way (the stop may still answer), so only a
+  // time-out changes the tag.
+  always_comb begin : tag_next
+    tag_d = tag_q;
+    if (timeout) tag_d = !tag_q;
+  end
+
+  always_comb begin : timer_next
     timer_d = timer_q;
     if (start) timer_d = TimerLoad;
     else if (busy_q && (timer_q != '0)) timer_d = timer_q - TimerW'(1);
@@ -116,12 +136,13 @@ module ori_chain_master #(
   // ------------------------------------------------------------------------------------------
   // Registers
   // ------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_reg
     if (!rst_ni) begin
       busy_q      <= 1'b0;
       done_q      <= 1'b0;
       err_q       <= 1'b0;
       overrun_q   <= 1'b0;
+      tag_q       <= 1'b0;
       timer_q     <= '0;
       req_valid_q <= 1'b0;
     end else begin
@@ -129,18 +150,19 @@ module ori_chain_master #(
       done_q      <= done_d;
       err_q       <= err_d;
       overrun_q   <= overrun_d;
+      tag_q       <= tag_d;
       timer_q     <= timer_d;
       req_valid_q <= start;
     end
   end
 
   // Datapath: the request word is loaded on start, the read data on a read response.
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i) begin : req_reg
     if (start) req_q <= req_word;
   end
 
   // CHAIN_RDATA reads zero until the first read completes.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rdata_reg
     if (!rst_ni) begin
       rdata_q <= '0;
     end else if (rsp_match && !req_q.write) begin
@@ -151,7 +173,7 @@ module ori_chain_master #(
   // ------------------------------------------------------------------------------------------
   // Outputs: the request word is on chain_o for exactly one cycle.
   // ------------------------------------------------------------------------------------------
-  always_comb begin
+  always_comb begin : chain_out
     chain_o       = req_q;
     chain_o.valid = req_valid_q;
   end
@@ -169,6 +191,7 @@ module ori_chain_master #(
   `ORI_ASSERT(RequestIsRequest, chain_o.valid |-> !chain_o.rsp, clk_i, rst_ni)
   `ORI_ASSERT(StartOnlyWhenIdle, start |=> busy_q && !done_q, clk_i, rst_ni)
   `ORI_ASSERT(BusyEnds, busy_q |-> ##[0:TimeoutCycles] !busy_q, clk_i, rst_ni)
+  `ORI_ASSERT(TagOnlyOnTimeout, !timeout |=> $stable(tag_q), clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(ChainValidKnown, chain_i.valid, clk_i, rst_ni)
 
 endmodule

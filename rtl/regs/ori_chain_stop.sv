@@ -3,16 +3,15 @@
 // (0x400 - 0x7FF). HasNi and HasRouter say which of the two exist; an access to an absent
 // node, or to an offset from 0x800 up, is answered with err and reaches no node.
 // A request word for StopId is taken off the chain (not forwarded) while the stop is idle;
-// its node req pulse is driven in the cycle the word arrives, combinationally from chain_i,
-// and the response word {valid, rsp 1, err, node and addr of the request, read data (zero for
-// a write)} goes out through chain_o in the cycle after the node's ack. Every other word is
+// its node req pulse leaves a register in the cycle after the word arrives, and the response
+// word {valid, rsp 1, err, tag, node, addr and write of the request, read data (zero for a
+// write)} goes out through chain_o in the cycle after the node's ack. Every other word is
 // forwarded through the one chain_o register. A request for StopId that arrives while an
-// earlier one is still open here is forwarded unchanged, reaches the master unanswered and
-// times out there.
+// earlier one is still open here is forwarded unchanged and reaches the master unanswered.
 // Forwarding has priority: a response that meets a forwarded word (only after a master
 // time-out, when words of two accesses are on the chain) waits in a one-entry hold register.
-// Latency: one cycle per stop for a forwarded word; for the addressed stop, the node access
-// plus one cycle.
+// Latency: one cycle per stop for a forwarded word or an err answered by the stop; for a node
+// access, one cycle to the node req, the node's latency from req to ack, and one cycle.
 `include "ori_assert.svh"
 
 module ori_chain_stop #(
@@ -55,6 +54,9 @@ module ori_chain_stop #(
   logic                            hold_err_q;
   logic            [NodeDataW-1:0] hold_data_q;
   ori_pkg::chain_t                 acc_q;
+  // Node request pulses, one cycle after the take
+  logic                            router_req_q;
+  logic                            ni_req_q;
   // Chain output register
   logic                            out_valid_q;
   ori_pkg::chain_t                 out_word_q;
@@ -86,19 +88,21 @@ module ori_chain_stop #(
   assign forward   = chain_i.valid && !take;
 
   // ------------------------------------------------------------------------------------------
-  // Node register ports: req for one cycle, in the cycle the request word arrives.
+  // Node register ports: req for one cycle, from a register, in the cycle after the take; the
+  // access fields come from the request copy loaded at the take, so the node's decode and
+  // register write start at a register of this stop.
   // ------------------------------------------------------------------------------------------
-  always_comb begin
+  always_comb begin : node_req_out
     router_req_o       = '0;
-    router_req_o.req   = to_router;
-    router_req_o.write = chain_i.write;
-    router_req_o.addr  = chain_i.addr;
-    router_req_o.wdata = chain_i.data;
+    router_req_o.req   = router_req_q;
+    router_req_o.write = acc_q.write;
+    router_req_o.addr  = acc_q.addr;
+    router_req_o.wdata = acc_q.data;
     ni_req_o           = '0;
-    ni_req_o.req       = to_ni;
-    ni_req_o.write     = chain_i.write;
-    ni_req_o.addr      = chain_i.addr;
-    ni_req_o.wdata     = chain_i.data;
+    ni_req_o.req       = ni_req_q;
+    ni_req_o.write     = acc_q.write;
+    ni_req_o.addr      = acc_q.addr;
+    ni_req_o.wdata     = acc_q.data;
   end
 
   // Only the port that the open access went to is listened to.
@@ -120,7 +124,7 @@ module ori_chain_stop #(
     assign node_rdata        = ni_rsp_i.rdata;
   end else begin : g_none
     logic unused_rsp;
-    assign unused_rsp = (^router_rsp_i) ^ (^ni_rsp_i);
+    assign unused_rsp = (^router_rsp_i) ^ (^ni_rsp_i) ^ pend_ni_q;
     assign node_ack   = 1'b0;
     assign node_err   = 1'b0;
     assign node_rdata = '0;
@@ -129,7 +133,7 @@ module ori_chain_stop #(
   // ------------------------------------------------------------------------------------------
   // Open access state
   // ------------------------------------------------------------------------------------------
-  always_comb begin
+  always_comb begin : pend_next
     pend_d = pend_q;
     if (to_ni || to_router) pend_d = 1'b1;
     else if (node_ack) pend_d = 1'b0;
@@ -138,23 +142,24 @@ module ori_chain_stop #(
   // The response leaves through chain_o unless a forwarded word takes that slot.
   assign send_rsp = !forward && (node_ack || hold_q);
 
-  always_comb begin
+  always_comb begin : hold_next
     hold_d = hold_q;
     if (node_ack && forward) hold_d = 1'b1;
     else if (send_rsp) hold_d = 1'b0;
   end
 
   // Response fields: from the node in its ack cycle, else from the hold register.
-  always_comb begin
+  always_comb begin : rsp_select
     rsp_err  = hold_q ? hold_err_q : node_err;
     rsp_data = hold_q ? hold_data_q : node_rdata;
     if (acc_q.write) rsp_data = '0;
   end
 
   // ------------------------------------------------------------------------------------------
-  // Chain output next state: forwarded word, immediate err response, or node response.
+  // Chain output next state: forwarded word, immediate err response, or node response. The
+  // response keeps valid, tag, node, addr and write of the request.
   // ------------------------------------------------------------------------------------------
-  always_comb begin
+  always_comb begin : out_next
     out_d = chain_i;
     if (take_err) begin
       out_d.rsp  = 1'b1;
@@ -172,38 +177,42 @@ module ori_chain_stop #(
   // ------------------------------------------------------------------------------------------
   // Registers
   // ------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_reg
     if (!rst_ni) begin
-      pend_q      <= 1'b0;
-      hold_q      <= 1'b0;
-      out_valid_q <= 1'b0;
+      pend_q       <= 1'b0;
+      hold_q       <= 1'b0;
+      router_req_q <= 1'b0;
+      ni_req_q     <= 1'b0;
+      out_valid_q  <= 1'b0;
     end else begin
-      pend_q      <= pend_d;
-      hold_q      <= hold_d;
-      out_valid_q <= out_d.valid;
+      pend_q       <= pend_d;
+      hold_q       <= hold_d;
+      router_req_q <= to_router;
+      ni_req_q     <= to_ni;
+      out_valid_q  <= out_d.valid;
     end
   end
 
   // Datapath registers, loaded by their events; none is read before it is loaded.
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i) begin : acc_reg
     if (to_ni || to_router) begin
       acc_q     <= chain_i;
       pend_ni_q <= to_ni;
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i) begin : hold_reg
     if (node_ack && forward) begin
       hold_err_q  <= node_err;
       hold_data_q <= node_rdata;
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i) begin : out_word_reg
     if (out_d.valid) out_word_q <= out_d;
   end
 
-  always_comb begin
+  always_comb begin : chain_out
     chain_o       = out_word_q;
     chain_o.valid = out_valid_q;
   end
@@ -212,14 +221,16 @@ module ori_chain_stop #(
   // Assertions
   // ------------------------------------------------------------------------------------------
   `ORI_ASSERT_ONEHOT0(OneNodeReq, {router_req_o.req, ni_req_o.req}, clk_i, rst_ni)
+  `ORI_ASSERT(ReqWhileOpen, router_req_q || ni_req_q |-> pend_q, clk_i, rst_ni)
   `ORI_ASSERT(RspAfterAck, send_rsp |=> chain_o.valid && chain_o.rsp, clk_i, rst_ni)
   `ORI_ASSERT(NoHoldWhilePending, hold_q |-> !pend_q, clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(ChainValidKnown, chain_i.valid, clk_i, rst_ni)
   if (HasRouter) begin : g_router_check
-    `ORI_ASSERT(RouterAckOnlyOpen, router_rsp_i.ack |-> pend_q && !pend_ni_q, clk_i, rst_ni)
+    `ORI_ASSERT(RouterAckOnlyOpen, router_rsp_i.ack |-> pend_q && !pend_ni_q && !router_req_q,
+                clk_i, rst_ni)
   end
   if (HasNi) begin : g_ni_check
-    `ORI_ASSERT(NiAckOnlyOpen, ni_rsp_i.ack |-> pend_q && pend_ni_q, clk_i, rst_ni)
+    `ORI_ASSERT(NiAckOnlyOpen, ni_rsp_i.ack |-> pend_q && pend_ni_q && !ni_req_q, clk_i, rst_ni)
   end
 
 endmodule

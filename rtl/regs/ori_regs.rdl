@@ -4,8 +4,9 @@
 //   rtl/regs/ori_regs_pkg.sv, rtl/regs/ori_regs.sv  PeakRDL regblock, APB4 CPU interface
 //   sw/ori_regs.h                                   PeakRDL cheader
 // Configuration readback fields are hardware-written inputs that ori_cfg ties to constants
-// of its Cfg parameter. CHAIN_STATUS and CHAIN_RDATA are driven by ori_chain_master, which
-// also holds the sticky overrun flag; CHAIN_CMD and CHAIN_CLEAR fields are one-cycle pulses.
+// of its Cfg parameter. TIMEOUT_LIMIT and TIMEOUT_PRESCALE feed the timeout timebase in
+// ori_cfg. CHAIN_STATUS and CHAIN_RDATA are driven by ori_chain_master, which also holds the
+// sticky overrun flag; CHAIN_CMD and CHAIN_CLEAR fields are one-cycle pulses.
 
 addrmap ori_regs {
   name = "Oriole-NoC global registers";
@@ -122,6 +123,24 @@ addrmap ori_regs {
       desc = "Error report enable.";
     } err_report_en[1:1] = 1'b1;
   } CTRL @ 0x014;
+
+  reg {
+    name = "Transaction timeout limit";
+    field {
+      sw = rw;
+      hw = r;
+      desc = "MI transaction timeout in ticks of the timeout timebase; 0 disables the timeout.";
+    } limit[15:0] = 16'd1024;
+  } TIMEOUT_LIMIT @ 0x018;
+
+  reg {
+    name = "Timeout timebase prescaler";
+    field {
+      sw = rw;
+      hw = r;
+      desc = "NoC cycles per timeout tick minus one.";
+    } prescale[15:0] = 16'd63;
+  } TIMEOUT_PRESCALE @ 0x01C;
 
   reg {
     name = "Status-chain address";

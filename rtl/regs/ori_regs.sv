@@ -94,6 +94,8 @@ module ori_regs (
         logic CFG_WIDTH;
         logic CFG_EP;
         logic CTRL;
+        logic TIMEOUT_LIMIT;
+        logic TIMEOUT_PRESCALE;
         logic CHAIN_ADDR;
         logic CHAIN_WDATA;
         logic CHAIN_CMD;
@@ -126,6 +128,10 @@ module ori_regs (
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h10);
         decoded_reg_strb.CTRL = cpuif_req_masked & (cpuif_addr == 6'h14);
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h14);
+        decoded_reg_strb.TIMEOUT_LIMIT = cpuif_req_masked & (cpuif_addr == 6'h18);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h18);
+        decoded_reg_strb.TIMEOUT_PRESCALE = cpuif_req_masked & (cpuif_addr == 6'h1c);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h1c);
         decoded_reg_strb.CHAIN_ADDR = cpuif_req_masked & (cpuif_addr == 6'h20);
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h20);
         decoded_reg_strb.CHAIN_WDATA = cpuif_req_masked & (cpuif_addr == 6'h24);
@@ -162,6 +168,18 @@ module ori_regs (
                 logic load_next;
             } err_report_en;
         } CTRL;
+        struct {
+            struct {
+                logic [15:0] next;
+                logic load_next;
+            } limit;
+        } TIMEOUT_LIMIT;
+        struct {
+            struct {
+                logic [15:0] next;
+                logic load_next;
+            } prescale;
+        } TIMEOUT_PRESCALE;
         struct {
             struct {
                 logic [11:0] next;
@@ -206,6 +224,16 @@ module ori_regs (
                 logic value;
             } err_report_en;
         } CTRL;
+        struct {
+            struct {
+                logic [15:0] value;
+            } limit;
+        } TIMEOUT_LIMIT;
+        struct {
+            struct {
+                logic [15:0] value;
+            } prescale;
+        } TIMEOUT_PRESCALE;
         struct {
             struct {
                 logic [11:0] value;
@@ -281,6 +309,52 @@ module ori_regs (
         end
     end
     assign hwif_out.CTRL.err_report_en.value = field_storage.CTRL.err_report_en.value;
+    // Field: ori_regs.TIMEOUT_LIMIT.limit
+    always_comb begin
+        automatic logic [15:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.TIMEOUT_LIMIT.limit.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.TIMEOUT_LIMIT && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.TIMEOUT_LIMIT.limit.value & ~decoded_wr_biten[15:0]) | (decoded_wr_data[15:0] & decoded_wr_biten[15:0]);
+            load_next_c = '1;
+        end
+        field_combo.TIMEOUT_LIMIT.limit.next = next_c;
+        field_combo.TIMEOUT_LIMIT.limit.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.TIMEOUT_LIMIT.limit.value <= 16'h400;
+        end else begin
+            if(field_combo.TIMEOUT_LIMIT.limit.load_next) begin
+                field_storage.TIMEOUT_LIMIT.limit.value <= field_combo.TIMEOUT_LIMIT.limit.next;
+            end
+        end
+    end
+    assign hwif_out.TIMEOUT_LIMIT.limit.value = field_storage.TIMEOUT_LIMIT.limit.value;
+    // Field: ori_regs.TIMEOUT_PRESCALE.prescale
+    always_comb begin
+        automatic logic [15:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.TIMEOUT_PRESCALE.prescale.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.TIMEOUT_PRESCALE && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.TIMEOUT_PRESCALE.prescale.value & ~decoded_wr_biten[15:0]) | (decoded_wr_data[15:0] & decoded_wr_biten[15:0]);
+            load_next_c = '1;
+        end
+        field_combo.TIMEOUT_PRESCALE.prescale.next = next_c;
+        field_combo.TIMEOUT_PRESCALE.prescale.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.TIMEOUT_PRESCALE.prescale.value <= 16'h3f;
+        end else begin
+            if(field_combo.TIMEOUT_PRESCALE.prescale.load_next) begin
+                field_storage.TIMEOUT_PRESCALE.prescale.value <= field_combo.TIMEOUT_PRESCALE.prescale.next;
+            end
+        end
+    end
+    assign hwif_out.TIMEOUT_PRESCALE.prescale.value = field_storage.TIMEOUT_PRESCALE.prescale.value;
     // Field: ori_regs.CHAIN_ADDR.offset
     always_comb begin
         automatic logic [11:0] next_c;
@@ -477,6 +551,12 @@ module ori_regs (
         if(rd_mux_addr == 6'h14) begin
             readback_data_var[0] = field_storage.CTRL.clkgate_en.value;
             readback_data_var[1] = field_storage.CTRL.err_report_en.value;
+        end
+        if(rd_mux_addr == 6'h18) begin
+            readback_data_var[15:0] = field_storage.TIMEOUT_LIMIT.limit.value;
+        end
+        if(rd_mux_addr == 6'h1c) begin
+            readback_data_var[15:0] = field_storage.TIMEOUT_PRESCALE.prescale.value;
         end
         if(rd_mux_addr == 6'h20) begin
             readback_data_var[11:0] = field_storage.CHAIN_ADDR.offset.value;

@@ -130,6 +130,22 @@ package ori_regs_pkg;
     } ori_regs__CTRL__out_t;
 
     typedef struct {
+        logic [15:0] value;
+    } ori_regs__TIMEOUT_LIMIT__limit__out_t;
+
+    typedef struct {
+        ori_regs__TIMEOUT_LIMIT__limit__out_t limit;
+    } ori_regs__TIMEOUT_LIMIT__out_t;
+
+    typedef struct {
+        logic [15:0] value;
+    } ori_regs__TIMEOUT_PRESCALE__prescale__out_t;
+
+    typedef struct {
+        ori_regs__TIMEOUT_PRESCALE__prescale__out_t prescale;
+    } ori_regs__TIMEOUT_PRESCALE__out_t;
+
+    typedef struct {
         logic [11:0] value;
     } ori_regs__CHAIN_ADDR__offset__out_t;
 
@@ -173,6 +189,8 @@ package ori_regs_pkg;
 
     typedef struct {
         ori_regs__CTRL__out_t CTRL;
+        ori_regs__TIMEOUT_LIMIT__out_t TIMEOUT_LIMIT;
+        ori_regs__TIMEOUT_PRESCALE__out_t TIMEOUT_PRESCALE;
         ori_regs__CHAIN_ADDR__out_t CHAIN_ADDR;
         ori_regs__CHAIN_WDATA__out_t CHAIN_WDATA;
         ori_regs__CHAIN_CMD__out_t CHAIN_CMD;

@@ -119,9 +119,8 @@ module ori_noc #(
   link_bwd_t          [            NumEp-1:0]               ep_ej_bwd;
 
   // Timeout timebase of the NIs: a one-cycle tick every TIMEOUT_PRESCALE + 1 cycles and the
-  // limit TIMEOUT_LIMIT in ticks, both from ori_cfg (NI specification, "Timeout"). ori_cfg does
-  // not provide them yet; until it does they are held at zero, and a limit of zero disables
-  // the timeout.
+  // limit TIMEOUT_LIMIT in ticks, both registered in ori_cfg (AXI interface specification,
+  // "Timeout"); quasi-static broadcast to every MI and SI.
   logic                                                     timeout_tick;
   logic               [ori_pkg::TimeoutW-1:0]               timeout_limit;
 
@@ -160,9 +159,6 @@ module ori_noc #(
       .rst_no     (rst_cfg_n)
   );
 
-  assign timeout_tick  = 1'b0;
-  assign timeout_limit = '0;
-
   // ------------------------------------------------------------------------------------------
   // Configuration: APB4 crossing, register block and status-chain master
   // ------------------------------------------------------------------------------------------
@@ -195,7 +191,9 @@ module ori_noc #(
       .chain_o        (chain[0]),
       .chain_i        (chain[NumRouters]),
       .clkgate_en_o   (rel_ctrl_clkgate_en),
-      .err_report_en_o(rel_ctrl_err_report_en)
+      .err_report_en_o(rel_ctrl_err_report_en),
+      .timeout_tick_o (timeout_tick),
+      .timeout_limit_o(timeout_limit)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -308,19 +306,21 @@ module ori_noc #(
           .axi_rsp_t(axi_rsp_t),
           .ni_flit_t(ni_flit_t)
       ) u_ni_mi (
-          .clk_i      (clk_noc_i),
-          .rst_ni     (rst_noc_n),
-          .axi_req_i  (noc_axi_req),
-          .axi_rsp_o  (noc_axi_rsp),
-          .inj_valid_o(inj_valid),
-          .inj_ready_i(inj_ready),
-          .inj_flit_o (inj_flit),
-          .ej_valid_i (ej_valid),
-          .ej_ready_o (ej_ready),
-          .ej_flit_i  (ej_flit),
-          .node_req_i (mi_node_req[Mi]),
-          .node_rsp_o (mi_node_rsp[Mi]),
-          .evt_o      (rel_ni_evt[e])
+          .clk_i          (clk_noc_i),
+          .rst_ni         (rst_noc_n),
+          .axi_req_i      (noc_axi_req),
+          .axi_rsp_o      (noc_axi_rsp),
+          .inj_valid_o    (inj_valid),
+          .inj_ready_i    (inj_ready),
+          .inj_flit_o     (inj_flit),
+          .ej_valid_i     (ej_valid),
+          .ej_ready_o     (ej_ready),
+          .ej_flit_i      (ej_flit),
+          .node_req_i     (mi_node_req[Mi]),
+          .node_rsp_o     (mi_node_rsp[Mi]),
+          .timeout_tick_i (timeout_tick),
+          .timeout_limit_i(timeout_limit),
+          .evt_o          (rel_ni_evt[e])
       );
     end else begin : g_si
       localparam int unsigned Si = si_index(Router);

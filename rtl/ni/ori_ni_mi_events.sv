@@ -1,0 +1,93 @@
+// ori_ni_mi_events: event pulses of the manager interface (ori_pkg::ni_evt_t). Up to three
+// sources of one kind fire in one cycle (discard: VC0 unpacker, stray heads on VC1 and VC2;
+// protocol error: issue stage and W packer); the surplus is kept in a pending count per kind
+// and pulsed in the following cycles, one per cycle, so every event reaches the counters.
+// A pending count saturates at PendMax: events beyond it in a burst of more than PendMax
+// cycles with two or more sources are lost (sustained stray traffic only).
+// Latency: a single event pulses in its own cycle (combinational); pending ones one per cycle.
+`include "ori_assert.svh"
+
+module ori_ni_mi_events (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // Sources
+    input  logic                   timeout_i,       // timeout unit
+    input  logic                   late_drop_i,     // VC0 unpacker
+    input  logic                   issue_proto_i,   // issue stage: illegal burst
+    input  logic                   w_proto_i,       // W packer: WLAST mismatch
+    input  logic                   issue_decerr_i,  // issue stage: decode miss
+    input  logic                   poison_i,        // VC0 unpacker
+    input  logic                   rsp_discard_i,   // VC0 unpacker
+    input  logic             [1:0] stray_head_i,    // VC1 and VC2: a head toward an MI
+    // Pulses
+    output ori_pkg::ni_evt_t       evt_o
+);
+
+  localparam int unsigned NumEvt = $bits(ori_pkg::ni_evt_t);
+  localparam int unsigned SrcW = 2;  // up to three sources of one kind per cycle
+  localparam int unsigned PendW = 4;
+  localparam logic [PendW-1:0] PendMax = '1;
+  // ni_evt_t bit positions, least significant first.
+  localparam int unsigned EvtDiscard = 0;
+  localparam int unsigned EvtPoison = 1;
+  localparam int unsigned EvtDecerr = 2;
+  localparam int unsigned EvtProto = 3;
+  localparam int unsigned EvtLateDrop = 4;
+  localparam int unsigned EvtTimeout = 5;
+
+  `ORI_ASSERT_INIT(EvtLayout, NumEvt == EvtTimeout + 1)
+
+  logic             [NumEvt-1:0][ SrcW-1:0] src;
+  logic             [NumEvt-1:0][PendW-1:0] pend_q;
+  logic             [NumEvt-1:0][PendW-1:0] pend_d;
+  logic             [NumEvt-1:0]            out;
+  ori_pkg::ni_evt_t                         evt;
+
+  always_comb begin : event_sources
+    src[EvtTimeout]  = SrcW'(timeout_i);
+    src[EvtLateDrop] = SrcW'(late_drop_i);
+    src[EvtProto]    = SrcW'(issue_proto_i) + SrcW'(w_proto_i);
+    src[EvtDecerr]   = SrcW'(issue_decerr_i);
+    src[EvtPoison]   = SrcW'(poison_i);
+    src[EvtDiscard]  = SrcW'(rsp_discard_i) + SrcW'(stray_head_i[0]) + SrcW'(stray_head_i[1]);
+  end
+
+  // One pulse per cycle per kind; the rest is added to the count, saturating at PendMax.
+  always_comb begin : event_pending
+    logic [PendW:0] sum;
+    for (int unsigned k = 0; k < NumEvt; k++) begin
+      out[k]    = (pend_q[k] != '0) || (src[k] != '0);
+      sum       = (PendW + 1)'(pend_q[k]) + (PendW + 1)'(src[k]) - (PendW + 1)'(out[k]);
+      pend_d[k] = (sum > (PendW + 1)'(PendMax)) ? PendMax : sum[PendW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : event_reg
+    if (!rst_ni) begin
+      pend_q <= '0;
+    end else begin
+      pend_q <= pend_d;
+    end
+  end
+
+  always_comb begin : event_out
+    evt            = '0;
+    evt.timeout    = out[EvtTimeout];
+    evt.late_drop  = out[EvtLateDrop];
+    evt.proto_err  = out[EvtProto];
+    evt.decerr     = out[EvtDecerr];
+    evt.poison_rsp = out[EvtPoison];
+    evt.discard    = out[EvtDiscard];
+  end
+
+  assign evt_o = evt;
+
+  // A pending count never wraps: at PendMax with two sources it stays at PendMax.
+  for (genvar k = 0; k < NumEvt; k++) begin : g_evt_check
+    `ORI_ASSERT(PendingSaturates,
+                ((pend_q[k] == PendMax) && (src[k] >= SrcW'(2))) |=> (pend_q[k] == PendMax), clk_i,
+                rst_ni)
+    `ORI_ASSERT(PulseWhenPending, (pend_q[k] != '0) |-> out[k], clk_i, rst_ni)
+  end
+
+endmodule
