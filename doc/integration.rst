@@ -43,6 +43,9 @@ macros ``hdr_t``, ``flit_t``, ``link_fwd_t``, ``link_bwd_t``, ``ni_flit_t``, the
      // Subordinate interfaces: AXI4 manager ports, indexed by SI (ascending router order)
      output axi_req_t [NumSi-1:0]         si_req_o,
      input  axi_rsp_t [NumSi-1:0]         si_rsp_i,
+     // Level interrupts (NoC clock domain, register outputs)
+     output logic                         irq_error_o,
+     output logic                         irq_timeout_o,
      // Test
      input  logic                         scan_mode_i
    );
@@ -56,8 +59,10 @@ zero (or the full-width, single-beat values) on output.
 Inside, per endpoint: ``ori_axi_cdc`` (endpoint clock to NoC clock, resets of both sides as the
 clock-crossing document says), ``ori_ni_mi`` or ``ori_ni_si`` with ``Lite`` from
 ``Cfg.ep``, and ``ori_ni_flit_port``; the network ``ori_network``; the APB crossing
-``ori_apb_cdc`` and ``ori_cfg`` (register block and status-chain master); one chain stop per
-router, connected to the router's node register port and, for an MI, to the MI's.
+``ori_apb_cdc`` and ``ori_cfg`` (register block, status-chain master, timeout timebase and
+interrupts); per router one chain stop and one error-log node (reliability document): the stop
+reaches the router's node registers and the node, which passes offsets 0x000 - 0x1FF on to the
+router's MI; the nodes' summary chain ends at ``ori_cfg``.
 
 Clocks and resets
 -----------------

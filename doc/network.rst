@@ -211,6 +211,12 @@ payload) -> link register (cycle ``t+1``), so the link word is on ``out_fwd_o`` 
 * Grant select: ``ori_onehot_mux`` on the class grant.
 * Link register: ``ori_link_tx``; ``valid`` is reset control state, the flit a datapath register
   loaded on a grant.
+* Error injection (reliability document, "Error injection"): ``inj_fire_o`` = ``inj_i.arm``
+  and the class grant bit named by ``inj_i.vc``; while it is set the encoded header and payload
+  codewords are XORed with the low bits of ``inj_i.hdr_mask`` and ``inj_i.pl_mask`` (the bits
+  beyond the codeword widths are ignored) on their way into the link register. ``inj_fire_o``
+  is combinational from the grant, in the cycle the flit enters the link register; ``valid``
+  and the credits are unchanged.
 * Assertions ``PacketStartsWithHead`` and ``NoHeadInsidePacket`` (per class, from a
   simulation-only in-packet flag): the flits of a class leave as head ... tail, with no flit of
   another packet of that class in between, which the packer must guarantee.
@@ -257,6 +263,9 @@ Only wiring and elaboration checks. Per router ``r`` a generate block instantiat
   ``r``, so both directions of every link pair up.
 * Absent ports: inputs tied to ``'0``; their outputs (zero by the router specification) are left
   unconnected.
+* Error injection: ``inj_i[r]`` and ``inj_fire_o[r]`` connect to router ``r``'s ``inj_i`` and
+  ``inj_fire_o`` as they are, indexed by output port; entries of absent ports are ignored by the
+  router and read zero.
 
 Elaboration checks: ``ori_pkg::cfg_is_legal``, at least one endpoint, and ``$bits`` of
 ``hdr_t``, ``flit_t``, ``link_fwd_t`` and ``link_bwd_t`` against the ``ori_pkg`` widths. The same

@@ -96,3 +96,157 @@ and the crossbar at a router), and the unit pulses ``inj_fire_o`` for each flit 
 the node clears ``arm`` when ``every`` is clear. Masks touch flits only, never the valid or
 credit wires; bits beyond the configuration's codeword widths are ignored. The route-table
 parity injection of the router specification stays as it is.
+
+Microarchitecture
+-----------------
+
+This section describes the RTL of the error log node in ``rtl/rel`` (file list
+``rtl/rel/rel.f``) and the injection hooks in the router and the NI flit port. It adds no
+behaviour to the specification above; where the specification leaves a choice open, the
+choice made is named here.
+
+Files
+~~~~~
+
+=======================  ====================================================================
+file                     content
+=======================  ====================================================================
+``ori_rel_pkg.sv``       log port numbering, register offsets and fields, ``cap_t`` (capture
+                         record), ``sum_t`` (summary chain word), ``inj_ctrl_t``
+``ori_err_log.sv``       node top: event entry registers, node register decode and read
+                         mux, response register, MI pass-through, summary register
+``ori_err_log_cnt.sv``   error counters and NI event counters, saturation flag
+``ori_err_log_cap.sv``   first-error capture, overflow and timeout flags
+``ori_err_log_inj.sv``   injection registers and their ``inj_t`` outputs
+=======================  ====================================================================
+
+Block diagram
+~~~~~~~~~~~~~
+
+.. code-block:: text
+
+                                    ori_err_log (RouterId r)
+   rtr_hdr_err_i[p], rtr_pl_err_i[p] --+
+   ni_hdr_err_i, ni_pl_err_i (port 5) -+--> entry registers --+--> ori_err_log_cnt (counters)
+   ni_evt_i ---------------------------+    (kind reset,      +--> ori_err_log_cap (capture,
+                                             fields enabled)         overflow, timeout flag)
+                                                                          |
+   summary_i --> OR {timeout flag, capture or overflow} --> summary_q --> summary_o
+
+   node_req_i --> decode (offset[9:5] block, offset[4:2] word) --+--> read mux --> rsp_q --+
+             |                                                    +--> ERR_CLEAR pulses     |
+             |                                                    +--> ori_err_log_inj      |
+             +--> offset < 0x200 (HasMi): mi_req_o ----> MI ----> mi_rsp_i --+              |
+                                                                             v              v
+                                                             node_rsp_o = MI pending ? mi_rsp_i : rsp_q
+
+   ori_err_log_inj --> rtr_inj_o[p] (router output p), ni_inj_o (NI injection)
+   rtr_inj_fire_i[p], ni_inj_fire_i --> arm clear (same cycle)
+
+Log ports and presence
+~~~~~~~~~~~~~~~~~~~~~~
+
+Log port ``p`` = 0 .. 4 is the router's input port ``p`` (counters) or output port ``p``
+(injection); log port 5 is the NI flit port (ejection events, injection port). A router port
+is present when ``ori_pkg::port_en(Cfg, RouterId)`` has its bit set; port 5 and the NI event
+counters exist when ``HasNi`` is set (default: the router has an endpoint); ``HasMi`` (default:
+the endpoint is an MI) adds the MI pass-through. For absent ports no register is built: their
+counters and injection registers read zero, writes to those injection registers are accepted
+and have no effect, their ``inj_t`` outputs are zero and their event and fire inputs are
+ignored.
+
+Event entry and counters
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Every event input is registered on entry: the ``kind`` field in a reset register (so an
+  idle port holds ``ErrNone``), the other fields in a datapath register loaded only with an
+  event; the NI's ``ni_evt_t`` in a reset register. Counting and capture start from these
+  registers, so an event reported in cycle ``t`` is visible in the registers from ``t + 2``.
+* Counter ``(p, k)`` counts ``err_type_e`` value ``k + 1``. Each cycle it adds the number of the
+  two registered events of its port (header side and payload side) that carry its kind, so
+  all events of a cycle are counted in that cycle, whichever side reports them. The 17-bit sum
+  saturates to 0xFFFF. NI event counter ``k`` adds bit ``k`` of the registered ``ni_evt_t``.
+* ``ERR_CLEAR[1]`` zeroes every counter; the events of the clear cycle count from zero, so no
+  event is lost by a clear. A counter register is enabled only in a cycle with an event or a
+  clear.
+* ``ERR_STATUS[2]`` is the OR over all counters of ``count == 0xFFFF``, combinational from the
+  counter registers; it falls when the counters are cleared.
+
+Capture
+~~~~~~~
+
+* Candidates of a cycle, in priority order: for log port 0, 1, .. 5 its header-side event,
+  then its payload-side event, each when its kind is neither ``ErrNone`` nor a corrected kind;
+  last the NI's ``ni_evt_t`` when any of ``discard``, ``poison_rsp``, ``late_drop`` or
+  ``timeout`` is set. The NI's bits of one cycle form one candidate: ERR_CAP_KIND reads 7,
+  port 5, VC 0, ERR_CAP_INFO 0, and ERR_CAP_NI holds the capturing bits of that cycle
+  (``decerr`` and ``proto_err`` are masked off).
+* ``ori_pkg::lowest_onehot`` picks the first candidate and an ``ori_onehot_mux`` selects its
+  record; there is no search over cycles. With no capture held the record is loaded; overflow
+  is set by every other candidate of the cycle and by every candidate while a capture is held.
+* ``ERR_CLEAR[0]`` clears the capture, overflow and the timeout flag (``ERR_STATUS[3]``); the
+  candidates of the clear cycle are applied after the clear, so the first of them is captured.
+* The capture record is a datapath register without reset; the ERR_CAP registers read zero
+  while no capture is held.
+
+Node registers
+~~~~~~~~~~~~~~
+
+* Decode from the request fields, which the chain stop holds from ``req`` to ``ack``:
+  ``offset[9:5]`` selects a block of 32 bytes and ``offset[4:2]`` the word. Block 0x10: status,
+  clear, capture (words 0 .. 4); blocks 0x11 .. 0x16: the counters of log port ``block -
+  0x11``, word = kind; block 0x17: NI event counters, word = bit; blocks 0x18 .. 0x1D: the
+  injection registers of port ``block - 0x18``, words 0 .. 5.
+* An access at 0x200 - 0x3FF is answered one cycle after ``req`` from the response register
+  ``rsp_q`` (``ack`` for one cycle). ``err`` is set, without any effect, for an offset that is
+  not word-aligned or not in the map (the gaps 0x214 - 0x21F, 0x238 - 0x23F and the other
+  unused words of the counter blocks, 0x2F8 - 0x2FF, 0x318 - 0x31F of each injection block,
+  0x3C0 - 0x3FF), for a write to a read-only register and for an offset from 0x400 up (which
+  the stop never sends). A read of ERR_CLEAR returns zero.
+* 0x000 - 0x1FF: with ``HasMi`` the request is passed to ``mi_req_o`` in the same cycle (the
+  ``req`` pulse gated by the range, the other fields unchanged) and a pending flag selects
+  ``mi_rsp_i`` onto ``node_rsp_o`` until the MI's ack; the access takes the MI's latency.
+  Without an MI the node answers ``err`` one cycle after ``req``.
+* The read mux is an AND-OR of the block sources behind the one-hot block decode; the read
+  data are registered in ``rsp_q``, so the path starts at the stop's request register and ends
+  at ``rsp_q``.
+
+Summary chain
+~~~~~~~~~~~~~
+
+``summary_o`` is a reset register of ``summary_i`` ORed with ``{timeout flag, capture valid
+or overflow}`` (``ori_rel_pkg::sum_t``, bit 0 error, bit 1 timeout, as IRQ_STATUS). With the
+nodes chained 0 .. N-1 a flag reaches ``ori_cfg`` at most N cycles after it is set, and a
+clear is seen there at most N cycles after the clear; the driver's status read through the
+APB crossing takes longer than that.
+
+Injection registers and fire
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Per present port: INJ_CTRL ``{vc, every, arm}`` and the masks, all reset to zero (software
+  may arm a port without writing its masks). Only the mask bits within the configuration's
+  codeword widths are stored (19 and 72 bits on the edge fabric, 16 and 39 on the hub); the
+  other bits read zero, since the datapath ignores them.
+* ``inj_t`` is driven from these registers. The datapath sets ``inj_fire_o`` combinationally
+  in the cycle the flipped flit enters its link register, from registers only (the router's
+  registered crossbar VC, the NI's grant); the node clears ``arm`` at the end of that cycle
+  when ``every`` is clear, so the flit of the next cycle is not flipped and exactly one flit is
+  changed. A fire pulse is therefore not registered on entry. A register write to INJ_CTRL in
+  the same cycle as a fire pulse wins.
+* Router (``ori_router_output``): the armed VC is compared with the one-hot ``vc_q`` of the
+  flit entering the link register; the header codeword ``{hdr_chk, hdr}`` and the payload
+  codeword ``{pl_chk, payload}`` of the crossbar output are XORed with the low bits of the
+  masks, after payload correction, poison and the crossbar. VC 3 matches no flit.
+* NI flit port (``ori_ni_inject``): the armed VC is compared with the one-hot class grant; the
+  encoded codewords are XORed with the masks before the link register. ``valid`` and the
+  credit wires are never changed, so credit accounting is unaffected; the receiver sees an
+  ordinary soft error.
+
+Assertions
+~~~~~~~~~~
+
+One-hot0 register block decode; the capture's first-candidate select one-hot0 and present
+exactly when a candidate is; overflow only with a capture; a fire pulse only while armed
+(node) and only with a flit in the link register (router, NI); the MI's ack only while an
+access is passed to it, and no request while it is pending; known values on the request
+valid, the NI events and the registered event kinds.

@@ -357,6 +357,14 @@ crossbar select ``sel_q`` (one-hot over input ports) and ``vc_q`` (one-hot VC) r
 used grant at the end of stage 1. Stage 2: AND-OR crossbar (``ori_onehot_mux`` on ``sel_q``) of
 the checked stage-1 flits into the output link register ``ori_link_tx`` (valid from ``vc_q``,
 reset; flit enabled by a set valid bit, which is set exactly when ``sel_q`` is nonzero).
+Error injection (reliability document, "Error injection"): ``inj_fire_o`` = ``inj_i.arm`` and
+the bit of ``vc_q`` named by ``inj_i.vc``; while it is set, the header codeword ``{hdr_chk,
+hdr}`` and the payload codeword ``{pl_chk, payload}`` of the crossbar output are XORed with the
+low ``hdr_chk_w + hdr_w`` and ``pl_chk_w + flit_data_w`` bits of the masks before the link
+register, after the payload correction of stage 2. ``inj_fire_o`` is combinational from
+registers (``vc_q`` and the log node's ``inj_t``), so the log node clears ``arm`` at the end of
+the same cycle. ``valid`` and the credit counters are not touched. Absent ports drive
+``inj_fire_o`` zero and ignore ``inj_i``.
 
 Stage-1 critical path
 ~~~~~~~~~~~~~~~~~~~~~
@@ -389,7 +397,8 @@ consumed, the VC is not taken), the output port stays idle for that cycle, and a
 competes from its buffer entry in the next cycle.
 
 Stage 2 is the payload decoder (XOR tree, column match, correction), the header re-encoder on
-the poison path, and a ``NumPorts``-to-1 AND-OR crossbar into the output link register.
+the poison path, a ``NumPorts``-to-1 AND-OR crossbar and one XOR level for error injection
+(its enable comes from registers) into the output link register.
 
 State machines
 ~~~~~~~~~~~~~~

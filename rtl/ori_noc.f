@@ -7,5 +7,6 @@
 -f rtl/ni/ni_si.f
 -f rtl/router/router.f
 -f rtl/network/network.f
+-f rtl/rel/rel.f
 -f rtl/regs/regs.f
 -f rtl/top/top.f

@@ -142,6 +142,34 @@ extern "C" {
 #define ORI_REGS__CHAIN_CLEAR__OVERRUN_bw 1
 #define ORI_REGS__CHAIN_CLEAR__OVERRUN_reset 0x0
 
+// reg - ori_regs::IRQ_STATUS
+#define ORI_REGS__IRQ_STATUS__ERROR_bm 0x1
+#define ORI_REGS__IRQ_STATUS__ERROR_bp 0
+#define ORI_REGS__IRQ_STATUS__ERROR_bw 1
+#define ORI_REGS__IRQ_STATUS__TIMEOUT_bm 0x2
+#define ORI_REGS__IRQ_STATUS__TIMEOUT_bp 1
+#define ORI_REGS__IRQ_STATUS__TIMEOUT_bw 1
+
+// reg - ori_regs::IRQ_ENABLE
+#define ORI_REGS__IRQ_ENABLE__ERROR_bm 0x1
+#define ORI_REGS__IRQ_ENABLE__ERROR_bp 0
+#define ORI_REGS__IRQ_ENABLE__ERROR_bw 1
+#define ORI_REGS__IRQ_ENABLE__ERROR_reset 0x0
+#define ORI_REGS__IRQ_ENABLE__TIMEOUT_bm 0x2
+#define ORI_REGS__IRQ_ENABLE__TIMEOUT_bp 1
+#define ORI_REGS__IRQ_ENABLE__TIMEOUT_bw 1
+#define ORI_REGS__IRQ_ENABLE__TIMEOUT_reset 0x0
+
+// reg - ori_regs::IRQ_TEST
+#define ORI_REGS__IRQ_TEST__ERROR_bm 0x1
+#define ORI_REGS__IRQ_TEST__ERROR_bp 0
+#define ORI_REGS__IRQ_TEST__ERROR_bw 1
+#define ORI_REGS__IRQ_TEST__ERROR_reset 0x0
+#define ORI_REGS__IRQ_TEST__TIMEOUT_bm 0x2
+#define ORI_REGS__IRQ_TEST__TIMEOUT_bp 1
+#define ORI_REGS__IRQ_TEST__TIMEOUT_bw 1
+#define ORI_REGS__IRQ_TEST__TIMEOUT_reset 0x0
+
 // addrmap - ori_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -158,10 +186,14 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t CHAIN_STATUS;
     uint32_t CHAIN_RDATA;
     uint32_t CHAIN_CLEAR;
+    uint8_t RESERVED_38_3f[0x8];
+    uint32_t IRQ_STATUS;
+    uint32_t IRQ_ENABLE;
+    uint32_t IRQ_TEST;
 } ori_regs_t;
 
 
-static_assert(sizeof(ori_regs_t) == 0x38, "Packing error");
+static_assert(sizeof(ori_regs_t) == 0x4c, "Packing error");
 
 #ifdef __cplusplus
 }

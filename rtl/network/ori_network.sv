@@ -6,7 +6,8 @@
 // *TPNoC: An Efficient Topology Reconfigurable NoC Generator*, section 5.
 // Latency and handshakes: none of its own. Links are wires between the routers' link
 // registers (valid and flit forward, credits backward); per-VC credit flow control as in the
-// router specification.
+// router specification. Error injection controls pass through per router and output port
+// (inj_i defaults to zero, no injection, where an instance leaves it unconnected).
 `include "ori_assert.svh"
 
 module ori_network #(
@@ -31,7 +32,10 @@ module ori_network #(
     output ori_pkg::node_rsp_t [NumRouters-1:0]               node_rsp_o,
     // Error events, per router and input port
     output ori_pkg::err_evt_t  [NumRouters-1:0][NumPorts-1:0] hdr_err_o,
-    output ori_pkg::err_evt_t  [NumRouters-1:0][NumPorts-1:0] pl_err_o
+    output ori_pkg::err_evt_t  [NumRouters-1:0][NumPorts-1:0] pl_err_o,
+    // Error injection, per router and output port
+    input  ori_pkg::inj_t      [NumRouters-1:0][NumPorts-1:0] inj_i = 0,
+    output logic               [NumRouters-1:0][NumPorts-1:0] inj_fire_o
 );
 
   // Endpoint index of a router with an endpoint: the number of endpoints at lower routers.
@@ -113,7 +117,9 @@ module ori_network #(
         .node_req_i(node_req_i[r]),
         .node_rsp_o(node_rsp_o[r]),
         .hdr_err_o (hdr_err_o[r]),
-        .pl_err_o  (pl_err_o[r])
+        .pl_err_o  (pl_err_o[r]),
+        .inj_i     (inj_i[r]),
+        .inj_fire_o(inj_fire_o[r])
     );
   end
 

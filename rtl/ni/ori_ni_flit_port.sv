@@ -9,7 +9,8 @@
 // Latency: accepted on inj_* in cycle t -> out_fwd_o in t+2; arrival on in_fwd_i in cycle t
 // -> ej_valid_o in t+1. Handshakes: valid/ready per class on both sides.
 // Error events of the ejection port: hdr_err_o and pl_err_o, one cycle each, in the arrival
-// cycle.
+// cycle. Error injection (inj_i, inj_fire_o) on the injection link register, after encoding;
+// inj_i defaults to zero (no injection) where an instance leaves it unconnected.
 `include "ori_assert.svh"
 
 module ori_ni_flit_port #(
@@ -39,7 +40,10 @@ module ori_ni_flit_port #(
     output link_bwd_t                          in_bwd_o,
     // Error events of the ejection port
     output ori_pkg::err_evt_t                  hdr_err_o,
-    output ori_pkg::err_evt_t                  pl_err_o
+    output ori_pkg::err_evt_t                  pl_err_o,
+    // Error injection on the injection link register (reliability specification)
+    input  ori_pkg::inj_t                      inj_i = '0,
+    output logic                               inj_fire_o
 );
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
@@ -65,7 +69,9 @@ module ori_ni_flit_port #(
       .inj_ready_o(inj_ready_o),
       .inj_flit_i (inj_flit_i),
       .out_fwd_o  (out_fwd_o),
-      .out_bwd_i  (out_bwd_i)
+      .out_bwd_i  (out_bwd_i),
+      .inj_i      (inj_i),
+      .inj_fire_o (inj_fire_o)
   );
 
   ori_ni_eject #(

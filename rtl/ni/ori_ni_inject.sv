@@ -10,6 +10,10 @@
 // the packer presents each class's packet as consecutive flits head ... tail (asserted).
 // Credits: one ori_credit_counter per VC, reset to Cfg.vc_depth (the router's input buffer); a
 // credit on out_bwd_i is usable in the cycle it arrives.
+// Error injection (reliability document): while inj_i.arm, the granted flit of VC inj_i.vc has
+// the masked codeword bits flipped after encoding, as it enters the link register; inj_fire_o
+// is set in that cycle (combinational from the grant). Mask bits beyond the codewords are
+// ignored; valid and credits are never touched.
 `include "ori_assert.svh"
 
 module ori_ni_inject #(
@@ -22,15 +26,18 @@ module ori_ni_inject #(
     parameter  type           ni_flit_t  = logic,
     localparam int unsigned   NumClasses = ori_pkg::NumClasses
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // Injection from the packer, indexed by ori_pkg::msg_class_e
-    input  logic      [NumClasses-1:0] inj_valid_i,
-    output logic      [NumClasses-1:0] inj_ready_o,
-    input  ni_flit_t  [NumClasses-1:0] inj_flit_i,   // node = destination
+    input  logic          [NumClasses-1:0] inj_valid_i,
+    output logic          [NumClasses-1:0] inj_ready_o,
+    input  ni_flit_t      [NumClasses-1:0] inj_flit_i,   // node = destination
     // Link to the router's Local input
-    output link_fwd_t                  out_fwd_o,
-    input  link_bwd_t                  out_bwd_i
+    output link_fwd_t                      out_fwd_o,
+    input  link_bwd_t                      out_bwd_i,
+    // Error injection on the link register
+    input  ori_pkg::inj_t                  inj_i,
+    output logic                           inj_fire_o
 );
 
   localparam int unsigned NumVc = ori_pkg::num_vc(Cfg);
@@ -50,6 +57,9 @@ module ori_ni_inject #(
   `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
   `ORI_ASSERT_INIT(VcIdxFits, ArbIdxW <= VcW)
   `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
+  `ORI_ASSERT_INIT(HdrMaskFits, HdrCwW <= ori_pkg::InjHdrMaskW)
+  `ORI_ASSERT_INIT(PlMaskFits, PlCwW <= ori_pkg::InjPlMaskW)
+  `ORI_ASSERT_INIT(InjVcFits, NumVc <= (1 << $bits(inj_i.vc)))
 
   // ------------------------------------------------------------------------------------------
   // Class queues, no bypass: every accepted flit is written, and the front of class c is its
@@ -178,6 +188,39 @@ module ori_ni_inject #(
   );
 
   // ------------------------------------------------------------------------------------------
+  // Error injection: the armed VC's granted flit, after encoding.
+  // ------------------------------------------------------------------------------------------
+  logic [ NumVc-1:0] inj_vc_sel;
+  logic [HdrCwW-1:0] hdr_cw_inj;
+  logic [ PlCwW-1:0] pl_cw_inj;
+
+  always_comb begin : inj_select
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      inj_vc_sel[v] = (inj_i.vc == $bits(inj_i.vc)'(v));
+    end
+    inj_fire_o = inj_i.arm && ((gnt & inj_vc_sel) != '0);
+  end
+
+  always_comb begin : inj_apply
+    hdr_cw_inj = hdr_cw;
+    pl_cw_inj  = pl_cw;
+    if (inj_fire_o) begin
+      hdr_cw_inj = hdr_cw ^ inj_i.hdr_mask[HdrCwW-1:0];
+      pl_cw_inj  = pl_cw ^ inj_i.pl_mask[PlCwW-1:0];
+    end
+  end
+
+  // Mask bits beyond the configuration's codeword widths are ignored.
+  if (HdrCwW < ori_pkg::InjHdrMaskW) begin : g_unused_hdr_mask
+    logic unused_hdr_mask;
+    assign unused_hdr_mask = ^inj_i.hdr_mask[ori_pkg::InjHdrMaskW-1:HdrCwW];
+  end
+  if (PlCwW < ori_pkg::InjPlMaskW) begin : g_unused_pl_mask
+    logic unused_pl_mask;
+    assign unused_pl_mask = ^inj_i.pl_mask[ori_pkg::InjPlMaskW-1:PlCwW];
+  end
+
+  // ------------------------------------------------------------------------------------------
   // Link register (ori_link_tx): valid is control state (reset), the flit is datapath (loaded
   // with a grant, no reset).
   // ------------------------------------------------------------------------------------------
@@ -185,8 +228,8 @@ module ori_ni_inject #(
 
   always_comb begin : link_next
     link_d                                    = '0;
-    {link_d.flit.hdr_chk, link_d.flit.hdr}    = hdr_cw;
-    {link_d.flit.pl_chk, link_d.flit.payload} = pl_cw;
+    {link_d.flit.hdr_chk, link_d.flit.hdr}    = hdr_cw_inj;
+    {link_d.flit.pl_chk, link_d.flit.payload} = pl_cw_inj;
     link_d.valid                              = gnt;
   end
 
@@ -206,6 +249,7 @@ module ori_ni_inject #(
   `ORI_ASSERT(GntHasCredit, (gnt & ~credit_avail) == '0, clk_i, rst_ni)
   `ORI_ASSERT(GntHasFlit, (gnt & ~front_valid) == '0, clk_i, rst_ni)
   `ORI_ASSERT(GntValidAgrees, gnt_valid == (|gnt), clk_i, rst_ni)
+  `ORI_ASSERT(FireWithGrant, inj_fire_o |-> gnt_valid, clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(InjValidKnown, inj_valid_i, clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(CreditKnown, out_bwd_i.credit, clk_i, rst_ni)
   // Packet contiguity per class: the flits of a class leave as head ... tail, with no flit of

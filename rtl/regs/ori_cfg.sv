@@ -7,7 +7,8 @@
 // unmapped address inside the block is answered with pslverr by the block itself.
 // Configuration readback (CFG_TOPO, CFG_WIDTH, CFG_EP) comes from the Cfg parameter. The CTRL
 // fields and TIMEOUT_LIMIT leave as ports for the top; the timeout timebase gives a one-cycle
-// tick every TIMEOUT_PRESCALE + 1 cycles, shared by the MIs and SIs.
+// tick every TIMEOUT_PRESCALE + 1 cycles, shared by the MIs and SIs. IRQ_STATUS reads the
+// summary chain; each interrupt is its enabled status or its test bit, a register output.
 // Latency: pready in the access phase; CTRL and TIMEOUT_LIMIT outputs change the cycle after
 // the access phase of their write, and a new TIMEOUT_PRESCALE applies from that cycle on; a
 // chain access starts the cycle after the access phase of the CHAIN_CMD write.
@@ -34,7 +35,13 @@ module ori_cfg #(
     output logic                           err_report_en_o,  // error reporting enabled
     // Timeout timebase, to every MI and SI
     output logic                           timeout_tick_o,   // one-cycle tick
-    output logic            [TimeoutW-1:0] timeout_limit_o   // limit in ticks, 0: no timeout
+    output logic            [TimeoutW-1:0] timeout_limit_o,  // limit in ticks, 0: no timeout
+    // Summary chain from the last error-log node: {timeout, error} flags, registered there
+    input  logic                           sum_error_i,
+    input  logic                           sum_timeout_i,
+    // Level interrupts, register outputs
+    output logic                           irq_error_o,
+    output logic                           irq_timeout_o
 );
 
   localparam int unsigned DataW = ori_regs_pkg::ORI_REGS_DATA_WIDTH;
@@ -172,6 +179,38 @@ module ori_cfg #(
 
   assign timeout_tick_o  = tick_q;
   assign timeout_limit_o = hwif_out.TIMEOUT_LIMIT.limit.value;
+
+  // ------------------------------------------------------------------------------------------
+  // Interrupts (reliability specification, "Summary chain and interrupts"): the summary levels
+  // read as IRQ_STATUS; each interrupt is the enabled status or its test bit, registered so
+  // the outputs are flop outputs.
+  // ------------------------------------------------------------------------------------------
+  logic irq_error_d;
+  logic irq_error_q;
+  logic irq_timeout_d;
+  logic irq_timeout_q;
+
+  assign hwif_in.IRQ_STATUS.error.next   = sum_error_i;
+  assign hwif_in.IRQ_STATUS.timeout.next = sum_timeout_i;
+
+  always_comb begin : irq_next
+    irq_error_d = (sum_error_i && hwif_out.IRQ_ENABLE.error.value) || hwif_out.IRQ_TEST.error.value;
+    irq_timeout_d = (sum_timeout_i && hwif_out.IRQ_ENABLE.timeout.value)
+                    || hwif_out.IRQ_TEST.timeout.value;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : irq_reg
+    if (!rst_ni) begin
+      irq_error_q   <= 1'b0;
+      irq_timeout_q <= 1'b0;
+    end else begin
+      irq_error_q   <= irq_error_d;
+      irq_timeout_q <= irq_timeout_d;
+    end
+  end
+
+  assign irq_error_o   = irq_error_q;
+  assign irq_timeout_o = irq_timeout_q;
 
   // ------------------------------------------------------------------------------------------
   // Status-chain master

@@ -223,4 +223,45 @@ addrmap ori_regs {
       desc = "Write 1 to clear CHAIN_STATUS.overrun.";
     } overrun[3:3] = 1'b0;
   } CHAIN_CLEAR @ 0x034;
+  reg {
+    name = "Interrupt status";
+    field {
+      sw = r;
+      hw = w;
+      desc = "Error summary of every error-log node (capture or overflow held).";
+    } error[0:0];
+    field {
+      sw = r;
+      hw = w;
+      desc = "Timeout summary of every error-log node (an MI timeout seen).";
+    } timeout[1:1];
+  } IRQ_STATUS @ 0x040;
+
+  reg {
+    name = "Interrupt enable";
+    field {
+      sw = rw;
+      hw = r;
+      desc = "Error interrupt enable.";
+    } error[0:0] = 1'b0;
+    field {
+      sw = rw;
+      hw = r;
+      desc = "Timeout interrupt enable.";
+    } timeout[1:1] = 1'b0;
+  } IRQ_ENABLE @ 0x044;
+
+  reg {
+    name = "Interrupt test";
+    field {
+      sw = rw;
+      hw = r;
+      desc = "Force the error interrupt.";
+    } error[0:0] = 1'b0;
+    field {
+      sw = rw;
+      hw = r;
+      desc = "Force the timeout interrupt.";
+    } timeout[1:1] = 1'b0;
+  } IRQ_TEST @ 0x048;
 };

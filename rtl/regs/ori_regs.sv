@@ -10,7 +10,7 @@ module ori_regs (
         input wire s_apb_penable,
         input wire s_apb_pwrite,
         input wire [2:0] s_apb_pprot,
-        input wire [5:0] s_apb_paddr,
+        input wire [6:0] s_apb_paddr,
         input wire [31:0] s_apb_pwdata,
         input wire [3:0] s_apb_pstrb,
         output logic s_apb_pready,
@@ -26,7 +26,7 @@ module ori_regs (
     //--------------------------------------------------------------------------
     logic cpuif_req;
     logic cpuif_req_is_wr;
-    logic [5:0] cpuif_addr;
+    logic [6:0] cpuif_addr;
     logic [31:0] cpuif_wr_data;
     logic [31:0] cpuif_wr_biten;
     logic cpuif_req_stall_wr;
@@ -55,7 +55,7 @@ module ori_regs (
                     is_active <= '1;
                     cpuif_req <= '1;
                     cpuif_req_is_wr <= s_apb_pwrite;
-                    cpuif_addr <= {s_apb_paddr[5:2], 2'b0};
+                    cpuif_addr <= {s_apb_paddr[6:2], 2'b0};
                     cpuif_wr_data <= s_apb_pwdata;
                     for(int i=0; i<4; i++) begin
                         cpuif_wr_biten[i*8 +: 8] <= {8{s_apb_pstrb[i]}};
@@ -102,10 +102,13 @@ module ori_regs (
         logic CHAIN_STATUS;
         logic CHAIN_RDATA;
         logic CHAIN_CLEAR;
+        logic IRQ_STATUS;
+        logic IRQ_ENABLE;
+        logic IRQ_TEST;
     } decoded_reg_strb_t;
     decoded_reg_strb_t decoded_reg_strb;
     logic decoded_err;
-    logic [5:0] decoded_addr;
+    logic [6:0] decoded_addr;
     logic decoded_req;
     logic decoded_req_is_wr;
     logic [31:0] decoded_wr_data;
@@ -116,34 +119,40 @@ module ori_regs (
         automatic logic is_valid_rw;
         is_valid_addr = '0;
         is_valid_rw = '1; // No valid RW check
-        decoded_reg_strb.ID = cpuif_req_masked & (cpuif_addr == 6'h0) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h0);
-        decoded_reg_strb.VERSION = cpuif_req_masked & (cpuif_addr == 6'h4) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h4);
-        decoded_reg_strb.CFG_TOPO = cpuif_req_masked & (cpuif_addr == 6'h8) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h8);
-        decoded_reg_strb.CFG_WIDTH = cpuif_req_masked & (cpuif_addr == 6'hc) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'hc);
-        decoded_reg_strb.CFG_EP = cpuif_req_masked & (cpuif_addr == 6'h10) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h10);
-        decoded_reg_strb.CTRL = cpuif_req_masked & (cpuif_addr == 6'h14);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h14);
-        decoded_reg_strb.TIMEOUT_LIMIT = cpuif_req_masked & (cpuif_addr == 6'h18);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h18);
-        decoded_reg_strb.TIMEOUT_PRESCALE = cpuif_req_masked & (cpuif_addr == 6'h1c);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h1c);
-        decoded_reg_strb.CHAIN_ADDR = cpuif_req_masked & (cpuif_addr == 6'h20);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h20);
-        decoded_reg_strb.CHAIN_WDATA = cpuif_req_masked & (cpuif_addr == 6'h24);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h24);
-        decoded_reg_strb.CHAIN_CMD = cpuif_req_masked & (cpuif_addr == 6'h28) & cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h28);
-        decoded_reg_strb.CHAIN_STATUS = cpuif_req_masked & (cpuif_addr == 6'h2c) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h2c);
-        decoded_reg_strb.CHAIN_RDATA = cpuif_req_masked & (cpuif_addr == 6'h30) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h30);
-        decoded_reg_strb.CHAIN_CLEAR = cpuif_req_masked & (cpuif_addr == 6'h34) & cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 6'h34);
+        decoded_reg_strb.ID = cpuif_req_masked & (cpuif_addr == 7'h0) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h0);
+        decoded_reg_strb.VERSION = cpuif_req_masked & (cpuif_addr == 7'h4) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h4);
+        decoded_reg_strb.CFG_TOPO = cpuif_req_masked & (cpuif_addr == 7'h8) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h8);
+        decoded_reg_strb.CFG_WIDTH = cpuif_req_masked & (cpuif_addr == 7'hc) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'hc);
+        decoded_reg_strb.CFG_EP = cpuif_req_masked & (cpuif_addr == 7'h10) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h10);
+        decoded_reg_strb.CTRL = cpuif_req_masked & (cpuif_addr == 7'h14);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h14);
+        decoded_reg_strb.TIMEOUT_LIMIT = cpuif_req_masked & (cpuif_addr == 7'h18);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h18);
+        decoded_reg_strb.TIMEOUT_PRESCALE = cpuif_req_masked & (cpuif_addr == 7'h1c);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h1c);
+        decoded_reg_strb.CHAIN_ADDR = cpuif_req_masked & (cpuif_addr == 7'h20);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h20);
+        decoded_reg_strb.CHAIN_WDATA = cpuif_req_masked & (cpuif_addr == 7'h24);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h24);
+        decoded_reg_strb.CHAIN_CMD = cpuif_req_masked & (cpuif_addr == 7'h28) & cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h28);
+        decoded_reg_strb.CHAIN_STATUS = cpuif_req_masked & (cpuif_addr == 7'h2c) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h2c);
+        decoded_reg_strb.CHAIN_RDATA = cpuif_req_masked & (cpuif_addr == 7'h30) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h30);
+        decoded_reg_strb.CHAIN_CLEAR = cpuif_req_masked & (cpuif_addr == 7'h34) & cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h34);
+        decoded_reg_strb.IRQ_STATUS = cpuif_req_masked & (cpuif_addr == 7'h40) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h40);
+        decoded_reg_strb.IRQ_ENABLE = cpuif_req_masked & (cpuif_addr == 7'h44);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h44);
+        decoded_reg_strb.IRQ_TEST = cpuif_req_masked & (cpuif_addr == 7'h48);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h48);
         decoded_err = ~is_valid_addr & decoded_req;
     end
 
@@ -212,6 +221,26 @@ module ori_regs (
                 logic load_next;
             } overrun;
         } CHAIN_CLEAR;
+        struct {
+            struct {
+                logic next;
+                logic load_next;
+            } error;
+            struct {
+                logic next;
+                logic load_next;
+            } timeout;
+        } IRQ_ENABLE;
+        struct {
+            struct {
+                logic next;
+                logic load_next;
+            } error;
+            struct {
+                logic next;
+                logic load_next;
+            } timeout;
+        } IRQ_TEST;
     } field_combo_t;
     field_combo_t field_combo;
 
@@ -260,6 +289,22 @@ module ori_regs (
                 logic value;
             } overrun;
         } CHAIN_CLEAR;
+        struct {
+            struct {
+                logic value;
+            } error;
+            struct {
+                logic value;
+            } timeout;
+        } IRQ_ENABLE;
+        struct {
+            struct {
+                logic value;
+            } error;
+            struct {
+                logic value;
+            } timeout;
+        } IRQ_TEST;
     } field_storage_t;
     field_storage_t field_storage;
 
@@ -502,6 +547,98 @@ module ori_regs (
         end
     end
     assign hwif_out.CHAIN_CLEAR.overrun.value = field_storage.CHAIN_CLEAR.overrun.value;
+    // Field: ori_regs.IRQ_ENABLE.error
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.IRQ_ENABLE.error.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.IRQ_ENABLE && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.IRQ_ENABLE.error.value & ~decoded_wr_biten[0:0]) | (decoded_wr_data[0:0] & decoded_wr_biten[0:0]);
+            load_next_c = '1;
+        end
+        field_combo.IRQ_ENABLE.error.next = next_c;
+        field_combo.IRQ_ENABLE.error.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.IRQ_ENABLE.error.value <= 1'h0;
+        end else begin
+            if(field_combo.IRQ_ENABLE.error.load_next) begin
+                field_storage.IRQ_ENABLE.error.value <= field_combo.IRQ_ENABLE.error.next;
+            end
+        end
+    end
+    assign hwif_out.IRQ_ENABLE.error.value = field_storage.IRQ_ENABLE.error.value;
+    // Field: ori_regs.IRQ_ENABLE.timeout
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.IRQ_ENABLE.timeout.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.IRQ_ENABLE && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.IRQ_ENABLE.timeout.value & ~decoded_wr_biten[1:1]) | (decoded_wr_data[1:1] & decoded_wr_biten[1:1]);
+            load_next_c = '1;
+        end
+        field_combo.IRQ_ENABLE.timeout.next = next_c;
+        field_combo.IRQ_ENABLE.timeout.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.IRQ_ENABLE.timeout.value <= 1'h0;
+        end else begin
+            if(field_combo.IRQ_ENABLE.timeout.load_next) begin
+                field_storage.IRQ_ENABLE.timeout.value <= field_combo.IRQ_ENABLE.timeout.next;
+            end
+        end
+    end
+    assign hwif_out.IRQ_ENABLE.timeout.value = field_storage.IRQ_ENABLE.timeout.value;
+    // Field: ori_regs.IRQ_TEST.error
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.IRQ_TEST.error.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.IRQ_TEST && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.IRQ_TEST.error.value & ~decoded_wr_biten[0:0]) | (decoded_wr_data[0:0] & decoded_wr_biten[0:0]);
+            load_next_c = '1;
+        end
+        field_combo.IRQ_TEST.error.next = next_c;
+        field_combo.IRQ_TEST.error.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.IRQ_TEST.error.value <= 1'h0;
+        end else begin
+            if(field_combo.IRQ_TEST.error.load_next) begin
+                field_storage.IRQ_TEST.error.value <= field_combo.IRQ_TEST.error.next;
+            end
+        end
+    end
+    assign hwif_out.IRQ_TEST.error.value = field_storage.IRQ_TEST.error.value;
+    // Field: ori_regs.IRQ_TEST.timeout
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.IRQ_TEST.timeout.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.IRQ_TEST && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.IRQ_TEST.timeout.value & ~decoded_wr_biten[1:1]) | (decoded_wr_data[1:1] & decoded_wr_biten[1:1]);
+            load_next_c = '1;
+        end
+        field_combo.IRQ_TEST.timeout.next = next_c;
+        field_combo.IRQ_TEST.timeout.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.IRQ_TEST.timeout.value <= 1'h0;
+        end else begin
+            if(field_combo.IRQ_TEST.timeout.load_next) begin
+                field_storage.IRQ_TEST.timeout.value <= field_combo.IRQ_TEST.timeout.next;
+            end
+        end
+    end
+    assign hwif_out.IRQ_TEST.timeout.value = field_storage.IRQ_TEST.timeout.value;
 
     //--------------------------------------------------------------------------
     // Write response
@@ -514,7 +651,7 @@ module ori_regs (
     // Readback
     //--------------------------------------------------------------------------
 
-    logic [5:0] rd_mux_addr;
+    logic [6:0] rd_mux_addr;
     assign rd_mux_addr = decoded_addr;
 
     logic readback_err;
@@ -523,56 +660,68 @@ module ori_regs (
     always_comb begin
         automatic logic [31:0] readback_data_var;
         readback_data_var = '0;
-        if(rd_mux_addr == 6'h0) begin
+        if(rd_mux_addr == 7'h0) begin
             readback_data_var[31:0] = 32'h4f52494e;
         end
-        if(rd_mux_addr == 6'h4) begin
+        if(rd_mux_addr == 7'h4) begin
             readback_data_var[15:0] = 16'h0;
             readback_data_var[31:16] = 16'h1;
         end
-        if(rd_mux_addr == 6'h8) begin
+        if(rd_mux_addr == 7'h8) begin
             readback_data_var[1:0] = hwif_in.CFG_TOPO.topo.next;
             readback_data_var[3:2] = hwif_in.CFG_TOPO.routing.next;
             readback_data_var[15:8] = hwif_in.CFG_TOPO.routers.next;
             readback_data_var[23:16] = hwif_in.CFG_TOPO.mesh_x.next;
             readback_data_var[31:24] = hwif_in.CFG_TOPO.mesh_y.next;
         end
-        if(rd_mux_addr == 6'hc) begin
+        if(rd_mux_addr == 7'hc) begin
             readback_data_var[7:0] = hwif_in.CFG_WIDTH.flit_data_w.next;
             readback_data_var[15:8] = hwif_in.CFG_WIDTH.axi_data_w.next;
             readback_data_var[23:16] = hwif_in.CFG_WIDTH.vc_depth.next;
             readback_data_var[31:24] = hwif_in.CFG_WIDTH.ring_size.next;
         end
-        if(rd_mux_addr == 6'h10) begin
+        if(rd_mux_addr == 7'h10) begin
             readback_data_var[7:0] = hwif_in.CFG_EP.endpoints.next;
             readback_data_var[15:8] = hwif_in.CFG_EP.mis.next;
             readback_data_var[23:16] = hwif_in.CFG_EP.sis.next;
         end
-        if(rd_mux_addr == 6'h14) begin
+        if(rd_mux_addr == 7'h14) begin
             readback_data_var[0] = field_storage.CTRL.clkgate_en.value;
             readback_data_var[1] = field_storage.CTRL.err_report_en.value;
         end
-        if(rd_mux_addr == 6'h18) begin
+        if(rd_mux_addr == 7'h18) begin
             readback_data_var[15:0] = field_storage.TIMEOUT_LIMIT.limit.value;
         end
-        if(rd_mux_addr == 6'h1c) begin
+        if(rd_mux_addr == 7'h1c) begin
             readback_data_var[15:0] = field_storage.TIMEOUT_PRESCALE.prescale.value;
         end
-        if(rd_mux_addr == 6'h20) begin
+        if(rd_mux_addr == 7'h20) begin
             readback_data_var[11:0] = field_storage.CHAIN_ADDR.offset.value;
             readback_data_var[20:16] = field_storage.CHAIN_ADDR.node.value;
         end
-        if(rd_mux_addr == 6'h24) begin
+        if(rd_mux_addr == 7'h24) begin
             readback_data_var[31:0] = field_storage.CHAIN_WDATA.wdata.value;
         end
-        if(rd_mux_addr == 6'h2c) begin
+        if(rd_mux_addr == 7'h2c) begin
             readback_data_var[0] = hwif_in.CHAIN_STATUS.busy.next;
             readback_data_var[1] = hwif_in.CHAIN_STATUS.done.next;
             readback_data_var[2] = hwif_in.CHAIN_STATUS.err.next;
             readback_data_var[3] = hwif_in.CHAIN_STATUS.overrun.next;
         end
-        if(rd_mux_addr == 6'h30) begin
+        if(rd_mux_addr == 7'h30) begin
             readback_data_var[31:0] = hwif_in.CHAIN_RDATA.rdata.next;
+        end
+        if(rd_mux_addr == 7'h40) begin
+            readback_data_var[0] = hwif_in.IRQ_STATUS.error.next;
+            readback_data_var[1] = hwif_in.IRQ_STATUS.timeout.next;
+        end
+        if(rd_mux_addr == 7'h44) begin
+            readback_data_var[0] = field_storage.IRQ_ENABLE.error.value;
+            readback_data_var[1] = field_storage.IRQ_ENABLE.timeout.value;
+        end
+        if(rd_mux_addr == 7'h48) begin
+            readback_data_var[0] = field_storage.IRQ_TEST.error.value;
+            readback_data_var[1] = field_storage.IRQ_TEST.timeout.value;
         end
         readback_data = readback_data_var;
         readback_done = decoded_req & ~decoded_req_is_wr;

@@ -5,8 +5,8 @@
 package ori_regs_pkg;
 
     localparam ORI_REGS_DATA_WIDTH = 32;
-    localparam ORI_REGS_MIN_ADDR_WIDTH = 6;
-    localparam ORI_REGS_SIZE = 'h38;
+    localparam ORI_REGS_MIN_ADDR_WIDTH = 7;
+    localparam ORI_REGS_SIZE = 'h4c;
 
     typedef struct {
         logic [1:0] next;
@@ -109,11 +109,25 @@ package ori_regs_pkg;
     } ori_regs__CHAIN_RDATA__in_t;
 
     typedef struct {
+        logic next;
+    } ori_regs__IRQ_STATUS__error__in_t;
+
+    typedef struct {
+        logic next;
+    } ori_regs__IRQ_STATUS__timeout__in_t;
+
+    typedef struct {
+        ori_regs__IRQ_STATUS__error__in_t error;
+        ori_regs__IRQ_STATUS__timeout__in_t timeout;
+    } ori_regs__IRQ_STATUS__in_t;
+
+    typedef struct {
         ori_regs__CFG_TOPO__in_t CFG_TOPO;
         ori_regs__CFG_WIDTH__in_t CFG_WIDTH;
         ori_regs__CFG_EP__in_t CFG_EP;
         ori_regs__CHAIN_STATUS__in_t CHAIN_STATUS;
         ori_regs__CHAIN_RDATA__in_t CHAIN_RDATA;
+        ori_regs__IRQ_STATUS__in_t IRQ_STATUS;
     } ori_regs__in_t;
 
     typedef struct {
@@ -188,6 +202,32 @@ package ori_regs_pkg;
     } ori_regs__CHAIN_CLEAR__out_t;
 
     typedef struct {
+        logic value;
+    } ori_regs__IRQ_ENABLE__error__out_t;
+
+    typedef struct {
+        logic value;
+    } ori_regs__IRQ_ENABLE__timeout__out_t;
+
+    typedef struct {
+        ori_regs__IRQ_ENABLE__error__out_t error;
+        ori_regs__IRQ_ENABLE__timeout__out_t timeout;
+    } ori_regs__IRQ_ENABLE__out_t;
+
+    typedef struct {
+        logic value;
+    } ori_regs__IRQ_TEST__error__out_t;
+
+    typedef struct {
+        logic value;
+    } ori_regs__IRQ_TEST__timeout__out_t;
+
+    typedef struct {
+        ori_regs__IRQ_TEST__error__out_t error;
+        ori_regs__IRQ_TEST__timeout__out_t timeout;
+    } ori_regs__IRQ_TEST__out_t;
+
+    typedef struct {
         ori_regs__CTRL__out_t CTRL;
         ori_regs__TIMEOUT_LIMIT__out_t TIMEOUT_LIMIT;
         ori_regs__TIMEOUT_PRESCALE__out_t TIMEOUT_PRESCALE;
@@ -195,5 +235,7 @@ package ori_regs_pkg;
         ori_regs__CHAIN_WDATA__out_t CHAIN_WDATA;
         ori_regs__CHAIN_CMD__out_t CHAIN_CMD;
         ori_regs__CHAIN_CLEAR__out_t CHAIN_CLEAR;
+        ori_regs__IRQ_ENABLE__out_t IRQ_ENABLE;
+        ori_regs__IRQ_TEST__out_t IRQ_TEST;
     } ori_regs__out_t;
 endpackage

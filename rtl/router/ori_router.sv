@@ -12,6 +12,9 @@
 // register outputs; out_bwd_i credits are usable in the cycle they arrive.
 // Node registers: route table (up-down), one-cycle ack. Absent ports (ori_pkg::port_en) have no
 // logic; their outputs are zero and their inputs are ignored.
+// Error injection per output port (reliability document): inj_i[p] flips codeword bits of a
+// flit of the armed VC entering out_fwd_o[p]; inj_fire_o[p] marks that cycle. inj_i defaults
+// to zero (no injection) where an instance leaves it unconnected.
 `include "ori_assert.svh"
 
 module ori_router #(
@@ -36,7 +39,10 @@ module ori_router #(
     output ori_pkg::node_rsp_t                         node_rsp_o,
     // Error events, per input port
     output ori_pkg::err_evt_t  [ori_pkg::NumPorts-1:0] hdr_err_o,
-    output ori_pkg::err_evt_t  [ori_pkg::NumPorts-1:0] pl_err_o
+    output ori_pkg::err_evt_t  [ori_pkg::NumPorts-1:0] pl_err_o,
+    // Error injection per output port (reliability specification)
+    input  ori_pkg::inj_t      [ori_pkg::NumPorts-1:0] inj_i = '0,
+    output logic               [ori_pkg::NumPorts-1:0] inj_fire_o
 );
 
   localparam int unsigned NumPorts = ori_pkg::NumPorts;
@@ -203,14 +209,17 @@ module ori_router #(
           .credit_avail_o(credit_avail[p]),
           .st2_flit_i    (st2_flit),
           .out_fwd_o     (out_fwd_o[p]),
-          .out_bwd_i     (out_bwd_i[p])
+          .out_bwd_i     (out_bwd_i[p]),
+          .inj_i         (inj_i[p]),
+          .inj_fire_o    (inj_fire_o[p])
       );
     end else begin : g_absent
       assign out_fwd_o[p]    = '0;
       assign credit_avail[p] = '0;
+      assign inj_fire_o[p]   = 1'b0;
 
       logic unused_out;
-      assign unused_out = ^{out_bwd_i[p], out_sel[p], out_consume[p]};
+      assign unused_out = ^{out_bwd_i[p], out_sel[p], out_consume[p], inj_i[p]};
     end
   end
 

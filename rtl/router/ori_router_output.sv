@@ -9,6 +9,10 @@
 // the Local port, Cfg.vc_depth elsewhere), decremented by a used switch grant in stage 1 and
 // incremented by a credit on out_bwd_i, which is usable in the cycle it arrives
 // (credit_avail_o is combinational from out_bwd_i).
+// Error injection (reliability document, "Error injection"): while inj_i.arm, a flit of VC
+// inj_i.vc entering the link register has the masked bits of its header and payload codewords
+// flipped (mask bits beyond the codeword widths are ignored) and inj_fire_o is set in that
+// cycle, combinationally from registers (vc_q and inj_i), for the log node to clear arm.
 `include "ori_assert.svh"
 
 module ori_router_output #(
@@ -21,25 +25,33 @@ module ori_router_output #(
     localparam int unsigned    NumVc      = ori_pkg::num_vc(Cfg)
 ) (
     // Clock and reset
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // Switch allocation of this output port (stage 1)
-    input  logic      [NumPorts-1:0] sel_i,           // used grant, one-hot0 over inputs
-    input  logic      [   NumVc-1:0] consume_i,       // output VC of the grant
-    output logic      [   NumVc-1:0] credit_avail_o,  // a credit for each output VC
+    input  logic          [NumPorts-1:0] sel_i,           // used grant, one-hot0 over inputs
+    input  logic          [   NumVc-1:0] consume_i,       // output VC of the grant
+    output logic          [   NumVc-1:0] credit_avail_o,  // a credit for each output VC
     // Checked stage-1 flits of all input ports (stage 2)
-    input  flit_t     [NumPorts-1:0] st2_flit_i,
+    input  flit_t         [NumPorts-1:0] st2_flit_i,
     // Output link
-    output link_fwd_t                out_fwd_o,
-    input  link_bwd_t                out_bwd_i
+    output link_fwd_t                    out_fwd_o,
+    input  link_bwd_t                    out_bwd_i,
+    // Error injection on the output link register
+    input  ori_pkg::inj_t                inj_i,
+    output logic                         inj_fire_o
 );
 
   localparam int unsigned Depth = (OutPort == ori_pkg::PortLocal) ? Cfg.ni_depth : Cfg.vc_depth;
   localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned HdrCwW = ori_pkg::hdr_chk_w(Cfg) + ori_pkg::hdr_w(Cfg);
+  localparam int unsigned PlCwW = ori_pkg::pl_chk_w(Cfg) + Cfg.flit_data_w;
 
   `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
   `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::flit_w(Cfg) + NumVc)
   `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
+  `ORI_ASSERT_INIT(HdrMaskFits, HdrCwW <= ori_pkg::InjHdrMaskW)
+  `ORI_ASSERT_INIT(PlMaskFits, PlCwW <= ori_pkg::InjPlMaskW)
+  `ORI_ASSERT_INIT(InjVcFits, NumVc <= (1 << $bits(inj_i.vc)))
 
   // ------------------------------------------------------------------------------------------
   // Credit counters
@@ -97,11 +109,43 @@ module ori_router_output #(
       .data_o(xbar_flit)
   );
 
+  // Error injection: the armed VC's flit entering the link register this cycle (vc_q is the
+  // one-hot VC of that flit).
+  logic  [NumVc-1:0] inj_vc_sel;
+  flit_t             inj_flit;
+
+  always_comb begin : inj_select
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      inj_vc_sel[v] = (inj_i.vc == $bits(inj_i.vc)'(v));
+    end
+    inj_fire_o = inj_i.arm && ((vc_q & inj_vc_sel) != '0);
+  end
+
+  always_comb begin : inj_apply
+    inj_flit = xbar_flit;
+    if (inj_fire_o) begin
+      {inj_flit.hdr_chk, inj_flit.hdr} = {xbar_flit.hdr_chk, xbar_flit.hdr} ^
+          inj_i.hdr_mask[HdrCwW-1:0];
+      {inj_flit.pl_chk, inj_flit.payload} = {xbar_flit.pl_chk, xbar_flit.payload} ^
+          inj_i.pl_mask[PlCwW-1:0];
+    end
+  end
+
+  // Mask bits beyond the configuration's codeword widths are ignored.
+  if (HdrCwW < ori_pkg::InjHdrMaskW) begin : g_unused_hdr_mask
+    logic unused_hdr_mask;
+    assign unused_hdr_mask = ^inj_i.hdr_mask[ori_pkg::InjHdrMaskW-1:HdrCwW];
+  end
+  if (PlCwW < ori_pkg::InjPlMaskW) begin : g_unused_pl_mask
+    logic unused_pl_mask;
+    assign unused_pl_mask = ^inj_i.pl_mask[ori_pkg::InjPlMaskW-1:PlCwW];
+  end
+
   // The flit register loads when a VC bit is set, which is exactly when sel_q is nonzero
   // (both register the same used grant).
   always_comb begin : link_next
     link_d       = '0;
-    link_d.flit  = xbar_flit;
+    link_d.flit  = inj_flit;
     link_d.valid = vc_q;
   end
 
@@ -121,6 +165,7 @@ module ori_router_output #(
   `ORI_ASSERT_ONEHOT0(ConsumeOnehot, consume_i, clk_i, rst_ni)
   `ORI_ASSERT(SelWithVc, (|sel_i) == (|consume_i), clk_i, rst_ni)
   `ORI_ASSERT(SelQWithVcQ, (|sel_q) == (|vc_q), clk_i, rst_ni)
+  `ORI_ASSERT(FireWithFlit, inj_fire_o |-> (vc_q != '0), clk_i, rst_ni)
   for (genvar v = 0; v < NumVc; v++) begin : g_credit_assert
     // A stage-1 register is loaded only with a credit of its output VC.
     `ORI_ASSERT(ConsumeWithCredit, consume_i[v] |-> credit_avail_o[v], clk_i, rst_ni)

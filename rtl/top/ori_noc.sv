@@ -47,6 +47,9 @@ module ori_noc #(
     // Subordinate interfaces: AXI4 manager ports, indexed by SI (ascending router order)
     output axi_req_t [NumSi-1:0] si_req_o,
     input  axi_rsp_t [NumSi-1:0] si_rsp_i,
+    // Level interrupts (NoC clock domain, register outputs)
+    output logic                 irq_error_o,
+    output logic                 irq_timeout_o,
     // Test
     input  logic                 scan_mode_i
 );
@@ -75,6 +78,16 @@ module ori_noc #(
     count = 0;
     for (int unsigned r = 0; r < router; r++) begin
       if (ori_pkg::is_si(Cfg.ep[r])) count++;
+    end
+    return count;
+  endfunction
+
+  // Endpoint index of a router with an endpoint: the number of endpoints at lower routers.
+  function automatic int unsigned ep_index(input int unsigned router);
+    int unsigned count;
+    count = 0;
+    for (int unsigned r = 0; r < router; r++) begin
+      if (Cfg.ep[r] != ori_pkg::EpNone) count++;
     end
     return count;
   endfunction
@@ -124,20 +137,26 @@ module ori_noc #(
   logic                                                     timeout_tick;
   logic               [ori_pkg::TimeoutW-1:0]               timeout_limit;
 
+  // Error-log nodes: summary chain (word r enters the node of router r), error injection of
+  // the router output ports and of the NI injection ports
+  ori_rel_pkg::sum_t  [         NumRouters:0]               err_sum;
+  ori_pkg::inj_t      [       NumRouters-1:0][NumPorts-1:0] router_inj;
+  logic               [       NumRouters-1:0][NumPorts-1:0] router_inj_fire;
+  ori_pkg::inj_t      [            NumEp-1:0]               ni_inj;
+  logic               [            NumEp-1:0]               ni_inj_fire;
+
+  // Error events toward the error-log nodes: router input ports, NI ejection ports and NI
+  // events, per endpoint
+  ori_pkg::err_evt_t  [       NumRouters-1:0][NumPorts-1:0] router_hdr_err;
+  ori_pkg::err_evt_t  [       NumRouters-1:0][NumPorts-1:0] router_pl_err;
+  ori_pkg::err_evt_t  [            NumEp-1:0]               ni_hdr_err;
+  ori_pkg::err_evt_t  [            NumEp-1:0]               ni_pl_err;
+  ori_pkg::ni_evt_t   [            NumEp-1:0]               ni_evt;
+
   // ------------------------------------------------------------------------------------------
-  // Outputs for the reliability unit. Nothing consumes them in this release: the error
-  // capture, counters, interrupts and the clock gates that will use them arrive with that
-  // unit. They are driven by their units and collected here unchanged.
+  // CTRL fields that no unit consumes in this release: the router clock gates and the error
+  // report gating arrive with the power hooks (known-issues list).
   // ------------------------------------------------------------------------------------------
-  // Router input ports: header and payload error events
-  ori_pkg::err_evt_t  [       NumRouters-1:0][NumPorts-1:0] rel_router_hdr_err;
-  ori_pkg::err_evt_t  [       NumRouters-1:0][NumPorts-1:0] rel_router_pl_err;
-  // NI ejection ports: header and payload error events, per endpoint
-  ori_pkg::err_evt_t  [            NumEp-1:0]               rel_ni_hdr_err;
-  ori_pkg::err_evt_t  [            NumEp-1:0]               rel_ni_pl_err;
-  // NI events (protocol error, DECERR, poisoned response, discard), per endpoint
-  ori_pkg::ni_evt_t   [            NumEp-1:0]               rel_ni_evt;
-  // CTRL register fields
   logic                                                     rel_ctrl_clkgate_en;
   logic                                                     rel_ctrl_err_report_en;
 
@@ -193,22 +212,39 @@ module ori_noc #(
       .clkgate_en_o   (rel_ctrl_clkgate_en),
       .err_report_en_o(rel_ctrl_err_report_en),
       .timeout_tick_o (timeout_tick),
-      .timeout_limit_o(timeout_limit)
+      .timeout_limit_o(timeout_limit),
+      .sum_error_i    (err_sum[NumRouters].error),
+      .sum_timeout_i  (err_sum[NumRouters].timeout),
+      .irq_error_o    (irq_error_o),
+      .irq_timeout_o  (irq_timeout_o)
   );
 
   // ------------------------------------------------------------------------------------------
-  // Status chain: one stop per router, in router order
+  // Status chain and error-log nodes: per router, in router order, one stop and one error-log
+  // node. The stop sends offsets 0x000 - 0x3FF to the node, which keeps 0x200 - 0x3FF and
+  // passes 0x000 - 0x1FF on to the MI, if the router has one. The summary chain runs through
+  // the nodes in the same order, from zero at router 0 to ori_cfg.
   // ------------------------------------------------------------------------------------------
+  assign err_sum[0] = '0;
+
   for (genvar r = 0; r < NumRouters; r++) begin : g_stop
     localparam bit RouterHasMi = ori_pkg::is_mi(Cfg.ep[r]);
+    localparam bit RouterHasNi = (Cfg.ep[r] != ori_pkg::EpNone);
 
-    ori_pkg::node_req_t ni_req;
-    ori_pkg::node_rsp_t ni_rsp;
+    ori_pkg::node_req_t log_req;
+    ori_pkg::node_rsp_t log_rsp;
+    ori_pkg::node_req_t log_mi_req;
+    ori_pkg::node_rsp_t log_mi_rsp;
+    ori_pkg::err_evt_t  log_ni_hdr_err;
+    ori_pkg::err_evt_t  log_ni_pl_err;
+    ori_pkg::ni_evt_t   log_ni_evt;
+    ori_pkg::inj_t      log_ni_inj;
+    logic               log_ni_inj_fire;
 
     ori_chain_stop #(
         .StopId   (r),
         .HasRouter(1'b1),
-        .HasNi    (RouterHasMi)
+        .HasNi    (1'b1)
     ) u_chain_stop (
         .clk_i       (clk_noc_i),
         .rst_ni      (rst_noc_n),
@@ -216,19 +252,60 @@ module ori_noc #(
         .chain_o     (chain[r+1]),
         .router_req_o(router_node_req[r]),
         .router_rsp_i(router_node_rsp[r]),
-        .ni_req_o    (ni_req),
-        .ni_rsp_i    (ni_rsp)
+        .ni_req_o    (log_req),
+        .ni_rsp_i    (log_rsp)
     );
+
+    ori_err_log #(
+        .Cfg     (Cfg),
+        .RouterId(r),
+        .HasNi   (RouterHasNi),
+        .HasMi   (RouterHasMi)
+    ) u_err_log (
+        .clk_i         (clk_noc_i),
+        .rst_ni        (rst_noc_n),
+        .rtr_hdr_err_i (router_hdr_err[r]),
+        .rtr_pl_err_i  (router_pl_err[r]),
+        .ni_hdr_err_i  (log_ni_hdr_err),
+        .ni_pl_err_i   (log_ni_pl_err),
+        .ni_evt_i      (log_ni_evt),
+        .summary_i     (err_sum[r]),
+        .summary_o     (err_sum[r+1]),
+        .rtr_inj_o     (router_inj[r]),
+        .rtr_inj_fire_i(router_inj_fire[r]),
+        .ni_inj_o      (log_ni_inj),
+        .ni_inj_fire_i (log_ni_inj_fire),
+        .node_req_i    (log_req),
+        .node_rsp_o    (log_rsp),
+        .mi_req_o      (log_mi_req),
+        .mi_rsp_i      (log_mi_rsp)
+    );
+
+    if (RouterHasNi) begin : g_ni_events
+      localparam int unsigned Ep = ep_index(r);
+      assign log_ni_hdr_err  = ni_hdr_err[Ep];
+      assign log_ni_pl_err   = ni_pl_err[Ep];
+      assign log_ni_evt      = ni_evt[Ep];
+      assign ni_inj[Ep]      = log_ni_inj;
+      assign log_ni_inj_fire = ni_inj_fire[Ep];
+    end else begin : g_no_ni_events
+      assign log_ni_hdr_err  = '0;
+      assign log_ni_pl_err   = '0;
+      assign log_ni_evt      = '0;
+      assign log_ni_inj_fire = 1'b0;
+      logic unused_ni_inj;
+      assign unused_ni_inj = ^log_ni_inj;
+    end
 
     if (RouterHasMi) begin : g_mi_regs
       localparam int unsigned Mi = mi_index(r);
-      assign mi_node_req[Mi] = ni_req;
-      assign ni_rsp          = mi_node_rsp[Mi];
-    end else begin : g_no_ni_regs
-      // The stop answers err itself for an absent NI and never raises its request.
-      assign ni_rsp = '0;
-      logic unused_ni_req;
-      assign unused_ni_req = ^ni_req;
+      assign mi_node_req[Mi] = log_mi_req;
+      assign log_mi_rsp      = mi_node_rsp[Mi];
+    end else begin : g_no_mi_regs
+      // The node answers err itself for offsets 0x000 - 0x1FF and never raises this request.
+      assign log_mi_rsp = '0;
+      logic unused_mi_req;
+      assign unused_mi_req = ^log_mi_req;
     end
   end
 
@@ -250,8 +327,10 @@ module ori_noc #(
       .ep_bwd_i  (ep_ej_bwd),
       .node_req_i(router_node_req),
       .node_rsp_o(router_node_rsp),
-      .hdr_err_o (rel_router_hdr_err),
-      .pl_err_o  (rel_router_pl_err)
+      .hdr_err_o (router_hdr_err),
+      .pl_err_o  (router_pl_err),
+      .inj_i     (router_inj),
+      .inj_fire_o(router_inj_fire)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -320,7 +399,7 @@ module ori_noc #(
           .node_rsp_o     (mi_node_rsp[Mi]),
           .timeout_tick_i (timeout_tick),
           .timeout_limit_i(timeout_limit),
-          .evt_o          (rel_ni_evt[e])
+          .evt_o          (ni_evt[e])
       );
     end else begin : g_si
       localparam int unsigned Si = si_index(Router);
@@ -369,7 +448,7 @@ module ori_noc #(
           .ej_flit_i      (ej_flit),
           .timeout_tick_i (timeout_tick),
           .timeout_limit_i(timeout_limit),
-          .evt_o          (rel_ni_evt[e])
+          .evt_o          (ni_evt[e])
       );
     end
 
@@ -394,8 +473,10 @@ module ori_noc #(
         .out_bwd_i  (ep_inj_bwd[e]),
         .in_fwd_i   (ep_ej_fwd[e]),
         .in_bwd_o   (ep_ej_bwd[e]),
-        .hdr_err_o  (rel_ni_hdr_err[e]),
-        .pl_err_o   (rel_ni_pl_err[e])
+        .hdr_err_o  (ni_hdr_err[e]),
+        .pl_err_o   (ni_pl_err[e]),
+        .inj_i      (ni_inj[e]),
+        .inj_fire_o (ni_inj_fire[e])
     );
   end
 

@@ -31,6 +31,9 @@ module ori_noc_edge #(
     // Subordinate interfaces: AXI4 manager ports, indexed by SI (ascending router order)
     output ori_edge_types_pkg::axi_req_t [NumSi-1:0] si_req_o,
     input  ori_edge_types_pkg::axi_rsp_t [NumSi-1:0] si_rsp_i,
+    // Level interrupts
+    output logic                                     irq_error_o,
+    output logic                                     irq_timeout_o,
     // Test
     input  logic                                     scan_mode_i
 );
@@ -51,19 +54,21 @@ module ori_noc_edge #(
       .apb_req_t (ori_edge_types_pkg::apb_req_t),
       .apb_rsp_t (ori_edge_types_pkg::apb_rsp_t)
   ) u_noc (
-      .clk_noc_i  (clk_noc_i),
-      .rst_noc_ni (rst_noc_ni),
-      .clk_cfg_i  (clk_cfg_i),
-      .rst_cfg_ni (rst_cfg_ni),
-      .apb_req_i  (apb_req_i),
-      .apb_rsp_o  (apb_rsp_o),
-      .clk_ep_i   (clk_ep_i),
-      .rst_ep_ni  (rst_ep_ni),
-      .mi_req_i   (mi_req_i),
-      .mi_rsp_o   (mi_rsp_o),
-      .si_req_o   (si_req_o),
-      .si_rsp_i   (si_rsp_i),
-      .scan_mode_i(scan_mode_i)
+      .clk_noc_i    (clk_noc_i),
+      .rst_noc_ni   (rst_noc_ni),
+      .clk_cfg_i    (clk_cfg_i),
+      .rst_cfg_ni   (rst_cfg_ni),
+      .apb_req_i    (apb_req_i),
+      .apb_rsp_o    (apb_rsp_o),
+      .clk_ep_i     (clk_ep_i),
+      .rst_ep_ni    (rst_ep_ni),
+      .mi_req_i     (mi_req_i),
+      .mi_rsp_o     (mi_rsp_o),
+      .si_req_o     (si_req_o),
+      .si_rsp_i     (si_rsp_i),
+      .irq_error_o  (irq_error_o),
+      .irq_timeout_o(irq_timeout_o),
+      .scan_mode_i  (scan_mode_i)
   );
 
 endmodule

@@ -1,0 +1,104 @@
+// ori_rel_pkg: constants and structs of the reliability unit's error log node (reliability
+// document, "Error log node" and "Error injection"): log port numbering, counter kinds, node
+// register offsets and fields, the capture record and the summary chain word.
+// No logic; constants and one constant function only.
+package ori_rel_pkg;
+
+  // ------------------------------------------------------------------------------------------
+  // Log ports: router input ports 0 .. NumPorts-1 (ori_pkg::port_e), then the NI flit port.
+  // The same numbering serves the injection ports (router output ports, NI injection port).
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned NumLogPorts = ori_pkg::NumPorts + 1;
+  localparam int unsigned LogPortNi = ori_pkg::NumPorts;
+  localparam int unsigned LogPortW = 3;
+
+  // Error counters per log port, kind k counts err_type_e value k + 1 (header corrected,
+  // header uncorrectable, payload corrected, payload uncorrectable, route, VC mismatch).
+  localparam int unsigned NumCntKinds = 6;
+  localparam int unsigned CntW = 16;
+  // NI event counters, one per ni_evt_t bit, k = bit position from the least significant.
+  localparam int unsigned NumNiEvt = $bits(ori_pkg::ni_evt_t);
+
+  function automatic ori_pkg::err_type_e cnt_kind(input int unsigned k);
+    return ori_pkg::err_type_e'(k + 1);
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Node register map, offsets 0x200 - 0x3FF of a chain stop (32-bit registers). An offset is
+  // split into blocks of 32 bytes (offset[9:5]) and a word within the block (offset[4:2]).
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned BlockW = 5;  // offset[9:5]
+  localparam int unsigned WordW = 3;  // offset[4:2]
+  localparam int unsigned BlockLsb = 5;
+  localparam int unsigned WordLsb = 2;
+
+  // Offsets below MiLimit go to the MI, MiLimit .. LogLimit-1 are this node's.
+  localparam logic [ori_pkg::NodeAddrW-1:0] MiLimit = 12'h200;
+  localparam logic [ori_pkg::NodeAddrW-1:0] LogLimit = 12'h400;
+
+  // Block 0x200 - 0x21F: status, clear and capture.
+  localparam logic [BlockW-1:0] BlockCtrl = 5'h10;
+  localparam logic [WordW-1:0] WordStatus = 3'd0;  // 0x200 ERR_STATUS
+  localparam logic [WordW-1:0] WordClear = 3'd1;  // 0x204 ERR_CLEAR
+  localparam logic [WordW-1:0] WordCapKind = 3'd2;  // 0x208 ERR_CAP_KIND
+  localparam logic [WordW-1:0] WordCapInfo = 3'd3;  // 0x20C ERR_CAP_INFO
+  localparam logic [WordW-1:0] WordCapNi = 3'd4;  // 0x210 ERR_CAP_NI
+  // Blocks 0x220 - 0x2DF: error counters, block BlockCnt0 + port, word = kind.
+  localparam logic [BlockW-1:0] BlockCnt0 = 5'h11;
+  // Block 0x2E0 - 0x2FF: NI event counters, word = ni_evt_t bit.
+  localparam logic [BlockW-1:0] BlockNiCnt = 5'h17;
+  // Blocks 0x300 - 0x3BF: injection registers, block BlockInj0 + port.
+  localparam logic [BlockW-1:0] BlockInj0 = 5'h18;
+  localparam logic [WordW-1:0] WordInjCtrl = 3'd0;  // INJ_CTRL
+  localparam logic [WordW-1:0] WordInjHdr = 3'd1;  // INJ_HDR_MASK
+  localparam logic [WordW-1:0] WordInjPl0 = 3'd2;  // INJ_PL_MASK0 .. INJ_PL_MASK3
+  localparam int unsigned NumInjPlWords = ori_pkg::InjPlMaskW / ori_pkg::NodeDataW;
+
+  // ERR_STATUS bits
+  localparam int unsigned StatusCapBit = 0;
+  localparam int unsigned StatusOverflowBit = 1;
+  localparam int unsigned StatusSatBit = 2;
+  localparam int unsigned StatusTimeoutBit = 3;
+  // ERR_CLEAR bits
+  localparam int unsigned ClearCapBit = 0;
+  localparam int unsigned ClearCntBit = 1;
+  // ERR_CAP_KIND fields
+  localparam int unsigned CapKindLsb = 0;
+  localparam int unsigned CapPortLsb = 4;
+  localparam int unsigned CapVcLsb = 8;
+  // ERR_CAP_INFO fields
+  localparam int unsigned CapSyndLsb = 0;
+  localparam int unsigned CapSrcLsb = 16;
+  localparam int unsigned CapDstLsb = 24;
+  // ERR_CAP_KIND reads CapKindNi when the capture is an NI event.
+  localparam logic [2:0] CapKindNi = 3'd7;
+
+  // INJ_CTRL, as the register's low bits: [3:2] VC, [1] every, [0] arm.
+  typedef struct packed {
+    logic [1:0] vc;
+    logic       every;
+    logic       arm;
+  } inj_ctrl_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Capture record (ERR_CAP_KIND, ERR_CAP_INFO, ERR_CAP_NI)
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [2:0]                   kind;      // err_type_e, or CapKindNi
+    logic [LogPortW-1:0]          port;      // log port
+    logic [1:0]                   vc;
+    logic [ori_pkg::MaxSyndW-1:0] syndrome;
+    logic [ori_pkg::MaxNodeW-1:0] src;
+    logic [ori_pkg::MaxNodeW-1:0] dst;
+    ori_pkg::ni_evt_t             ni;        // capturing NI event bits (NI captures only)
+  } cap_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Summary chain word: bit 0 error, bit 1 timeout, as IRQ_STATUS.
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic timeout;
+    logic error;
+  } sum_t;
+
+endpackage

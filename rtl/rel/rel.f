@@ -1,0 +1,5 @@
+rtl/rel/ori_rel_pkg.sv
+rtl/rel/ori_err_log_cnt.sv
+rtl/rel/ori_err_log_cap.sv
+rtl/rel/ori_err_log_inj.sv
+rtl/rel/ori_err_log.sv
