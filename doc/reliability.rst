@@ -46,7 +46,14 @@ offset   name             type  fields
   ``decerr`` and ``proto_err`` (which are answers to the manager, not faults) captures as kind
   7.
 * The node's error flag (capture valid, or overflow) and timeout flag (an NI ``timeout`` event
-  seen since the last clear, bit 3 of ERR_STATUS) go on the summary chain.
+  seen since the last clear, bit 3 of ERR_STATUS, cleared with the capture by ERR_CLEAR bit 0)
+  go on the summary chain.
+* Overflow is set only by an event that would have captured; corrected events and the
+  ``decerr`` and ``proto_err`` pulses never set it. The saturation bit sets when a counter
+  reaches 0xFFFF. Mask bits beyond the configuration's codeword widths are not stored and read
+  zero. ``inj_fire_o`` pulses in the cycle the flipped flit enters the output link register, so
+  a flit right behind it is not flipped when ``every`` is clear. Unmapped offsets in
+  ``0x200 - 0x3FF`` answer ``err``.
 
 Summary chain and interrupts
 ----------------------------
@@ -136,9 +143,9 @@ Block diagram
    node_req_i --> decode (offset[9:5] block, offset[4:2] word) --+--> read mux --> rsp_q --+
              |                                                    +--> ERR_CLEAR pulses     |
              |                                                    +--> ori_err_log_inj      |
-             +--> offset < 0x200 (HasMi): mi_req_o ----> MI ----> mi_rsp_i --+              |
-                                                                             v              v
-                                                             node_rsp_o = MI pending ? mi_rsp_i : rsp_q
+             +--> offset < 0x200 (HasMi): mi_req_o --> MI --> mi_rsp_i --+                  |
+                                                                         v                  v
+                                        node_rsp_o = (MI access pending) ? mi_rsp_i : rsp_q
 
    ori_err_log_inj --> rtr_inj_o[p] (router output p), ni_inj_o (NI injection)
    rtr_inj_fire_i[p], ni_inj_fire_i --> arm clear (same cycle)

@@ -99,8 +99,9 @@ counted from the handshake cycle (``inj_valid_i && inj_ready_o``) to the cycle t
   valid bit = class); no flit on a VC without a credit (counter from ``Cfg.vc_depth``, a
   returned credit usable in its cycle); ``inj_ready_o[c]`` exactly while the two-entry class
   queue (flits accepted and not yet on the link) is not full. Phases: zero load, single packets
-  of 1 to 4 flits on each class, every flit exactly 1 cycle (``RESULT
-  ni_inject_latency_*``, target 1); one class and then three classes streaming 16-flit
+  of 1 to 4 flits on each class, every flit exactly 2 cycles (the class queue is a register
+  stage, no bypass; ``RESULT ni_inject_latency_*``, target 2 from the NI flit port
+  specification); no flit earlier than 2 cycles after its handshake at any load; one class and then three classes streaming 16-flit
   packets with credits returned in the next cycle, 1 flit per cycle on the link (``RESULT
   ni_inject_throughput_1vc_*``, ``..._3vc_*``, target 1.0); 3,000 random packets of 1 to
   8 flits on the three classes, random gaps between packets, credit delays of 0 to 6 and 0 to 20
@@ -447,7 +448,7 @@ Subordinate interface (SI)
 --------------------------
 
 Bench ``dv/tb/si`` (top ``tb`` in ``tb_si.sv``, parameters ``CfgSel``, ``NodeId``, ``Lite``;
-plusarg ``+si_test=random|directed|reset|lite``): one ``ori_ni_si``. Its ejection inputs are
+plusarg ``+si_test=random|directed|reset|lite|wseq|wfull``): one ``ori_ni_si``. Its ejection inputs are
 driven by ``ori_si_flit_drv`` as the NI flit port's ejection buffers would present them (per
 class a queue of flits, a presented flit held until taken, random gaps, per-class hold), acting
 as every MI node of the configuration and never exceeding ``Cfg.mi_outstanding`` transactions
@@ -459,7 +460,11 @@ written independently in ``ori_si_layout``. The subordinates answer by address
 (``ori_si_resp_map``): SLVERR and DECERR pages, a page where RRESP changes from word to word
 inside a read burst, a page where the words of a write answer differently (B = the worst).
 Expected values: the transactions sent and the subordinate agent's own responses and data;
-for AXI4-Lite, a reference memory built from the AXI address sequences.
+for AXI4-Lite, a reference memory built from the AXI address sequences. Every write carries
+its source's write sequence number (one 4-bit counter per source, as an MI keeps one per
+destination) in its AW and W head. The timeout timebase comes from ``ori_si_tb_if`` (a tick
+every ``prescale + 1`` cycles; 1000 ticks of 64 cycles unless a test sets another, so that no
+held W packet of the other tests is drained), which also counts the SI's event pulses.
 
 ``si_random_edge`` (edge, SI at router 9), ``si_random_hub`` (sensor hub, SI at router 6)
   Requirement: SI ID remapping, W packets that overtake their AW, 16 outstanding; SI
@@ -497,7 +502,43 @@ for AXI4-Lite, a reference memory built from the AXI address sequences.
   and partial strobes (288 transactions); 120 random transactions with 25 % ready and valid on
   every channel of both sides.
   Not checked: a W packet whose head or strobe flit is poisoned (no rule in the
-  specification); the manager-side timeout of a poisoned AW (MI).
+  specification); the manager-side timeout of a poisoned AW (MI); how a poisoned AW's
+  ``wseq`` is used (the poisoned AW is followed by its own W packet here, which must be
+  drained).
+
+``si_wseq_edge`` (edge, SI at router 9), ``si_wseq_hub`` (sensor hub, SI at router 6)
+  Requirement: a lost AW or W packet never pairs a source's writes with the wrong data;
+  specification "Write sequence numbers", "Subordinate interface (SI)".
+  Checks: W packet lost (the AW sent, its W not, then the source's next write): the AW reaches
+  the subordinate with ``len + 1`` beats of WSTRB 0 and WLAST on the last, its B is SLVERR, one
+  ``poison_rsp`` event, and the next write is paired with its own W packet (fields, strobes,
+  data, B); also two lost in a row (two ``poison_rsp``); AW packet lost (its W sent, then the
+  source's next write), with the next AW arriving before the W (VC2 free) and after it (VC2 held
+  100 cycles): nothing reaches the subordinate for it, one ``discard`` event, the next write
+  paired right; a W packet whose AW never comes, with a tick every 4 cycles and a limit of 10
+  ticks: its flits are taken no earlier than 36 and no later than 84 cycles after it was queued
+  (46 and 55 seen on the edge fabric), one ``discard`` event, the source's next write paired
+  right; a mix of 240 writes from every source with 10 % lost W packets and 9 % lost AW packets
+  (up to several in a row, limit 10 ticks of 8 cycles), closed by a clean write per source:
+  every write checked as in ``si_random_edge``, ``poison_rsp`` events equal to the lost W
+  packets and ``discard`` events to the lost AW packets. The ``d = 0`` case is every write of
+  every other SI test.
+  Not checked: more than seven lost W packets in a row (outside the ``d`` range of the
+  specification); a lost packet together with backpressure or VC2 holds longer than the limit
+  (a held W packet would then be drained by design; see the known issues).
+
+``si_wfull_edge`` (edge, SI at router 9)
+  Requirement: a subordinate that holds WREADY low never holds VC1 in the network;
+  specification "Subordinate interface (SI)" (a W head is taken only with room for the whole
+  burst), "Store-and-forward".
+  Checks: with WREADY held low for 3,000 cycles, 24 writes (16-beat bursts and bursts of 1 to 4
+  beats) and 12 reads from every source: once a W packet's head is taken every flit of it is
+  taken without a stall (longest stall inside a taken packet: 0 cycles; a stall over 2 cycles
+  fails), W heads then wait on VC1 (some W flits left untaken: the SI did not take heads
+  without room), and every read completes while the writes wait; then WREADY is raised and
+  every write and read completes and is checked as in ``si_random_edge``.
+  Not checked: the size of the SI's W buffer (the specification gives none; 2 W heads were
+  taken with WREADY low); VC1 behaviour inside the network (the SI bench has no network).
 
 ``si_reset_edge`` (edge, SI at router 9)
   Requirement: reset under traffic.
@@ -529,7 +570,7 @@ End to end: MI to SI through the network
 ----------------------------------------
 
 Bench ``dv/tb/e2e`` (top ``tb`` in ``tb_e2e.sv``, parameter ``CfgSel``; plusarg
-``+e2e_test=random|lite``): ``ori_network`` of the configuration; at every MI router
+``+e2e_test=random|lite|timeout``): ``ori_network`` of the configuration; at every MI router
 ``ori_ni_mi`` (``Lite`` from the configuration) and ``ori_ni_flit_port`` behind an AXI manager
 agent (AXI4-Lite manager on an MI-Lite), at every SI router ``ori_ni_si`` and
 ``ori_ni_flit_port`` in front of a memory-backed subordinate agent (AXI4-Lite on an SI-Lite)
@@ -554,9 +595,26 @@ other half, so every read is predicted exactly; the memories are compared after 
   order per ID through the agents' matching) against the prediction; each subordinate's memory
   against the reference after each phase; no protocol violation on any AXI port. Figure:
   ``RESULT e2e_w_ahead_of_aw`` (target at least 1).
+  No ``timeout``, ``late_drop`` or ``discard`` event at any MI or SI (limit 1000 ticks of 64
+  cycles).
   Not checked: latency and throughput figures (other tests measure those); reprogrammed
-  address regions; timeouts and poisoned packets inside the network (SI bench covers poisoned
-  and truncated W packets at the SI boundary); reset under traffic end to end.
+  address regions; poisoned packets inside the network (SI bench covers poisoned and truncated
+  W packets at the SI boundary, ``e2e_timeout_edge`` a subordinate that never answers); reset
+  under traffic end to end.
+
+``e2e_timeout_edge`` (edge XY)
+  Requirement: the reliability items (a lost response never hangs the manager), end to end;
+  specification "Timeout".
+  Checks: a checked phase of 30 transactions per manager; then, with a tick every 16 cycles and
+  a limit of 20 ticks, a 4-beat read and a 4-beat write from the first AXI4 manager that the
+  first AXI4 subordinate takes and never answers: the MI answers each with SLVERR (4 R beats,
+  RLAST on the last) between 304 and 636 cycles after its address handshake, one ``timeout``
+  event at that MI and no ``late_drop``; after three more limits, with the default limit, a
+  checked phase of 40 transactions per manager with backpressure and W-before-AW managers, and
+  no further ``timeout`` event.
+  Not checked: a response lost inside the network (poison is not carried on injection; the MI
+  bench covers it); the state the unanswered transactions leave at the SI (its write slot and
+  read count stay taken, as for any subordinate that never answers).
 
 ``e2e_lite_edge`` (edge XY)
   Requirement: AXI4-Lite SIs at routers 12 and 13 of the edge configuration.
@@ -570,76 +628,113 @@ Registers and status chain
 --------------------------
 
 Benches in ``dv/tb/regs`` (top ``tb``), written from the register specification ("Global
-registers", "Status chain"), the router specification ("Node registers") and the AXI network
-interface specification ("Address decode"). APB4 stimulus comes from the APB manager agent
+registers", "Status chain", "Timeout timebase", "Status-chain master", "Chain stop",
+"Latency"), the router specification ("Node registers") and the AXI network interface
+specification ("Address decode"). APB4 stimulus comes from the APB manager agent
 ``dv/agents/apb`` (``ori_apb_manager``: blocking ``read``, ``write`` and ``write_strb``,
 ``idle``; random idle cycles between transfers in ``[idle_min, idle_max]``, back-to-back
 transfers at zero, random request values while ``psel`` is low, a ``pready`` time-out of
 ``max_wait`` cycles reported as an error; ``ori_apb_if_adapter`` maps ``ori_apb_if`` onto a
 design's ``ORI_TYPEDEF_APB`` structs). Expected values: the bench's own table of the global
 registers (offsets, fields, reset values, ``ori_tb_regs_pkg``), configuration readback numbers
-typed in the bench from the architecture's configuration table, node register contents from
-node models written from the node specifications (``ori_tb_router_node``, ``ori_tb_ni_node``)
-and, at the top level, reset route-table entries from the C++ model (``ori_model_table_entry``)
-and the reset address map of the configuration. Cycles are counted in ``clk_noc``.
+typed in the bench from the architecture's configuration table, a timebase model written in
+the bench from the specification, node register contents from node models written from the
+node specifications (``ori_tb_router_node``, ``ori_tb_ni_node``) and, at the top level, reset
+route-table entries from the C++ model (``ori_model_table_entry``) and the reset address map
+of the configuration. Cycles are counted in ``clk_noc``.
 
 ``regs_global``
-  Requirement: item 13 (register block on APB4); register specification "Global registers".
+  Requirement: item 13 (register block on APB4); register specification "Global registers"
+  and "Timeout timebase".
   Three ``ori_cfg`` instances in parallel: edge XY and edge YX (32-bit APB address), sensor hub
   (12-bit APB address); the chain output returns to its input through one register.
   Checks: reset value of every register (ID, VERSION 1.0, CFG_TOPO, CFG_WIDTH, CFG_EP against
-  the architecture's numbers, CTRL 0x3, CHAIN_STATUS 0, CHAIN_CMD and CHAIN_CLEAR read zero);
-  CTRL outputs after reset; writes of random, all-ones and zero values to every RO register
-  change nothing and answer without PSLVERR; CTRL read/write for every field value with the
-  reserved bits written ones (read zero), ``clkgate_en_o`` and ``err_report_en_o`` unchanged in
-  the access phase and equal to the written value in the next cycle; CHAIN_ADDR (field mask
-  0x001F0FFF) and CHAIN_WDATA with all-ones, zero, walking ones and random values; every byte
-  strobe pattern; ``paddr[1:0]`` ignored; PSLVERR on reads and writes of the four unmapped
-  offsets of the block and of addresses with a bit set above the block (each such bit, aliases
-  of CTRL and CHAIN_WDATA, random), with no register changed; 400 random transfers over the
-  map and beyond it with 0 to 3 idle cycles against a shadow of the storage fields; a
-  CHAIN_CMD go reads busy, then done and err once the unanswered request times out; reset
-  with every storage field away from its reset value.
+  the architecture's numbers, CTRL 0x3, TIMEOUT_LIMIT 1024, TIMEOUT_PRESCALE 63, CHAIN_STATUS
+  0, CHAIN_CMD and CHAIN_CLEAR read zero); CTRL and ``timeout_limit_o`` after reset; writes of
+  random, all-ones and zero values to every RO register change nothing and answer without
+  PSLVERR; CTRL read/write for every field value with the reserved bits written ones (read
+  zero), ``clkgate_en_o`` and ``err_report_en_o`` unchanged in the access phase and equal to
+  the written value in the next cycle; TIMEOUT_LIMIT and TIMEOUT_PRESCALE (field mask 0xFFFF)
+  with all-ones, zero, walking ones and random values, ``timeout_limit_o`` equal to the
+  written value in the next cycle; CHAIN_ADDR (field mask 0x001F0FFF) and CHAIN_WDATA with
+  all-ones, zero, walking ones and random values; every byte strobe pattern on CHAIN_WDATA,
+  CHAIN_ADDR, TIMEOUT_LIMIT and TIMEOUT_PRESCALE; ``paddr[1:0]`` ignored; PSLVERR on reads and
+  writes of the two unmapped offsets of the block (0x038, 0x03C) and of addresses with a bit
+  set above the block (each such bit, aliases of CTRL, CHAIN_WDATA and TIMEOUT_PRESCALE,
+  random), with no register changed; 400 random transfers over the map and beyond it with 0
+  to 3 idle cycles against a shadow of the storage fields; a CHAIN_CMD go on the looped chain:
+  the request returns unanswered and the access ends with done and err within four status
+  reads, far below the time-out; reset with every storage field away from its reset value.
+  Timeout tick at ``timeout_tick_o``: the first tick 64 cycles after reset and then every 64
+  cycles (``RESULT timeout_tick_period_reset``, target 64); every ``TIMEOUT_PRESCALE + 1``
+  cycles for prescalers 0, 1, 2, 5, 17 and 100; a prescaler written below the running count
+  gives a tick two cycles after the access phase (the new value applies in the next cycle)
+  and the new period from there; after the second reset the first tick again 64 cycles after
+  reset. Throughout the test (random phase and resets included) the bench's timebase model
+  predicts ``timeout_tick_o`` and ``timeout_limit_o`` in every cycle from the writes it snoops
+  on the APB bus.
   Not checked: reset values of CHAIN_ADDR, CHAIN_WDATA and CHAIN_RDATA (the specification
   gives none); APB wait states (the block has none; the top-level tests cross the APB CDC);
-  ``pprot`` (random, ignored).
+  ``pprot`` (random, ignored); the interrupt registers and outputs of the reliability
+  specification (IRQ_STATUS, IRQ_ENABLE, IRQ_TEST; the summary inputs are tied low); the
+  prescaler at its 16-bit maximum (a period of 65,536 cycles).
 
 ``regs_chain_n16`` (edge configuration, 16 stops), ``regs_chain_n8`` (sensor hub, 8 stops)
-  Requirement: item 13 (status chain to the routers); register specification "Status chain".
+  Requirement: item 13 (status chain to the routers); register specification "Status chain",
+  "Status-chain master", "Chain stop" and "Latency".
   One ``ori_cfg`` and a chain of ``ori_chain_stop`` with a router and an NI node model at each
   stop; stop 3 is built without a router, every stop with index mod 3 = 2 without an NI;
   every link of the chain is watched.
   Checks, for every access: exactly one request word on the master's output with the
   CHAIN_ADDR, CHAIN_WDATA and write fields (data zero for a read); the right node model (and
-  no other) sees the request in the cycle the word reaches its stop (request word cycle +
-  stop index), absent nodes and offsets from 0x800 up see nothing; the response word on the
-  master's input with ``rsp``, ``err``, ``node``, ``addr``, ``write`` and data (the node's read
-  data, zero for a write or a stop error) in the cycle node ack + N - stop index (or request +
-  N for an error from the stop); an index with no stop returns the request word unanswered
-  after N cycles; CHAIN_STATUS (busy low, done, err, overrun) and CHAIN_RDATA. Directed: every
-  stop with router, NI, beyond-count, NI-invalid and 0x800-0xFFF offsets, indices N to N+2 and
-  31. Busy cycles counted from the request word to the first CHAIN_STATUS read showing busy
-  low, exact by running each access twice with the reads shifted by one cycle, against the
-  register specification's "Latency", as ``RESULT`` lines with the suffix ``_n16`` or ``_n8``:
-  ``chain_busy_router`` and ``chain_busy_router_stop0`` N + 2, ``chain_busy_ni_lat1`` N + 2,
-  ``chain_busy_ni_lat2`` N + 3, ``chain_busy_stop_err`` N + 1, ``chain_busy_timeout`` and
-  ``chain_busy_mute_node`` 64 + 4 * N (128 and 96). Done and err
-  cleared by the next go; a go while busy sets overrun, sends no word and leaves the access in
-  progress; overrun sticky, kept by CHAIN_CLEAR without bit 3, cleared with it; CHAIN_RDATA
-  kept across a write; 60 back-to-back accesses (no idle cycles, status polled right after the
-  go); 300 random accesses with 0 to 4 APB idle cycles and node latencies of 1 to 4 cycles; a
-  node that never answers (time-out, a later access to the open stop forwarded and timed out,
-  the released late answer dropped by the idle master); 24 late answers at 64 + 4 * N + d
-  cycles (d = 0 to 46) against a new access to the same stop, served when the stop closed
-  before the new request arrived (the late word then reaches the busy master and must not
-  complete it) and forwarded and timed out otherwise (both cases counted, each required);
-  a late answer ready in the cycle a forwarded word arrives (forwarded word first, answer one
-  cycle later on the stop's output, and the same collision at a later stop delays that stop's
-  answer by one cycle); reset with an access open at a stop and with a word in the middle of
-  the chain (no word on any link afterwards, CHAIN_STATUS zero, the stop usable again).
+  no other) sees the request one cycle after the word reaches its stop (the stop's request
+  register: request word cycle + stop index + 1), absent nodes and offsets from 0x800 up see
+  nothing; the response word on the master's input with ``rsp``, ``err``, ``node``, ``addr``,
+  ``write``, the request's ``tag`` and data (the node's read data, zero for a write or a stop
+  error) in the cycle node ack + N - stop index (or request + N for an error from the stop);
+  an index with no stop returns the request word itself after N cycles and the access ends
+  with err; CHAIN_STATUS (busy low, done, err, overrun) and CHAIN_RDATA. Access tag: every
+  request word's tag is compared with the bench's expectation, which flips after each access
+  that the test ends by time-out and at no other time (the first request after a reset sets
+  it). Directed: every stop with router, NI, beyond-count, NI-invalid and 0x800-0xFFF
+  offsets, indices N to N+2 and 31. Busy cycles counted from the request word to the first
+  CHAIN_STATUS read showing busy low, exact by running each access twice with the reads
+  shifted by one cycle, against the register specification's "Latency", as ``RESULT`` lines
+  with the suffix ``_n16`` or ``_n8``: ``chain_busy_router`` and ``chain_busy_router_stop0``
+  N + 3, ``chain_busy_ni_lat1`` N + 3, ``chain_busy_ni_lat2`` N + 4, ``chain_busy_stop_err``
+  N + 1, ``chain_busy_no_stop`` (node index beyond the stops) N + 1, ``chain_busy_mute_node``
+  64 + 4 * N (128 and 96; the mute node is released between the two runs, so that the second
+  run finds its stop closed again), ``chain_busy_open_stop`` (another register of the stop
+  left open by the mute node) N + 1. Done and err after an unanswered request and cleared by
+  the next go; with a mute node holding the access for the whole time-out, a go while busy
+  sets overrun, sends no word and leaves the access in progress, three gos during one access
+  likewise; overrun sticky, kept by CHAIN_CLEAR without bit 3, cleared with it; CHAIN_RDATA
+  kept across a write; 60 back-to-back accesses (no idle cycles, status polled right after
+  the go); 300 random accesses with 0 to 4 APB idle cycles and node latencies of 1 to 4
+  cycles; a node that never answers (time-out, a later access to the open stop returned
+  unanswered at once, the released late answer, with the old tag, dropped by the idle
+  master); 24 late answers at 64 + 4 * N + d cycles (d = 0 to 46) against a new access to
+  another register of the same stop, served when the stop closed before the new request
+  arrived (the late word then reaches the busy master and must not complete it) and
+  otherwise forwarded and returned unanswered with err at once (both cases counted, each
+  required); the tag: a read of a register whose every read returns new data, on a node whose
+  latency sweeps over N + 16 values across the time-out, followed at once by a retry of the
+  same register (CHAIN_CMD go as soon as CHAIN_STATUS shows the end), classified from the
+  cycle the first response reaches the master: in time (completes with its data, tag kept),
+  late with the master idle (dropped), late during the retry (the retry must complete without
+  err with its own data, not the late response's, and the late response must arrive before
+  the retry's), and the stop still open (the retry returns unanswered, err); the
+  late-during-retry case is required, and the in-time and open-stop cases too; the tag test
+  fails on a copy of the master whose own-word compare ignores the tag (a deliberate test
+  bug, applied to a copy of the RTL and never to the product, run once by hand); a late
+  answer ready in the cycle a forwarded word arrives (forwarded word first, answer one cycle
+  later on the stop's output); reset with an access open at a stop and with a word in the
+  middle of the chain (no word on any link afterwards, CHAIN_STATUS zero, the stop usable
+  again).
   Not checked: a go and a CHAIN_CLEAR pulse in the same cycle (one APB transfer at a time
   cannot make them meet); a node that acknowledges without a request (the stop's own
-  assertion covers it); the error summary and interrupts (not built).
+  assertion covers it); two time-outs before a late response returns (the one-bit tag's
+  stated limit); the error summary and interrupts (not checked here).
 
 ``regs_chain_top_edge`` (``ori_noc_edge``, XY), ``regs_chain_top_hub`` (``ori_noc_hub``)
   Requirement: item 13 through the real chain of every router and MI; router specification
@@ -647,22 +742,27 @@ and the reset address map of the configuration. Cycles are counted in ``clk_noc`
   The whole fabric over its APB4 port in ``clk_cfg`` (100 MHz) through the APB CDC, ``clk_noc``
   500 MHz, endpoint clocks 400 MHz, AXI ports idle, 0 or 1 idle cycles between transfers.
   Checks: ID, VERSION, CFG_TOPO, CFG_EP and CTRL through the crossing; at every MI router
-  every region register (16 x base, limit, ``{enable, dest}``): reset value from the
-  configuration's reset address map, write and read back of random values, a destination
-  beyond the router count answered err and not applied (read back unchanged) in one region
-  per MI, and there the reset values written back; hub: every route-table entry of every
-  router (8 routers x 8 destinations x 2 phases): reset value ``{valid, port}`` from
+  every region register (16 x base, limit, ``{enable, dest}``) against a shadow of the region:
+  reset value from the configuration's reset address map, write and read back of random
+  values with a random SI destination; in every region a write of a destination that is not
+  an SI (a random MI or router without an endpoint, enable bit flipped) answered err and not
+  applied (read back unchanged); in one region per MI a destination beyond the router count
+  answered err and not applied, and there the reset values written back (the reset
+  ``{enable, dest}`` of a region disabled at reset with a destination that is not an SI is
+  answered err and the region keeps its value); hub: every route-table entry of every router
+  (8 routers x 8 destinations x 2 phases): reset value ``{valid, port}`` from
   ``ori_model_table_entry`` with the even parity bit and no parity error, write and read back
   of a random entry, a write with the injection bit (8) read back with inverted parity and
-  the parity-error flag, the reset entry restored;
-  entries of destinations beyond the router count and offset 0x7FC answered err; edge: table
-  offsets answered err at every router (dimension order); NI offsets answered err at SI
-  routers and routers without an endpoint; offsets 0x800 and 0xFFC answered err at every
-  router; node indices with no stop answered err after the time-out.
+  the parity-error flag, the reset entry restored; entries of destinations beyond the router
+  count and offset 0x7FC answered err; edge: table offsets answered err at every router
+  (dimension order); NI offsets answered err at SI routers and routers without an endpoint;
+  offsets 0x800 and 0xFFC answered err at every router; node indices with no stop answered
+  err (the request returns unanswered).
   Not checked: busy-cycle counts through the crossing (the chain benches count them);
   offsets +12 of a region and 0x100 - 0x3FF at an MI (the specification gives them no
   behaviour); traffic routed with reprogrammed regions or tables; the edge YX fabric (same
-  chain, covered by ``regs_global`` for its readback only).
+  chain, covered by ``regs_global`` for its readback only); the error-log node registers at
+  0x200 - 0x3FF (reliability specification).
 
 Top level
 ---------
@@ -771,7 +871,11 @@ Manager interface (MI)
 ----------------------
 
 Benches ``dv/tb/mi/tb.sv`` (unit, top ``tb``, parameters ``CfgSel``, ``NodeId``, ``Lite``) and
-``dv/tb/mi/tb_net.sv`` (in the network), plusarg ``+mi_test=random|directed|stream|reset``.
+``dv/tb/mi/tb_net.sv`` (in the network), plusarg
+``+mi_test=random|directed|stream|reset|timeout|region`` (``timeout`` and ``region`` in the unit
+bench). The bench's control interface (``ori_mi_ctl_if``) drives the timeout timebase (a
+one-cycle tick every ``prescale + 1`` cycles, limit in ticks; 1000 ticks of 64 cycles unless a
+test sets another) and the node register port, and counts the MI's event pulses.
 Unit bench: ``ori_ni_mi`` with the AXI manager agent (``dv/agents/axi``, through
 ``ori_axi_if`` and ``ori_axi_if_req_adapter``) on its AXI port, ``ori_axi_checker``
 (``dv/common``) on the same port with the burst-legality and WLAST rules off (the tests break
@@ -785,7 +889,10 @@ local SLVERR (illegal burst) or DECERR (miss) of each request from the reference
 (``ori_model_axi_expect``, model document "AXI network interfaces"); write packet contents from
 what the manager agent sent; B and R responses from what the emulator answered. The scoreboard
 (``ori_mi_scoreboard``) checks request packets (per direction and destination in acceptance
-order, every AXI field, destination node, no bits above the fields), the tag rules (one tag per
+order, every AXI field, destination node, no bits above the fields, the AW and AR sizes of the
+layout against the model's ``ori_model_axi_req_flits``: AR 63 bits, AW 67 bits), the write
+sequence numbers (per destination each AW carries the previous AW's ``wseq`` plus one modulo 16,
+the first after reset taken as it comes, and its W head the same value), the tag rules (one tag per
 active (direction, ID), no tag shared by two active ones), that a request enters the network
 only after earlier same-ID transactions to other destinations were answered, W packets (per
 destination in AW order, tag of their AW, ``beats_m1 = len``, ``partial`` exactly when some
@@ -793,7 +900,11 @@ strobe is zero, strobe flits, data of enabled bytes, WUSER of the first beat), t
 the AXI port (B and each R beat, RRESP and RDATA, order per ID, RLAST on beat ``len + 1``), that
 at most ``Cfg.mi_outstanding`` network transactions are in flight, and that the MI's
 ``proto_err`` and ``decerr`` event pulses count the local SLVERR plus WLAST-mismatch
-transactions and the DECERR transactions (``discard`` never pulses). A test passes only without
+transactions and the DECERR transactions (``discard``, ``timeout`` and ``late_drop`` never
+pulse outside the timeout test). A transaction the MI must answer by its timeout is checked
+for SLVERR on the B or on every one of ``len + 1`` R beats, no earlier than ``limit - 1`` tick
+periods after its request packet reached the emulator and, unless it waits behind an earlier
+same-ID transaction, no later than ``limit`` periods and 40 cycles. A test passes only without
 any scoreboard mismatch, agent protocol error or failed assertion.
 
 ``mi_random_edge``, ``mi_random_hub`` (MI at router 1), ``mi_lite_random_hub`` (AXI4-Lite MI at router 5)
@@ -808,13 +919,15 @@ any scoreboard mismatch, agent protocol error or failed assertion.
   WLAST early or late (B SLVERR, W packet completed with zero strobes or cut at ``len + 1``); IDs
   0..31 (more active IDs than tags), up to 24 transactions offered, W beats before their AW; 70 %
   valid and ready on every AXI channel and on every flit-port channel; the emulator answers out of
-  order across tags after 0..40 cycles with 10 % error responses, 5 % poisoned B flits, 5 %
+  order across tags after 0..40 cycles with 10 % error responses, 5 %
   poisoned R beats, 10 % RRESP changes inside a burst (new R packets), 5 % truncated final R
   packets (missing beats SLVERR, RLAST in place). The hub runs the two-flit request layout; the
   AXI4-Lite MI gets single full-width beats of ID 0 and is checked for ``len 0``, full size and
   INCR in its request packets.
-  Not checked: a poisoned head flit (resolved by the timeout, not built yet); the timeout;
-  node-register reprogramming of the regions (the register port stays idle); an illegal burst to
+  Not checked: poisoned B flits and poisoned R heads (discarded, then resolved by the timeout:
+  ``mi_timeout_*``; left out here because the drop mark of that timeout may take a later
+  response of the same tag, which the random scoreboard does not predict); node-register
+  reprogramming of the regions (the register port stays idle); an illegal burst to
   an unmapped address (the specification does not order the two checks; the model answers SLVERR);
   AxREADY low during a same-ID stall (only that the request waits before entering the network: the
   MI may accept it into its request queue first).
@@ -839,10 +952,56 @@ any scoreboard mismatch, agent protocol error or failed assertion.
   last beat (``RESULT mi_edge_stream_r_beats_per_cycle``, target 16/17 = 0.941, the bound of one
   flit per cycle with a head flit per 16-beat R packet; ``RESULT mi_edge_stream_r_util``, target
   0.90). Writes: W flits per cycle entering the flit port from the first to the last W flit
-  (``RESULT mi_edge_stream_w_flits_per_cycle``, target 1.0). Result when this section was written:
-  R 0.942 (passes), W 0.945: one idle cycle after every 17-flit W packet while WVALID and the flit
-  port's ready were high, so the test fails (reported for the known-issues list).
+  (``RESULT mi_edge_stream_w_flits_per_cycle``, target 1.0). Result when this section was last
+  updated: R 0.942, W 1.000 (passes).
   Not checked: the endpoint-clock utilization through the clock crossing (``top_perf_edge``).
+
+``mi_timeout_edge`` (MI at router 0), ``mi_timeout_hub`` (MI at router 2)
+  Requirement: the reliability items (a lost or unattributable response never hangs the
+  manager; the requirements' corner case "a timeout in the cycle its late response arrives");
+  specification "Timeout", "Write path" (a poisoned B is discarded), "Write sequence numbers".
+  Checks, with a tick every 4 cycles and a limit of 10 ticks: a read (8 beats) and a write
+  whose response never comes are answered SLVERR (8 R beats with RLAST on the last), one
+  ``timeout`` event each, no ``late_drop``; a 12-beat read split by the emulator into several R
+  packets by RRESP changes and a write, both answered 70 cycles after their request: SLVERR by
+  the timeout, one ``late_drop`` event per late response, and the next same-ID transaction gets
+  its own response and data (every packet of the late burst was dropped); a poisoned B: one
+  ``discard`` event, the write answered SLVERR by the timeout; order: a 16-beat read answered at
+  once but taken by the manager at 8 % RREADY, then a same-ID read that is never answered and a
+  same-ID read to the unmapped space: the timed-out read's SLVERR beats follow the last beat of
+  the first (still being delivered when the timeout expired) and the DECERR beats follow them;
+  retire: after a lost response and two more limits, a same-ID read and write get their own
+  responses; window: a same-ID read sent at once after a timeout and answered at once is, on
+  the marked tag, dropped by mistake and answered by its own timeout (two ``timeout``, one
+  ``late_drop``), on another tag answered normally (either is accepted; the tags are printed;
+  on the tag-0-first allocation seen here it was the marked tag); same cycle: for a read and
+  then a write, the emulator offers the response at every offset from 8 cycles before to 4
+  cycles after the cycle of the ``timeout`` event measured for a lost transaction on the same
+  tick phase; each transaction is answered exactly once, with the response (no ``timeout``
+  event) or SLVERR with exactly one ``late_drop``, both outcomes occur, and the next same-ID
+  transaction always gets its own response (no drop mark is left behind or used twice);
+  wseq: 48 writes alternating between two destinations with local DECERR writes among them
+  (the scoreboard checks consecutive ``wseq`` per destination in AW and W heads; local writes
+  take none). At the end: ``timeout`` events equal the transactions answered by the timeout.
+  Result when this section was written: both pass; the response offered in the cycle of the
+  ``timeout`` event (offset 0) was taken as the response, from offset 1 on it was dropped.
+  Not checked: the exact expiry cycle (only the window above; the specification leaves the
+  tick phase of the first count open); the timeout of a transaction whose W packet waits in
+  the MI's W buffer for its beats (the timer runs from issue); prescaler and limit values other
+  than these (the ``ori_cfg`` registers are tested by the register tests); a poisoned R head
+  flit (same discard path as the poisoned B, not sent); whether ``late_drop`` pulses once per
+  late R packet or once per late burst (once per burst was seen and accepted).
+
+``mi_region_edge`` (MI at router 0)
+  Requirement: address regions programmable from the register block; specification "Address
+  decode" (a write of a destination that is not an SI answers ``err`` and is not applied).
+  Checks: on the first enabled region of the reset map, writes of ``{enable, dest}`` for every
+  router number 0 .. 16: each router that is not an SI and the number past the last router
+  answer ``err`` and the word reads back unchanged; each SI answers without ``err`` and reads
+  back (9 refused, 8 taken on the edge fabric); the reset word restored, then 60 random
+  transactions decoded by the model's reset map.
+  Not checked: base and limit writes; a region switched to another SI carrying traffic; reads
+  of unmapped register offsets.
 
 ``mi_reset_edge``
   Requirement: reset under traffic.
@@ -857,8 +1016,11 @@ any scoreboard mismatch, agent protocol error or failed assertion.
   the network.
   Checks: as the unit tests (2,000 random transactions), without poisoned flits and truncation
   (poison is not carried on injection); no error event at any router or flit port; the stream
-  figures at the MI's AXI port (R) and at the SI flit port (W), ``RESULT mi_net_edge_*``
-  (``mi_net_stream_edge`` fails on the W figure as ``mi_stream_edge`` does).
+  figures at the MI's AXI port (R) and at the SI flit port, ``RESULT mi_net_edge_*``; in the
+  network the W figure counts the W and the AW flits of the W window
+  (``mi_net_edge_stream_w_aw_flits_per_cycle``, target 1.0), since the AW packets, two flits
+  each on the edge fabric, share the MI's injection link (one flit per cycle) with the W
+  packets: W flits alone reached 0.905 per cycle with 64 AW packets in the window.
   Not checked: bit errors in the network (the router and network benches inject them).
 
 AXI agents and protocol checker
@@ -1005,3 +1167,109 @@ Simulation benches of the same properties (``dv/formal/ori_*_sva_chk.sv``)
   Not checked in simulation: clock ratios other than these two; the tracked words cover one
   pair per reset interval, not every word (every word is covered by the proof, where the pair
   is chosen freely).
+
+Reliability: error log and error injection
+------------------------------------------
+
+Benches in ``dv/tb/rel``, written from the reliability specification ("Error log node",
+"Summary chain and interrupts", "Error injection"), the router specification ("Errors") and
+the network document ("ori_ni_flit_port"). Expected values come from the bench's own model of
+the log node (``ori_rel_log_model``), the bench SECDED code (``dv/common/ori_tb_flit_pkg.sv``)
+and the reference model's routes over DPI, never from the design. Where a bench stands in for
+the error-log node it clears ``arm`` at the clock edge that samples ``inj_fire_o`` high, as
+``INJ_CTRL`` with ``every`` clear does.
+
+``rel_log_edge_r5``, ``rel_log_hub_r0``
+  Requirement: reliability unit "each router captures its first error: syndrome, VC, source
+  and destination", register block "error-injection controls" and "error and timeout
+  interrupts" (summary chain); reliability specification "Error log node", "Summary chain and
+  interrupts", "Error injection" (registers). Configurations: edge router 5 (all five ports, an
+  NI and an MI) and hub router 0 (ports East, South, West; no NI, no MI).
+  Checks: reset values of ERR_STATUS, capture and counter registers; every injection register
+  of every present port (router output ports, the NI injection port where present) written
+  with random values and read back, and the ``inj_t`` outputs equal to them; ``arm`` cleared in
+  the cycle after an ``inj_fire_i`` pulse when ``every`` is clear and kept when it is set, the
+  other ports unchanged; 24 random event bursts (both sides of every present port, the NI
+  ejection port and NI event pulses, several in the same cycle, rates drawn per burst), after
+  each one every counter (``0x220 + 4*(8p+k)``), every NI event counter (``0x2E0 + 4k``),
+  ERR_STATUS, ERR_CAP_KIND, ERR_CAP_INFO and ERR_CAP_NI against the model, then a random
+  ERR_CLEAR (capture, counters, both or none) and the registers again; 16 directed cycles with
+  events on many ports at once (lowest port wins, the others set overflow); corrected events
+  counted and never captured; NI pulses captured as kind 7 except decerr and proto_err;
+  ``summary_o`` one cycle after ``summary_i`` equal to ``summary_i`` OR the node's {timeout,
+  error} flags, with random ``summary_i``; 24 random reads and writes to ``0x000 - 0x1FF``:
+  passed to the MI port unchanged (write, address, data) and the MI's answer (err, rdata,
+  after 1 to 3 cycles) returned, or answered err without an MI request on a node without an
+  MI; reset under event traffic; saturation: every counter driven past 0xFFFF (262,180 cycles
+  of events on every source), reading 0xFFFF with ERR_STATUS[2] set, ERR_STATUS[2] clear while
+  every counter is below 0xFFFF, counters and ERR_STATUS[2] cleared by ERR_CLEAR[1]. Absent
+  ports and, on the hub node, the NI inputs are driven zero and their counters must read zero.
+  Interpretations where the specification leaves a choice: overflow is
+  set only by events that would capture (corrected events and decerr/proto_err pulses do not
+  set it); when both sides of the winning port capture in the same cycle either event is
+  accepted, likewise any port-5 candidate (NI ejection or NI pulse); the ERR_CLEAR bit that
+  clears the timeout flag (ERR_STATUS[3]) is not specified, so after a write of one bit alone
+  the flag is not checked until the next timeout pulse or a write of both bits, which must
+  clear it; ERR_STATUS[2] is not checked in the cycles where a counter sits exactly at 0xFFFF
+  before a further event (the specification does not say whether reaching or exceeding sets
+  it).
+  Not checked: mask register bits beyond the configuration's codeword widths (the
+  specification leaves their storage open; the units ignore them); ERR_CAP_KIND port, VC and
+  ERR_CAP_INFO of an NI capture (not specified); injection registers of absent ports; the
+  answer to unmapped offsets inside ``0x200 - 0x3FF`` and to writes of read-only registers
+  (not specified); events in the same cycle as an ERR_CLEAR write (registers are read and
+  cleared while the event inputs are idle); cycle-exact timing of counters and capture after
+  an event (only the one-cycle summary register is timed).
+
+``rel_inject_router_edge_r5``, ``rel_inject_router_hub_r5``
+  Requirement: register block "error-injection controls"; architecture "flip a chosen mask of
+  header or payload bits, after encoding, in the next or every flit of a chosen VC";
+  reliability specification "Error injection" (router side), router specification ports
+  ``inj_i`` / ``inj_fire_o``.
+  Checks: random packets of 1 to 4 flits on every present input and VC (routes from
+  ``ori_model_route``), receivers with random backpressure, every output flit compared with
+  the sent flit: a flit visible on output ``o`` in cycle ``t`` carries exactly the masked
+  codeword bits flipped when ``inj_i[o]`` had ``arm`` set and its VC in cycle ``t - 1`` (the
+  cycle it entered the output link register), and is unchanged otherwise; every such flit has
+  an ``inj_fire_o[o]`` pulse in that cycle and every pulse belongs to such a flit; 27 (edge)
+  or 24 (hub) next-flit single-bit header flips, every header codeword bit at least once, a
+  third of them with random junk mask bits beyond the codeword widths (ignored): exactly one
+  flit flipped on the armed port and VC, none elsewhere, the bench decoder sees a single error
+  with that bit's syndrome whose correction gives the sent codeword, the payload unchanged;
+  three ``every`` windows of 400 cycles (a payload bit, with a header bit in one of them):
+  every flit of the VC on that port flipped, one pulse per flit, ``arm`` kept; 12 next-flit
+  double-bit payload flips: the payload codeword is uncorrectable, the header unchanged and
+  poison clear; reset under traffic with an armed ``every`` injection, then one more flip;
+  final drain: every flit delivered, every credit back, pulses equal flipped flits.
+  Not checked: injection on a flit that the router itself corrected or poisoned in stage 2
+  (its expected value is the corrected flit with the mask applied; the inputs carry clean
+  flits); ``inj_i`` of absent ports (only that they never fire).
+  Result (seed 1): edge 40 trials, hub 37; every-flit windows flipped 39 to 114 flits each;
+  PASS.
+
+``rel_inject_net_edge``, ``rel_inject_net_hub``
+  Requirement: reliability unit "single-bit errors are corrected in place and counted", "an
+  uncorrectable payload error poisons the packet", "an uncorrectable header is discarded at
+  that input, draining exactly to its tail"; reliability specification "Error injection";
+  router specification "Errors"; network document "ori_ni_flit_port" (ejection).
+  Checks: ``ori_network`` with ``ori_ni_flit_port`` at every endpoint; per trial an endpoint
+  pair, a class and a router on the reference model's path; an injection armed on that VC at
+  that router's output port toward the next router (24 trials) or at the source NI flit port's
+  injection link (8 trials), then one packet of 2 to 4 flits while background packets of the
+  other classes run between random endpoints (all delivered intact). Single header bit: the
+  packet arrives intact and the only event in the network is ErrHdrCorr at the next router's
+  input port with the VC, the bit's syndrome, SrcID and DestID. Single payload bit: likewise
+  ErrPlCorr on the payload side. Two payload bits: the packet arrives poisoned at the
+  destination NI with its head payload as received, and the only event is ErrPlUncorr at the
+  next router's input port. Two header bits on the head flit: the packet never arrives, the
+  only event is ErrHdrUncorr at the next router's input port (VC and syndrome), every endpoint
+  link's credit balance is zero, and a credit probe of the same path and class with the
+  destination's sink stalled takes exactly ``2 + routers * vc_depth + ni_depth`` flits (no
+  credit lost on any link of the path) and delivers them. Every trial: one ``inj_fire_o``
+  pulse, on the armed port, and ``arm`` cleared.
+  Not checked: an uncorrectable header in the middle of a packet (covered at router level by
+  ``router_errors_*``); injections on a VC carrying other traffic in the network (the flipped
+  flit is identified by keeping the trial VC otherwise idle); the NI flit port's injection
+  side at unit level.
+  Result (seed 1): 32 trials and 8 credit probes on each fabric, 559 (edge) and 511 (hub)
+  packets delivered and checked; PASS.

@@ -1,0 +1,14 @@
+// ori_rel_router_out_cb: hands the flits the output receivers take to the injection
+// scoreboard.
+class ori_rel_router_out_cb extends ori_link_cb;
+  ori_rel_router_sb sb;
+
+  function new(ori_rel_router_sb scoreboard);
+    this.sb = scoreboard;
+  endfunction
+
+  virtual function void on_flit(int unsigned port, ori_link_item it);
+    sb.on_out(port, it);
+  endfunction
+
+endclass

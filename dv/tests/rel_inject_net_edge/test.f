@@ -1,0 +1,10 @@
+--timescale 1ns/1ps
+-f rtl/pkg/pkg.f
+-f rtl/tech/tech.f
+-f rtl/common/common.f
+-f rtl/ni/ni.f
+-f rtl/router/router.f
+-f rtl/network/network.f
+-f dv/tb/rel/rel_net.f
+-GCfgSel=0
+--top-module tb
