@@ -256,7 +256,7 @@ flits (1 on the edge fabric, 2 on the hub); W ``1 + beats * DataW / FlitW`` plus
    // destination node >= 0, -2 SLVERR (illegal burst), -3 DECERR (miss)
    import "DPI-C" function int ori_model_axi_expect(input int cfg, input longint addr,
        input int len, input int size, input int burst, input int lite);
-   import "DPI-C" function int ori_model_axi_req_flits(input int cfg);
+   import "DPI-C" function int ori_model_axi_req_flits(input int cfg, input int is_aw);
    import "DPI-C" function int ori_model_axi_w_flits(input int cfg, input int beats,
                                                      input int partial);
    import "DPI-C" function int ori_model_axi_r_flits(input int cfg, input int beats);

@@ -645,12 +645,14 @@ of the configuration. Cycles are counted in ``clk_noc``.
 
 ``regs_global``
   Requirement: item 13 (register block on APB4); register specification "Global registers"
-  and "Timeout timebase".
+  and "Timeout timebase"; reliability specification "Summary chain and interrupts".
   Three ``ori_cfg`` instances in parallel: edge XY and edge YX (32-bit APB address), sensor hub
-  (12-bit APB address); the chain output returns to its input through one register.
+  (12-bit APB address); the chain output returns to its input through one register; the
+  summary inputs are driven by the test.
   Checks: reset value of every register (ID, VERSION 1.0, CFG_TOPO, CFG_WIDTH, CFG_EP against
   the architecture's numbers, CTRL 0x3, TIMEOUT_LIMIT 1024, TIMEOUT_PRESCALE 63, CHAIN_STATUS
-  0, CHAIN_CMD and CHAIN_CLEAR read zero); CTRL and ``timeout_limit_o`` after reset; writes of
+  0, CHAIN_CMD and CHAIN_CLEAR read zero, IRQ_STATUS the summary inputs, IRQ_ENABLE and
+  IRQ_TEST 0); CTRL, ``timeout_limit_o`` and the interrupt outputs after reset; writes of
   random, all-ones and zero values to every RO register change nothing and answer without
   PSLVERR; CTRL read/write for every field value with the reserved bits written ones (read
   zero), ``clkgate_en_o`` and ``err_report_en_o`` unchanged in the access phase and equal to
@@ -658,13 +660,19 @@ of the configuration. Cycles are counted in ``clk_noc``.
   with all-ones, zero, walking ones and random values, ``timeout_limit_o`` equal to the
   written value in the next cycle; CHAIN_ADDR (field mask 0x001F0FFF) and CHAIN_WDATA with
   all-ones, zero, walking ones and random values; every byte strobe pattern on CHAIN_WDATA,
-  CHAIN_ADDR, TIMEOUT_LIMIT and TIMEOUT_PRESCALE; ``paddr[1:0]`` ignored; PSLVERR on reads and
-  writes of the two unmapped offsets of the block (0x038, 0x03C) and of addresses with a bit
-  set above the block (each such bit, aliases of CTRL, CHAIN_WDATA and TIMEOUT_PRESCALE,
-  random), with no register changed; 400 random transfers over the map and beyond it with 0
-  to 3 idle cycles against a shadow of the storage fields; a CHAIN_CMD go on the looped chain:
-  the request returns unanswered and the access ends with done and err within four status
-  reads, far below the time-out; reset with every storage field away from its reset value.
+  CHAIN_ADDR, TIMEOUT_LIMIT and TIMEOUT_PRESCALE; ``paddr[1:0]`` ignored; every combination of
+  the two summary inputs, IRQ_ENABLE and IRQ_TEST (reserved bits written random): IRQ_STATUS
+  reads the inputs, IRQ_ENABLE and IRQ_TEST read back (mask 0x3), ``irq_error_o`` and
+  ``irq_timeout_o`` equal to ``(summary & enable) | test`` once settled, and each output
+  following its summary bit up and down (the cycles it takes are printed, the specification
+  gives no figure); PSLVERR on reads and writes of unmapped offsets of the block (0x038,
+  0x03C, 0x04C, 0x050, 0x060, 0x07C) and of addresses with a bit set above the 128-byte
+  block (each such bit, aliases of CTRL, CHAIN_WDATA and TIMEOUT_PRESCALE, random), with no
+  register changed; 400 random transfers over the map and beyond it with 0 to 3 idle cycles,
+  with random summary inputs, against a shadow of the storage fields; a CHAIN_CMD go on the
+  looped chain: the request returns unanswered and the access ends with done and err within
+  four status reads, far below the time-out; reset with every storage field away from its
+  reset value.
   Timeout tick at ``timeout_tick_o``: the first tick 64 cycles after reset and then every 64
   cycles (``RESULT timeout_tick_period_reset``, target 64); every ``TIMEOUT_PRESCALE + 1``
   cycles for prescalers 0, 1, 2, 5, 17 and 100; a prescaler written below the running count
@@ -675,9 +683,9 @@ of the configuration. Cycles are counted in ``clk_noc``.
   on the APB bus.
   Not checked: reset values of CHAIN_ADDR, CHAIN_WDATA and CHAIN_RDATA (the specification
   gives none); APB wait states (the block has none; the top-level tests cross the APB CDC);
-  ``pprot`` (random, ignored); the interrupt registers and outputs of the reliability
-  specification (IRQ_STATUS, IRQ_ENABLE, IRQ_TEST; the summary inputs are tied low); the
-  prescaler at its 16-bit maximum (a period of 65,536 cycles).
+  ``pprot`` (random, ignored); the interrupt outputs cycle by cycle (only settled values and
+  that they follow); the summary chain itself (the error-log tests); the prescaler at its
+  16-bit maximum (a period of 65,536 cycles).
 
 ``regs_chain_n16`` (edge configuration, 16 stops), ``regs_chain_n8`` (sensor hub, 8 stops)
   Requirement: item 13 (status chain to the routers); register specification "Status chain",

@@ -52,7 +52,10 @@ package ori_model_axi_dpi_pkg;
   );
   // Packet sizes in flits: request, W packet of beats (1..16) with or without strobe flits,
   // R packet of beats.
-  import "DPI-C" function int ori_model_axi_req_flits(input int cfg);
+  import "DPI-C" function int ori_model_axi_req_flits(
+    input int cfg,
+    input int is_aw
+  );
   import "DPI-C" function int ori_model_axi_w_flits(
     input int cfg,
     input int beats,

@@ -92,9 +92,12 @@ int expect(const AxiConfig& cfg, const AddrMap& map, uint64_t addr, int len, int
   return map.region[r].dest;
 }
 
-// Request: type 1, tag, len 8, size 3, burst 2, lock 1, cache 4, prot 3, qos 4, user, addr.
-int req_flits(const AxiConfig& cfg) {
-  return ceil_div(1 + kTagW + 8 + 3 + 2 + 1 + 4 + 3 + 4 + cfg.user_w + cfg.addr_w, cfg.flit_w);
+// Request: type 1, tag, len 8, size 3, burst 2, lock 1, cache 4, prot 3, qos 4, user, addr,
+// and for an AW the write sequence number.
+int req_flits(const AxiConfig& cfg, bool is_aw) {
+  return ceil_div(1 + kTagW + 8 + 3 + 2 + 1 + 4 + 3 + 4 + cfg.user_w + cfg.addr_w +
+                      (is_aw ? kWseqW : 0),
+                  cfg.flit_w);
 }
 
 int strb_flits(const AxiConfig& cfg, int beats) {

@@ -17,6 +17,7 @@ namespace axi {
 constexpr int kNumRegions = 16;
 constexpr int kTagW = 4;
 constexpr int kRespW = 2;
+constexpr int kWseqW = 4;  // write sequence number in the AW request and the W head
 
 enum Resp : int { kRespOkay = 0, kRespExokay = 1, kRespSlverr = 2, kRespDecerr = 3 };
 enum Burst : int { kBurstFixed = 0, kBurstIncr = 1, kBurstWrap = 2 };
@@ -62,7 +63,7 @@ int expect(const AxiConfig& cfg, const AddrMap& map, uint64_t addr, int len, int
            bool lite);
 
 // Packet sizes in flits (specification, "Packet layouts").
-int req_flits(const AxiConfig& cfg);
+int req_flits(const AxiConfig& cfg, bool is_aw);  // AW with its write sequence number
 int strb_flits(const AxiConfig& cfg, int beats);  // strobe flits of a partial W packet
 int w_flits(const AxiConfig& cfg, int beats, bool partial);
 int b_flits(const AxiConfig& cfg);

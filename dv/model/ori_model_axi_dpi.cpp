@@ -68,9 +68,9 @@ int ori_model_axi_expect(int cfg, int64_t addr, int len, int size, int burst, in
                           burst, lite != 0);
 }
 
-int ori_model_axi_req_flits(int cfg) {
+int ori_model_axi_req_flits(int cfg, int is_aw) {
   const ori::axi::AxiConfig* c = cfg_of(cfg);
-  return c == nullptr ? -1 : ori::axi::req_flits(*c);
+  return c == nullptr ? -1 : ori::axi::req_flits(*c, is_aw != 0);
 }
 
 int ori_model_axi_w_flits(int cfg, int beats, int partial) {

@@ -7,6 +7,8 @@
 // order. W beats may arrive before their AW; they are attributed to AWs in order. A W burst
 // whose WLAST is not on beat len + 1 is counted in wlast_errors. Bytes never written read as
 // init_byte(addr). Responses come from write_resp() and read_resp(), OKAY unless overridden.
+// A transaction whose start address is in mute is taken (a write's data is stored) and never
+// answered, as a failing subordinate would do (counted in n_muted).
 // One step per rising clock edge, as in ori_axi_manager.
 class ori_axi_subordinate;
 
@@ -25,6 +27,7 @@ class ori_axi_subordinate;
   int unsigned lat_min;
   int unsigned lat_max;
   bit r_interleave;
+  bit mute[bit [63:0]];
   // Memory
   bit [7:0] mem[bit [63:0]];
   // State
@@ -38,6 +41,7 @@ class ori_axi_subordinate;
   int unsigned wlast_errors;
   int unsigned n_writes;
   int unsigned n_reads;
+  int unsigned n_muted;
 
   function new(string name, virtual ori_axi_if vif, int unsigned addr_w, int unsigned data_w,
                int unsigned id_w, int unsigned user_w);
@@ -247,8 +251,12 @@ class ori_axi_subordinate;
       aw.resp.push_back(write_resp(aw));
       aw.w_done = 1'b1;
       aw.t_due  = vif.cycle + latency();
-      b_q[id_key(aw)].push_back(aw);
       n_writes++;
+      if (mute.exists(aw.addr)) begin
+        n_muted++;
+        continue;
+      end
+      b_q[id_key(aw)].push_back(aw);
     end
   endfunction
 
@@ -264,8 +272,12 @@ class ori_axi_subordinate;
       it.resp.push_back(read_resp(it, k));
     end
     it.t_due = vif.cycle + latency();
-    r_q[id_key(it)].push_back(it);
     n_reads++;
+    if (mute.exists(it.addr)) begin
+      n_muted++;
+      return;
+    end
+    r_q[id_key(it)].push_back(it);
   endfunction
 
   // Picks a random key whose oldest entry is due.

@@ -5,9 +5,10 @@
 dv/common/ori_axi_checker.sv
 dv/common/ori_model_axi_dpi_pkg.sv
 dv/tb/si/ori_si_tb_pkg.sv
+dv/tb/e2e/ori_e2e_ctl_if.sv
 dv/tb/e2e/ori_e2e_tb_pkg.sv
 dv/tb/e2e/ori_e2e_ovt_mon.sv
 dv/tb/e2e/tb_e2e.sv
 dv/model/ori_model_axi.cpp
 dv/model/ori_model_axi_dpi.cpp
--CFLAGS -I$ORI_ROOT/dv/model
+-CFLAGS -I$(ORI_ROOT)/dv/model

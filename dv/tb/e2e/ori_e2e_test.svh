@@ -8,24 +8,35 @@
 // half, so ori_e2e_scoreboard predicts every response exactly. Phases vary the backpressure,
 // the W-before-AW mode of the managers and slow subordinate read data (which backs requests
 // up on VC2 while W packets move on VC1). Modes (+e2e_test=): random, lite (traffic only to
-// the AXI4-Lite SIs, with exclusive accesses).
+// the AXI4-Lite SIs, with exclusive accesses), timeout (a checked phase; then, with a limit of
+// 20 ticks of 16 cycles, a read and a write that an AXI4 subordinate takes and never answers:
+// the MI answers each SLVERR, len + 1 R beats with RLAST, between 19 and 21 tick periods and a
+// network margin after its address handshake, one timeout event at that MI and no late_drop;
+// after two more limits a checked phase with the default limit, with no further timeout
+// event; that manager sends nothing more to that subordinate, whose two IDs stay outstanding).
 class ori_e2e_test;
 
-  ori_pkg::cfg_t      cfg;
-  int unsigned        cfg_idx;
-  ori_e2e_scoreboard  sb;
-  ori_axi_manager     mgrs                                                        [$];
-  int unsigned        mgr_router                                                  [$];
-  bit                 mgr_lite                                                    [$];
-  ori_axi_subordinate subs                                                        [$];
-  int unsigned        sub_router                                                  [$];
-  bit                 sub_lite                                                    [$];
-  int unsigned        wslot[int];  // next write slot per manager * 32 + SI router
-  virtual ori_axi_if  clk_vif;
-  int unsigned        n_sent;
-  bit                 lite_only;
+  ori_pkg::cfg_t         cfg;
+  int unsigned           cfg_idx;
+  ori_e2e_scoreboard     sb;
+  ori_axi_manager        mgrs                                                                [$];
+  int unsigned           mgr_router                                                          [$];
+  bit                    mgr_lite                                                            [$];
+  ori_axi_subordinate    subs                                                                [$];
+  int unsigned           sub_router                                                          [$];
+  bit                    sub_lite                                                            [$];
+  int unsigned           wslot[int];  // next write slot per manager * 32 + SI router
+  virtual ori_axi_if     clk_vif;
+  int unsigned           n_sent;
+  bit                    lite_only;
+  virtual ori_e2e_ctl_if ctl;
+  int unsigned           mgr_ep                                                              [$];
+  bit                    excl[int];  // manager * 64 + subordinate: pairs that get no traffic
+  int unsigned           n_ep;
 
-  function new(ori_pkg::cfg_t noc_cfg, int unsigned noc_cfg_idx);
+  function new(ori_pkg::cfg_t noc_cfg, int unsigned noc_cfg_idx, virtual ori_e2e_ctl_if ctl_vif);
+    ctl       = ctl_vif;
+    n_ep      = 0;
     cfg       = noc_cfg;
     cfg_idx   = noc_cfg_idx;
     sb        = new(noc_cfg.axi_data_w);
@@ -49,6 +60,7 @@ class ori_e2e_test;
                 cfg.axi_user_w);
       end
       mgrs.push_back(m);
+      mgr_ep.push_back(n_ep);
       mgr_router.push_back(r);
       mgr_lite.push_back(cfg.ep[r] == ori_pkg::EpMiAxiLite);
     end else if (ori_pkg::is_si(cfg.ep[r])) begin
@@ -65,6 +77,7 @@ class ori_e2e_test;
       sub_router.push_back(r);
       sub_lite.push_back(cfg.ep[r] == ori_pkg::EpSiAxiLite);
     end
+    n_ep++;
   endfunction
 
   function int unsigned errors();
@@ -155,7 +168,9 @@ class ori_e2e_test;
     end
     do begin
       si = $urandom_range(subs.size() - 1);
-    end while (lite_only && !sub_lite[si]);
+    end while ((lite_only && !sub_lite[si]) || excl.exists(
+        m * 64 + si
+    ));
     r       = sub_router[si];
     lite_si = sub_lite[si];
     if (lite_si && $urandom_range(99) < 12) it.lock = 1'b1;
@@ -269,11 +284,112 @@ class ori_e2e_test;
     lite_only = (test_mode == "lite");
     while (!clk_vif.rst_ni) @(posedge clk_vif.clk_i);
     repeat (5) @(posedge clk_vif.clk_i);
+    if (test_mode == "timeout") begin
+      run_timeout();
+      return;
+    end
     for (int unsigned p = 0; p < 8; p++) begin
       run_phase(p, lite_only ? 40 : 60, (p == 0) ? 0 : (p % 4 == 2) ? 2 : (p % 4 == 3) ? 3 : 1);
     end
     $display("end to end: %0d transactions, %0d answered by the MI, %0d R response changes",
              n_sent, sb.n_local, sb.n_rsplit);
+  endtask
+
+  // A read and a write that the subordinate never answers, through the network.
+  task run_timeout();
+    localparam int unsigned Period = 16;
+    localparam int unsigned Limit = 20;
+    ori_axi_item it;
+    int          m;
+    int          si;
+    int unsigned e;
+    int unsigned t0;
+    int unsigned d0;
+    int unsigned waited;
+    int          dt;
+    run_phase(0, 30, 0);
+    m  = -1;
+    si = -1;
+    foreach (mgrs[i]) if (m < 0 && !mgr_lite[i]) m = i;
+    foreach (subs[i]) if (si < 0 && !sub_lite[i]) si = i;
+    if (m < 0 || si < 0) begin
+      sb.fail("timeout: no AXI4 manager or no AXI4 subordinate in the configuration");
+      return;
+    end
+    e                 = mgr_ep[m];
+    ctl.prescale      = Period - 1;
+    ctl.timeout_limit = ori_pkg::TimeoutW'(Limit);
+    for (int dir = 0; dir < 2; dir++) begin
+      it          = new();
+      it.is_write = (dir == 1);
+      it.id       = MaxIdW'(5);
+      it.len      = 8'd3;
+      it.size     = 3'(max_size());
+      it.burst    = ori_pkg::AxiBurstIncr;
+      it.addr     = region_base(sub_router[si]) + (64'(m) << 21) + (64'd3 << 19) + (64'(dir) << 8);
+      if (it.is_write) mgrs[m].fill_beats(it, 1'b0);
+      subs[si].mute[it.addr] = 1'b1;
+      t0                     = ctl.n_timeout[e];
+      d0                     = ctl.n_late_drop[e];
+      mgrs[m].send(it);
+      waited = 0;
+      while (!it.done && waited < 20000) begin
+        @(posedge clk_vif.clk_i);
+        waited++;
+      end
+      repeat (100) @(posedge clk_vif.clk_i);
+      if (!it.done) begin
+        sb.fail($sformatf("timeout: %s never answered", it.sprint()));
+        continue;
+      end
+      dt = int'(it.t_first) - int'(it.t_addr);
+      $display("timeout: %s answered %0d cycles after its address handshake (limit %0d x %0d)",
+               it.sprint(), dt, Limit, Period);
+      if (dt < int'((Limit - 1) * Period) || dt > int'((Limit + 1) * Period + 300)) begin
+        sb.fail($sformatf(
+                "timeout: %s answered after %0d cycles, window %0d .. %0d",
+                it.sprint(),
+                dt,
+                (Limit - 1) * Period,
+                (Limit + 1) * Period + 300
+                ));
+      end
+      foreach (it.resp[k]) begin
+        if (it.resp[k] != ori_pkg::AxiRespSlverr) begin
+          sb.fail($sformatf(
+                  "timeout: %s beat %0d answered %0d, expected SLVERR", it.sprint(), k, it.resp[k]
+                  ));
+        end
+      end
+      if (it.resp.size() != (it.is_write ? 1 : it.beats())) begin
+        sb.fail($sformatf("timeout: %s: %0d responses", it.sprint(), it.resp.size()));
+      end
+      if (ctl.n_timeout[e] - t0 != 1 || ctl.n_late_drop[e] != d0) begin
+        sb.fail($sformatf(
+                "timeout: %s: %0d timeout and %0d late_drop events at the MI, expected 1 and 0",
+                it.sprint(),
+                ctl.n_timeout[e] - t0,
+                ctl.n_late_drop[e] - d0
+                ));
+      end
+    end
+    if (subs[si].n_muted != 2) begin
+      sb.fail($sformatf(
+              "timeout: the subordinate held back %0d transactions, 2 planned", subs[si].n_muted));
+    end
+    // The subordinate's never-answered transactions stay outstanding for their IDs {source,
+    // tag} at its AXI port (its protocol checker would take a later same-ID response for
+    // theirs), so this manager sends it nothing more. Unused drop marks retire after a
+    // second limit.
+    repeat (3 * Limit * Period) @(posedge clk_vif.clk_i);
+    ctl.prescale      = 63;
+    ctl.timeout_limit = ori_pkg::TimeoutW'(1000);
+    t0                = ctl.total(ctl.n_timeout);
+    excl[m*64+si]     = 1'b1;
+    run_phase(1, 40, 1);
+    if (ctl.total(ctl.n_timeout) != t0) begin
+      sb.fail("timeout: timeout events in the phase after the held-back transactions");
+    end
   endtask
 
 endclass

@@ -3,9 +3,10 @@
 // ori_ni_flit_port in front of a memory-backed subordinate agent (AXI4-Lite agents where the
 // configuration has Lite interfaces). ori_axi_checker watches every AXI port (burst legality
 // only at the SIs: the managers send illegal bursts on purpose); ori_e2e_ovt_mon counts W
-// packets that reach an SI ahead of their AW. Parameter CfgSel (ori_cfg_pkg::cfg_by_index);
-// plusarg +e2e_test=random|lite. Clock period 2 ns; a watchdog ends a hung run with TEST
-// FAILED.
+// packets that reach an SI ahead of their AW. The timeout timebase and the event counts are in
+// ori_e2e_ctl_if (limit 1000 ticks of 64 cycles unless the test sets another). Parameter
+// CfgSel (ori_cfg_pkg::cfg_by_index); plusarg +e2e_test=random|lite|timeout. Clock period
+// 2 ns; a watchdog ends a hung run with TEST FAILED.
 // Bench conventions: the top is named tb in every bench, the clock starts from an initial
 // value, the bench reset drives flops with both reset styles, and design outputs that no check
 // reads stay unconnected in effect.
@@ -49,6 +50,8 @@ module tb #(
   virtual ori_axi_if                                          axi_vif         [NumEp];
 
   always #1ns clk = ~clk;
+
+  ori_e2e_ctl_if ctl (.clk_i(clk));
 
   assign node_req = '0;
 
@@ -144,19 +147,21 @@ module tb #(
           .axi_rsp_t(ori_axi_rsp_t),
           .ni_flit_t(ori_ni_flit_t)
       ) u_mi (
-          .clk_i      (clk),
-          .rst_ni     (rst_n),
-          .axi_req_i  (axi_req),
-          .axi_rsp_o  (axi_rsp),
-          .inj_valid_o(inj_valid),
-          .inj_ready_i(inj_ready),
-          .inj_flit_o (inj_flit),
-          .ej_valid_i (ej_valid),
-          .ej_ready_o (ej_ready),
-          .ej_flit_i  (ej_flit),
-          .node_req_i ('0),
-          .node_rsp_o (node_rsp_mi),
-          .evt_o      (evt)
+          .clk_i          (clk),
+          .rst_ni         (rst_n),
+          .axi_req_i      (axi_req),
+          .axi_rsp_o      (axi_rsp),
+          .inj_valid_o    (inj_valid),
+          .inj_ready_i    (inj_ready),
+          .inj_flit_o     (inj_flit),
+          .ej_valid_i     (ej_valid),
+          .ej_ready_o     (ej_ready),
+          .ej_flit_i      (ej_flit),
+          .node_req_i     ('0),
+          .node_rsp_o     (node_rsp_mi),
+          .timeout_tick_i (ctl.timeout_tick),
+          .timeout_limit_i(ctl.timeout_limit),
+          .evt_o          (evt)
       );
 
       assign overtakes[e] = 0;
@@ -182,17 +187,19 @@ module tb #(
           .axi_rsp_t(ori_axi_rsp_t),
           .ni_flit_t(ori_ni_flit_t)
       ) u_si (
-          .clk_i      (clk),
-          .rst_ni     (rst_n),
-          .axi_req_o  (axi_req),
-          .axi_rsp_i  (axi_rsp),
-          .inj_valid_o(inj_valid),
-          .inj_ready_i(inj_ready),
-          .inj_flit_o (inj_flit),
-          .ej_valid_i (ej_valid),
-          .ej_ready_o (ej_ready),
-          .ej_flit_i  (ej_flit),
-          .evt_o      (evt)
+          .clk_i          (clk),
+          .rst_ni         (rst_n),
+          .axi_req_o      (axi_req),
+          .axi_rsp_i      (axi_rsp),
+          .inj_valid_o    (inj_valid),
+          .inj_ready_i    (inj_ready),
+          .inj_flit_o     (inj_flit),
+          .ej_valid_i     (ej_valid),
+          .ej_ready_o     (ej_ready),
+          .ej_flit_i      (ej_flit),
+          .timeout_tick_i (ctl.timeout_tick),
+          .timeout_limit_i(ctl.timeout_limit),
+          .evt_o          (evt)
       );
 
       ori_e2e_ovt_mon #(
@@ -211,6 +218,14 @@ module tb #(
           .w_node_i   (ej_flit[ori_pkg::MsgWdata].node),
           .overtakes_o(overtakes[e])
       );
+    end
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (evt.timeout) ctl.n_timeout[e]++;
+        if (evt.late_drop) ctl.n_late_drop[e]++;
+        if (evt.discard) ctl.n_discard[e]++;
+      end
     end
 
     ori_axi_checker #(
@@ -274,7 +289,7 @@ module tb #(
     if (!$value$plusargs("e2e_test=%s", mode)) mode = "random";
     $display("end-to-end bench: configuration %0d, %0d endpoints, mode %s", CfgSel, NumEp, mode);
     #1ns;
-    test = new(Cfg, CfgSel);
+    test = new(Cfg, CfgSel, ctl);
     for (int unsigned e = 0; e < NumEp; e++) test.add_ep(ori_pkg::ep_router(Cfg, e), axi_vif[e]);
     test.start();
     repeat (10) @(posedge clk);
@@ -284,6 +299,18 @@ module tb #(
     foreach (overtakes[e]) ovt += overtakes[e];
     $display("RESULT e2e_w_ahead_of_aw %0d packets target >= 1", ovt);
     errors = test.errors();
+    $display("events: %0d timeout, %0d late_drop, %0d discard", ctl.total(ctl.n_timeout),
+             ctl.total(ctl.n_late_drop), ctl.total(ctl.n_discard));
+    if (mode != "timeout" && ctl.total(
+            ctl.n_timeout
+        ) + ctl.total(
+            ctl.n_late_drop
+        ) + ctl.total(
+            ctl.n_discard
+        ) != 0) begin
+      $error("timeout, late_drop or discard events without a lost packet");
+      errors++;
+    end
     if (ovt == 0) begin
       $error("no W packet reached an SI ahead of its AW");
       errors++;

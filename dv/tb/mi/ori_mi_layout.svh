@@ -1,7 +1,8 @@
 // ori_mi_layout: the packet layouts of the AXI network interface specification ("Packet
 // layouts"), written for the testbench from the specification: fields least significant
 // first, packed into one bit string that fills the payload of the first flit from bit 0, then
-// the next flit. Request (AW/AR), W head, B and R head, and the strobe flits.
+// the next flit. Request (AW with its write sequence number, AR), W head, B and R head, and
+// the strobe flits.
 class ori_mi_layout;
 
   localparam int unsigned MaxBits = 512;
@@ -27,12 +28,14 @@ class ori_mi_layout;
     return data_w / flit_w;
   endfunction
 
-  function int unsigned req_bits();
-    return 1 + ori_pkg::TagW + 8 + 3 + 2 + 1 + 4 + 3 + 4 + user_w + addr_w;
+  // AR: 63 bits on the shipped fabrics; AW: the same fields and wseq.
+  function int unsigned req_bits(bit is_aw);
+    return 1 + ori_pkg::TagW + 8 + 3 + 2 + 1 + 4 + 3 + 4 + user_w + addr_w +
+        (is_aw ? ori_pkg::WseqW : 0);
   endfunction
 
-  function int unsigned req_flits();
-    return (req_bits() + flit_w - 1) / flit_w;
+  function int unsigned req_flits(bit is_aw);
+    return (req_bits(is_aw) + flit_w - 1) / flit_w;
   endfunction
 
   function int unsigned strb_flits(int unsigned beats);
@@ -71,7 +74,8 @@ class ori_mi_layout;
     end
   endfunction
 
-  // Request: type, tag, len, size, burst, lock, cache, prot, qos, user, addr.
+  // Request: type, tag, len, size, burst, lock, cache, prot, qos, user, addr, and wseq for an
+  // AW.
   function void unpack_req(bits_t s, output ori_mi_req_t r);
     int unsigned p;
     p       = 0;
@@ -86,17 +90,20 @@ class ori_mi_layout;
     r.qos   = 4'(field(s, p, 4));
     r.user  = 8'(field(s, p, user_w));
     r.addr  = field(s, p, addr_w);
+    r.wseq  = r.is_ar ? 4'd0 : 4'(field(s, p, ori_pkg::WseqW));
     r.rest  = (s >> p) != 0;
   endfunction
 
-  // W head: tag, beats_m1, partial, user; the rest zero.
+  // W head: tag, beats_m1, partial, wseq, user; the rest zero.
   function void unpack_w_head(bits_t s, output bit [3:0] tag, output int unsigned beats_m1,
-                              output bit partial, output bit [7:0] user, output bit rest);
+                              output bit partial, output bit [3:0] wseq, output bit [7:0] user,
+                              output bit rest);
     int unsigned p;
     p        = 0;
     tag      = 4'(field(s, p, ori_pkg::TagW));
     beats_m1 = int'(field(s, p, ori_pkg::BeatsW));
     partial  = field(s, p, 1) != 0;
+    wseq     = 4'(field(s, p, ori_pkg::WseqW));
     user     = 8'(field(s, p, user_w));
     rest     = (s >> p) != 0;
   endfunction

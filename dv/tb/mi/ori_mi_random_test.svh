@@ -2,9 +2,11 @@
 // length, type, size and strobe pattern from many IDs (more than there are tags) to every
 // mapped region, mixed with unmapped (DECERR), illegal (SLVERR) and WLAST-mismatch bursts;
 // W beats may precede their AW; random valid and ready on every AXI and flit channel; the
-// emulator answers out of order across tags with random latency, error responses, poisoned B
-// flits and R beats, RRESP changes and truncated R packets. Plusargs: +mi_n=<transactions>
-// (default 3000), +mi_pressure=<percent> (default 70).
+// emulator answers out of order across tags with random latency, error responses, poisoned R
+// beats, RRESP changes and truncated R packets. Poisoned B flits are not sent here: the MI
+// discards them and the timeout answers (ori_mi_timeout_test), and a drop mark left by that
+// timeout may take a later response of the same tag, which this test does not predict.
+// Plusargs: +mi_n=<transactions> (default 3000), +mi_pressure=<percent> (default 70).
 class ori_mi_random_test extends ori_mi_base_test;
 
   function new(ori_mi_env env, virtual ori_mi_ctl_if ctl);
@@ -26,7 +28,7 @@ class ori_mi_random_test extends ori_mi_base_test;
     env.emu.lat_min         = 0;
     env.emu.lat_max         = 40;
     env.emu.err_resp_pct    = 10;
-    env.emu.poison_b_pct    = 5;
+    env.emu.poison_b_pct    = 0;
     env.emu.poison_r_pct    = 5;
     env.emu.resp_change_pct = 10;
     env.emu.trunc_pct       = 5;

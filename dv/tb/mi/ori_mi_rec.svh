@@ -1,7 +1,8 @@
 // ori_mi_rec: the scoreboard's record of one transaction accepted at the MI's AXI port: the
 // manager agent's item, the outcome the model expects (destination node, or a local SLVERR or
 // DECERR), whether its WLAST was misplaced on purpose, and what the SI-side emulator saw and
-// answered (tag, request and W packet seen, response sent, per-beat data check mask).
+// answered (tag, request and W packet seen, write sequence numbers, response sent, per-beat
+// data check mask) and whether the MI must answer it by its timeout.
 class ori_mi_rec;
 
   ori_axi_item it;
@@ -14,17 +15,30 @@ class ori_mi_rec;
   bit rsp_built;
   bit rsp_sent;
   int unsigned t_due;  // cycle from which the emulator may answer
+  int unsigned t_req;  // cycle its request packet reached the emulator
+  int wseq;  // write sequence number of its AW packet, -1 before it is seen
+  int w_wseq;  // write sequence number of its W packet, -1 before it is seen
+  bit lost;  // planned: the emulator never answers
+  bit by_timeout;  // the MI must answer it by its timeout (SLVERR)
+  bit released;  // its tag and in-flight count have been released in the scoreboard
+  bit timed_out;  // completed at the AXI port with the timeout's SLVERR
   bit data_chk[$];  // per R beat: compare data (not poisoned, not truncated)
 
   function new(ori_axi_item it);
-    this.it   = it;
-    tag       = -1;
-    w_tag     = -1;
-    req_seen  = 1'b0;
-    w_seen    = 1'b0;
-    rsp_built = 1'b0;
-    rsp_sent  = 1'b0;
-    wlast_bad = it.is_write && (it.w_beats != it.beats());
+    this.it    = it;
+    tag        = -1;
+    w_tag      = -1;
+    req_seen   = 1'b0;
+    w_seen     = 1'b0;
+    rsp_built  = 1'b0;
+    rsp_sent   = 1'b0;
+    wseq       = -1;
+    w_wseq     = -1;
+    lost       = 1'b0;
+    by_timeout = 1'b0;
+    released   = 1'b0;
+    timed_out  = 1'b0;
+    wlast_bad  = it.is_write && (it.w_beats != it.beats());
   endfunction
 
   function bit network();

@@ -16,7 +16,17 @@
 //     missing beats and for a WLAST mismatch), or the local SLVERR / DECERR with len + 1 R
 //     beats; data of every beat that was not poisoned;
 //   outstanding: network transactions between their request packet and the end of their
-//     response packet never exceed Cfg.mi_outstanding.
+//     response packet never exceed Cfg.mi_outstanding;
+//   write sequence numbers: per destination, each AW packet carries the previous one's wseq
+//     plus one (mod 16; the first after reset is taken as it comes) and its W packet the same;
+//   timeout: a transaction whose response never comes, or comes poisoned (B), is answered
+//     SLVERR (len + 1 R beats) no earlier than (limit - 1) tick periods after its request
+//     packet and, unless it waits for an earlier same-ID transaction, within limit periods
+//     and a margin.
+// Plans (set by a test before the transaction is sent, by serial number): plan_delay -1 lost,
+// else cycles from the request packet to the response; plan_poison_b; plan_expect 1 (timeout
+// expected), 2 (timeout or the emulator's response, which the test makes OKAY), 3 (timeout
+// expected, no upper bound: it waits for an earlier same-ID transaction).
 class ori_mi_scoreboard;
 
   ori_axi_manager mgr;
@@ -38,6 +48,17 @@ class ori_mi_scoreboard;
   int unsigned n_decerr;
   int unsigned n_slverr;
   int unsigned n_wlast_bad;
+  int unsigned n_timed_out;
+  int wseq_last[int];  // per destination, -1 before the first AW
+  int plan_delay[int];
+  bit plan_poison_b[int];
+  int plan_expect[int];
+  int unsigned t_req_of[int];  // by serial: cycle of the request packet
+  int tag_of[int];  // by serial: tag of the request packet
+  // Timeout window: tick period in cycles and limit in ticks (0: no window check)
+  int unsigned to_period;
+  int unsigned to_limit;
+  int unsigned to_margin;
 
   function new(ori_axi_manager mgr, ori_mi_layout lay, int cfg_idx, bit lite, int unsigned max_os);
     this.mgr      = mgr;
@@ -51,6 +72,10 @@ class ori_mi_scoreboard;
     n_decerr      = 0;
     n_slverr      = 0;
     n_wlast_bad   = 0;
+    n_timed_out   = 0;
+    to_period     = 0;
+    to_limit      = 0;
+    to_margin     = 40;
     max_in_flight = 0;
     clear();
   endfunction
@@ -65,6 +90,10 @@ class ori_mi_scoreboard;
       tag_cnt[t] = 0;
     end
     in_flight = 0;
+    wseq_last.delete();
+    plan_delay.delete();
+    plan_poison_b.delete();
+    plan_expect.delete();
   endfunction  // Request order holds per direction and destination (one path, one VC per class).
   function int req_key(bit is_write, int dest);
     return (is_write ? 0 : 64) + dest;
@@ -119,6 +148,9 @@ class ori_mi_scoreboard;
     check_req_fields(r, q, node);
     r.tag      = int'(q.tag);
     r.req_seen = 1'b1;
+    if (!q.is_ar) check_wseq(r, int'(q.wseq), node);
+    t_req_of[int'(r.it.serial)] = cycle;
+    tag_of[int'(r.it.serial)]   = r.tag;
     check_tag(r);
     check_order(r);
     if (r.it.is_write && r.w_seen && r.w_tag != r.tag) begin
@@ -157,6 +189,24 @@ class ori_mi_scoreboard;
            q.user,
            q.rest
            ));
+    end
+  endfunction
+
+  // Per destination consecutive write sequence numbers; the W packet's must match.
+  function void check_wseq(ori_mi_rec r, int wseq, int node);
+    if (wseq_last.exists(node) && wseq != ((wseq_last[node] + 1) % 16)) begin
+      fail($sformatf(
+           "%s: AW to node %0d carries wseq %0d after %0d",
+           r.it.sprint(),
+           node,
+           wseq,
+           wseq_last[node]
+           ));
+    end
+    wseq_last[node] = wseq;
+    r.wseq          = wseq;
+    if (r.w_seen && r.w_wseq != wseq) begin
+      fail($sformatf("%s: W packet wseq %0d, AW wseq %0d", r.it.sprint(), r.w_wseq, wseq));
     end
   endfunction
 
@@ -201,7 +251,8 @@ class ori_mi_scoreboard;
   // A W packet: beats and strobes as sent by the manager (checked against the oldest
   // network-bound write whose W packet is still due).
   function ori_mi_rec on_w(int node, bit [3:0] tag, int unsigned beats_m1, bit partial,
-                           bit [7:0] user, bit [MaxStrbW-1:0] strb[$], bit [MaxDataW-1:0] data[$]);
+                           bit [3:0] wseq, bit [7:0] user, bit [MaxStrbW-1:0] strb[$],
+                           bit [MaxDataW-1:0] data[$]);
     ori_mi_rec                  r;
     ori_axi_item                it;
     bit          [MaxStrbW-1:0] exp_strb;
@@ -246,6 +297,10 @@ class ori_mi_scoreboard;
     end
     r.w_seen = 1'b1;
     r.w_tag  = int'(tag);
+    r.w_wseq = int'(wseq);
+    if (r.req_seen && r.wseq != int'(wseq)) begin
+      fail($sformatf("%s: W packet wseq %0d, AW wseq %0d", it.sprint(), wseq, r.wseq));
+    end
     if (r.req_seen && r.tag != int'(tag)) begin
       fail($sformatf("%s: W packet tag %0d, AW tag %0d", it.sprint(), tag, r.tag));
     end
@@ -255,8 +310,58 @@ class ori_mi_scoreboard;
   // The emulator has sent the last flit of the response of r.
   function void on_response_sent(ori_mi_rec r);
     r.rsp_sent = 1'b1;
+    release_rec(r);
+  endfunction
+
+  // Releases the tag count and the in-flight count of r once (response sent or timed out).
+  function void release_rec(ori_mi_rec r);
+    if (r.released || !r.req_seen) return;
+    r.released = 1'b1;
     if (tag_cnt[r.tag] > 0) tag_cnt[r.tag]--;
     in_flight--;
+  endfunction
+
+  // The timeout's answer: SLVERR (every beat of a read, len + 1 beats).
+  function bit is_timeout_answer(ori_axi_item it);
+    if (it.is_write) return it.resp.size() == 1 && it.resp[0] == ori_pkg::AxiRespSlverr;
+    if (it.resp.size() != it.beats()) return 1'b0;
+    foreach (it.resp[k]) if (it.resp[k] != ori_pkg::AxiRespSlverr) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void check_timeout(ori_mi_rec r, bit bound_hi);
+    ori_axi_item it;
+    int          lo;
+    int          hi;
+    int          dt;
+    it = r.it;
+    n_timed_out++;
+    r.timed_out = 1'b1;
+    if (!r.req_seen) begin
+      fail($sformatf("%s: answered by timeout without a request packet", it.sprint()));
+      return;
+    end
+    if (!is_timeout_answer(it)) begin
+      fail($sformatf(
+           "%s: timeout answer not SLVERR on every one of %0d beats (%0d beats)",
+           it.sprint(),
+           it.beats(),
+           it.resp.size()
+           ));
+    end
+    if (to_limit == 0) return;
+    lo = int'((to_limit - 1) * to_period) - 4;
+    hi = int'(to_limit * to_period + to_margin);
+    dt = int'(it.t_first) - int'(r.t_req);
+    if (dt < lo || (bound_hi && dt > hi)) begin
+      fail($sformatf(
+           "%s: timeout answer %0d cycles after the request packet, window %0d..%0d",
+           it.sprint(),
+           dt,
+           lo,
+           hi
+           ));
+    end
   endfunction
 
   // A transaction completed at the AXI port.
@@ -264,6 +369,7 @@ class ori_mi_scoreboard;
     ori_mi_rec                r;
     bit        [         1:0] code;
     bit        [MaxDataW-1:0] data_mask;
+    int                       pe;
     data_mask = (MaxDataW'(1) << lay.data_w) - 1;
     if (!recs.exists(int'(it.serial))) begin
       fail($sformatf("%s completed without a record", it.sprint()));
@@ -301,6 +407,12 @@ class ori_mi_scoreboard;
       return;
     end
     n_net++;
+    pe = plan_expect.exists(int'(it.serial)) ? plan_expect[int'(it.serial)] : 0;
+    if (r.by_timeout || pe == 1 || pe == 3 || (pe == 2 && is_timeout_answer(it))) begin
+      check_timeout(r, pe != 3);
+      release_rec(r);
+      return;
+    end
     if (!r.rsp_sent) begin
       fail($sformatf("%s completed before the emulator answered it", it.sprint()));
       return;

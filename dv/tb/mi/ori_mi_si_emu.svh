@@ -6,7 +6,9 @@
 // percent per response: an error response (SLVERR or DECERR), a poisoned B flit, an RRESP
 // change inside a burst (a new R packet), a poisoned R beat, a truncated final R packet
 // (closed by a poisoned tail). The expected responses are written into the manager's item.
-// With hold set no response is started. One step per rising clock edge.
+// With hold set no response is started. The scoreboard's plans name single transactions by
+// serial number: a response that never comes (lost), one due a set number of cycles after
+// the request packet (late), a poisoned B. One step per rising clock edge.
 // Unit mode (my_node < 0): the emulator sits on the MI's own flit port and stands for every
 // destination; a packet's node is its destination. Network mode: it sits on the flit port of
 // the SI at router my_node; packets arrive with node = source (the MI at mi_node) and its
@@ -45,6 +47,7 @@ class ori_mi_si_emu;
   int unsigned first_inj_cycle[ori_pkg::NumClasses];
   int unsigned last_inj_cycle[ori_pkg::NumClasses];
   int unsigned first_gap_cycle[ori_pkg::NumClasses];  // first cycle without a flit
+  int unsigned req_cycles[$];  // cycle of every request flit taken since reset_counts
   int unsigned errors;
 
   function new(virtual ori_mi_flit_if vif, ori_mi_scoreboard sb, ori_mi_layout lay);
@@ -83,6 +86,7 @@ class ori_mi_si_emu;
     n_w      = 0;
     n_b      = 0;
     n_r_pkts = 0;
+    req_cycles.delete();
     foreach (n_inj_flits[c]) begin
       n_inj_flits[c]     = 0;
       first_inj_cycle[c] = 0;
@@ -126,6 +130,7 @@ class ori_mi_si_emu;
         if (n_inj_flits[c] == 0) first_inj_cycle[c] = vif.cycle;
         last_inj_cycle[c] = vif.cycle;
         n_inj_flits[c]++;
+        if (c == int'(ori_pkg::MsgReq)) req_cycles.push_back(vif.cycle);
         rx_flit(c, vif.inj_head[c], vif.inj_tail[c], int'(vif.inj_node[c]), vif.inj_payload[c]);
       end
     end
@@ -169,9 +174,25 @@ class ori_mi_si_emu;
   function void rx_request(bit [127:0] pl[$], int node);
     ori_mi_req_t q;
     ori_mi_rec   r;
+    bit          is_aw;
     n_req++;
-    if (pl.size() != lay.req_flits()) begin
-      fail($sformatf("request packet of %0d flits, layout %0d", pl.size(), lay.req_flits()));
+    is_aw = !pl[0][0];
+    if (ori_model_axi_dpi_pkg::ori_model_axi_req_flits(
+            sb.cfg_idx, int'(is_aw)
+        ) != int'(lay.req_flits(
+            is_aw
+        ))) begin
+      fail($sformatf("bench layout and model disagree on the %s size", is_aw ? "AW" : "AR"));
+    end
+    if (pl.size() != lay.req_flits(is_aw)) begin
+      fail($sformatf(
+           "%s request packet of %0d flits, layout %0d",
+           is_aw ? "AW" : "AR",
+           pl.size(),
+           lay.req_flits(
+               is_aw
+           )
+           ));
       return;
     end
     lay.unpack_req(lay.join_flits(pl), q);
@@ -180,8 +201,18 @@ class ori_mi_si_emu;
     end
     r = sb.on_request(q, (my_node >= 0) ? my_node : node, vif.cycle);
     if (r == null) return;
+    r.t_req = vif.cycle;
+    if (sb.plan_delay.exists(int'(r.it.serial))) begin
+      if (sb.plan_delay[int'(r.it.serial)] < 0) begin
+        r.lost       = 1'b1;  // the response never comes
+        r.by_timeout = 1'b1;
+        return;
+      end
+      r.t_due = vif.cycle + sb.plan_delay[int'(r.it.serial)];
+    end else begin
+      r.t_due = vif.cycle + $urandom_range(lat_max, lat_min);
+    end
     pend[r.tag].push_back(r);
-    r.t_due = vif.cycle + $urandom_range(lat_max, lat_min);
   endfunction
 
   function void rx_w(bit [127:0] pl[$], int node);
@@ -191,6 +222,7 @@ class ori_mi_si_emu;
     int unsigned                         nsf;
     int unsigned                         fpb;
     bit                                  partial;
+    bit                   [         3:0] wseq;
     bit                   [         7:0] user;
     bit                                  rest;
     bit                   [       127:0] sp       [$];
@@ -200,7 +232,7 @@ class ori_mi_si_emu;
     bit                   [MaxDataW-1:0] d;
     ori_mi_rec                           r;
     n_w++;
-    lay.unpack_w_head(ori_mi_layout::bits_t'(pl[0]), tag, beats_m1, partial, user, rest);
+    lay.unpack_w_head(ori_mi_layout::bits_t'(pl[0]), tag, beats_m1, partial, wseq, user, rest);
     if (rest) fail("W head flit: bits above the fields are not zero");
     beats = beats_m1 + 1;
     nsf   = partial ? lay.strb_flits(beats) : 0;
@@ -231,7 +263,7 @@ class ori_mi_si_emu;
     if (my_node >= 0 && node != mi_node) begin
       fail($sformatf("W packet from node %0d, the MI is node %0d", node, mi_node));
     end
-    r = sb.on_w((my_node >= 0) ? my_node : node, tag, beats_m1, partial, user, strb, data);
+    r = sb.on_w((my_node >= 0) ? my_node : node, tag, beats_m1, partial, wseq, user, strb, data);
   endfunction
 
   function bit [1:0] rand_resp();
@@ -281,10 +313,13 @@ class ori_mi_si_emu;
   function void build_b(ori_mi_rec r);
     bit [1:0] resp;
     bit       poison;
-    resp   = rand_resp();
-    poison = chance(poison_b_pct) && poison_b_pct > 0;
+    resp = rand_resp();
+    poison = (chance(poison_b_pct) && poison_b_pct > 0) ||
+        sb.plan_poison_b.exists(int'(r.it.serial));
     push_flit(1'b1, 1'b1, poison, r.exp_code, lay.pack_b(
               4'(r.tag), resp, 8'($urandom()) & ((8'(1) << lay.user_w) - 1)), r, 1'b1);
+    // A poisoned B is discarded by the MI; the timeout answers the write with SLVERR.
+    if (poison) r.by_timeout = 1'b1;
     r.it.exp_resp.delete();
     r.it.exp_resp.push_back((poison || r.wlast_bad) ? ori_pkg::AxiRespSlverr : resp);
     r.it.exp_known = 1'b1;

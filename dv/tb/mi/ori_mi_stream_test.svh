@@ -5,7 +5,9 @@
 // (the unpacker moves one flit per cycle) and for the requirements' 90 % data-channel
 // utilization. Writes: W flits per cycle entering the flit port over the stream (the packer
 // moves one flit per cycle: target 1). Windows run from the first to the last transfer, after
-// two warm-up bursts.
+// two warm-up bursts. In the network bench the AW packets (two flits each on the edge fabric)
+// share the MI's injection link with the W packets, one flit per cycle in all, so there the
+// figure is the W and AW flits per cycle that reach the SI over the W window.
 class ori_mi_stream_test extends ori_mi_base_test;
 
   function new(ori_mi_env env, virtual ori_mi_ctl_if ctl);
@@ -34,13 +36,14 @@ class ori_mi_stream_test extends ori_mi_base_test;
     int unsigned r_first;
     int unsigned r_last;
     int unsigned w_flits;
+    int unsigned link_flits;
     int unsigned w_first;
     int unsigned w_last;
     int unsigned r_warm;
     real         r_rate;
     real         w_rate;
     real         bound;
-    ori_axi_item rd      [$];
+    ori_axi_item rd         [$];
     n = 64;
     reset();
     env.set_pressure(100);
@@ -69,16 +72,28 @@ class ori_mi_stream_test extends ori_mi_base_test;
     env.mon.reset_counts();
     for (int unsigned k = 0; k < n; k++) env.mgr.send(burst16(1'b1, k));
     drain("write stream");
-    w_flits = env.emu.n_inj_flits[ori_pkg::MsgWdata];
-    w_first = env.emu.first_inj_cycle[ori_pkg::MsgWdata];
-    w_last  = env.emu.last_inj_cycle[ori_pkg::MsgWdata];
-    w_rate  = real'(w_flits) / real'(w_last - w_first + 1);
+    w_flits    = env.emu.n_inj_flits[ori_pkg::MsgWdata];
+    w_first    = env.emu.first_inj_cycle[ori_pkg::MsgWdata];
+    w_last     = env.emu.last_inj_cycle[ori_pkg::MsgWdata];
+    link_flits = w_flits;
+    if (env.emu.my_node >= 0) begin
+      // Network bench: the request flits of the same window share the link.
+      foreach (env.emu.req_cycles[i]) begin
+        if (env.emu.req_cycles[i] >= w_first && env.emu.req_cycles[i] <= w_last) link_flits++;
+      end
+    end
+    w_rate = real'(link_flits) / real'(w_last - w_first + 1);
     $display("write stream: %0d W flits in cycles %0d..%0d, first cycle without one %0d", w_flits,
              w_first, w_last, env.emu.first_gap_cycle[ori_pkg::MsgWdata]);
     $display("write stream: AXI W %0d beats, %0d cycles with WVALID", env.mon.n_w,
              env.mon.w_valid_cycles);
-    $display("RESULT %s_stream_w_flits_per_cycle %0.3f flits/cycle target >= 1.000",
-             env.result_prefix, w_rate);
+    if (env.emu.my_node >= 0) begin
+      $display("RESULT %s_stream_w_aw_flits_per_cycle %0.3f flits/cycle target >= 1.000",
+               env.result_prefix, w_rate);
+    end else begin
+      $display("RESULT %s_stream_w_flits_per_cycle %0.3f flits/cycle target >= 1.000",
+               env.result_prefix, w_rate);
+    end
     if (w_rate < 0.9995) fail("W stream below one flit per cycle into the flit port");
     final_checks();
   endtask

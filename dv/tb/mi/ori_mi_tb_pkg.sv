@@ -8,7 +8,8 @@
 //   ori_mi_si_emu         SI-side emulator on the flit port
 //   ori_mi_env            components and clock loop
 //   ori_mi_base_test, ori_mi_random_test, ori_mi_directed_test, ori_mi_stream_test,
-//   ori_mi_reset_test     tests, chosen by +mi_test=random|directed|stream|reset
+//   ori_mi_reset_test, ori_mi_timeout_test, ori_mi_region_test
+//                         tests, chosen by +mi_test=random|directed|stream|reset|timeout|region
 package ori_mi_tb_pkg;
 
   import ori_axi_agent_pkg::*;
@@ -26,6 +27,7 @@ package ori_mi_tb_pkg;
     bit [3:0]  qos;
     bit [7:0]  user;
     bit [63:0] addr;
+    bit [3:0]  wseq;   // AW only
     bit        rest;   // nonzero bits above the fields
   } ori_mi_req_t;
 
@@ -52,5 +54,7 @@ package ori_mi_tb_pkg;
   `include "ori_mi_directed_test.svh"
   `include "ori_mi_stream_test.svh"
   `include "ori_mi_reset_test.svh"
+  `include "ori_mi_timeout_test.svh"
+  `include "ori_mi_region_test.svh"
 
 endpackage

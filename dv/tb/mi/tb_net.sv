@@ -4,8 +4,9 @@
 // (network mode of ori_mi_si_emu) through ori_mi_flit_if; the other endpoints' flit ports are
 // idle. The AXI port is driven by the manager agent and checked by ori_axi_checker (burst and
 // WLAST rules off, broken on purpose). Event pulses are compared with the scoreboard as in the
-// unit bench. Parameters: CfgSel, NodeId (an MI router). Plusarg
-// +mi_test=random|directed|stream|reset. Clock period 2 ns; a watchdog ends a hung run with
+// unit bench (counted in ori_mi_ctl_if; the timeout limit is 1000 ticks of 64 cycles, and no
+// timeout, late_drop or discard event may occur). Parameters: CfgSel, NodeId (an MI router).
+// Plusarg +mi_test=random|directed|stream|reset. Clock period 2 ns; a watchdog ends a hung run with
 // TEST FAILED.
 `include "ori_typedef.svh"
 `include "ori_axi_typedef.svh"
@@ -47,11 +48,6 @@ module tb #(
   ori_pkg::node_req_t              node_req;
   ori_pkg::node_rsp_t              node_rsp;
   ori_pkg::ni_evt_t                evt;
-  int unsigned                     n_evt_proto;
-  int unsigned                     n_evt_decerr;
-  int unsigned                     n_evt_poison;
-  int unsigned                     n_evt_discard;
-  int unsigned                     cycle;
 
   always #1ns clk = ~clk;
 
@@ -76,7 +72,9 @@ module tb #(
       .axi_rsp_i(axi_rsp)
   );
 
-  assign node_req = '0;
+  assign node_req     = ctl.node_req;
+  assign ctl.node_rsp = node_rsp;
+  assign ctl.evt      = evt;
 
   ori_link_fwd_t         [     NumEp-1:0]               ep_to_net_fwd;
   ori_link_bwd_t         [     NumEp-1:0]               net_to_ep_bwd;
@@ -210,19 +208,21 @@ module tb #(
       .axi_rsp_t(ori_axi_rsp_t),
       .ni_flit_t(ori_ni_flit_t)
   ) u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .axi_req_i  (axi_req),
-      .axi_rsp_o  (axi_rsp),
-      .inj_valid_o(inj_valid),
-      .inj_ready_i(inj_ready),
-      .inj_flit_o (inj_flit),
-      .ej_valid_i (ej_valid),
-      .ej_ready_o (ej_ready),
-      .ej_flit_i  (ej_flit),
-      .node_req_i (node_req),
-      .node_rsp_o (node_rsp),
-      .evt_o      (evt)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .axi_req_i      (axi_req),
+      .axi_rsp_o      (axi_rsp),
+      .inj_valid_o    (inj_valid),
+      .inj_ready_i    (inj_ready),
+      .inj_flit_o     (inj_flit),
+      .ej_valid_i     (ej_valid),
+      .ej_ready_o     (ej_ready),
+      .ej_flit_i      (ej_flit),
+      .node_req_i     (node_req),
+      .node_rsp_o     (node_rsp),
+      .timeout_tick_i (ctl.timeout_tick),
+      .timeout_limit_i(ctl.timeout_limit),
+      .evt_o          (evt)
   );
 
   ori_axi_checker #(
@@ -286,16 +286,6 @@ module tb #(
     else $error("class %0d: injection flit dropped or changed while not ready", c);
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (rst_n) begin
-      n_evt_proto   <= n_evt_proto + 32'(evt.proto_err);
-      n_evt_decerr  <= n_evt_decerr + 32'(evt.decerr);
-      n_evt_poison  <= n_evt_poison + 32'(evt.poison_rsp);
-      n_evt_discard <= n_evt_discard + 32'(evt.discard);
-    end
-  end
-
   initial begin
     ori_mi_env           env;
     ori_mi_base_test     test;
@@ -305,12 +295,9 @@ module tb #(
     ori_mi_reset_test    t_reset;
     string               name;
     int unsigned         errs;
-    n_evt_proto   = 0;
-    n_evt_decerr  = 0;
-    n_evt_poison  = 0;
-    n_evt_discard = 0;
-    cycle         = 0;
-    ctl.rst_n     = 1'b0;
+    ctl.rst_n         = 1'b0;
+    ctl.prescale      = 63;
+    ctl.timeout_limit = ori_pkg::TimeoutW'(1000);
     if (!$value$plusargs("mi_test=%s", name)) name = "random";
     env = new(axi, si_vif[0], ctl, Cfg, int'(CfgSel), Lite);
     for (int e = 0; e < NumEp; e++) begin
@@ -340,20 +327,22 @@ module tb #(
     endcase
     test.run();
     errs = test.errors + env.errors();
-    $display("events: proto_err %0d decerr %0d poison_rsp %0d discard %0d", n_evt_proto,
-             n_evt_decerr, n_evt_poison, n_evt_discard);
+    $display(
+        "events: proto_err %0d decerr %0d poison_rsp %0d discard %0d timeout %0d late_drop %0d",
+        ctl.n_proto, ctl.n_decerr, ctl.n_poison, ctl.n_discard, ctl.n_timeout, ctl.n_late_drop);
     if (name != "reset") begin
-      if (n_evt_decerr != env.sb.n_decerr) begin
-        $error("%0d DECERR events, %0d DECERR transactions", n_evt_decerr, env.sb.n_decerr);
+      if (ctl.n_decerr != env.sb.n_decerr) begin
+        $error("%0d DECERR events, %0d DECERR transactions", ctl.n_decerr, env.sb.n_decerr);
         errs++;
       end
-      if (n_evt_proto != env.sb.n_slverr + env.sb.n_wlast_bad) begin
+      if (ctl.n_proto != env.sb.n_slverr + env.sb.n_wlast_bad) begin
         $error("%0d protocol-error events, %0d illegal bursts and %0d WLAST mismatches",
-               n_evt_proto, env.sb.n_slverr, env.sb.n_wlast_bad);
+               ctl.n_proto, env.sb.n_slverr, env.sb.n_wlast_bad);
         errs++;
       end
-      if (n_evt_discard != 0) begin
-        $error("%0d discard events, no poisoned head was sent", n_evt_discard);
+      if (ctl.n_discard != 0 || ctl.n_timeout != 0 || ctl.n_late_drop != 0) begin
+        $error("%0d discard, %0d timeout and %0d late_drop events, none expected", ctl.n_discard,
+               ctl.n_timeout, ctl.n_late_drop);
         errs++;
       end
     end

@@ -3,14 +3,19 @@
 // checked end to end: the request word on the master's output, which node model sees it and
 // in which cycle, the response word on the master's input (fields and cycle), and
 // CHAIN_STATUS and CHAIN_RDATA. Expected outcome of (node, offset): node >= n: no stop takes
-// it, time-out; offset >= 0x800 or an absent node: err from the stop; otherwise the node's
-// answer. Steps: every stop and node kind, absent nodes, busy-cycle counts against the
-// specification (RESULT lines), done and err clearing, overrun, back-to-back accesses, a
-// random phase with random APB idle cycles and node latencies, a node that never answers
-// (time-out, later accesses to that stop time out, its late response dropped), late responses
-// against a new access to the same stop (the master's address compare), a late response that
-// meets a forwarded word (the stop's hold register), and reset with an access open and with a
-// word on the chain.
+// it, the request word returns unanswered and the access ends at once with err; offset >=
+// 0x800 or an absent node: err from the stop; otherwise the node's answer. The access tag of
+// every request word is checked: it flips after an access that ended by time-out and at no
+// other time (the first request after reset sets the reference), and every response word
+// carries the tag of its request. Steps: every stop and node kind, absent nodes, busy-cycle
+// counts against the specification (RESULT lines), done and err clearing, overrun while a
+// mute node holds the access, back-to-back accesses, a random phase with random APB idle
+// cycles and node latencies, a node that never answers (time-out, a later access to the open
+// stop returns unanswered, its late response dropped), late responses against a new access to
+// another register of the same stop (the master's address compare), a read that times out on
+// a slow node followed at once by a retry of the same register (the tag), a late response
+// that meets a forwarded word (the stop's hold register), and reset with an access open and
+// with a word on the chain.
 class ori_tb_chain_test;
 
   string name;
@@ -35,10 +40,17 @@ class ori_tb_chain_test;
   int unsigned cnt_kind[3];
   int unsigned cnt_served_late;
   int unsigned cnt_forwarded_late;
+  int unsigned cnt_retry[4];  // tag retry outcomes, see step_tag_retry
+  // Access tag: the expected tag of the next request word, known after the first one
+  bit tag_known;
+  bit tag_exp;
+  bit tag_manual;  // the monitor leaves the tag check to the step (step_tag_retry)
+  int unsigned num_tag_checks;
+  int unsigned num_timeouts;
 
   localparam int unsigned KindNode = 0;
   localparam int unsigned KindStopErr = 1;
-  localparam int unsigned KindTimeout = 2;
+  localparam int unsigned KindUnanswered = 2;
 
   function new(string name_val, ori_apb_manager mgr_val, virtual ori_tb_regs_ctl_if ctl_val,
                int unsigned n_val);
@@ -62,6 +74,19 @@ class ori_tb_chain_test;
     cnt_kind           = '{0, 0, 0};
     cnt_served_late    = 0;
     cnt_forwarded_late = 0;
+    cnt_retry          = '{0, 0, 0, 0};
+    tag_known          = 1'b0;
+    tag_exp            = 1'b0;
+    tag_manual         = 1'b0;
+    num_tag_checks     = 0;
+    num_timeouts       = 0;
+  endfunction
+
+  // Called by a step after an access that ended by time-out: the next request carries the
+  // other tag.
+  function void note_timeout();
+    tag_exp = !tag_exp;
+    num_timeouts++;
   endfunction
 
   function void fail(string msg);
@@ -90,6 +115,23 @@ class ori_tb_chain_test;
         if (w.valid === 1'b1) begin
           if ($isunknown(w)) fail($sformatf("unknown bits in a word on link %0d", k));
           if (record_all) all_q[k].push_back('{w, link[k].cycle});
+          if (k == 0 && w.rsp === 1'b0 && ctl.rst_n === 1'b1 && !tag_manual) begin
+            if (tag_known) begin
+              num_tag_checks++;
+              if (w.tag !== tag_exp) begin
+                fail($sformatf(
+                     "request word in cycle %0d (node %0d addr 0x%03h) with tag %0b, expected %0b",
+                     link[0].cycle,
+                     w.node,
+                     w.addr,
+                     w.tag,
+                     tag_exp
+                     ));
+              end
+            end
+            tag_known = 1'b1;
+            tag_exp   = w.tag;
+          end
         end else if (w.valid !== 1'b0 && ctl.rst_n === 1'b1) begin
           fail($sformatf("unknown valid on link %0d at cycle %0d", k, link[k].cycle));
         end
@@ -102,7 +144,7 @@ class ori_tb_chain_test;
   endfunction
 
   function int unsigned kind_of(int unsigned node, bit [11:0] addr);
-    if (node >= n) return KindTimeout;
+    if (node >= n) return KindUnanswered;
     if (addr >= NodeEnd) return KindStopErr;
     if (addr < RouterBase) return has_ni[node] ? KindNode : KindStopErr;
     return has_router[node] ? KindNode : KindStopErr;
@@ -189,7 +231,7 @@ class ori_tb_chain_test;
     // The word of this access on the master's input; with stray_ok others may be there too.
     foreach (all_q[n][i]) begin
       if (int'(all_q[n][i].word.node) == int'(node) && all_q[n][i].word.addr == addr &&
-          all_q[n][i].word.write == write) begin
+          all_q[n][i].word.write == write && all_q[n][i].word.tag == w.tag) begin
         back.push_back(all_q[n][i]);
       end
     end
@@ -198,7 +240,11 @@ class ori_tb_chain_test;
             "%s: %0d words on the master's input", what, all_q[n].size()));
     end
     check(back.size() == 1, $sformatf(
-          "%s: %0d words of this access on the master's input", what, back.size()));
+          "%s: %0d words with the node, addr, write and tag %0b of this access at the master",
+          what,
+          back.size(),
+          w.tag
+          ));
     if (back.size() == 0) return;
     w     = back[0].word;
     // A stray word that reached the answering stop in the cycle its answer was ready went
@@ -238,10 +284,14 @@ class ori_tb_chain_test;
             acc.write == write && acc.addr == addr && (!write || acc.wdata == wdata), $sformatf(
             "%s: node saw write %0b addr 0x%03h wdata 0x%08h", what, acc.write, acc.addr, acc.wdata
             ));
-        check(
-            acc.req_cycle == s + node, $sformatf(
-            "%s: node req in cycle %0d, request word left the master in %0d", what, acc.req_cycle, s
-            ));
+        // The stop's request register: req one cycle after the word reaches the stop.
+        check(acc.req_cycle == s + node + 1, $sformatf(
+              "%s: node req in cycle %0d, request word left the master in %0d (expected %0d)",
+              what,
+              acc.req_cycle,
+              s,
+              s + node + 1
+              ));
         check(
             w.valid && w.rsp && w.err == acc.err && int'(w.node) == int'(node) &&
               w.addr == addr && w.write == write && w.data == (write ? 32'h0 : acc.rdata),
@@ -293,11 +343,11 @@ class ori_tb_chain_test;
       default: begin
         check(same_sizes(post_sizes, prev_sizes), $sformatf(
               "%s: a node saw an access for no stop", what));
-        check(!w.rsp && w.node == 5'(node) && w.addr == addr, $sformatf(
-              "%s: the word on the master's input is not the unanswered request", what));
+        check(!w.rsp && w.node == 5'(node) && w.addr == addr && w.data == all_q[0][0].word.data,
+              $sformatf("%s: the word on the master's input is not the unanswered request", what));
         check(back[0].cycle == s + n, $sformatf(
               "%s: unanswered request back in cycle %0d, left in %0d", what, back[0].cycle, s));
-        check(err, $sformatf("%s: no err after the time-out", what));
+        check(err, $sformatf("%s: no err for the unanswered request", what));
       end
     endcase
   endtask
@@ -305,8 +355,12 @@ class ori_tb_chain_test;
   // Busy cycles of one access, counted from the request word on the master's output to the
   // first cycle a CHAIN_STATUS read shows busy low. Back-to-back reads see every second cycle;
   // the access runs twice with the reads shifted by one cycle, which gives the exact count.
+  // times_out: the access ends by time-out (the tag flips after each run). rel: a mute node
+  // released after the first run, so that its stop is closed again for the second run (an
+  // access to an open stop returns unanswered at once).
   task measure_busy(input int unsigned node, input bit [11:0] addr, input bit write,
-                    input bit [31:0] wdata, output int lo, output int hi);
+                    input bit [31:0] wdata, input bit times_out, input ori_tb_node_model rel,
+                    output int lo, output int hi);
     bit          [31:0] status;
     int unsigned        s;
     int                 last_busy;
@@ -343,14 +397,17 @@ class ori_tb_chain_test;
       end
       if (last_busy + 1 - int'(s) > lo) lo = last_busy + 1 - int'(s);
       if (first_idle - int'(s) < hi) hi = first_idle - int'(s);
+      if (times_out) note_timeout();
+      if (rel != null && ph == 0) rel.release_ack();
       drain(4 * n);
     end
   endtask
 
-  task check_busy(string figure, int unsigned node, bit [11:0] addr, bit write, int unsigned want);
+  task check_busy(string figure, int unsigned node, bit [11:0] addr, bit write, int unsigned want,
+                  bit times_out = 1'b0, ori_tb_node_model rel = null);
     int lo;
     int hi;
-    measure_busy(node, addr, write, $urandom(), lo, hi);
+    measure_busy(node, addr, write, $urandom(), times_out, rel, lo, hi);
     check(lo == hi, $sformatf("%s: busy count not resolved: %0d to %0d", figure, lo, hi));
     check(lo == int'(want), $sformatf("%s: busy %0d cycles, specification %0d", figure, lo, want));
     $display("RESULT %s %0d cycles target == %0d", figure, lo, want);
@@ -380,6 +437,7 @@ class ori_tb_chain_test;
     ctl.rst_n <= 1'b1;
     mgr.wait_reset();
     overrun_exp = 1'b0;
+    tag_known   = 1'b0;
   endtask
 
   task step_every_stop();
@@ -423,25 +481,36 @@ class ori_tb_chain_test;
       ni[k].lat_min  = 1;
       ni[k].lat_max  = 1;
     end
-    check_busy($sformatf("chain_busy_router_n%0d", n), rk, rand_router_entry(), 1'b0, n + 2);
-    check_busy($sformatf("chain_busy_router_stop0_n%0d", n), 0, rand_router_entry(), 1'b1, n + 2);
-    check_busy($sformatf("chain_busy_ni_lat1_n%0d", n), nk, rand_ni_reg(), 1'b0, n + 2);
+    // Register specification, "Latency": N + 2 + L for a node that acknowledges L cycles
+    // after req, N + 1 for an err of the stop itself and for a request that returns unanswered.
+    check_busy($sformatf("chain_busy_router_n%0d", n), rk, rand_router_entry(), 1'b0, n + 3);
+    check_busy($sformatf("chain_busy_router_stop0_n%0d", n), 0, rand_router_entry(), 1'b1, n + 3);
+    check_busy($sformatf("chain_busy_ni_lat1_n%0d", n), nk, rand_ni_reg(), 1'b0, n + 3);
     ni[nk].lat_min = 2;
     ni[nk].lat_max = 2;
-    check_busy($sformatf("chain_busy_ni_lat2_n%0d", n), nk, rand_ni_reg(), 1'b0, n + 3);
+    check_busy($sformatf("chain_busy_ni_lat2_n%0d", n), nk, rand_ni_reg(), 1'b0, n + 4);
     ni[nk].lat_min = 1;
     ni[nk].lat_max = 1;
     check_busy($sformatf("chain_busy_stop_err_n%0d", n), ek, 12'h000, 1'b0, n + 1);
-    check_busy($sformatf("chain_busy_timeout_n%0d", n), n, RouterBase, 1'b0, timeout);
+    check_busy($sformatf("chain_busy_no_stop_n%0d", n), n, RouterBase, 1'b0, n + 1);
   endtask
 
+  // Done and err after an unanswered request; the next go clears both. A mute node holds an
+  // access busy for the whole time-out, so that gos while busy can be made: overrun, no
+  // request word, the access in progress kept; overrun sticky until CHAIN_CLEAR bit 3.
   task step_done_err_overrun();
-    bit [31:0] status;
-    bit [31:0] rdata;
-    bit        err;
-    // After a time-out: done and err set; the next go clears both.
+    bit          [31:0] status;
+    bit          [31:0] rdata;
+    bit                 err;
+    int unsigned        k;
+    bit          [11:0] a;
+    k = n - 1;
+    while (!has_router[k]) k--;
+    a                    = RouterBase + 12'h01C;
+    rtr[k].never_addr[a] = 1'b1;
     do_access(n, RouterBase, 1'b0, 32'h0, rdata, err);
-    sw.start(n, RouterBase + 4, 1'b0, 32'h0);
+    check(err, "an unanswered request ended without err");
+    sw.start(k, a, 1'b0, 32'h0);
     sw.read_reg(RegChainStatus, status);
     check(status == 32'h1, $sformatf(
           "CHAIN_STATUS 0x%08h right after a go, expected busy only", status));
@@ -455,8 +524,14 @@ class ori_tb_chain_test;
     check(status == 32'h9, $sformatf("CHAIN_STATUS 0x%08h after a go while busy", status));
     sw.wait_idle(status);
     record_all = 1'b0;
+    note_timeout();
     check(status == 32'hE, $sformatf("CHAIN_STATUS 0x%08h at the end of the time-out", status));
     check(all_q[0].size() == 0, "a go while busy sent a request word");
+    // The mute node answers now: its late answer returns to the idle master and is dropped.
+    rtr[k].release_ack();
+    drain(2 * n + 4);
+    sw.read_reg(RegChainStatus, status);
+    check(status == 32'hE, $sformatf("CHAIN_STATUS 0x%08h after the late answer", status));
     overrun_exp = 1'b1;
     // Sticky across accesses; CHAIN_CLEAR without bit 3 keeps it, with bit 3 clears it.
     do_access(0, RouterBase, 1'b0, 32'h0, rdata, err);
@@ -469,10 +544,14 @@ class ori_tb_chain_test;
           "CHAIN_STATUS 0x%08h after CHAIN_CLEAR overrun", status));
     overrun_exp = 1'b0;
     // Several gos during one access; CHAIN_RDATA keeps the last completed read across a write.
-    sw.start(n, RouterBase, 1'b0, 32'h0);
+    sw.start(k, a, 1'b0, 32'h0);
     repeat (3) sw.write_reg(RegChainCmd, 32'h3);
     sw.wait_idle(status);
+    note_timeout();
     check(status == 32'hE, $sformatf("CHAIN_STATUS 0x%08h after three gos while busy", status));
+    rtr[k].release_ack();
+    drain(2 * n + 4);
+    rtr[k].never_addr.delete(a);
     sw.write_reg(RegChainClear, ClearOverrun);
     do_access(0, RouterBase, 1'b0, 32'h0, rdata, err);
     begin
@@ -523,8 +602,10 @@ class ori_tb_chain_test;
     mgr.idle_max = 0;
   endtask
 
-  // A node that never answers: its stop stays open, accesses to it time out, a request for
-  // it that arrives while open is forwarded and times out too; the late answer is dropped.
+  // A node that never answers: its stop stays open and the access ends by the time-out
+  // (measured twice, the node released between the runs so that the second run finds the stop
+  // closed); then a request for the open stop is forwarded and returns unanswered at once, and
+  // the late answer, released at last, is dropped by the idle master.
   task step_mute();
     int unsigned        k;
     bit          [11:0] a;
@@ -535,8 +616,10 @@ class ori_tb_chain_test;
     while (!has_router[k]) k++;
     a                    = RouterBase + 12'h004;
     rtr[k].never_addr[a] = 1'b1;
-    check_busy($sformatf("chain_busy_mute_node_n%0d", n), k, a, 1'b0, timeout);
-    // The stop is open: an access to another register there is forwarded and times out.
+    check_busy($sformatf("chain_busy_mute_node_n%0d", n), k, a, 1'b0, timeout, 1'b1, rtr[k]);
+    check(rtr[k].is_open(), "mute node: the second run did not leave the stop open");
+    // The stop is open: an access to another register there returns unanswered at once.
+    check_busy($sformatf("chain_busy_open_stop_n%0d", n), k, RouterBase + 12'h008, 1'b0, n + 1);
     clear_obs();
     record_all = 1'b1;
     sw.access(k, RouterBase + 12'h008, 1'b0, 32'h0, rdata, err, status);
@@ -553,15 +636,18 @@ class ori_tb_chain_test;
     record_all = 1'b0;
     check(all_q[n].size() == 1 && all_q[n][0].word.rsp && all_q[n][0].word.addr == a,
           "the late answer of the mute node did not return to the master");
+    if (all_q[n].size() == 1) begin
+      check(all_q[n][0].word.tag != tag_exp, "the late answer carries the current access tag");
+    end
     sw.read_reg(RegChainStatus, status);
     check(status == 32'h6, $sformatf("CHAIN_STATUS 0x%08h after a late answer", status));
     rtr[k].never_addr.delete(a);
     do_access(k, a, 1'b0, 32'h0, rdata, err);
   endtask
 
-  // Late answers against a new access to the same stop: served when the stop closed prev_sizes
-  // the new request arrived (then the late word must not complete it: address compare),
-  // forwarded and timed out otherwise.
+  // Late answers against a new access to another register of the same stop: served when the
+  // stop closed before the new request arrived (then the late word must not complete it:
+  // address compare), and otherwise forwarded and returned unanswered (err at once).
   task step_late_same_stop();
     int unsigned        k;
     bit          [11:0] a;
@@ -580,6 +666,7 @@ class ori_tb_chain_test;
       rtr[k].slow_lat[a] = timeout + d;
       nb                 = rtr[k].log_q.size();
       sw.access(k, a, 1'b0, 32'h0, rdata, err, status);
+      note_timeout();
       check(status == 32'h6, $sformatf(
             "late answer (d %0d): CHAIN_STATUS 0x%08h for the slow node", d, status));
       clear_obs();
@@ -611,6 +698,8 @@ class ori_tb_chain_test;
         check(err && status == 32'h6, $sformatf(
               "late answer (d %0d): status 0x%08h for a request the open stop forwarded", d, status
               ));
+        check(all_q[n].size() > 0 && !all_q[n][0].word.rsp && all_q[n][0].word.addr == b, $sformatf(
+              "late answer (d %0d): the forwarded request did not return first", d));
       end
     end
     rtr[k].slow_lat.delete(a);
@@ -620,6 +709,160 @@ class ori_tb_chain_test;
           cnt_forwarded_late
           ));
     do_access(k, b, 1'b0, 32'h0, rdata, err);
+  endtask
+
+  // The access tag: a read of register a at stop k on a slow node, followed at once by a
+  // retry of the same register (CHAIN_CMD go as soon as CHAIN_STATUS shows the first access
+  // ended). Every read of a returns new data (fresh_addr), so the late response and the retry's
+  // response differ. The node's latency for the first read sweeps across the time-out; from
+  // the cycle r_a that the first response reaches the master's input (request in cycle s):
+  //   0 in time: r_a <= s + 64 + 4 * N - 1, the first read completes with its data
+  //   1 late, master idle: the late response arrives before the retry starts and is dropped
+  //   2 late, retry busy: the stop closed before the retry arrived, so the late response (old
+  //     tag) reaches the master during the retry; the retry must complete with its own data
+  //   3 stop still open: the retry is forwarded and returns unanswered, err at once
+  // Outcome 2 is the one the tag exists for and must occur.
+  task step_tag_retry();
+    int unsigned        k;
+    bit          [11:0] a;
+    bit          [31:0] status;
+    bit          [31:0] rdata;
+    bit                 err;
+    k = n / 2 - 1;
+    while (!has_router[k]) k++;
+    a                    = RouterBase + 12'h018;
+    rtr[k].fresh_addr[a] = 32'h0;
+    mgr.idle_min         = 0;
+    mgr.idle_max         = 0;
+    tag_manual           = 1'b1;
+    for (int unsigned d = 0; d < n + 16; d++) begin
+      ori_tb_node_access_t        acc1;
+      ori_tb_node_access_t        acc2;
+      ori_pkg::chain_t            req1;
+      ori_pkg::chain_t            req2;
+      int unsigned                nb;
+      int unsigned                s1;
+      int unsigned                s2;
+      int unsigned                r_a;
+      int unsigned                x;
+      int unsigned                outcome;
+      int                         i_late;
+      int                         i_own;
+      bit                  [31:0] status1;
+      string                      what;
+      what                = $sformatf("tag retry (latency %0d)", timeout - n - 4 + d);
+      rtr[k].slow_next[a] = timeout - n - 4 + d;
+      nb                  = rtr[k].log_q.size();
+      clear_obs();
+      record_all = 1'b1;
+      sw.start(k, a, 1'b0, 32'h0);
+      sw.wait_idle(status1);
+      sw.write_reg(RegChainCmd, 32'h1);  // the retry: CHAIN_ADDR unchanged
+      sw.wait_idle(status);
+      sw.read_reg(RegChainRdata, rdata);
+      drain(timeout + 2 * n);
+      record_all = 1'b0;
+      if (all_q[0].size() != 2 || all_q[k].size() < 2 || rtr[k].log_q.size() <= nb) begin
+        fail($sformatf(
+             "%s: %0d request words, %0d at the stop, %0d node accesses",
+             what,
+             all_q[0].size(),
+             all_q[k].size(),
+             rtr[k].log_q.size() - nb
+             ));
+        continue;
+      end
+      req1   = all_q[0][0].word;
+      req2   = all_q[0][1].word;
+      s1     = all_q[0][0].cycle;
+      s2     = all_q[0][1].cycle;
+      x      = all_q[k][1].cycle;
+      acc1   = rtr[k].log_q[nb];
+      // The first response on the master's input: node, addr and tag of the first request.
+      i_late = -1;
+      foreach (all_q[n][i]) begin
+        if (i_late < 0 && all_q[n][i].word.rsp && all_q[n][i].word.tag == req1.tag &&
+            all_q[n][i].word.addr == a) begin
+          i_late = i;
+        end
+      end
+      if (i_late < 0) begin
+        fail($sformatf("%s: the first read's response never reached the master", what));
+        continue;
+      end
+      r_a = all_q[n][i_late].cycle;
+      check(all_q[n][i_late].word.data == acc1.rdata && !all_q[n][i_late].word.err, $sformatf(
+            "%s: first response data 0x%08h, node answered 0x%08h",
+            what,
+            all_q[n][i_late].word.data,
+            acc1.rdata
+            ));
+      if (r_a <= s1 + timeout - 1) outcome = 0;
+      else if (r_a < s2) outcome = 1;
+      else if (acc1.ack_cycle < x) outcome = 2;
+      else outcome = 3;
+      cnt_retry[outcome]++;
+      // The tags of both requests, checked here since the first one's outcome decides the
+      // second one's tag.
+      check(!tag_known || req1.tag == tag_exp, $sformatf(
+            "%s: first request with tag %0b, expected %0b", what, req1.tag, tag_exp));
+      num_tag_checks += 2;
+      tag_known = 1'b1;
+      tag_exp   = req1.tag;
+      if (outcome == 0) begin
+        check(status1 == 32'h2, $sformatf("%s: in time, CHAIN_STATUS 0x%08h", what, status1));
+        check(req2.tag == req1.tag, $sformatf("%s: tag changed after an access in time", what));
+      end else begin
+        note_timeout();
+        check(status1 == 32'h6, $sformatf("%s: late, CHAIN_STATUS 0x%08h", what, status1));
+        check(req2.tag != req1.tag, $sformatf("%s: the retry kept the tag of a time-out", what));
+      end
+      if (outcome == 3) begin
+        check(rtr[k].log_q.size() == nb + 1, $sformatf("%s: the open stop took the retry", what));
+        check(status == 32'h6, $sformatf(
+              "%s: retry at the open stop, CHAIN_STATUS 0x%08h", what, status));
+        continue;
+      end
+      // Outcomes 0, 1, 2: the stop takes the retry and the retry completes with its own data.
+      if (rtr[k].log_q.size() != nb + 2) begin
+        fail($sformatf("%s: %0d node accesses, expected 2", what, rtr[k].log_q.size() - nb));
+        continue;
+      end
+      acc2 = rtr[k].log_q[nb+1];
+      check(acc2.rdata != acc1.rdata, $sformatf("%s: two reads with the same data", what));
+      i_own = -1;
+      foreach (all_q[n][i]) begin
+        if (all_q[n][i].word.rsp && all_q[n][i].word.tag == req2.tag &&
+            all_q[n][i].word.addr == a && all_q[n][i].cycle >= s2) begin
+          i_own = i;
+        end
+      end
+      check(i_own >= 0, $sformatf("%s: no response of the retry on the master's input", what));
+      check(status == 32'h2, $sformatf("%s: retry CHAIN_STATUS 0x%08h", what, status));
+      check(rdata == acc2.rdata, $sformatf(
+            "%s: retry CHAIN_RDATA 0x%08h, retry answered 0x%08h, late response 0x%08h",
+            what,
+            rdata,
+            acc2.rdata,
+            acc1.rdata
+            ));
+      if (outcome == 2 && i_own >= 0) begin
+        check(r_a < all_q[n][i_own].cycle, $sformatf(
+              "%s: late response in cycle %0d not before the retry's response in %0d",
+              what,
+              r_a,
+              all_q[n][i_own].cycle
+              ));
+      end
+    end
+    rtr[k].fresh_addr.delete(a);
+    tag_manual = 1'b0;
+    $display("%s: tag retry outcomes: %0d in time, %0d late with the master idle, %0d late %s",
+             name, cnt_retry[0], cnt_retry[1], cnt_retry[2],
+             $sformatf("during the retry, %0d at the open stop", cnt_retry[3]));
+    check(cnt_retry[2] > 0, "tag retry: no late response reached the master during a retry");
+    check(cnt_retry[0] > 0 && cnt_retry[3] > 0,
+          "tag retry: the sweep missed the in-time or open-stop case");
   endtask
 
   // The late answer of stop k is ready in the cycle a forwarded word arrives there: the
@@ -642,6 +885,7 @@ class ori_tb_chain_test;
     begin
       bit [31:0] status;
       sw.access(k, a, 1'b0, 32'h0, rdata, err, status);  // no word passes meanwhile
+      note_timeout();
       check(status == 32'h6, $sformatf("hold: CHAIN_STATUS 0x%08h for the waiting node", status));
     end
     check(rtr[k].is_open(), "hold: the node answered before a word passed");
@@ -740,14 +984,17 @@ class ori_tb_chain_test;
     step_random(num_random, 4, 4);
     step_mute();
     step_late_same_stop();
+    step_tag_retry();
     step_hold();
     step_reset();
     drain(timeout);
-    $display("%s: %0d accesses (%0d node, %0d stop err, %0d time-out), %0d checks", name,
-             sw.num_access, cnt_kind[KindNode], cnt_kind[KindStopErr], cnt_kind[KindTimeout],
+    $display("%s: %0d accesses (%0d node, %0d stop err, %0d unanswered), %0d checks", name,
+             sw.num_access, cnt_kind[KindNode], cnt_kind[KindStopErr], cnt_kind[KindUnanswered],
              checks);
     $display("%s: late answers %0d served after the stop closed, %0d forwarded", name,
              cnt_served_late, cnt_forwarded_late);
+    $display("%s: %0d request tags checked, %0d accesses ended by time-out", name, num_tag_checks,
+             num_timeouts);
   endtask
 
 endclass

@@ -2,15 +2,26 @@
 // registers"), over an APB manager, against the bench's own table of the specification
 // (offsets and fields in ori_tb_regs_pkg, configuration readback numbers in exp, typed in the
 // bench from the architecture's configuration table). Steps:
-//   reset values of every register, CTRL outputs after reset
+//   the timeout tick from reset (first tick 64 cycles after reset, then every 64 cycles),
+//   then for several TIMEOUT_PRESCALE values every TIMEOUT_PRESCALE + 1 cycles, and a value
+//   written below the running count (a tick in the next cycle, then the new period)
+//   reset values of every register, CTRL and timeout limit outputs after reset
 //   RO registers ignore writes (no PSLVERR); WO registers read zero
-//   CTRL read/write, its outputs in the cycle after the access phase; CHAIN_ADDR and
-//   CHAIN_WDATA read back through their field masks; byte strobes; paddr[1:0] ignored
+//   CTRL, TIMEOUT_LIMIT and TIMEOUT_PRESCALE read/write, the CTRL and limit outputs in the
+//   cycle after the access phase; CHAIN_ADDR and CHAIN_WDATA read back through their field
+//   masks; byte strobes; paddr[1:0] ignored
+//   IRQ_STATUS, IRQ_ENABLE and IRQ_TEST against the summary inputs the test drives, and the
+//   interrupt outputs for every combination
 //   PSLVERR on the unmapped offsets of the block and on addresses beyond it, reads and
 //   writes, with no register changed
 //   a random phase of transfers over the whole map with random idle cycles, against a shadow
-//   a CHAIN_CMD go on a chain that returns the request word unanswered: busy, then done and
-//   err; reset: CTRL and CHAIN_STATUS back to their reset values
+//   a CHAIN_CMD go on a chain that returns the request word unanswered: done and err at once,
+//   long before the time-out; reset: every storage field and CHAIN_STATUS back to reset
+// Throughout, a timebase model written from the register specification ("Timeout
+// timebase": a count from 0 up to TIMEOUT_PRESCALE, restarting and ticking the cycle it is at
+// or above the prescaler; a new prescaler from the cycle after the access phase of its write)
+// predicts timeout_tick_o in every cycle, and timeout_limit_o is compared with TIMEOUT_LIMIT
+// in every cycle; the model snoops the APB bus for the writes.
 class ori_tb_global_test;
 
   string                            name;
@@ -18,25 +29,38 @@ class ori_tb_global_test;
   virtual ori_tb_regs_ctl_if        ctl;
   ori_tb_cfg_expect_t               exp;
   int unsigned                      addr_w;
-  int unsigned                      num_random        = 400;
+  int unsigned                      num_random                                                = 400;
   int unsigned                      errors;
   int unsigned                      checks;
   // Shadow of the storage fields
   bit                        [31:0] ctrl_q;
+  bit                        [31:0] limit_q;
+  bit                        [31:0] prescale_q;
+  bit                        [31:0] irq_en_q;
+  bit                        [31:0] irq_test_q;
+  bit                        [ 1:0] sum_q;  // summary inputs driven now {timeout, error}
   bit                        [31:0] chain_addr_q;
   bit                        [31:0] chain_wdata_q;
   bit                               chain_regs_known;
   bit                        [31:0] rdata_first;
+  // Timebase model and tick log (ctl.cycle of every cycle with timeout_tick_o high)
+  bit                               report_figures;
+  int unsigned                      release_cycle;
+  int unsigned                      tick_log                                             [$];
+  int unsigned                      num_tick_checks;
 
   function new(string name_val, ori_apb_manager mgr_val, virtual ori_tb_regs_ctl_if ctl_val,
                ori_tb_cfg_expect_t exp_val, int unsigned addr_w_val);
-    this.name   = name_val;
-    this.mgr    = mgr_val;
-    this.ctl    = ctl_val;
-    this.exp    = exp_val;
-    this.addr_w = addr_w_val;
-    errors      = 0;
-    checks      = 0;
+    this.name       = name_val;
+    this.mgr        = mgr_val;
+    this.ctl        = ctl_val;
+    this.exp        = exp_val;
+    this.addr_w     = addr_w_val;
+    errors          = 0;
+    checks          = 0;
+    report_figures  = 1'b0;
+    release_cycle   = 0;
+    num_tick_checks = 0;
   endfunction
 
   function void fail(string msg);
@@ -86,12 +110,17 @@ class ori_tb_global_test;
   function bit [31:0] exp_read(bit [31:0] offset, output bit check_value);
     check_value = 1'b1;
     unique case (offset)
-      RegId:          return IdValue;
-      RegVersion:     return VersionValue;
-      RegCfgTopo:     return cfg_topo();
-      RegCfgWidth:    return cfg_width();
-      RegCfgEp:       return cfg_ep();
-      RegCtrl:        return ctrl_q;
+      RegId:              return IdValue;
+      RegVersion:         return VersionValue;
+      RegCfgTopo:         return cfg_topo();
+      RegCfgWidth:        return cfg_width();
+      RegCfgEp:           return cfg_ep();
+      RegCtrl:            return ctrl_q;
+      RegTimeoutLimit:    return limit_q;
+      RegTimeoutPrescale: return prescale_q;
+      RegIrqStatus:       return 32'(sum_q);
+      RegIrqEnable:       return irq_en_q;
+      RegIrqTest:         return irq_test_q;
       RegChainAddr: begin
         check_value = chain_regs_known;
         return chain_addr_q;
@@ -100,9 +129,9 @@ class ori_tb_global_test;
         check_value = chain_regs_known;
         return chain_wdata_q;
       end
-      RegChainStatus: return 32'h0;
-      RegChainRdata:  return rdata_first;
-      default:        return 32'h0;  // CHAIN_CMD, CHAIN_CLEAR: write-only, read zero
+      RegChainStatus:     return 32'h0;
+      RegChainRdata:      return rdata_first;
+      default:            return 32'h0;  // CHAIN_CMD, CHAIN_CLEAR: write-only, read zero
     endcase
   endfunction
 
@@ -110,16 +139,40 @@ class ori_tb_global_test;
     bit [31:0] m;
     m = strb_mask(strb);
     unique case (offset)
-      RegCtrl:       ctrl_q = ((ctrl_q & ~m) | (data & m)) & CtrlMask;
-      RegChainAddr:  chain_addr_q = ((chain_addr_q & ~m) | (data & m)) & ChainAddrMask;
-      RegChainWdata: chain_wdata_q = (chain_wdata_q & ~m) | (data & m);
-      default:       ;
+      RegCtrl:            ctrl_q = ((ctrl_q & ~m) | (data & m)) & CtrlMask;
+      RegTimeoutLimit:    limit_q = ((limit_q & ~m) | (data & m)) & TimeoutMask;
+      RegTimeoutPrescale: prescale_q = ((prescale_q & ~m) | (data & m)) & TimeoutMask;
+      RegIrqEnable:       irq_en_q = ((irq_en_q & ~m) | (data & m)) & IrqMask;
+      RegIrqTest:         irq_test_q = ((irq_test_q & ~m) | (data & m)) & IrqMask;
+      RegChainAddr:       chain_addr_q = ((chain_addr_q & ~m) | (data & m)) & ChainAddrMask;
+      RegChainWdata:      chain_wdata_q = (chain_wdata_q & ~m) | (data & m);
+      default:            ;
     endcase
   endfunction
 
   task check_ctrl_ports(string when);
     check_bit({when, ": clkgate_en_o"}, ctl.clkgate_en, ctrl_q[CtrlClkgateEn]);
     check_bit({when, ": err_report_en_o"}, ctl.err_report_en, ctrl_q[CtrlErrReportEn]);
+    check_eq({when, ": timeout_limit_o"}, 32'(ctl.timeout_limit), limit_q);
+    check_irq(when);
+  endtask
+
+  // Interrupts (reliability specification, "Summary chain and interrupts"): each output is its
+  // summary bit ANDed with its enable, ORed with its test bit. Called when the summary inputs
+  // and the IRQ registers have been stable for at least three cycles.
+  task check_irq(string when);
+    bit [1:0] want;
+    want = (sum_q & irq_en_q[1:0]) | irq_test_q[1:0];
+    check_bit({when, ": irq_error_o"}, ctl.irq_error, want[0]);
+    check_bit({when, ": irq_timeout_o"}, ctl.irq_timeout, want[1]);
+  endtask
+
+  // Drives the summary inputs {timeout, error} from the next edge on.
+  task set_sum(bit [1:0] v);
+    @(posedge ctl.clk_i);
+    ctl.sum_error   <= v[0];
+    ctl.sum_timeout <= v[1];
+    sum_q = v;
   endtask
 
   task do_read(bit [31:0] addr, output bit [31:0] data, output bit slverr);
@@ -151,9 +204,163 @@ class ori_tb_global_test;
     ctl.rst_n <= 1'b0;
     repeat (4) @(posedge ctl.clk_i);
     ctl.rst_n <= 1'b1;
+    // The cycle after this edge is the first one out of reset.
+    release_cycle = ctl.cycle + 1;
+    tick_log.delete();
     mgr.wait_reset();
     ctrl_q           = CtrlReset;
+    limit_q          = TimeoutLimitReset;
+    prescale_q       = TimeoutPrescaleReset;
+    irq_en_q         = 32'h0;
+    irq_test_q       = 32'h0;
     chain_regs_known = 1'b0;
+  endtask
+
+  // Timebase model: state of the cycle that an edge ends (tick_exp, cnt, pre), compared with
+  // the design's outputs sampled at that edge, then advanced. A completed APB write to
+  // TIMEOUT_LIMIT or TIMEOUT_PRESCALE changes the value from the next cycle on.
+  task tick_model();
+    bit [31:0] cnt;
+    bit [31:0] pre;
+    bit [31:0] lim;
+    bit        tick_exp;
+    bit [31:0] addr;
+    bit [31:0] m;
+    cnt      = 0;
+    pre      = TimeoutPrescaleReset;
+    lim      = TimeoutLimitReset;
+    tick_exp = 1'b0;
+    forever begin
+      @(posedge ctl.clk_i);
+      if (ctl.rst_n !== 1'b1) begin
+        cnt      = 0;
+        pre      = TimeoutPrescaleReset;
+        lim      = TimeoutLimitReset;
+        tick_exp = 1'b0;
+        continue;
+      end
+      num_tick_checks++;
+      if (ctl.timeout_tick !== tick_exp) begin
+        fail($sformatf(
+             "timeout_tick_o %0b in cycle %0d, timebase model %0b (prescaler %0d)",
+             ctl.timeout_tick,
+             ctl.cycle,
+             tick_exp,
+             pre
+             ));
+      end
+      if (32'(ctl.timeout_limit) !== lim || $isunknown(ctl.timeout_limit)) begin
+        fail($sformatf(
+             "timeout_limit_o 0x%04h in cycle %0d, TIMEOUT_LIMIT 0x%04h",
+             ctl.timeout_limit,
+             ctl.cycle,
+             lim
+             ));
+      end
+      if (ctl.timeout_tick === 1'b1) tick_log.push_back(ctl.cycle);
+      // Next cycle
+      if (cnt >= pre) begin
+        cnt      = 0;
+        tick_exp = 1'b1;
+      end else begin
+        cnt      = cnt + 1;
+        tick_exp = 1'b0;
+      end
+      addr = eff_addr(mgr.vif.paddr);
+      if (mgr.vif.psel === 1'b1 && mgr.vif.penable === 1'b1 && mgr.vif.pready === 1'b1 &&
+          mgr.vif.pwrite === 1'b1 && !is_outside(
+              addr
+          )) begin
+        m = strb_mask(mgr.vif.pstrb);
+        if (reg_offset(addr) == RegTimeoutPrescale) begin
+          pre = ((pre & ~m) | (mgr.vif.pwdata & m)) & TimeoutMask;
+        end
+        if (reg_offset(addr) == RegTimeoutLimit) begin
+          lim = ((lim & ~m) | (mgr.vif.pwdata & m)) & TimeoutMask;
+        end
+      end
+    end
+  endtask
+
+  // Waits until tick_log holds count entries, at most max_cycles cycles.
+  task wait_ticks(int unsigned count, int unsigned max_cycles);
+    int unsigned waited;
+    waited = 0;
+    while (tick_log.size() < count && waited < max_cycles) begin
+      @(posedge ctl.clk_i);
+      waited++;
+    end
+    if (tick_log.size() < count) begin
+      fail($sformatf(
+           "%0d timeout ticks within %0d cycles, expected %0d", tick_log.size(), max_cycles, count
+           ));
+    end
+  endtask
+
+  // Intervals between the last num ticks of tick_log against period.
+  function void check_period(string what, int unsigned num, int unsigned period);
+    int unsigned sz;
+    sz = tick_log.size();
+    if (sz < num + 1) return;  // wait_ticks has reported the missing ticks
+    for (int unsigned i = sz - num; i < sz; i++) begin
+      checks++;
+      if (tick_log[i] - tick_log[i-1] != period) begin
+        fail($sformatf(
+             "%s: ticks in cycles %0d and %0d, period %0d expected",
+             what,
+             tick_log[i-1],
+             tick_log[i],
+             period
+             ));
+      end
+    end
+  endfunction
+
+  task step_tick();
+    int unsigned plist[6] = '{0, 1, 2, 5, 17, 100};
+    int unsigned a;
+    int unsigned base;
+    // From reset: the first tick 64 cycles after reset, then every 64 cycles.
+    wait_ticks(4, 400);
+    if (tick_log.size() >= 4) begin
+      checks++;
+      if (tick_log[0] - release_cycle != 64) begin
+        fail($sformatf(
+             "first timeout tick %0d cycles after reset, expected 64", tick_log[0] - release_cycle
+             ));
+      end
+      check_period("reset prescaler", 3, 64);
+      if (report_figures) begin
+        $display("RESULT timeout_tick_period_reset %0d cycles target == 64",
+                 tick_log[3] - tick_log[2]);
+      end
+    end
+    foreach (plist[i]) begin
+      do_write(RegTimeoutPrescale, plist[i], 4'hF);
+      base = tick_log.size();
+      wait_ticks(base + 5, 8 * (plist[i] + 1) + 16);
+      check_period($sformatf("TIMEOUT_PRESCALE %0d", plist[i]), 3, plist[i] + 1);
+    end
+    // A prescaler written below the running count: a tick in the next cycle, then the new
+    // period.
+    do_write(RegTimeoutPrescale, 200, 4'hF);
+    wait_ticks(tick_log.size() + 1, 400);
+    mgr.idle(150);
+    base = tick_log.size();
+    do_write(RegTimeoutPrescale, 10, 4'hF);
+    a = mgr.last_cycle;
+    wait_ticks(base + 3, 100);
+    if (tick_log.size() >= base + 3) begin
+      checks++;
+      if (tick_log[base] != a + 2) begin
+        fail(
+            $sformatf(
+            "prescaler 10 written below the count in cycle %0d: next tick in %0d", a, tick_log[base]
+            ));
+      end
+      check_period("TIMEOUT_PRESCALE 10 after a write below the count", 2, 11);
+    end
+    do_write(RegTimeoutPrescale, TimeoutPrescaleReset, 4'hF);
   endtask
 
   task step_reset_values();
@@ -172,14 +379,15 @@ class ori_tb_global_test;
   task step_ro_wo();
     bit [31:0] data;
     bit slverr;
-    bit [31:0] ro_regs[7] = '{
+    bit [31:0] ro_regs[8] = '{
         RegId,
         RegVersion,
         RegCfgTopo,
         RegCfgWidth,
         RegCfgEp,
         RegChainStatus,
-        RegChainRdata
+        RegChainRdata,
+        RegIrqStatus
     };
     foreach (ro_regs[i]) begin
       do_write(ro_regs[i], $urandom(), 4'hF);
@@ -210,6 +418,24 @@ class ori_tb_global_test;
       do_read(RegCtrl, data, slverr);
       check_eq("CTRL read back", data, ctrl_q);
     end
+    // TIMEOUT_LIMIT and TIMEOUT_PRESCALE: all ones, zero, walking ones, random; the limit
+    // output in the cycle after the access phase (the timebase model checks every cycle).
+    for (int unsigned k = 0; k < 36; k++) begin
+      unique case (k)
+        0:       val = 32'hFFFF_FFFF;
+        1:       val = 32'h0;
+        default: val = (k < 34) ? (32'h1 << (k - 2)) : $urandom();
+      endcase
+      do_write(RegTimeoutLimit, val, 4'hF);
+      @(posedge ctl.clk_i);
+      check_ctrl_ports($sformatf("cycle after TIMEOUT_LIMIT write 0x%08h", val));
+      do_read(RegTimeoutLimit, data, slverr);
+      check_eq($sformatf("TIMEOUT_LIMIT after 0x%08h", val), data, limit_q);
+      // Small prescalers keep the timebase model busy with ticks.
+      do_write(RegTimeoutPrescale, (k < 2) ? val : (val & 32'hFFFF_0007) | 32'(k[0]), 4'hF);
+      do_read(RegTimeoutPrescale, data, slverr);
+      check_eq($sformatf("TIMEOUT_PRESCALE after 0x%08h", val), data, prescale_q);
+    end
     // CHAIN_ADDR, CHAIN_WDATA: all ones, all zeros, walking ones, random
     for (int unsigned k = 0; k < 36; k++) begin
       unique case (k)
@@ -233,7 +459,15 @@ class ori_tb_global_test;
       do_write(RegChainAddr, $urandom(), 4'(s));
       do_read(RegChainAddr, data, slverr);
       check_eq($sformatf("CHAIN_ADDR after a write with pstrb %04b", 4'(s)), data, chain_addr_q);
+      do_write(RegTimeoutLimit, $urandom(), 4'(s));
+      do_read(RegTimeoutLimit, data, slverr);
+      check_eq($sformatf("TIMEOUT_LIMIT after a write with pstrb %04b", 4'(s)), data, limit_q);
+      do_write(RegTimeoutPrescale, $urandom() & 32'hFFFF_00FF, 4'(s));
+      do_read(RegTimeoutPrescale, data, slverr);
+      check_eq($sformatf("TIMEOUT_PRESCALE after a write with pstrb %04b", 4'(s)), data,
+               prescale_q);
     end
+    do_write(RegTimeoutPrescale, TimeoutPrescaleReset, 4'hF);
     do_write(RegCtrl, 32'h0, 4'h0);
     do_read(RegCtrl, data, slverr);
     check_eq("CTRL after a write with pstrb 0000", data, ctrl_q);
@@ -243,6 +477,51 @@ class ori_tb_global_test;
       do_read(RegChainWdata | ((b + 1) % 4), data, slverr);
       check_eq($sformatf("CHAIN_WDATA written at +%0d", b), data, chain_wdata_q);
     end
+  endtask
+
+  // Every combination of the summary inputs, IRQ_ENABLE and IRQ_TEST (reserved bits written
+  // random): IRQ_STATUS reads the inputs, the interrupt outputs follow. Then the latency of an
+  // output behind a summary change is measured and printed (the specification gives none).
+  task step_irq();
+    bit          [31:0] data;
+    bit                 slverr;
+    int unsigned        lat;
+    for (int unsigned v = 0; v < 64; v++) begin
+      set_sum(2'(v >> 4));
+      do_write(RegIrqEnable, {30'($urandom()), 2'(v >> 2)}, 4'hF);
+      do_write(RegIrqTest, {30'($urandom()), 2'(v)}, 4'hF);
+      mgr.idle(4);
+      check_irq($sformatf(
+                "summary %02b, IRQ_ENABLE %02b, IRQ_TEST %02b", 2'(v >> 4), 2'(v >> 2), 2'(v)));
+      do_read(RegIrqStatus, data, slverr);
+      check_eq("IRQ_STATUS", data, 32'(sum_q));
+      do_read(RegIrqEnable, data, slverr);
+      check_eq("IRQ_ENABLE", data, irq_en_q);
+      do_read(RegIrqTest, data, slverr);
+      check_eq("IRQ_TEST", data, irq_test_q);
+    end
+    // Enabled, no test: each output follows its summary bit up and down.
+    do_write(RegIrqTest, 32'h0, 4'hF);
+    do_write(RegIrqEnable, IrqMask, 4'hF);
+    for (int unsigned v = 0; v < 4; v++) begin
+      set_sum(2'(v));
+      lat = 0;
+      @(posedge ctl.clk_i);
+      while ({ctl.irq_timeout, ctl.irq_error} !== sum_q && lat < 8) begin
+        @(posedge ctl.clk_i);
+        lat++;
+      end
+      checks++;
+      if (lat >= 8) fail($sformatf("interrupts do not follow summary %02b", 2'(v)));
+      if (v == 1) begin
+        // lat 0: the output changes in the first cycle the new input is seen
+        $display("%s: irq_error_o changes %0d cycle(s) after its summary input", name, lat);
+      end
+    end
+    set_sum(2'b00);
+    do_write(RegIrqEnable, 32'h0, 4'hF);
+    mgr.idle(4);
+    check_irq("after the interrupt step");
   endtask
 
   task step_errors();
@@ -259,6 +538,7 @@ class ori_tb_global_test;
     for (int unsigned b = BlockAddrW; b < addr_w; b++) begin
       outside.push_back((32'h1 << b) | RegCtrl);
       outside.push_back((32'h1 << b) | RegChainWdata);
+      outside.push_back((32'h1 << b) | RegTimeoutPrescale);
     end
     for (int unsigned k = 0; k < 16; k++) begin
       do addr = eff_addr($urandom()); while (!is_outside(addr));
@@ -279,6 +559,7 @@ class ori_tb_global_test;
     bit        slverr;
     bit        check_value;
     bit [ 3:0] strb;
+    set_sum(2'($urandom()));
     mgr.idle_min = 0;
     mgr.idle_max = 3;
     for (int unsigned n = 0; n < num_random; n++) begin
@@ -313,35 +594,62 @@ class ori_tb_global_test;
     mgr.idle_max = 0;
   endtask
 
-  // The bench's chain returns the request word unanswered: the access ends by the time-out.
+  // The bench's chain returns the request word unanswered after one register: the access
+  // ends at once with done and err, not after the time-out of 64 + 4 * N cycles (at least 96
+  // here). A CHAIN_STATUS read right after the go shows busy only or already done and err;
+  // the access must have ended within four back-to-back reads (eight cycles).
   task step_chain_smoke();
     bit          [31:0] data;
     bit                 slverr;
     int unsigned        polls;
+    int unsigned        go_cycle;
     do_write(RegChainAddr, chain_addr_value(0, 12'h400), 4'hF);
     do_write(RegChainCmd, 32'h1, 4'hF);
+    go_cycle = mgr.last_cycle;
     do_read(RegChainStatus, data, slverr);
-    check_eq("CHAIN_STATUS after go", data & 32'hF, 32'h1);
-    polls = 0;
+    checks++;
+    if (data != 32'h1 && data != 32'h6) begin
+      fail($sformatf("CHAIN_STATUS 0x%08h right after go, expected 0x1 or 0x6", data));
+    end
+    polls = 1;
     while (data[StatusBusy] && polls < 1000) begin
       do_read(RegChainStatus, data, slverr);
       polls++;
     end
-    check_eq("CHAIN_STATUS after the time-out", data, 32'h6);
+    check_eq("CHAIN_STATUS after the unanswered request", data, 32'h6);
+    checks++;
+    if (polls > 4) begin
+      fail($sformatf(
+           "unanswered request: busy for %0d reads (until cycle %0d, go in %0d)",
+           polls,
+           mgr.last_cycle,
+           go_cycle
+           ));
+    end
   endtask
 
   task run();
     bit [31:0] data;
     bit        slverr;
+    fork
+      tick_model();
+    join_none
     reset_dut();
+    step_tick();
     step_reset_values();
     step_ro_wo();
     step_rw();
+    step_irq();
     step_errors();
     step_random();
+    set_sum(2'b00);
     step_chain_smoke();
     // Reset with every storage field away from its reset value
     do_write(RegCtrl, 32'h0, 4'hF);
+    do_write(RegTimeoutLimit, 32'h0000_ABCD, 4'hF);
+    do_write(RegTimeoutPrescale, 32'h0000_0003, 4'hF);
+    do_write(RegIrqEnable, IrqMask, 4'hF);
+    do_write(RegIrqTest, IrqMask, 4'hF);
     do_write(RegChainAddr, 32'hFFFF_FFFF, 4'hF);
     do_write(RegChainWdata, 32'hFFFF_FFFF, 4'hF);
     @(posedge ctl.clk_i);
@@ -349,11 +657,31 @@ class ori_tb_global_test;
     reset_dut();
     do_read(RegCtrl, data, slverr);
     check_eq("CTRL after a second reset", data, CtrlReset);
+    do_read(RegTimeoutLimit, data, slverr);
+    check_eq("TIMEOUT_LIMIT after a second reset", data, TimeoutLimitReset);
+    do_read(RegTimeoutPrescale, data, slverr);
+    check_eq("TIMEOUT_PRESCALE after a second reset", data, TimeoutPrescaleReset);
+    do_read(RegIrqEnable, data, slverr);
+    check_eq("IRQ_ENABLE after a second reset", data, 32'h0);
+    do_read(RegIrqTest, data, slverr);
+    check_eq("IRQ_TEST after a second reset", data, 32'h0);
+    // The timebase restarts: first tick 64 cycles after reset.
+    wait_ticks(2, 200);
+    if (tick_log.size() >= 2) begin
+      checks++;
+      if (tick_log[0] - release_cycle != 64 || tick_log[1] - tick_log[0] != 64) begin
+        fail($sformatf(
+             "ticks %0d and %0d cycles after the second reset, expected 64 and 128",
+             tick_log[0] - release_cycle,
+             tick_log[1] - release_cycle
+             ));
+      end
+    end
     do_read(RegChainStatus, data, slverr);
     check_eq("CHAIN_STATUS after a second reset", data, 32'h0);
     check_ctrl_ports("after a second reset");
-    $display("%s: %0d checks, %0d mismatches, %0d APB transfers", name, checks, errors,
-             mgr.num_reads + mgr.num_writes);
+    $display("%s: %0d checks, %0d mismatches, %0d APB transfers, %0d timebase cycles compared",
+             name, checks, errors, mgr.num_reads + mgr.num_writes, num_tick_checks);
   endtask
 
 endclass

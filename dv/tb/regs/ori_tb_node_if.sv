@@ -4,7 +4,8 @@
 // The model class drives rsp through a virtual interface, which the linter's driver analysis
 // does not follow.
 /* verilator lint_off UNDRIVEN */
-// The linter does not follow uses through virtual interfaces: req is read by node models through a virtual interface.
+// The linter does not follow uses through virtual interfaces: req is read by node models
+// through a virtual interface.
 /* verilator lint_off UNUSEDSIGNAL */
 interface ori_tb_node_if (
     input logic clk_i,

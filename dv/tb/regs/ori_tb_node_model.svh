@@ -2,34 +2,39 @@
 // class of ori_tb_router_node and ori_tb_ni_node. On a req pulse it performs the access at
 // once (access(), written by the subclass from the node's specification) and acknowledges
 // with a one-cycle ack after a latency drawn from [lat_min, lat_max] (1: ack in the cycle
-// after req). Per-address overrides: never_addr (no ack until release()), slow_lat (a fixed
-// latency), watch mode (the ack is given in the cycle that a word forwarded by the previous
-// stop arrives at this stop: watch_vif is the link into the previous stop, watch_node its
-// index). While ack is low, err and rdata carry random values.
+// after req). Per-address overrides: never_addr (no ack until release_ack()), slow_lat (a
+// fixed latency), slow_next (a fixed latency for the next access only), fresh_addr (every
+// read returns a new random value, different from the previous read of that address, so two
+// reads of one register can be told apart on the chain), watch mode (the ack is given in the
+// cycle that a word forwarded by the previous stop arrives at this stop: watch_vif is the link
+// into the previous stop, watch_node its index). While ack is low, err and rdata carry random
+// values.
 // Checks: no req while an access is open, no unknown request fields, req only at a present
 // node (present = 0: the stop must never address it).
 // Every access is logged in log_q with its request and ack cycles.
 class ori_tb_node_model;
 
-  string                  name;
-  virtual ori_tb_node_if  vif;
-  bit                     present;
-  int unsigned            lat_min                                         = 1;
-  int unsigned            lat_max                                         = 1;
-  bit                     never_addr[bit       [ori_pkg::NodeAddrW-1:0]];
-  int unsigned            slow_lat[bit         [ori_pkg::NodeAddrW-1:0]];
-  bit                     watch_addr[bit       [ori_pkg::NodeAddrW-1:0]];
+  string name;
+  virtual ori_tb_node_if vif;
+  bit present;
+  int unsigned lat_min = 1;
+  int unsigned lat_max = 1;
+  bit never_addr[bit [ori_pkg::NodeAddrW-1:0]];
+  int unsigned slow_lat[bit [ori_pkg::NodeAddrW-1:0]];
+  int unsigned slow_next[bit [ori_pkg::NodeAddrW-1:0]];
+  bit [ori_pkg::NodeDataW-1:0] fresh_addr[bit [ori_pkg::NodeAddrW-1:0]];
+  bit watch_addr[bit [ori_pkg::NodeAddrW-1:0]];
   virtual ori_tb_chain_if watch_vif;
-  int unsigned            watch_node;
-  ori_tb_node_access_t    log_q           [$];
-  int unsigned            errors;
-  int unsigned            num_acks;
+  int unsigned watch_node;
+  ori_tb_node_access_t log_q[$];
+  int unsigned errors;
+  int unsigned num_acks;
   // Open access
-  local bit               open;
-  local bit               open_never;
-  local bit               open_watch;
-  local int unsigned      countdown;
-  local bit               release_pending;
+  local bit open;
+  local bit open_never;
+  local bit open_watch;
+  local int unsigned countdown;
+  local bit release_pending;
 
   function new(string name_val, virtual ori_tb_node_if vif_val, bit present_val);
     this.name    = name_val;
@@ -96,9 +101,17 @@ class ori_tb_node_model;
     acc.req_cycle = vif.cycle;
     acc.ack_cycle = 0;
     access (acc.write, acc.addr, acc.wdata, acc.rdata, acc.err);
+    if (!acc.write && !acc.err && fresh_addr.exists(acc.addr)) begin
+      do acc.rdata = $urandom(); while (acc.rdata == fresh_addr[acc.addr]);
+      fresh_addr[acc.addr] = acc.rdata;
+    end
     log_q.push_back(acc);
     lat = $urandom_range(lat_max, lat_min);
     if (slow_lat.exists(acc.addr)) lat = slow_lat[acc.addr];
+    if (slow_next.exists(acc.addr)) begin
+      lat = slow_next[acc.addr];
+      slow_next.delete(acc.addr);
+    end
     open            = 1'b1;
     open_never      = never_addr.exists(acc.addr);
     open_watch      = watch_addr.exists(acc.addr);

@@ -1,17 +1,26 @@
-// ori_tb_regs_ctl_if: reset and CTRL outputs of one ori_cfg as a test class sees them: the
-// class drives rst_n (the bench wires it to the design and the APB interface) and samples
-// the CTRL register ports. cycle counts rising clock edges from time zero.
+// ori_tb_regs_ctl_if: reset and register outputs of one ori_cfg as a test class sees them: the
+// class drives rst_n (the bench wires it to the design and the APB interface) and the
+// summary inputs, and samples the CTRL ports, the timeout limit, the timeout tick and the
+// interrupts. cycle counts rising clock edges from time zero.
 /* verilator lint_off UNDRIVEN */
-// The linter does not follow uses through virtual interfaces: the CTRL outputs are read by test classes through a virtual interface.
+// The linter does not follow uses through virtual interfaces: the register outputs are read
+// by test classes through a virtual interface.
 /* verilator lint_off UNUSEDSIGNAL */
 interface ori_tb_regs_ctl_if (
     input logic clk_i
 );
 
-  logic        rst_n;
-  logic        clkgate_en;
-  logic        err_report_en;
-  int unsigned cycle;
+  logic                                rst_n;
+  logic                                clkgate_en;
+  logic                                err_report_en;
+  logic                                timeout_tick;
+  logic        [ori_pkg::TimeoutW-1:0] timeout_limit;
+  // Summary inputs and interrupt outputs (register and reliability specifications)
+  logic                                sum_error;
+  logic                                sum_timeout;
+  logic                                irq_error;
+  logic                                irq_timeout;
+  int unsigned                         cycle;
 
   initial cycle = 0;
   always @(posedge clk_i) cycle <= cycle + 1;

@@ -21,16 +21,23 @@ package ori_tb_regs_pkg;
   localparam bit [31:0] RegCfgWidth = 32'h00C;
   localparam bit [31:0] RegCfgEp = 32'h010;
   localparam bit [31:0] RegCtrl = 32'h014;
+  localparam bit [31:0] RegTimeoutLimit = 32'h018;
+  localparam bit [31:0] RegTimeoutPrescale = 32'h01C;
   localparam bit [31:0] RegChainAddr = 32'h020;
   localparam bit [31:0] RegChainWdata = 32'h024;
   localparam bit [31:0] RegChainCmd = 32'h028;
   localparam bit [31:0] RegChainStatus = 32'h02C;
   localparam bit [31:0] RegChainRdata = 32'h030;
   localparam bit [31:0] RegChainClear = 32'h034;
+  localparam bit [31:0] RegIrqStatus = 32'h040;
+  localparam bit [31:0] RegIrqEnable = 32'h044;
+  localparam bit [31:0] RegIrqTest = 32'h048;
 
-  localparam int unsigned BlockAddrW = 6;  // the block decodes 64 bytes
-  localparam int unsigned NumMapped = 12;
-  localparam int unsigned NumUnmapped = 4;
+  // The highest register, IRQ_TEST at 0x048, needs 7 address bits; every other address
+  // inside or beyond the block answers PSLVERR alike.
+  localparam int unsigned BlockAddrW = 7;
+  localparam int unsigned NumMapped = 17;
+  localparam int unsigned NumUnmapped = 6;
   localparam bit [31:0] MappedRegs[NumMapped] = '{
       RegId,
       RegVersion,
@@ -38,14 +45,26 @@ package ori_tb_regs_pkg;
       RegCfgWidth,
       RegCfgEp,
       RegCtrl,
+      RegTimeoutLimit,
+      RegTimeoutPrescale,
       RegChainAddr,
       RegChainWdata,
       RegChainCmd,
       RegChainStatus,
       RegChainRdata,
-      RegChainClear
+      RegChainClear,
+      RegIrqStatus,
+      RegIrqEnable,
+      RegIrqTest
   };
-  localparam bit [31:0] UnmappedRegs[NumUnmapped] = '{32'h018, 32'h01C, 32'h038, 32'h03C};
+  localparam bit [31:0] UnmappedRegs[NumUnmapped] = '{
+      32'h038,
+      32'h03C,
+      32'h04C,
+      32'h050,
+      32'h060,
+      32'h07C
+  };
 
   localparam bit [31:0] IdValue = 32'h4F52494E;  // ASCII "ORIN"
   localparam bit [31:0] VersionValue = 32'h0001_0000;  // major 1, minor 0
@@ -53,12 +72,16 @@ package ori_tb_regs_pkg;
   localparam bit [31:0] CtrlReset = 32'h0000_0003;
   localparam int unsigned CtrlClkgateEn = 0;
   localparam int unsigned CtrlErrReportEn = 1;
+  localparam bit [31:0] TimeoutMask = 32'h0000_FFFF;  // TIMEOUT_LIMIT, TIMEOUT_PRESCALE [15:0]
+  localparam bit [31:0] TimeoutLimitReset = 32'd1024;
+  localparam bit [31:0] TimeoutPrescaleReset = 32'd63;  // a tick every 64 cycles
   localparam bit [31:0] ChainAddrMask = 32'h001F_0FFF;  // node [20:16], offset [11:0]
   localparam int unsigned StatusBusy = 0;
   localparam int unsigned StatusDone = 1;
   localparam int unsigned StatusErr = 2;
   localparam int unsigned StatusOverrun = 3;
   localparam bit [31:0] ClearOverrun = 32'h0000_0008;
+  localparam bit [31:0] IrqMask = 32'h0000_0003;  // [0] error, [1] timeout
 
   // Chain node offsets
   localparam bit [11:0] RouterBase = 12'h400;
@@ -112,19 +135,24 @@ package ori_tb_regs_pkg;
 
   function automatic string reg_name(bit [31:0] offset);
     unique case (offset)
-      RegId:          return "ID";
-      RegVersion:     return "VERSION";
-      RegCfgTopo:     return "CFG_TOPO";
-      RegCfgWidth:    return "CFG_WIDTH";
-      RegCfgEp:       return "CFG_EP";
-      RegCtrl:        return "CTRL";
-      RegChainAddr:   return "CHAIN_ADDR";
-      RegChainWdata:  return "CHAIN_WDATA";
-      RegChainCmd:    return "CHAIN_CMD";
-      RegChainStatus: return "CHAIN_STATUS";
-      RegChainRdata:  return "CHAIN_RDATA";
-      RegChainClear:  return "CHAIN_CLEAR";
-      default:        return $sformatf("0x%03h", offset);
+      RegId:              return "ID";
+      RegVersion:         return "VERSION";
+      RegCfgTopo:         return "CFG_TOPO";
+      RegCfgWidth:        return "CFG_WIDTH";
+      RegCfgEp:           return "CFG_EP";
+      RegCtrl:            return "CTRL";
+      RegTimeoutLimit:    return "TIMEOUT_LIMIT";
+      RegTimeoutPrescale: return "TIMEOUT_PRESCALE";
+      RegChainAddr:       return "CHAIN_ADDR";
+      RegChainWdata:      return "CHAIN_WDATA";
+      RegChainCmd:        return "CHAIN_CMD";
+      RegChainStatus:     return "CHAIN_STATUS";
+      RegChainRdata:      return "CHAIN_RDATA";
+      RegChainClear:      return "CHAIN_CLEAR";
+      RegIrqStatus:       return "IRQ_STATUS";
+      RegIrqEnable:       return "IRQ_ENABLE";
+      RegIrqTest:         return "IRQ_TEST";
+      default:            return $sformatf("0x%03h", offset);
     endcase
   endfunction
 

@@ -4,15 +4,17 @@
 // decode"). Steps:
 //   ID, VERSION and the configuration readback through the crossing
 //   every MI region register (16 regions x base, limit, {enable, dest}) at every MI router:
-//     reset value (the configuration's reset address map), write and read back; in one
-//     region per MI a destination beyond the router count answered err and not applied, and
-//     the reset values written back
+//     reset value (the configuration's reset address map), write and read back with an SI
+//     destination; in every region a destination that is not an SI (an MI or a router
+//     without an endpoint) answered err and not applied; in one region per MI a destination
+//     beyond the router count answered err and not applied, and the reset values written
+//     back (answered err where the reset destination is not an SI)
 //   up-down fabrics: every route-table entry of every router: reset value from the C++ model
 //     (ori_model_table_entry) with its parity bit, write and read back, the parity-injection
 //     bit (inverted parity, parity error flag), entry restored; entries beyond the router
 //     count answered err. Dimension-order fabrics: table offsets answered err at every router
 //   NI offsets at SI routers and routers without an endpoint, offsets from 0x800 up, and
-//     node indices with no stop answered err
+//     node indices with no stop (the request returns unanswered) answered err
 // kind[r] (0 none, 1 MI, 2 SI) and the reset map are the bench's, typed from the
 // architecture's configuration table; cfg_idx names the model's configuration.
 class ori_tb_top_test;
@@ -32,7 +34,10 @@ class ori_tb_top_test;
   int unsigned               checks;
   int unsigned               max_wait;
 
+  int unsigned               cnt_non_si;
+
   localparam int unsigned KindMi = 1;  // kind[r]: 0 no endpoint, 1 MI, 2 SI
+  localparam int unsigned KindSi = 2;
 
   function new(string name_val, ori_apb_manager mgr_val, int cfg_idx_val, int unsigned n_val,
                bit updown_val, ori_tb_cfg_expect_t exp_val);
@@ -47,6 +52,7 @@ class ori_tb_top_test;
     errors       = 0;
     checks       = 0;
     max_wait     = 0;
+    cnt_non_si   = 0;
   endfunction
 
   function void check(bit ok, string msg);
@@ -91,12 +97,34 @@ class ori_tb_top_test;
     check(data == CtrlReset, $sformatf("CTRL 0x%08h", data));
   endtask
 
+  function bit is_si_router(int unsigned r);
+    return r < n && kind[r] == KindSi;
+  endfunction
+
+  // A random router index that is not an SI (an MI or a router without an endpoint).
+  function int unsigned rand_non_si();
+    int unsigned r;
+    do r = $urandom_range(n - 1); while (is_si_router(r));
+    return r;
+  endfunction
+
+  function int unsigned rand_si();
+    int unsigned r;
+    do r = $urandom_range(n - 1); while (!is_si_router(r));
+    return r;
+  endfunction
+
+  // Region registers at every MI against a shadow of each region. A write of +8 whose
+  // destination is not an SI answers err and is not applied (AXI network interface
+  // specification, "Address decode"); read-back values use SI destinations.
   task step_mi_regions();
     bit [31:0] rdata;
     bit [31:0] base;
     bit [31:0] limit;
     bit [31:0] ctrl;
+    bit [31:0] sh_ctrl;
     bit [11:0] off;
+    bit        bad;
     for (int unsigned r = 0; r < n; r++) begin
       if (kind[r] != KindMi) continue;
       for (int unsigned i = 0; i < ori_pkg::NumAddrRegions; i++) begin
@@ -106,24 +134,35 @@ class ori_tb_top_test;
         acc(r, off + 8, 1'b0, 0, 1'b0, 1'b1, reset_ctrl[i], rdata);
         base  = $urandom();
         limit = $urandom();
-        ctrl  = {1'($urandom()), 26'h0, 5'($urandom_range(n - 1))};
+        ctrl  = {1'($urandom()), 26'h0, 5'(rand_si())};
         acc(r, off + 0, 1'b1, base, 1'b0, 1'b0, 0, rdata);
         acc(r, off + 4, 1'b1, limit, 1'b0, 1'b0, 0, rdata);
         acc(r, off + 8, 1'b1, ctrl | (32'($urandom()) & 32'h7FFF_FFE0), 1'b0, 1'b0, 0, rdata);
+        sh_ctrl = ctrl;
+        // A destination that is not an SI (an MI or a router without an endpoint), with the
+        // enable bit flipped: err, the region unchanged. The read-back below checks both
+        // writes.
+        acc(r, off + 8, 1'b1, {~ctrl[31], 26'h0, 5'(rand_non_si())}, 1'b1, 1'b0, 0, rdata);
+        cnt_non_si++;
         acc(r, off + 0, 1'b0, 0, 1'b0, 1'b1, base, rdata);
         acc(r, off + 4, 1'b0, 0, 1'b0, 1'b1, limit, rdata);
-        acc(r, off + 8, 1'b0, 0, 1'b0, 1'b1, ctrl, rdata);
-        // One region per MI: a destination beyond the router count, then the reset map back.
+        acc(r, off + 8, 1'b0, 0, 1'b0, 1'b1, sh_ctrl, rdata);
+        // One region per MI: a destination beyond the router count, then the reset map back;
+        // a reset region whose destination is not an SI (disabled at reset) cannot be written
+        // back and keeps the value written above.
         if (i == r % ori_pkg::NumAddrRegions) begin
           if (n < 32) begin
             acc(r, off + 8, 1'b1, {~ctrl[31], 26'h0, 5'($urandom_range(31, n))}, 1'b1, 1'b0, 0,
                 rdata);
-            acc(r, off + 8, 1'b0, 0, 1'b0, 1'b1, ctrl, rdata);
+            acc(r, off + 8, 1'b0, 0, 1'b0, 1'b1, sh_ctrl, rdata);
           end
           acc(r, off + 0, 1'b1, reset_base[i], 1'b0, 1'b0, 0, rdata);
           acc(r, off + 4, 1'b1, reset_limit[i], 1'b0, 1'b0, 0, rdata);
-          acc(r, off + 8, 1'b1, reset_ctrl[i], 1'b0, 1'b0, 0, rdata);
-          acc(r, off + 8, 1'b0, 0, 1'b0, 1'b1, reset_ctrl[i], rdata);
+          bad = !is_si_router(int'(reset_ctrl[i][4:0]));
+          acc(r, off + 8, 1'b1, reset_ctrl[i], bad, 1'b0, 0, rdata);
+          if (!bad) sh_ctrl = reset_ctrl[i];
+          acc(r, off + 8, 1'b0, 0, 1'b0, 1'b1, sh_ctrl, rdata);
+          acc(r, off + 0, 1'b0, 0, 1'b0, 1'b1, reset_base[i], rdata);
         end
       end
     end
@@ -196,6 +235,7 @@ class ori_tb_top_test;
     errors += sw.errors;
     $display("%s: %0d chain accesses, %0d checks, %0d APB transfers, up to %0d wait states", name,
              sw.num_access, checks, mgr.num_reads + mgr.num_writes, max_wait);
+    $display("%s: %0d region writes with a destination that is not an SI", name, cnt_non_si);
   endtask
 
 endclass

@@ -67,7 +67,14 @@ module tb #(
       .chain_o        (chain[0]),
       .chain_i        (chain[N]),
       .clkgate_en_o   (u_ctl.clkgate_en),
-      .err_report_en_o(u_ctl.err_report_en)
+      .err_report_en_o(u_ctl.err_report_en),
+      .timeout_tick_o (u_ctl.timeout_tick),
+      .timeout_limit_o(u_ctl.timeout_limit),
+      // The error summary and interrupts (reliability specification) are not checked here.
+      .sum_error_i    (1'b0),
+      .sum_timeout_i  (1'b0),
+      .irq_error_o    (u_ctl.irq_error),
+      .irq_timeout_o  (u_ctl.irq_timeout)
   );
 
   for (genvar k = 0; k <= N; k++) begin : g_link

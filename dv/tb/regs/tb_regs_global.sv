@@ -1,10 +1,10 @@
 // tb: regs_global bench. Three ori_cfg instances, each behind its own APB manager: the edge
 // fabric (EdgeCfg, 32-bit APB address), the edge fabric with YX routing (EdgeYxCfg) and the
 // sensor hub (HubCfg, 12-bit APB address). Each chain output returns to its input through
-// one register, so a chain access is never answered. The expected configuration readback
-// numbers are typed here from the architecture's configuration table; ori_tb_global_test
-// runs the steps on the three in parallel. Clock period 2 ns; a watchdog ends a hung run with
-// TEST FAILED.
+// one register, so a chain request returns unanswered; the summary inputs are driven by the
+// test. The expected configuration readback numbers are typed here from the architecture's
+// configuration table; ori_tb_global_test runs the steps on the three in parallel. Clock
+// period 2 ns; a watchdog ends a hung run with TEST FAILED.
 `include "ori_apb_typedef.svh"
 
 // The test layout names every bench's top module tb (--top-module tb).
@@ -87,7 +87,13 @@ module tb;
       .chain_o        (chain_out[0]),
       .chain_i        (chain_back[0]),
       .clkgate_en_o   (u_ctl[0].clkgate_en),
-      .err_report_en_o(u_ctl[0].err_report_en)
+      .err_report_en_o(u_ctl[0].err_report_en),
+      .timeout_tick_o (u_ctl[0].timeout_tick),
+      .timeout_limit_o(u_ctl[0].timeout_limit),
+      .sum_error_i    (u_ctl[0].sum_error),
+      .sum_timeout_i  (u_ctl[0].sum_timeout),
+      .irq_error_o    (u_ctl[0].irq_error),
+      .irq_timeout_o  (u_ctl[0].irq_timeout)
   );
 
   ori_cfg #(
@@ -103,7 +109,13 @@ module tb;
       .chain_o        (chain_out[1]),
       .chain_i        (chain_back[1]),
       .clkgate_en_o   (u_ctl[1].clkgate_en),
-      .err_report_en_o(u_ctl[1].err_report_en)
+      .err_report_en_o(u_ctl[1].err_report_en),
+      .timeout_tick_o (u_ctl[1].timeout_tick),
+      .timeout_limit_o(u_ctl[1].timeout_limit),
+      .sum_error_i    (u_ctl[1].sum_error),
+      .sum_timeout_i  (u_ctl[1].sum_timeout),
+      .irq_error_o    (u_ctl[1].irq_error),
+      .irq_timeout_o  (u_ctl[1].irq_timeout)
   );
 
   ori_cfg #(
@@ -119,7 +131,13 @@ module tb;
       .chain_o        (chain_out[2]),
       .chain_i        (chain_back[2]),
       .clkgate_en_o   (u_ctl[2].clkgate_en),
-      .err_report_en_o(u_ctl[2].err_report_en)
+      .err_report_en_o(u_ctl[2].err_report_en),
+      .timeout_tick_o (u_ctl[2].timeout_tick),
+      .timeout_limit_o(u_ctl[2].timeout_limit),
+      .sum_error_i    (u_ctl[2].sum_error),
+      .sum_timeout_i  (u_ctl[2].sum_timeout),
+      .irq_error_o    (u_ctl[2].irq_error),
+      .irq_timeout_o  (u_ctl[2].irq_timeout)
   );
 
   // The chain returns through one register: a request word comes back unanswered.
@@ -133,9 +151,15 @@ module tb;
   end
 
   initial begin
-    u_ctl[0].rst_n = 1'b0;
-    u_ctl[1].rst_n = 1'b0;
-    u_ctl[2].rst_n = 1'b0;
+    u_ctl[0].rst_n       = 1'b0;
+    u_ctl[1].rst_n       = 1'b0;
+    u_ctl[2].rst_n       = 1'b0;
+    u_ctl[0].sum_error   = 1'b0;
+    u_ctl[0].sum_timeout = 1'b0;
+    u_ctl[1].sum_error   = 1'b0;
+    u_ctl[1].sum_timeout = 1'b0;
+    u_ctl[2].sum_error   = 1'b0;
+    u_ctl[2].sum_timeout = 1'b0;
   end
 
   initial begin : main
@@ -185,6 +209,7 @@ module tb;
     test[0] = new("regs_global.edge", mgr[0], u_ctl[0], exp_edge, 32);
     test[1] = new("regs_global.edge_yx", mgr[1], u_ctl[1], exp_edge_yx, 32);
     test[2] = new("regs_global.hub", mgr[2], u_ctl[2], exp_hub, 12);
+    test[0].report_figures = 1'b1;
     fork
       test[0].run();
       test[1].run();

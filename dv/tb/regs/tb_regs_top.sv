@@ -57,6 +57,9 @@ module tb #(
     /* verilator lint_off UNUSEDSIGNAL */
     ori_hub_types_pkg::axi_rsp_t [NumMi-1:0] mi_rsp;
     ori_hub_types_pkg::axi_req_t [NumSi-1:0] si_req;
+    // Interrupt outputs (reliability specification): not checked by this bench.
+    logic                                    irq_error;
+    logic                                    irq_timeout;
     /* verilator lint_on UNUSEDSIGNAL */
     ori_hub_types_pkg::axi_rsp_t [NumSi-1:0] si_rsp;
 
@@ -74,19 +77,21 @@ module tb #(
     );
 
     ori_noc_hub u_dut (
-        .clk_noc_i  (clk_noc),
-        .rst_noc_ni (rst_n),
-        .clk_cfg_i  (clk_cfg),
-        .rst_cfg_ni (rst_n),
-        .apb_req_i  (apb_req),
-        .apb_rsp_o  (apb_rsp),
-        .clk_ep_i   (clk_ep_vec),
-        .rst_ep_ni  (rst_ep_n),
-        .mi_req_i   (mi_req),
-        .mi_rsp_o   (mi_rsp),
-        .si_req_o   (si_req),
-        .si_rsp_i   (si_rsp),
-        .scan_mode_i(1'b0)
+        .clk_noc_i    (clk_noc),
+        .rst_noc_ni   (rst_n),
+        .clk_cfg_i    (clk_cfg),
+        .rst_cfg_ni   (rst_n),
+        .apb_req_i    (apb_req),
+        .apb_rsp_o    (apb_rsp),
+        .clk_ep_i     (clk_ep_vec),
+        .rst_ep_ni    (rst_ep_n),
+        .mi_req_i     (mi_req),
+        .mi_rsp_o     (mi_rsp),
+        .si_req_o     (si_req),
+        .si_rsp_i     (si_rsp),
+        .scan_mode_i  (1'b0),
+        .irq_error_o  (irq_error),
+        .irq_timeout_o(irq_timeout)
     );
   end else begin : g_edge
     ori_edge_types_pkg::apb_req_t             apb_req;
@@ -96,6 +101,9 @@ module tb #(
     /* verilator lint_off UNUSEDSIGNAL */
     ori_edge_types_pkg::axi_rsp_t [NumMi-1:0] mi_rsp;
     ori_edge_types_pkg::axi_req_t [NumSi-1:0] si_req;
+    // Interrupt outputs (reliability specification): not checked by this bench.
+    logic                                     irq_error;
+    logic                                     irq_timeout;
     /* verilator lint_on UNUSEDSIGNAL */
     ori_edge_types_pkg::axi_rsp_t [NumSi-1:0] si_rsp;
 
@@ -115,19 +123,21 @@ module tb #(
     ori_noc_edge #(
         .RouteYx(1'b0)
     ) u_dut (
-        .clk_noc_i  (clk_noc),
-        .rst_noc_ni (rst_n),
-        .clk_cfg_i  (clk_cfg),
-        .rst_cfg_ni (rst_n),
-        .apb_req_i  (apb_req),
-        .apb_rsp_o  (apb_rsp),
-        .clk_ep_i   (clk_ep_vec),
-        .rst_ep_ni  (rst_ep_n),
-        .mi_req_i   (mi_req),
-        .mi_rsp_o   (mi_rsp),
-        .si_req_o   (si_req),
-        .si_rsp_i   (si_rsp),
-        .scan_mode_i(1'b0)
+        .clk_noc_i    (clk_noc),
+        .rst_noc_ni   (rst_n),
+        .clk_cfg_i    (clk_cfg),
+        .rst_cfg_ni   (rst_n),
+        .apb_req_i    (apb_req),
+        .apb_rsp_o    (apb_rsp),
+        .clk_ep_i     (clk_ep_vec),
+        .rst_ep_ni    (rst_ep_n),
+        .mi_req_i     (mi_req),
+        .mi_rsp_o     (mi_rsp),
+        .si_req_o     (si_req),
+        .si_rsp_i     (si_rsp),
+        .scan_mode_i  (1'b0),
+        .irq_error_o  (irq_error),
+        .irq_timeout_o(irq_timeout)
     );
   end
 

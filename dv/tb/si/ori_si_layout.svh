@@ -54,7 +54,8 @@ class ori_si_layout;
     end
   endfunction
 
-  // Request: type, tag, len, size, burst, lock, cache, prot, qos, user, addr.
+  // Request: type, tag, len, size, burst, lock, cache, prot, qos, user, addr, and for an AW
+  // the write sequence number.
   function void req_payload(ori_si_txn t, ref logic [MaxPayW-1:0] pay[$]);
     bit bits[$];
     put(bits, MaxPayW'(t.is_write ? 0 : 1), 1);
@@ -68,10 +69,11 @@ class ori_si_layout;
     put(bits, MaxPayW'(t.qos), 4);
     put(bits, MaxPayW'(t.user), user_w);
     put(bits, MaxPayW'(t.addr), addr_w);
+    if (t.is_write) put(bits, MaxPayW'(t.wseq), ori_pkg::WseqW);
     to_flits(bits, pay);
   endfunction
 
-  // Write data: head {tag, beats_m1, partial, user of beat 0}, strobe flits (beat 0 in the
+  // Write data: head {tag, beats_m1, partial, wseq, user of beat 0}, strobe flits (beat 0 in the
   // low bits) when some strobe bit is zero, then n flits per beat, low part first.
   function void w_payload(ori_si_txn t, ref logic [MaxPayW-1:0] pay[$]);
     bit                 bits [$];
@@ -80,6 +82,7 @@ class ori_si_layout;
     put(bits, MaxPayW'(t.tag), 4);
     put(bits, MaxPayW'(t.len), 4);
     put(bits, MaxPayW'(t.partial), 1);
+    put(bits, MaxPayW'(t.wseq), ori_pkg::WseqW);
     put(bits, MaxPayW'(t.wuser[0]), user_w);
     to_flits(bits, pay);
     if (t.partial) begin

@@ -90,11 +90,11 @@ class ori_si_scoreboard;
     return os.exists(src) ? os[src] : 0;
   endfunction
 
-  // A transaction about to be sent. A write with a poisoned AW head gets no response and
-  // never reaches the AXI port.
+  // A transaction about to be sent. A write with a poisoned AW head, or whose AW packet is
+  // lost, gets no response and never reaches the AXI port.
   function void expect_txn(ori_si_txn t);
     all_txn.push_back(t);
-    if (t.aw_poison) return;
+    if (t.aw_poison || t.aw_lost) return;
     if (!os.exists(t.src)) os[t.src] = 0;
     os[t.src]++;
     if (t.is_write) wr_exp[key(t.src, t.tag)].push_back(t);
@@ -332,7 +332,8 @@ class ori_si_scoreboard;
                ));
         end
       end
-      if (s.w_beats > 0 && (s.wuser[0] & ((8'd1 << cfg.axi_user_w) - 1)) != t.wuser[0]) begin
+      if (!t.w_lost && s.w_beats > 0 &&
+          (s.wuser[0] & ((8'd1 << cfg.axi_user_w) - 1)) != t.wuser[0]) begin
         fail($sformatf(
              "%s: WUSER of beat 0 is %0h, expected %0h", t.sprint(), s.wuser[0], t.wuser[0]));
       end

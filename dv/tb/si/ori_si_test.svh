@@ -12,6 +12,16 @@
 //   reset     reset asserted under traffic, then a checked phase from the fresh state
 //   lite      AXI4-Lite SI: split bursts, worst write response, R beats, exclusive accesses,
 //             checked against a reference memory (ori_si_scoreboard::check_lite)
+//   wseq      write sequence numbers: a lost W packet (the AW issued with WSTRB 0 beats, B
+//             SLVERR, one poison_rsp), a lost AW (its W drained, one discard) with the next
+//             AW before or after that W, a W whose AW never comes (drained after the timeout
+//             limit, not before), then a mix of both losses; events counted per case
+//   wfull     whole-burst W acceptance: the subordinate holds WREADY low while writes (16
+//             beats and 1 to 4 beats) and reads arrive; a W packet whose head was taken is
+//             taken to its tail without a stall, a W head then waits on VC1, every read
+//             completes; WREADY is then raised and everything completes
+// Every write carries its source's write sequence number (one counter per source, as an MI
+// keeps one per destination).
 class ori_si_test;
 
   ori_pkg::cfg_t             cfg;
@@ -40,6 +50,9 @@ class ori_si_test;
   int unsigned               n_poison_w;
   int unsigned               n_trunc_w;
   int unsigned               n_aw_poison;
+  bit                  [3:0] wseq_next[int];
+  int unsigned               max_mid_stall;
+  int unsigned               n_w_heads;
 
   function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite, virtual ori_si_tb_if tb_vif,
                virtual ori_ni_if ni_vif, virtual ori_axi_if axi_vif);
@@ -65,14 +78,16 @@ class ori_si_test;
     for (int unsigned r = 0; r < ori_pkg::num_routers(cfg); r++) begin
       if (ori_pkg::is_mi(cfg.ep[r])) srcs.push_back(r);
     end
-    serial      = 0;
-    stop        = 1'b0;
-    vc2_toggle  = 1'b0;
-    next_wslot  = 0;
-    n_txn       = 0;
-    n_poison_w  = 0;
-    n_trunc_w   = 0;
-    n_aw_poison = 0;
+    serial        = 0;
+    stop          = 1'b0;
+    vc2_toggle    = 1'b0;
+    next_wslot    = 0;
+    n_txn         = 0;
+    n_poison_w    = 0;
+    n_trunc_w     = 0;
+    n_aw_poison   = 0;
+    max_mid_stall = 0;
+    n_w_heads     = 0;
   endfunction
 
   function int unsigned errors();
@@ -195,6 +210,11 @@ class ori_si_test;
     if (stop) return;
     t.serial = serial++;
     n_txn++;
+    if (t.is_write) begin
+      if (!wseq_next.exists(t.src)) wseq_next[t.src] = '0;
+      t.wseq           = wseq_next[t.src];
+      wseq_next[t.src] = wseq_next[t.src] + 4'd1;
+    end
     sb.expect_txn(t);
     if (t.aw_poison) begin
       if (!pois_os.exists(t.src)) pois_os[t.src] = 0;
@@ -203,8 +223,8 @@ class ori_si_test;
     end
     lay.req_payload(t, pay);
     foreach (pay[i]) pois.push_back(t.aw_poison && i == 0);
-    push_pkt(int'(ori_pkg::MsgReq), t.src, pay, pois, -1);
-    if (!t.is_write) return;
+    if (!t.aw_lost) push_pkt(int'(ori_pkg::MsgReq), t.src, pay, pois, -1);
+    if (!t.is_write || t.w_lost) return;
     pay.delete();
     pois.delete();
     lay.w_payload(t, pay);
@@ -311,6 +331,8 @@ class ori_si_test;
     else if (mode == "directed") run_directed();
     else if (mode == "reset") run_reset();
     else if (mode == "lite") run_lite();
+    else if (mode == "wseq") run_wseq();
+    else if (mode == "wfull") run_wfull();
     else sb.fail($sformatf("unknown mode %s", mode));
     $display("SI bench: %0d transactions, %0d with poisoned beats, %0d truncated, %0d poisoned AW",
              n_txn, n_poison_w, n_trunc_w, n_aw_poison);
@@ -451,6 +473,7 @@ class ori_si_test;
       repeat (5) @(posedge nvif.clk_i);
       sb.clear();
       pois_os.delete();
+      wseq_next.delete();
       tvif.rst_ni <= 1'b1;
       @(posedge nvif.clk_i);
       stop = 1'b0;
@@ -637,5 +660,218 @@ class ori_si_test;
       end
     end
   endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Write sequence numbers
+  // ------------------------------------------------------------------------------------------
+  function void expect_events(string what, int unsigned p0, int unsigned x0, int unsigned exp_p,
+                              int unsigned exp_x);
+    if (tvif.n_poison - p0 != exp_p || tvif.n_discard - x0 != exp_x) begin
+      sb.fail($sformatf(
+              "%s: %0d poison_rsp and %0d discard events, expected %0d and %0d",
+              what,
+              tvif.n_poison - p0,
+              tvif.n_discard - x0,
+              exp_p,
+              exp_x
+              ));
+    end
+  endfunction
+
+  task run_wseq();
+    ori_si_txn   a;
+    ori_si_txn   b;
+    int unsigned p0;
+    int unsigned x0;
+    int unsigned src;
+    int unsigned t0;
+    int unsigned waited;
+    int unsigned n_wl;
+    int unsigned n_al;
+    int unsigned period;
+    int unsigned limit;
+    set_backpressure(100);
+    sub.lat_min = 0;
+    sub.lat_max = 4;
+    // W packet lost (d in 1 .. 7 at the next W head of the source).
+    for (int unsigned i = 0; i < 4; i++) begin
+      src      = srcs[i%srcs.size()];
+      p0       = tvif.n_poison;
+      x0       = tvif.n_discard;
+      a        = gen(src, 1'b1, (i << 4) | 1);
+      a.w_lost = 1'b1;
+      send(a);
+      if (i == 3) begin
+        // Two lost in a row.
+        b        = gen(src, 1'b1, (i << 4) | 2);
+        b.w_lost = 1'b1;
+        send(b);
+      end
+      b = gen(src, 1'b1, (i << 4) | 3);
+      send(b);
+      quiesce($sformatf("W packet lost %0d", i));
+      expect_events("W packet lost", p0, x0, (i == 3) ? 2 : 1, 0);
+    end
+    // AW packet lost (d in 8 .. 15): its W is drained; the next AW of the source comes before
+    // (VC2 free) or after (VC2 held) that W reaches the head of VC1.
+    for (int unsigned i = 0; i < 4; i++) begin
+      src       = srcs[i%srcs.size()];
+      p0        = tvif.n_poison;
+      x0        = tvif.n_discard;
+      a         = gen(src, 1'b1, ((i + 8) << 4) | 1);
+      a.aw_lost = 1'b1;
+      if (i % 2 == 1) drv.hold[ori_pkg::MsgReq] = 1'b1;
+      send(a);
+      b = gen(src, 1'b1, ((i + 8) << 4) | 2);
+      send(b);
+      if (i % 2 == 1) begin
+        repeat (100) @(posedge nvif.clk_i);
+        drv.hold[ori_pkg::MsgReq] = 1'b0;
+      end
+      quiesce($sformatf("AW packet lost %0d", i));
+      expect_events("AW packet lost", p0, x0, 0, 1);
+    end
+    // A W packet whose AW never comes: drained once held for the timeout limit.
+    period             = 4;
+    limit              = 10;
+    tvif.prescale      = period - 1;
+    tvif.timeout_limit = ori_pkg::TimeoutW'(limit);
+    for (int unsigned i = 0; i < 2; i++) begin
+      src       = srcs[i%srcs.size()];
+      p0        = tvif.n_poison;
+      x0        = tvif.n_discard;
+      a         = gen(src, 1'b1, ((i + 16) << 4) | 1);
+      a.aw_lost = 1'b1;
+      send(a);
+      t0     = nvif.cycle;
+      waited = 0;
+      while (drv.q[ori_pkg::MsgWdata].size() != 0 && waited < 5000) begin
+        @(posedge nvif.clk_i);
+        waited++;
+      end
+      $display("held W packet drained %0d cycles after it was queued (limit %0d ticks of %0d)",
+               nvif.cycle - t0, limit, period);
+      if (nvif.cycle - t0 < (limit - 1) * period || nvif.cycle - t0 > (limit + 1) * period + 40)
+      begin
+        sb.fail($sformatf(
+                "held W packet drained after %0d cycles, window %0d .. %0d",
+                nvif.cycle - t0,
+                (limit - 1) * period,
+                (limit + 1) * period + 40
+                ));
+      end
+      // The source's next write pairs normally.
+      b = gen(src, 1'b1, ((i + 16) << 4) | 2);
+      send(b);
+      quiesce($sformatf("held W packet %0d", i));
+      expect_events("held W packet", p0, x0, 0, 1);
+    end
+    // A mix of both losses among writes from every source (limit 10 ticks of 8 cycles).
+    tvif.prescale = 7;
+    p0            = tvif.n_poison;
+    x0            = tvif.n_discard;
+    n_wl          = 0;
+    n_al          = 0;
+    for (int unsigned i = 0; i < 240; i++) begin
+      a = gen(srcs[$urandom_range(srcs.size()-1)], 1'b1, ((i % 200) << 4) | (i % 13));
+      if (i < 220 && $urandom_range(99) < 10) begin
+        a.w_lost = 1'b1;
+        n_wl++;
+      end else if (i < 220 && $urandom_range(99) < 10) begin
+        a.aw_lost = 1'b1;
+        n_al++;
+      end
+      send(a);
+    end
+    // A clean write per source closes every lost W packet's AW.
+    foreach (srcs[k]) send(gen(srcs[k], 1'b1, (k << 4) | 14));
+    quiesce("wseq mix");
+    expect_events("wseq mix", p0, x0, n_wl, n_al);
+    $display("wseq mix: %0d W packets and %0d AW packets lost", n_wl, n_al);
+    tvif.prescale      = 63;
+    tvif.timeout_limit = ori_pkg::TimeoutW'(1000);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Whole-burst W acceptance
+  // ------------------------------------------------------------------------------------------
+  // Longest run of cycles in which a W flit after a taken head is presented and not taken.
+  task watch_vc1();
+    bit          in_pkt;
+    int unsigned run;
+    in_pkt = 1'b0;
+    run    = 0;
+    forever begin
+      @(posedge nvif.clk_i);
+      if (!nvif.rst_ni) begin
+        in_pkt = 1'b0;
+        run    = 0;
+        continue;
+      end
+      if (nvif.inj_valid[ori_pkg::MsgWdata] !== 1'b1) continue;
+      if (nvif.inj_ready[ori_pkg::MsgWdata] === 1'b1) begin
+        if (nvif.inj_head[ori_pkg::MsgWdata]) n_w_heads++;
+        in_pkt = !nvif.inj_tail[ori_pkg::MsgWdata];
+        run    = 0;
+      end else if (in_pkt) begin
+        run++;
+        if (run > max_mid_stall) max_mid_stall = run;
+      end
+    end
+  endtask
+
+  task run_wfull();
+    ori_si_txn   t;
+    int unsigned n_rd;
+    int unsigned r_done;
+    set_backpressure(100);
+    sub.lat_min     = 0;
+    sub.lat_max     = 2;
+    sub.w_ready_pct = 0;
+    fork
+      watch_vc1();
+    join_none
+    n_rd = 0;
+    for (int unsigned i = 0; i < 24; i++) begin
+      // 16-beat bursts and short ones, so that several heads fit before the buffer is full.
+      t = gen(
+          srcs[i%srcs.size()],
+          1'b1,
+          (i << 4) | 1,
+          ori_pkg::AxiBurstIncr,
+          max_size(),
+          (i % 3 == 0) ? 15 : int'($urandom_range(
+              3
+          )),
+          0
+      );
+      send(t);
+      if (i % 2 == 1) begin
+        send(gen(srcs[(i+1)%srcs.size()], 1'b0, (i << 4) | 2));
+        n_rd++;
+      end
+    end
+    repeat (3000) @(posedge nvif.clk_i);
+    r_done = 0;
+    foreach (sb.r_rx[kk]) foreach (sb.r_rx[kk][j]) if (sb.r_rx[kk][j].last) r_done++;
+    $display(
+        "WREADY low: %0d W heads taken, %0d W flits wait, stall in a packet %0d, reads %0d/%0d",
+        n_w_heads, drv.q[ori_pkg::MsgWdata].size(), max_mid_stall, r_done, n_rd);
+    if (max_mid_stall > 2) begin
+      sb.fail($sformatf(
+              "a W packet whose head was taken stalled %0d cycles with WREADY low", max_mid_stall));
+    end
+    if (drv.q[ori_pkg::MsgWdata].size() == 0) begin
+      sb.fail("every W packet was taken with WREADY low: the bench did not fill the W buffer");
+    end
+    if (r_done != n_rd) begin
+      sb.fail($sformatf("%0d of %0d reads completed while WREADY was low", r_done, n_rd));
+    end
+    sub.w_ready_pct = 100;
+    quiesce("whole-burst W acceptance");
+    if (max_mid_stall > 2) begin
+      sb.fail($sformatf("a W packet stalled %0d cycles after its head was taken", max_mid_stall));
+    end
+  endtask
 
 endclass

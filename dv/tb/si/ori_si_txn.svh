@@ -1,8 +1,10 @@
 // ori_si_txn: one transaction as a manager interface would send it to the SI under test:
 // source node, direction, tag and address fields, the write beats, and the faults the test
-// applies to its packets (poisoned beats, a truncated W packet, a poisoned AW head).
-// exp_strb() gives the WSTRB the SI must drive for each beat (zero for a poisoned beat and
-// for every beat from the truncation point on).
+// applies to its packets (poisoned beats, a truncated W packet, a poisoned AW head, a W packet
+// or an AW packet lost in the network), with the write sequence number of its source.
+// exp_strb() gives the WSTRB the SI must drive for each beat (zero for a poisoned beat, for
+// every beat from the truncation point on and for every beat of a write whose W packet was
+// lost).
 class ori_si_txn;
 
   int unsigned                src;
@@ -25,11 +27,17 @@ class ori_si_txn;
   bit                         poison_beat                                                      [$];
   int                         trunc_at;  // -1: none; else the beat replaced by a poisoned tail
   bit                         aw_poison;
+  bit                         w_lost;  // the W packet is not sent
+  bit                         aw_lost;  // the AW packet is not sent
+  bit          [         3:0] wseq;
   int unsigned                serial;
 
   function new();
     trunc_at  = -1;
     aw_poison = 1'b0;
+    w_lost    = 1'b0;
+    aw_lost   = 1'b0;
+    wseq      = '0;
     partial   = 1'b0;
   endfunction
 
@@ -38,12 +46,13 @@ class ori_si_txn;
   endfunction
 
   function bit faulty();
-    if (trunc_at >= 0) return 1'b1;
+    if (trunc_at >= 0 || w_lost) return 1'b1;
     foreach (poison_beat[k]) if (poison_beat[k]) return 1'b1;
     return 1'b0;
   endfunction
 
   function bit [MaxStrbW-1:0] exp_strb(int unsigned k);
+    if (w_lost) return '0;
     if (trunc_at >= 0 && k >= trunc_at) return '0;
     if (poison_beat[k]) return '0;
     return wstrb[k];

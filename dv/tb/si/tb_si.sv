@@ -4,8 +4,9 @@
 // injection outputs go to an ori_ni_sink (B and R packets), its AXI4 manager port to a
 // memory-backed subordinate agent through ori_axi_if, watched by ori_axi_checker.
 // Parameters: CfgSel (ori_cfg_pkg::cfg_by_index), NodeId, Lite. Plusarg +si_test=random|
-// directed|reset|lite selects the mode of ori_si_test. Clock period 2 ns; a watchdog ends a
-// hung run with TEST FAILED.
+// directed|reset|lite|wseq|wfull selects the mode of ori_si_test. The timeout timebase comes
+// from ori_si_tb_if (1000 ticks of 64 cycles unless the test sets another). Clock period 2 ns;
+// a watchdog ends a hung run with TEST FAILED.
 // Bench conventions: the top is named tb in every bench, the clock starts from an initial
 // value, the bench reset drives flops with both reset styles, and design outputs that no check
 // reads stay unconnected in effect.
@@ -97,17 +98,19 @@ module tb #(
       .axi_rsp_t(ori_axi_rsp_t),
       .ni_flit_t(ori_ni_flit_t)
   ) u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .axi_req_o  (axi_req),
-      .axi_rsp_i  (axi_rsp),
-      .inj_valid_o(si_inj_valid),
-      .inj_ready_i(si_inj_ready),
-      .inj_flit_o (si_inj_flit),
-      .ej_valid_i (si_ej_valid),
-      .ej_ready_o (si_ej_ready),
-      .ej_flit_i  (si_ej_flit),
-      .evt_o      (tb_if.evt)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .axi_req_o      (axi_req),
+      .axi_rsp_i      (axi_rsp),
+      .inj_valid_o    (si_inj_valid),
+      .inj_ready_i    (si_inj_ready),
+      .inj_flit_o     (si_inj_flit),
+      .ej_valid_i     (si_ej_valid),
+      .ej_ready_o     (si_ej_ready),
+      .ej_flit_i      (si_ej_flit),
+      .timeout_tick_i (tb_if.timeout_tick),
+      .timeout_limit_i(tb_if.timeout_limit),
+      .evt_o          (tb_if.evt)
   );
 
   ori_axi_checker #(
