@@ -74,6 +74,20 @@ Clocks and resets
   rest of the fabric keeps running. ``scan_mode_i`` makes every reset synchronizer pass its pin
   reset.
 
+Integration requirements
+------------------------
+
+* A manager must accept B and R responses without waiting on any other channel (RREADY and
+  BREADY never depend on BVALID, RVALID or a request of its own): both responses share VC0 and
+  one ejection buffer at the MI, so a dependency between them can deadlock that interface, and a
+  manager that holds RREADY or BREADY low holds VC0 traffic toward it in the network.
+* ``TIMEOUT_LIMIT`` (ticks of ``TIMEOUT_PRESCALE + 1`` NoC cycles; reset 1024 ticks of 64
+  cycles) must exceed the slowest subordinate's response time plus the network round trip, and
+  the worst delay of an AW on VC2, since the SI drains a W packet whose AW has not come within
+  the limit.
+* Reset an endpoint only after its traffic has stopped (quiesce is not built yet: known-issues
+  list); an endpoint reset empties both sides of its clock crossing.
+
 Bring-up
 --------
 

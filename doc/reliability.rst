@@ -17,25 +17,29 @@ them), so no unit's combinational event path reaches the log.
 Node registers (status chain, at the stop's NI range ``0x200 - 0x3FF``; the stop routes
 ``0x200 - 0x3FF`` to the log and ``0x000 - 0x1FF`` to the MI):
 
-=======  ===============  ====  =========================================================
-offset   name             type  fields
-=======  ===============  ====  =========================================================
-0x200    ERR_STATUS       RO    ``[0]`` first error captured, ``[1]`` overflow (an error
-                                arrived while one was captured), ``[2]`` a counter
-                                saturated
-0x204    ERR_CLEAR        WO    ``[0]`` write 1: clear the capture and overflow, ``[1]``
-                                write 1: clear every counter of this node
-0x208    ERR_CAP_KIND     RO    ``[2:0]`` ``err_type_e`` of the captured event, ``[6:4]``
-                                port (0..4 router ports, 5 NI), ``[9:8]`` VC
-0x20C    ERR_CAP_INFO     RO    ``[7:0]`` syndrome, ``[20:16]`` SrcID, ``[28:24]`` DestID
-0x210    ERR_CAP_NI       RO    ``[5:0]`` the ``ni_evt_t`` bits of the captured NI event
-                                (when the capture is an NI event, ERR_CAP_KIND reads 7)
-0x220 +  ERR_CNT         RO    counters, 16 bits each, saturating: for port ``p`` (0..5)
- 4*(8p+k)                       and kind ``k``: 0 header corrected, 1 header uncorrectable,
-                                2 payload corrected, 3 payload uncorrectable, 4 route,
-                                5 VC mismatch
-0x400 -                         (router registers, unchanged)
-=======  ===============  ====  =========================================================
+==============  ===============  ====  =================================================
+offset          name             type  fields
+==============  ===============  ====  =================================================
+0x200           ERR_STATUS       RO    ``[0]`` first error captured, ``[1]`` overflow (an
+                                       error arrived while one was captured), ``[2]`` a
+                                       counter saturated, ``[3]`` timeout seen
+0x204           ERR_CLEAR        WO    ``[0]`` write 1: clear the capture, overflow and
+                                       timeout flag, ``[1]`` write 1: clear every counter
+                                       of this node
+0x208           ERR_CAP_KIND     RO    ``[2:0]`` ``err_type_e`` of the captured event,
+                                       ``[6:4]`` port (0..4 router ports, 5 NI), ``[9:8]``
+                                       VC
+0x20C           ERR_CAP_INFO     RO    ``[7:0]`` syndrome, ``[20:16]`` SrcID, ``[28:24]``
+                                       DestID
+0x210           ERR_CAP_NI       RO    ``[5:0]`` the ``ni_evt_t`` bits of the captured NI
+                                       event (ERR_CAP_KIND then reads 7)
+0x220 + 32p     ERR_CNT          RO    counters, 16 bits each, saturating, for port ``p``
++ 4k                                   (0..5) and kind ``k``: 0 header corrected, 1 header
+                                       uncorrectable, 2 payload corrected, 3 payload
+                                       uncorrectable, 4 route, 5 VC mismatch
+0x2E0 + 4k      NI_EVT_CNT       RO    NI event counters (below)
+0x300 - 0x3BF   INJ_*            RW    error injection (below)
+==============  ===============  ====  =================================================
 
 * The first event (of any kind except a corrected one, which is only counted) is captured
   until cleared; an event while captured sets overflow. Corrected events never capture.

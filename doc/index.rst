@@ -1,0 +1,19 @@
+Oriole-NoC documentation
+========================
+
+.. toctree::
+   :maxdepth: 1
+
+   architecture
+   flit_link
+   common_cells
+   router
+   network
+   ni_axi
+   cdc
+   registers
+   reliability
+   integration
+   model
+   testplan
+   known_issues
