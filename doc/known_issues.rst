@@ -72,6 +72,7 @@ Design weaknesses
 - The status-chain tag is one bit: a late response survives if a second access also times
   out before it returns. A stop has no time-out of its own. CHAIN_STATUS.err does not tell a
   node error from a time-out.
+- After an ERR_CLEAR, IRQ_STATUS can stay set for up to N cycles (the summary chain's length).
 - An endpoint reset without quiesce loses what is in that endpoint's clock-crossing FIFOs; a
   NoC reset during an APB transfer repeats that transfer after the reset.
 - The two-port RAM model returns the old word on a read and write of one address in the same

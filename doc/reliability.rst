@@ -14,8 +14,8 @@ ejection events (``hdr_err_o``, ``pl_err_o``, counted as port ``NumPorts``, "NI"
 ``ni_evt_t`` pulses. Events are registered on entry (one cycle later than the unit reports
 them), so no unit's combinational event path reaches the log.
 
-Node registers (status chain, at the stop's NI range ``0x200 - 0x3FF``; the stop routes
-``0x200 - 0x3FF`` to the log and ``0x000 - 0x1FF`` to the MI):
+Node registers (status chain: the stop sends offsets ``0x000 - 0x3FF`` to the log node, which
+keeps ``0x200 - 0x3FF`` and passes ``0x000 - 0x1FF`` on to the MI):
 
 ==============  ===============  ====  =================================================
 offset          name             type  fields

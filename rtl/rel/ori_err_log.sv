@@ -75,8 +75,8 @@ module ori_err_log #(
   ori_pkg::err_evt_t  [NumLogPorts-1:0] pl_evt_in;
   ori_pkg::err_evt_t  [NumLogPorts-1:0] hdr_evt_q;
   ori_pkg::err_evt_t  [NumLogPorts-1:0] pl_evt_q;
-  ori_pkg::err_type_e [NumLogPorts-1:0] hdr_kind_q;
-  ori_pkg::err_type_e [NumLogPorts-1:0] pl_kind_q;
+  ori_pkg::err_type_e [NumLogPorts-1:0] hdr_kind;
+  ori_pkg::err_type_e [NumLogPorts-1:0] pl_kind;
   ori_pkg::ni_evt_t                     ni_evt_q;
 
   assign hdr_evt_in = {ni_hdr_err_i, rtr_hdr_err_i};
@@ -84,18 +84,18 @@ module ori_err_log #(
 
   for (genvar p = 0; p < NumLogPorts; p++) begin : g_evt_in
     if (LogPortEn[p]) begin : g_present
-      ori_pkg::err_type_e hdr_kind_reg;
-      ori_pkg::err_type_e pl_kind_reg;
+      ori_pkg::err_type_e hdr_kind_q;
+      ori_pkg::err_type_e pl_kind_q;
       ori_pkg::err_evt_t  hdr_data_q;
       ori_pkg::err_evt_t  pl_data_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin : kind_reg
         if (!rst_ni) begin
-          hdr_kind_reg <= ori_pkg::ErrNone;
-          pl_kind_reg  <= ori_pkg::ErrNone;
+          hdr_kind_q <= ori_pkg::ErrNone;
+          pl_kind_q  <= ori_pkg::ErrNone;
         end else begin
-          hdr_kind_reg <= hdr_evt_in[p].kind;
-          pl_kind_reg  <= pl_evt_in[p].kind;
+          hdr_kind_q <= hdr_evt_in[p].kind;
+          pl_kind_q  <= pl_evt_in[p].kind;
         end
       end
 
@@ -110,9 +110,9 @@ module ori_err_log #(
       // The kind comes from the reset register; the data copy's kind is not used.
       always_comb begin : evt_out
         hdr_evt_q[p]      = hdr_data_q;
-        hdr_evt_q[p].kind = hdr_kind_reg;
+        hdr_evt_q[p].kind = hdr_kind_q;
         pl_evt_q[p]       = pl_data_q;
-        pl_evt_q[p].kind  = pl_kind_reg;
+        pl_evt_q[p].kind  = pl_kind_q;
       end
     end else begin : g_absent
       assign hdr_evt_q[p] = '0;
@@ -121,8 +121,8 @@ module ori_err_log #(
       logic unused_evt;
       assign unused_evt = ^{hdr_evt_in[p], pl_evt_in[p]};
     end
-    assign hdr_kind_q[p] = hdr_evt_q[p].kind;
-    assign pl_kind_q[p]  = pl_evt_q[p].kind;
+    assign hdr_kind[p] = hdr_evt_q[p].kind;
+    assign pl_kind[p]  = pl_evt_q[p].kind;
   end
 
   if (HasNi) begin : g_ni_evt
@@ -220,8 +220,8 @@ module ori_err_log #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clr_i     (clr_cnt),
-      .hdr_kind_i(hdr_kind_q),
-      .pl_kind_i (pl_kind_q),
+      .hdr_kind_i(hdr_kind),
+      .pl_kind_i (pl_kind),
       .ni_evt_i  (ni_evt_q),
       .cnt_o     (cnt),
       .ni_cnt_o  (ni_cnt),

@@ -1,7 +1,8 @@
 // ori_err_log_cnt: the event counters of one error log node (reliability document, "Error log
 // node"). Per present log port and kind k one 16-bit counter of err_type_e value k + 1, fed by
 // the port's header-side and payload-side events of the cycle (both count, whatever side a
-// kind arrives on: one counter may gain 2 in a cycle); per ni_evt_t bit one counter of the NI's pulses (present with HasNi).
+// kind arrives on: one counter may gain 2 in a cycle); per ni_evt_t bit one counter of the
+// NI's pulses (present with NiEvtEn).
 // Every counter counts all its events of a cycle in that cycle and saturates at 0xFFFF.
 // clr_i zeroes every counter; the events of the clear cycle count from zero, so none is lost.
 // Counters of absent ports are not built and read zero.
