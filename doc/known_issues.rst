@@ -43,6 +43,28 @@ Design weaknesses
 - A good head flit arriving while a VC is receiving a packet can only come from an error of
   three or more bits; it is not handled, and the truncated packet's output VC stays held.
   SECDED, like any SECDED code, may miscorrect errors of three or more bits.
+- Loss of a response (a B or R packet discarded in the network for an uncorrectable header,
+  or a poisoned response head discarded at the MI) while two or more transactions of the same
+  tag are outstanding: responses are matched to the oldest transaction of their tag, so the
+  next response completes the transaction whose response was lost, and every later one shifts
+  by one until the newest times out. Responses carry no per-transaction sequence number yet
+  (the write sequence number protects the AW-W pairing only). Found by a design review, not by
+  a test.
+- A split R burst that loses one of its packets gets RLAST from the next packet's ``last``
+  bit, not from the beat count against AxLEN (an early RLAST, against AXI4), and losing the
+  final packet merges the next read's beats into the burst.
+- Late responses are matched by tag alone (the responding node is not checked), and all drop
+  marks of a tag retire together; after a retirement a late response can complete whatever
+  transaction holds the tag then.
+- An MI timeout frees the slot of a write whose AW may still be stored at the SI, so the SI's
+  pending-write store, sized to the MI limit, can overflow after a timeout (asserted, not
+  refused); a subordinate slower than ``TIMEOUT_LIMIT`` can do the same.
+- A write's timer runs from its AW issue, so a write whose W data were slow can time out just
+  after its W tail leaves and have its real B dropped.
+- With ``TIMEOUT_LIMIT = 0`` (timeout off) drop marks never retire and a W held at the SI for
+  a lost AW is never drained: that SI's VC1 then blocks.
+- One subordinate that stops answering holds the VC2 (complete AR at the front) or VC1 (W
+  head) front of its SI, and the backpressure reaches shared links toward other destinations.
 - After a timeout the freed tag keeps a drop mark; the next transaction of that ID usually
   takes the same tag, and if its response comes before the late one it is dropped in its
   place and that transaction times out in turn. Every case ends in a reported SLVERR, but

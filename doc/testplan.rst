@@ -9,6 +9,91 @@ Each section lists its tests, the requirement or specification item each checks,
 does not check. What is not tested yet is listed at the end and in the known-issues list.
 
 
+Requirements and their tests
+----------------------------
+
+Each requirement of the customer's requirements (core items, targets, proof corner cases) and
+the tests that check it; the sections below give what each test checks and what it does not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requirement
+     - tests
+     - not tested yet
+   * - 1 flit and link layer, SECDED, credit flow control
+     - ``secded_vectors``, ``credit_counter_random``, ``formal_sva_credit_counter``, every
+       ``router_*`` and ``network_*`` test (credit probes)
+     - errors on valid and credit wires (not covered by the design)
+   * - 2 router input unit, VC state, head locks, tail releases
+     - ``router_random_*``, ``router_errors_*``
+     - a good head inside a packet (three-bit errors)
+   * - 3 route computation: XY, YX, table-driven up-down with parity
+     - ``router_random_edge_*``, ``router_random_edgeyx_r6``, ``router_random_hub_*``,
+       ``router_errors_hub_r5``, ``network_traffic_*``, ``top_hub`` (driver-loaded tables)
+     - non-default tables under random traffic
+   * - 4, 5 VC and switch allocators
+     - ``router_random_*``, ``rr_arb_random``, ``formal_sva_rr_arb*``, ``make formal``
+     - arbiter fairness at router level
+   * - 6 crossbar, output unit, zero-bubble credits
+     - ``router_random_*`` (1 flit per cycle per VC), ``credit_counter_random``
+     -
+   * - 7 packer and unpacker
+     - ``mi_*``, ``si_*``, ``e2e_*``, ``mi_stream_edge`` (1 flit per cycle)
+     - data wider than one flit per beat
+   * - 8 manager interface
+     - ``mi_*``, ``mi_net_*``, ``mi_region_edge``, ``mi_timeout_*``, ``e2e_*``,
+       ``top_ordering_edge``
+     - a poisoned R head through the network
+   * - 9 subordinate interface
+     - ``si_*``, ``si_wseq_*``, ``si_wfull_edge``, ``e2e_*``
+     - a subordinate that never answers (slot stays taken)
+   * - 10 clock-domain crossing
+     - ``cdc_*``, ``formal_sva_cdc_fifo*``, ``make formal``, ``top_*`` (real clocks)
+     - metastability
+   * - 11 AXI4-Lite variants
+     - ``mi_lite_*``, ``si_lite_edge``, ``e2e_lite_edge``, ``e2e_random_hub``, ``top_hub``
+     - SI-Lite exclusive writes against an erroring subordinate
+   * - 12 reliability: correction, poison, discard, timeout, first-error capture
+     - ``router_errors_*``, ``ni_eject_errors_*``, ``ni_link_rx_*``, ``mi_timeout_*``,
+       ``e2e_timeout_edge``, ``rel_*``
+     - interrupt service by the driver (not built)
+   * - 13 register block, status chain, interrupts, error injection
+     - ``regs_*``, ``rel_log_*``, ``rel_inject_*``
+     -
+   * - 14 performance counters, quiesce, clock gates, scan
+     - ``cdc_rst_sync`` (scan mode of the reset synchronizer)
+     - the rest is not built (known-issues list)
+   * - zero-load latency, load latency, saturation throughput
+     - ``network_perf_edge``
+     -
+   * - streaming utilization >= 90 %
+     - ``top_perf_edge``
+     -
+   * - reference placement (managers 0 and 1, subordinates 15 and 8)
+     - ``top_ref_placement``
+     -
+   * - corner: uncorrectable header while the previous packet is still leaving
+     - ``router_errors_*``, ``ni_eject_errors_*``
+     -
+   * - corner: a timeout in the cycle its late response arrives
+     - ``mi_timeout_edge``, ``mi_timeout_hub``
+     -
+   * - corner: W overtaking AW across VCs
+     - ``si_random_*`` (``si_w_ahead_of_aw``), ``e2e_*`` (``e2e_w_ahead_of_aw``),
+       ``top_ordering_edge``
+     -
+   * - corner: saturating all-to-all traffic on the hybrid under a watchdog
+     - ``network_saturate_hub``
+     -
+   * - corner: quiesce of an endpoint with bursts in flight
+     -
+     - quiesce is not built
+   * - reset under traffic, random initial state
+     - ``router_random_*``, ``ni_inject_*``, ``mi_reset_edge``, ``mi_net_reset_edge``,
+       ``si_reset_edge``, ``cdc_*``, ``top_reset_edge``; every test starts from a random state
+     - an endpoint reset with its own transactions in flight
+
 Router
 ------
 

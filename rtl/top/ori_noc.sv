@@ -3,15 +3,16 @@
 // NoC clock, ori_ni_mi or ori_ni_si (Lite from Cfg.ep) and ori_ni_flit_port on the router's
 // Local port. ori_network holds the routers and links. The APB4 port crosses into the NoC
 // clock through ori_apb_cdc to ori_cfg (global registers, status-chain master); the chain runs
-// from ori_cfg through one ori_chain_stop per router, 0 to N-1, and back. Each stop reaches
-// its router's node registers and, at a router with an MI, the MI's address regions.
+// from ori_cfg through one ori_chain_stop and one ori_err_log per router, 0 to N-1, and back;
+// the log node counts and captures the router's and NI's error events, drives their error
+// injection and passes the MI's address regions on. The summary chain ends at ori_cfg.
 // Resets: rst_noc_ni and rst_cfg_ni are synchronized here (ori_rst_sync); the endpoint resets
 // and rst_noc_ni are synchronized into both domains of each ori_axi_cdc inside it.
 // scan_mode_i makes every reset synchronizer pass its pin reset.
 // Latency and handshakes: none of its own; AXI4 valid/ready at the endpoint ports, APB4 at
 // the configuration port, credit flow control inside (units' documents).
-// Outputs that no unit consumes yet (error events, NI events, CTRL fields) are collected in
-// one section below, named rel_*, for the reliability unit.
+// The timeout timebase is registered once per endpoint before it fans out into the NI. CTRL
+// fields that no unit consumes yet are named rel_*.
 `include "ori_assert.svh"
 `include "ori_axi_typedef.svh"
 
@@ -339,6 +340,22 @@ module ori_noc #(
   for (genvar e = 0; e < NumEp; e++) begin : g_ep
     localparam int unsigned Router = ori_pkg::ep_router(Cfg, e);
     localparam ori_pkg::ep_e Kind = Cfg.ep[Router];
+
+    // Timeout timebase, registered here so that the one-cycle tick and the quasi-static limit
+    // reach each NI from a local flop instead of one flop fanning out across the die; every NI
+    // sees the tick one cycle later, which moves no timeout by more than a cycle.
+    logic                         ep_tick_q;
+    logic [ori_pkg::TimeoutW-1:0] ep_limit_q;
+
+    always_ff @(posedge clk_noc_i or negedge rst_noc_n) begin : timebase_reg
+      if (!rst_noc_n) begin
+        ep_tick_q  <= 1'b0;
+        ep_limit_q <= '0;
+      end else begin
+        ep_tick_q  <= timeout_tick;
+        ep_limit_q <= timeout_limit;
+      end
+    end
     localparam bit Lite = (Kind == ori_pkg::EpMiAxiLite) || (Kind == ori_pkg::EpSiAxiLite);
 
     // AXI4 in the NoC clock, between the clock crossing and the network interface
@@ -397,8 +414,8 @@ module ori_noc #(
           .ej_flit_i      (ej_flit),
           .node_req_i     (mi_node_req[Mi]),
           .node_rsp_o     (mi_node_rsp[Mi]),
-          .timeout_tick_i (timeout_tick),
-          .timeout_limit_i(timeout_limit),
+          .timeout_tick_i (ep_tick_q),
+          .timeout_limit_i(ep_limit_q),
           .evt_o          (ni_evt[e])
       );
     end else begin : g_si
@@ -446,8 +463,8 @@ module ori_noc #(
           .ej_valid_i     (ej_valid),
           .ej_ready_o     (ej_ready),
           .ej_flit_i      (ej_flit),
-          .timeout_tick_i (timeout_tick),
-          .timeout_limit_i(timeout_limit),
+          .timeout_tick_i (ep_tick_q),
+          .timeout_limit_i(ep_limit_q),
           .evt_o          (ni_evt[e])
       );
     end
