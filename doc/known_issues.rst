@@ -118,6 +118,6 @@ Verification gaps
   network; SI-Lite exclusive writes against an erroring subordinate.
 - The cells' own concurrent assertions are not part of the formal proofs (Yosys reads them
   with ``SYNTHESIS`` defined); the harnesses restate the properties.
-- CI time: the edge-fabric top-level and network builds take several minutes each, so
-  ``make test`` runs well beyond the ten-minute aim on two cores (README gives the measured
-  time).
+- CI time: ``.ci/run`` took 20 minutes on 8 cores (about 90 CPU-minutes); the edge-fabric
+  top-level and network builds take several minutes each, so two cores need well over the
+  ten-minute aim (within the two-hour limit by that count).

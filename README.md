@@ -140,7 +140,10 @@ make lint test elab formal
 - `make tables`, `make regs`: regenerate the up-down table package and the register block.
 
 `.ci/run` installs the Python packages (NumPy, PeakRDL) and runs the same command; the HDL
-tools (Verilator, slang, Verible, Yosys, SymbiYosys) come with the machine.
+tools (Verilator, slang, Verible, Yosys, SymbiYosys) come with the machine. In a fresh clone
+with an empty HOME it passed in 20 minutes on an 8-core machine (87 tests, about 90
+CPU-minutes, most of them in the edge-fabric top-level builds), so a 2-core machine takes
+well over the ten minutes aimed at (known-issues list).
 
 ## Repository
 
