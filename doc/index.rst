@@ -10,6 +10,7 @@ Oriole-NoC documentation
    router
    network
    ni_axi
+   ni_si
    cdc
    registers
    reliability

@@ -34,8 +34,10 @@ module ori_ni_mi_events (
   localparam int unsigned EvtProto = 3;
   localparam int unsigned EvtLateDrop = 4;
   localparam int unsigned EvtTimeout = 5;
+  localparam int unsigned EvtLostRsp = 6;
+  localparam int unsigned EvtSubTimeout = 7;
 
-  `ORI_ASSERT_INIT(EvtLayout, NumEvt == EvtTimeout + 1)
+  `ORI_ASSERT_INIT(EvtLayout, NumEvt == EvtSubTimeout + 1)
 
   logic             [NumEvt-1:0][ SrcW-1:0] src;
   logic             [NumEvt-1:0][PendW-1:0] pend_q;
@@ -44,12 +46,14 @@ module ori_ni_mi_events (
   ori_pkg::ni_evt_t                         evt;
 
   always_comb begin : event_sources
-    src[EvtTimeout]  = SrcW'(timeout_i);
-    src[EvtLateDrop] = SrcW'(late_drop_i);
-    src[EvtProto]    = SrcW'(issue_proto_i) + SrcW'(w_proto_i);
-    src[EvtDecerr]   = SrcW'(issue_decerr_i);
-    src[EvtPoison]   = SrcW'(poison_i);
-    src[EvtDiscard]  = SrcW'(rsp_discard_i) + SrcW'(stray_head_i[0]) + SrcW'(stray_head_i[1]);
+    src[EvtSubTimeout] = '0;  // an SI event
+    src[EvtLostRsp]    = '0;
+    src[EvtTimeout]    = SrcW'(timeout_i);
+    src[EvtLateDrop]   = SrcW'(late_drop_i);
+    src[EvtProto]      = SrcW'(issue_proto_i) + SrcW'(w_proto_i);
+    src[EvtDecerr]     = SrcW'(issue_decerr_i);
+    src[EvtPoison]     = SrcW'(poison_i);
+    src[EvtDiscard]    = SrcW'(rsp_discard_i) + SrcW'(stray_head_i[0]) + SrcW'(stray_head_i[1]);
   end
 
   // One pulse per cycle per kind; the rest is added to the count, saturating at PendMax.

@@ -52,6 +52,7 @@ package ori_cfg_pkg;
       mi_outstanding: 16,
       si_outstanding: 16,
       cdc_depth: 8,
+      mi_rbuf_beats: 64,
       ep: edge_ep(),
       addr_map: edge_addr_map()
   };
@@ -74,6 +75,7 @@ package ori_cfg_pkg;
       mi_outstanding: 16,
       si_outstanding: 16,
       cdc_depth: 8,
+      mi_rbuf_beats: 64,
       ep: edge_ep(),
       addr_map: edge_addr_map()
   };
@@ -118,6 +120,7 @@ package ori_cfg_pkg;
       mi_outstanding: 16,
       si_outstanding: 16,
       cdc_depth: 8,
+      mi_rbuf_beats: 64,
       ep: hub_ep(),
       addr_map: hub_addr_map()
   };

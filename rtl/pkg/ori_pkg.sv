@@ -98,6 +98,7 @@ package ori_pkg;
     int unsigned                       mi_outstanding;
     int unsigned                       si_outstanding;
     int unsigned                       cdc_depth;       // CDC FIFO entries, power of two
+    int unsigned                       mi_rbuf_beats;   // MI R buffer, beats (reserved per AR)
     ep_e [MaxRouters-1:0]              ep;              // endpoint kind per router
     addr_region_t [NumAddrRegions-1:0] addr_map;        // reset-default MI regions
   } cfg_t;
@@ -435,6 +436,7 @@ package ori_pkg;
     ok &= (cfg.topo == TopoMesh) || (cfg.ring_size >= 3);
     ok &= (cfg.cdc_depth >= 8) && ((cfg.cdc_depth & (cfg.cdc_depth - 1)) == 0);
     ok &= (cfg.mi_outstanding >= 1) && (cfg.mi_outstanding <= 16);
+    ok &= (cfg.mi_rbuf_beats >= MaxBurstBeats);
     ok &= (cfg.si_outstanding >= 1) && (cfg.si_outstanding <= 16);
     return ok;
   endfunction
@@ -456,6 +458,11 @@ package ori_pkg;
   localparam int unsigned AxiQosW = 4;
   localparam int unsigned WseqW = 4;  // write sequence number per (MI, destination)
   localparam int unsigned TimeoutW = 16;  // timeout limit and prescaler fields
+  // Every request carries its MI outstanding-table slot and the slot's epoch, and every
+  // response returns both (AXI network interface specification, "Packet layouts").
+  localparam int unsigned SlotW = 4;
+  localparam int unsigned EpochW = 4;
+  localparam int unsigned LatW = 16;  // MI completion latency field, NoC cycles, saturating
 
   typedef enum logic [1:0] {
     AxiRespOkay   = 2'b00,
@@ -471,13 +478,59 @@ package ori_pkg;
   } axi_burst_e;
 
   typedef struct packed {
-    logic timeout;     // MI: a transaction timed out and was answered SLVERR
-    logic late_drop;   // MI: a late response of a timed-out transaction dropped
-    logic proto_err;   // illegal burst or WLAST mismatch, answered SLVERR
-    logic decerr;      // address decode miss, answered DECERR
-    logic poison_rsp;  // a poisoned or truncated packet completed with SLVERR
-    logic discard;     // an unattributable packet (poisoned head) discarded
+    logic sub_timeout;  // SI: the subordinate did not answer in time; answered SLVERR, fenced
+    logic lost_rsp;     // MI: a response proved lost by a younger one of its tag; SLVERR
+    logic timeout;      // MI: a transaction timed out and was answered SLVERR
+    logic late_drop;    // MI: a late response of a timed-out transaction dropped
+    logic proto_err;    // illegal burst or WLAST mismatch, answered SLVERR
+    logic decerr;       // address decode miss, answered DECERR
+    logic poison_rsp;   // a poisoned or truncated packet completed with SLVERR
+    logic discard;      // an unattributable packet (poisoned head) discarded
   } ni_evt_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Performance counters, quiesce and fence (bring-up hooks). Event pulses go from the units
+  // to the counter node of their router position, which registers them on entry.
+  // ------------------------------------------------------------------------------------------
+  // Per router output port, one cycle each: busy (the port carries a flit or one of its output
+  // VCs is held by a packet in progress), flit (a flit leaves on the port), stall (a flit
+  // routed to the port waits at switch allocation with no credit for its output VC).
+  typedef struct packed {
+    logic busy;
+    logic flit;
+    logic stall;
+  } port_perf_t;
+
+  // Per NI flit port: a flit injected into the network or handed to the NI, per class.
+  typedef struct packed {
+    logic [NumClasses-1:0] inj;
+    logic [NumClasses-1:0] ej;
+  } ni_perf_t;
+
+  // Per MI: a read (last R handshake) or a write (B handshake) completed this cycle, with its
+  // latency in NoC cycles from the AR or AW handshake at the MI, saturating at all ones.
+  typedef struct packed {
+    logic            rd_done;
+    logic [LatW-1:0] rd_lat;
+    logic            wr_done;
+    logic [LatW-1:0] wr_lat;
+  } mi_perf_t;
+
+  // Counter control from the register block, registered to every counter node with equal
+  // delay, so that freeze and clear take effect in the same cycle across the fabric.
+  typedef struct packed {
+    logic enable;  // count
+    logic freeze;  // hold every counter (a consistent snapshot), overrides enable
+    logic clear;   // one-cycle pulse: zero every counter
+  } cnt_ctrl_t;
+
+  // Quiesce and fence state of a network interface, for its node registers.
+  typedef struct packed {
+    logic quiesce_req;  // quiesce requested (pin or register)
+    logic quiesce_ack;  // drained and fenced: the endpoint may be reset
+    logic fenced;       // SI: fenced after a subordinate timeout, until software clears it
+    logic fenced_rsp;   // one-cycle pulse: a request answered SLVERR while fenced or quiesced
+  } ni_stat_t;
 
   // ==========================================================================================
   // Helper functions shared by the units (one definition, so that their users cannot drift

@@ -179,7 +179,9 @@ module ori_err_log #(
     hit_cnt = acc_log && (acc_block >= ori_rel_pkg::BlockCnt0) &&
         (acc_block < ori_rel_pkg::BlockCnt0 + BlockW'(NumLogPorts)) &&
         (acc_word < WordW'(NumKinds));
-    hit_ni_cnt = acc_log && (acc_block == ori_rel_pkg::BlockNiCnt) && (acc_word < WordW'(NumNiEvt));
+    // Every word of the block is an NI event counter when there are 1 << WordW of them.
+    hit_ni_cnt = acc_log && (acc_block == ori_rel_pkg::BlockNiCnt) &&
+        ((NumNiEvt == (1 << WordW)) || ((WordW + 1)'(acc_word) < (WordW + 1)'(NumNiEvt)));
     hit_inj = acc_log && (acc_block >= ori_rel_pkg::BlockInj0) &&
         (acc_block < ori_rel_pkg::BlockInj0 + BlockW'(NumLogPorts)) &&
         (acc_word < ori_rel_pkg::WordInjPl0 + WordW'(ori_rel_pkg::NumInjPlWords));

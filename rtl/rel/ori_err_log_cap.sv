@@ -37,8 +37,10 @@ module ori_err_log_cap #(
   localparam int unsigned OnehotFnW = ori_pkg::OnehotFnW;
   localparam int unsigned KindW = $bits(ori_pkg::err_type_e);
   localparam int unsigned LogPortW = ori_rel_pkg::LogPortW;
-  // NI event bits that capture: discard, poison_rsp, late_drop, timeout.
+  // NI event bits that capture: every one except decerr and proto_err.
   localparam ori_pkg::ni_evt_t NiCapMask = '{
+      sub_timeout: 1'b1,
+      lost_rsp: 1'b1,
       timeout: 1'b1,
       late_drop: 1'b1,
       proto_err: 1'b0,
