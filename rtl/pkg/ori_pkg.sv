@@ -436,7 +436,7 @@ package ori_pkg;
     ok &= (cfg.topo == TopoMesh) || (cfg.ring_size >= 3);
     ok &= (cfg.cdc_depth >= 8) && ((cfg.cdc_depth & (cfg.cdc_depth - 1)) == 0);
     ok &= (cfg.mi_outstanding >= 1) && (cfg.mi_outstanding <= 16);
-    ok &= (cfg.mi_rbuf_beats >= MaxBurstBeats);
+    ok &= (cfg.mi_rbuf_beats >= 16);  // one whole burst (MaxBurstBeats, below)
     ok &= (cfg.si_outstanding >= 1) && (cfg.si_outstanding <= 16);
     return ok;
   endfunction
