@@ -84,6 +84,12 @@ not protected in this release (see the known-issues list).
 The header's ``vc`` field must agree with the one-hot ``valid``; credit accounting uses
 ``valid`` only, so a corrupt header never disturbs it.
 
+Both ends of a link may run on gated clocks (router specification, "Clock gating"). A set
+``valid`` bit or credit bit enables the receiver's clock gate combinationally in the cycle it
+arrives, and a sender keeps its clock on while its link register holds a flit or its credit
+register holds a credit, so a link word is present for exactly one cycle of the ungated
+clock, as without gating.
+
 Credit flow control
 -------------------
 

@@ -37,8 +37,21 @@ mesh router's West port). A port without a neighbour or endpoint is absent in th
      output ori_pkg::err_evt_t    [NumRouters-1:0][NumPorts-1:0] pl_err_o,
      // Error injection, per router and output port
      input  ori_pkg::inj_t        [NumRouters-1:0][NumPorts-1:0] inj_i,
-     output logic                 [NumRouters-1:0][NumPorts-1:0] inj_fire_o
+     output logic                 [NumRouters-1:0][NumPorts-1:0] inj_fire_o,
+     // Clock gating and test controls, per router
+     input  logic                 [NumRouters-1:0]               clkgate_en_i,
+     input  logic                 [NumRouters-1:0]               scan_mode_i,
+     input  logic                 [NumRouters-1:0]               scan_en_i,
+     // Performance events and gated-cycle flags, per router (and output port)
+     output ori_pkg::port_perf_t  [NumRouters-1:0][NumPorts-1:0] perf_o,
+     output logic                 [NumRouters-1:0]               gated_o
    );
+
+The clock-gating controls and the event outputs are those of ``ori_router`` (router
+specification, "Performance events" and "Clock gating"), passed through per router: the top
+level can register ``CTRL.clkgate_en`` and the scan controls per router position like the
+counter control. ``inj_i``, ``clkgate_en_i``, ``scan_mode_i`` and ``scan_en_i`` default to
+zero where an instance leaves them unconnected (no injection, every clock gate on).
 
 ``NumEp = ori_pkg::num_ep(Cfg)``, ``NumRouters = ori_pkg::num_routers(Cfg)``. The network adds no
 logic of its own between routers: links are wires between link registers.
@@ -80,7 +93,10 @@ The single boundary between a network interface's packer and unpacker and the ne
      output ori_pkg::err_evt_t                      pl_err_o,
      // Error injection on the injection link register (reliability specification)
      input  ori_pkg::inj_t                          inj_i,
-     output logic                                   inj_fire_o
+     output logic                                   inj_fire_o,
+     // Performance events, for the counter node, and the idle flag, for the NI clock gate
+     output ori_pkg::ni_perf_t                      perf_o,
+     output logic                                   idle_o
    );
 
 Injection:
@@ -110,6 +126,29 @@ Ejection:
   for every flit discarded.
 * Zero-load latency: a flit that arrives in cycle ``t`` is offered on ``ej_valid_o`` in cycle
   ``t+1``.
+
+Performance events and idle flag:
+
+* ``perf_o.inj[c]``: a flit of class ``c`` is injected into the network: it is on
+  ``out_fwd_o`` with ``valid[c]`` set in this cycle (the link register's output). One per
+  flit, so over a run it equals the number of flits of class ``c`` that the packer handed over
+  and that left the class queue.
+* ``perf_o.ej[c]``: a flit of class ``c`` is handed to the unpacker: ``ej_valid_o[c] &&
+  ej_ready_i[c]``. Flits discarded at arrival (header errors, a head for another node) never
+  count.
+* ``idle_o``: nothing in the flit port can change at the next clock edge: both class queues
+  and ejection buffers are empty, the injection link register holds no flit, no credit is due
+  back to the router (credit register clear, nothing owed), and nothing arrives or is offered
+  in this cycle (no valid bit on ``in_fwd_i``, no credit on ``out_bwd_i``, no ``inj_valid_i``).
+  The arriving terms are combinational, so a clock gate enabled by ``!idle_o`` (with the
+  network interface's own idle flag) wakes in the cycle a flit or credit arrives and captures
+  it at the edge at which it would be captured without gating, as the router's gate does.
+  Credit counters that are not full do not keep the port busy: their credits arrive on
+  ``out_bwd_i`` and wake it. ``ej_ready_i`` alone does not clear ``idle_o``: with the buffers
+  empty it changes nothing.
+
+All three outputs are combinational from registers of the flit port and from its input wires;
+they add no logic to its latency paths.
 
 Latency
 -------

@@ -35,8 +35,20 @@ Parameters and ports
      output ori_pkg::err_evt_t  [NumPorts-1:0]        pl_err_o,
      // Error injection per output port (reliability specification)
      input  ori_pkg::inj_t      [NumPorts-1:0]        inj_i,
-     output logic               [NumPorts-1:0]        inj_fire_o
+     output logic               [NumPorts-1:0]        inj_fire_o,
+     // Clock gating and test controls (section "Clock gating")
+     input  logic                                     clkgate_en_i,  // CTRL.clkgate_en
+     input  logic                                     scan_mode_i,
+     input  logic                                     scan_en_i,
+     // Performance events, per output port, and the gated-cycle flag (section "Performance
+     // events"), for the counter node on the ungated clock
+     output ori_pkg::port_perf_t [NumPorts-1:0]        perf_o,
+     output logic                                     gated_o
    );
+
+``clk_i`` is the ungated NoC clock. ``inj_i``, ``clkgate_en_i``, ``scan_mode_i`` and
+``scan_en_i`` default to zero where an instance leaves them unconnected (no injection, clock
+gate always on).
 
 Ports are ``ori_pkg::port_e``: Local 0, North 1 (+y), East 2 (+x), South 3, West 4. A port is
 present when ``ori_pkg::port_en(Cfg, RouterId)`` has its bit set; the logic of an absent port is
@@ -202,6 +214,93 @@ A head flit requests the switch only while its output VC is free (it is then all
 same cycle, speculatively). A flit that bypasses an empty buffer requests on the link's valid
 in its arrival cycle; its grant is used only if the header check finds the header good.
 
+Performance events
+------------------
+
+Per present output port ``p``, ``perf_o[p]`` (``ori_pkg::port_perf_t``) carries three event
+bits for the counter node of the router position, which registers them on entry and counts
+each set bit once per cycle (register specification, counter node). Cycle ``c`` below is a
+cycle of the ungated clock ``clk_i``; "grant" means a used switch grant.
+
+* ``flit``: a flit leaves on port ``p``: it is in stage 2 of port ``p`` in cycle ``c`` and
+  enters the output link register at the end of ``c`` (it is on ``out_fwd_o[p]`` in
+  ``c + 1``). One per flit forwarded, whatever its VC; flits removed without forwarding
+  (route error, ``Discard``, arrival discard) never count.
+* ``stall``: in cycle ``c`` at least one input VC (of any input port) has a flit at its front
+  that is routed to ``p`` and waits at switch allocation for lack of a credit on its output VC
+  ``v``: the VC is ``Active`` with ``p`` locked, or it is ``Idle`` with a head routed to ``p``
+  without route error while output VC ``(p, v)`` is free; and the credit counter of ``(p, v)``
+  is zero with no credit arriving on ``out_bwd_i[p]`` in ``c``. The cycle counts once per
+  output port, whatever number of VCs wait. A head whose output VC is held by another packet
+  waits for VC allocation, not for a credit, and does not count. The front flit is taken as
+  the link presents it (raw valid, before the header check), so a flit that the header check
+  corrects or discards in its arrival cycle can count one stall cycle there (error case only).
+* ``busy``: port ``p`` carries a flit (``flit``), or one of its output VCs is held by a packet
+  in progress (its head was allocated before ``c`` and its tail had not been granted before
+  ``c``), or the port has a credit stall (``stall``). This is the busy time of the router-
+  utilization probe of *TPNoC: An Efficient Topology Reconfigurable NoC Generator*, section 4.2
+  ("Evaluation Harness: Throughput and Latency"), kept per output port; a stalled port counts
+  as busy because a packet occupies it.
+
+Bounds that a model can check over any interval of ``N`` cycles, per output port:
+
+* ``flit <= busy <= N`` and ``stall <= busy`` (each event implies ``busy`` in the same cycle);
+* ``flit`` equals the number of flits that the model routes through port ``p`` (every flit,
+  body and tail included, of every packet whose route leaves the router on ``p``, the Local
+  port of the destination router included);
+* a lone packet of ``L`` flits in an idle network, with credits available everywhere, gives
+  ``flit = busy = L`` and ``stall = 0`` on every output port of its path (at every router
+  the head is granted in one cycle and the following flits in the next ``L - 1``; the output
+  VC is held from the cycle after the head's grant up to and including the cycle of the tail's
+  grant, which with the ``L`` stage-2 cycles gives ``L`` busy cycles), and zero on every other
+  port.
+
+The event bits are combinational from router registers (stage-2 select, output VC busy flags)
+and from the stage-1 request terms that already exist (front valid, locked or computed route,
+free flags, credit available); they add no logic to any path inside the router, and the
+counter node's entry register is their only load. Absent ports drive zero. In a cycle whose
+clock edge is gated off (``gated_o``) every event bit is zero, since each of them implies a
+term of the clock enable (asserted).
+
+Clock gating
+------------
+
+Each router has one ``ori_tech_clkgate``; every register of the router (buffers, state
+machines, pointers, credit counters, arbiters, link registers, route table, hold counter) runs
+on its output, the gated clock. The gate's test enable is ``scan_mode_i | scan_en_i``; its
+functional enable is ``en = !clkgate_en_i || active || hold``:
+
+* ``active`` is set in cycle ``c`` when any of these holds:
+
+  - a flit or a credit arrives: a valid bit on ``in_fwd_i[p]`` or a credit on ``out_bwd_i[p]``
+    of any present port, the Local port included;
+  - a VC buffer is occupied, a stage-1 register or a stage-2 crossbar select is valid, or an
+    output link register holds a flit (its valid bits are set);
+  - an output VC is held, or an input VC is in ``Active`` or ``Discard``;
+  - a credit is due upstream (the credit register of ``in_bwd_o`` is set or a credit is owed),
+    or a route event waits to be reported;
+  - a node register access is pending (``node_req_i.req``, or the response register holds the
+    one-cycle ``ack``);
+  - an error injection is armed on any output port (``inj_i[p].arm``).
+
+* ``hold`` keeps the clock on for ``GateHoldCycles = 4`` cycles after the last cycle with
+  ``active`` (a counter loaded in every active cycle). Four cycles is the longest credit loop
+  of a router port, the one toward an NI ejection buffer (flit, link and flow control document):
+  the credits of the last flits sent come back while the clock still runs, and a stream that
+  pauses for less than one credit round trip does not switch the gate. Correctness does not
+  depend on ``hold``: with ``active`` false, no router register would change at the next edge.
+
+Wake-up costs no cycle: ``active`` is combinational from the arriving link wires (flop outputs
+of the neighbours) and from router registers into the gate's latch, which is transparent while
+``clk_i`` is low, so a flit that arrives in cycle ``c`` opens the edge at the end of ``c`` and
+is captured at the very edge at which it would be captured without gating. Zero-load latency
+is therefore 2 cycles per router with gating on or off.
+
+``gated_o`` is 1 in a cycle whose closing edge the gate suppresses: ``!(en || scan_mode_i ||
+scan_en_i)``, computed from the same enable in the ungated domain, for the counter node's
+``GATED_CYCLES``. With ``clkgate_en_i = 0`` or in scan the gate is always on and ``gated_o`` is
+0.
+
 Node registers
 --------------
 
@@ -231,7 +330,9 @@ Assertions
 
 One-hot0 link valid on each input; no buffer overflow; credit counters within ``[0, depth]``;
 switch and VC grants one-hot0 per output; a stage-1 register valid only with a granted
-credit; no flit forwarded on an output VC that its input VC does not hold.
+credit; no flit forwarded on an output VC that its input VC does not hold. On the ungated
+clock: no performance event and no link output (valid, credit) is set in a gated cycle;
+``flit`` and ``stall`` imply ``busy``; ``gated_o`` is 0 while ``clkgate_en_i`` is 0 or in scan.
 
 Microarchitecture
 -----------------
