@@ -256,6 +256,9 @@ payload) -> link register (cycle ``t+1``), so the link word is on ``out_fwd_o`` 
   beyond the codeword widths are ignored) on their way into the link register. ``inj_fire_o``
   is combinational from the grant, in the cycle the flit enters the link register; ``valid``
   and the credits are unchanged.
+* ``idle_o`` of the injection side: both class queues empty, link register valid clear, no
+  ``inj_valid_i``, no credit on ``out_bwd_i``. Assertions ``IdleNoGrant`` and
+  ``IdleStaysEmpty``.
 * Assertions ``PacketStartsWithHead`` and ``NoHeadInsidePacket`` (per class, from a
   simulation-only in-packet flag): the flits of a class leave as head ... tail, with no flit of
   another packet of that class in between, which the packer must guarantee.
@@ -280,6 +283,11 @@ arrival.
   count. One is registered onto ``in_bwd_o``, the rest stay in
   the owed count; buffered flits, owed credits and credits in flight together never exceed the
   buffer depth, which bounds the count (assertion ``OwedBounded``).
+* Events and idle (in ``ori_ni_flit_port``): ``perf_o.inj = out_fwd_o.valid`` (the
+  injection link register), ``perf_o.ej = ej_valid_o & ej_ready_i``; ``idle_o`` = the
+  injection side's idle and, for the ejection side, ``ej_valid_o``, ``in_bwd_o.credit`` and
+  ``in_fwd_i.valid`` all clear (a nonzero owed credit count always comes with the credit
+  register set). Assertions ``IdleNoEvents`` and ``IdleStaysQuiet``.
 * Credit loop of the ejection port: a router grant in cycle ``t`` arrives at the NI in ``t+2``,
   is readable in ``t+3`` and, taken at once, returns its credit in ``t+4``, usable by the router
   in that cycle. The loop is 4 cycles, one more than between routers since the ejection buffer
@@ -305,6 +313,14 @@ Only wiring and elaboration checks. Per router ``r`` a generate block instantiat
 * Error injection: ``inj_i[r]`` and ``inj_fire_o[r]`` connect to router ``r``'s ``inj_i`` and
   ``inj_fire_o`` as they are, indexed by output port; entries of absent ports are ignored by the
   router and read zero.
+* Clock gating and events: ``clkgate_en_i[r]``, ``scan_mode_i[r]``, ``scan_en_i[r]``,
+  ``perf_o[r]`` and ``gated_o[r]`` connect to router ``r``'s ports of the same names. Assertion
+  ``GatedOnlyEnabled``: ``gated_o[r]`` only with ``clkgate_en_i[r]`` set and both scan inputs
+  clear.
+
+Network bench (``dv/tb/network``): ``+NET_CLKGATE`` sets ``clkgate_en_i`` of every router
+(default clear: every gate on) and prints, at the end, the cycles each router's clock was
+gated off.
 
 Elaboration checks: ``ori_pkg::cfg_is_legal``, at least one endpoint, and ``$bits`` of
 ``hdr_t``, ``flit_t``, ``link_fwd_t`` and ``link_bwd_t`` against the ``ori_pkg`` widths. The same

@@ -373,8 +373,36 @@ Modules
 
 ``ori_router`` (top). Generates an input and an output unit per present port
 (``ori_pkg::port_en``); absent ports drive ``'0`` and their inputs are collected into a
-``unused_*`` sink. Holds no logic besides the wiring between units; signals are arrays indexed
-``[input port][VC]`` or ``[output port][VC]``.
+``unused_*`` sink. Besides the wiring between units (signals are arrays indexed ``[input
+port][VC]`` or ``[output port][VC]``) it holds the clock gate, its enable and hold counter,
+and the OR of the performance events:
+
+* ``u_clkgate`` (``ori_tech_clkgate``): ``clk_i`` in, ``clk_gated`` out, which clocks every
+  unit and ``hold_q``; ``test_en_i = scan_mode_i || scan_en_i``; ``en_i = gate_en =
+  !clkgate_en_i || active || hold_q != 0``; ``gated_o = !(gate_en || test_en)``.
+* ``active``: per present port, a link valid bit or a credit bit arriving
+  (``port_arrive``), or ``port_busy``: the input unit's ``busy_o``, the output unit's
+  ``fwd_o``, the output link register's valid bits, an output VC held (``!(&vc_free[p])``),
+  ``inj_i[p].arm``; and ``node_req_i.req || node_rsp_o.ack``.
+* ``hold_q`` (4 bits, reset 0, on ``clk_gated``): loaded with ``GateHoldCycles`` (parameter,
+  default 4, at most 15) in every active cycle, else decremented while nonzero.
+* ``perf_o[p]``: ``flit = fwd_o`` of output unit ``p`` (``|vc_q``), ``stall`` = OR over the
+  input units of ``stall_o[p]``, ``busy = flit || held || stall``; all masked by ``PortEn``.
+
+Assertions on the ungated clock: ``GatedNoPerf``, ``GatedNoLinkOut`` (no link valid or
+credit bit in a gated cycle), ``GatedNoNodeRsp``, ``NoGatingWhenOff``, ``HoldInRange``,
+``FlitIsBusy``, ``StallIsBusy``, ``NoPerfOnAbsent``.
+
+Why ``active`` false means that no register changes at the next edge: buffers, pointers and
+levels change only on an arrival or a pop, and a pop needs a front flit (stored, or on the
+link); departure state, locks, output VC flags and arbiter pointers change only on grants,
+which need a front flit; credit counters on a grant or an arriving credit; the stage-1 and
+select registers, the link registers and the credit-return register are cleared by the next
+edge only when they are nonzero, which ``active`` covers (a nonzero owed count in
+``ori_credit_return`` always comes with its credit register set, since the register sends
+while anything is owed); the arrival state machines and header registers change only on an
+arrival; the held route event only while it is pending; the route table and its response
+register only on ``node_req_i`` and the cycle after it.
 
 ``ori_router_input`` (one input port).
 
@@ -414,6 +442,11 @@ Modules
 * Stage-1 register: ``st1_flit_q`` loads the front flit of the input-stage choice ``sa_sel``
   (selected by an ``ori_onehot_mux``) whenever there is one (data enable ahead of the used
   grant); ``st1_valid_q`` and the one-hot ``st1_vc_q`` take the used grant ``sa_gnt``.
+* Hooks: ``stall_o[o]`` = OR over VCs of (front valid, ``DepActive``, ``lock_port_q`` =
+  ``o``, no ``credit_avail``) or (front valid head in ``DepIdle`` without route error, routed
+  to ``o``, output VC free, no ``credit_avail``): the ``sa_req`` terms without the credit,
+  computed beside them. ``busy_o`` = a VC buffer not empty (``stored_o``), a VC out of
+  ``DepIdle``, a credit in the return register, ``st1_valid_q`` or a held route event.
 * ``ori_router_pl_check`` (stage 2) on the stage-1 register: ``ori_secded_dec`` on the payload
   codeword; the corrected codeword is forwarded (unchanged on a double error); on a double
   error with poison clear, poison is set and the header re-encoded by ``ori_secded_enc``; the
@@ -497,6 +530,12 @@ A flit whose header is corrected or rebuilt, or that the arrival FSM discards, n
 consumed, the VC is not taken), the output port stays idle for that cycle, and a corrected flit
 competes from its buffer entry in the next cycle.
 
+The performance events and the clock-gate enable are off this path: ``stall_o`` is an
+AND-OR beside the request terms (step 2) whose only load is the counter node's entry
+register; ``flit`` and ``busy`` are register decodes. The enable's arriving terms are an OR of
+the link valid and credit bits (flop outputs of the neighbours), a few gate levels into the
+gate's latch, which must settle before the rising edge like a flop's input.
+
 Stage 2 is the payload decoder (XOR tree, column match, correction), the header re-encoder on
 the poison path, a ``NumPorts``-to-1 AND-OR crossbar and one XOR level for error injection
 (its enable comes from registers) into the output link register.
@@ -533,3 +572,22 @@ Timing of a route-table write: the table register updates at the end of the ``re
 head flit is routed as it arrives and stores its route in the buffer, so a head already
 buffered before the write keeps the old route; the driver writes tables only while the fabric
 is idle.
+
+Clock gate in simulation and implementation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The behavioural model of ``ori_tech_clkgate`` (common cells document) is used unchanged: a
+latch transparent while ``clk_i`` is low and ``clk_o = clk_i && latch``. Under Verilator 5.052
+(``--binary --timing``, the options of ``dv/run_test.sh``) flops on the gated clock sample the
+values that flops on the ungated clock, on another gated clock and bench drivers (non-blocking
+writes after ``@(posedge clk)``) held before the same edge: this was checked by a stand-alone
+experiment of two gated domains exchanging values with an ungated one and with enables taken
+from flops of the other domain (no mismatch in 200 cycles against a model on the ungated
+clock with explicit enables), which is not part of the repository; the network bench with
+``+NET_CLKGATE`` runs the real routers that way (network document).
+
+In implementation the gate is the platform's ICG cell, the gated clock is a branch of the NoC
+clock tree below it, and ``perf_o``, ``gated_o``, ``node_rsp_o`` and the link outputs are
+sampled by flops on the ungated clock or on other routers' gated clocks: the clock-tree
+synthesis has to balance the gated branches with the ungated one (hold checks across the
+gate as for any clock-tree level).

@@ -6,8 +6,11 @@
 // *TPNoC: An Efficient Topology Reconfigurable NoC Generator*, section 5.
 // Latency and handshakes: none of its own. Links are wires between the routers' link
 // registers (valid and flit forward, credits backward); per-VC credit flow control as in the
-// router specification. Error injection controls pass through per router and output port
-// (inj_i defaults to zero, no injection, where an instance leaves it unconnected).
+// router specification. Error injection controls pass through per router and output port,
+// the clock-gating and scan controls per router, and each router's performance events and
+// gated-cycle flag come out per router (router document, "Performance events", "Clock
+// gating"). inj_i, clkgate_en_i and the scan inputs default to zero (no injection, every clock
+// gate on) where an instance leaves them unconnected.
 `include "ori_assert.svh"
 
 module ori_network #(
@@ -20,22 +23,29 @@ module ori_network #(
     localparam int unsigned   NumRouters = ori_pkg::num_routers(Cfg),
     localparam int unsigned   NumPorts   = ori_pkg::NumPorts
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Endpoint links, indexed by endpoint (ori_pkg::ep_router gives its router)
-    input  link_fwd_t          [     NumEp-1:0]               ep_fwd_i,    // NI to router Local
-    output link_bwd_t          [     NumEp-1:0]               ep_bwd_o,
-    output link_fwd_t          [     NumEp-1:0]               ep_fwd_o,    // router Local to NI
-    input  link_bwd_t          [     NumEp-1:0]               ep_bwd_i,
+    input link_fwd_t [NumEp-1:0] ep_fwd_i,  // NI to router Local
+    output link_bwd_t [NumEp-1:0] ep_bwd_o,
+    output link_fwd_t [NumEp-1:0] ep_fwd_o,  // router Local to NI
+    input link_bwd_t [NumEp-1:0] ep_bwd_i,
     // Node registers, per router
-    input  ori_pkg::node_req_t [NumRouters-1:0]               node_req_i,
-    output ori_pkg::node_rsp_t [NumRouters-1:0]               node_rsp_o,
+    input ori_pkg::node_req_t [NumRouters-1:0] node_req_i,
+    output ori_pkg::node_rsp_t [NumRouters-1:0] node_rsp_o,
     // Error events, per router and input port
-    output ori_pkg::err_evt_t  [NumRouters-1:0][NumPorts-1:0] hdr_err_o,
-    output ori_pkg::err_evt_t  [NumRouters-1:0][NumPorts-1:0] pl_err_o,
+    output ori_pkg::err_evt_t [NumRouters-1:0][NumPorts-1:0] hdr_err_o,
+    output ori_pkg::err_evt_t [NumRouters-1:0][NumPorts-1:0] pl_err_o,
     // Error injection, per router and output port
-    input  ori_pkg::inj_t      [NumRouters-1:0][NumPorts-1:0] inj_i = 0,
-    output logic               [NumRouters-1:0][NumPorts-1:0] inj_fire_o
+    input ori_pkg::inj_t [NumRouters-1:0][NumPorts-1:0] inj_i = 0,
+    output logic [NumRouters-1:0][NumPorts-1:0] inj_fire_o,
+    // Clock gating and test controls, per router (CTRL.clkgate_en, scan)
+    input logic [NumRouters-1:0] clkgate_en_i = '0,
+    input logic [NumRouters-1:0] scan_mode_i = '0,
+    input logic [NumRouters-1:0] scan_en_i = '0,
+    // Performance events per router and output port, gated-cycle flag per router
+    output ori_pkg::port_perf_t [NumRouters-1:0][NumPorts-1:0] perf_o,
+    output logic [NumRouters-1:0] gated_o
 );
 
   // Endpoint index of a router with an endpoint: the number of endpoints at lower routers.
@@ -108,18 +118,23 @@ module ori_network #(
         .link_fwd_t(link_fwd_t),
         .link_bwd_t(link_bwd_t)
     ) u_router (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .in_fwd_i  (rtr_in_fwd[r]),
-        .in_bwd_o  (rtr_in_bwd[r]),
-        .out_fwd_o (rtr_out_fwd[r]),
-        .out_bwd_i (rtr_out_bwd[r]),
-        .node_req_i(node_req_i[r]),
-        .node_rsp_o(node_rsp_o[r]),
-        .hdr_err_o (hdr_err_o[r]),
-        .pl_err_o  (pl_err_o[r]),
-        .inj_i     (inj_i[r]),
-        .inj_fire_o(inj_fire_o[r])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .in_fwd_i    (rtr_in_fwd[r]),
+        .in_bwd_o    (rtr_in_bwd[r]),
+        .out_fwd_o   (rtr_out_fwd[r]),
+        .out_bwd_i   (rtr_out_bwd[r]),
+        .node_req_i  (node_req_i[r]),
+        .node_rsp_o  (node_rsp_o[r]),
+        .hdr_err_o   (hdr_err_o[r]),
+        .pl_err_o    (pl_err_o[r]),
+        .inj_i       (inj_i[r]),
+        .inj_fire_o  (inj_fire_o[r]),
+        .clkgate_en_i(clkgate_en_i[r]),
+        .scan_mode_i (scan_mode_i[r]),
+        .scan_en_i   (scan_en_i[r]),
+        .perf_o      (perf_o[r]),
+        .gated_o     (gated_o[r])
     );
   end
 
@@ -131,6 +146,14 @@ module ori_network #(
     localparam int unsigned Router = ori_pkg::ep_router(Cfg, e);
     assign ep_fwd_o[e] = rtr_out_fwd[Router][ori_pkg::PortLocal];
     assign ep_bwd_o[e] = rtr_in_bwd[Router][ori_pkg::PortLocal];
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions: the gated-cycle flag only where the router's gate may switch off.
+  // ------------------------------------------------------------------------------------------
+  for (genvar r = 0; r < NumRouters; r++) begin : g_assert
+    `ORI_ASSERT(GatedOnlyEnabled,
+                gated_o[r] |-> (clkgate_en_i[r] && !scan_mode_i[r] && !scan_en_i[r]), clk_i, rst_ni)
   end
 
 endmodule

@@ -11,6 +11,9 @@
 // Error events of the ejection port: hdr_err_o and pl_err_o, one cycle each, in the arrival
 // cycle. Error injection (inj_i, inj_fire_o) on the injection link register, after encoding;
 // inj_i defaults to zero (no injection) where an instance leaves it unconnected.
+// perf_o: per class, a flit on the injection link register (inj) and a flit taken by the
+// unpacker (ej). idle_o: nothing queued, buffered, in the link register or due back as a credit,
+// and nothing offered or arriving, so no register changes at the next edge (NI clock gate).
 `include "ori_assert.svh"
 
 module ori_ni_flit_port #(
@@ -43,7 +46,10 @@ module ori_ni_flit_port #(
     output ori_pkg::err_evt_t                  pl_err_o,
     // Error injection on the injection link register (reliability specification)
     input  ori_pkg::inj_t                      inj_i = '0,
-    output logic                               inj_fire_o
+    output logic                               inj_fire_o,
+    // Performance events (counter node) and idle flag (NI clock gate)
+    output ori_pkg::ni_perf_t                  perf_o,
+    output logic                               idle_o
 );
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
@@ -53,6 +59,9 @@ module ori_ni_flit_port #(
                    Cfg))
   `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::num_vc(Cfg))
   `ORI_ASSERT_INIT(NodeIdInRange, NodeId < ori_pkg::num_routers(Cfg))
+
+  logic inj_idle;
+  logic ej_idle;
 
   ori_ni_inject #(
       .Cfg       (Cfg),
@@ -71,7 +80,8 @@ module ori_ni_flit_port #(
       .out_fwd_o  (out_fwd_o),
       .out_bwd_i  (out_bwd_i),
       .inj_i      (inj_i),
-      .inj_fire_o (inj_fire_o)
+      .inj_fire_o (inj_fire_o),
+      .idle_o     (inj_idle)
   );
 
   ori_ni_eject #(
@@ -93,5 +103,27 @@ module ori_ni_flit_port #(
       .hdr_err_o (hdr_err_o),
       .pl_err_o  (pl_err_o)
   );
+
+  // ------------------------------------------------------------------------------------------
+  // Performance events and idle flag (network document, "ori_ni_flit_port"). The ejection side
+  // is idle with its buffers empty, no credit in its return register (a nonzero owed count
+  // always comes with one) and no flit arriving.
+  // ------------------------------------------------------------------------------------------
+  always_comb begin : perf_events
+    perf_o     = '0;
+    perf_o.inj = out_fwd_o.valid;
+    perf_o.ej  = ej_valid_o & ej_ready_i;
+  end
+
+  assign ej_idle = (ej_valid_o == '0) && (in_bwd_o.credit == '0) && (in_fwd_i.valid == '0);
+  assign idle_o  = inj_idle && ej_idle;
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  `ORI_ASSERT(IdleNoEvents, idle_o |-> (perf_o == '0), clk_i, rst_ni)
+  // An idle port keeps its link outputs clear at the next edge unless something arrives.
+  `ORI_ASSERT(IdleStaysQuiet, idle_o |=> ((out_fwd_o.valid == '0) && (in_bwd_o.credit == '0)),
+              clk_i, rst_ni)
 
 endmodule

@@ -14,6 +14,8 @@
 // the masked codeword bits flipped after encoding, as it enters the link register; inj_fire_o
 // is set in that cycle (combinational from the grant). Mask bits beyond the codewords are
 // ignored; valid and credits are never touched.
+// idle_o: class queues empty, link register empty, no inj_valid_i and no credit arriving (for
+// the NI clock gate: no register of this side changes at the next edge).
 `include "ori_assert.svh"
 
 module ori_ni_inject #(
@@ -37,7 +39,9 @@ module ori_ni_inject #(
     input  link_bwd_t                      out_bwd_i,
     // Error injection on the link register
     input  ori_pkg::inj_t                  inj_i,
-    output logic                           inj_fire_o
+    output logic                           inj_fire_o,
+    // Nothing queued, nothing in the link register, nothing offered or arriving this cycle
+    output logic                           idle_o
 );
 
   localparam int unsigned NumVc = ori_pkg::num_vc(Cfg);
@@ -243,8 +247,18 @@ module ori_ni_inject #(
   );
 
   // ------------------------------------------------------------------------------------------
+  // Idle: register decodes and the arriving wires only.
+  // ------------------------------------------------------------------------------------------
+  assign idle_o = (front_valid == '0) && (out_fwd_o.valid == '0) && (inj_valid_i == '0) &&
+      (out_bwd_i.credit == '0);
+
+  // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
+  // An idle side grants nothing and stays idle until something is offered or arrives.
+  `ORI_ASSERT(IdleNoGrant, idle_o |-> !gnt_valid, clk_i, rst_ni)
+  `ORI_ASSERT(IdleStaysEmpty, idle_o |=> ((front_valid == '0) && (out_fwd_o.valid == '0)), clk_i,
+              rst_ni)
   `ORI_ASSERT_ONEHOT0(GntOnehot, gnt, clk_i, rst_ni)
   `ORI_ASSERT(GntHasCredit, (gnt & ~credit_avail) == '0, clk_i, rst_ni)
   `ORI_ASSERT(GntHasFlit, (gnt & ~front_valid) == '0, clk_i, rst_ni)

@@ -8,41 +8,53 @@
 // Stage 2: payload check and correction of each stage-1 register, crossbar, output link
 // register. Zero load: a flit on in_fwd_i in cycle t is on out_fwd_o in cycle t+1 and at the
 // next router in t+2.
-// Links: credit flow control per VC (flit_link document, "Link"); in_bwd_o and out_fwd_o are
-// register outputs; out_bwd_i credits are usable in the cycle they arrive.
-// Node registers: route table (up-down), one-cycle ack. Absent ports (ori_pkg::port_en) have no
-// logic; their outputs are zero and their inputs are ignored.
+// Links: credit flow control per VC; in_bwd_o and out_fwd_o are register outputs; out_bwd_i
+// credits are usable on arrival. Node registers: route table (up-down), one-cycle ack. Absent
+// ports (ori_pkg::port_en) have no logic; their outputs are zero, their inputs are ignored.
 // Error injection per output port (reliability document): inj_i[p] flips codeword bits of a
-// flit of the armed VC entering out_fwd_o[p]; inj_fire_o[p] marks that cycle. inj_i defaults
-// to zero (no injection) where an instance leaves it unconnected.
+// flit of the armed VC entering out_fwd_o[p]; inj_fire_o[p] marks that cycle.
+// Clock gate (router document, "Clock gating"): every register runs on the output of one
+// ori_tech_clkgate, enabled while anything arrives or is held, for GateHoldCycles after, and
+// always while clkgate_en_i is 0 or in scan; the wake-up is combinational from the link
+// wires, so it costs no cycle. perf_o and gated_o go to the counter node (ungated clock).
+// inj_i, clkgate_en_i and the scan inputs default to zero (clock always on) when unconnected.
 `include "ori_assert.svh"
 
 module ori_router #(
-    parameter ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
-    parameter int unsigned   RouterId   = 0,
-    parameter type           hdr_t      = logic,
-    parameter type           flit_t     = logic,
-    parameter type           link_fwd_t = logic,
-    parameter type           link_bwd_t = logic
+    parameter ori_pkg::cfg_t Cfg            = ori_cfg_pkg::EdgeCfg,
+    parameter int unsigned   RouterId       = 0,
+    parameter type           hdr_t          = logic,
+    parameter type           flit_t         = logic,
+    parameter type           link_fwd_t     = logic,
+    parameter type           link_bwd_t     = logic,
+    // Cycles the clock stays on after the last activity (hysteresis of the clock gate)
+    parameter int unsigned   GateHoldCycles = 4
 ) (
     // Clock and reset
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Input links, indexed by ori_pkg::port_e
-    input  link_fwd_t          [ori_pkg::NumPorts-1:0] in_fwd_i,
-    output link_bwd_t          [ori_pkg::NumPorts-1:0] in_bwd_o,
+    input link_fwd_t [ori_pkg::NumPorts-1:0] in_fwd_i,
+    output link_bwd_t [ori_pkg::NumPorts-1:0] in_bwd_o,
     // Output links
-    output link_fwd_t          [ori_pkg::NumPorts-1:0] out_fwd_o,
-    input  link_bwd_t          [ori_pkg::NumPorts-1:0] out_bwd_i,
+    output link_fwd_t [ori_pkg::NumPorts-1:0] out_fwd_o,
+    input link_bwd_t [ori_pkg::NumPorts-1:0] out_bwd_i,
     // Node registers (status chain): route table
-    input  ori_pkg::node_req_t                         node_req_i,
-    output ori_pkg::node_rsp_t                         node_rsp_o,
+    input ori_pkg::node_req_t node_req_i,
+    output ori_pkg::node_rsp_t node_rsp_o,
     // Error events, per input port
-    output ori_pkg::err_evt_t  [ori_pkg::NumPorts-1:0] hdr_err_o,
-    output ori_pkg::err_evt_t  [ori_pkg::NumPorts-1:0] pl_err_o,
+    output ori_pkg::err_evt_t [ori_pkg::NumPorts-1:0] hdr_err_o,
+    output ori_pkg::err_evt_t [ori_pkg::NumPorts-1:0] pl_err_o,
     // Error injection per output port (reliability specification)
-    input  ori_pkg::inj_t      [ori_pkg::NumPorts-1:0] inj_i = '0,
-    output logic               [ori_pkg::NumPorts-1:0] inj_fire_o
+    input ori_pkg::inj_t [ori_pkg::NumPorts-1:0] inj_i = '0,
+    output logic [ori_pkg::NumPorts-1:0] inj_fire_o,
+    // Clock gating and test controls (ungated domain, quasi-static)
+    input logic clkgate_en_i = 1'b0,  // CTRL.clkgate_en
+    input logic scan_mode_i = 1'b0,
+    input logic scan_en_i = 1'b0,
+    // Performance events per output port, and the gated-cycle flag, for the counter node
+    output ori_pkg::port_perf_t [ori_pkg::NumPorts-1:0] perf_o,
+    output logic gated_o  // this cycle's edge is off
 );
 
   localparam int unsigned NumPorts = ori_pkg::NumPorts;
@@ -60,6 +72,24 @@ module ori_router #(
   `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::flit_w(Cfg) + NumVc)
   `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
   `ORI_ASSERT_INIT(TwoPortsOrMore, $countones(PortEn) >= 2)
+  `ORI_ASSERT_INIT(GateHoldInRange, GateHoldCycles <= 15)
+
+  // ------------------------------------------------------------------------------------------
+  // Clock gate. clk_gated clocks every register of the router; the enable is computed below
+  // from the link wires and the router's registers.
+  // ------------------------------------------------------------------------------------------
+  logic clk_gated;
+  logic gate_en;
+  logic test_en;
+
+  assign test_en = scan_mode_i || scan_en_i;
+
+  ori_tech_clkgate u_clkgate (
+      .clk_i    (clk_i),
+      .en_i     (gate_en),
+      .test_en_i(test_en),
+      .clk_o    (clk_gated)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Route table and node registers
@@ -71,7 +101,7 @@ module ori_router #(
       .Cfg     (Cfg),
       .RouterId(RouterId)
   ) u_route_tbl (
-      .clk_i      (clk_i),
+      .clk_i      (clk_gated),
       .rst_ni     (rst_ni),
       .node_req_i (node_req_i),
       .node_rsp_o (node_rsp_o),
@@ -97,6 +127,9 @@ module ori_router #(
   logic  [NumPorts-1:0][   NumVc-1:0]               credit_avail;  // [out][vc]
   logic  [NumPorts-1:0][   NumVc-1:0]               vc_free;  // [out][vc]
   flit_t [NumPorts-1:0]                             st2_flit;  // [in]
+  logic  [NumPorts-1:0][NumPorts-1:0]               in_stall;  // [in][out]
+  logic  [NumPorts-1:0]                             in_busy;  // [in]
+  logic  [NumPorts-1:0]                             out_fwd;  // [out] stage 2 holds a flit
 
   // ------------------------------------------------------------------------------------------
   // Input ports
@@ -112,7 +145,7 @@ module ori_router #(
           .link_fwd_t(link_fwd_t),
           .link_bwd_t(link_bwd_t)
       ) u_input (
-          .clk_i         (clk_i),
+          .clk_i         (clk_gated),
           .rst_ni        (rst_ni),
           .in_fwd_i      (in_fwd_i[p]),
           .in_bwd_o      (in_bwd_o[p]),
@@ -131,10 +164,14 @@ module ori_router #(
           .sa_gnt_i      (sa_gnt[p]),
           .st2_flit_o    (st2_flit[p]),
           .hdr_err_o     (hdr_err_o[p]),
-          .pl_err_o      (pl_err_o[p])
+          .pl_err_o      (pl_err_o[p]),
+          .stall_o       (in_stall[p]),
+          .busy_o        (in_busy[p])
       );
     end else begin : g_absent
       assign in_bwd_o[p]   = '0;
+      assign in_stall[p]   = '0;
+      assign in_busy[p]    = 1'b0;
       assign va_req[p]     = '0;
       assign sa_req[p]     = '0;
       assign sa_nonspec[p] = '0;
@@ -158,7 +195,7 @@ module ori_router #(
       .NumVc   (NumVc),
       .PortEn  (PortEn)
   ) u_vc_alloc (
-      .clk_i    (clk_i),
+      .clk_i    (clk_gated),
       .rst_ni   (rst_ni),
       .req_i    (va_req),
       .port_i   (req_port),
@@ -175,7 +212,7 @@ module ori_router #(
       .NumVc   (NumVc),
       .PortEn  (PortEn)
   ) u_sw_alloc (
-      .clk_i    (clk_i),
+      .clk_i    (clk_gated),
       .rst_ni   (rst_ni),
       .req_i    (sa_req),
       .nonspec_i(sa_nonspec),
@@ -202,7 +239,7 @@ module ori_router #(
           .link_fwd_t(link_fwd_t),
           .link_bwd_t(link_bwd_t)
       ) u_output (
-          .clk_i         (clk_i),
+          .clk_i         (clk_gated),
           .rst_ni        (rst_ni),
           .sel_i         (out_sel[p]),
           .consume_i     (out_consume[p]),
@@ -211,10 +248,12 @@ module ori_router #(
           .out_fwd_o     (out_fwd_o[p]),
           .out_bwd_i     (out_bwd_i[p]),
           .inj_i         (inj_i[p]),
-          .inj_fire_o    (inj_fire_o[p])
+          .inj_fire_o    (inj_fire_o[p]),
+          .fwd_o         (out_fwd[p])
       );
     end else begin : g_absent
       assign out_fwd_o[p]    = '0;
+      assign out_fwd[p]      = 1'b0;
       assign credit_avail[p] = '0;
       assign inj_fire_o[p]   = 1'b0;
 
@@ -224,15 +263,102 @@ module ori_router #(
   end
 
   // ------------------------------------------------------------------------------------------
+  // Performance events per output port (router document, "Performance events"): flit from
+  // the stage-2 select register, held from the output VC busy flags, stall from the request
+  // terms of the input ports; no logic is added to any path inside the router.
+  // ------------------------------------------------------------------------------------------
+  logic [NumPorts-1:0] out_stall;
+  logic [NumPorts-1:0] out_held;
+
+  always_comb begin : perf_events
+    for (int unsigned o = 0; o < NumPorts; o++) begin
+      out_stall[o] = 1'b0;
+      for (int unsigned i = 0; i < NumPorts; i++) begin
+        out_stall[o] = out_stall[o] || in_stall[i][o];
+      end
+      out_stall[o]    = out_stall[o] && PortEn[o];
+      out_held[o]     = !(&vc_free[o]) && PortEn[o];
+      perf_o[o].flit  = out_fwd[o];
+      perf_o[o].stall = out_stall[o];
+      perf_o[o].busy  = out_fwd[o] || out_held[o] || out_stall[o];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Clock-gate enable (router document, "Clock gating"). active: a flit or credit arrives on a
+  // present port, or a register holds work (input ports, stage 2, link registers, held output
+  // VCs, the node response), or a node access or an error injection is pending. The arriving
+  // terms are flop outputs of the neighbours; the gate's latch is transparent while clk_i is
+  // low, so a flit arriving in a cycle opens the edge that ends it.
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned HoldW = 4;
+
+  logic [NumPorts-1:0] port_arrive;
+  logic [NumPorts-1:0] port_busy;
+  logic                active;
+  logic [   HoldW-1:0] hold_q;
+  logic [   HoldW-1:0] hold_d;
+  logic                hold_on;
+
+  always_comb begin : activity
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      port_arrive[p] = PortEn[p] && ((|in_fwd_i[p].valid) || (|out_bwd_i[p].credit));
+      port_busy[p] = in_busy[p] || out_fwd[p] || (|out_fwd_o[p].valid) || out_held[p] ||
+          (PortEn[p] && inj_i[p].arm);
+    end
+    active = (|port_arrive) || (|port_busy) || node_req_i.req || node_rsp_o.ack;
+  end
+
+  // Hysteresis: loaded in every active cycle, counts down on the (still running) gated clock.
+  always_comb begin : hold_next
+    hold_d = hold_q;
+    if (active) begin
+      hold_d = HoldW'(GateHoldCycles);
+    end else if (hold_q != '0) begin
+      hold_d = hold_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin : hold_reg
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else begin
+      hold_q <= hold_d;
+    end
+  end
+
+  assign hold_on = (hold_q != '0);
+  assign gate_en = !clkgate_en_i || active || hold_on;
+  assign gated_o = !(gate_en || test_en);
+
+  // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
+  // On the ungated clock: in a cycle whose edge is gated off no event is reported and no link
+  // output is set (a held value would otherwise be seen again in every gated cycle).
+  `ORI_ASSERT(GatedNoPerf, gated_o |-> (perf_o == '0), clk_i, rst_ni)
+  logic [NumPorts-1:0] link_out_set;
+
+  always_comb begin : link_out_collect
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      link_out_set[p] = (|out_fwd_o[p].valid) || (|in_bwd_o[p].credit);
+    end
+  end
+
+  `ORI_ASSERT(GatedNoLinkOut, gated_o |-> (link_out_set == '0), clk_i, rst_ni)
+  `ORI_ASSERT(GatedNoNodeRsp, gated_o |-> !node_rsp_o.ack, clk_i, rst_ni)
+  `ORI_ASSERT(NoGatingWhenOff, (!clkgate_en_i || test_en) |-> !gated_o, clk_i, rst_ni)
+  `ORI_ASSERT(HoldInRange, hold_q <= HoldW'(GateHoldCycles), clk_i, rst_ni)
   for (genvar p = 0; p < NumPorts; p++) begin : g_assert
     // Nothing is granted to or from an absent port.
     if (!PortEn[p]) begin : g_absent_assert
       `ORI_ASSERT(NoGrantToAbsent, (out_sel[p] == '0) && (out_consume[p] == '0), clk_i, rst_ni)
       `ORI_ASSERT(NoGrantFromAbsent, (sa_gnt[p] == '0) && (va_gnt[p] == '0), clk_i, rst_ni)
+      `ORI_ASSERT(NoPerfOnAbsent, perf_o[p] == '0, clk_i, rst_ni)
     end else begin : g_present_assert
       `ORI_ASSERT_ONEHOT0(InValidOnehot, in_fwd_i[p].valid, clk_i, rst_ni)
+      `ORI_ASSERT(FlitIsBusy, perf_o[p].flit |-> perf_o[p].busy, clk_i, rst_ni)
+      `ORI_ASSERT(StallIsBusy, perf_o[p].stall |-> perf_o[p].busy, clk_i, rst_ni)
     end
   end
 

@@ -13,6 +13,9 @@
 // (ori_credit_return); a second credit of a VC in the same cycle is owed and sent later.
 // Header-side events: the link checker's have priority; a route event waits in a register for
 // a cycle without one.
+// Hooks: stall_o (credit stall per output port) and busy_o (state that needs the clock), both
+// combinational from registers and the existing request terms, for the counter node and the
+// clock gate of ori_router.
 `include "ori_assert.svh"
 
 module ori_router_input #(
@@ -54,7 +57,10 @@ module ori_router_input #(
     output flit_t st2_flit_o,
     // Error events of this port
     output ori_pkg::err_evt_t hdr_err_o,
-    output ori_pkg::err_evt_t pl_err_o
+    output ori_pkg::err_evt_t pl_err_o,
+    // Performance and clock gating
+    output logic [NumPorts-1:0] stall_o,  // a front flit routed to the port waits for a credit
+    output logic busy_o  // state that needs the clock (buffer, stage 1, VC state, credit, event)
 );
 
   localparam int unsigned Depth = Cfg.vc_depth;
@@ -143,6 +149,7 @@ module ori_router_input #(
   logic  [NumVc-1:0]               front_rt_err;
   logic  [NumVc-1:0]               front_tail;
   logic  [NumVc-1:0]               pop;
+  logic  [NumVc-1:0]               stored;
 
   for (genvar v = 0; v < NumVc; v++) begin : g_vc_buf
     ori_router_vc_buf #(
@@ -165,7 +172,8 @@ module ori_router_input #(
         .front_flit_o   (front_flit[v]),
         .front_port_o   (front_port[v]),
         .front_rt_err_o (front_rt_err[v]),
-        .pop_i          (pop[v])
+        .pop_i          (pop[v]),
+        .stored_o       (stored[v])
     );
 
     assign front_tail[v] = front_flit[v].hdr.tail;
@@ -212,6 +220,27 @@ module ori_router_input #(
 
   assign front_ok_o   = front_ok;
   assign front_tail_o = front_tail;
+
+  // Credit stall per output port (router document, "Performance events"): the request terms
+  // above without the credit; a separate AND-OR beside the requests, read only by the
+  // counter node's entry register.
+  always_comb begin : credit_stall
+    stall_o = '0;
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      logic idle;
+      logic active;
+      logic head_ok;
+      idle    = (dep_state_q[v] == DepIdle);
+      active  = (dep_state_q[v] == DepActive);
+      head_ok = front_valid[v] && idle && !front_rt_err[v];
+      if (front_valid[v] && active) begin
+        stall_o = stall_o | (lock_port_q[v] & ~avail_col[v]);
+      end
+      if (head_ok) begin
+        stall_o = stall_o | (front_port[v] & free_col[v] & ~avail_col[v]);
+      end
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // Removal without forwarding: heads with a route error (one VC per cycle, lowest first, and
@@ -390,6 +419,22 @@ module ori_router_input #(
   );
 
   // ------------------------------------------------------------------------------------------
+  // State that needs the clock (router document, "Clock gating"): a stored flit, a valid
+  // stage-1 register, a VC out of DepIdle, a credit in the return register (a nonzero owed
+  // count always comes with it, since the register sends while anything is owed) or a held
+  // route event. Register decodes only.
+  // ------------------------------------------------------------------------------------------
+  logic [NumVc-1:0] vc_busy;
+
+  always_comb begin : busy_collect
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      vc_busy[v] = stored[v] || (dep_state_q[v] != DepIdle) || credit[v];
+    end
+  end
+
+  assign busy_o = (|vc_busy) || st1_valid_q || rt_evt_pend;
+
+  // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
   `ORI_ASSERT(RawRouteOnehot, raw_rt_err || $onehot(raw_port), clk_i, rst_ni)
@@ -410,6 +455,11 @@ module ori_router_input #(
     `ORI_ASSERT(LockOnehot, (dep_state_q[v] == DepActive) |-> $onehot(lock_port_q[v]), clk_i,
                 rst_ni)
     `ORI_ASSERT(PopOnce, $onehot0({sa_gnt_i[v], disc_pop[v], rt_rm_sel[v]}), clk_i, rst_ni)
+  end
+  // A stalled flit is stored or on the link; a stall is only on ports without a credit.
+  `ORI_ASSERT(StallNeedsFlit, (stall_o != '0) |-> ((|stored) || (|in_fwd_i.valid)), clk_i, rst_ni)
+  for (genvar o = 0; o < NumPorts; o++) begin : g_stall_assert
+    `ORI_ASSERT(StallNoCredit, stall_o[o] |-> !(&credit_avail_i[o]), clk_i, rst_ni)
   end
 
 endmodule

@@ -13,6 +13,7 @@
 // inj_i.vc entering the link register has the masked bits of its header and payload codewords
 // flipped (mask bits beyond the codeword widths are ignored) and inj_fire_o is set in that
 // cycle, combinationally from registers (vc_q and inj_i), for the log node to clear arm.
+// fwd_o (= |vc_q, a register decode): a flit enters the link register at the end of the cycle.
 `include "ori_assert.svh"
 
 module ori_router_output #(
@@ -38,7 +39,9 @@ module ori_router_output #(
     input  link_bwd_t                    out_bwd_i,
     // Error injection on the output link register
     input  ori_pkg::inj_t                inj_i,
-    output logic                         inj_fire_o
+    output logic                         inj_fire_o,
+    // Stage 2 holds a flit: it enters the link register at the end of this cycle
+    output logic                         fwd_o
 );
 
   localparam int unsigned Depth = (OutPort == ori_pkg::PortLocal) ? Cfg.ni_depth : Cfg.vc_depth;
@@ -91,6 +94,9 @@ module ori_router_output #(
       vc_q  <= consume_i;
     end
   end
+
+  // A flit leaves on this port: the flit event of the performance counters (a register).
+  assign fwd_o = |vc_q;
 
   // ------------------------------------------------------------------------------------------
   // Crossbar and output link register (stage 2)

@@ -10,7 +10,8 @@
 // bypassing flit is never stored. Arriving flits are written at the write pointer whenever
 // accepted; the write pointer advances only when the flit stays, so the write enable does not
 // wait for allocation. Latency: a stored flit is at the front from the next cycle.
-// No handshake: the sender's credit guarantees space; an assertion checks it.
+// No handshake: the sender's credit guarantees space; an assertion checks it. stored_o (not
+// empty) feeds the router's clock-gate enable.
 `include "ori_assert.svh"
 
 module ori_router_vc_buf #(
@@ -36,7 +37,9 @@ module ori_router_vc_buf #(
     output flit_t                front_flit_o,
     output logic  [NumPorts-1:0] front_port_o,
     output logic                 front_rt_err_o,
-    input  logic                 pop_i             // the front flit leaves in this cycle
+    input  logic                 pop_i,            // the front flit leaves in this cycle
+    // Occupancy, for the clock-gate enable (a register decode)
+    output logic                 stored_o          // at least one flit is stored
 );
 
   localparam int unsigned LevelW = $clog2(Depth + 1);
@@ -98,6 +101,7 @@ module ori_router_vc_buf #(
   assign front_flit_o   = empty ? arr_flit_i : head_entry.flit;
   assign front_port_o   = empty ? raw_port_i : head_entry.port;
   assign front_rt_err_o = empty ? raw_rt_err_i : head_entry.rt_err;
+  assign stored_o       = !empty;
 
   // ------------------------------------------------------------------------------------------
   // Pointers and level
@@ -145,5 +149,6 @@ module ori_router_vc_buf #(
   `ORI_ASSERT(LevelInRange, level_q <= FullLevel, clk_i, rst_ni)
   `ORI_ASSERT(PopOnlyOk, pop_i |-> front_ok_o, clk_i, rst_ni)
   `ORI_ASSERT(AcceptOnlyRawValid, arr_valid_i |-> arr_raw_valid_i, clk_i, rst_ni)
+  `ORI_ASSERT(StoredIsNotEmpty, stored_o == (level_q != '0), clk_i, rst_ni)
 
 endmodule

@@ -4,7 +4,9 @@
 // the credit balance check, and every error event of the routers and NI ejection ports is
 // reported and counted (a fault-free run must have none). Node register ports are idle.
 // Plusargs: +NET_TEST=traffic|saturate|perf selects the test; +NET_MAX_CYCLES=n the global
-// watchdog (default 2,000,000 cycles), after which the test fails.
+// watchdog (default 2,000,000 cycles), after which the test fails; +NET_CLKGATE sets every
+// router's clkgate_en_i (clock gates may switch off; default off), and the bench then prints
+// the cycles each router's clock was gated off.
 `include "ori_typedef.svh"
 
 module tb #(
@@ -61,6 +63,26 @@ module tb #(
 
   assign node_req = '0;
 
+  // Router clock gating: off unless +NET_CLKGATE; scan inputs inactive.
+  logic clkgate_en;
+  logic [NumRouters-1:0] gated;
+  port_perf_t [NumRouters-1:0][NumPorts-1:0] net_perf;  // not checked by this bench
+  longint unsigned gated_cycles[NumRouters];
+
+  initial clkgate_en = $test$plusargs("NET_CLKGATE");
+
+  initial begin
+    for (int unsigned r = 0; r < NumRouters; r++) gated_cycles[r] = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned r = 0; r < NumRouters; r++) begin
+        if (gated[r]) gated_cycles[r] = gated_cycles[r] + 1;
+      end
+    end
+  end
+
   ori_network #(
       .Cfg       (Cfg),
       .hdr_t     (ori_hdr_t),
@@ -68,16 +90,21 @@ module tb #(
       .link_fwd_t(ori_link_fwd_t),
       .link_bwd_t(ori_link_bwd_t)
   ) u_network (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .ep_fwd_i  (ni_to_net_fwd),
-      .ep_bwd_o  (net_to_ni_bwd),
-      .ep_fwd_o  (net_to_ni_fwd),
-      .ep_bwd_i  (ni_to_net_bwd),
-      .node_req_i(node_req),
-      .node_rsp_o(node_rsp),
-      .hdr_err_o (net_hdr_err),
-      .pl_err_o  (net_pl_err)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .ep_fwd_i    (ni_to_net_fwd),
+      .ep_bwd_o    (net_to_ni_bwd),
+      .ep_fwd_o    (net_to_ni_fwd),
+      .ep_bwd_i    (ni_to_net_bwd),
+      .node_req_i  (node_req),
+      .node_rsp_o  (node_rsp),
+      .hdr_err_o   (net_hdr_err),
+      .pl_err_o    (net_pl_err),
+      .clkgate_en_i({NumRouters{clkgate_en}}),
+      .scan_mode_i ('0),
+      .scan_en_i   ('0),
+      .perf_o      (net_perf),
+      .gated_o     (gated)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -92,6 +119,8 @@ module tb #(
     logic         [NumClasses-1:0] ej_valid;
     logic         [NumClasses-1:0] ej_ready;
     ori_ni_flit_t [NumClasses-1:0] ej_flit;
+    ni_perf_t                      ni_perf;  // not checked by this bench
+    logic                          ni_idle;
 
     ori_ni_if u_bus (
         .clk_i (clk),
@@ -134,7 +163,9 @@ module tb #(
         .in_fwd_i   (net_to_ni_fwd[e]),
         .in_bwd_o   (ni_to_net_bwd[e]),
         .hdr_err_o  (ni_hdr_err[e]),
-        .pl_err_o   (ni_pl_err[e])
+        .pl_err_o   (ni_pl_err[e]),
+        .perf_o     (ni_perf),
+        .idle_o     (ni_idle)
     );
 
     initial ni_bus[e] = u_bus;
@@ -246,6 +277,15 @@ module tb #(
     $display(
         "network bench: %0d packets checked, failures: %0d env, %0d scoreboard, %0d error events",
         env.sb.matched, env.errors, env.sb.errors, u_mon.err_count);
+    if (clkgate_en) begin
+      longint unsigned total;
+      total = 0;
+      for (int unsigned r = 0; r < NumRouters; r++) begin
+        $display("network bench: router %0d clock gated off %0d cycles", r, gated_cycles[r]);
+        total += gated_cycles[r];
+      end
+      $display("network bench: clock gating on, %0d gated router cycles in total", total);
+    end
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

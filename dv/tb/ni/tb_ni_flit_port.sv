@@ -75,6 +75,9 @@ module tb #(
       .ej_flit_i  (ej_flit)
   );
 
+  ori_pkg::ni_perf_t perf;  // not checked by this bench
+  logic              idle;
+
   ori_ni_flit_port #(
       .Cfg       (Cfg),
       .NodeId    (NodeId),
@@ -97,7 +100,9 @@ module tb #(
       .in_fwd_i   (in_fwd),
       .in_bwd_o   (in_bwd),
       .hdr_err_o  (tb_if.hdr_err),
-      .pl_err_o   (tb_if.pl_err)
+      .pl_err_o   (tb_if.pl_err),
+      .perf_o     (perf),
+      .idle_o     (idle)
   );
 
   initial begin

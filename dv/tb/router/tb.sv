@@ -35,13 +35,16 @@ module tb #(
       .rst_ni(ctl.rst_n)
   );
 
-  tb_link_fwd_t       [NumPorts-1:0] in_fwd;
-  tb_link_bwd_t       [NumPorts-1:0] in_bwd;
-  tb_link_fwd_t       [NumPorts-1:0] out_fwd;
-  tb_link_bwd_t       [NumPorts-1:0] out_bwd;
+  tb_link_fwd_t        [NumPorts-1:0] in_fwd;
+  tb_link_bwd_t        [NumPorts-1:0] in_bwd;
+  tb_link_fwd_t        [NumPorts-1:0] out_fwd;
+  tb_link_bwd_t        [NumPorts-1:0] out_bwd;
 
-  virtual ori_link_if                in_vifs [NumPorts];
-  virtual ori_link_if                out_vifs[NumPorts];
+  ori_pkg::port_perf_t [NumPorts-1:0] perf;  // not checked by this bench
+  logic                               gated;
+
+  virtual ori_link_if                 in_vifs                            [NumPorts];
+  virtual ori_link_if                 out_vifs                           [NumPorts];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     assign in_fwd[p].flit    = tb_flit_t'(in_if[p].flit[FlitW-1:0]);
@@ -64,16 +67,21 @@ module tb #(
       .link_fwd_t(tb_link_fwd_t),
       .link_bwd_t(tb_link_bwd_t)
   ) dut (
-      .clk_i     (clk),
-      .rst_ni    (ctl.rst_n),
-      .in_fwd_i  (in_fwd),
-      .in_bwd_o  (in_bwd),
-      .out_fwd_o (out_fwd),
-      .out_bwd_i (out_bwd),
-      .node_req_i(ctl.node_req),
-      .node_rsp_o(ctl.node_rsp),
-      .hdr_err_o (ctl.hdr_err),
-      .pl_err_o  (ctl.pl_err)
+      .clk_i       (clk),
+      .rst_ni      (ctl.rst_n),
+      .in_fwd_i    (in_fwd),
+      .in_bwd_o    (in_bwd),
+      .out_fwd_o   (out_fwd),
+      .out_bwd_i   (out_bwd),
+      .node_req_i  (ctl.node_req),
+      .node_rsp_o  (ctl.node_rsp),
+      .hdr_err_o   (ctl.hdr_err),
+      .pl_err_o    (ctl.pl_err),
+      .clkgate_en_i(1'b0),
+      .scan_mode_i (1'b0),
+      .scan_en_i   (1'b0),
+      .perf_o      (perf),
+      .gated_o     (gated)
   );
 
   initial begin
