@@ -22,7 +22,8 @@ offset          name             type  fields
 ==============  ===============  ====  =================================================
 0x200           ERR_STATUS       RO    ``[0]`` first error captured, ``[1]`` overflow (an
                                        error arrived while one was captured), ``[2]`` a
-                                       counter saturated, ``[3]`` timeout seen
+                                       counter saturated, ``[3]`` timeout seen (an MI
+                                       ``timeout`` or an SI ``sub_timeout``)
 0x204           ERR_CLEAR        WO    ``[0]`` write 1: clear the capture, overflow and
                                        timeout flag, ``[1]`` write 1: clear every counter
                                        of this node
@@ -31,13 +32,13 @@ offset          name             type  fields
                                        VC
 0x20C           ERR_CAP_INFO     RO    ``[7:0]`` syndrome, ``[20:16]`` SrcID, ``[28:24]``
                                        DestID
-0x210           ERR_CAP_NI       RO    ``[5:0]`` the ``ni_evt_t`` bits of the captured NI
+0x210           ERR_CAP_NI       RO    ``[7:0]`` the ``ni_evt_t`` bits of the captured NI
                                        event (ERR_CAP_KIND then reads 7)
 0x220 + 32p     ERR_CNT          RO    counters, 16 bits each, saturating, for port ``p``
 + 4k                                   (0..5) and kind ``k``: 0 header corrected, 1 header
                                        uncorrectable, 2 payload corrected, 3 payload
                                        uncorrectable, 4 route, 5 VC mismatch
-0x2E0 + 4k      NI_EVT_CNT       RO    NI event counters (below)
+0x2E0 + 4k      NI_EVT_CNT       RO    NI event counters, k = 0 .. 7 (below)
 0x300 - 0x3BF   INJ_*            RW    error injection (below)
 ==============  ===============  ====  =================================================
 
@@ -45,13 +46,17 @@ offset          name             type  fields
   until cleared; an event while captured sets overflow. Corrected events never capture.
 * Counters count every event and saturate at 0xFFFF (status bit 2 set).
 * NI events: ``proto_err``, ``decerr``, ``poison_rsp``, ``discard``, ``timeout``,
-  ``late_drop``, counted at ``0x2E0 + 4*k`` (k = bit position from the least significant:
-  discard 0, poison_rsp 1, decerr 2, proto_err 3, late_drop 4, timeout 5); any of them except
-  ``decerr`` and ``proto_err`` (which are answers to the manager, not faults) captures as kind
-  7.
-* The node's error flag (capture valid, or overflow) and timeout flag (an NI ``timeout`` event
-  seen since the last clear, bit 3 of ERR_STATUS, cleared with the capture by ERR_CLEAR bit 0)
-  go on the summary chain.
+  ``late_drop``, ``lost_rsp``, ``sub_timeout``, counted at ``0x2E0 + 4*k`` (k = bit position
+  from the least significant: discard 0, poison_rsp 1, decerr 2, proto_err 3, late_drop 4,
+  timeout 5, lost_rsp 6, sub_timeout 7; NI_EVT_CNT of lost_rsp at 0x2F8, of sub_timeout at
+  0x2FC); any of them except ``decerr`` and ``proto_err`` (which are answers to the manager,
+  not faults) captures as kind 7. ``lost_rsp`` (MI: a response proved lost by a younger one
+  of its tag, answered SLVERR) and ``sub_timeout`` (SI: its subordinate did not answer in
+  time, answered SLVERR and fenced) are defined by the AXI interface documents.
+* The node's error flag (capture valid, or overflow) and timeout flag (an NI ``timeout`` or
+  ``sub_timeout`` event seen since the last clear, bit 3 of ERR_STATUS, cleared with the
+  capture by ERR_CLEAR bit 0) go on the summary chain; an SI subordinate timeout thus raises
+  the timeout interrupt as an MI timeout does.
 * Overflow is set only by an event that would have captured; corrected events and the
   ``decerr`` and ``proto_err`` pulses never set it. The saturation bit sets when a counter
   reaches 0xFFFF. Mask bits beyond the configuration's codeword widths are not stored and read
@@ -76,8 +81,11 @@ offset   name               type  fields
                                   timeout interrupt (reset 0)
 =======  =================  ====  =======================================================
 
-``irq_error_o = (IRQ_STATUS[0] & IRQ_ENABLE[0]) | IRQ_TEST[0]``, likewise ``irq_timeout_o``
-with bit 1; both are register outputs in the NoC clock domain (level interrupts). The driver's
+``irq_error_o = (IRQ_STATUS[0] & IRQ_ENABLE[0] & CTRL.err_report_en) | IRQ_TEST[0]`` and
+``irq_timeout_o = (IRQ_STATUS[1] & IRQ_ENABLE[1]) | IRQ_TEST[1]``; both are register outputs
+in the NoC clock domain (level interrupts). ``CTRL.err_report_en`` (reset 1, register
+document) gates only the error interrupt: while it is clear the nodes still count, capture
+and flag every event, and IRQ_STATUS still reads the summary. The driver's
 service routine reads IRQ_STATUS, walks the nodes' ERR_STATUS through the chain, reads the
 captures and clears them.
 
@@ -188,10 +196,11 @@ Capture
 
 * Candidates of a cycle, in priority order: for log port 0, 1, .. 5 its header-side event,
   then its payload-side event, each when its kind is neither ``ErrNone`` nor a corrected kind;
-  last the NI's ``ni_evt_t`` when any of ``discard``, ``poison_rsp``, ``late_drop`` or
-  ``timeout`` is set. The NI's bits of one cycle form one candidate: ERR_CAP_KIND reads 7,
+  last the NI's ``ni_evt_t`` when any of ``discard``, ``poison_rsp``, ``late_drop``,
+  ``timeout``, ``lost_rsp`` or ``sub_timeout`` is set. The NI's bits of one cycle form one candidate: ERR_CAP_KIND reads 7,
   port 5, VC 0, ERR_CAP_INFO 0, and ERR_CAP_NI holds the capturing bits of that cycle
   (``decerr`` and ``proto_err`` are masked off).
+* The timeout flag is set by a registered ``timeout`` or ``sub_timeout`` bit.
 * ``ori_pkg::lowest_onehot`` picks the first candidate and an ``ori_onehot_mux`` selects its
   record; there is no search over cycles. With no capture held the record is loaded; overflow
   is set by every other candidate of the cycle and by every candidate while a capture is held.
@@ -211,8 +220,8 @@ Node registers
 * An access at 0x200 - 0x3FF is answered one cycle after ``req`` from the response register
   ``rsp_q`` (``ack`` for one cycle). ``err`` is set, without any effect, for an offset that is
   not word-aligned or not in the map (the gaps 0x214 - 0x21F, 0x238 - 0x23F and the other
-  unused words of the counter blocks, 0x2F8 - 0x2FF, 0x318 - 0x31F of each injection block,
-  0x3C0 - 0x3FF), for a write to a read-only register and for an offset from 0x400 up (which
+  unused words of the counter blocks, 0x318 - 0x31F of each injection block, 0x3C0 - 0x3FF;
+  the NI event block 0x2E0 - 0x2FF has no gap, its eight words are the eight counters), for a write to a read-only register and for an offset from 0x400 up (which
   the stop never sends). A read of ERR_CLEAR returns zero.
 * 0x000 - 0x1FF: with ``HasMi`` the request is passed to ``mi_req_o`` in the same cycle (the
   ``req`` pulse gated by the range, the other fields unchanged) and a pending flag selects

@@ -7,6 +7,9 @@
 // of its Cfg parameter. TIMEOUT_LIMIT and TIMEOUT_PRESCALE feed the timeout timebase in
 // ori_cfg. CHAIN_STATUS and CHAIN_RDATA are driven by ori_chain_master, which also holds the
 // sticky overrun flag; CHAIN_CMD and CHAIN_CLEAR fields are one-cycle pulses.
+// CTRL.err_report_en gates the error interrupt in ori_cfg; SI_TIMEOUT_LIMIT, CNT_CTRL and
+// QUIESCE_REQ leave ori_cfg from their field flops; QUIESCE_ACK reads the NIs' acknowledges,
+// registered in ori_cfg. CNT_CTRL.clear is a one-cycle pulse.
 
 addrmap ori_regs {
   name = "Oriole-NoC global registers";
@@ -115,12 +118,13 @@ addrmap ori_regs {
     field {
       sw = rw;
       hw = r;
-      desc = "Clock-gate enable of the routers.";
+      desc = "Clock-gate enable of the routers and NIs; 0 keeps every gate on.";
     } clkgate_en[0:0] = 1'b1;
     field {
       sw = rw;
       hw = r;
-      desc = "Error report enable.";
+      desc = "Error report enable; 0: irq_error_o follows IRQ_TEST.error only (the logs still
+              count and capture).";
     } err_report_en[1:1] = 1'b1;
   } CTRL @ 0x014;
 
@@ -264,4 +268,51 @@ addrmap ori_regs {
       desc = "Force the timeout interrupt.";
     } timeout[1:1] = 1'b0;
   } IRQ_TEST @ 0x048;
+
+  reg {
+    name = "SI subordinate response timeout limit";
+    field {
+      sw = rw;
+      hw = r;
+      desc = "SI subordinate response timeout in ticks of the timeout timebase; 0 disables it.";
+    } limit[15:0] = 16'd512;
+  } SI_TIMEOUT_LIMIT @ 0x04C;
+
+  reg {
+    name = "Performance counter control";
+    field {
+      sw = rw;
+      hw = r;
+      desc = "Counters count while set (and freeze is clear).";
+    } enable[0:0] = 1'b1;
+    field {
+      sw = rw;
+      hw = r;
+      desc = "Hold every counter of the fabric: a consistent snapshot.";
+    } freeze[1:1] = 1'b0;
+    field {
+      sw = w;
+      hw = r;
+      singlepulse;
+      desc = "Write 1: zero every counter of the fabric (one-cycle pulse; reads 0).";
+    } clear[2:2] = 1'b0;
+  } CNT_CTRL @ 0x050;
+
+  reg {
+    name = "Quiesce request";
+    field {
+      sw = rw;
+      hw = r;
+      desc = "Quiesce request per endpoint index, ORed with the endpoint's qreq_i pin.";
+    } req[31:0] = 32'd0;
+  } QUIESCE_REQ @ 0x054;
+
+  reg {
+    name = "Quiesce acknowledge";
+    field {
+      sw = r;
+      hw = w;
+      desc = "Quiesce acknowledge per endpoint index: drained and fenced.";
+    } ack[31:0];
+  } QUIESCE_ACK @ 0x058;
 };

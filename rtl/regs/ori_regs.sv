@@ -105,6 +105,10 @@ module ori_regs (
         logic IRQ_STATUS;
         logic IRQ_ENABLE;
         logic IRQ_TEST;
+        logic SI_TIMEOUT_LIMIT;
+        logic CNT_CTRL;
+        logic QUIESCE_REQ;
+        logic QUIESCE_ACK;
     } decoded_reg_strb_t;
     decoded_reg_strb_t decoded_reg_strb;
     logic decoded_err;
@@ -153,6 +157,14 @@ module ori_regs (
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h44);
         decoded_reg_strb.IRQ_TEST = cpuif_req_masked & (cpuif_addr == 7'h48);
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h48);
+        decoded_reg_strb.SI_TIMEOUT_LIMIT = cpuif_req_masked & (cpuif_addr == 7'h4c);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h4c);
+        decoded_reg_strb.CNT_CTRL = cpuif_req_masked & (cpuif_addr == 7'h50);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h50);
+        decoded_reg_strb.QUIESCE_REQ = cpuif_req_masked & (cpuif_addr == 7'h54);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h54);
+        decoded_reg_strb.QUIESCE_ACK = cpuif_req_masked & (cpuif_addr == 7'h58) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h58);
         decoded_err = ~is_valid_addr & decoded_req;
     end
 
@@ -241,6 +253,32 @@ module ori_regs (
                 logic load_next;
             } timeout;
         } IRQ_TEST;
+        struct {
+            struct {
+                logic [15:0] next;
+                logic load_next;
+            } limit;
+        } SI_TIMEOUT_LIMIT;
+        struct {
+            struct {
+                logic next;
+                logic load_next;
+            } enable;
+            struct {
+                logic next;
+                logic load_next;
+            } freeze;
+            struct {
+                logic next;
+                logic load_next;
+            } clear;
+        } CNT_CTRL;
+        struct {
+            struct {
+                logic [31:0] next;
+                logic load_next;
+            } req;
+        } QUIESCE_REQ;
     } field_combo_t;
     field_combo_t field_combo;
 
@@ -305,6 +343,27 @@ module ori_regs (
                 logic value;
             } timeout;
         } IRQ_TEST;
+        struct {
+            struct {
+                logic [15:0] value;
+            } limit;
+        } SI_TIMEOUT_LIMIT;
+        struct {
+            struct {
+                logic value;
+            } enable;
+            struct {
+                logic value;
+            } freeze;
+            struct {
+                logic value;
+            } clear;
+        } CNT_CTRL;
+        struct {
+            struct {
+                logic [31:0] value;
+            } req;
+        } QUIESCE_REQ;
     } field_storage_t;
     field_storage_t field_storage;
 
@@ -639,6 +698,124 @@ module ori_regs (
         end
     end
     assign hwif_out.IRQ_TEST.timeout.value = field_storage.IRQ_TEST.timeout.value;
+    // Field: ori_regs.SI_TIMEOUT_LIMIT.limit
+    always_comb begin
+        automatic logic [15:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.SI_TIMEOUT_LIMIT.limit.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.SI_TIMEOUT_LIMIT && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.SI_TIMEOUT_LIMIT.limit.value & ~decoded_wr_biten[15:0]) | (decoded_wr_data[15:0] & decoded_wr_biten[15:0]);
+            load_next_c = '1;
+        end
+        field_combo.SI_TIMEOUT_LIMIT.limit.next = next_c;
+        field_combo.SI_TIMEOUT_LIMIT.limit.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.SI_TIMEOUT_LIMIT.limit.value <= 16'h200;
+        end else begin
+            if(field_combo.SI_TIMEOUT_LIMIT.limit.load_next) begin
+                field_storage.SI_TIMEOUT_LIMIT.limit.value <= field_combo.SI_TIMEOUT_LIMIT.limit.next;
+            end
+        end
+    end
+    assign hwif_out.SI_TIMEOUT_LIMIT.limit.value = field_storage.SI_TIMEOUT_LIMIT.limit.value;
+    // Field: ori_regs.CNT_CTRL.enable
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.CNT_CTRL.enable.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.CNT_CTRL && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.CNT_CTRL.enable.value & ~decoded_wr_biten[0:0]) | (decoded_wr_data[0:0] & decoded_wr_biten[0:0]);
+            load_next_c = '1;
+        end
+        field_combo.CNT_CTRL.enable.next = next_c;
+        field_combo.CNT_CTRL.enable.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.CNT_CTRL.enable.value <= 1'h1;
+        end else begin
+            if(field_combo.CNT_CTRL.enable.load_next) begin
+                field_storage.CNT_CTRL.enable.value <= field_combo.CNT_CTRL.enable.next;
+            end
+        end
+    end
+    assign hwif_out.CNT_CTRL.enable.value = field_storage.CNT_CTRL.enable.value;
+    // Field: ori_regs.CNT_CTRL.freeze
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.CNT_CTRL.freeze.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.CNT_CTRL && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.CNT_CTRL.freeze.value & ~decoded_wr_biten[1:1]) | (decoded_wr_data[1:1] & decoded_wr_biten[1:1]);
+            load_next_c = '1;
+        end
+        field_combo.CNT_CTRL.freeze.next = next_c;
+        field_combo.CNT_CTRL.freeze.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.CNT_CTRL.freeze.value <= 1'h0;
+        end else begin
+            if(field_combo.CNT_CTRL.freeze.load_next) begin
+                field_storage.CNT_CTRL.freeze.value <= field_combo.CNT_CTRL.freeze.next;
+            end
+        end
+    end
+    assign hwif_out.CNT_CTRL.freeze.value = field_storage.CNT_CTRL.freeze.value;
+    // Field: ori_regs.CNT_CTRL.clear
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.CNT_CTRL.clear.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.CNT_CTRL && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.CNT_CTRL.clear.value & ~decoded_wr_biten[2:2]) | (decoded_wr_data[2:2] & decoded_wr_biten[2:2]);
+            load_next_c = '1;
+        end else begin // singlepulse clears back to 0
+            next_c = '0;
+            load_next_c = '1;
+        end
+        field_combo.CNT_CTRL.clear.next = next_c;
+        field_combo.CNT_CTRL.clear.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.CNT_CTRL.clear.value <= 1'h0;
+        end else begin
+            if(field_combo.CNT_CTRL.clear.load_next) begin
+                field_storage.CNT_CTRL.clear.value <= field_combo.CNT_CTRL.clear.next;
+            end
+        end
+    end
+    assign hwif_out.CNT_CTRL.clear.value = field_storage.CNT_CTRL.clear.value;
+    // Field: ori_regs.QUIESCE_REQ.req
+    always_comb begin
+        automatic logic [31:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.QUIESCE_REQ.req.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.QUIESCE_REQ && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.QUIESCE_REQ.req.value & ~decoded_wr_biten[31:0]) | (decoded_wr_data[31:0] & decoded_wr_biten[31:0]);
+            load_next_c = '1;
+        end
+        field_combo.QUIESCE_REQ.req.next = next_c;
+        field_combo.QUIESCE_REQ.req.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.QUIESCE_REQ.req.value <= 32'h0;
+        end else begin
+            if(field_combo.QUIESCE_REQ.req.load_next) begin
+                field_storage.QUIESCE_REQ.req.value <= field_combo.QUIESCE_REQ.req.next;
+            end
+        end
+    end
+    assign hwif_out.QUIESCE_REQ.req.value = field_storage.QUIESCE_REQ.req.value;
 
     //--------------------------------------------------------------------------
     // Write response
@@ -722,6 +899,19 @@ module ori_regs (
         if(rd_mux_addr == 7'h48) begin
             readback_data_var[0] = field_storage.IRQ_TEST.error.value;
             readback_data_var[1] = field_storage.IRQ_TEST.timeout.value;
+        end
+        if(rd_mux_addr == 7'h4c) begin
+            readback_data_var[15:0] = field_storage.SI_TIMEOUT_LIMIT.limit.value;
+        end
+        if(rd_mux_addr == 7'h50) begin
+            readback_data_var[0] = field_storage.CNT_CTRL.enable.value;
+            readback_data_var[1] = field_storage.CNT_CTRL.freeze.value;
+        end
+        if(rd_mux_addr == 7'h54) begin
+            readback_data_var[31:0] = field_storage.QUIESCE_REQ.req.value;
+        end
+        if(rd_mux_addr == 7'h58) begin
+            readback_data_var[31:0] = hwif_in.QUIESCE_ACK.ack.next;
         end
         readback_data = readback_data_var;
         readback_done = decoded_req & ~decoded_req_is_wr;

@@ -6,7 +6,7 @@ package ori_regs_pkg;
 
     localparam ORI_REGS_DATA_WIDTH = 32;
     localparam ORI_REGS_MIN_ADDR_WIDTH = 7;
-    localparam ORI_REGS_SIZE = 'h4c;
+    localparam ORI_REGS_SIZE = 'h5c;
 
     typedef struct {
         logic [1:0] next;
@@ -122,12 +122,21 @@ package ori_regs_pkg;
     } ori_regs__IRQ_STATUS__in_t;
 
     typedef struct {
+        logic [31:0] next;
+    } ori_regs__QUIESCE_ACK__ack__in_t;
+
+    typedef struct {
+        ori_regs__QUIESCE_ACK__ack__in_t ack;
+    } ori_regs__QUIESCE_ACK__in_t;
+
+    typedef struct {
         ori_regs__CFG_TOPO__in_t CFG_TOPO;
         ori_regs__CFG_WIDTH__in_t CFG_WIDTH;
         ori_regs__CFG_EP__in_t CFG_EP;
         ori_regs__CHAIN_STATUS__in_t CHAIN_STATUS;
         ori_regs__CHAIN_RDATA__in_t CHAIN_RDATA;
         ori_regs__IRQ_STATUS__in_t IRQ_STATUS;
+        ori_regs__QUIESCE_ACK__in_t QUIESCE_ACK;
     } ori_regs__in_t;
 
     typedef struct {
@@ -228,6 +237,40 @@ package ori_regs_pkg;
     } ori_regs__IRQ_TEST__out_t;
 
     typedef struct {
+        logic [15:0] value;
+    } ori_regs__SI_TIMEOUT_LIMIT__limit__out_t;
+
+    typedef struct {
+        ori_regs__SI_TIMEOUT_LIMIT__limit__out_t limit;
+    } ori_regs__SI_TIMEOUT_LIMIT__out_t;
+
+    typedef struct {
+        logic value;
+    } ori_regs__CNT_CTRL__enable__out_t;
+
+    typedef struct {
+        logic value;
+    } ori_regs__CNT_CTRL__freeze__out_t;
+
+    typedef struct {
+        logic value;
+    } ori_regs__CNT_CTRL__clear__out_t;
+
+    typedef struct {
+        ori_regs__CNT_CTRL__enable__out_t enable;
+        ori_regs__CNT_CTRL__freeze__out_t freeze;
+        ori_regs__CNT_CTRL__clear__out_t clear;
+    } ori_regs__CNT_CTRL__out_t;
+
+    typedef struct {
+        logic [31:0] value;
+    } ori_regs__QUIESCE_REQ__req__out_t;
+
+    typedef struct {
+        ori_regs__QUIESCE_REQ__req__out_t req;
+    } ori_regs__QUIESCE_REQ__out_t;
+
+    typedef struct {
         ori_regs__CTRL__out_t CTRL;
         ori_regs__TIMEOUT_LIMIT__out_t TIMEOUT_LIMIT;
         ori_regs__TIMEOUT_PRESCALE__out_t TIMEOUT_PRESCALE;
@@ -237,5 +280,8 @@ package ori_regs_pkg;
         ori_regs__CHAIN_CLEAR__out_t CHAIN_CLEAR;
         ori_regs__IRQ_ENABLE__out_t IRQ_ENABLE;
         ori_regs__IRQ_TEST__out_t IRQ_TEST;
+        ori_regs__SI_TIMEOUT_LIMIT__out_t SI_TIMEOUT_LIMIT;
+        ori_regs__CNT_CTRL__out_t CNT_CTRL;
+        ori_regs__QUIESCE_REQ__out_t QUIESCE_REQ;
     } ori_regs__out_t;
 endpackage
