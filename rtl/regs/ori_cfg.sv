@@ -5,13 +5,14 @@
 // APB4: zero wait states. A transfer whose address lies beyond the register block (an upper
 // paddr bit set) never reaches it and is answered here with pslverr in its access phase; an
 // unmapped address inside the block is answered with pslverr by the block itself.
-// Configuration readback (CFG_TOPO, CFG_WIDTH, CFG_EP) comes from the Cfg parameter. The CTRL
-// fields and TIMEOUT_LIMIT leave as ports for the top; the timeout timebase gives a one-cycle
-// tick every TIMEOUT_PRESCALE + 1 cycles, shared by the MIs and SIs. IRQ_STATUS reads the
-// summary chain; each interrupt is its enabled status or its test bit, a register output.
-// Latency: pready in the access phase; CTRL and TIMEOUT_LIMIT outputs change the cycle after
-// the access phase of their write, and a new TIMEOUT_PRESCALE applies from that cycle on; a
-// chain access starts the cycle after the access phase of the CHAIN_CMD write.
+// Configuration readback comes from the Cfg parameter. CTRL.clkgate_en, TIMEOUT_LIMIT,
+// SI_TIMEOUT_LIMIT, CNT_CTRL and QUIESCE_REQ leave as ports from their field flops; the
+// timeout timebase ticks every TIMEOUT_PRESCALE + 1 cycles; QUIESCE_ACK reads quiesce_ack_i
+// through an entry register. IRQ_STATUS reads the summary chain; each interrupt is its enabled
+// status (the error one also gated by CTRL.err_report_en) or its test bit, from a flop.
+// Latency: pready in the access phase; register outputs change the cycle after the access
+// phase of their write (CNT_CTRL.clear a one-cycle pulse then), a new TIMEOUT_PRESCALE applies
+// from that cycle on; a chain access starts the cycle after the CHAIN_CMD write's access phase.
 `include "ori_assert.svh"
 
 module ori_cfg #(
@@ -20,28 +21,35 @@ module ori_cfg #(
     parameter  type           apb_req_t  = logic,
     parameter  type           apb_rsp_t  = logic,
     localparam int unsigned   NumRouters = ori_pkg::num_routers(Cfg),
-    localparam int unsigned   TimeoutW   = ori_pkg::TimeoutW
+    localparam int unsigned   TimeoutW   = ori_pkg::TimeoutW,
+    localparam int unsigned   MaxRouters = ori_pkg::MaxRouters
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // APB4 subordinate port, clk_noc (from ori_apb_cdc)
-    input  apb_req_t                       apb_req_i,
-    output apb_rsp_t                       apb_rsp_o,
+    input  apb_req_t                            apb_req_i,
+    output apb_rsp_t                            apb_rsp_o,
     // Status chain: to the stop of router 0, from the stop of router NumRouters - 1
-    output ori_pkg::chain_t                chain_o,
-    input  ori_pkg::chain_t                chain_i,
-    // CTRL register fields
-    output logic                           clkgate_en_o,     // router clock gates may turn off
-    output logic                           err_report_en_o,  // error reporting enabled
+    output ori_pkg::chain_t                     chain_o,
+    input  ori_pkg::chain_t                     chain_i,
+    // CTRL.clkgate_en: router and NI clock gates may turn off (CTRL.err_report_en is applied
+    // to the error interrupt here)
+    output logic                                clkgate_en_o,
     // Timeout timebase, to every MI and SI
-    output logic                           timeout_tick_o,   // one-cycle tick
-    output logic            [TimeoutW-1:0] timeout_limit_o,  // limit in ticks, 0: no timeout
+    output logic                                timeout_tick_o,      // one-cycle tick
+    output logic               [  TimeoutW-1:0] timeout_limit_o,     // MI limit in ticks, 0: off
+    output logic               [  TimeoutW-1:0] si_timeout_limit_o,  // SI limit in ticks, 0: off
+    // Counter control, to the top's per-node registers ({enable, freeze, clear pulse})
+    output ori_pkg::cnt_ctrl_t                  cnt_ctrl_o,
+    // Quiesce per endpoint index: request (QUIESCE_REQ), acknowledge from the NIs (clk_noc)
+    output logic               [MaxRouters-1:0] quiesce_req_o,
+    input  logic               [MaxRouters-1:0] quiesce_ack_i,
     // Summary chain from the last error-log node: {timeout, error} flags, registered there
-    input  logic                           sum_error_i,
-    input  logic                           sum_timeout_i,
+    input  logic                                sum_error_i,
+    input  logic                                sum_timeout_i,
     // Level interrupts, register outputs
-    output logic                           irq_error_o,
-    output logic                           irq_timeout_o
+    output logic                                irq_error_o,
+    output logic                                irq_timeout_o
 );
 
   localparam int unsigned DataW = ori_regs_pkg::ORI_REGS_DATA_WIDTH;
@@ -57,6 +65,12 @@ module ori_cfg #(
   localparam int unsigned PrescaleFieldW = $bits(
       ori_regs_pkg::ori_regs__TIMEOUT_PRESCALE__prescale__out_t
   );
+  localparam int unsigned SiLimitFieldW = $bits(
+      ori_regs_pkg::ori_regs__SI_TIMEOUT_LIMIT__limit__out_t
+  );
+  localparam int unsigned QuiesceFieldW = $bits(ori_regs_pkg::ori_regs__QUIESCE_REQ__req__out_t);
+  // Endpoint indices that exist: their quiesce acknowledges are registered, the others read 0.
+  localparam logic [MaxRouters-1:0] EpMask = MaxRouters'((64'd1 << NumEp) - 64'd1);
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
   `ORI_ASSERT_INIT(AddrWidthLegal, (AddrW >= RegsAddrW) && (AddrW <= 32))
@@ -72,6 +86,9 @@ module ori_cfg #(
   `ORI_ASSERT_INIT(VcDepthFitsField, Cfg.vc_depth < (1 << FieldW))
   `ORI_ASSERT_INIT(TimeoutLimitWidth, LimitFieldW == TimeoutW)
   `ORI_ASSERT_INIT(TimeoutPrescaleWidth, PrescaleFieldW == TimeoutW)
+  `ORI_ASSERT_INIT(SiTimeoutLimitWidth, SiLimitFieldW == TimeoutW)
+  `ORI_ASSERT_INIT(QuiesceWidth, QuiesceFieldW == MaxRouters)
+  `ORI_ASSERT_INIT(EndpointsFitQuiesce, NumEp <= MaxRouters)
 
   // ------------------------------------------------------------------------------------------
   // APB4 address check: bits above the register block select no register.
@@ -145,7 +162,37 @@ module ori_cfg #(
   assign hwif_in.CFG_EP.sis.next            = FieldW'(NumSi);
 
   assign clkgate_en_o                       = hwif_out.CTRL.clkgate_en.value;
-  assign err_report_en_o                    = hwif_out.CTRL.err_report_en.value;
+
+  // ------------------------------------------------------------------------------------------
+  // Counter control, SI timeout limit and quiesce requests: from their field flops. The
+  // clear field is a singlepulse field, so clear is a one-cycle pulse from its flop.
+  // ------------------------------------------------------------------------------------------
+  always_comb begin : cnt_ctrl_out
+    cnt_ctrl_o        = '0;
+    cnt_ctrl_o.enable = hwif_out.CNT_CTRL.enable.value;
+    cnt_ctrl_o.freeze = hwif_out.CNT_CTRL.freeze.value;
+    cnt_ctrl_o.clear  = hwif_out.CNT_CTRL.clear.value;
+  end
+
+  assign si_timeout_limit_o = hwif_out.SI_TIMEOUT_LIMIT.limit.value;
+  assign quiesce_req_o      = hwif_out.QUIESCE_REQ.req.value;
+
+  // Quiesce acknowledges come from NIs across the die: registered on entry, so the wire does
+  // not share a cycle with the read multiplexer. Bits of absent endpoints are not stored.
+  logic [MaxRouters-1:0] quiesce_ack_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : quiesce_ack_reg
+    if (!rst_ni) begin
+      quiesce_ack_q <= '0;
+    end else begin
+      quiesce_ack_q <= quiesce_ack_i & EpMask;
+    end
+  end
+
+  assign hwif_in.QUIESCE_ACK.ack.next = quiesce_ack_q;
+
+  logic unused_quiesce_ack;
+  assign unused_quiesce_ack = ^(quiesce_ack_i & ~EpMask);
 
   // ------------------------------------------------------------------------------------------
   // Timeout timebase. The count runs 0 .. TIMEOUT_PRESCALE and the tick is registered from
@@ -183,7 +230,7 @@ module ori_cfg #(
   // ------------------------------------------------------------------------------------------
   // Interrupts (reliability specification, "Summary chain and interrupts"): the summary levels
   // read as IRQ_STATUS; each interrupt is the enabled status or its test bit, registered so
-  // the outputs are flop outputs.
+  // the outputs are flop outputs. CTRL.err_report_en gates the error summary only.
   // ------------------------------------------------------------------------------------------
   logic irq_error_d;
   logic irq_error_q;
@@ -194,7 +241,8 @@ module ori_cfg #(
   assign hwif_in.IRQ_STATUS.timeout.next = sum_timeout_i;
 
   always_comb begin : irq_next
-    irq_error_d = (sum_error_i && hwif_out.IRQ_ENABLE.error.value) || hwif_out.IRQ_TEST.error.value;
+    irq_error_d = (sum_error_i && hwif_out.IRQ_ENABLE.error.value &&
+                   hwif_out.CTRL.err_report_en.value) || hwif_out.IRQ_TEST.error.value;
     irq_timeout_d = (sum_timeout_i && hwif_out.IRQ_ENABLE.timeout.value)
                     || hwif_out.IRQ_TEST.timeout.value;
   end
@@ -250,5 +298,8 @@ module ori_cfg #(
   `ORI_ASSUME(RequestStable, access_wait |=> $stable(apb_req_i), clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(PselKnown, apb_req_i.psel, clk_i, rst_ni)
   `ORI_ASSERT(TickCountInRange, tick_cnt_q <= prescale || $changed(prescale), clk_i, rst_ni)
+  `ORI_ASSERT(IrqErrorFollows, irq_error_o == $past(irq_error_d), clk_i, rst_ni)
+  `ORI_ASSERT(IrqTimeoutFollows, irq_timeout_o == $past(irq_timeout_d), clk_i, rst_ni)
+  `ORI_ASSERT(AbsentAckZero, (quiesce_ack_q & ~EpMask) == '0, clk_i, rst_ni)
 
 endmodule

@@ -1,7 +1,8 @@
-// ori_chain_stop: one stop of the status chain, for router index StopId, with two node
-// register ports: the NI of that router (offsets 0x000 - 0x3FF) and the router itself
-// (0x400 - 0x7FF). HasNi and HasRouter say which of the two exist; an access to an absent
-// node, or to an offset from 0x800 up, is answered with err and reaches no node.
+// ori_chain_stop: one stop of the status chain, for router index StopId, with three node
+// register ports: the NI of that router (offsets 0x000 - 0x3FF), the router itself (0x400 -
+// 0x7FF) and the counter node (0x800 - 0xBFF). HasNi, HasRouter and HasCnt say which exist;
+// an access to an absent node, or to an offset from 0xC00 up, is answered with err and
+// reaches no node.
 // A request word for StopId is taken off the chain (not forwarded) while the stop is idle;
 // its node req pulse leaves a register in the cycle after the word arrives, and the response
 // word {valid, rsp 1, err, tag, node, addr and write of the request, read data (zero for a
@@ -17,7 +18,8 @@
 module ori_chain_stop #(
     parameter int unsigned StopId    = 0,
     parameter bit          HasRouter = 1'b1,
-    parameter bit          HasNi     = 1'b1
+    parameter bit          HasNi     = 1'b1,
+    parameter bit          HasCnt    = 1'b0
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -29,62 +31,77 @@ module ori_chain_stop #(
     input  ori_pkg::node_rsp_t router_rsp_i,
     // Node register port of the NI (offsets 0x000 - 0x3FF)
     output ori_pkg::node_req_t ni_req_o,
-    input  ori_pkg::node_rsp_t ni_rsp_i
+    input  ori_pkg::node_rsp_t ni_rsp_i,
+    // Node register port of the counter node (offsets 0x800 - 0xBFF)
+    output ori_pkg::node_req_t cnt_req_o,
+    input  ori_pkg::node_rsp_t cnt_rsp_i
 );
 
   localparam int unsigned MaxNodeW = ori_pkg::MaxNodeW;
   localparam int unsigned NodeAddrW = ori_pkg::NodeAddrW;
   localparam int unsigned NodeDataW = ori_pkg::NodeDataW;
-  // The two top offset bits select the node: 0x000 - 0x3FF NI, 0x400 - 0x7FF router.
+  // The two top offset bits select the node: 0x000 - 0x3FF NI, 0x400 - 0x7FF router,
+  // 0x800 - 0xBFF counter node; 0xC00 - 0xFFF has none.
   localparam int unsigned SpaceW = 2;
-  localparam logic [SpaceW-1:0] SpaceNi = 2'd0;
-  localparam logic [SpaceW-1:0] SpaceRouter = 2'd1;
+  localparam int unsigned NumNodes = 3;
+  localparam int unsigned NodeNi = 0;
+  localparam int unsigned NodeRouter = 1;
+  localparam int unsigned NodeCnt = 2;
+  localparam logic [NumNodes-1:0] NodeEn = {HasCnt, HasRouter, HasNi};
   localparam logic [MaxNodeW-1:0] StopNode = MaxNodeW'(StopId);
 
   `ORI_ASSERT_INIT(StopIdInRange, StopId < ori_pkg::MaxRouters)
   `ORI_ASSERT_INIT(OffsetFitsNodeAddr, NodeAddrW == 12)
 
-  // Open access: a node req was sent, its ack is awaited (pend), or the response waits for a
-  // free chain_o slot (hold).
-  logic                            pend_q;
-  logic                            pend_d;
-  logic                            pend_ni_q;
-  logic                            hold_q;
-  logic                            hold_d;
-  logic                            hold_err_q;
-  logic            [NodeDataW-1:0] hold_data_q;
-  ori_pkg::chain_t                 acc_q;
+  // Open access: a node req was sent, its ack is awaited (pend, pend_sel the node), or the
+  // response waits for a free chain_o slot (hold).
+  logic                               pend_q;
+  logic                               pend_d;
+  logic               [ NumNodes-1:0] pend_sel_q;
+  logic               [ NumNodes-1:0] pend_sel_d;
+  logic                               hold_q;
+  logic                               hold_d;
+  logic                               hold_err_q;
+  logic               [NodeDataW-1:0] hold_data_q;
+  ori_pkg::chain_t                    acc_q;
   // Node request pulses, one cycle after the take
-  logic                            router_req_q;
-  logic                            ni_req_q;
+  logic               [ NumNodes-1:0] req_q;
   // Chain output register
-  logic                            out_valid_q;
-  ori_pkg::chain_t                 out_word_q;
-  ori_pkg::chain_t                 out_d;
+  logic                               out_valid_q;
+  ori_pkg::chain_t                    out_word_q;
+  ori_pkg::chain_t                    out_d;
 
-  logic                            for_stop;
-  logic                            take;
-  logic            [   SpaceW-1:0] space;
-  logic                            to_ni;
-  logic                            to_router;
-  logic                            take_err;
-  logic                            forward;
-  logic                            node_ack;
-  logic                            node_err;
-  logic            [NodeDataW-1:0] node_rdata;
-  logic                            rsp_err;
-  logic            [NodeDataW-1:0] rsp_data;
-  logic                            send_rsp;
+  logic                               for_stop;
+  logic                               take;
+  logic               [   SpaceW-1:0] space;
+  logic               [ NumNodes-1:0] to_node;
+  logic                               take_node;
+  logic                               take_err;
+  logic                               forward;
+  ori_pkg::node_rsp_t [ NumNodes-1:0] node_rsp;
+  logic               [ NumNodes-1:0] node_acks;
+  logic                               node_ack;
+  logic                               node_err;
+  logic               [NodeDataW-1:0] node_rdata;
+  logic                               rsp_err;
+  logic               [NodeDataW-1:0] rsp_data;
+  logic                               send_rsp;
 
   // ------------------------------------------------------------------------------------------
   // Take and decode
   // ------------------------------------------------------------------------------------------
-  assign for_stop  = chain_i.valid && !chain_i.rsp && (chain_i.node == StopNode);
-  assign take      = for_stop && !pend_q && !hold_q;
-  assign space     = chain_i.addr[NodeAddrW-1-:SpaceW];
-  assign to_ni     = take && HasNi && (space == SpaceNi);
-  assign to_router = take && HasRouter && (space == SpaceRouter);
-  assign take_err  = take && !to_ni && !to_router;
+  assign for_stop = chain_i.valid && !chain_i.rsp && (chain_i.node == StopNode);
+  assign take     = for_stop && !pend_q && !hold_q;
+  assign space    = chain_i.addr[NodeAddrW-1-:SpaceW];
+
+  always_comb begin : node_decode
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      to_node[n] = take && NodeEn[n] && (space == SpaceW'(n));
+    end
+  end
+
+  assign take_node = (to_node != '0);
+  assign take_err  = take && !take_node;
   assign forward   = chain_i.valid && !take;
 
   // ------------------------------------------------------------------------------------------
@@ -92,51 +109,53 @@ module ori_chain_stop #(
   // access fields come from the request copy loaded at the take, so the node's decode and
   // register write start at a register of this stop.
   // ------------------------------------------------------------------------------------------
+  ori_pkg::node_req_t node_req;
+
   always_comb begin : node_req_out
-    router_req_o       = '0;
-    router_req_o.req   = router_req_q;
-    router_req_o.write = acc_q.write;
-    router_req_o.addr  = acc_q.addr;
-    router_req_o.wdata = acc_q.data;
-    ni_req_o           = '0;
-    ni_req_o.req       = ni_req_q;
-    ni_req_o.write     = acc_q.write;
-    ni_req_o.addr      = acc_q.addr;
-    ni_req_o.wdata     = acc_q.data;
+    node_req         = '0;
+    node_req.write   = acc_q.write;
+    node_req.addr    = acc_q.addr;
+    node_req.wdata   = acc_q.data;
+    ni_req_o         = node_req;
+    ni_req_o.req     = req_q[NodeNi];
+    router_req_o     = node_req;
+    router_req_o.req = req_q[NodeRouter];
+    cnt_req_o        = node_req;
+    cnt_req_o.req    = req_q[NodeCnt];
   end
 
-  // Only the port that the open access went to is listened to.
-  if (HasRouter && HasNi) begin : g_both
-    assign node_ack   = pend_q && (pend_ni_q ? ni_rsp_i.ack : router_rsp_i.ack);
-    assign node_err   = pend_ni_q ? ni_rsp_i.err : router_rsp_i.err;
-    assign node_rdata = pend_ni_q ? ni_rsp_i.rdata : router_rsp_i.rdata;
-  end else if (HasRouter) begin : g_router
-    logic unused_ni_rsp;
-    assign unused_ni_rsp = ^ni_rsp_i;
-    assign node_ack      = pend_q && router_rsp_i.ack;
-    assign node_err      = router_rsp_i.err;
-    assign node_rdata    = router_rsp_i.rdata;
-  end else if (HasNi) begin : g_ni
-    logic unused_router_rsp;
-    assign unused_router_rsp = ^router_rsp_i;
-    assign node_ack          = pend_q && ni_rsp_i.ack;
-    assign node_err          = ni_rsp_i.err;
-    assign node_rdata        = ni_rsp_i.rdata;
-  end else begin : g_none
-    logic unused_rsp;
-    assign unused_rsp = (^router_rsp_i) ^ (^ni_rsp_i) ^ pend_ni_q;
-    assign node_ack   = 1'b0;
-    assign node_err   = 1'b0;
-    assign node_rdata = '0;
+  // Only the port that the open access went to is listened to: an AND-OR behind the one-hot
+  // node select. Ports of absent nodes are masked by NodeEn (they are never selected).
+  assign node_rsp[NodeNi]     = ni_rsp_i;
+  assign node_rsp[NodeRouter] = router_rsp_i;
+  assign node_rsp[NodeCnt]    = cnt_rsp_i;
+
+  always_comb begin : node_rsp_select
+    node_err   = 1'b0;
+    node_rdata = '0;
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      node_acks[n] = NodeEn[n] && pend_sel_q[n] && node_rsp[n].ack;
+      if (NodeEn[n] && pend_sel_q[n]) begin
+        node_err   = node_err | node_rsp[n].err;
+        node_rdata = node_rdata | node_rsp[n].rdata;
+      end
+    end
+    node_ack = pend_q && (node_acks != '0);
   end
 
   // ------------------------------------------------------------------------------------------
   // Open access state
   // ------------------------------------------------------------------------------------------
   always_comb begin : pend_next
-    pend_d = pend_q;
-    if (to_ni || to_router) pend_d = 1'b1;
-    else if (node_ack) pend_d = 1'b0;
+    pend_d     = pend_q;
+    pend_sel_d = pend_sel_q;
+    if (take_node) begin
+      pend_d     = 1'b1;
+      pend_sel_d = to_node;
+    end else if (node_ack) begin
+      pend_d     = 1'b0;
+      pend_sel_d = '0;
+    end
   end
 
   // The response leaves through chain_o unless a forwarded word takes that slot.
@@ -179,25 +198,24 @@ module ori_chain_stop #(
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_reg
     if (!rst_ni) begin
-      pend_q       <= 1'b0;
-      hold_q       <= 1'b0;
-      router_req_q <= 1'b0;
-      ni_req_q     <= 1'b0;
-      out_valid_q  <= 1'b0;
+      pend_q      <= 1'b0;
+      pend_sel_q  <= '0;
+      hold_q      <= 1'b0;
+      req_q       <= '0;
+      out_valid_q <= 1'b0;
     end else begin
-      pend_q       <= pend_d;
-      hold_q       <= hold_d;
-      router_req_q <= to_router;
-      ni_req_q     <= to_ni;
-      out_valid_q  <= out_d.valid;
+      pend_q      <= pend_d;
+      pend_sel_q  <= pend_sel_d;
+      hold_q      <= hold_d;
+      req_q       <= to_node;
+      out_valid_q <= out_d.valid;
     end
   end
 
   // Datapath registers, loaded by their events; none is read before it is loaded.
   always_ff @(posedge clk_i) begin : acc_reg
-    if (to_ni || to_router) begin
-      acc_q     <= chain_i;
-      pend_ni_q <= to_ni;
+    if (take_node) begin
+      acc_q <= chain_i;
     end
   end
 
@@ -220,17 +238,19 @@ module ori_chain_stop #(
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  `ORI_ASSERT_ONEHOT0(OneNodeReq, {router_req_o.req, ni_req_o.req}, clk_i, rst_ni)
-  `ORI_ASSERT(ReqWhileOpen, router_req_q || ni_req_q |-> pend_q, clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(OneNodeReq, req_q, clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(OneNodeSelected, pend_sel_q, clk_i, rst_ni)
+  `ORI_ASSERT(ReqWhileOpen, (req_q != '0) |-> pend_q && ((req_q & ~pend_sel_q) == '0), clk_i,
+              rst_ni)
+  `ORI_ASSERT(SelectWhileOpen, pend_q == (pend_sel_q != '0), clk_i, rst_ni)
   `ORI_ASSERT(RspAfterAck, send_rsp |=> chain_o.valid && chain_o.rsp, clk_i, rst_ni)
   `ORI_ASSERT(NoHoldWhilePending, hold_q |-> !pend_q, clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(ChainValidKnown, chain_i.valid, clk_i, rst_ni)
-  if (HasRouter) begin : g_router_check
-    `ORI_ASSERT(RouterAckOnlyOpen, router_rsp_i.ack |-> pend_q && !pend_ni_q && !router_req_q,
-                clk_i, rst_ni)
-  end
-  if (HasNi) begin : g_ni_check
-    `ORI_ASSERT(NiAckOnlyOpen, ni_rsp_i.ack |-> pend_q && pend_ni_q && !ni_req_q, clk_i, rst_ni)
+  for (genvar n = 0; n < NumNodes; n++) begin : g_node_check
+    if (NodeEn[n]) begin : g_present
+      `ORI_ASSERT(AckOnlyOpen, node_rsp[n].ack |-> pend_q && pend_sel_q[n] && !req_q[n], clk_i,
+                  rst_ni)
+    end
   end
 
 endmodule

@@ -1,15 +1,15 @@
 // ori_err_log_cap: first-error capture, overflow and timeout flags of one error log node
 // (reliability document, "Error log node").
 // Capturing events: every registered router or NI flit port event except the corrected kinds
-// (ErrHdrCorr, ErrPlCorr), and the NI's discard, poison_rsp, late_drop and timeout pulses
-// (decerr and proto_err are answers to the manager, not faults). All events of a cycle are
+// (ErrHdrCorr, ErrPlCorr), and the NI's discard, poison_rsp, late_drop, timeout, lost_rsp and
+// sub_timeout pulses (decerr and proto_err are answers to the manager, not faults). All events of a cycle are
 // candidates at once, in the order: per log port p = 0 .. NumPorts (NumPorts is the NI flit
 // port) its header-side event, then its payload-side event; last the NI's pulses, which form
 // one candidate (captured as kind 7, port NI, with the capturing ni_evt_t bits).
 // With no capture held, the first candidate is captured; every other candidate of that cycle,
 // and every candidate while a capture is held, sets overflow. clr_i (ERR_CLEAR[0]) clears the
 // capture, overflow and the timeout flag; the candidates of the clear cycle are applied after
-// the clear, so none is lost. The timeout flag is set by an NI timeout pulse.
+// the clear, so none is lost. The timeout flag is set by an NI timeout or sub_timeout pulse.
 // Latency: an event in cycle t is in the outputs from cycle t+1. No handshake.
 `include "ori_assert.svh"
 
@@ -139,7 +139,7 @@ module ori_err_log_cap #(
   end
 
   always_comb begin : timeout_next
-    timeout_d = (timeout_q && !clr_i) || ni_evt_i.timeout;
+    timeout_d = (timeout_q && !clr_i) || ni_evt_i.timeout || ni_evt_i.sub_timeout;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : flag_reg

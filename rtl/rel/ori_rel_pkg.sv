@@ -1,6 +1,7 @@
 // ori_rel_pkg: constants and structs of the reliability unit's error log node (reliability
 // document, "Error log node" and "Error injection"): log port numbering, counter kinds, node
-// register offsets and fields, the capture record and the summary chain word.
+// register offsets and fields, the capture record and the summary chain word; and the word
+// offsets of the counter node (register document, "Performance counters").
 // No logic; constants and one constant function only.
 package ori_rel_pkg;
 
@@ -92,6 +93,37 @@ package ori_rel_pkg;
     logic [ori_pkg::MaxNodeW-1:0] dst;
     ori_pkg::ni_evt_t             ni;        // capturing NI event bits (NI captures only)
   } cap_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Counter node (chain offsets 0x800 - 0xBFF): 32-bit registers, word = offset[9:2].
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned CntValW = 32;  // counters and latency sums
+  localparam int unsigned CntWordW = 8;  // offset[9:2]
+  localparam int unsigned CntWordLsb = 2;
+  localparam logic [1:0] CntSpace = 2'b10;  // offset[11:10] of the counter node
+  // Per router output port p: word 4p + item (busy, flits, stall; item 3 reads 0).
+  localparam int unsigned CntPortItems = 4;
+  localparam int unsigned CntItemBusy = 0;
+  localparam int unsigned CntItemFlit = 1;
+  localparam int unsigned CntItemStall = 2;
+  localparam int unsigned CntWordGated = 'h14;  // 0x850 GATED_CYCLES
+  localparam int unsigned CntWordNiInj0 = 'h18;  // 0x860 + 4c NI_INJ_FLITS
+  localparam int unsigned CntWordNiEj0 = 'h1C;  // 0x870 + 4c NI_EJ_FLITS
+  localparam int unsigned CntWordMiRdCount = 'h20;  // 0x880
+  localparam int unsigned CntWordMiRdLatSum = 'h21;  // 0x884
+  localparam int unsigned CntWordMiRdLatMax = 'h22;  // 0x888
+  localparam int unsigned CntWordMiWrCount = 'h23;  // 0x88C
+  localparam int unsigned CntWordMiWrLatSum = 'h24;  // 0x890
+  localparam int unsigned CntWordMiWrLatMax = 'h25;  // 0x894
+  localparam int unsigned CntWordNiStatus = 'h28;  // 0x8A0 NI_STATUS
+  localparam int unsigned CntWordNiFenced = 'h29;  // 0x8A4 NI_FENCED_CNT
+  localparam int unsigned CntWordNiCtrl = 'h2A;  // 0x8A8 NI_CTRL
+  localparam int unsigned CntNumWords = CntWordNiCtrl + 1;  // words 0x800 .. 0x8A8
+  // NI_STATUS bits and the NI_CTRL bit
+  localparam int unsigned NiStatusQreqBit = 0;
+  localparam int unsigned NiStatusQackBit = 1;
+  localparam int unsigned NiStatusFencedBit = 2;
+  localparam int unsigned NiCtrlFenceClearBit = 0;
 
   // ------------------------------------------------------------------------------------------
   // Summary chain word: bit 0 error, bit 1 timeout, as IRQ_STATUS.

@@ -60,21 +60,24 @@ module tb #(
       .apb_req_t(tb_apb_req_t),
       .apb_rsp_t(tb_apb_rsp_t)
   ) u_cfg (
-      .clk_i          (clk),
-      .rst_ni         (u_ctl.rst_n),
-      .apb_req_i      (apb_req),
-      .apb_rsp_o      (apb_rsp),
-      .chain_o        (chain[0]),
-      .chain_i        (chain[N]),
-      .clkgate_en_o   (u_ctl.clkgate_en),
-      .err_report_en_o(u_ctl.err_report_en),
-      .timeout_tick_o (u_ctl.timeout_tick),
-      .timeout_limit_o(u_ctl.timeout_limit),
+      .clk_i             (clk),
+      .rst_ni            (u_ctl.rst_n),
+      .apb_req_i         (apb_req),
+      .apb_rsp_o         (apb_rsp),
+      .chain_o           (chain[0]),
+      .chain_i           (chain[N]),
+      .clkgate_en_o      (u_ctl.clkgate_en),
+      .timeout_tick_o    (u_ctl.timeout_tick),
+      .timeout_limit_o   (u_ctl.timeout_limit),
+      .si_timeout_limit_o(),
+      .cnt_ctrl_o        (),
+      .quiesce_req_o     (),
+      .quiesce_ack_i     ('0),
       // The error summary and interrupts (reliability specification) are not checked here.
-      .sum_error_i    (1'b0),
-      .sum_timeout_i  (1'b0),
-      .irq_error_o    (u_ctl.irq_error),
-      .irq_timeout_o  (u_ctl.irq_timeout)
+      .sum_error_i       (1'b0),
+      .sum_timeout_i     (1'b0),
+      .irq_error_o       (u_ctl.irq_error),
+      .irq_timeout_o     (u_ctl.irq_timeout)
   );
 
   for (genvar k = 0; k <= N; k++) begin : g_link
@@ -105,7 +108,9 @@ module tb #(
         .router_req_o(u_rtr.req),
         .router_rsp_i(u_rtr.rsp),
         .ni_req_o    (u_ni.req),
-        .ni_rsp_i    (u_ni.rsp)
+        .ni_rsp_i    (u_ni.rsp),
+        .cnt_req_o   (),
+        .cnt_rsp_i   ('0)
     );
 
     // At most one node of a stop sees a request in a cycle.

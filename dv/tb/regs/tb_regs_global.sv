@@ -80,20 +80,23 @@ module tb;
       .apb_req_t(tb_apb32_req_t),
       .apb_rsp_t(tb_apb32_rsp_t)
   ) u_edge (
-      .clk_i          (clk),
-      .rst_ni         (u_ctl[0].rst_n),
-      .apb_req_i      (edge_req),
-      .apb_rsp_o      (edge_rsp),
-      .chain_o        (chain_out[0]),
-      .chain_i        (chain_back[0]),
-      .clkgate_en_o   (u_ctl[0].clkgate_en),
-      .err_report_en_o(u_ctl[0].err_report_en),
-      .timeout_tick_o (u_ctl[0].timeout_tick),
-      .timeout_limit_o(u_ctl[0].timeout_limit),
-      .sum_error_i    (u_ctl[0].sum_error),
-      .sum_timeout_i  (u_ctl[0].sum_timeout),
-      .irq_error_o    (u_ctl[0].irq_error),
-      .irq_timeout_o  (u_ctl[0].irq_timeout)
+      .clk_i             (clk),
+      .rst_ni            (u_ctl[0].rst_n),
+      .apb_req_i         (edge_req),
+      .apb_rsp_o         (edge_rsp),
+      .chain_o           (chain_out[0]),
+      .chain_i           (chain_back[0]),
+      .clkgate_en_o      (u_ctl[0].clkgate_en),
+      .timeout_tick_o    (u_ctl[0].timeout_tick),
+      .timeout_limit_o   (u_ctl[0].timeout_limit),
+      .si_timeout_limit_o(),
+      .cnt_ctrl_o        (),
+      .quiesce_req_o     (),
+      .quiesce_ack_i     ('0),
+      .sum_error_i       (u_ctl[0].sum_error),
+      .sum_timeout_i     (u_ctl[0].sum_timeout),
+      .irq_error_o       (u_ctl[0].irq_error),
+      .irq_timeout_o     (u_ctl[0].irq_timeout)
   );
 
   ori_cfg #(
@@ -102,20 +105,23 @@ module tb;
       .apb_req_t(tb_apb32_req_t),
       .apb_rsp_t(tb_apb32_rsp_t)
   ) u_edge_yx (
-      .clk_i          (clk),
-      .rst_ni         (u_ctl[1].rst_n),
-      .apb_req_i      (edge_yx_req),
-      .apb_rsp_o      (edge_yx_rsp),
-      .chain_o        (chain_out[1]),
-      .chain_i        (chain_back[1]),
-      .clkgate_en_o   (u_ctl[1].clkgate_en),
-      .err_report_en_o(u_ctl[1].err_report_en),
-      .timeout_tick_o (u_ctl[1].timeout_tick),
-      .timeout_limit_o(u_ctl[1].timeout_limit),
-      .sum_error_i    (u_ctl[1].sum_error),
-      .sum_timeout_i  (u_ctl[1].sum_timeout),
-      .irq_error_o    (u_ctl[1].irq_error),
-      .irq_timeout_o  (u_ctl[1].irq_timeout)
+      .clk_i             (clk),
+      .rst_ni            (u_ctl[1].rst_n),
+      .apb_req_i         (edge_yx_req),
+      .apb_rsp_o         (edge_yx_rsp),
+      .chain_o           (chain_out[1]),
+      .chain_i           (chain_back[1]),
+      .clkgate_en_o      (u_ctl[1].clkgate_en),
+      .timeout_tick_o    (u_ctl[1].timeout_tick),
+      .timeout_limit_o   (u_ctl[1].timeout_limit),
+      .si_timeout_limit_o(),
+      .cnt_ctrl_o        (),
+      .quiesce_req_o     (),
+      .quiesce_ack_i     ('0),
+      .sum_error_i       (u_ctl[1].sum_error),
+      .sum_timeout_i     (u_ctl[1].sum_timeout),
+      .irq_error_o       (u_ctl[1].irq_error),
+      .irq_timeout_o     (u_ctl[1].irq_timeout)
   );
 
   ori_cfg #(
@@ -124,21 +130,30 @@ module tb;
       .apb_req_t(tb_apb12_req_t),
       .apb_rsp_t(tb_apb12_rsp_t)
   ) u_hub (
-      .clk_i          (clk),
-      .rst_ni         (u_ctl[2].rst_n),
-      .apb_req_i      (hub_req),
-      .apb_rsp_o      (hub_rsp),
-      .chain_o        (chain_out[2]),
-      .chain_i        (chain_back[2]),
-      .clkgate_en_o   (u_ctl[2].clkgate_en),
-      .err_report_en_o(u_ctl[2].err_report_en),
-      .timeout_tick_o (u_ctl[2].timeout_tick),
-      .timeout_limit_o(u_ctl[2].timeout_limit),
-      .sum_error_i    (u_ctl[2].sum_error),
-      .sum_timeout_i  (u_ctl[2].sum_timeout),
-      .irq_error_o    (u_ctl[2].irq_error),
-      .irq_timeout_o  (u_ctl[2].irq_timeout)
+      .clk_i             (clk),
+      .rst_ni            (u_ctl[2].rst_n),
+      .apb_req_i         (hub_req),
+      .apb_rsp_o         (hub_rsp),
+      .chain_o           (chain_out[2]),
+      .chain_i           (chain_back[2]),
+      .clkgate_en_o      (u_ctl[2].clkgate_en),
+      .timeout_tick_o    (u_ctl[2].timeout_tick),
+      .timeout_limit_o   (u_ctl[2].timeout_limit),
+      .si_timeout_limit_o(),
+      .cnt_ctrl_o        (),
+      .quiesce_req_o     (),
+      .quiesce_ack_i     ('0),
+      .sum_error_i       (u_ctl[2].sum_error),
+      .sum_timeout_i     (u_ctl[2].sum_timeout),
+      .irq_error_o       (u_ctl[2].irq_error),
+      .irq_timeout_o     (u_ctl[2].irq_timeout)
   );
+
+  // CTRL.err_report_en has no port of its own (ori_cfg applies it to the error interrupt):
+  // the test samples the field's flop.
+  assign u_ctl[0].err_report_en = u_edge.hwif_out.CTRL.err_report_en.value;
+  assign u_ctl[1].err_report_en = u_edge_yx.hwif_out.CTRL.err_report_en.value;
+  assign u_ctl[2].err_report_en = u_hub.hwif_out.CTRL.err_report_en.value;
 
   // The chain returns through one register: a request word comes back unanswered.
   for (genvar d = 0; d < NumDut; d++) begin : g_loop
