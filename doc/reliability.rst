@@ -137,6 +137,7 @@ file                     content
 ``ori_err_log_cnt.sv``   error counters and NI event counters, saturation flag
 ``ori_err_log_cap.sv``   first-error capture, overflow and timeout flags
 ``ori_err_log_inj.sv``   injection registers and their ``inj_t`` outputs
+``ori_cnt_*.sv``         the performance-counter node (register document, "Counter node")
 =======================  ====================================================================
 
 Block diagram
@@ -197,9 +198,9 @@ Capture
 * Candidates of a cycle, in priority order: for log port 0, 1, .. 5 its header-side event,
   then its payload-side event, each when its kind is neither ``ErrNone`` nor a corrected kind;
   last the NI's ``ni_evt_t`` when any of ``discard``, ``poison_rsp``, ``late_drop``,
-  ``timeout``, ``lost_rsp`` or ``sub_timeout`` is set. The NI's bits of one cycle form one candidate: ERR_CAP_KIND reads 7,
-  port 5, VC 0, ERR_CAP_INFO 0, and ERR_CAP_NI holds the capturing bits of that cycle
-  (``decerr`` and ``proto_err`` are masked off).
+  ``timeout``, ``lost_rsp`` or ``sub_timeout`` is set. The NI's bits of one cycle form one
+  candidate: ERR_CAP_KIND reads 7, port 5, VC 0, ERR_CAP_INFO 0, and ERR_CAP_NI holds the
+  capturing bits of that cycle (``decerr`` and ``proto_err`` are masked off).
 * The timeout flag is set by a registered ``timeout`` or ``sub_timeout`` bit.
 * ``ori_pkg::lowest_onehot`` picks the first candidate and an ``ori_onehot_mux`` selects its
   record; there is no search over cycles. With no capture held the record is loaded; overflow
@@ -221,8 +222,9 @@ Node registers
   ``rsp_q`` (``ack`` for one cycle). ``err`` is set, without any effect, for an offset that is
   not word-aligned or not in the map (the gaps 0x214 - 0x21F, 0x238 - 0x23F and the other
   unused words of the counter blocks, 0x318 - 0x31F of each injection block, 0x3C0 - 0x3FF;
-  the NI event block 0x2E0 - 0x2FF has no gap, its eight words are the eight counters), for a write to a read-only register and for an offset from 0x400 up (which
-  the stop never sends). A read of ERR_CLEAR returns zero.
+  the NI event block 0x2E0 - 0x2FF has no gap, its eight words are the eight counters), for
+  a write to a read-only register and for an offset from 0x400 up (which the stop never
+  sends). A read of ERR_CLEAR returns zero.
 * 0x000 - 0x1FF: with ``HasMi`` the request is passed to ``mi_req_o`` in the same cycle (the
   ``req`` pulse gated by the range, the other fields unchanged) and a pending flag selects
   ``mi_rsp_i`` onto ``node_rsp_o`` until the MI's ack; the access takes the MI's latency.

@@ -2,10 +2,10 @@
 // (reliability document, "Error log node").
 // Capturing events: every registered router or NI flit port event except the corrected kinds
 // (ErrHdrCorr, ErrPlCorr), and the NI's discard, poison_rsp, late_drop, timeout, lost_rsp and
-// sub_timeout pulses (decerr and proto_err are answers to the manager, not faults). All events of a cycle are
-// candidates at once, in the order: per log port p = 0 .. NumPorts (NumPorts is the NI flit
-// port) its header-side event, then its payload-side event; last the NI's pulses, which form
-// one candidate (captured as kind 7, port NI, with the capturing ni_evt_t bits).
+// sub_timeout pulses (decerr and proto_err are answers to the manager, not faults). All
+// events of a cycle are candidates at once, in the order: per log port p = 0 .. NumPorts (the
+// NI flit port) its header-side event, then its payload-side event; last the NI's pulses, one
+// candidate (captured as kind 7, port NI, with the capturing ni_evt_t bits).
 // With no capture held, the first candidate is captured; every other candidate of that cycle,
 // and every candidate while a capture is held, sets overflow. clr_i (ERR_CLEAR[0]) clears the
 // capture, overflow and the timeout flag; the candidates of the clear cycle are applied after
