@@ -13,32 +13,17 @@
 #include "ori_noc_drv.h"
 #include "ori_regs.h"
 
-/* Global register offsets. CTRL, the timeout and interrupt registers come from the generated
- * header; the counter, quiesce and SI timeout registers are taken from it when it has them,
- * otherwise from the register map of the specification (same values). */
+/* Global register offsets, from the generated register header. */
 #define REG_CTRL ((uint32_t)offsetof(ori_regs_t, CTRL))
 #define REG_TIMEOUT_LIMIT ((uint32_t)offsetof(ori_regs_t, TIMEOUT_LIMIT))
 #define REG_TIMEOUT_PRESCALE ((uint32_t)offsetof(ori_regs_t, TIMEOUT_PRESCALE))
 #define REG_IRQ_STATUS ((uint32_t)offsetof(ori_regs_t, IRQ_STATUS))
 #define REG_IRQ_ENABLE ((uint32_t)offsetof(ori_regs_t, IRQ_ENABLE))
 #define REG_IRQ_TEST ((uint32_t)offsetof(ori_regs_t, IRQ_TEST))
-#ifdef ORI_REGS__SI_TIMEOUT_LIMIT__LIMIT_bm
 #define REG_SI_TIMEOUT_LIMIT ((uint32_t)offsetof(ori_regs_t, SI_TIMEOUT_LIMIT))
-#else
-#define REG_SI_TIMEOUT_LIMIT 0x04Cu
-#endif
-#ifdef ORI_REGS__CNT_CTRL__ENABLE_bm
 #define REG_CNT_CTRL ((uint32_t)offsetof(ori_regs_t, CNT_CTRL))
-#else
-#define REG_CNT_CTRL 0x050u
-#endif
-#ifdef ORI_REGS__QUIESCE_REQ__REQ_bm
 #define REG_QUIESCE_REQ ((uint32_t)offsetof(ori_regs_t, QUIESCE_REQ))
 #define REG_QUIESCE_ACK ((uint32_t)offsetof(ori_regs_t, QUIESCE_ACK))
-#else
-#define REG_QUIESCE_REQ 0x054u
-#define REG_QUIESCE_ACK 0x058u
-#endif
 
 #define LIMIT16 0xFFFFu
 #define IRQ_MASK (ORI_NOC_IRQ_ERROR | ORI_NOC_IRQ_TIMEOUT)

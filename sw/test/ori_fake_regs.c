@@ -8,12 +8,10 @@
 #include "ori_regs.h"
 
 #define OFF(reg) ((uint32_t)offsetof(ori_regs_t, reg))
-/* Register map of the specification for the registers added with the counters, quiesce and the
- * SI timeout. */
-#define OFF_SI_TIMEOUT_LIMIT 0x04Cu
-#define OFF_CNT_CTRL 0x050u
-#define OFF_QUIESCE_REQ 0x054u
-#define OFF_QUIESCE_ACK 0x058u
+#define OFF_SI_TIMEOUT_LIMIT OFF(SI_TIMEOUT_LIMIT)
+#define OFF_CNT_CTRL OFF(CNT_CTRL)
+#define OFF_QUIESCE_REQ OFF(QUIESCE_REQ)
+#define OFF_QUIESCE_ACK OFF(QUIESCE_ACK)
 
 #define NI_EVT_DECERR 0x04u
 #define NI_EVT_PROTO_ERR 0x08u
