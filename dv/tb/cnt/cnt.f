@@ -1,0 +1,4 @@
++incdir+dv/tb/cnt
+dv/tb/cnt/ori_cnt_if.sv
+dv/tb/cnt/ori_cnt_tb_pkg.sv
+dv/tb/cnt/tb_cnt.sv

@@ -1,0 +1,133 @@
+// tb: counter-node bench top. One ori_cnt_node (configuration index CfgIdx of ori_cfg_pkg,
+// router RouterId, with the NI, MI and SI presence of that position's endpoint) with every port
+// on ori_cnt_if, driven and checked by the test that +test=NAME selects. Expected values come
+// from ori_cnt_model (the register specification), never from the design. A watchdog ends a
+// hung run with TEST FAILED.
+module tb #(
+    parameter int unsigned CfgIdx    = 0,
+    parameter int unsigned RouterId  = 5,
+    parameter int unsigned MaxCycles = 400000
+);
+  import ori_cnt_tb_pkg::*;
+
+  localparam ori_pkg::cfg_t Cfg = ori_cfg_pkg::cfg_by_index(CfgIdx);
+  localparam int unsigned NumPorts = ori_pkg::NumPorts;
+  localparam logic [NumPorts-1:0] PortEn = ori_pkg::port_en(Cfg, RouterId);
+  localparam bit HasNi = (Cfg.ep[RouterId] != ori_pkg::EpNone);
+  localparam bit HasMi = ori_pkg::is_mi(Cfg.ep[RouterId]);
+  localparam bit HasSi = ori_pkg::is_si(Cfg.ep[RouterId]);
+
+  logic clk;
+  initial clk = 1'b0;
+  always #1ns clk = ~clk;
+
+  ori_cnt_if cif (.clk_i(clk));
+
+  ori_cnt_node #(
+      .Cfg     (Cfg),
+      .RouterId(RouterId),
+      .HasNi   (HasNi),
+      .HasMi   (HasMi),
+      .HasSi   (HasSi)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (cif.rst_n),
+      .cnt_ctrl_i      (cif.cnt_ctrl),
+      .rtr_perf_i      (cif.rtr_perf),
+      .rtr_gated_i     (cif.rtr_gated),
+      .ni_perf_i       (cif.ni_perf),
+      .mi_perf_i       (cif.mi_perf),
+      .ni_stat_i       (cif.ni_stat),
+      .ni_fence_clear_o(cif.ni_fence_clear),
+      .node_req_i      (cif.node_req),
+      .node_rsp_o      (cif.node_rsp)
+  );
+
+  initial begin
+    ori_cnt_model     m;
+    ori_cnt_test_base t;
+    string            name;
+    cif.rst_n     = 1'b0;
+    cif.node_req  = '0;
+    cif.cnt_ctrl  = '0;
+    cif.rtr_perf  = '0;
+    cif.rtr_gated = 1'b0;
+    cif.ni_perf   = '0;
+    cif.mi_perf   = '0;
+    cif.ni_stat   = '0;
+    if (!$value$plusargs("test=%s", name)) name = "count";
+    m = new(PortEn, HasNi, HasMi, HasSi);
+    case (name)
+      "count": begin
+        ori_cnt_test_count x;
+        x = new(cif, m);
+        t = x;
+      end
+      "sat": begin
+        ori_cnt_test_sat x;
+        x = new(cif, m);
+        t = x;
+      end
+      "freeze": begin
+        ori_cnt_test_freeze x;
+        x = new(cif, m);
+        t = x;
+      end
+      "clear": begin
+        ori_cnt_test_clear x;
+        x = new(cif, m);
+        t = x;
+      end
+      "enable": begin
+        ori_cnt_test_enable x;
+        x = new(cif, m);
+        t = x;
+      end
+      "absent": begin
+        ori_cnt_test_absent x;
+        x = new(cif, m);
+        t = x;
+      end
+      "unmapped": begin
+        ori_cnt_test_unmapped x;
+        x = new(cif, m);
+        t = x;
+      end
+      "fence": begin
+        ori_cnt_test_fence x;
+        x = new(cif, m);
+        t = x;
+      end
+      default: begin
+        $error("unknown test %s", name);
+        $display("TEST FAILED");
+        $finish;
+      end
+    endcase
+    repeat (5) @(posedge clk);
+    cif.rst_n <= 1'b1;
+    @(posedge clk);
+    t.start();
+    // The node's registers after reset are zero, like the model's.
+    repeat (4) @(posedge clk);
+    $display("tb: counter node cfg%0d r%0d, ports %b, NI %0d, MI %0d, SI %0d, test %s", CfgIdx,
+             RouterId, PortEn, HasNi, HasMi, HasSi, name);
+    t.check_all("after reset");
+    t.run();
+    $display("RESULT cnt_%s_cfg%0d_r%0d_checks %0d", name, CfgIdx, RouterId, t.checks);
+    if (t.errors == 0 && t.checks > 0) $display("TEST PASSED");
+    else begin
+      $error("%0d errors in %0d checks", t.errors, t.checks);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (MaxCycles) @(posedge clk);
+    $error("watchdog: no end after %0d cycles", MaxCycles);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,9 @@
+--timescale 1ns/1ps
+-f rtl/pkg/pkg.f
+-f rtl/tech/tech.f
+-f rtl/common/common.f
+-f rtl/rel/rel.f
+-f dv/tb/cnt/cnt.f
+-GCfgIdx=0
+-GRouterId=5
+--top-module tb
