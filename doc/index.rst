@@ -15,6 +15,7 @@ Oriole-NoC documentation
    registers
    reliability
    integration
+   driver
    model
    testplan
    known_issues

@@ -262,3 +262,81 @@ flits (1 on the edge fabric, 2 on the hub); W ``1 + beats * DataW / FlitW`` plus
    import "DPI-C" function int ori_model_axi_r_flits(input int cfg, input int beats);
 
 The AXI part has no self test of its own yet; the MI tests exercise it against the design.
+
+Counters and error capture
+--------------------------
+
+``ori_model_rel.h`` / ``ori_model_rel.cpp`` predict the performance counters and the error-log
+captures; ``ori_model_rel_dpi.cpp`` holds their DPI-C functions (imports in
+``dv/common/ori_model_rel_dpi_pkg.sv``; both files are in ``ORI_MODEL_DPI_SRCS``). Written from
+the register specification (counter node), the reliability specification, the flit and link
+specification ("Header", "SECDED code") and the router specification ("Errors"), never from
+the RTL; routes come from the routing model above.
+
+**Flit counts.** From a list of packets ``{source router, destination router, class, flits}``
+on configuration 0, 1 or 2 (hub with its default tables): the source NI's ``NI_INJ_FLITS`` of
+the class gets the flits; every router on the path, walked with the routing function from the
+source's Local input, gets them on its output port (the destination router on Local); the
+destination NI's ``NI_EJ_FLITS`` gets them. A packet that meets a route error (its own router,
+a hub destination without endpoint) is injected and then leaves on no port and is never
+ejected; the model counts it as a route error.
+
+**Busy and stall bounds** over a window of counted cycles: a port that no packet uses has busy
+and stall 0; otherwise ``flits <= busy <= window`` and ``stall <= busy``; with ``lone`` (packets
+sent one at a time into an idle fabric, flits back to back) ``busy = flits`` and ``stall = 0``,
+since a lone packet streams one flit per cycle and the credit loop is shorter than every
+buffer. ``ori_model_cnt_check`` returns the first rule a measurement breaks.
+
+**SECDED.** ``secded_column`` builds the parity-check matrix from the specification text; the
+syndrome of an injected mask is the XOR of the columns of its bits (the flit was a codeword
+before the flip); the decoder's outcome is none (0), corrected (a column) or uncorrectable.
+
+**Error capture** of a flit ``{head, tail, poison, vc, dst, src}`` on link VC ``v`` hit by a
+header and a payload mask, at the input that checks it (``ori_model_err_site``: the neighbour's
+facing input for a router output port, the NI ejection port (log port 5) for Local, the
+router's Local input for the NI injection port):
+
+* header corrected: event 1 (counted, never captured), syndrome, VC ``v``, SrcID and DestID of
+  the corrected header;
+* header uncorrectable on a flit that opens a packet (the VC expects a head): event 2 with the
+  fields as received (mask applied), the flit discarded, no payload event;
+* header uncorrectable inside a packet: event 2 with the packet's fields (arrival registers),
+  the flit rebuilt as a poisoned tail;
+* payload corrected: event 3; uncorrectable: event 4 and poison set, unless the flit is already
+  poisoned (also a rebuilt tail), then no event;
+* masks of three or more bits are marked inexact (a SECDED code may miscorrect them; the model
+  follows the decoder's columns and does not model a resulting VC mismatch).
+
+.. code-block:: systemverilog
+
+   import "DPI-C" function int ori_model_cnt_reset(input int cfg);
+   import "DPI-C" function int ori_model_cnt_add(input int src, input int dst, input int cls,
+                                                 input int flits);
+   import "DPI-C" function int ori_model_cnt_port(input int router, input int port,
+                                                  input int what);  // 0 flits, 1 packets
+   import "DPI-C" function int ori_model_cnt_ni(input int router, input int dir, input int cls);
+   import "DPI-C" function int ori_model_cnt_bound(input int router, input int port,
+       input int window, input int lone, input int which);
+   import "DPI-C" function int ori_model_cnt_check(input int router, input int port,
+       input int window, input int lone, input int busy, input int flits, input int stall);
+   import "DPI-C" function int ori_model_err_expect(input int cfg, input int head,
+       input int tail, input int poison, input int vc, input int dst, input int src,
+       input int link_vc, input int hdr_mask, input int pl0, input int pl1, input int pl2,
+       input int pl3, input int in_packet);
+   import "DPI-C" function int ori_model_err_field(input int field);
+   import "DPI-C" function int ori_model_err_site(input int cfg, input int router,
+                                                  input int port, input int which);
+   import "DPI-C" function int ori_model_secded_syndrome(input int k, input int m0,
+       input int m1, input int m2, input int m3);
+   import "DPI-C" function int ori_model_secded_decode(input int k, input int syndrome);
+
+Self test ``ori_model_rel_selftest`` (``make model``): hand-worked routes and their counts
+(edge XY and YX corner to corner, the hub's 1 to 3 through router 0 and 5 to 6 through 4,
+route errors, bad arguments), the bounds and every rule of the check, the first matrix
+columns worked out by hand, every single error corrected at its bit and every double error
+uncorrectable for 11, 13, 32 and 64 data bits, every column equal to the NumPy matrix of
+``secded_ref.py`` (``make model`` writes its columns to ``build/model/secded_cols.txt``; a
+missing Python or NumPy fails the target), hand-worked capture cases (corrected, discarded,
+rebuilt, poisoned, both codewords, the hub's weight-5 column) and the check sites of the edge
+and hub links. Result when this section was written: 110 passed, 0 failed (routing self test
+142 passed, 0 failed).
