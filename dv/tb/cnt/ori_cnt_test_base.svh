@@ -174,6 +174,12 @@ class ori_cnt_test_base;
     end
   endtask
 
+  // quiet(), then check_all() with a tag made before the events stopped.
+  task automatic check_all_after_quiet(string tag);
+    quiet();
+    check_all(tag);
+  endtask
+
   // Every mapped word of the node (and the words between them).
   task automatic check_all(string tag);
     for (int unsigned off = 'h800; off <= 'h8AC; off += 4) check_read(off, tag);

@@ -13,8 +13,7 @@ class ori_cnt_test_clear extends ori_cnt_test_base;
       cycles(100 + $urandom_range(50));
       clear_pend = 1'b1;  // with events in the same cycle
       cycles(1 + $urandom_range(3));
-      quiet();
-      check_all($sformatf("clear %0d under %0d%% events", i, pct));
+      check_all_after_quiet($sformatf("clear %0d under %0d%% events", i, pct));
     end
     pct = 100;
     cycles(100);
