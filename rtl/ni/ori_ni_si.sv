@@ -1,14 +1,19 @@
 // ori_ni_si: subordinate interface, an AXI4 (Lite = 0) or AXI4-Lite (Lite = 1) manager port
 // facing a subordinate, joined to the network by the NI flit port (inj_* / ej_*).
-// Requests (VC2): ARs go to the read issue queue, AWs to the pending-write store (one FIFO per
-// source). W packets (VC1) are matched to the oldest pending AW of their source by write
-// sequence number; the AW is then issued with ID = {source, tag} and the beats follow. B and R
-// (VC0) go back to the source named by the ID's upper bits, R packets store-and-forward.
-// Latency (zero load, NoC cycles): request flit taken from ej_* in t -> AR on axi_req_o in
-// t+1; W head taken in t -> AW in t+1, first W beat in t+2 (one flit per beat); B taken on
-// axi_rsp_i in t -> B flit on inj_* in t+1; last R beat taken in t -> R head on inj_* in t+1.
-// Lite adds one cycle on AW and AR. Handshakes: AXI valid/ready; valid/ready per class on the
-// flit port. Events: evt_o, one-cycle pulses, registered.
+// Requests (VC2): ARs take a read entry, AWs go to the pending-write store (one entry per
+// {source, slot}, per-source arrival order). W packets (VC1) are paired with their AW by {source,
+// slot} and equal epochs, with loss rules for lost AWs and W packets; the AW is then issued
+// with ID = {source, tag} and the beats follow. B and R (VC0) go back to the source named by
+// the ID's upper bits with the {slot, epoch} of their request, R packets store-and-forward.
+// A subordinate that does not answer within sub_timeout_limit_i ticks is fenced: everything
+// outstanding at it and every later request is answered SLVERR by the SI until fence_clear_i.
+// Quiesce (quiesce_req_i / quiesce_ack_o, four-phase): later requests are answered SLVERR by
+// the SI; the acknowledge rises when nothing is outstanding at the subordinate.
+// Latency (zero load, NoC cycles): AR tail taken from ej_* in t -> AR on axi_req_o in t+1; W
+// head paired in t -> AW in t+1, first W beat in t+2 (one flit per beat); B taken on axi_rsp_i
+// in t -> B flit on inj_* in t+1; last R beat taken in t -> R head on inj_* in t+1. Lite adds
+// one cycle on AW and AR. Handshakes: AXI valid/ready; valid/ready per class on the flit port.
+// Events (evt_o) and status (stat_o): registered one-cycle pulses and levels.
 `include "ori_assert.svh"
 
 module ori_ni_si #(
@@ -21,28 +26,37 @@ module ori_ni_si #(
     localparam int unsigned   NumClasses = ori_pkg::NumClasses,
     localparam int unsigned   TimeoutW   = ori_pkg::TimeoutW
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // AXI4 manager port (NoC clock side of the clock crossing)
-    output axi_req_t                          axi_req_o,
-    input  axi_rsp_t                          axi_rsp_i,
+    output axi_req_t                           axi_req_o,
+    input  axi_rsp_t                           axi_rsp_i,
     // NI flit port
-    output logic             [NumClasses-1:0] inj_valid_o,
-    input  logic             [NumClasses-1:0] inj_ready_i,
-    output ni_flit_t         [NumClasses-1:0] inj_flit_o,
-    input  logic             [NumClasses-1:0] ej_valid_i,
-    output logic             [NumClasses-1:0] ej_ready_o,
-    input  ni_flit_t         [NumClasses-1:0] ej_flit_i,
-    // Timeout timebase (ori_cfg), for a W packet whose AW never comes
-    input  logic                              timeout_tick_i,
-    input  logic             [  TimeoutW-1:0] timeout_limit_i,
-    // Events
-    output ori_pkg::ni_evt_t                  evt_o
+    output logic              [NumClasses-1:0] inj_valid_o,
+    input  logic              [NumClasses-1:0] inj_ready_i,
+    output ni_flit_t          [NumClasses-1:0] inj_flit_o,
+    input  logic              [NumClasses-1:0] ej_valid_i,
+    output logic              [NumClasses-1:0] ej_ready_o,
+    input  ni_flit_t          [NumClasses-1:0] ej_flit_i,
+    // Timeout timebase (ori_cfg): one-cycle tick, SI limit in ticks (0: off)
+    input  logic                               timeout_tick_i,
+    input  logic              [  TimeoutW-1:0] sub_timeout_limit_i,
+    // Quiesce, four-phase: level request (NoC clock), level acknowledge
+    input  logic                               quiesce_req_i,
+    output logic                               quiesce_ack_o,
+    // Fence clear: one-cycle pulse from the node register
+    input  logic                               fence_clear_i,
+    // Status, events, clock-gate hint
+    output ori_pkg::ni_stat_t                  stat_o,
+    output ori_pkg::ni_evt_t                   evt_o,
+    output logic                               idle_o
 );
 
   localparam int unsigned TagW = ori_pkg::TagW;
   localparam int unsigned BeatsW = ori_pkg::BeatsW;
   localparam int unsigned RespW = ori_pkg::AxiRespW;
+  localparam int unsigned SlotW = ori_pkg::SlotW;
+  localparam int unsigned EpochW = ori_pkg::EpochW;
   localparam int unsigned NodeW = ori_pkg::node_w(Cfg);
   localparam int unsigned UserW = Cfg.axi_user_w;
   localparam int unsigned AddrW = Cfg.axi_addr_w;
@@ -53,13 +67,10 @@ module ori_ni_si #(
   localparam int unsigned RspVc = int'(ori_pkg::MsgRsp);
   localparam int unsigned WdataVc = int'(ori_pkg::MsgWdata);
   localparam int unsigned ReqVc = int'(ori_pkg::MsgReq);
-  localparam int unsigned WseqW = ori_pkg::WseqW;
   // W queue: a whole burst and two beats, so that a W head is taken when the burst fits and
   // bursts still stream without a bubble behind a zero-wait subordinate.
   localparam int unsigned WQDepth = ori_pkg::MaxBurstBeats + 2;
   localparam int unsigned WFreeW = $clog2(WQDepth + 1);
-  localparam int unsigned EvtPendW = 4;
-  localparam logic [EvtPendW-1:0] EvtPendMax = '1;
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
   `ORI_ASSERT_INIT(NodeIdIsSi, (NodeId < ori_pkg::num_routers(Cfg)) && ori_pkg::is_si(
@@ -68,24 +79,26 @@ module ori_ni_si #(
   `ORI_ASSERT_INIT(IdFitsSourceTag, NodeW + TagW <= IdW)
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + FlitW)
   `ORI_ASSERT_INIT(HasManagers, ori_pkg::num_mi(Cfg) >= 1)
+  `ORI_ASSERT_INIT(SlotsFitField, Cfg.mi_outstanding <= (1 << SlotW))
 
   // ------------------------------------------------------------------------------------------
   // Internal types. req_t is the request packet layout (AXI network interface specification,
-  // "Packet layouts"), least significant field last in the declaration: the whole AR, and the
-  // AW without its write sequence number, which follows addr in an AW packet.
+  // "Packet layouts"), least significant field last in the declaration; AW and AR alike.
   // ------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic [AddrW-1:0] addr;
-    logic [UserW-1:0] user;
-    logic [3:0]       qos;
-    logic [2:0]       prot;
-    logic [3:0]       cache;
-    logic             lock;
-    logic [1:0]       burst;
-    logic [2:0]       size;
-    logic [7:0]       len;
-    logic [TagW-1:0]  tag;
-    logic             is_ar;  // packet type: 0 AW, 1 AR
+    logic [AddrW-1:0]  addr;
+    logic [UserW-1:0]  user;
+    logic [3:0]        qos;
+    logic [2:0]        prot;
+    logic [3:0]        cache;
+    logic              lock;
+    logic [1:0]        burst;
+    logic [2:0]        size;
+    logic [7:0]        len;
+    logic [EpochW-1:0] epoch;
+    logic [SlotW-1:0]  slot;
+    logic [TagW-1:0]   tag;
+    logic              is_ar;  // packet type: 0 AW, 1 AR
   } req_t;
 
   typedef struct packed {
@@ -102,15 +115,30 @@ module ori_ni_si #(
   } w_beat_t;
 
   typedef struct packed {
-    logic [NodeW-1:0] src;
-    logic [TagW-1:0]  tag;
-    logic [RespW-1:0] resp;
-    logic [UserW-1:0] user;
+    logic [NodeW-1:0]  src;
+    logic [TagW-1:0]   tag;
+    logic [SlotW-1:0]  slot;
+    logic [EpochW-1:0] epoch;
+    logic [RespW-1:0]  resp;
+    logic [UserW-1:0]  user;
   } b_rsp_t;
 
   typedef struct packed {
     logic [NodeW-1:0]  src;
     logic [TagW-1:0]   tag;
+    logic [SlotW-1:0]  slot;
+    logic [EpochW-1:0] epoch;
+    logic [RespW-1:0]  resp;
+    logic              last;
+    logic [UserW-1:0]  user;
+    logic [DataW-1:0]  data;
+  } r_beat_t;
+
+  typedef struct packed {
+    logic [NodeW-1:0]  src;
+    logic [TagW-1:0]   tag;
+    logic [SlotW-1:0]  slot;
+    logic [EpochW-1:0] epoch;
     logic [RespW-1:0]  resp;
     logic [BeatsW-1:0] beats_m1;
     logic              last;
@@ -120,59 +148,93 @@ module ori_ni_si #(
   // ------------------------------------------------------------------------------------------
   // Signals between the units
   // ------------------------------------------------------------------------------------------
-  axi_req_t                        core_req;  // AXI4 side of the core (before the Lite conversion)
-  axi_rsp_t                        core_rsp;
-  axi_req_t                        issue_req;
-  logic                            ar_valid;
-  logic                            ar_ready;
-  src_req_t                        ar_req;
-  logic                            aw_push;
-  src_req_t                        aw_push_req;
-  logic             [   WseqW-1:0] aw_push_wseq;
-  logic                            aw_push_discard;
-  logic                            aw_push_drop;
-  logic                            req_discard;
-  logic             [   NodeW-1:0] query_src;
-  logic                            query_src_mi;
-  logic                            query_avail;
-  logic             [  BeatsW-1:0] query_len;
-  logic             [   WseqW-1:0] query_wseq;
-  logic                            query_discard;
-  logic             [  WFreeW-1:0] w_free;
-  logic                            w_discard;
-  logic                            rsp_discard;
-  logic                            store_pop;
-  logic                            aw_pop_valid;
-  src_req_t                        aw_pop_req;
-  logic                            wr_match;
-  logic                            slot_avail;
-  logic                            wr_done;
-  logic                            beat_valid;
-  logic                            beat_ready;
-  w_beat_t                         beat;
-  logic                            w_poison;
-  logic                            w_last;
-  logic                            w_err;
-  logic                            b_ready;
-  logic                            b_valid;
-  logic                            b_pack_ready;
-  b_rsp_t                          b_rsp;
-  logic                            r_ready;
-  logic                            r_last;
-  logic                            desc_valid;
-  logic                            desc_ready;
-  r_desc_t                         desc;
-  logic             [   DataW-1:0] rbeat_data;
-  logic                            rbeat_pop;
-  ori_pkg::ni_evt_t                evt_d;
-  ori_pkg::ni_evt_t                evt_q;
-  logic             [         1:0] discard_src;  // discards this cycle (VC0, VC1, VC2)
-  logic             [  EvtPendW:0] discard_sum;
-  logic             [EvtPendW-1:0] discard_pend_d;
-  logic             [EvtPendW-1:0] discard_pend_q;
+  axi_req_t              core_req;  // AXI4 side of the core (before the Lite conversion)
+  axi_rsp_t              core_rsp;
+  axi_req_t              issue_req;
+  // Requests
+  logic                  ar_valid;
+  logic                  ar_ready;
+  src_req_t              ar_req;
+  logic                  arq_valid;
+  logic                  arq_ready;
+  src_req_t              arq_req;
+  logic                  aw_push;
+  src_req_t              aw_push_req;
+  logic                  aw_push_marker;
+  logic                  aw_push_drop;
+  logic                  aw_retire;
+  logic                  req_discard;
+  logic                  req_busy;
+  logic                  store_busy;
+  // Store query and actions
+  logic     [ NodeW-1:0] query_src;
+  logic     [ SlotW-1:0] query_slot;
+  logic                  query_busy;
+  logic                  query_src_mi;
+  logic                  query_slot_ok;
+  logic                  s_valid;
+  logic     [EpochW-1:0] s_epoch;
+  logic     [BeatsW-1:0] s_len;
+  logic                  h_valid;
+  logic                  h_marker;
+  logic                  h_current;
+  logic                  h_stale;
+  logic     [ SlotW-1:0] h_slot;
+  logic     [BeatsW-1:0] h_len;
+  logic                  consume;
+  logic     [ SlotW-1:0] consume_slot;
+  logic                  order_pop;
+  logic                  w_retire;
+  logic                  aw_pop_valid;
+  src_req_t              aw_pop_req;
+  logic                  aw_pop_own;
+  // Writes
+  logic                  wr_avail;
+  logic                  aq_avail;
+  logic                  aq_reserve;
+  logic     [WFreeW-1:0] w_free;
+  logic                  w_discard;
+  logic                  w_busy;
+  logic                  beat_valid;
+  logic                  beat_ready;
+  w_beat_t               beat;
+  logic                  w_poison;
+  logic                  w_last;
+  logic                  w_err;
+  logic                  queues_empty;
+  // Responses
+  logic                  b_ready;
+  logic                  b_valid;
+  logic                  b_pack_ready;
+  b_rsp_t                b_rsp;
+  logic                  r_ready;
+  logic                  rbeat_valid;
+  logic                  rbeat_ready;
+  r_beat_t               rbeat;
+  logic                  desc_valid;
+  logic                  desc_ready;
+  r_desc_t               desc;
+  logic     [ DataW-1:0] rbuf_data;
+  logic                  rbuf_pop;
+  logic                  rbuf_empty;
+  logic                  pack_idle;
+  logic                  rsp_discard;
+  // Trackers and control
+  logic                  blocked;
+  logic                  fenced;
+  logic                  wr_expire;
+  logic                  rd_expire;
+  logic                  wr_held;
+  logic                  rd_held;
+  logic                  wr_answer;
+  logic                  rd_answer;
+  logic                  wr_idle;
+  logic                  rd_idle;
+  logic                  ctrl_idle;
+  logic                  lite_idle;
 
   // ------------------------------------------------------------------------------------------
-  // Requests (VC2) and the pending-write store
+  // Requests (VC2), read entries and the pending-write store
   // ------------------------------------------------------------------------------------------
   ori_ni_si_req_unpack #(
       .Cfg      (Cfg),
@@ -180,19 +242,19 @@ module ori_ni_si #(
       .req_t    (req_t),
       .src_req_t(src_req_t)
   ) u_req_unpack (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ej_valid_i  (ej_valid_i[ReqVc]),
-      .ej_ready_o  (ej_ready_o[ReqVc]),
-      .ej_flit_i   (ej_flit_i[ReqVc]),
-      .ar_valid_o  (ar_valid),
-      .ar_ready_i  (ar_ready),
-      .ar_o        (ar_req),
-      .aw_valid_o  (aw_push),
-      .aw_o        (aw_push_req),
-      .aw_wseq_o   (aw_push_wseq),
-      .aw_discard_o(aw_push_discard),
-      .discard_o   (req_discard)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ej_valid_i (ej_valid_i[ReqVc]),
+      .ej_ready_o (ej_ready_o[ReqVc]),
+      .ej_flit_i  (ej_flit_i[ReqVc]),
+      .ar_valid_o (ar_valid),
+      .ar_ready_i (ar_ready),
+      .ar_o       (ar_req),
+      .aw_valid_o (aw_push),
+      .aw_o       (aw_push_req),
+      .aw_marker_o(aw_push_marker),
+      .discard_o  (req_discard),
+      .busy_o     (req_busy)
   );
 
   ori_ni_si_wstore #(
@@ -204,18 +266,32 @@ module ori_ni_si #(
       .rst_ni         (rst_ni),
       .push_i         (aw_push),
       .push_data_i    (aw_push_req),
-      .push_wseq_i    (aw_push_wseq),
-      .push_discard_i (aw_push_discard),
+      .push_marker_i  (aw_push_marker),
       .push_drop_o    (aw_push_drop),
+      .retire_o       (aw_retire),
       .query_src_i    (query_src),
+      .query_slot_i   (query_slot),
+      .query_busy_o   (query_busy),
       .query_src_mi_o (query_src_mi),
-      .query_avail_o  (query_avail),
-      .query_len_o    (query_len),
-      .query_wseq_o   (query_wseq),
-      .query_discard_o(query_discard),
-      .pop_i          (store_pop),
+      .query_slot_ok_o(query_slot_ok),
+      .s_valid_o      (s_valid),
+      .s_epoch_o      (s_epoch),
+      .s_len_o        (s_len),
+      .h_valid_o      (h_valid),
+      .h_marker_o     (h_marker),
+      .h_current_o    (h_current),
+      .h_stale_o      (h_stale),
+      .h_slot_o       (h_slot),
+      .h_len_o        (h_len),
+      .consume_i      (consume),
+      .consume_slot_i (consume_slot),
+      .consume_own_i  (blocked),
+      .pop_i          (order_pop),
+      .retire_i       (w_retire),
       .aw_valid_o     (aw_pop_valid),
-      .aw_o           (aw_pop_req)
+      .aw_o           (aw_pop_req),
+      .aw_own_o       (aw_pop_own),
+      .busy_o         (store_busy)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -233,26 +309,41 @@ module ori_ni_si #(
       .ej_ready_o     (ej_ready_o[WdataVc]),
       .ej_flit_i      (ej_flit_i[WdataVc]),
       .query_src_o    (query_src),
+      .query_slot_o   (query_slot),
+      .query_busy_i   (query_busy),
       .query_src_mi_i (query_src_mi),
-      .query_avail_i  (query_avail),
-      .query_len_i    (query_len),
-      .query_wseq_i   (query_wseq),
-      .query_discard_i(query_discard),
-      .pop_o          (store_pop),
-      .match_o        (wr_match),
-      .slot_avail_i   (slot_avail),
+      .query_slot_ok_i(query_slot_ok),
+      .s_valid_i      (s_valid),
+      .s_epoch_i      (s_epoch),
+      .s_len_i        (s_len),
+      .h_valid_i      (h_valid),
+      .h_marker_i     (h_marker),
+      .h_current_i    (h_current),
+      .h_stale_i      (h_stale),
+      .h_slot_i       (h_slot),
+      .h_len_i        (h_len),
+      .consume_o      (consume),
+      .consume_slot_o (consume_slot),
+      .pop_o          (order_pop),
+      .retire_o       (w_retire),
+      .wr_avail_i     (wr_avail),
+      .aq_avail_i     (aq_avail),
       .w_free_i       (w_free),
+      .aq_reserve_o   (aq_reserve),
+      .blocked_i      (blocked),
+      .fenced_i       (fenced),
       .timeout_tick_i (timeout_tick_i),
-      .timeout_limit_i(timeout_limit_i),
+      .timeout_limit_i(sub_timeout_limit_i),
       .beat_valid_o   (beat_valid),
       .beat_ready_i   (beat_ready),
       .beat_o         (beat),
       .poison_o       (w_poison),
-      .discard_o      (w_discard)
+      .discard_o      (w_discard),
+      .busy_o         (w_busy)
   );
 
   // ------------------------------------------------------------------------------------------
-  // Issue of AW, W and AR, write tracking, R buffer
+  // Queues toward the subordinate, write and read entries, R buffer
   // ------------------------------------------------------------------------------------------
   ori_ni_si_issue #(
       .Cfg      (Cfg),
@@ -264,21 +355,21 @@ module ori_ni_si #(
   ) u_issue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .ar_valid_i  (ar_valid),
-      .ar_ready_o  (ar_ready),
-      .ar_i        (ar_req),
+      .ar_valid_i  (arq_valid),
+      .ar_ready_o  (arq_ready),
+      .ar_i        (arq_req),
       .aw_valid_i  (aw_pop_valid),
       .aw_i        (aw_pop_req),
-      .wr_match_i  (wr_match),
-      .slot_avail_o(slot_avail),
-      .wr_done_i   (wr_done),
+      .aq_reserve_i(aq_reserve),
+      .aq_avail_o  (aq_avail),
+      .flush_i     (fenced),
       .beat_valid_i(beat_valid),
       .beat_ready_o(beat_ready),
       .beat_i      (beat),
       .w_free_o    (w_free),
       .w_last_o    (w_last),
       .w_err_o     (w_err),
-      .r_last_i    (r_last),
+      .empty_o     (queues_empty),
       .axi_req_o   (issue_req),
       .axi_rsp_i   (core_rsp)
   );
@@ -289,35 +380,74 @@ module ori_ni_si #(
       .src_req_t(src_req_t),
       .b_rsp_t  (b_rsp_t)
   ) u_btrack (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .alloc_i   (aw_pop_valid),
-      .alloc_aw_i(aw_pop_req),
-      .w_last_i  (w_last),
-      .w_err_i   (w_err),
-      .axi_rsp_i (core_rsp),
-      .b_ready_o (b_ready),
-      .b_valid_o (b_valid),
-      .b_ready_i (b_pack_ready),
-      .b_o       (b_rsp),
-      .wr_done_o (wr_done)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .reserve_i  (consume),
+      .avail_o    (wr_avail),
+      .alloc_i    (aw_pop_valid),
+      .alloc_aw_i (aw_pop_req),
+      .alloc_own_i(aw_pop_own),
+      .fenced_i   (fenced),
+      .w_last_i   (w_last),
+      .w_err_i    (w_err),
+      .axi_rsp_i  (core_rsp),
+      .b_ready_o  (b_ready),
+      .b_valid_o  (b_valid),
+      .b_ready_i  (b_pack_ready),
+      .b_o        (b_rsp),
+      .tick_i     (timeout_tick_i),
+      .limit_i    (sub_timeout_limit_i),
+      .expire_o   (wr_expire),
+      .held_o     (wr_held),
+      .answer_o   (wr_answer),
+      .idle_o     (wr_idle)
+  );
+
+  ori_ni_si_rtrack #(
+      .Cfg      (Cfg),
+      .axi_rsp_t(axi_rsp_t),
+      .src_req_t(src_req_t),
+      .r_beat_t (r_beat_t)
+  ) u_rtrack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ar_valid_i  (ar_valid),
+      .ar_ready_o  (ar_ready),
+      .ar_i        (ar_req),
+      .blocked_i   (blocked),
+      .fenced_i    (fenced),
+      .arq_valid_o (arq_valid),
+      .arq_ready_i (arq_ready),
+      .arq_o       (arq_req),
+      .axi_rsp_i   (core_rsp),
+      .r_ready_o   (r_ready),
+      .beat_valid_o(rbeat_valid),
+      .beat_ready_i(rbeat_ready),
+      .beat_o      (rbeat),
+      .tick_i      (timeout_tick_i),
+      .limit_i     (sub_timeout_limit_i),
+      .expire_o    (rd_expire),
+      .held_o      (rd_held),
+      .answer_o    (rd_answer),
+      .idle_o      (rd_idle)
   );
 
   ori_ni_si_rbuf #(
-      .Cfg      (Cfg),
-      .axi_rsp_t(axi_rsp_t),
-      .r_desc_t (r_desc_t)
+      .Cfg     (Cfg),
+      .r_beat_t(r_beat_t),
+      .r_desc_t(r_desc_t)
   ) u_rbuf (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .axi_rsp_i   (core_rsp),
-      .r_ready_o   (r_ready),
-      .r_last_o    (r_last),
+      .beat_valid_i(rbeat_valid),
+      .beat_ready_o(rbeat_ready),
+      .beat_i      (rbeat),
       .desc_valid_o(desc_valid),
       .desc_ready_i(desc_ready),
       .desc_o      (desc),
-      .beat_data_o (rbeat_data),
-      .beat_pop_i  (rbeat_pop)
+      .beat_data_o (rbuf_data),
+      .beat_pop_i  (rbuf_pop),
+      .empty_o     (rbuf_empty)
   );
 
   always_comb begin : core_req_build
@@ -343,11 +473,12 @@ module ori_ni_si #(
       .desc_valid_i(desc_valid),
       .desc_ready_o(desc_ready),
       .desc_i      (desc),
-      .beat_data_i (rbeat_data),
-      .beat_pop_o  (rbeat_pop),
+      .beat_data_i (rbuf_data),
+      .beat_pop_o  (rbuf_pop),
       .inj_valid_o (inj_valid_o[RspVc]),
       .inj_ready_i (inj_ready_i[RspVc]),
-      .inj_flit_o  (inj_flit_o[RspVc])
+      .inj_flit_o  (inj_flit_o[RspVc]),
+      .idle_o      (pack_idle)
   );
 
   // The SI injects only responses and takes no responses. A VC0 flit cannot reach an SI in a
@@ -377,53 +508,50 @@ module ori_ni_si #(
     ) u_lite (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
+        .flush_i   (fenced),
         .core_req_i(core_req),
         .core_rsp_o(core_rsp),
         .axi_req_o (axi_req_o),
-        .axi_rsp_i (axi_rsp_i)
+        .axi_rsp_i (axi_rsp_i),
+        .idle_o    (lite_idle)
     );
   end else begin : g_axi4
     assign axi_req_o = core_req;
     assign core_rsp  = axi_rsp_i;
+    assign lite_idle = 1'b1;
   end
 
   // ------------------------------------------------------------------------------------------
-  // Events, registered. poison_rsp has one source (the W unpacker). discard has three, one
-  // per VC (an AW that is both poisoned and from a non-MI source is one VC2 discard): the
-  // ones beyond the pulse of this cycle wait in a pending count, pulsed in the following
-  // cycles; the count saturates at EvtPendMax, so only a sustained flood past one discard per
-  // cycle can lose a count.
+  // Fence, quiesce, status and events
   // ------------------------------------------------------------------------------------------
-  always_comb begin : discard_count
-    discard_src    = 2'(req_discard || aw_push_drop) + 2'(w_discard) + 2'(rsp_discard);
-    discard_sum    = (EvtPendW + 1)'(discard_pend_q) + (EvtPendW + 1)'(discard_src);
-    discard_pend_d = discard_pend_q;
-    if (discard_sum > (EvtPendW + 1)'(EvtPendMax)) begin
-      discard_pend_d = EvtPendMax;
-    end else if (discard_sum != '0) begin
-      discard_pend_d = EvtPendW'(discard_sum - 1'b1);
-    end
-  end
+  ori_ni_si_ctrl u_ctrl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .quiesce_req_i (quiesce_req_i),
+      .quiesce_ack_o (quiesce_ack_o),
+      .fence_clear_i (fence_clear_i),
+      .expire_i      (wr_expire || rd_expire),
+      .held_i        (wr_held || rd_held),
+      .queues_empty_i(queues_empty),
+      .answer_i      ({rd_answer, wr_answer}),
+      .discard_i     ({rsp_discard, w_discard, aw_retire, req_discard || aw_push_drop}),
+      .poison_rsp_i  (w_poison),
+      .blocked_o     (blocked),
+      .fenced_o      (fenced),
+      .stat_o        (stat_o),
+      .evt_o         (evt_o),
+      .idle_o        (ctrl_idle)
+  );
 
-  always_comb begin : evt_build
-    evt_d            = '0;
-    evt_d.poison_rsp = w_poison;
-    evt_d.discard    = (discard_sum != '0);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : evt_reg
-    if (!rst_ni) begin
-      evt_q          <= '0;
-      discard_pend_q <= '0;
-    end else begin
-      evt_q          <= evt_d;
-      discard_pend_q <= discard_pend_d;
-    end
-  end
-
-  assign evt_o = evt_q;
+  // Clock-gate hint: nothing held, buffered or in progress, no flit offered, no control change
+  // due. AWs waiting in the store for their W packets change only when a flit arrives.
+  assign idle_o = ctrl_idle && wr_idle && rd_idle && queues_empty && rbuf_empty && pack_idle &&
+      lite_idle && !w_busy && !req_busy && !store_busy && (ej_valid_i == '0);
 
   `ORI_ASSERT_KNOWN(EjReadyKnown, ej_ready_o, clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(InjValidKnown, inj_valid_o, clk_i, rst_ni)
+  `ORI_ASSERT_KNOWN(IdleKnown, idle_o, clk_i, rst_ni)
+  // The fence and the quiesce acknowledge never leave a transaction for the subordinate.
+  `ORI_ASSERT(AckNothingHeld, quiesce_ack_o |-> !(wr_held || rd_held), clk_i, rst_ni)
 
 endmodule

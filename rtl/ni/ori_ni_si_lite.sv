@@ -8,6 +8,8 @@
 // EXOKAY is never returned: an exclusive access (AxLOCK) is answered OKAY, which tells the
 // manager that it failed. Fields AXI4-Lite lacks are tied on the Lite port (ID 0, one beat of
 // full width, INCR, no lock, cache, QoS, region or user) and ignored on its responses.
+// flush_i (the fence) holds the conversion in its reset state: no transfer offered, BREADY and
+// RREADY high toward the Lite port (the subordinate's late responses are dropped).
 // Latency: a burst taken in t issues its first transfer in t+1, then one per cycle; the next
 // burst is taken in the cycle of the previous one's last transfer. B and R are combinational.
 `include "ori_assert.svh"
@@ -19,12 +21,16 @@ module ori_ni_si_lite #(
 ) (
     input  logic     clk_i,
     input  logic     rst_ni,
+    // Fence: return to and hold the reset state
+    input  logic     flush_i,
     // AXI4 side (the SI core)
     input  axi_req_t core_req_i,
     output axi_rsp_t core_rsp_o,
     // AXI4-Lite manager port
     output axi_req_t axi_req_o,
-    input  axi_rsp_t axi_rsp_i
+    input  axi_rsp_t axi_rsp_i,
+    // Nothing in flight (for idle_o)
+    output logic     idle_o
 );
 
   localparam int unsigned AddrW = Cfg.axi_addr_w;
@@ -81,6 +87,8 @@ module ori_ni_si_lite #(
   logic [BeatsW-1:0] r_cnt_d;
   logic [BeatsW-1:0] r_cnt_q;
   logic              r_sub_fire;
+  logic              aw_idle;
+  logic              ar_idle;
 
   // ------------------------------------------------------------------------------------------
   // Splitters, one per direction
@@ -91,6 +99,7 @@ module ori_ni_si_lite #(
   ) u_aw_split (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .clr_i       (flush_i),
       .ax_valid_i  (core_req_i.aw_valid),
       .ax_ready_o  (aw_ready),
       .ax_i        (core_req_i.aw),
@@ -102,7 +111,8 @@ module ori_ni_si_lite #(
       .ord_valid_o (word_valid),
       .ord_id_o    (word_id),
       .ord_len_o   (word_len),
-      .ord_pop_i   (word_pop)
+      .ord_pop_i   (word_pop),
+      .idle_o      (aw_idle)
   );
 
   ori_ni_si_lite_split #(
@@ -111,6 +121,7 @@ module ori_ni_si_lite #(
   ) u_ar_split (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .clr_i       (flush_i),
       .ax_valid_i  (core_req_i.ar_valid),
       .ax_ready_o  (ar_ready),
       .ax_i        (core_req_i.ar),
@@ -122,30 +133,33 @@ module ori_ni_si_lite #(
       .ord_valid_o (rord_valid),
       .ord_id_o    (rord_id),
       .ord_len_o   (rord_len),
-      .ord_pop_i   (rord_pop)
+      .ord_pop_i   (rord_pop),
+      .idle_o      (ar_idle)
   );
+
+  assign idle_o     = aw_idle && ar_idle;
 
   // ------------------------------------------------------------------------------------------
   // Response combination
   // ------------------------------------------------------------------------------------------
   assign b_final    = (b_cnt_q == word_len);
-  assign b_sub_fire = axi_rsp_i.b_valid && axi_req_o.b_ready;
+  assign b_sub_fire = axi_rsp_i.b_valid && axi_req_o.b_ready && !flush_i;
   assign word_pop   = b_sub_fire && b_final;
-  assign r_sub_fire = axi_rsp_i.r_valid && axi_req_o.r_ready;
+  assign r_sub_fire = axi_rsp_i.r_valid && axi_req_o.r_ready && !flush_i;
   assign rord_pop   = r_sub_fire && (r_cnt_q == rord_len);
 
   always_comb begin : rsp_cnt_next
     b_cnt_d   = b_cnt_q;
     b_worst_d = b_worst_q;
     r_cnt_d   = r_cnt_q;
-    if (word_pop) begin
+    if (flush_i || word_pop) begin
       b_cnt_d   = '0;
       b_worst_d = ori_pkg::AxiRespOkay;
     end else if (b_sub_fire) begin
       b_cnt_d   = b_cnt_q + 1'b1;
       b_worst_d = resp_worst(b_worst_q, axi_rsp_i.b.resp);
     end
-    if (rord_pop) r_cnt_d = '0;
+    if (flush_i || rord_pop) r_cnt_d = '0;
     else if (r_sub_fire) r_cnt_d = r_cnt_q + 1'b1;
   end
 
@@ -171,17 +185,17 @@ module ori_ni_si_lite #(
     axi_req_o.aw.size  = FullSize;
     axi_req_o.aw.burst = ori_pkg::AxiBurstIncr;
     axi_req_o.aw.prot  = aw_prot;
-    axi_req_o.w_valid  = core_req_i.w_valid;
+    axi_req_o.w_valid  = core_req_i.w_valid && !flush_i;
     axi_req_o.w.data   = core_req_i.w.data;
     axi_req_o.w.strb   = core_req_i.w.strb;
     axi_req_o.w.last   = 1'b1;
-    axi_req_o.b_ready  = word_valid && (!b_final || core_req_i.b_ready);
+    axi_req_o.b_ready  = flush_i || (word_valid && (!b_final || core_req_i.b_ready));
     axi_req_o.ar_valid = ar_valid;
     axi_req_o.ar.addr  = ar_addr;
     axi_req_o.ar.size  = FullSize;
     axi_req_o.ar.burst = ori_pkg::AxiBurstIncr;
     axi_req_o.ar.prot  = ar_prot;
-    axi_req_o.r_ready  = rord_valid && core_req_i.r_ready;
+    axi_req_o.r_ready  = flush_i || (rord_valid && core_req_i.r_ready);
   end
 
   // ------------------------------------------------------------------------------------------
@@ -191,11 +205,11 @@ module ori_ni_si_lite #(
     core_rsp_o          = '0;
     core_rsp_o.aw_ready = aw_ready;
     core_rsp_o.ar_ready = ar_ready;
-    core_rsp_o.w_ready  = axi_rsp_i.w_ready;
-    core_rsp_o.b_valid  = axi_rsp_i.b_valid && word_valid && b_final;
+    core_rsp_o.w_ready  = axi_rsp_i.w_ready && !flush_i;
+    core_rsp_o.b_valid  = axi_rsp_i.b_valid && word_valid && b_final && !flush_i;
     core_rsp_o.b.id     = word_id;
     core_rsp_o.b.resp   = resp_worst(b_worst_q, axi_rsp_i.b.resp);
-    core_rsp_o.r_valid  = axi_rsp_i.r_valid && rord_valid;
+    core_rsp_o.r_valid  = axi_rsp_i.r_valid && rord_valid && !flush_i;
     core_rsp_o.r.id     = rord_id;
     core_rsp_o.r.data   = axi_rsp_i.r.data;
     core_rsp_o.r.resp   = resp_worst(ori_pkg::AxiRespOkay, axi_rsp_i.r.resp);
@@ -209,11 +223,13 @@ module ori_ni_si_lite #(
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  `ORI_ASSERT(BHasOrder, axi_rsp_i.b_valid |-> word_valid, clk_i, rst_ni)
-  `ORI_ASSERT(RHasOrder, axi_rsp_i.r_valid |-> rord_valid, clk_i, rst_ni)
-  `ORI_ASSERT(LiteAwStable, (axi_req_o.aw_valid && !axi_rsp_i.aw_ready) |=> $stable(axi_req_o.aw),
-              clk_i, rst_ni)
-  `ORI_ASSERT(LiteArStable, (axi_req_o.ar_valid && !axi_rsp_i.ar_ready) |=> $stable(axi_req_o.ar),
-              clk_i, rst_ni)
+  // A Lite subordinate answers only transfers it was given (none are outstanding after a fence,
+  // once the endpoint is reset).
+  `ORI_ASSERT(BHasOrder, (axi_rsp_i.b_valid && !flush_i) |-> word_valid, clk_i, rst_ni)
+  `ORI_ASSERT(RHasOrder, (axi_rsp_i.r_valid && !flush_i) |-> rord_valid, clk_i, rst_ni)
+  `ORI_ASSERT(LiteAwStable, (axi_req_o.aw_valid && !axi_rsp_i.aw_ready) |=> (flush_i || $stable
+                            (axi_req_o.aw)), clk_i, rst_ni)
+  `ORI_ASSERT(LiteArStable, (axi_req_o.ar_valid && !axi_rsp_i.ar_ready) |=> (flush_i || $stable
+                            (axi_req_o.ar)), clk_i, rst_ni)
 
 endmodule

@@ -6,6 +6,8 @@
 // port: a transfer counts from its address handshake until rsp_done_i (its B, or its R beat).
 // An order FIFO of {ID, len} per burst, written as the burst is taken, names the burst that
 // the next responses belong to (AXI4-Lite answers in order); ord_pop_i removes its front.
+// clr_i (the fence) returns it to its reset state: no burst, no transfer counted, order FIFO
+// empty, lite_valid_o low.
 // Latency: a burst taken in t offers its first transfer in t+1, then one per cycle; the next
 // burst is taken in the cycle of the previous one's last transfer handshake.
 `include "ori_assert.svh"
@@ -20,6 +22,7 @@ module ori_ni_si_lite_split #(
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
+    input  logic                  clr_i,         // synchronous return to the reset state
     // Bursts from the SI core
     input  logic                  ax_valid_i,
     output logic                  ax_ready_o,
@@ -35,7 +38,9 @@ module ori_ni_si_lite_split #(
     output logic                  ord_valid_o,
     output logic     [   IdW-1:0] ord_id_o,
     output logic     [BeatsW-1:0] ord_len_o,
-    input  logic                  ord_pop_i
+    input  logic                  ord_pop_i,
+    // No burst, transfer or order entry held (for idle_o)
+    output logic                  idle_o
 );
 
   localparam int unsigned PageW = 12;  // 4 KiB
@@ -98,12 +103,12 @@ module ori_ni_si_lite_split #(
 
   // A transfer is offered only below the outstanding limit; the count rises only with a
   // handshake, so a valid once raised stays until its handshake.
-  assign lite_valid_o = busy_q && (out_q != MaxOutCnt);
+  assign lite_valid_o = busy_q && (out_q != MaxOutCnt) && !clr_i;
   assign lite_addr_o  = cur_q.addr;
   assign lite_prot_o  = cur_q.prot;
   assign sub_fire     = lite_valid_o && lite_ready_i;
   assign done         = sub_fire && (cnt_q == cur_q.len);
-  assign ax_ready_o   = (!busy_q || done) && ord_wr_ready;
+  assign ax_ready_o   = (!busy_q || done) && ord_wr_ready && !clr_i;
   assign take         = ax_valid_i && ax_ready_o;
 
   // ------------------------------------------------------------------------------------------
@@ -113,7 +118,9 @@ module ori_ni_si_lite_split #(
     busy_d = busy_q;
     cur_d  = cur_q;
     cnt_d  = cnt_q;
-    if (take) begin
+    if (clr_i) begin
+      busy_d = 1'b0;
+    end else if (take) begin
       busy_d = 1'b1;
       cnt_d = '0;
       cur_d = '{
@@ -135,6 +142,7 @@ module ori_ni_si_lite_split #(
     out_d = out_q;
     if (sub_fire && !rsp_done_i) out_d = out_q + 1'b1;
     if (rsp_done_i && !sub_fire) out_d = out_q - 1'b1;
+    if (clr_i) out_d = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_reg
@@ -159,7 +167,7 @@ module ori_ni_si_lite_split #(
   // ------------------------------------------------------------------------------------------
   assign ord_push = '{id: ax_i.id, len: ax_i.len[BeatsW-1:0]};
 
-  logic [$clog2(OrderDepth+1)-1:0] unused_order_level;
+  logic [$clog2(OrderDepth+1)-1:0] order_level;
 
   ori_fifo #(
       .Depth (OrderDepth),
@@ -167,17 +175,18 @@ module ori_ni_si_lite_split #(
   ) u_order (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .clr_i     (1'b0),
+      .clr_i     (clr_i),
       .wr_valid_i(take),
       .wr_ready_o(ord_wr_ready),
       .wr_data_i (ord_push),
       .rd_valid_o(ord_valid_o),
       .rd_ready_i(ord_pop_i),
       .rd_data_o (ord_front),
-      .level_o   (unused_order_level)
+      .level_o   (order_level)
   );
 
   assign ord_id_o  = ord_front.id;
+  assign idle_o    = !busy_q && (out_q == '0) && (order_level == '0);
   assign ord_len_o = ord_front.len;
 
   localparam int unsigned LenW = ori_pkg::AxiLenW;
@@ -191,11 +200,12 @@ module ori_ni_si_lite_split #(
   // ------------------------------------------------------------------------------------------
   `ORI_ASSERT(LenInRange, ax_valid_i |-> (ax_i.len[ori_pkg::AxiLenW-1:BeatsW] == '0), clk_i, rst_ni)
   // AXI answers a transfer only after its address handshake, never in the same cycle.
-  `ORI_ASSERT(RspHasTransfer, rsp_done_i |-> (out_q != '0), clk_i, rst_ni)
+  `ORI_ASSERT(RspHasTransfer, (rsp_done_i && !clr_i) |-> (out_q != '0), clk_i, rst_ni)
   `ORI_ASSERT(OutInRange, out_q <= MaxOutCnt, clk_i, rst_ni)
   `ORI_ASSERT(OrdPopHasEntry, ord_pop_i |-> ord_valid_o, clk_i, rst_ni)
-  `ORI_ASSERT(LiteValidStable, (lite_valid_o && !lite_ready_i) |=> lite_valid_o, clk_i, rst_ni)
-  `ORI_ASSERT(LiteAddrStable, (lite_valid_o && !lite_ready_i) |=> ($stable(lite_addr_o) && $stable
-                              (lite_prot_o)), clk_i, rst_ni)
+  `ORI_ASSERT(LiteValidStable, (lite_valid_o && !lite_ready_i) |=> (lite_valid_o || clr_i), clk_i,
+              rst_ni)
+  `ORI_ASSERT(LiteAddrStable, (lite_valid_o && !lite_ready_i) |=> (clr_i || ($stable(lite_addr_o)
+                              && $stable(lite_prot_o))), clk_i, rst_ni)
 
 endmodule

@@ -1,34 +1,37 @@
 // ori_ni_si_rbuf: R buffer of the subordinate interface, store-and-forward.
-// R beats from the subordinate go into a beat queue of two whole bursts (2 * 16 beats of
-// RDATA). Consecutive beats of one ID and one RRESP form a run; a run closes at RLAST, or when
-// a beat of another ID or RRESP arrives (that beat is taken one cycle later, after the close).
-// A closed run is one R packet: its descriptor {source, tag, resp, beats_m1, last, RUSER of
-// its first beat} goes into the descriptor queue, so the packer sees a packet only when all of
-// its beats are buffered.
-// Handshakes: r_ready_o = room in both queues and no close pending; the packer reads
-// desc_o (valid/ready, popped after the tail) and the beat at beat_data_o (beat_pop_i).
+// R beats (from the read tracker: the subordinate's, or the SI's own answers, each with the
+// {slot, epoch} of its read) go into a beat queue of two whole bursts (2 * 16 beats of RDATA).
+// Consecutive beats of one {source, tag, slot, epoch, resp} form a run; a run closes at the
+// beat marked last, or when a beat of another run arrives (that beat is taken one cycle
+// later, after the close). A closed run is one R packet: its descriptor {source, tag, slot,
+// epoch, resp, beats_m1, last, user of its first beat} goes into the descriptor queue, so the
+// packer sees a packet only when all of its beats are buffered.
+// Handshakes: beat_ready_o = room in both queues and no close pending (combinational from the
+// offered beat); the packer reads desc_o (valid/ready, popped after the tail) and the beat at
+// beat_data_o (beat_pop_i).
 // Latency: the last beat of a run accepted in t -> descriptor valid in t+1.
-// r_last_o pulses when a beat with RLAST is accepted (the read is no longer outstanding).
 `include "ori_assert.svh"
 
 module ori_ni_si_rbuf #(
-    parameter  ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
-    parameter  type           axi_rsp_t = logic,
-    parameter  type           r_desc_t  = logic,
-    localparam int unsigned   DataW     = Cfg.axi_data_w
+    parameter  ori_pkg::cfg_t Cfg      = ori_cfg_pkg::EdgeCfg,
+    parameter  type           r_beat_t = logic,
+    parameter  type           r_desc_t = logic,
+    localparam int unsigned   DataW    = Cfg.axi_data_w
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    // AXI R channel
-    input  axi_rsp_t             axi_rsp_i,
-    output logic                 r_ready_o,
-    output logic                 r_last_o,
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // R beats
+    input  logic                beat_valid_i,
+    output logic                beat_ready_o,
+    input  r_beat_t             beat_i,
     // R packets to the response packer
-    output logic                 desc_valid_o,
-    input  logic                 desc_ready_i,
-    output r_desc_t              desc_o,
-    output logic     [DataW-1:0] beat_data_o,
-    input  logic                 beat_pop_i
+    output logic                desc_valid_o,
+    input  logic                desc_ready_i,
+    output r_desc_t             desc_o,
+    output logic    [DataW-1:0] beat_data_o,
+    input  logic                beat_pop_i,
+    // Nothing buffered, no run open (for idle_o)
+    output logic                empty_o
 );
 
   localparam int unsigned TagW = ori_pkg::TagW;
@@ -36,42 +39,54 @@ module ori_ni_si_rbuf #(
   localparam int unsigned RespW = ori_pkg::AxiRespW;
   localparam int unsigned NodeW = ori_pkg::node_w(Cfg);
   localparam int unsigned UserW = Cfg.axi_user_w;
-  localparam int unsigned IdW = Cfg.axi_id_w;
-  localparam int unsigned KeyW = NodeW + TagW;
+  localparam int unsigned SlotW = ori_pkg::SlotW;
+  localparam int unsigned EpochW = ori_pkg::EpochW;
   localparam int unsigned BeatDepth = 2 * ori_pkg::MaxBurstBeats;
   localparam int unsigned DescDepth = 4;
   localparam logic [BeatsW-1:0] FullM1 = BeatsW'(ori_pkg::MaxBurstBeats - 2);  // 15 beats held
 
-  `ORI_ASSERT_INIT(IdFitsSourceTag, KeyW <= IdW)
+  // What the beats of one run (one R packet) share.
+  typedef struct packed {
+    logic [NodeW-1:0]  src;
+    logic [TagW-1:0]   tag;
+    logic [SlotW-1:0]  slot;
+    logic [EpochW-1:0] epoch;
+    logic [RespW-1:0]  resp;
+  } run_key_t;
 
-  logic                 run_active_d;
-  logic                 run_active_q;
-  logic    [  KeyW-1:0] run_key_q;
-  logic    [ RespW-1:0] run_resp_q;
-  logic    [ UserW-1:0] run_user_q;
-  logic    [BeatsW-1:0] run_beats_m1_d;
-  logic    [BeatsW-1:0] run_beats_m1_q;
-  logic    [  KeyW-1:0] r_key;
-  logic                 change;
-  logic                 close_change;  // close the open run: a different beat is waiting
-  logic                 close_last;  // the accepted beat closes its run
-  logic                 beat_ready;
-  logic                 desc_wr_ready;
-  logic                 r_fire;
-  logic                 desc_push;
-  r_desc_t              desc_d;
-  logic                 beat_q_valid;
+  logic                  run_active_d;
+  logic                  run_active_q;
+  run_key_t              run_key_q;
+  logic     [ UserW-1:0] run_user_q;
+  logic     [BeatsW-1:0] run_beats_m1_d;
+  logic     [BeatsW-1:0] run_beats_m1_q;
+  run_key_t              r_key;
+  logic                  change;
+  logic                  close_change;  // close the open run: a different beat is waiting
+  logic                  close_last;  // the accepted beat closes its run
+  logic                  beat_ready;
+  logic                  desc_wr_ready;
+  logic                  r_fire;
+  logic                  desc_push;
+  r_desc_t               desc_d;
+  logic                  beat_q_valid;
 
-  assign r_key        = axi_rsp_i.r.id[KeyW-1:0];
-  assign change       = run_active_q && ((r_key != run_key_q) || (axi_rsp_i.r.resp != run_resp_q));
+  assign r_key = '{
+          src: beat_i.src,
+          tag: beat_i.tag,
+          slot: beat_i.slot,
+          epoch: beat_i.epoch,
+          resp: beat_i.resp
+      };
+  assign change = run_active_q && (r_key != run_key_q);
 
-  assign r_ready_o    = beat_ready && desc_wr_ready && !change;
-  assign r_fire       = axi_rsp_i.r_valid && r_ready_o;
-  assign r_last_o     = r_fire && axi_rsp_i.r.last;
-  assign close_change = axi_rsp_i.r_valid && change;
-  // A run also closes at 16 beats; a burst is never longer (assertion RunInBurst).
-  assign close_last   = r_fire && (axi_rsp_i.r.last || (run_active_q && run_beats_m1_q == FullM1));
-  assign desc_push    = (close_change && desc_wr_ready) || close_last;
+  assign beat_ready_o = beat_ready && desc_wr_ready && !change;
+  assign r_fire = beat_valid_i && beat_ready_o;
+  assign close_change = beat_valid_i && change;
+  // A run also closes at 16 beats; a burst is never longer (the read tracker ends it there).
+  assign close_last = r_fire && (beat_i.last || (run_active_q && run_beats_m1_q == FullM1));
+
+  assign desc_push = (close_change && desc_wr_ready) || close_last;
 
   // ------------------------------------------------------------------------------------------
   // Descriptor of the run that closes
@@ -79,19 +94,23 @@ module ori_ni_si_rbuf #(
   always_comb begin : desc_build
     desc_d = '0;
     if (close_change) begin
-      desc_d.src      = run_key_q[KeyW-1:TagW];
-      desc_d.tag      = run_key_q[TagW-1:0];
-      desc_d.resp     = run_resp_q;
+      desc_d.src      = run_key_q.src;
+      desc_d.tag      = run_key_q.tag;
+      desc_d.slot     = run_key_q.slot;
+      desc_d.epoch    = run_key_q.epoch;
+      desc_d.resp     = run_key_q.resp;
       desc_d.beats_m1 = run_beats_m1_q;
       desc_d.last     = 1'b0;
       desc_d.user     = run_user_q;
     end else begin
-      desc_d.src      = r_key[KeyW-1:TagW];
-      desc_d.tag      = r_key[TagW-1:0];
-      desc_d.resp     = axi_rsp_i.r.resp;
+      desc_d.src      = beat_i.src;
+      desc_d.tag      = beat_i.tag;
+      desc_d.slot     = beat_i.slot;
+      desc_d.epoch    = beat_i.epoch;
+      desc_d.resp     = beat_i.resp;
       desc_d.beats_m1 = run_active_q ? run_beats_m1_q + 1'b1 : '0;
-      desc_d.last     = axi_rsp_i.r.last;
-      desc_d.user     = run_active_q ? run_user_q : axi_rsp_i.r.user;
+      desc_d.last     = beat_i.last;
+      desc_d.user     = run_active_q ? run_user_q : beat_i.user;
     end
   end
 
@@ -125,15 +144,14 @@ module ori_ni_si_rbuf #(
   always_ff @(posedge clk_i) begin : run_data_reg
     if (r_fire && !run_active_q) begin
       run_key_q  <= r_key;
-      run_resp_q <= axi_rsp_i.r.resp;
-      run_user_q <= axi_rsp_i.r.user;
+      run_user_q <= beat_i.user;
     end
   end
 
   // ------------------------------------------------------------------------------------------
   // Queues
   // ------------------------------------------------------------------------------------------
-  logic [$clog2(BeatDepth+1)-1:0] unused_beat_queue_level;
+  logic [$clog2(BeatDepth+1)-1:0] beat_queue_level;
 
   ori_fifo #(
       .Depth (BeatDepth),
@@ -144,11 +162,11 @@ module ori_ni_si_rbuf #(
       .clr_i     (1'b0),
       .wr_valid_i(r_fire),
       .wr_ready_o(beat_ready),
-      .wr_data_i (axi_rsp_i.r.data),
+      .wr_data_i (beat_i.data),
       .rd_valid_o(beat_q_valid),
       .rd_ready_i(beat_pop_i),
       .rd_data_o (beat_data_o),
-      .level_o   (unused_beat_queue_level)
+      .level_o   (beat_queue_level)
   );
 
   logic [$clog2(DescDepth+1)-1:0] unused_desc_queue_level;
@@ -169,21 +187,14 @@ module ori_ni_si_rbuf #(
       .level_o   (unused_desc_queue_level)
   );
 
-  logic unused_rsp;
-  assign unused_rsp = ^{axi_rsp_i.aw_ready, axi_rsp_i.ar_ready, axi_rsp_i.w_ready, axi_rsp_i.b,
-                        axi_rsp_i.b_valid, axi_rsp_i.r.id};
+  assign empty_o = (beat_queue_level == '0) && !desc_valid_o && !run_active_q;
 
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
   `ORI_ASSERT(BeatPopWhenValid, beat_pop_i |-> beat_q_valid, clk_i, rst_ni)
-  `ORI_ASSERT(RunInBurst, (r_fire && run_active_q && run_beats_m1_q == FullM1) |-> axi_rsp_i.r.last,
+  `ORI_ASSERT(RunInBurst, (r_fire && run_active_q && run_beats_m1_q == FullM1) |-> beat_i.last,
               clk_i, rst_ni)
-  // ID bits above {source, tag}, where the ID has any, are driven zero by the SI.
-  if (KeyW < IdW) begin : g_id_upper_chk
-    `ORI_ASSERT(RIdUpperZero, axi_rsp_i.r_valid |-> (axi_rsp_i.r.id[IdW-1:KeyW] == '0), clk_i,
-                rst_ni)
-  end
   `ORI_ASSERT(CloseOnePerCycle, !(close_change && close_last), clk_i, rst_ni)
 
 endmodule

@@ -1,15 +1,14 @@
 // ori_ni_si_req_unpack: request unpacker of the subordinate interface (VC2).
-// An AR packet carries req_t (ArFlits flits: one on the edge fabric, two on the hub), an AW
-// packet req_t and then its write sequence number (AwFlits: two on the edge fabric, three on
-// the hub); the type bit in the first flit tells them apart. Flits before the tail are kept in
-// an assembly register; at the tail the request is complete and leaves in the same cycle:
-// - AR: to the read issue queue (ar_valid_o / ar_ready_i); the tail waits for ar_ready_i.
-// - AW: to the pending-write store (aw_valid_o, aw_wseq_o), which always takes it.
-// A request with a poisoned flit, or with another flit count than its type has (a truncated
+// AW and AR packets both carry req_t, ReqFlits flits (two on the edge fabric, three on the
+// hub); the type bit in the first flit tells them apart. Flits before the tail are kept in an
+// assembly register; at the tail the request is complete and leaves in the same cycle:
+// - AR: to the read tracker (ar_valid_o / ar_ready_i); the tail waits for ar_ready_i.
+// - AW: to the pending-write store (aw_valid_o), which always takes it.
+// A request with a poisoned flit, or with another flit count than ReqFlits (a truncated
 // packet, whose rebuilt tail is poisoned), cannot be trusted: a poisoned AR is dropped, a
-// poisoned AW is stored with aw_discard_o set (its W packet is drained later); discard_o
-// pulses for both.
-// The packet type is then the received type bit, the only one there is.
+// poisoned AW goes to the store as a marker (aw_marker_o: its slot is unknown, it only takes
+// its place in its source's order); discard_o pulses for both. The packet type is then the
+// received type bit, the only one there is.
 // Latency: combinational from the tail flit to ar_valid_o / aw_valid_o. No state but the
 // assembly register and its flit count.
 `include "ori_assert.svh"
@@ -20,39 +19,35 @@ module ori_ni_si_req_unpack #(
     parameter type           req_t     = logic,
     parameter type           src_req_t = logic
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic     clk_i,
+    input  logic     rst_ni,
     // VC2 ejection
-    input  logic                          ej_valid_i,
-    output logic                          ej_ready_o,
-    input  ni_flit_t                      ej_flit_i,
+    input  logic     ej_valid_i,
+    output logic     ej_ready_o,
+    input  ni_flit_t ej_flit_i,
     // Read issue queue
-    output logic                          ar_valid_o,
-    input  logic                          ar_ready_i,
-    output src_req_t                      ar_o,
+    output logic     ar_valid_o,
+    input  logic     ar_ready_i,
+    output src_req_t ar_o,
     // Pending-write store (never refuses)
-    output logic                          aw_valid_o,
-    output src_req_t                      aw_o,
-    output logic     [ori_pkg::WseqW-1:0] aw_wseq_o,
-    output logic                          aw_discard_o,
-    // Event: a poisoned request was dropped or marked for discard
-    output logic                          discard_o
+    output logic     aw_valid_o,
+    output src_req_t aw_o,
+    output logic     aw_marker_o,
+    // Event: a poisoned request was dropped or passed as a marker
+    output logic     discard_o,
+    // A packet is partly received (for idle_o)
+    output logic     busy_o
 );
 
   localparam int unsigned FlitW = Cfg.flit_data_w;
-  localparam int unsigned WseqW = ori_pkg::WseqW;
   localparam int unsigned ReqW = $bits(req_t);
-  localparam int unsigned AwW = ReqW + WseqW;
-  localparam int unsigned ArFlits = (ReqW + FlitW - 1) / FlitW;
-  localparam int unsigned AwFlits = (AwW + FlitW - 1) / FlitW;
-  localparam int unsigned ReqFlits = AwFlits;  // the longer of the two
+  localparam int unsigned ReqFlits = (ReqW + FlitW - 1) / FlitW;
   localparam int unsigned AsmW = ReqFlits * FlitW;
   localparam int unsigned IdxW = $clog2(ReqFlits + 1);
-  localparam logic [IdxW-1:0] ArLastIdx = IdxW'(ArFlits - 1);
-  localparam logic [IdxW-1:0] AwLastIdx = IdxW'(AwFlits - 1);
+  localparam logic [IdxW-1:0] LastIdx = IdxW'(ReqFlits - 1);
   localparam logic [IdxW-1:0] MaxIdx = IdxW'(ReqFlits);
 
-  `ORI_ASSERT_INIT(ReqFlitsInRange, (ArFlits >= 1) && (AwFlits <= 8))
+  `ORI_ASSERT_INIT(ReqFlitsInRange, (ReqFlits >= 1) && (ReqFlits <= 8))
 
   logic [ReqFlits-1:0][FlitW-1:0] asm_d;
   logic [ReqFlits-1:0][FlitW-1:0] asm_q;
@@ -64,8 +59,6 @@ module ori_ni_si_req_unpack #(
   logic                           poison_q;
   logic [    AsmW-1:0]            pkt_bits;
   req_t                           pkt;
-  logic [   WseqW-1:0]            pkt_wseq;
-  logic [    IdxW-1:0]            last_idx;  // position of the tail for the packet's type
   logic                           pkt_bad;
   logic                           take;
   logic                           done;
@@ -82,27 +75,23 @@ module ori_ni_si_req_unpack #(
     end
   end
 
-  assign pkt          = req_t'(pkt_bits[ReqW-1:0]);
-  assign pkt_wseq     = pkt_bits[ReqW+:WseqW];
-  // The type bit is in the first flit: the arriving one at idx 0, the register after it.
-  assign last_idx     = pkt.is_ar ? ArLastIdx : AwLastIdx;
-  // Short or long packet for its type, or a poisoned flit: the request is not trusted.
-  assign pkt_bad      = poison_acc || (idx != last_idx);
+  assign pkt         = req_t'(pkt_bits[ReqW-1:0]);
+  // Short or long packet, or a poisoned flit: the request is not trusted.
+  assign pkt_bad     = poison_acc || (idx != LastIdx);
 
   // ------------------------------------------------------------------------------------------
   // Handshake: only a complete AR waits (for the issue queue).
   // ------------------------------------------------------------------------------------------
-  assign done         = ej_valid_i && ej_flit_i.tail;
-  assign ej_ready_o   = !(ej_flit_i.tail && pkt.is_ar && !pkt_bad) || ar_ready_i;
-  assign take         = ej_valid_i && ej_ready_o;
+  assign done        = ej_valid_i && ej_flit_i.tail;
+  assign ej_ready_o  = !(ej_flit_i.tail && pkt.is_ar && !pkt_bad) || ar_ready_i;
+  assign take        = ej_valid_i && ej_ready_o;
 
-  assign ar_valid_o   = done && pkt.is_ar && !pkt_bad;
-  assign ar_o         = '{src: ej_flit_i.node, req: pkt};
-  assign aw_valid_o   = done && !pkt.is_ar;
-  assign aw_o         = '{src: ej_flit_i.node, req: pkt};
-  assign aw_wseq_o    = pkt_wseq;
-  assign aw_discard_o = pkt_bad;
-  assign discard_o    = done && pkt_bad;
+  assign ar_valid_o  = done && pkt.is_ar && !pkt_bad;
+  assign ar_o        = '{src: ej_flit_i.node, req: pkt};
+  assign aw_valid_o  = done && !pkt.is_ar;
+  assign aw_o        = '{src: ej_flit_i.node, req: pkt};
+  assign aw_marker_o = pkt_bad;
+  assign discard_o   = done && pkt_bad;
 
   // ------------------------------------------------------------------------------------------
   // Registers: flit count and poison (control), assembly slots (datapath, enabled)
@@ -142,6 +131,8 @@ module ori_ni_si_req_unpack #(
       asm_q <= asm_d;
     end
   end
+
+  assign busy_o = (idx_q != '0);
 
   logic unused_pkt_bits;
   assign unused_pkt_bits = ^pkt_bits;

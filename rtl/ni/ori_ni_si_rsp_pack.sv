@@ -31,12 +31,16 @@ module ori_ni_si_rsp_pack #(
     // VC0 injection
     output logic                 inj_valid_o,
     input  logic                 inj_ready_i,
-    output ni_flit_t             inj_flit_o
+    output ni_flit_t             inj_flit_o,
+    // Between packets (for idle_o)
+    output logic                 idle_o
 );
 
   localparam int unsigned TagW = ori_pkg::TagW;
   localparam int unsigned BeatsW = ori_pkg::BeatsW;
   localparam int unsigned RespW = ori_pkg::AxiRespW;
+  localparam int unsigned SlotW = ori_pkg::SlotW;
+  localparam int unsigned EpochW = ori_pkg::EpochW;
   localparam int unsigned UserW = Cfg.axi_user_w;
   localparam int unsigned FlitW = Cfg.flit_data_w;
   localparam int unsigned FlitsPerBeat = DataW / FlitW;
@@ -45,12 +49,15 @@ module ori_ni_si_rsp_pack #(
   localparam int unsigned ReqB = 0;
   localparam int unsigned ReqR = 1;
 
-  // Response packet heads, least significant field last. type: 0 B, 1 R.
+  // Response packet heads (AXI network interface specification, "Packet layouts"), least
+  // significant field last. type: 0 B, 1 R.
   typedef struct packed {
-    logic [UserW-1:0] user;
-    logic [RespW-1:0] resp;
-    logic [TagW-1:0]  tag;
-    logic             is_r;
+    logic [UserW-1:0]  user;
+    logic [RespW-1:0]  resp;
+    logic [EpochW-1:0] epoch;
+    logic [SlotW-1:0]  slot;
+    logic [TagW-1:0]   tag;
+    logic              is_r;
   } b_flit_t;
 
   typedef struct packed {
@@ -58,6 +65,8 @@ module ori_ni_si_rsp_pack #(
     logic              last;
     logic [BeatsW-1:0] beats_m1;
     logic [RespW-1:0]  resp;
+    logic [EpochW-1:0] epoch;
+    logic [SlotW-1:0]  slot;
     logic [TagW-1:0]   tag;
     logic              is_r;
   } r_head_t;
@@ -105,12 +114,21 @@ module ori_ni_si_rsp_pack #(
       .gnt_valid_o(arb_valid)
   );
 
-  assign b_flit = '{user: b_i.user, resp: b_i.resp, tag: b_i.tag, is_r: 1'b0};
+  assign b_flit = '{
+          user: b_i.user,
+          resp: b_i.resp,
+          epoch: b_i.epoch,
+          slot: b_i.slot,
+          tag: b_i.tag,
+          is_r: 1'b0
+      };
   assign r_head = '{
           user: desc_i.user,
           last: desc_i.last,
           beats_m1: desc_i.beats_m1,
           resp: desc_i.resp,
+          epoch: desc_i.epoch,
+          slot: desc_i.slot,
           tag: desc_i.tag,
           is_r: 1'b1
       };
@@ -180,6 +198,8 @@ module ori_ni_si_rsp_pack #(
       part_q     <= part_d;
     end
   end
+
+  assign idle_o = (state_q == StIdle);
 
   logic unused_arb_idx;
   assign unused_arb_idx = arb_idx;

@@ -1,0 +1,59 @@
+// ori_ni_si_timer: per-entry response timers of the subordinate interface, one per write or
+// read entry. Entry e counts timeout_tick_i pulses (saturating) while run_i[e] is high; clr_i[e]
+// (the entry's allocation) restarts it at zero. expired_o[e] is a register: high from the
+// cycle after the count has reached limit_i while run_i[e] was high (limit_i = 0: never).
+// Latency: a tick in t makes the count limit in t+1 and expired_o high in t+2, so the limit
+// compare is registered and off every handshake path. No handshakes.
+`include "ori_assert.svh"
+
+module ori_ni_si_timer #(
+    parameter  int unsigned NumEnt   = 16,
+    localparam int unsigned TimeoutW = ori_pkg::TimeoutW
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // Timebase: one-cycle tick and the limit in ticks (0: off)
+    input  logic                tick_i,
+    input  logic [TimeoutW-1:0] limit_i,
+    // Per entry: restart, count enable, expiry
+    input  logic [  NumEnt-1:0] clr_i,
+    input  logic [  NumEnt-1:0] run_i,
+    output logic [  NumEnt-1:0] expired_o
+);
+
+  `ORI_ASSERT_INIT(EntriesInRange, (NumEnt >= 1) && (NumEnt <= 32))
+
+  logic [NumEnt-1:0][TimeoutW-1:0] cnt_d;
+  logic [NumEnt-1:0][TimeoutW-1:0] cnt_q;
+  logic [NumEnt-1:0]               expired_d;
+  logic [NumEnt-1:0]               expired_q;
+
+  always_comb begin : cnt_next
+    for (int unsigned e = 0; e < NumEnt; e++) begin
+      cnt_d[e] = cnt_q[e];
+      if (clr_i[e]) begin
+        cnt_d[e] = '0;
+      end else if (run_i[e] && tick_i && (cnt_q[e] != '1)) begin
+        cnt_d[e] = cnt_q[e] + 1'b1;
+      end
+      expired_d[e] = run_i[e] && !clr_i[e] && (limit_i != '0) && (cnt_q[e] >= limit_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
+    if (!rst_ni) begin
+      cnt_q     <= '0;
+      expired_q <= '0;
+    end else begin
+      cnt_q     <= cnt_d;
+      expired_q <= expired_d;
+    end
+  end
+
+  assign expired_o = expired_q;
+
+  `ORI_ASSERT_KNOWN(ExpiredKnown, expired_o, clk_i, rst_ni)
+  // A restarted entry is never reported expired in the next cycle.
+  `ORI_ASSERT(NoExpiryAfterClr, (clr_i != '0) |=> ((expired_o & $past(clr_i)) == '0), clk_i, rst_ni)
+
+endmodule
