@@ -50,7 +50,7 @@ package ori_model_axi_dpi_pkg;
     input int     burst,
     input int     lite
   );
-  // Packet sizes in flits: request, W packet of beats (1..16) with or without strobe flits,
+  // Packet sizes in flits: request (AW and AR alike, with slot and epoch), W packet of beats (1..16) with or without strobe flits,
   // R packet of beats.
   import "DPI-C" function int ori_model_axi_req_flits(
     input int cfg,
@@ -64,6 +64,54 @@ package ori_model_axi_dpi_pkg;
   import "DPI-C" function int ori_model_axi_r_flits(
     input int cfg,
     input int beats
+  );
+
+  // MI response matching by slot and epoch (MiTracker of the model): one tracker per MI under
+  // test. ori_model_axi_mi_issue registers a request packet (0, MiBadSlot when the slot is
+  // busy, MiBadEpoch when the epoch is not the slot's); ori_model_axi_mi_response a B (beats
+  // 0) or R packet: MiDrop (late or stale: dropped), else the number of older slots of the tag
+  // it proves lost (ori_model_axi_mi_lost(h, k), oldest first); ori_model_axi_mi_timeout the
+  // timeout's answer. ori_model_axi_mi_slot field: 0 busy, 1 outcome (MiOpen, MiDone, MiLost,
+  // MiTimedOut), 2 SLVERR fill beats of the last completion, 3 R beats delivered, 4 epoch,
+  // 5 epoch the next request on the slot must carry (-1 unknown).
+  localparam int MiDrop = -4;
+  localparam int MiBadSlot = -5;
+  localparam int MiBadEpoch = -6;
+  localparam int MiOpen = 0;
+  localparam int MiDone = 1;
+  localparam int MiLost = 2;
+  localparam int MiTimedOut = 3;
+  import "DPI-C" function int ori_model_axi_mi_new();
+  import "DPI-C" function int ori_model_axi_mi_reset(input int h);
+  import "DPI-C" function int ori_model_axi_mi_issue(
+    input int h,
+    input int is_read,
+    input int tag,
+    input int slot,
+    input int epoch,
+    input int beats
+  );
+  import "DPI-C" function int ori_model_axi_mi_response(
+    input int h,
+    input int is_read,
+    input int tag,
+    input int slot,
+    input int epoch,
+    input int beats,
+    input int last
+  );
+  import "DPI-C" function int ori_model_axi_mi_timeout(
+    input int h,
+    input int slot
+  );
+  import "DPI-C" function int ori_model_axi_mi_lost(
+    input int h,
+    input int k
+  );
+  import "DPI-C" function int ori_model_axi_mi_slot(
+    input int h,
+    input int slot,
+    input int field
   );
 
 endpackage

@@ -1,6 +1,7 @@
 // ori_model_axi.cpp: AXI network interface model (ori_model_axi.h, doc/model.rst).
 #include "ori_model_axi.h"
 
+#include <cstddef>
 #include <vector>
 
 namespace ori {
@@ -92,13 +93,13 @@ int expect(const AxiConfig& cfg, const AddrMap& map, uint64_t addr, int len, int
   return map.region[r].dest;
 }
 
-// Request: type 1, tag, len 8, size 3, burst 2, lock 1, cache 4, prot 3, qos 4, user, addr,
-// and for an AW the write sequence number.
-int req_flits(const AxiConfig& cfg, bool is_aw) {
-  return ceil_div(1 + kTagW + 8 + 3 + 2 + 1 + 4 + 3 + 4 + cfg.user_w + cfg.addr_w +
-                      (is_aw ? kWseqW : 0),
-                  cfg.flit_w);
+// Request: type 1, tag, slot, epoch, len 8, size 3, burst 2, lock 1, cache 4, prot 3, qos 4,
+// user, addr; AW and AR alike.
+int req_bits(const AxiConfig& cfg) {
+  return 1 + kTagW + kSlotW + kEpochW + 8 + 3 + 2 + 1 + 4 + 3 + 4 + cfg.user_w + cfg.addr_w;
 }
+
+int req_flits(const AxiConfig& cfg, bool /*is_aw*/) { return ceil_div(req_bits(cfg), cfg.flit_w); }
 
 int strb_flits(const AxiConfig& cfg, int beats) {
   return ceil_div(beats * (cfg.data_w / 8), cfg.flit_w);
@@ -112,6 +113,93 @@ int w_flits(const AxiConfig& cfg, int beats, bool partial) {
 int b_flits(const AxiConfig& /*cfg*/) { return 1; }
 
 int r_flits(const AxiConfig& cfg, int beats) { return 1 + beats * (cfg.data_w / cfg.flit_w); }
+
+void MiTracker::reset() {
+  slot_ = {};
+  for (auto& q : order_) q.clear();
+  lost_.clear();
+}
+
+int MiTracker::expected_epoch(int s) const {
+  const Slot& x = slot_[s];
+  if (!x.epoch_known) return -1;
+  if (x.outcome == kLost || x.outcome == kTimedOut) return (x.epoch + 1) & ((1 << kEpochW) - 1);
+  return x.epoch;
+}
+
+int MiTracker::issue(bool is_read, int tag, int slot, int epoch, int beats) {
+  Slot& x = slot_[slot];
+  int code = 0;
+  if (x.busy) {
+    code = kBadSlot;
+  } else if (expected_epoch(slot) >= 0 && expected_epoch(slot) != epoch) {
+    code = kBadEpoch;
+  }
+  if (x.busy) {
+    auto& q = order_[x.tag];
+    for (std::size_t i = 0; i < q.size(); ++i) {
+      if (q[i] == slot) {
+        q.erase(q.begin() + static_cast<long>(i));
+        break;
+      }
+    }
+  }
+  x = Slot{};
+  x.busy = true;
+  x.is_read = is_read;
+  x.tag = tag;
+  x.beats = is_read ? beats : 1;
+  x.epoch = epoch;
+  x.epoch_known = true;
+  order_[tag].push_back(slot);
+  return code;
+}
+
+void MiTracker::finish(int s, int outcome) {
+  Slot& x = slot_[s];
+  x.outcome = outcome;
+  x.fill = x.is_read ? x.beats - x.delivered : 0;
+  x.busy = false;
+  auto& q = order_[x.tag];
+  for (std::size_t i = 0; i < q.size(); ++i) {
+    if (q[i] == s) {
+      q.erase(q.begin() + static_cast<long>(i));
+      break;
+    }
+  }
+}
+
+int MiTracker::response(bool is_read, int tag, int slot, int epoch, int beats, bool last) {
+  lost_.clear();
+  if (slot < 0 || slot >= kNumSlots || tag < 0 || tag >= 16) return kDrop;
+  Slot& x = slot_[slot];
+  if (!x.busy || x.tag != tag || x.is_read != is_read || x.epoch != epoch) return kDrop;
+  // Older slots of the tag: their responses can no longer come (one path, in order per VC).
+  std::vector<int> older;
+  for (int s : order_[tag]) {
+    if (s == slot) break;
+    older.push_back(s);
+  }
+  for (int s : older) {
+    finish(s, kLost);
+    lost_.push_back(s);
+  }
+  if (!is_read) {
+    x.delivered = 0;
+    finish(slot, kDone);
+    return static_cast<int>(lost_.size());
+  }
+  x.delivered += beats;
+  if (x.delivered > x.beats) x.delivered = x.beats;  // beats past len + 1 are dropped
+  if (last || x.delivered >= x.beats) finish(slot, kDone);
+  return static_cast<int>(lost_.size());
+}
+
+int MiTracker::timeout(int slot) {
+  if (slot < 0 || slot >= kNumSlots || !slot_[slot].busy) return kDrop;
+  finish(slot, kTimedOut);
+  return 0;
+}
 
 AddrMap& dpi_map(int index) {
   static std::vector<AddrMap> maps;

@@ -1,7 +1,10 @@
 // ori_model_axi.h: reference model of the AXI network interfaces (doc/model.rst, "AXI
 // network interfaces"): the MI address decode (16 regions, lowest index wins, reset map of the
 // configuration), the burst legality rules, the expected outcome of a request (destination,
-// SLVERR for an illegal burst, DECERR for a miss) and the packet sizes of the layouts.
+// SLVERR for an illegal burst, DECERR for a miss), the packet sizes of the layouts, and the
+// MI's response matching by slot and epoch (MiTracker): which transaction a response
+// completes, which older ones it proves lost, which responses are late and dropped, the
+// SLVERR fill of a read whose R packets were lost, and the epoch a reused slot must carry.
 //
 // Written from the AXI network interface specification and the architecture, never from the
 // RTL. Configuration indices as in ori_model.h; index 3 (test ring) has no AXI interfaces.
@@ -10,6 +13,7 @@
 
 #include <array>
 #include <cstdint>
+#include <vector>
 
 namespace ori {
 namespace axi {
@@ -17,7 +21,9 @@ namespace axi {
 constexpr int kNumRegions = 16;
 constexpr int kTagW = 4;
 constexpr int kRespW = 2;
-constexpr int kWseqW = 4;  // write sequence number in the AW request and the W head
+constexpr int kSlotW = 4;   // MI outstanding-table index in every packet
+constexpr int kEpochW = 4;  // epoch of the slot in every packet
+constexpr int kNumSlots = 1 << kSlotW;
 
 enum Resp : int { kRespOkay = 0, kRespExokay = 1, kRespSlverr = 2, kRespDecerr = 3 };
 enum Burst : int { kBurstFixed = 0, kBurstIncr = 1, kBurstWrap = 2 };
@@ -63,11 +69,62 @@ int expect(const AxiConfig& cfg, const AddrMap& map, uint64_t addr, int len, int
            bool lite);
 
 // Packet sizes in flits (specification, "Packet layouts").
-int req_flits(const AxiConfig& cfg, bool is_aw);  // AW with its write sequence number
+int req_bits(const AxiConfig& cfg);               // AW and AR alike, with slot and epoch
+int req_flits(const AxiConfig& cfg, bool is_aw);  // the same for AW and AR
 int strb_flits(const AxiConfig& cfg, int beats);  // strobe flits of a partial W packet
 int w_flits(const AxiConfig& cfg, int beats, bool partial);
 int b_flits(const AxiConfig& cfg);
 int r_flits(const AxiConfig& cfg, int beats);
+
+// MI response matching (AXI network interface specification, "Outstanding table and tags",
+// "Read path", "Timeout"), as a manager would see it: a response names {tag, slot, epoch};
+// per tag responses return in order, so a response of a younger slot of the tag proves every
+// older slot of the tag lost, and those are answered SLVERR at once, in AXI order (a read with
+// the beats still missing as SLVERR, RLAST on beat len + 1). A response whose slot is free,
+// of another tag or direction, or of another epoch is late and dropped. A read completes at
+// its beat count (RLAST from the count, never from another read's beats); an R packet with
+// last before the count completes it with SLVERR fill. A slot whose transaction timed out or
+// was declared lost advances its epoch (mod 16) for its next transaction.
+class MiTracker {
+ public:
+  enum Code : int {
+    kDrop = -4,      // late or stale response, dropped
+    kBadSlot = -5,   // issue on a busy slot
+    kBadEpoch = -6,  // issue with an epoch other than the slot's
+  };
+  enum Outcome : int { kOpen = 0, kDone = 1, kLost = 2, kTimedOut = 3 };
+  struct Slot {
+    bool busy = false;
+    bool is_read = false;
+    int tag = 0;
+    int beats = 0;      // len + 1 (1 for a write)
+    int delivered = 0;  // R beats delivered from the network
+    int epoch = 0;
+    bool epoch_known = false;  // false until the slot's first request after reset
+    int outcome = kOpen;
+    int fill = 0;  // SLVERR fill beats of the last completion
+  };
+  void reset();
+  // A network request left the MI on slot with epoch; 0, kBadSlot or kBadEpoch (registered
+  // in any case, its epoch taken as the slot's from then on).
+  int issue(bool is_read, int tag, int slot, int epoch, int beats);
+  // A response packet reached the MI: B (beats 0) or R packet of beats with last. Returns
+  // kDrop, or the number of older slots of the tag that it proves lost (listed by lost()).
+  int response(bool is_read, int tag, int slot, int epoch, int beats, bool last);
+  // The MI's timeout answered slot; 0, or kDrop when the slot is not busy.
+  int timeout(int slot);
+  // Slots declared lost by the last response(), oldest first.
+  const std::vector<int>& lost() const { return lost_; }
+  const Slot& slot(int s) const { return slot_[s]; }
+  // Epoch the next request on slot must carry, -1 while unknown.
+  int expected_epoch(int s) const;
+
+ private:
+  void finish(int s, int outcome);
+  std::array<Slot, kNumSlots> slot_{};
+  std::array<std::vector<int>, 16> order_{};  // per tag, busy slots in issue order
+  std::vector<int> lost_;
+};
 
 // Mutable per-configuration map used by the DPI functions (reset values at first use).
 AddrMap& dpi_map(int index);

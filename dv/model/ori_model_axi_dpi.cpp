@@ -2,7 +2,9 @@
 // "AXI network interfaces"; imports in dv/common/ori_model_axi_dpi_pkg.sv). Compile together
 // with ori_model_axi.cpp. Every function returns -1 for an argument out of range. Each
 // configuration index has one programmable address map, at its reset values until changed.
+#include <cstddef>
 #include <cstdint>
+#include <vector>
 
 #include "ori_model_axi.h"
 
@@ -11,6 +13,19 @@ namespace {
 const ori::axi::AxiConfig* cfg_of(int cfg) { return ori::axi::axi_config(cfg); }
 
 bool region_ok(int idx) { return idx >= 0 && idx < ori::axi::kNumRegions; }
+
+// MI response trackers, one per handle (one per MI under test).
+std::vector<ori::axi::MiTracker>& trackers() {
+  static std::vector<ori::axi::MiTracker> list;
+  return list;
+}
+
+ori::axi::MiTracker* tracker(int h) {
+  if (h < 0 || h >= static_cast<int>(trackers().size())) return nullptr;
+  return &trackers()[h];
+}
+
+bool slot_ok(int s) { return s >= 0 && s < ori::axi::kNumSlots; }
 
 }  // namespace
 
@@ -77,6 +92,63 @@ int ori_model_axi_w_flits(int cfg, int beats, int partial) {
   const ori::axi::AxiConfig* c = cfg_of(cfg);
   if (c == nullptr || beats < 1 || beats > 16) return -1;
   return ori::axi::w_flits(*c, beats, partial != 0);
+}
+
+// MI response tracker (ori_model_axi.h, MiTracker). ori_model_axi_mi_new returns a handle.
+int ori_model_axi_mi_new() {
+  trackers().emplace_back();
+  return static_cast<int>(trackers().size()) - 1;
+}
+
+int ori_model_axi_mi_reset(int h) {
+  ori::axi::MiTracker* t = tracker(h);
+  if (t == nullptr) return -1;
+  t->reset();
+  return 0;
+}
+
+int ori_model_axi_mi_issue(int h, int is_read, int tag, int slot, int epoch, int beats) {
+  ori::axi::MiTracker* t = tracker(h);
+  if (t == nullptr || !slot_ok(slot) || tag < 0 || tag > 15 || beats < 1 || beats > 16) return -1;
+  return t->issue(is_read != 0, tag, slot, epoch, beats);
+}
+
+int ori_model_axi_mi_response(int h, int is_read, int tag, int slot, int epoch, int beats,
+                              int last) {
+  ori::axi::MiTracker* t = tracker(h);
+  if (t == nullptr) return -1;
+  return t->response(is_read != 0, tag, slot, epoch, beats, last != 0);
+}
+
+int ori_model_axi_mi_timeout(int h, int slot) {
+  ori::axi::MiTracker* t = tracker(h);
+  if (t == nullptr || !slot_ok(slot)) return -1;
+  return t->timeout(slot);
+}
+
+// k-th slot declared lost by the last response, oldest first; -1 past the end.
+int ori_model_axi_mi_lost(int h, int k) {
+  ori::axi::MiTracker* t = tracker(h);
+  if (t == nullptr || k < 0 || k >= static_cast<int>(t->lost().size())) return -1;
+  return t->lost()[static_cast<std::size_t>(k)];
+}
+
+// field: 0 busy, 1 outcome (0 open, 1 done, 2 lost, 3 timed out), 2 SLVERR fill beats of the
+// last completion, 3 R beats delivered, 4 epoch, 5 epoch the next request must carry (-1
+// unknown).
+int ori_model_axi_mi_slot(int h, int slot, int field) {
+  ori::axi::MiTracker* t = tracker(h);
+  if (t == nullptr || !slot_ok(slot)) return -1;
+  const ori::axi::MiTracker::Slot& x = t->slot(slot);
+  switch (field) {
+    case 0: return x.busy ? 1 : 0;
+    case 1: return x.outcome;
+    case 2: return x.fill;
+    case 3: return x.delivered;
+    case 4: return x.epoch;
+    case 5: return t->expected_epoch(slot);
+    default: return -1;
+  }
 }
 
 int ori_model_axi_r_flits(int cfg, int beats) {
