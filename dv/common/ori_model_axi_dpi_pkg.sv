@@ -71,7 +71,8 @@ package ori_model_axi_dpi_pkg;
   // busy, MiBadEpoch when the epoch is not the slot's); ori_model_axi_mi_response a B (beats
   // 0) or R packet: MiDrop (late or stale: dropped), else the number of older slots of the tag
   // it proves lost (ori_model_axi_mi_lost(h, k), oldest first); ori_model_axi_mi_timeout the
-  // timeout's answer. ori_model_axi_mi_slot field: 0 busy, 1 outcome (MiOpen, MiDone, MiLost,
+  // timeout's answer of {slot, epoch} (also after the model took a response that the MI
+  // dropped in the cycle of the timeout). ori_model_axi_mi_slot field: 0 busy, 1 outcome (MiOpen, MiDone, MiLost,
   // MiTimedOut), 2 SLVERR fill beats of the last completion, 3 R beats delivered, 4 epoch,
   // 5 epoch the next request on the slot must carry (-1 unknown).
   localparam int MiDrop = -4;
@@ -102,7 +103,8 @@ package ori_model_axi_dpi_pkg;
   );
   import "DPI-C" function int ori_model_axi_mi_timeout(
     input int h,
-    input int slot
+    input int slot,
+    input int epoch
   );
   import "DPI-C" function int ori_model_axi_mi_lost(
     input int h,

@@ -195,9 +195,16 @@ int MiTracker::response(bool is_read, int tag, int slot, int epoch, int beats, b
   return static_cast<int>(lost_.size());
 }
 
-int MiTracker::timeout(int slot) {
-  if (slot < 0 || slot >= kNumSlots || !slot_[slot].busy) return kDrop;
-  finish(slot, kTimedOut);
+int MiTracker::timeout(int slot, int epoch) {
+  if (slot < 0 || slot >= kNumSlots) return kDrop;
+  Slot& x = slot_[slot];
+  if (!x.epoch_known || x.epoch != epoch) return kDrop;
+  if (x.busy) {
+    finish(slot, kTimedOut);
+  } else {
+    x.outcome = kTimedOut;
+    x.fill = x.is_read ? x.beats - x.delivered : 0;
+  }
   return 0;
 }
 

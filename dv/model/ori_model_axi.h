@@ -111,8 +111,11 @@ class MiTracker {
   // A response packet reached the MI: B (beats 0) or R packet of beats with last. Returns
   // kDrop, or the number of older slots of the tag that it proves lost (listed by lost()).
   int response(bool is_read, int tag, int slot, int epoch, int beats, bool last);
-  // The MI's timeout answered slot; 0, or kDrop when the slot is not busy.
-  int timeout(int slot);
+  // The MI's timeout answered the transaction {slot, epoch}: a busy slot is completed; a slot
+  // whose last transaction (of that epoch) the model had completed by a response is marked
+  // timed out instead (that response came in the cycle of the timeout and was dropped). 0, or
+  // kDrop when the slot holds another epoch.
+  int timeout(int slot, int epoch);
   // Slots declared lost by the last response(), oldest first.
   const std::vector<int>& lost() const { return lost_; }
   const Slot& slot(int s) const { return slot_[s]; }

@@ -120,10 +120,10 @@ int ori_model_axi_mi_response(int h, int is_read, int tag, int slot, int epoch, 
   return t->response(is_read != 0, tag, slot, epoch, beats, last != 0);
 }
 
-int ori_model_axi_mi_timeout(int h, int slot) {
+int ori_model_axi_mi_timeout(int h, int slot, int epoch) {
   ori::axi::MiTracker* t = tracker(h);
   if (t == nullptr || !slot_ok(slot)) return -1;
-  return t->timeout(slot);
+  return t->timeout(slot, epoch);
 }
 
 // k-th slot declared lost by the last response, oldest first; -1 past the end.

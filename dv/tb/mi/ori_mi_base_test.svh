@@ -4,13 +4,19 @@
 virtual class ori_mi_base_test;
 
   ori_mi_env    env;
-  virtual ori_mi_ctl_if ctl;
+  virtual ori_ni_ctl_if ctl;
   int unsigned  errors;
+  // Event checks of ori_mi_runner: quiet_events: no discard, timeout, late_drop or lost_rsp
+  // event may occur; check_counts: DECERR and protocol-error events equal the scoreboard's.
+  bit           quiet_events;
+  bit           check_counts;
 
-  function new(ori_mi_env env, virtual ori_mi_ctl_if ctl);
+  function new(ori_mi_env env, virtual ori_ni_ctl_if ctl);
     this.env = env;
     this.ctl = ctl;
     errors   = 0;
+    quiet_events = 1'b1;
+    check_counts = 1'b1;
   endfunction
 
   pure virtual task run();

@@ -13,7 +13,7 @@
 //   w_before_aw: a whole burst's W beats are accepted before its AW is presented.
 class ori_mi_directed_test extends ori_mi_base_test;
 
-  function new(ori_mi_env env, virtual ori_mi_ctl_if ctl);
+  function new(ori_mi_env env, virtual ori_ni_ctl_if ctl);
     super.new(env, ctl);
   endfunction
 

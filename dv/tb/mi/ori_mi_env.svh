@@ -1,27 +1,28 @@
 // ori_mi_env: the MI bench's components (manager agent, AXI monitor, scoreboard, SI-side
-// emulator) and their clock loop. Each rising edge runs, in order, the manager's step, the
+// emulators, background traffic of the network bench) and their clock loop. Each rising edge runs, in order, the manager's step, the
 // scoreboard's (accepted and completed transactions), the emulator's and the monitor's, so that
 // a request is recorded before its packet can be matched. In reset every driver is idle.
 class ori_mi_env;
 
   virtual ori_axi_if     axi_vif;
-  virtual ori_mi_flit_if flit_vif;
-  virtual ori_mi_ctl_if  ctl_vif;
+  virtual ori_ni_if flit_vif;
+  virtual ori_ni_ctl_if  ctl_vif;
   ori_pkg::cfg_t         cfg;
   int                    cfg_idx;
   bit                    lite;
-  ori_mi_layout          lay;
+  ori_ni_layout          lay;
   ori_axi_manager        mgr;
   ori_axi_monitor        mon;
   ori_mi_scoreboard      sb;
   // Unit mode: emu is the only emulator; network mode: one per SI, emu carries the knobs.
   ori_mi_si_emu          emu;
   ori_mi_si_emu          emus          [$];
+  ori_mi_bg_traffic      bg;
   string                 result_prefix;
   int unsigned           cycle;
 
-  function new(virtual ori_axi_if axi_vif, virtual ori_mi_flit_if flit_vif,
-               virtual ori_mi_ctl_if ctl_vif, ori_pkg::cfg_t cfg, int cfg_idx, bit lite);
+  function new(virtual ori_axi_if axi_vif, virtual ori_ni_if flit_vif,
+               virtual ori_ni_ctl_if ctl_vif, ori_pkg::cfg_t cfg, int cfg_idx, bit lite);
     ori_axi_lite_manager lm;
     this.axi_vif  = axi_vif;
     this.flit_vif = flit_vif;
@@ -42,6 +43,7 @@ class ori_mi_env;
     sb             = new(mgr, lay, cfg_idx, lite, cfg.mi_outstanding);
     emu            = new(flit_vif, sb, lay);
     emus.push_back(emu);
+    bg = new(cfg);
     result_prefix = lite ? "mi_lite" : "mi";
     result_prefix = {result_prefix, fabric_name()};
   endfunction
@@ -55,7 +57,7 @@ class ori_mi_env;
 
   // Network mode: one emulator per SI flit port (call for each, in ascending node order; the
   // first replaces the unit-mode emulator and carries the knobs).
-  function void add_si(virtual ori_mi_flit_if vif, int si_node, int mi_node);
+  function void add_si(virtual ori_ni_if vif, int si_node, int mi_node);
     ori_mi_si_emu e;
     e         = new(vif, sb, lay);
     e.my_node = si_node;
@@ -103,6 +105,7 @@ class ori_mi_env;
   endfunction
 
   task run();
+    bg.start();
     mgr.drive_idle();
     foreach (emus[i]) emus[i].drive_idle();
     forever begin
@@ -127,6 +130,7 @@ class ori_mi_env;
     sb.clear();
     foreach (emus[i]) emus[i].clear();
     mon.clear();
+    bg.clear();
   endfunction
   function bit idle();
     bit result;
@@ -139,6 +143,7 @@ class ori_mi_env;
     int unsigned n;
     n = mgr.errors + sb.errors;
     foreach (emus[i]) n += emus[i].errors;
+    n += bg.errors;
     return n;
   endfunction
 

@@ -9,7 +9,7 @@
 // Plusargs: +mi_n=<transactions> (default 3000), +mi_pressure=<percent> (default 70).
 class ori_mi_random_test extends ori_mi_base_test;
 
-  function new(ori_mi_env env, virtual ori_mi_ctl_if ctl);
+  function new(ori_mi_env env, virtual ori_ni_ctl_if ctl);
     super.new(env, ctl);
   endfunction
 

@@ -1,8 +1,10 @@
 // ori_mi_rec: the scoreboard's record of one transaction accepted at the MI's AXI port: the
 // manager agent's item, the outcome the model expects (destination node, or a local SLVERR or
 // DECERR), whether its WLAST was misplaced on purpose, and what the SI-side emulator saw and
-// answered (tag, request and W packet seen, write sequence numbers, response sent, per-beat
-// data check mask) and whether the MI must answer it by its timeout.
+// answered (tag, slot and epoch of its request and W packets, request and W packet seen,
+// response sent, R packets not sent, per-beat data check mask), whether the MI must answer it
+// by its timeout, and whether the model declared it lost (a younger response of its tag came
+// first).
 class ori_mi_rec;
 
   ori_axi_item it;
@@ -16,8 +18,13 @@ class ori_mi_rec;
   bit rsp_sent;
   int unsigned t_due;  // cycle from which the emulator may answer
   int unsigned t_req;  // cycle its request packet reached the emulator
-  int wseq;  // write sequence number of its AW packet, -1 before it is seen
-  int w_wseq;  // write sequence number of its W packet, -1 before it is seen
+  int slot;  // slot and epoch of its request packet, -1 before it is seen
+  int epoch;
+  int w_slot;  // slot and epoch of its W packet, -1 before it is seen
+  int w_epoch;
+  int unsigned r_pkts_lost;  // R packets the emulator did not send
+  bit model_lost;  // declared lost by the model: SLVERR beyond the delivered beats
+  bit ambiguous;  // its outcome may be the response or the timeout (epoch may advance)
   bit lost;  // planned: the emulator never answers
   bit by_timeout;  // the MI must answer it by its timeout (SLVERR)
   bit released;  // its tag and in-flight count have been released in the scoreboard
@@ -32,8 +39,13 @@ class ori_mi_rec;
     w_seen     = 1'b0;
     rsp_built  = 1'b0;
     rsp_sent   = 1'b0;
-    wseq       = -1;
-    w_wseq     = -1;
+    slot       = -1;
+    epoch      = -1;
+    w_slot     = -1;
+    w_epoch    = -1;
+    r_pkts_lost = 0;
+    model_lost = 1'b0;
+    ambiguous  = 1'b0;
     lost       = 1'b0;
     by_timeout = 1'b0;
     released   = 1'b0;

@@ -9,7 +9,7 @@ class ori_mi_region_test extends ori_mi_base_test;
 
   localparam int unsigned AckCycles = 32;
 
-  function new(ori_mi_env env, virtual ori_mi_ctl_if ctl);
+  function new(ori_mi_env env, virtual ori_ni_ctl_if ctl);
     super.new(env, ctl);
   endfunction
 

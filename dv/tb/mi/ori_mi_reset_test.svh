@@ -4,8 +4,10 @@
 // the last reset new traffic must complete and pass the scoreboard.
 class ori_mi_reset_test extends ori_mi_base_test;
 
-  function new(ori_mi_env env, virtual ori_mi_ctl_if ctl);
+  function new(ori_mi_env env, virtual ori_ni_ctl_if ctl);
     super.new(env, ctl);
+    check_counts = 1'b0;
+    quiet_events = 1'b0;
   endfunction
 
   virtual task run();
@@ -30,8 +32,8 @@ class ori_mi_reset_test extends ori_mi_base_test;
              env.axi_vif.r_valid
              ));
       end
-      if (env.emu.my_node < 0 && env.flit_vif.inj_valid != '0) begin
-        fail($sformatf("round %0d: injection valid %b during reset", round, env.flit_vif.inj_valid
+      if (env.emu.my_node < 0 && env.flit_vif.ej_valid != '0) begin
+        fail($sformatf("round %0d: injection valid %b during reset", round, env.flit_vif.ej_valid
              ));
       end
       cycles(4);

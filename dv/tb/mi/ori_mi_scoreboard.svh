@@ -17,8 +17,16 @@
 //     beats; data of every beat that was not poisoned;
 //   outstanding: network transactions between their request packet and the end of their
 //     response packet never exceed Cfg.mi_outstanding;
-//   write sequence numbers: per destination, each AW packet carries the previous one's wseq
-//     plus one (mod 16; the first after reset is taken as it comes) and its W packet the same;
+//   slot and epoch: a request names a slot that no open transaction holds; its epoch is the
+//     one the model (ori_model_axi_mi_*) expects: the slot's previous epoch, advanced by one
+//     after a timeout or a loss (either where the previous outcome was ambiguous, a response
+//     in the cycle of its timeout); its W packet carries the same slot and epoch;
+//   response matching (model): every response head reaching the MI is given to the model,
+//     which says whether it is dropped (late or stale) and which older slots of its tag it
+//     proves lost; a lost transaction is answered SLVERR beyond the beats already delivered
+//     (RLAST on beat len + 1), counted in n_model_lost (the lost_rsp events);
+//   R beats: those of the packets sent, in order, then SLVERR up to len + 1 (a packet lost or
+//     truncated), never beats of another read;
 //   timeout: a transaction whose response never comes, or comes poisoned (B), is answered
 //     SLVERR (len + 1 R beats) no earlier than (limit - 1) tick periods after its request
 //     packet and, unless it waits for an earlier same-ID transaction, within limit periods
@@ -30,7 +38,7 @@
 class ori_mi_scoreboard;
 
   ori_axi_manager mgr;
-  ori_mi_layout lay;
+  ori_ni_layout lay;
   int cfg_idx;
   bit lite;
   int unsigned max_os;
@@ -49,7 +57,13 @@ class ori_mi_scoreboard;
   int unsigned n_slverr;
   int unsigned n_wlast_bad;
   int unsigned n_timed_out;
-  int wseq_last[int];  // per destination, -1 before the first AW
+  int model_h;  // the model's MI response tracker
+  ori_mi_rec slot_rec[int];  // open network transaction of each slot
+  int unsigned n_model_lost;
+  int unsigned n_model_drop;
+  int plan_r_pkts[int];  // R burst split into this many packets
+  int plan_r_lose[int];  // bit k: R packet k is not sent
+  int plan_epoch_skew[int];  // the response carries epoch + skew (a stale response)
   int plan_delay[int];
   bit plan_poison_b[int];
   int plan_expect[int];
@@ -60,7 +74,7 @@ class ori_mi_scoreboard;
   int unsigned to_limit;
   int unsigned to_margin;
 
-  function new(ori_axi_manager mgr, ori_mi_layout lay, int cfg_idx, bit lite, int unsigned max_os);
+  function new(ori_axi_manager mgr, ori_ni_layout lay, int cfg_idx, bit lite, int unsigned max_os);
     this.mgr      = mgr;
     this.lay      = lay;
     this.cfg_idx  = cfg_idx;
@@ -77,6 +91,9 @@ class ori_mi_scoreboard;
     to_limit      = 0;
     to_margin     = 40;
     max_in_flight = 0;
+    n_model_lost  = 0;
+    n_model_drop  = 0;
+    model_h       = ori_model_axi_dpi_pkg::ori_model_axi_mi_new();
     clear();
   endfunction
 
@@ -90,10 +107,14 @@ class ori_mi_scoreboard;
       tag_cnt[t] = 0;
     end
     in_flight = 0;
-    wseq_last.delete();
+    slot_rec.delete();
+    void'(ori_model_axi_dpi_pkg::ori_model_axi_mi_reset(model_h));
     plan_delay.delete();
     plan_poison_b.delete();
     plan_expect.delete();
+    plan_r_pkts.delete();
+    plan_r_lose.delete();
+    plan_epoch_skew.delete();
   endfunction  // Request order holds per direction and destination (one path, one VC per class).
   function int req_key(bit is_write, int dest);
     return (is_write ? 0 : 64) + dest;
@@ -130,7 +151,7 @@ class ori_mi_scoreboard;
   endfunction
 
   // A request packet from the emulator; returns its record, or null when none matches.
-  function ori_mi_rec on_request(ori_mi_req_t q, int node, int unsigned cycle);
+  function ori_mi_rec on_request(ori_ni_req_t q, int node, int unsigned cycle);
     ori_mi_rec r;
     int        d;
     d = req_key(!q.is_ar, node);
@@ -148,13 +169,16 @@ class ori_mi_scoreboard;
     check_req_fields(r, q, node);
     r.tag      = int'(q.tag);
     r.req_seen = 1'b1;
-    if (!q.is_ar) check_wseq(r, int'(q.wseq), node);
+    r.ambiguous = plan_expect.exists(int'(r.it.serial)) && plan_expect[int'(r.it.serial)] == 2;
+    check_slot(r, int'(q.slot), int'(q.epoch));
     t_req_of[int'(r.it.serial)] = cycle;
     tag_of[int'(r.it.serial)]   = r.tag;
     check_tag(r);
     check_order(r);
-    if (r.it.is_write && r.w_seen && r.w_tag != r.tag) begin
-      fail($sformatf("%s: W packet tag %0d, AW tag %0d", r.it.sprint(), r.w_tag, r.tag));
+    if (r.it.is_write && r.w_seen && (r.w_tag != r.tag || r.w_slot != r.slot ||
+                                      r.w_epoch != r.epoch)) begin
+      fail($sformatf("%s: W packet tag/slot/epoch %0d/%0d/%0d, AW %0d/%0d/%0d", r.it.sprint(),
+                     r.w_tag, r.w_slot, r.w_epoch, r.tag, r.slot, r.epoch));
     end
     in_flight++;
     if (in_flight > max_in_flight) max_in_flight = in_flight;
@@ -164,7 +188,7 @@ class ori_mi_scoreboard;
     return r;
   endfunction
 
-  function void check_req_fields(ori_mi_rec r, ori_mi_req_t q, int node);
+  function void check_req_fields(ori_mi_rec r, ori_ni_req_t q, int node);
     ori_axi_item it;
     bit          ok;
     it = r.it;
@@ -192,21 +216,67 @@ class ori_mi_scoreboard;
     end
   endfunction
 
-  // Per destination consecutive write sequence numbers; the W packet's must match.
-  function void check_wseq(ori_mi_rec r, int wseq, int node);
-    if (wseq_last.exists(node) && wseq != ((wseq_last[node] + 1) % 16)) begin
-      fail($sformatf(
-           "%s: AW to node %0d carries wseq %0d after %0d",
-           r.it.sprint(),
-           node,
-           wseq,
-           wseq_last[node]
-           ));
+  // The slot is free (a slot whose transaction the MI answered locally, by its timeout, is
+  // free again) and the epoch is the model's.
+  function void check_slot(ori_mi_rec r, int slot, int epoch);
+    ori_mi_rec o;
+    int        code;
+    int        exp_e;
+    bit        amb;
+    amb = 1'b0;
+    if (slot_rec.exists(slot)) begin
+      o = slot_rec[slot];
+      amb = o.ambiguous;
+      if (!(o.lost || o.by_timeout || o.ambiguous || o.model_lost || o.rsp_sent)) begin
+        fail($sformatf("%s: slot %0d reused while %s is open", r.it.sprint(), slot,
+                       o.it.sprint()));
+      end
+      // The MI answered the old one locally.
+      if (ori_model_axi_dpi_pkg::ori_model_axi_mi_slot(model_h, slot, 0) == 1) begin
+        void'(ori_model_axi_dpi_pkg::ori_model_axi_mi_timeout(model_h, slot, o.epoch));
+      end
     end
-    wseq_last[node] = wseq;
-    r.wseq          = wseq;
-    if (r.w_seen && r.w_wseq != wseq) begin
-      fail($sformatf("%s: W packet wseq %0d, AW wseq %0d", r.it.sprint(), r.w_wseq, wseq));
+    exp_e = ori_model_axi_dpi_pkg::ori_model_axi_mi_slot(model_h, slot, 5);
+    code = ori_model_axi_dpi_pkg::ori_model_axi_mi_issue(model_h, int'(!r.it.is_write), r.tag,
+                                                         slot, epoch, int'(r.it.beats()));
+    if (code == ori_model_axi_dpi_pkg::MiBadEpoch) begin
+      // An ambiguous outcome (response in the cycle of the timeout) may or may not advance it.
+      if (!(amb && (epoch == exp_e || epoch == ((exp_e + 15) % 16) ||
+                    epoch == ((exp_e + 1) % 16)))) begin
+        fail($sformatf("%s: slot %0d epoch %0d, model expects %0d", r.it.sprint(), slot, epoch,
+                       exp_e));
+      end
+    end else if (code != 0) begin
+      fail($sformatf("%s: slot %0d refused by the model (%0d)", r.it.sprint(), slot, code));
+    end
+    r.slot         = slot;
+    r.epoch        = epoch;
+    slot_rec[slot] = r;
+  endfunction
+
+  // A response head reached the MI (handshake at the emulator in unit mode; at the SI flit
+  // port in the network, which keeps the order per tag).
+  function void on_response_head(ori_mi_rec r, bit [127:0] payload, int unsigned cycle);
+    ori_ni_rsp_t f;
+    int          n;
+    int          s;
+    lay.unpack_rsp(ori_ni_layout::bits_t'(payload), f);
+    n = ori_model_axi_dpi_pkg::ori_model_axi_mi_response(model_h, int'(f.is_r), int'(f.tag),
+                                                         int'(f.slot), int'(f.epoch),
+                                                         f.is_r ? int'(f.beats_m1) + 1 : 0,
+                                                         int'(f.last));
+    if (n == ori_model_axi_dpi_pkg::MiDrop) begin
+      n_model_drop++;
+      return;
+    end
+    for (int k = 0; k < n; k++) begin
+      s = ori_model_axi_dpi_pkg::ori_model_axi_mi_lost(model_h, k);
+      if (!slot_rec.exists(s)) begin
+        fail($sformatf("model declared slot %0d lost, the bench has no transaction there", s));
+        continue;
+      end
+      slot_rec[s].model_lost = 1'b1;
+      n_model_lost++;
     end
   endfunction
 
@@ -250,16 +320,21 @@ class ori_mi_scoreboard;
 
   // A W packet: beats and strobes as sent by the manager (checked against the oldest
   // network-bound write whose W packet is still due).
-  function ori_mi_rec on_w(int node, bit [3:0] tag, int unsigned beats_m1, bit partial,
-                           bit [3:0] wseq, bit [7:0] user, bit [MaxStrbW-1:0] strb[$],
+  function ori_mi_rec on_w(int node, ori_ni_whead_t h, bit [MaxStrbW-1:0] strb[$],
                            bit [MaxDataW-1:0] data[$]);
     ori_mi_rec                  r;
     ori_axi_item                it;
     bit          [MaxStrbW-1:0] exp_strb;
     bit          [MaxStrbW-1:0] full;
     bit                         exp_partial;
+    int unsigned                beats_m1;
+    bit                         partial;
+    bit          [         7:0] user;
+    beats_m1 = int'(h.beats_m1);
+    partial  = h.partial;
+    user     = h.user;
     if (!w_q.exists(node) || w_q[node].size() == 0) begin
-      fail($sformatf("W packet (tag %0d) at node %0d with no write due", tag, node));
+      fail($sformatf("W packet (tag %0d) at node %0d with no write due", h.tag, node));
       return null;
     end
     r    = w_q[node].pop_front();
@@ -295,14 +370,13 @@ class ori_mi_scoreboard;
     if (partial != exp_partial) begin
       fail($sformatf("%s: partial %0d, expected %0d", it.sprint(), partial, exp_partial));
     end
-    r.w_seen = 1'b1;
-    r.w_tag  = int'(tag);
-    r.w_wseq = int'(wseq);
-    if (r.req_seen && r.wseq != int'(wseq)) begin
-      fail($sformatf("%s: W packet wseq %0d, AW wseq %0d", it.sprint(), wseq, r.wseq));
-    end
-    if (r.req_seen && r.tag != int'(tag)) begin
-      fail($sformatf("%s: W packet tag %0d, AW tag %0d", it.sprint(), tag, r.tag));
+    r.w_seen  = 1'b1;
+    r.w_tag   = int'(h.tag);
+    r.w_slot  = int'(h.slot);
+    r.w_epoch = int'(h.epoch);
+    if (r.req_seen && (r.tag != r.w_tag || r.slot != r.w_slot || r.epoch != r.w_epoch)) begin
+      fail($sformatf("%s: W packet tag/slot/epoch %0d/%0d/%0d, AW %0d/%0d/%0d", it.sprint(),
+                     r.w_tag, r.w_slot, r.w_epoch, r.tag, r.slot, r.epoch));
     end
     return r;
   endfunction
@@ -319,6 +393,10 @@ class ori_mi_scoreboard;
     r.released = 1'b1;
     if (tag_cnt[r.tag] > 0) tag_cnt[r.tag]--;
     in_flight--;
+    if (r.slot >= 0 && slot_rec.exists(r.slot) && slot_rec[r.slot] == r && !r.ambiguous &&
+        !r.by_timeout && !r.model_lost) begin
+      slot_rec.delete(r.slot);
+    end
   endfunction
 
   // The timeout's answer: SLVERR (every beat of a read, len + 1 beats).
@@ -337,6 +415,10 @@ class ori_mi_scoreboard;
     it = r.it;
     n_timed_out++;
     r.timed_out = 1'b1;
+    // Tell the model, unless the slot has been taken again already.
+    if (r.slot >= 0 && slot_rec.exists(r.slot) && slot_rec[r.slot] == r) begin
+      void'(ori_model_axi_dpi_pkg::ori_model_axi_mi_timeout(model_h, r.slot, r.epoch));
+    end
     if (!r.req_seen) begin
       fail($sformatf("%s: answered by timeout without a request packet", it.sprint()));
       return;
@@ -408,6 +490,19 @@ class ori_mi_scoreboard;
     end
     n_net++;
     pe = plan_expect.exists(int'(it.serial)) ? plan_expect[int'(it.serial)] : 0;
+    if (r.model_lost) begin
+      // A younger response of its tag came first: SLVERR beyond what was delivered.
+      check_padded(r, "lost");
+      release_rec(r);
+      return;
+    end
+    if (pe == 4) begin
+      // Lost for good or partly: answered by the lost-response rule or by the timeout.
+      check_padded(r, "timeout or lost");
+      if (is_timeout_answer(it) || !r.rsp_sent) n_timed_out++;
+      release_rec(r);
+      return;
+    end
     if (r.by_timeout || pe == 1 || pe == 3 || (pe == 2 && is_timeout_answer(it))) begin
       check_timeout(r, pe != 3);
       release_rec(r);
@@ -422,20 +517,44 @@ class ori_mi_scoreboard;
         fail($sformatf("%s: BRESP %0d, expected %0d", it.sprint(), it.resp[0], it.exp_resp[0]));
       end
     end else begin
-      if (it.resp.size() != it.beats()) begin
-        fail($sformatf("%s: %0d R beats, expected %0d", it.sprint(), it.resp.size(), it.beats()));
-        return;
+      check_padded(r, "response");
+    end
+  endfunction
+
+  // R: the beats the emulator sent, in order, then SLVERR up to len + 1; B: the expected
+  // response, SLVERR when nothing was delivered.
+  function void check_padded(ori_mi_rec r, string what);
+    ori_axi_item                it;
+    bit          [MaxDataW-1:0] data_mask;
+    bit          [         1:0] e;
+    it        = r.it;
+    data_mask = (MaxDataW'(1) << lay.data_w) - 1;
+    if (it.is_write) begin
+      e = (r.model_lost || !r.rsp_sent || it.exp_resp.size() == 0) ? ori_pkg::AxiRespSlverr :
+          it.exp_resp[0];
+      if (it.resp[0] != e) begin
+        fail($sformatf("%s (%s): BRESP %0d, expected %0d", it.sprint(), what, it.resp[0], e));
       end
-      foreach (it.resp[k]) begin
+      return;
+    end
+    if (it.resp.size() != it.beats()) begin
+      fail($sformatf("%s (%s): %0d R beats, expected %0d", it.sprint(), what, it.resp.size(),
+                     it.beats()));
+      return;
+    end
+    foreach (it.resp[k]) begin
+      if (k < it.exp_resp.size()) begin
         if (it.resp[k] != it.exp_resp[k]) begin
-          fail($sformatf(
-               "%s beat %0d: RRESP %0d, expected %0d", it.sprint(), k, it.resp[k], it.exp_resp[k]));
+          fail($sformatf("%s (%s) beat %0d: RRESP %0d, expected %0d", it.sprint(), what, k,
+                         it.resp[k], it.exp_resp[k]));
         end
         if (r.data_chk[k] && ((it.rdata[k] ^ it.exp_rdata[k]) & data_mask) != '0) begin
-          fail($sformatf(
-               "%s beat %0d: RDATA %0h, expected %0h", it.sprint(), k, it.rdata[k], it.exp_rdata[k]
-               ));
+          fail($sformatf("%s (%s) beat %0d: RDATA %0h, expected %0h", it.sprint(), what, k,
+                         it.rdata[k], it.exp_rdata[k]));
         end
+      end else if (it.resp[k] != ori_pkg::AxiRespSlverr) begin
+        fail($sformatf("%s (%s) beat %0d: RRESP %0d, expected SLVERR (not delivered)",
+                       it.sprint(), what, k, it.resp[k]));
       end
     end
   endfunction

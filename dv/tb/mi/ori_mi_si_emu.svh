@@ -1,14 +1,18 @@
-// ori_mi_si_emu: SI-side emulator on the MI's flit port, written from the packet layouts of
-// the AXI network interface specification. It takes request packets (VC2) and W packets (VC1)
-// with random ready, decodes them and hands them to the scoreboard, and answers as an SI
-// would: per tag in order, across tags in random order, after lat_min..lat_max cycles, with a
-// B flit or R packets on VC0 (random valid gaps, held until ready). Error injection, each a
-// percent per response: an error response (SLVERR or DECERR), a poisoned B flit, an RRESP
-// change inside a burst (a new R packet), a poisoned R beat, a truncated final R packet
-// (closed by a poisoned tail). The expected responses are written into the manager's item.
-// With hold set no response is started. The scoreboard's plans name single transactions by
-// serial number: a response that never comes (lost), one due a set number of cycles after
-// the request packet (late), a poisoned B. One step per rising clock edge.
+// ori_mi_si_emu: SI-side emulator on an ori_ni_if (the MI's class channels, or an SI flit
+// port of the network), written from the packet layouts of the AXI network interface
+// specification (ori_ni_layout). It takes request packets (VC2) and W packets (VC1) from the
+// ejection side of the interface with random ready, decodes them and hands them to the
+// scoreboard, and answers as an SI would, on the injection side: per tag in order, across tags
+// in random order, after lat_min..lat_max cycles, with a B flit or R packets on VC0 (random
+// valid gaps, held until ready), each carrying the {slot, epoch} of its request. Error
+// injection, each a percent per response: an error response (SLVERR or DECERR), a poisoned B
+// flit, an RRESP change inside a burst (a new R packet), a poisoned R beat, a truncated final
+// R packet (closed by a poisoned tail). The expected responses are written into the manager's
+// item: the beats of the R packets actually sent, in order (the scoreboard pads them with
+// SLVERR up to len + 1). With hold set no response is started. The scoreboard's plans name
+// single transactions by serial number: a response that never comes (lost), one due a set
+// number of cycles after the request packet (late), a poisoned B, an R burst split into a set
+// number of packets of which some are not sent. One step per rising clock edge.
 // Unit mode (my_node < 0): the emulator sits on the MI's own flit port and stands for every
 // destination; a packet's node is its destination. Network mode: it sits on the flit port of
 // the SI at router my_node; packets arrive with node = source (the MI at mi_node) and its
@@ -16,9 +20,9 @@
 // and truncation knobs apply in unit mode only.
 class ori_mi_si_emu;
 
-  virtual ori_mi_flit_if vif;
+  virtual ori_ni_if vif;
   ori_mi_scoreboard sb;
-  ori_mi_layout lay;
+  ori_ni_layout lay;
   // Knobs
   int unsigned inj_ready_pct[ori_pkg::NumClasses];
   int unsigned ej_valid_pct;
@@ -50,7 +54,7 @@ class ori_mi_si_emu;
   int unsigned req_cycles[$];  // cycle of every request flit taken since reset_counts
   int unsigned errors;
 
-  function new(virtual ori_mi_flit_if vif, ori_mi_scoreboard sb, ori_mi_layout lay);
+  function new(virtual ori_ni_if vif, ori_mi_scoreboard sb, ori_ni_layout lay);
     this.vif = vif;
     this.sb  = sb;
     this.lay = lay;
@@ -113,45 +117,50 @@ class ori_mi_si_emu;
   endfunction
 
   function void drive_idle();
-    vif.inj_ready <= '0;
-    vif.ej_valid  <= '0;
-    vif.ej_head   <= '0;
-    vif.ej_tail   <= '0;
-    vif.ej_poison <= '0;
+    if (vif == null) return;
+    vif.ej_ready   <= '0;
+    vif.inj_valid  <= '0;
+    vif.inj_head   <= '0;
+    vif.inj_tail   <= '0;
+    vif.inj_poison <= '0;
   endfunction
 
   function void step();
-    // Injection handshakes of the ending cycle
+    // Flits taken from the MI (the interface's ejection side) in the ending cycle
     for (int c = 0; c < ori_pkg::NumClasses; c++) begin
-      if (n_inj_flits[c] > 0 && first_gap_cycle[c] == 0 && !vif.inj_valid[c]) begin
+      if (n_inj_flits[c] > 0 && first_gap_cycle[c] == 0 && !vif.ej_valid[c]) begin
         first_gap_cycle[c] = vif.cycle;
       end
-      if (vif.inj_valid[c] && vif.inj_ready[c]) begin
+      if (vif.ej_valid[c] && vif.ej_ready[c]) begin
         if (n_inj_flits[c] == 0) first_inj_cycle[c] = vif.cycle;
         last_inj_cycle[c] = vif.cycle;
         n_inj_flits[c]++;
         if (c == int'(ori_pkg::MsgReq)) req_cycles.push_back(vif.cycle);
-        rx_flit(c, vif.inj_head[c], vif.inj_tail[c], int'(vif.inj_node[c]), vif.inj_payload[c]);
+        rx_flit(c, vif.ej_head[c], vif.ej_tail[c], int'(vif.ej_node[c]), 128'(vif.ej_payload[c]));
       end
     end
-    // Ejection handshake of the ending cycle
-    if (tx_presenting && vif.ej_valid[ori_pkg::MsgRsp] && vif.ej_ready[ori_pkg::MsgRsp]) begin
+    // Response flit handshake of the ending cycle
+    if (tx_presenting && vif.inj_valid[ori_pkg::MsgRsp] && vif.inj_ready[ori_pkg::MsgRsp]) begin
       if (tx_q[0].final_flit) sb.on_response_sent(tx_q[0].rec);
+      // A poisoned head cannot be attributed by the MI: the model does not see it.
+      if (tx_q[0].head && !tx_q[0].poison) begin
+        sb.on_response_head(tx_q[0].rec, tx_q[0].payload, vif.cycle);
+      end
       void'(tx_q.pop_front());
       tx_presenting = 1'b0;
     end
     build_responses();
     // Next cycle
-    for (int c = 0; c < ori_pkg::NumClasses; c++) vif.inj_ready[c] <= chance(inj_ready_pct[c]);
+    for (int c = 0; c < ori_pkg::NumClasses; c++) vif.ej_ready[c] <= chance(inj_ready_pct[c]);
     if (!tx_presenting) tx_presenting = tx_q.size() > 0 && chance(ej_valid_pct);
-    vif.ej_valid                  <= '0;
-    vif.ej_valid[ori_pkg::MsgRsp] <= tx_presenting;
+    vif.inj_valid                  <= '0;
+    vif.inj_valid[ori_pkg::MsgRsp] <= tx_presenting;
     if (tx_presenting) begin
-      vif.ej_head[ori_pkg::MsgRsp]    <= tx_q[0].head;
-      vif.ej_tail[ori_pkg::MsgRsp]    <= tx_q[0].tail;
-      vif.ej_poison[ori_pkg::MsgRsp]  <= tx_q[0].poison;
-      vif.ej_node[ori_pkg::MsgRsp]    <= ori_pkg::MaxNodeW'(tx_q[0].node);
-      vif.ej_payload[ori_pkg::MsgRsp] <= tx_q[0].payload;
+      vif.inj_head[ori_pkg::MsgRsp]    <= tx_q[0].head;
+      vif.inj_tail[ori_pkg::MsgRsp]    <= tx_q[0].tail;
+      vif.inj_poison[ori_pkg::MsgRsp]  <= tx_q[0].poison;
+      vif.inj_node[ori_pkg::MsgRsp]    <= ori_pkg::MaxNodeW'(tx_q[0].node);
+      vif.inj_payload[ori_pkg::MsgRsp] <= tx_q[0].payload;
     end
   endfunction
 
@@ -172,27 +181,18 @@ class ori_mi_si_emu;
   endfunction
 
   function void rx_request(bit [127:0] pl[$], int node);
-    ori_mi_req_t q;
+    ori_ni_req_t q;
     ori_mi_rec   r;
     bit          is_aw;
     n_req++;
     is_aw = !pl[0][0];
-    if (ori_model_axi_dpi_pkg::ori_model_axi_req_flits(
-            sb.cfg_idx, int'(is_aw)
-        ) != int'(lay.req_flits(
-            is_aw
-        ))) begin
+    if (ori_model_axi_dpi_pkg::ori_model_axi_req_flits(sb.cfg_idx, int'(is_aw)) !=
+        int'(lay.req_flits())) begin
       fail($sformatf("bench layout and model disagree on the %s size", is_aw ? "AW" : "AR"));
     end
-    if (pl.size() != lay.req_flits(is_aw)) begin
-      fail($sformatf(
-           "%s request packet of %0d flits, layout %0d",
-           is_aw ? "AW" : "AR",
-           pl.size(),
-           lay.req_flits(
-               is_aw
-           )
-           ));
+    if (pl.size() != lay.req_flits()) begin
+      fail($sformatf("%s request packet of %0d flits, layout %0d", is_aw ? "AW" : "AR",
+                     pl.size(), lay.req_flits()));
       return;
     end
     lay.unpack_req(lay.join_flits(pl), q);
@@ -216,54 +216,23 @@ class ori_mi_si_emu;
   endfunction
 
   function void rx_w(bit [127:0] pl[$], int node);
-    bit                   [         3:0] tag;
-    int unsigned                         beats_m1;
-    int unsigned                         beats;
-    int unsigned                         nsf;
-    int unsigned                         fpb;
-    bit                                  partial;
-    bit                   [         3:0] wseq;
-    bit                   [         7:0] user;
-    bit                                  rest;
-    bit                   [       127:0] sp       [$];
-    ori_mi_layout::bits_t                sbits;
-    bit                   [MaxStrbW-1:0] strb     [$];
-    bit                   [MaxDataW-1:0] data     [$];
-    bit                   [MaxDataW-1:0] d;
-    ori_mi_rec                           r;
+    ori_ni_whead_t                h;
+    bit            [MaxStrbW-1:0] strb[$];
+    bit            [MaxDataW-1:0] data[$];
+    ori_mi_rec                    r;
     n_w++;
-    lay.unpack_w_head(ori_mi_layout::bits_t'(pl[0]), tag, beats_m1, partial, wseq, user, rest);
-    if (rest) fail("W head flit: bits above the fields are not zero");
-    beats = beats_m1 + 1;
-    nsf   = partial ? lay.strb_flits(beats) : 0;
-    fpb   = lay.flits_per_beat();
-    if (pl.size() != 1 + nsf + beats * fpb) begin
-      fail($sformatf(
-           "W packet tag %0d of %0d flits, layout %0d (beats %0d partial %0d)",
-           tag,
-           pl.size(),
-           1 + nsf + beats * fpb,
-           beats,
-           partial
-           ));
+    lay.unpack_w_head(ori_ni_layout::bits_t'(pl[0]), h);
+    if (h.rest) fail("W head flit: bits above the fields are not zero");
+    if (!lay.parse_w(h, pl, strb, data)) begin
+      fail($sformatf("W packet tag %0d of %0d flits, layout %0d (beats %0d partial %0d)", h.tag,
+                     pl.size(), lay.w_flits(int'(h.beats_m1) + 1, h.partial),
+                     int'(h.beats_m1) + 1, h.partial));
       return;
-    end
-    for (int unsigned i = 0; i < nsf; i++) sp.push_back(pl[1+i]);
-    sbits = lay.join_flits(sp);
-    for (int unsigned k = 0; k < beats; k++) begin
-      strb.push_back(
-          partial ? MaxStrbW'(sbits >> (k * lay.strb_w())) &
-                     ((MaxStrbW'(1) << lay.strb_w()) - 1) : (MaxStrbW'(1) << lay.strb_w()) - 1);
-      d = '0;
-      for (int unsigned f = 0; f < fpb; f++) begin
-        d |= MaxDataW'(pl[1+nsf+k*fpb+f]) << (f * lay.flit_w);
-      end
-      data.push_back(d);
     end
     if (my_node >= 0 && node != mi_node) begin
       fail($sformatf("W packet from node %0d, the MI is node %0d", node, mi_node));
     end
-    r = sb.on_w((my_node >= 0) ? my_node : node, tag, beats_m1, partial, wseq, user, strb, data);
+    r = sb.on_w((my_node >= 0) ? my_node : node, h, strb, data);
   endfunction
 
   function bit [1:0] rand_resp();
@@ -297,7 +266,7 @@ class ori_mi_si_emu;
     r.rsp_built = 1'b1;
   endfunction
 
-  function void push_flit(bit head, bit tail, bit poison, int node, ori_mi_layout::bits_t pl,
+  function void push_flit(bit head, bit tail, bit poison, int node, ori_ni_layout::bits_t pl,
                           ori_mi_rec r, bit final_flit);
     ori_mi_tx_flit_t f;
     f.head       = head;
@@ -310,14 +279,28 @@ class ori_mi_si_emu;
     tx_q.push_back(f);
   endfunction
 
+  function ori_ni_rsp_t rsp_fields(ori_mi_rec r, bit [1:0] resp);
+    ori_ni_rsp_t f;
+    f.is_r     = !r.it.is_write;
+    f.tag      = 4'(r.tag);
+    f.slot     = 4'(r.slot);
+    f.epoch    = 4'(r.epoch + (sb.plan_epoch_skew.exists(int'(r.it.serial)) ?
+                               sb.plan_epoch_skew[int'(r.it.serial)] : 0));
+    f.resp     = resp;
+    f.beats_m1 = '0;
+    f.last     = 1'b1;
+    f.user     = 8'($urandom()) & ((8'(1) << lay.user_w) - 1);
+    f.rest     = 1'b0;
+    return f;
+  endfunction
+
   function void build_b(ori_mi_rec r);
     bit [1:0] resp;
     bit       poison;
     resp = rand_resp();
     poison = (chance(poison_b_pct) && poison_b_pct > 0) ||
         sb.plan_poison_b.exists(int'(r.it.serial));
-    push_flit(1'b1, 1'b1, poison, r.exp_code, lay.pack_b(
-              4'(r.tag), resp, 8'($urandom()) & ((8'(1) << lay.user_w) - 1)), r, 1'b1);
+    push_flit(1'b1, 1'b1, poison, r.exp_code, lay.pack_b(rsp_fields(r, resp)), r, 1'b1);
     // A poisoned B is discarded by the MI; the timeout answers the write with SLVERR.
     if (poison) r.by_timeout = 1'b1;
     r.it.exp_resp.delete();
@@ -326,27 +309,40 @@ class ori_mi_si_emu;
     n_b++;
   endfunction
 
-  // R packets of one burst: segments of one RRESP each, optional poisoned beat, optional
-  // truncation of the final packet.
+  // R packets of one burst: segments of one RRESP each (or the planned number of packets),
+  // optional poisoned beat, optional truncation of the final packet; planned packets are not
+  // sent. The expected beats are those sent, in order.
   function void build_r(ori_mi_rec r);
     int unsigned                beats;
     int unsigned                seg_start[$];
     int unsigned                split;
+    int unsigned                n_pkts;
     bit          [         1:0] resp;
     bit          [MaxDataW-1:0] d;
     int unsigned                fpb;
-    beats = r.it.beats();
-    fpb   = lay.flits_per_beat();
+    int unsigned                lose_mask;
+    int                         last_sent;
+    ori_ni_rsp_t                f;
+    beats     = r.it.beats();
+    fpb       = lay.flits_per_beat();
+    lose_mask = sb.plan_r_lose.exists(int'(r.it.serial)) ? sb.plan_r_lose[int'(r.it.serial)] : 0;
     seg_start.push_back(0);
-    if (beats > 1 && chance(resp_change_pct) && resp_change_pct > 0) begin
+    if (sb.plan_r_pkts.exists(int'(r.it.serial))) begin
+      n_pkts = sb.plan_r_pkts[int'(r.it.serial)];
+      for (int unsigned s = 1; s < n_pkts && s < beats; s++) seg_start.push_back(s * beats / n_pkts);
+    end else if (beats > 1 && chance(resp_change_pct) && resp_change_pct > 0) begin
       split = $urandom_range(beats - 1, 1);
       seg_start.push_back(split);
       if (split + 1 < beats && $urandom_range(1))
         seg_start.push_back($urandom_range(beats - 1, split + 1));
     end
+    // The last packet that is sent carries last only if it is the final one.
+    last_sent = -1;
+    for (int s = 0; s < seg_start.size(); s++) if (!lose_mask[s]) last_sent = s;
     r.it.exp_resp.delete();
     r.it.exp_rdata.delete();
     r.data_chk.delete();
+    r.r_pkts_lost = 0;
     resp = rand_resp();
     for (int unsigned s = 0; s < seg_start.size(); s++) begin
       int unsigned b0;
@@ -355,19 +351,26 @@ class ori_mi_si_emu;
       int          poison_beat;
       int          trunc_beat;
       bit          final_seg;
+      bit          lost_seg;
       b0        = seg_start[s];
       b1        = (s + 1 < seg_start.size()) ? seg_start[s+1] : beats;
       final_seg = (s + 1 == seg_start.size());
+      lost_seg  = lose_mask[s];
       if (s > 0) resp = other_resp(resp);
+      if (lost_seg) begin
+        r.r_pkts_lost++;
+        n_r_pkts++;
+        continue;
+      end
       poison_beat = (chance(poison_r_pct) && poison_r_pct > 0) ? int'($urandom_range(b1 - 1, b0)) :
           -1;
       trunc_beat = (final_seg && b1 - b0 >= 2 && chance(trunc_pct) && trunc_pct > 0) ?
           int'($urandom_range(b1 - 2, b0)) : -1;
       sent = (trunc_beat >= 0) ? int'(trunc_beat) + 1 - b0 : b1 - b0;
-      push_flit(
-          1'b1, 1'b0, 1'b0, r.exp_code, lay.pack_r_head(
-          4'(r.tag), resp, b1 - b0 - 1, final_seg, 8'($urandom()) & ((8'(1) << lay.user_w) - 1)), r,
-          1'b0);
+      f = rsp_fields(r, resp);
+      f.beats_m1 = 4'(b1 - b0 - 1);
+      f.last = final_seg;
+      push_flit(1'b1, 1'b0, 1'b0, r.exp_code, lay.pack_r_head(f), r, 1'b0);
       for (int unsigned k = b0; k < b1; k++) begin
         bit poisoned;
         bit is_tail;
@@ -376,10 +379,10 @@ class ori_mi_si_emu;
         if (k < b0 + sent) begin
           poisoned = (int'(k) == poison_beat) || (int'(k) == trunc_beat);
           is_tail  = (k + 1 == b0 + sent);
-          for (int unsigned f = 0; f < fpb; f++) begin
-            push_flit(1'b0, is_tail && f + 1 == fpb, poisoned && f + 1 == fpb, r.exp_code,
-                      ori_mi_layout::bits_t'(d >> (f * lay.flit_w)), r,
-                      final_seg && is_tail && f + 1 == fpb);
+          for (int unsigned fl = 0; fl < fpb; fl++) begin
+            push_flit(1'b0, is_tail && fl + 1 == fpb, poisoned && fl + 1 == fpb, r.exp_code,
+                      ori_ni_layout::bits_t'(d >> (fl * lay.flit_w)), r,
+                      (int'(s) == last_sent) && is_tail && fl + 1 == fpb);
           end
         end else begin
           poisoned = 1'b1;  // missing after a truncation
@@ -389,6 +392,11 @@ class ori_mi_si_emu;
         r.data_chk.push_back(!poisoned);
       end
       n_r_pkts++;
+    end
+    // Nothing sent at all: the response is lost.
+    if (last_sent < 0) begin
+      r.lost       = 1'b1;
+      r.by_timeout = 1'b1;
     end
     r.it.exp_known = 1'b1;
   endfunction

@@ -10,7 +10,7 @@
 // figure is the W and AW flits per cycle that reach the SI over the W window.
 class ori_mi_stream_test extends ori_mi_base_test;
 
-  function new(ori_mi_env env, virtual ori_mi_ctl_if ctl);
+  function new(ori_mi_env env, virtual ori_ni_ctl_if ctl);
     super.new(env, ctl);
   endfunction
 

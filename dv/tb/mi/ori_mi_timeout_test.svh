@@ -1,5 +1,5 @@
-// ori_mi_timeout_test: the MI's timeout and write sequence numbers (AXI network interface
-// specification, "Timeout", "Write path", "Write sequence numbers"), with a tick every Period
+// ori_mi_timeout_test: the MI's timeout and late responses (AXI network interface
+// specification, "Timeout", "Outstanding table and tags"), with a tick every Period
 // cycles and a limit of Limit ticks. The scoreboard checks every answer (a timeout: SLVERR,
 // len + 1 R beats with RLAST, in the window after the request packet); here the event counts
 // and the order are checked per scenario:
@@ -12,16 +12,16 @@
 //   order: a lost read behind a same-ID 16-beat read whose beats the manager takes slowly: its
 //     SLVERR beats follow the last beat of the earlier read, and a later same-ID DECERR read
 //     follows them;
-//   retire: after a lost response, a same-ID transaction sent once two limits have passed gets
-//     its own response; one sent at once and answered at once either gets it (another tag) or,
-//     on the marked tag, is dropped by mistake and answered by its own timeout;
+//   reuse: a transaction times out and its response comes late, after a same-ID transaction
+//     sent at once has taken its slot with the next epoch: the late response (old epoch) is
+//     dropped whether it comes before or after the new one's response, and the new one gets
+//     its own response, never the late one and never a timeout;
 //   same cycle: the response of a read (then of a write) is sent at offsets -8 .. +4 cycles
 //     around the cycle of the timeout event measured for a lost transaction on the same tick
 //     phase; each is answered exactly once, either with the response or SLVERR with one
 //     late_drop, both outcomes occur, and the following same-ID transaction gets its own
-//     response (no drop mark left behind, none used twice);
-//   wseq: 48 writes alternating between two destinations with local DECERR writes in between
-//     (the scoreboard checks consecutive wseq per destination in AW and W heads).
+//     response.
+// The scoreboard checks every slot's epoch against the model (advanced after a timeout).
 class ori_mi_timeout_test extends ori_mi_base_test;
 
   localparam int unsigned Period = 4;
@@ -34,8 +34,9 @@ class ori_mi_timeout_test extends ori_mi_base_test;
   int        cal_r;
   int        cal_w;
 
-  function new(ori_mi_env env, virtual ori_mi_ctl_if ctl);
+  function new(ori_mi_env env, virtual ori_ni_ctl_if ctl);
     super.new(env, ctl);
+    quiet_events = 1'b0;
   endfunction
 
   function ori_axi_item item(bit is_write, int id, bit [63:0] addr, int len);
@@ -118,10 +119,9 @@ class ori_mi_timeout_test extends ori_mi_base_test;
     late();
     poisoned_b();
     order();
-    retire();
+    reuse();
     same_cycle(1'b0);
     same_cycle(1'b1);
-    wseq();
     drain("timeout test");
     if (ctl.n_timeout != env.sb.n_timed_out) begin
       fail($sformatf(
@@ -238,50 +238,39 @@ class ori_mi_timeout_test extends ori_mi_base_test;
     settle();
   endtask
 
-  task retire();
+  // A late response of an old epoch while (or after) the slot's new transaction runs.
+  task reuse();
     ori_axi_item a;
     ori_axi_item b;
     int unsigned t0;
     int unsigned d0;
     int unsigned x0;
-    int          tag_a;
-    int          tag_b;
-    string       outcome;
-    // After two limits: the mark has retired, the next response is its own.
-    for (int dir = 0; dir < 2; dir++) begin
-      a = item(dir == 0, 9, dest_a, 1);
-      send_plan(a, -1, 1);
-      wait_done(a, "retire");
+    for (int v = 0; v < 4; v++) begin
+      bit is_write;
+      bit late_first;
+      is_write   = v[0];
+      late_first = v[1];
+      t0         = ctl.n_timeout;
+      d0         = ctl.n_late_drop;
+      x0         = ctl.n_discard;
+      a          = item(is_write, 10, dest_a, 3);
+      // The late response comes 60 cycles after the timeout; the new one's 10 or 200 cycles
+      // after its request.
+      send_plan(a, int'(Limit * Period) + 60, 1);
+      wait_done(a, "reuse: timed out");
+      b = item(is_write, 10, dest_a, 3);
+      send_plan(b, late_first ? 200 : 10, 0);
+      wait_done(b, "reuse: new transaction");
+      cycles(300);
+      if (env.sb.is_timeout_answer(b)) fail("reuse: the new transaction was not answered");
+      if (env.sb.tag_of[int'(a.serial)] != env.sb.tag_of[int'(b.serial)]) begin
+        fail("reuse: the two same-ID transactions got different tags");
+      end
+      $display("reuse (%s, late response %s the new one's): slot epochs checked by the model",
+               is_write ? "write" : "read", late_first ? "before" : "after");
+      expect_counts($sformatf("reuse %0d", v), t0, d0, x0, 1, 1, 0);
       settle();
-      b = item(dir == 0, 9, dest_a, 1);
-      send_plan(b, 2, 0);
-      wait_done(b, "retire");
-      $display("retire: tag %0d then %0d", env.sb.tag_of[int'(a.serial)],
-               env.sb.tag_of[int'(b.serial)]);
     end
-    // At once: dropped by mistake on the marked tag, then answered by its own timeout.
-    t0 = ctl.n_timeout;
-    d0 = ctl.n_late_drop;
-    x0 = ctl.n_discard;
-    a  = item(1'b0, 10, dest_a, 1);
-    send_plan(a, -1, 1);
-    wait_done(a, "window");
-    b = item(1'b0, 10, dest_a, 1);
-    send_plan(b, 2, 2);
-    wait_done(b, "window");
-    tag_a = env.sb.tag_of[int'(a.serial)];
-    tag_b = env.sb.tag_of[int'(b.serial)];
-    if (env.sb.is_timeout_answer(b)) outcome = "by its timeout";
-    else outcome = "with its response";
-    $display("window: lost read on tag %0d, next read on tag %0d answered %s", tag_a, tag_b,
-             outcome);
-    if (env.sb.is_timeout_answer(b)) begin
-      if (tag_a != tag_b) fail("window: a response on an unmarked tag was dropped");
-      expect_counts("window", t0, d0, x0, 2, 1, 0);
-    end else begin
-      expect_counts("window", t0, d0, x0, 1, 0, 0);
-    end
-    settle();
   endtask
 
   // The response sent around the cycle of the timeout event.
@@ -334,17 +323,6 @@ class ori_mi_timeout_test extends ori_mi_base_test;
     if (n_rsp == 0 || n_to == 0) begin
       fail($sformatf("same cycle %s: the sweep did not cross the timeout", dir));
     end
-  endtask
-
-  task wseq();
-    ori_axi_item it;
-    for (int i = 0; i < 48; i++) begin
-      it = item(1'b1, i % 4, (i % 3 == 2) ? dest_b : dest_a, i % 4);
-      env.mgr.send(it);
-      if (i % 5 == 4) env.mgr.send(item(1'b1, 5, 64'hF000_0000, 0));
-    end
-    drain("wseq");
-    if (env.sb.wseq_last.size() < 2) fail("wseq: writes did not reach two destinations");
   endtask
 
 endclass

@@ -1,0 +1,105 @@
+// ori_ni_si_node: bench harness of one subordinate interface: ori_ni_si, the AXI adapter to
+// the subordinate agent's ori_axi_if and ori_ni_axi_check on its AXI port (every rule on:
+// the SI must issue legal bursts). Control and observation (reset, timebase, subordinate
+// timeout limit, quiesce, fence clear, events, idle, status) through ori_ni_ctl_if. Wires
+// only.
+module ori_ni_si_node #(
+    parameter  ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
+    parameter  int unsigned   NodeId    = 8,
+    parameter  bit            Lite      = 1'b0,
+    parameter  type           axi_req_t = logic,
+    parameter  type           axi_rsp_t = logic,
+    parameter  type           ni_flit_t = logic,
+    localparam int unsigned   NumCls    = ori_pkg::NumClasses
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    // Subordinate agent
+           ori_axi_if             bus,
+    // Control and observation
+           ori_ni_ctl_if          ctl,
+    // Class channels toward the network
+    output logic     [NumCls-1:0] inj_valid_o,
+    input  logic     [NumCls-1:0] inj_ready_i,
+    output ni_flit_t [NumCls-1:0] inj_flit_o,
+    input  logic     [NumCls-1:0] ej_valid_i,
+    output logic     [NumCls-1:0] ej_ready_o,
+    input  ni_flit_t [NumCls-1:0] ej_flit_i
+);
+
+  localparam int unsigned AddrW = Cfg.axi_addr_w;
+  localparam int unsigned DataW = Cfg.axi_data_w;
+  localparam int unsigned IdW = Cfg.axi_id_w;
+  localparam int unsigned UserW = Cfg.axi_user_w;
+
+  axi_req_t          axi_req;
+  axi_rsp_t          axi_rsp;
+  ori_pkg::ni_evt_t  evt;
+  ori_pkg::ni_stat_t stat;
+  logic              quiesce_ack;
+  logic              idle;
+
+  assign ctl.evt         = evt;
+  assign ctl.stat        = stat;
+  assign ctl.quiesce_ack = quiesce_ack;
+  assign ctl.idle        = idle;
+
+  ori_ni_si #(
+      .Cfg      (Cfg),
+      .NodeId   (NodeId),
+      .Lite     (Lite),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t),
+      .ni_flit_t(ni_flit_t)
+  ) u_si (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .axi_req_o          (axi_req),
+      .axi_rsp_i          (axi_rsp),
+      .inj_valid_o        (inj_valid_o),
+      .inj_ready_i        (inj_ready_i),
+      .inj_flit_o         (inj_flit_o),
+      .ej_valid_i         (ej_valid_i),
+      .ej_ready_o         (ej_ready_o),
+      .ej_flit_i          (ej_flit_i),
+      .timeout_tick_i     (ctl.timeout_tick),
+      .timeout_limit_i    (ctl.timeout_limit),
+      .sub_timeout_limit_i(ctl.sub_timeout_limit),
+      .quiesce_req_i      (ctl.quiesce_req),
+      .quiesce_ack_o      (quiesce_ack),
+      .idle_o             (idle),
+      .fence_clear_i      (ctl.fence_clear),
+      .stat_o             (stat),
+      .evt_o              (evt)
+  );
+
+  ori_axi_if_rsp_adapter #(
+      .AddrW    (AddrW),
+      .DataW    (DataW),
+      .IdW      (IdW),
+      .UserW    (UserW),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_axi_adapter (
+      .bus      (bus),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
+  );
+
+  ori_ni_axi_check #(
+      .AddrW      (AddrW),
+      .DataW      (DataW),
+      .IdW        (IdW),
+      .UserW      (UserW),
+      .Lite       (Lite),
+      .MaxOutPerId(Lite ? 256 : 16),
+      .axi_req_t  (axi_req_t),
+      .axi_rsp_t  (axi_rsp_t)
+  ) u_axi_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp)
+  );
+
+endmodule
