@@ -55,6 +55,7 @@ ori_axi_cdc
    module ori_axi_cdc #(
      parameter ori_pkg::cfg_t Cfg         = ori_cfg_pkg::EdgeCfg,
      parameter bit            EpIsManager = 1'b1,  // 1: MI, 0: SI
+     parameter bit            Lite        = 1'b0,  // AXI4-Lite endpoint: every W beat ends a burst
      parameter int unsigned   WDepth      = EpIsManager ? 32 : Cfg.cdc_depth,
      parameter int unsigned   RDepth      = EpIsManager ? Cfg.cdc_depth : 32,
      parameter type           aw_chan_t   = logic,  // `ORI_TYPEDEF_AXI channel types
@@ -73,6 +74,13 @@ ori_axi_cdc
      input  logic     noc_rst_ni,     // NoC reset, asynchronous
      // Test
      input  logic     scan_mode_i,    // 1: the reset synchronizers pass the pin resets
+     // Quiesce: endpoint side (endpoint clock)
+     input  logic     ep_qreq_i,      // qreq pin
+     output logic     ep_qack_o,      // qack pin
+     // Quiesce: NoC side (NoC clock)
+     input  logic     noc_qreq_i,     // QUIESCE_REQ register bit
+     output logic     noc_qreq_o,     // to the NI's quiesce_req_i
+     input  logic     noc_qack_i,     // from the NI's quiesce_ack_o
      // Manager side: the endpoint when EpIsManager = 1, else the SI (NoC clock)
      input  axi_req_t axi_mgr_req_i,
      output axi_rsp_t axi_mgr_rsp_o,
@@ -99,6 +107,31 @@ Reset: the interface's endpoint reset and the NoC reset are each synchronized in
 asynchronously and released synchronously in its own domain. A reset of one side therefore
 empties both sides of that interface's FIFOs, and the rest of the fabric keeps running.
 Traffic is fenced first by quiesce (architecture, section 9).
+
+Quiesce (four-phase, levels). The request is ``ep_qreq_i`` (endpoint clock) or ``noc_qreq_i``
+(NoC clock), either of which starts it; the acknowledge goes to ``ep_qack_o`` (endpoint clock)
+and, from the network interface, is read by the register block directly.
+
+* Manager-side crossing (``EpIsManager = 1``, an MI). The fence sits on the endpoint side: while
+  the combined request is high, AWREADY and ARREADY are held low, and a W beat is accepted only
+  while an AW already accepted still lacks its W burst (the count of AW handshakes minus WLAST
+  handshakes is positive), so that no W beat can be left in the MI's W buffer without its AW
+  across an endpoint reset. An AW whose W burst the crossing had already accepted before the
+  fence (a manager that sends W first) is still accepted, for the same reason; AWREADY is low for
+  every other AW. ``noc_qreq_o`` rises only once the fence is in effect and every request
+  accepted before it is visible at the NoC side (the FIFO outputs toward the MI valid). The
+  acknowledge from the MI (``noc_qack_i``) reaches ``ep_qack_o`` only once the R and B FIFOs are
+  empty at the endpoint side, so that nothing of this interface is left in the crossing. When
+  the request falls the fence lifts, ``noc_qreq_o`` falls, and ``ep_qack_o`` follows the MI's
+  acknowledge down.
+* Subordinate-side crossing (``EpIsManager = 0``, an SI). The request and acknowledge pass
+  through synchronizers: ``noc_qreq_o`` is ``noc_qreq_i`` or the synchronized ``ep_qreq_i``;
+  ``ep_qack_o`` is the synchronized ``noc_qack_i``. The SI fences its own side (subordinate
+  interface document).
+* While acknowledged the endpoint may be reset: the crossing's FIFOs are empty, so the reset of
+  both their sides loses nothing. During the endpoint reset the endpoint-side fence register
+  holds its reset value (fenced), so ``noc_qreq_o`` stays high and the MI stays acknowledged
+  until the endpoint is out of reset and the request is dropped.
 
 ori_apb_cdc
 -----------
@@ -207,8 +240,10 @@ ori_axi_cdc: implementation
 * Five ``ori_cdc_fifo`` instances: ``u_aw_fifo``, ``u_w_fifo`` (``WDepth``) and ``u_ar_fifo``
   written on the manager side; ``u_b_fifo`` and ``u_r_fifo`` (``RDepth``) written on the
   subordinate side. Each channel's valid, ready and payload map one to one onto a FIFO's write
-  or read port: no logic is added, so each AXI output is a FIFO register (valid, ready) or the
-  FIFO's read multiplexer (payload), and no valid depends on a ready.
+  or read port; the only logic added is the quiesce gate of AWREADY, WREADY and ARREADY of a
+  manager-side crossing (below), an AND of registers. So each AXI output is a FIFO register or an
+  AND of registers (valid, ready) or the FIFO's read multiplexer (payload), and no valid depends
+  on a ready.
 * ``EpIsManager`` selects, in a generate branch of plain wiring, which of ``ep_clk_i`` /
   ``noc_clk_i`` and of the two side resets drives the manager side and the subordinate side.
 * Reset synchronizers: four ``ori_rst_sync`` instances, ``u_ep_rst_in_ep``,
@@ -286,6 +321,40 @@ ori_apb_cdc: implementation
   (APB4 manager rules on the NoC port); known values on both ``pready`` and ``psel`` outputs.
   Elaboration checks: ``DataW`` 8, 16 or 32, ``AddrW`` 1 to 32, and the bundle widths.
 
+ori_axi_cdc: quiesce implementation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* Endpoint domain (manager-side crossing): ``noc_qreq_i`` through ``ori_sync`` into the endpoint
+  clock, ORed with ``ep_qreq_i`` and registered as ``fence_q`` (reset value 1, so that the side
+  is fenced during its reset). ``wbal_q``, a signed count of AW handshakes minus WLAST
+  handshakes (every W handshake with ``Lite = 1``), reset 0. The gates are functions of these
+  registers and the FIFO ready registers: ``aw_ready = fifo_ready && (!fence_q || wbal_q < 0)``,
+  ``w_ready = fifo_ready && (!fence_q || wbal_q > 0)``, ``ar_ready = fifo_ready && !fence_q``;
+  each FIFO's write valid is the AXI valid ANDed with the same gate, so a handshake and a FIFO
+  write are the same event. ``fenced_q``, registered from ``fence_q``, is the crossing bit.
+* NoC domain: ``fenced_q`` through ``ori_sync``, then two more registers before ``noc_qreq_o``.
+  Ordering: a request accepted at endpoint edge ``e`` updates its FIFO's write pointer at ``e``;
+  ``fence_q`` takes effect at ``e`` at the earliest, and ``fenced_q`` rises at ``e + 1`` or later.
+  The pointer reaches the FIFO's read-side valid register three (four) NoC edges after its
+  change; ``fenced_q`` reaches the end of the synchronizer two (three) NoC edges after its
+  change, and the two extra registers add two more, so ``noc_qreq_o`` rises at least one NoC
+  edge after every request accepted before the fence is valid at the MI, also with a late
+  resolving synchronizer on either path.
+* Acknowledge: ``noc_qack_i`` through ``ori_sync`` into the endpoint clock and two more registers;
+  ``ep_qack_o`` is a register of that AND ``fence_q`` AND no R or B FIFO output valid at the
+  endpoint side. The MI raises its acknowledge only after its last B or R write into the
+  crossing, so the two extra registers cover the FIFO's pointer latency in the same way as
+  above, and an empty FIFO seen then stays empty.
+* Resets: the endpoint-domain quiesce registers use the endpoint-side reset; the NoC-domain
+  registers the NoC-side reset. Synchronizers only through ``ori_sync``.
+* Subordinate-side crossing: ``ep_qreq_i`` through ``ori_sync`` into the NoC clock, ORed with
+  ``noc_qreq_i`` (``noc_qreq_o``, combinational from a flop and the register bit), and
+  ``noc_qack_i`` through ``ori_sync`` into the endpoint clock (``ep_qack_o``). No fence: the AXI
+  channels are wired as without quiesce.
+* Assertions: the fence holds (no AW or AR handshake into a FIFO while fenced, except an AW with
+  ``wbal_q < 0``; no W handshake while fenced with ``wbal_q <= 0``); ``wbal_q`` stays within its
+  range; ``ep_qack_o`` only with the request up (``fence_q``).
+
 Synchronizer cells at each crossing
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -299,6 +368,10 @@ FIFO storage                  write to read domain  none: held stable, selected 
                                                     pointer has crossed
 Endpoint reset                into both domains     ``ori_rst_sync`` (two flops) per domain
 NoC reset                     into both domains     ``ori_rst_sync`` per domain
+Quiesce fence ``fenced_q``    clk_ep to clk_noc     ``ori_sync`` (manager-side crossing)
+Quiesce register request      clk_noc to clk_ep     ``ori_sync`` (manager-side crossing)
+Quiesce pin request           clk_ep to clk_noc     ``ori_sync`` (subordinate-side crossing)
+Quiesce acknowledge           clk_noc to clk_ep     ``ori_sync``
 APB request ``req_q``         clk_cfg to clk_noc    ``ori_sync``
 APB acknowledge ``ack_q``     clk_noc to clk_cfg    ``ori_sync``
 APB transfer ``cfg_xfer_q``   clk_cfg to clk_noc    none: held while req is high, copied into

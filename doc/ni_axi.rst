@@ -15,10 +15,16 @@ Packet layouts
 --------------
 
 A layout is a list of fields, least significant first, packed into one bit string; the string
-fills the payload of the first flit from bit 0, then the next flit, and so on. Widths:
-``TagW = 4``, ``RespW = 2``, ``UserW = Cfg.axi_user_w``, ``AddrW = Cfg.axi_addr_w``,
-``FlitW = Cfg.flit_data_w``, ``DataW = Cfg.axi_data_w`` (``DataW = n * FlitW``, ``n >= 1`` a
-power of two), ``StrbW = DataW / 8``.
+fills the payload of the first flit from bit 0, then the next flit, and so on. Bits past the
+layout's end are zero. Widths: ``TagW = 4``, ``SlotW = 4``, ``EpochW = 4``, ``RespW = 2``,
+``UserW = Cfg.axi_user_w``, ``AddrW = Cfg.axi_addr_w``, ``FlitW = Cfg.flit_data_w``,
+``DataW = Cfg.axi_data_w`` (``DataW = n * FlitW``, ``n >= 1`` a power of two),
+``StrbW = DataW / 8``.
+
+``slot`` is the index of the transaction's entry in the MI's outstanding table; ``epoch`` is
+that slot's epoch, a 4-bit count that advances each time the slot is reused after its
+transaction timed out or was declared lost ("Response identification" below). The SI returns
+the ``{slot, epoch}`` of a request in every B and R packet of that transaction.
 
 Request (VC2), AW or AR:
 
@@ -27,6 +33,8 @@ field     width     meaning
 ========  ========  ======================================================
 type      1         0 AW, 1 AR
 tag       4         the MI's tag of (direction, AXI ID)
+slot      4         the MI's outstanding-table slot of the transaction
+epoch     4         the slot's epoch
 len       8         AxLEN
 size      3         AxSIZE
 burst     2         AxBURST
@@ -36,56 +44,46 @@ prot      3         AxPROT
 qos       4         AxQOS
 user      UserW     AxUSER
 addr      AddrW     AxADDR
-wseq      4         AW only: write sequence number (see "Write sequence numbers")
 ========  ========  ======================================================
 
-AR: 63 bits on both shipped fabrics, one flit on the edge fabric and two on the hub. AW: 67
-bits, two flits on the edge fabric and three on the hub. AxREGION is not carried; the SI drives
-it to zero.
+AW and AR alike: 71 bits with the shipped widths (``UserW = 1``, ``AddrW = 32``), two flits on
+the edge fabric and three on the hub. AxREGION is not carried; the SI drives it to zero.
 
 Write data (VC1): a head flit, the strobe flits if any, then the beats.
 
-* Head flit payload: ``tag`` (4), ``beats_m1`` (4, beats minus one), ``partial`` (1: strobe
-  flits follow), ``wseq`` (4, the write sequence number of its AW), ``user`` (UserW, WUSER of
-  the first beat); the rest zero.
+* Head flit payload, least significant first: ``tag`` (4), ``slot`` (4) and ``epoch`` (4) of
+  its AW, ``beats_m1`` (4, beats minus one), ``partial`` (1: strobe flits follow), ``user``
+  (UserW, WUSER of the first beat); the rest zero.
 * Strobe flits, only when ``partial``: the strobes of all beats concatenated, beat 0 in the least
   significant bits, ``ceil(beats * StrbW / FlitW)`` flits. A burst whose strobes are all ones
   sets ``partial = 0`` and costs no strobe flit.
 * Beats: ``n`` flits per beat, low part of WDATA first.
 
-Write response (VC0), one flit: ``type`` (1, 0 = B), ``tag`` (4), ``resp`` (2), ``user``.
+Write response (VC0), one flit: ``type`` (1, 0 = B), ``tag`` (4), ``slot`` (4), ``epoch`` (4),
+``resp`` (2), ``user`` (UserW).
 
 Read data (VC0): a head flit then the beats.
 
-* Head flit payload: ``type`` (1, 1 = R), ``tag`` (4), ``resp`` (2, RRESP of every beat of this
-  packet), ``beats_m1`` (4), ``last`` (1: this packet ends the burst), ``user``.
+* Head flit payload: ``type`` (1, 1 = R), ``tag`` (4), ``slot`` (4), ``epoch`` (4), ``resp``
+  (2, RRESP of every beat of this packet), ``beats_m1`` (4), ``last`` (1: this packet ends the
+  burst), ``user`` (UserW).
 * Beats: ``n`` flits per beat, low part of RDATA first.
 * An RRESP change inside a burst ends the packet and starts a new R packet with the new
   response; ``last`` is set only on the final packet.
 
-Packet sizes on the edge fabric: AR 1 flit, AW 2; W ``1 + beats`` (``+1`` or ``+2`` strobe
-flits); B 1; R ``1 + beats``.
+Packet sizes on the edge fabric: AR 2 flits, AW 2; W ``1 + beats`` (``+1`` or ``+2`` strobe
+flits); B 1; R ``1 + beats``. On the hub: AR 3, AW 3; W ``1 + beats`` (plus strobe flits); B 1;
+R ``1 + beats``.
 
-Write sequence numbers
-~~~~~~~~~~~~~~~~~~~~~~
-
-An AW and its W packet travel on different VCs, and the network may discard either of them (an
-uncorrectable header, a route error). So that a lost packet never pairs the other writes of a
-source with the wrong data, every MI keeps a 4-bit write counter per destination, incremented
-for each AW it sends to that destination; the AW and its W packet carry the value (``wseq``).
-The SI keeps ``wseq`` with each pending AW and compares it, at a W head, with the oldest pending
-AW of the W's source: ``d = (W.wseq - AW.wseq) mod 16``.
-
-* ``d = 0``: they belong together.
-* ``d`` in 1 .. 7 (the W is newer): the AW's own W packet was lost. The AW is issued with
-  ``len + 1`` beats of WSTRB 0 and its B is answered SLVERR (event ``poison_rsp``); the W stays
-  at the head and is compared with the source's next AW.
-* ``d`` in 8 .. 15 (the W is older): its AW was lost. The W packet is drained (event
-  ``discard``).
-* A W packet held at the head of VC1 for want of its AW for longer than the timeout limit is
-  drained (event ``discard``): its AW was lost and no later AW of that source came.
-
-The MI resolves the lost transaction's manager side by its timeout.
+W-to-AW pairing: an AW and its W packet travel on different VCs, and the network may discard
+either of them. The W packet carries the ``{slot, epoch}`` of its AW, and the SI pairs a W
+packet with the AW of the same source node and slot, taking equal epochs as the proof that they
+belong together (an AW and a W of one slot but different epochs belong to different
+transactions: the older one's partner was lost). The MI never reuses a slot while that slot's
+transaction is outstanding, so at most one transaction per ``{source, slot}`` is live at a
+time. The SI side (pending-write store indexed by ``{source, slot}``, the hold of a W that
+overtook its AW, stale entries) is specified in the subordinate interface document ("AXI
+subordinate interface").
 
 Store-and-forward: a W packet enters the network only when its whole burst is in the MI's W
 buffer, an R packet only when its beats are in the SI's R buffer, so packets move at one flit
@@ -124,6 +122,14 @@ An AXI4 subordinate port facing a manager.
      // Timeout timebase (ori_cfg): one-cycle tick and the limit in ticks (0: off)
      input  logic                                   timeout_tick_i,
      input  logic              [TimeoutW-1:0]       timeout_limit_i,
+     // Quiesce (level, from the clock crossing's fence) and its acknowledge (level)
+     input  logic                                   quiesce_req_i,
+     output logic                                   quiesce_ack_o,
+     // Nothing outstanding or buffered, no timer running (NI clock gate)
+     output logic                                   idle_o,
+     // Performance events and quiesce status (counter node)
+     output ori_pkg::mi_perf_t                      perf_o,
+     output ori_pkg::ni_stat_t                      stat_o,
      // Events for counters and error logs
      output ori_pkg::ni_evt_t                       evt_o
    );
@@ -155,8 +161,10 @@ disagrees with its AxLEN keeps its DECERR or SLVERR and is logged as a protocol 
 Outstanding table and tags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* At most ``Cfg.mi_outstanding`` (16) transactions outstanding, reads and writes together; a
-  request beyond that waits.
+* At most ``Cfg.mi_outstanding`` (16) transactions outstanding, reads and writes together, local
+  ones included; a request beyond that waits. Each transaction holds one slot of the outstanding
+  table from its issue until its response (B, or the R beat with RLAST) has entered the MI's B or
+  R buffer.
 * A tag (4 bits) names an active (direction, AXI ID) at this MI; all outstanding transactions of
   one (direction, ID) share its tag, and the tag is free again when the last of them completes.
   A tag entry holds direction, AXI ID, destination (or local) and a count.
@@ -164,10 +172,55 @@ Outstanding table and tags
   stage until the active ones complete (AxREADY falls when the request queue behind it fills);
   same (direction, ID) and destination goes ahead with the same tag. Later requests of the same
   direction wait behind it, in order.
-* Per tag, responses return in order (the SI keeps one AXI ID per tag), so a B or an R packet
-  with tag ``t`` belongs to the oldest outstanding transaction of tag ``t``.
-* Each transaction entry holds direction, tag, ``len`` and a timer field (the timeout is part
-  of the reliability specification).
+* Each slot holds direction, tag, its order within the tag, ``len``, its epoch, its timer and
+  the time stamp of the AXI handshake (for the performance outputs).
+
+Response identification
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each request carries its slot and the slot's epoch; the SI returns both in every B and R packet
+of the transaction, and the MI completes exactly that slot. A response is accepted for slot
+``s`` only if ``s`` is outstanding in the response's direction, toward the network, has the
+response's tag and epoch, and has not been answered by the MI itself; anything else is not
+attributable to a live transaction and is dropped (``late_drop`` when the slot's epoch or state
+shows a timed-out or lost transaction of that slot, ``discard`` otherwise).
+
+Loss detection. Routes are deterministic, each VC delivers in order, all transactions of one
+tag go to one destination, and the SI keeps one AXI ID per tag toward its subordinate, which
+returns same-ID responses in order; so per tag, responses reach the MI in the order of their
+requests. A response for slot ``s`` of tag ``t`` that arrives while an older slot of tag ``t``
+still waits therefore proves that the older slot's response was lost (a packet discarded in the
+network for an uncorrectable header, or a response head discarded at the MI as poisoned). The
+MI then answers the oldest waiting slot of tag ``t`` at once with SLVERR (a write's B, or a
+read's remaining beats up to ``len + 1`` with RLAST on the last), pulses the ``lost_rsp``
+event, and repeats until ``s`` is the oldest; only then is the response for ``s`` delivered. The
+answers keep the AXI order of tag ``t``. Should the lost response still arrive (it cannot, by
+the argument above, unless several packets of one burst were split and only some lost), it is
+dropped by its slot state.
+
+Late responses. A transaction answered by the timeout keeps its slot, marked as answered,
+until the local answer has entered the B or R buffer; a response for it in that time is
+dropped. Once the slot is free, a response naming it is dropped because the slot is not
+outstanding; once the slot is reused, the reused slot carries the next epoch, and the late
+response is dropped because its epoch differs. There are no tag-wide drop marks: a late
+response never consumes or completes another transaction, and nothing is left to retire.
+
+Epoch. Per slot a 4-bit count, reset to 0, that advances by one when a slot whose previous
+transaction was answered by the MI itself (timeout or lost) is allocated again; a slot whose
+previous transaction completed normally keeps its epoch, since no response of that transaction
+can still be in the network. Four bits cannot alias in operation: a late response can only
+exist after a timeout (a declared loss is exact: its response never comes, see above), and it
+aliases only if its slot is reused 16 times, each after a timeout or a loss, while the response
+is still in the network. The SI answers every request it has received within its own
+subordinate timeout (``SI_TIMEOUT_LIMIT``, below the MI's ``TIMEOUT_LIMIT``: by reset 512
+against 1024 ticks of the same timebase), after which it answers SLVERR and fences the
+subordinate, answering later requests at once. So a response leaves the SI at most about one
+SI limit (twice for a request queued behind a stuck one) after its request arrived, which is
+within one MI limit of the MI's timeout, while each reuse after a timeout costs a full MI
+limit: the epoch of the slot can advance by at most one or two timeouts while a late response
+is in flight. Advances by declared losses need an uncorrectable error per loss; sixteen of them
+on one slot inside one timeout window are outside the fault model of the reliability
+specification. The integration guide requires ``SI_TIMEOUT_LIMIT`` below ``TIMEOUT_LIMIT``.
 
 Write path
 ~~~~~~~~~~
@@ -180,54 +233,148 @@ Write path
 * A burst whose WLAST comes before beat ``len + 1`` is completed with WSTRB 0 beats; one whose
   WLAST is missing at beat ``len + 1`` has its extra beats consumed up to WLAST and dropped.
   Either case is logged as a protocol error and the B is SLVERR.
-* B: from VC0, matched by tag; BID = the tag's AXI ID. A poisoned B flit cannot be attributed
-  (its tag is in the poisoned payload): it is discarded and logged, and the timeout resolves
-  the transaction.
+* B never precedes the last W handshake of its burst at the MI, in every case: a network B that
+  arrives while the MI is still taking extra beats up to a late WLAST is parked (it has its
+  reserved B entry) and enters the B buffer once WLAST has been taken; a timeout cannot answer a
+  write before its W data have been taken (its timer starts only then), and a local B follows
+  the last W beat of its burst.
+* B: from VC0, matched by slot and epoch; BID = the tag's AXI ID. A poisoned B flit cannot be
+  attributed (its fields are in the poisoned payload): it is discarded and logged, and the
+  transaction is resolved by loss detection or by the timeout.
 
 Read path
 ~~~~~~~~~
 
-* AR goes on VC2. R packets from VC0 are matched by tag; RID = the tag's AXI ID; RLAST on the
-  final beat of the packet whose ``last`` is set; RRESP from the packet head, SLVERR for a
-  poisoned beat.
-* A truncated R packet (closed by a poisoned tail before its beats are complete) is completed
-  toward the manager: the missing beats with RRESP SLVERR and RLAST in place.
+* AR goes on VC2. R packets from VC0 are matched by slot and epoch; RID = the tag's AXI ID;
+  RRESP from the packet head, SLVERR for a poisoned beat.
+* RLAST comes from the beat count against ARLEN: the MI counts the beats it has delivered for
+  the slot and sets RLAST on beat ``len + 1``; the ``last`` bit of a packet only says that no
+  further packet of the burst follows. A burst always gets exactly ``len + 1`` beats:
+
+  - a packet with ``last`` whose beats would end before beat ``len + 1`` (an earlier packet of
+    the burst was lost) is preceded by SLVERR beats with zero data up to its first position, so
+    its own beats keep their positions at the end of the burst;
+  - a truncated packet (closed by a poisoned tail before its beats are complete) is completed
+    with SLVERR beats: up to ``len + 1`` if it has ``last``, else up to its announced count;
+  - a lost final packet, or all of a burst's packets lost, is completed by loss detection or
+    the timeout with SLVERR beats up to ``len + 1``;
+  - beats beyond ``len + 1`` are drained and logged as ``discard``.
+
+  So a burst never receives another read's beats and RLAST is never early.
 * A packet whose head flit is poisoned cannot be attributed: it is discarded and logged; the
-  transaction is resolved by the timeout.
+  transaction is resolved by a later packet of its burst, by loss detection or by the timeout.
+
+Response buffers and reservation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+B and R have separate buffers toward the AXI port, and every request reserves its response
+before it issues, so that the MI's VC0 ejection always drains at line rate, whatever the manager
+does with RREADY and BREADY, and a slow manager never holds VC0 in the network:
+
+* B buffer: ``Cfg.mi_outstanding`` entries. An AW (network or local) issues only with a B entry
+  reserved; the reservation is returned at the B handshake on the AXI port.
+* R buffer: ``Cfg.mi_rbuf_beats`` beats; in flops up to 4,096 bits, above in an
+  ``ori_tech_ram_2p``. An AR (network or local) issues only with ``len + 1`` beats reserved;
+  each R handshake on the AXI port returns one beat. Every read delivers exactly ``len + 1``
+  beats (above), so the reservation always matches.
+* At most ``Cfg.mi_outstanding`` reads hold a reservation at once (outstanding or waiting in the
+  R buffer); this bounds the time-stamp queue of the performance outputs.
+* So a network B or R beat always finds room, the unpacker takes one flit per cycle from VC0,
+  and B and R are independent: a manager that raises RREADY only after BVALID (or the reverse)
+  cannot deadlock its interface.
+
+Shipped sizes: ``mi_rbuf_beats`` = 128 on the edge fabric (both routing variants), 8 bursts of
+16 beats, so that one manager streaming 16-beat reads with 8 outstanding never waits for a
+reservation: its ninth AR comes only after a read has completed on the AXI port, which has
+returned its reservation. The requirement's figure (at least 90 % read data utilization at the
+400 MHz endpoint clock) is measured by ``top_perf_edge``. 128 beats of 76 bits (ID, data, resp,
+last, user) are 9,728 bits: the edge R buffer is an ``ori_tech_ram_2p``. On the sensor hub,
+which has no streaming target, ``mi_rbuf_beats`` = 32 (two bursts; 1,408 bits in flops).
 
 Timeout
 ~~~~~~~
 
 A shared timebase ticks every ``TIMEOUT_PRESCALE + 1`` NoC cycles (``ori_cfg``, broadcast to
-every NI). Each outstanding network transaction counts ticks from its issue; when its count
-reaches ``TIMEOUT_LIMIT`` (0 disables the timeout) the MI answers it locally with SLVERR (a
-read gets ``len + 1`` beats with RLAST on the last), in order with the other transactions of its
-ID, marks its tag to drop one late response, and pulses the ``timeout`` event. A late response
-of that tag is dropped (a B, or every beat of the R burst up to the packet with ``last``) and
-counted; a drop mark that no response has used is retired after a second limit, so a response
-that was lost for good never costs a later transaction its response. A response dropped by
-mistake in that window makes its own transaction time out in turn: every case ends in a
-reported response.
+every NI). Each outstanding network transaction counts ticks: a read from its issue, a write
+from the cycle its last W flit leaves the MI (for a burst whose WLAST is missing, from the cycle
+the MI has taken the extra beats up to WLAST). When its count reaches ``TIMEOUT_LIMIT`` (0
+disables the timeout) and it is the oldest transaction of its tag, the MI answers it locally with
+SLVERR (a read gets its remaining beats up to ``len + 1`` with RLAST on the last), in order with
+the other transactions of its ID, and pulses the ``timeout`` event. A late response is dropped by
+slot and epoch ("Response identification") and pulses ``late_drop`` once per response (a B, or
+the R packet with ``last``). ``TIMEOUT_LIMIT = 0`` leaves no state behind on any path: there are
+no drop marks, timers only run while their slot is outstanding, and a slot is freed by its
+response or by loss detection whether or not the timeout is enabled.
+
+Quiesce
+~~~~~~~
+
+Four-phase, ``quiesce_req_i`` and ``quiesce_ack_o``, levels in the NoC clock. The request comes
+from the clock crossing (``ori_axi_cdc``), which combines the endpoint's qreq pin and the
+QUIESCE_REQ register bit and fences the endpoint side first (clock-domain crossing document,
+"ori_axi_cdc"):
+
+* Fence (endpoint side, in the crossing): AWREADY and ARREADY held low, and W accepted only for
+  AWs already accepted, so that no W beat can be left in the MI's W buffer without its AW across
+  an endpoint reset. The crossing raises ``quiesce_req_i`` only once the fence is in effect and
+  every request accepted before it is visible at the NoC side.
+* MI: with ``quiesce_req_i`` high it keeps taking whatever the crossing still delivers (the fence
+  guarantees that this is only what was accepted before it), completes or times out everything
+  outstanding, and raises ``quiesce_ack_o`` when nothing is outstanding or buffered: no AW, AR or
+  W valid at its AXI port (its W crossing is empty), the W buffer, request queues, packers and
+  response buffers empty, no slot taken. The crossing passes the acknowledge to the endpoint
+  once its R and B FIFOs have emptied toward the manager (the MI's R crossing is empty).
+* ``quiesce_ack_o`` stays high while ``quiesce_req_i`` is high; while it is acknowledged the
+  endpoint may be reset. The MI itself never refuses a request: quiesce does not change its
+  behaviour, it only reports that it has drained.
+* Dropping the request resumes: the crossing lifts the fence, ``quiesce_req_i`` falls, and
+  ``quiesce_ack_o`` falls in the next cycle.
+
+A manager that holds RREADY or BREADY low, or that never sends the W data of an accepted AW,
+keeps the quiesce from completing; this is its own interface only.
+
+Performance and status outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``perf_o`` (``ori_pkg::mi_perf_t``), registered: ``rd_done`` pulses one cycle after the R
+handshake with RLAST on the MI's AXI port, ``wr_done`` one cycle after the B handshake, each
+with its latency (``rd_lat``, ``wr_lat``) in NoC cycles from the AR or AW handshake on the MI's
+AXI port to that last handshake, saturating at ``2^LatW - 1``. Every completed transaction
+counts, local ones (DECERR, SLVERR) and timed-out ones included. Latency is taken from time
+stamps of a free-running ``LatW + 4``-bit cycle counter: exact, with saturation, for latencies
+below ``2^(LatW+4)`` cycles; a transaction that takes longer is reported modulo that.
+
+``stat_o`` (``ori_pkg::ni_stat_t``): ``quiesce_req`` and ``quiesce_ack`` as the ports;
+``fenced`` and ``fenced_rsp`` are 0 (SI fields).
+
+``idle_o``: nothing outstanding or buffered and no timer running: no slot taken, W buffer,
+W order queue, request queues and decode stages, request packer, local responder, B and R
+buffers and the parked B empty, no response packet in progress at the unpacker, no event
+pending, no AXI valid at the port; combinational from registers and the port's valid inputs. It
+is meant for the NI clock gate, which must also wake on a flit at the ejection channels.
 
 AXI4-Lite MI
 ~~~~~~~~~~~~
 
 ``Lite = 1``: single beats, ID 0 toward the network (AXI4-Lite has no ID); AxLEN, AxSIZE and
-AxBURST are taken as one beat of the full data width, INCR.
+AxBURST are taken as one beat of the full data width, INCR. Everything else as for AXI4; an AR
+reserves one beat.
 
 Events
 ------
 
 ``ori_pkg::ni_evt_t`` pulses, one cycle each, for the counters and error logs of the register
 block: protocol error (illegal burst, WLAST mismatch), DECERR, poisoned response, discarded
-unattributable packet, timeout (MI) and dropped late response (MI).
+unattributable packet, timeout, dropped late response and lost response (``lost_rsp``, one per
+slot answered by loss detection). ``sub_timeout`` is an SI event and stays 0 at an MI.
 
 Throughput
 ----------
 
 No interface may limit one manager streaming 16-beat bursts with 8 outstanding: the packer and
-unpacker move one flit per NoC cycle, the address decode and tag lookup are pipelined, and
-buffers hold two whole bursts.
+unpacker move one flit per NoC cycle, the address decode and tag lookup are pipelined, the W
+buffer holds one whole burst behind the crossing's two, and the R buffer holds the reservations
+of 8 bursts.
 
 MI microarchitecture
 --------------------
@@ -242,21 +389,28 @@ Modules
 =========================  =====================================================================
 module                     function
 =========================  =====================================================================
-``ori_ni_mi``              top: issue stage, wiring
+``ori_ni_mi``              top: issue stage, reservation check, wiring
 ``ori_ni_mi_req_front``    AXI4-Lite field mapping, per direction a two-entry AXI queue with
-                           the region match vector and burst check, the registered decode stage
+                           the region match vector, burst check and handshake time stamp, the
+                           registered decode stage
 ``ori_ni_mi_decode``       16 address regions: compare ports, select ports, node registers
 ``ori_ni_mi_check``        burst legality, combinational
-``ori_ni_mi_tags``         tag table and outstanding table
-``ori_ni_mi_timeout``      per-slot tick counts, expiry, drop marks, hold of a timed-out tag
-``ori_ni_mi_req_pack``     write sequence counters, request queue and VC2 serializer
+``ori_ni_mi_tags``         tag table and outstanding table (order within tag, epoch, stamp)
+``ori_ni_mi_timeout``      per-slot tick counts and expiry; selection of the slot to answer
+                           (timeout or declared loss); delivered-beat counts
+``ori_ni_mi_req_pack``     request queue and VC2 serializer
 ``ori_ni_mi_wbuf``         W buffer of 16 beats with segment bookkeeping
-``ori_ni_mi_w_pack``       W order queue and VC1 packer, WLAST mismatch handling
-``ori_ni_mi_local_rsp``    local DECERR and SLVERR responses, timeout answers
-``ori_ni_mi_rsp_merge``    response path: unpacker, merge with the local responses, ID lookup
-``ori_ni_mi_rsp_unpack``   VC0 unpacker: B and R, poison, truncated, unattributable and late
-                           packets
-``ori_ni_mi_rsp_queue``    two-input round robin and two-entry output queue (B and R)
+``ori_ni_mi_w_pack``       W order queue and VC1 packer, WLAST mismatch handling, W done
+``ori_ni_mi_local_rsp``    local DECERR and SLVERR responses, timeout and loss answers
+``ori_ni_mi_rsp_merge``    response path: unpacker, parked B, merge with the local responses,
+                           ID lookup, B and R buffers
+``ori_ni_mi_rsp_unpack``   VC0 unpacker: slot and epoch match, beat positions, padding, loss
+                           detection request, late and unattributable packets
+``ori_ni_mi_rsp_queue``    two- or three-input round robin and the output buffer (B or R)
+``ori_ni_mi_rbuf``         FIFO of the R buffer in ``ori_tech_ram_2p`` with a prefetch stage
+``ori_ni_mi_resv``         B and R reservation counters
+``ori_ni_mi_perf``         cycle counter, R time-stamp queue, latency outputs
+``ori_ni_mi_quiesce``      quiesce acknowledge, idle and status outputs
 ``ori_ni_mi_events``       event pulses with saturating pending counts
 =========================  =====================================================================
 
@@ -267,8 +421,9 @@ Request path
   register. AxREGION is dropped. With ``Lite = 1`` the entry is written with ID 0, AxLEN 0,
   AxSIZE ``log2(StrbW)`` and INCR. The region compare (per region ``base <= addr <= limit``
   and ``enable``) and the burst check run on the request as it enters the queue; the entry
-  stores the 16-bit match vector and the illegal flag with the request. The driver reprograms
-  regions only while the MI is quiet, so a stored vector is never stale.
+  stores the 16-bit match vector, the illegal flag and the time stamp (the cycle counter of
+  ``ori_ni_mi_perf`` in the handshake cycle) with the request. The driver reprograms regions
+  only while the MI is quiet, so a stored vector is never stale.
 * Decode stage: a priority select of the queue front's match vector gives the lowest matching
   region and its destination, registered with the request as ``{request, dest, local, resp}``.
   A request that fails the burst check is local with SLVERR, also where its address misses;
@@ -279,18 +434,19 @@ Request path
   region.
 * Issue stage: both decoded requests are looked up in the tag table in parallel. A direction
   may issue when a slot is free, its (direction, ID) has no active tag toward another
-  destination (the local responder counts as a destination of its own), and its next queue
+  destination (the local responder counts as a destination of its own), its response is
+  reserved (``ori_ni_mi_resv``: a B entry for an AW; ``len + 1`` R beats and a read token for an
+  AR, one compare of the free count against the decode register's ``len``), and its next queue
   has room (request queue for a network request, W order queue for every AW, local read queue
   for a local AR). A two-input round-robin (``ori_rr_arb``) grants one direction per cycle. A
   request that may not issue holds the decode register; AxREADY then falls once the AXI queue
   behind it is full, and later requests of that direction wait behind it.
+* The issued request takes the lowest free slot (priority select over 16 valid bits) and that
+  slot's epoch, advanced by one if the slot's previous transaction was answered by the MI; both
+  go into the request packet and the W order entry.
 * Zero-load latency: an AW or AR accepted in cycle ``t`` is in the decode register in ``t+2``,
-  issues in ``t+2`` and its first flit is offered to the flit port in ``t+3``.
-* Write sequence numbers: the request packer keeps a 4-bit counter per destination router; an
-  AW issued toward the network takes its destination's value, which goes into the AW request
-  (after ``addr``) and into the AW's W order entry (for the W head), and increments it. A
-  locally answered AW takes no number. An AR is 63 bits (one flit on the edge fabric, two on
-  the hub), an AW 67 (two and three); the serializer sends the type's flit count.
+  issues in ``t+2`` and its first flit is offered to the flit port in ``t+3``. AR and AW are
+  both two flits on the edge fabric and three on the hub.
 
 Tag and outstanding tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -302,15 +458,16 @@ Tag and outstanding tables
   (assertion ``IdMatchOneHot``). A hit with the same destination reuses the tag, a hit with
   another destination is a conflict, no hit takes the lowest free tag. A free tag always
   exists while a slot is free, since each active tag holds at least one slot.
-* Outstanding table, ``Cfg.mi_outstanding`` slots: valid (reset), direction, tag, sequence,
-  ``len`` and a W error bit. A transaction takes the lowest free slot and the sequence
-  ``head + count`` of its tag. A slot is the oldest of its tag when its sequence equals the
-  tag's head sequence (one comparator per slot); the timeout unit reads that flag.
-* Completion: responses of one tag complete in order, so a completion of tag ``t`` frees the
-  slot whose tag is ``t`` and whose sequence is the tag's head sequence (one comparator per
-  slot), decrements the count and advances the head. Two completion ports per cycle (one B,
-  one R; they name different tags since a tag has one direction) and one allocation, which may
-  name either of those tags.
+* Outstanding table, ``Cfg.mi_outstanding`` slots: valid, epoch and stale (reset); direction,
+  tag, sequence, ``len``, local, W error, W done and the time stamp (written at allocation). A
+  transaction takes the sequence ``head + count`` of its tag. A slot is the oldest of its tag
+  when its sequence equals the tag's head sequence (one comparator per slot); the response path
+  and the timeout unit read that flag.
+* Completion names the slot (from the response's slot field, or from the local answer); there
+  are two completion ports per cycle (B and R), each frees its slot, decrements the tag's count
+  and advances its head. A completion always names the oldest slot of its tag (asserted). A slot
+  completed by a local answer of a network transaction (timeout or loss) sets its stale bit, so
+  its next allocation advances its epoch.
 * Lookups read the registered tables: an allocation or completion in cycle ``t`` is seen by the
   lookup in ``t+1``, so back-to-back requests of one ID need no forwarding.
 
@@ -322,8 +479,8 @@ Write path
   including a WLAST (every beat with ``Lite = 1``). Each entry also holds its index within its
   segment (saturating at 16) and whether every strobe of the segment up to and including it is
   set; a counter holds the number of stored WLAST beats.
-* W order queue: an ``ori_fifo`` of ``Cfg.mi_outstanding`` entries ``{slot, tag, dest, len,
-  local, resp}``, written at AW issue. The W packer works on its front entry and keeps the
+* W order queue: an ``ori_fifo`` of ``Cfg.mi_outstanding`` entries ``{slot, epoch, tag, dest,
+  len, local, resp}``, written at AW issue. The W packer works on its front entry and keeps the
   buffer head at the start of a segment, so a burst is always the head segment.
 * Store-and-forward: with ``len`` from the front entry, the burst is complete when the entry at
   ``head + len`` is stored (its segment index tells whether it still belongs to the head
@@ -331,82 +488,119 @@ Write path
   inverted all-strobes flag of the entry at ``head + len``, or 1 when the segment ended early;
   a mismatch is an entry at ``head + len`` without WLAST, or an early end. These are
   combinational reads of the flop array at one offset, no search.
-* Packet: the head flit is offered in the cycle the burst is complete; then the strobe flits
-  (``FlitW / StrbW`` beats each; beats past ``len`` or past the early WLAST read as zero),
-  then ``len + 1`` beats of ``DataW / FlitW`` flits. After an early WLAST the remaining beats
-  are sent as zero data (their strobes are zero). Without WLAST at beat ``len + 1`` the packer
-  drops the following beats up to WLAST. A mismatch sets the W error bit of the transaction's
-  slot at the head flit and pulses ``proto_err``; its B is then answered SLVERR. The head flit
-  carries ``{tag, beats_m1, partial, wseq, user}``.
+* Packet: the head flit ``{tag, slot, epoch, beats_m1, partial, user}`` is offered in the cycle
+  the burst is complete; then the strobe flits (``FlitW / StrbW`` beats each; beats past ``len``
+  or past the early WLAST read as zero), then ``len + 1`` beats of ``DataW / FlitW`` flits.
+  After an early WLAST the remaining beats are sent as zero data (their strobes are zero).
+  Without WLAST at beat ``len + 1`` the packer drops the following beats up to WLAST. A mismatch
+  sets the W error bit of the transaction's slot at the head flit and pulses ``proto_err``; its
+  B is then answered SLVERR.
 * Beat register: each beat is taken from the W buffer into a register with the flit before its
   first flit (the head flit, the last strobe flit, or the last flit of the previous beat), and
-  its flits are sent from the register. So the last beat of a burst leaves the buffer one cycle
-  before the tail flit, the W buffer takes the next burst's 16th beat in the tail cycle (its
-  ready is a registered not-full flag), and the next burst is complete when the tail has gone:
-  its head flit follows the tail in the next cycle. Without the register the 16-entry buffer
-  held only 15 beats of the next burst at that point, which cost one idle cycle per packet.
-* The tail flit of a network write marks its slot for the timeout (the W data have left).
-* Local writes: the packer takes the beats up to WLAST and pushes ``{tag, resp}`` into the local
-  responder with the last beat, so the local B follows the last W beat. A local write whose
-  WLAST is not at beat ``len + 1`` pulses ``proto_err`` and keeps its DECERR or SLVERR.
+  its flits are sent from the register, so the next burst's head flit follows the tail in the
+  next cycle.
+* W done: the packer signals ``wdone`` with the slot when the burst's W beats have all been
+  taken from the buffer: at the tail flit if the burst's WLAST was taken by then, else when the
+  dropped extra beats reach WLAST. ``wdone`` sets the slot's W done bit and arms its timer.
+  Since the packer finishes one burst before it starts the next, at most one write (the one in
+  its drop state) is ever outstanding with its W packet sent but W done clear.
+* Local writes: the packer takes the beats up to WLAST and pushes ``{slot, tag, resp}`` into the
+  local responder with the last beat, so the local B follows the last W beat. A local write
+  whose WLAST is not at beat ``len + 1`` pulses ``proto_err`` and keeps its DECERR or SLVERR.
 
 Response path
 ~~~~~~~~~~~~~
 
-* Unpacker (VC0, inside ``ori_ni_mi_rsp_merge``): a B must be a single unpoisoned flit whose
-  tag is active for a network write; a poisoned B is discarded (``discard``) and its write is
-  resolved by the timeout. An R head must be unpoisoned and name an active network read tag; its
-  ``resp``, ``beats_m1``, ``last`` and ``user`` are registered and the beats follow, one R beat
-  per beat flit (combinational from the ejection channel; the low parts are registered when a
-  beat spans several flits). A poisoned beat flit makes its beat SLVERR. A tail before the
-  announced beats are complete ends the packet: the remaining beats are generated with SLVERR
-  and zero data, RLAST in place. A packet with a poisoned head, an inactive or mismatched tag
-  or a stray non-head flit is drained to its tail and pulses ``discard``; flits after the
-  announced beats are drained the same way. ``poison_rsp`` pulses once per R packet with a
-  poisoned or missing beat.
-* Late responses: a clean head whose tag has a drop mark is drained; a B, or an R packet with
-  ``last``, uses one mark and pulses ``late_drop`` (once per dropped response). A clean head of
-  a tag on hold waits at the front of VC0 until the hold clears. ``tag_busy`` names the tag of
-  the head at the front of VC0 and of the R packet in progress.
-* Merge: B from the network and from the local responder by round robin per response; R by
-  round robin per packet (a network R packet or a local burst keeps the channel to its final
-  beat). The AXI ID is read from the tag table by tag; the B response becomes SLVERR when the
-  completing slot has its W error bit set. Each goes into a two-entry ``ori_fifo`` toward the
-  AXI port (registered ready on both sides).
-* Completion is signalled when a B or an RLAST beat enters its output queue; responses stay in
-  order behind that point, so the tag may be reused at once. R beats of different AXI IDs may
-  interleave at packet boundaries (AXI4 allows read data interleaving across IDs); beats of
-  one ID do not, since a tag is active toward one destination at a time.
+* Unpacker (VC0, ``ori_ni_mi_rsp_unpack``): a head flit's ``slot`` indexes the outstanding
+  table directly (a 16-to-1 multiplexer, no search). The head is *live* when it is unpoisoned,
+  its type matches the slot's direction, the slot is valid, toward the network, not answered,
+  and has the head's tag and epoch. A live head of the oldest slot of its tag, with no local
+  answer of that tag pending, is taken; a live head of a younger slot waits at the front of VC0
+  and raises the loss request for its tag (below); any other head is drained to its tail, as
+  ``late_drop`` (a B, or an R packet with ``last``, whose slot exists in that direction with the
+  head's tag but is answered, free, or of another epoch) or ``discard``.
+* B: a live B of the oldest slot is passed to the B merge with its slot, unless the slot's W done
+  bit is clear; then it goes into the park register (one entry) and enters the B merge as a
+  third source once W done is set. The park register can be full only while the W packer is in
+  its drop state for that slot, and no other B can need it then (only that write lacks W done).
+* R: at the head the unpacker loads the slot's ``len`` and its delivered-beat count ``pos``
+  (per slot, kept in the timeout unit), and computes the padding: for a packet with ``last``,
+  ``pad = len - pos - beats_m1`` if positive. It sends ``pad`` SLVERR beats of zero data, then
+  the packet's beats (one R beat per beat flit, combinational from the ejection channel; low
+  parts registered when a beat spans several flits), each with its position; RLAST is
+  ``pos == len``. After RLAST, remaining flits of the packet are drained (``discard`` once). A
+  tail before the announced beats are complete continues with SLVERR beats up to RLAST (packet
+  with ``last``) or to the announced count. A poisoned beat flit makes its beat SLVERR;
+  ``poison_rsp`` pulses once per packet with a poisoned, missing or padded beat.
+* Loss request: ``lost_req[t]`` is raised for tag ``t`` while a live head of a younger slot of
+  ``t`` waits at the front. The timeout unit answers the oldest slot of ``t`` as lost; the
+  answer pends (``hold[t]``) until it has entered the B or R buffer, which completes that slot
+  and advances the tag's head; the waiting head is then re-evaluated.
+* Merge (``ori_ni_mi_rsp_queue``): B from the network, the park register and the local responder
+  by round robin per response; R by round robin per packet (a network R packet or a local burst
+  keeps the channel to its RLAST or packet end). The AXI ID is read from the tag table by tag;
+  the B response becomes SLVERR when the slot has its W error bit set. B goes into a flop FIFO of
+  ``Cfg.mi_outstanding`` entries, R into the R buffer of ``Cfg.mi_rbuf_beats`` beats
+  (``ori_ni_mi_rbuf``: ``ori_tech_ram_2p`` above 4,096 bits, with a two-entry prefetch queue
+  that keeps one beat per cycle out of the synchronous read; ``ori_fifo`` otherwise). Their
+  ready is never low while a reservation is held (asserted: ``RBufNeverFull``, ``BBufNeverFull``).
+* Completion is signalled when a B or an RLAST beat enters its buffer; responses stay in order
+  behind that point, so the slot and tag may be reused at once. R beats of different AXI IDs may
+  interleave at packet boundaries (AXI4 allows read data interleaving across IDs); beats of one
+  ID do not, since a tag is active toward one destination at a time and only its oldest slot
+  delivers.
 * VC1 and VC2 carry nothing toward an MI; a flit that arrives there is taken and a head pulses
   ``discard``. Nothing is injected on VC0.
+
+Reservation (``ori_ni_mi_resv``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three registered counters: free B entries (reset ``Cfg.mi_outstanding``; minus one at AW issue,
+plus one at the B handshake on the AXI port), free R beats (reset ``Cfg.mi_rbuf_beats``; minus
+``len + 1`` at AR issue, plus one per R handshake) and read tokens (reset
+``Cfg.mi_outstanding``; minus one at AR issue, plus one at the RLAST handshake). The issue check
+compares the registered counts with the decode registers' ``len``; the update of the issue cycle
+is seen in the next cycle, so a grant never over-reserves.
 
 Timeout unit
 ~~~~~~~~~~~~
 
 * Per slot a 16-bit tick counter, cleared at allocation, incremented on ``timeout_tick_i`` and
   saturating; the expiry ``count >= timeout_limit_i`` (limit not 0) is registered. A network
-  read is armed at allocation, a network write at its W packet's tail flit, so a timed-out
-  write's B never precedes its W data; a write whose W data the manager never sends does not
-  time out. Local transactions are never armed.
-* A slot may time out when it is valid, armed, expired, not yet answered, the oldest of its tag,
-  and its tag is not busy at the unpacker (no head of that tag at the front of VC0, no R packet
-  of it in progress), and the answer register is free. The lowest such slot is taken (16 parallel
-  conditions and a prefix-OR select, no serial search); at most one per cycle.
-* Taking it: the answer register is loaded with ``{read, tag, len}``; a read's ``len`` is what
-  the network has not delivered (a per-tag count of network R beats already in the AXI queue
-  for the oldest read of the tag). The register pushes into the local responder with priority
-  over the issue stage and the W packer, which see ready low in that cycle. The tag gets a drop
-  mark (a 5-bit saturating count per tag) and a hold; ``timeout`` pulses.
-* Hold: network responses of the tag wait (after a late one has used the mark) until the local
-  answer enters its output queue, which completes the slot through the normal completion ports
-  and frees the slot and, with the last one, the tag. So the answer keeps its place in the tag's
-  response order, and a timeout cannot coincide with a network response of its tag.
-* Drop marks: a per-tag age counter restarts at each new mark and counts ticks while marks
-  remain; when it reaches the limit, all marks of the tag are retired (each is then at least one
-  limit old). A tag that keeps timing out against a destination that never answers saturates
-  its count, which only delays the retirement.
+  read is armed at allocation, a network write at its W done. Local transactions are never
+  armed.
+* A slot may be answered when it is valid, toward the network, not yet answered, the oldest of
+  its tag, the answer register is free, and either it is armed and expired and its tag is not
+  busy at the unpacker (no head of that tag at the front of VC0, no R packet of it in progress,
+  no B of it parked), or its tag's loss request is raised. The lowest such slot is taken (16
+  parallel conditions and a prefix-OR select, no serial search); at most one per cycle.
+* Taking it: the answer register is loaded with ``{read, slot, tag, len}``; a read's ``len`` is
+  what the network has not delivered (``len - pos`` of the slot). The register pushes into the
+  local responder with priority over the issue stage and the W packer, which see ready low in
+  that cycle. The slot is marked answered, its tag held, and ``timeout`` or ``lost_rsp`` pulses.
+* Hold: network responses of the tag wait at the front of VC0 until the local answer enters its
+  buffer, which completes the slot through the normal completion ports. So the answer keeps its
+  place in the tag's response order, and an answer cannot coincide with a network response of
+  its tag.
+* Delivered beats ``pos``: per slot, cleared at allocation, incremented with each network R
+  beat of the slot that enters the R buffer.
 * Latency: an expiry at a tick is taken one cycle later; the answer is offered to the local
   responder the cycle after that.
+
+Performance, quiesce and idle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``ori_ni_mi_perf``: a free-running ``LatW + 4``-bit cycle counter (reset 0). The stamp of the
+  handshake cycle travels with the request into its slot. A B entry carries the stamp of its
+  slot into the B buffer; an RLAST beat entering the R buffer pushes its slot's stamp into a
+  queue of ``Cfg.mi_outstanding`` entries (the read tokens bound it), popped at the RLAST
+  handshake. At the B or RLAST handshake the difference to the counter is registered, saturated
+  to ``LatW`` bits, into ``perf_o`` with the done pulse.
+* ``ori_ni_mi_quiesce``: ``quiesce_ack_o`` is a register: set when ``quiesce_req_i`` is high and
+  the MI is idle (``idle_o``), cleared when ``quiesce_req_i`` is low. ``stat_o`` carries the
+  request and the acknowledge.
+* ``idle_o`` is the AND of the empty flags listed in the specification, all registers, and of
+  the AXI valid inputs low.
 
 Events
 ~~~~~~
@@ -423,27 +617,24 @@ Throughput
 * Requests: one per cycle over both directions through the issue stage.
 * W: one beat per cycle into the W buffer; one flit per cycle into the flit port, with no idle
   cycle between packets (beat register above). A burst of 16 full-strobe beats costs 17 VC1
-  flits (19 with partial strobes on the edge fabric), so in NoC cycles the W channel sustains at
-  most 16 of 17 cycles; at the endpoint clock (400 MHz against 500 MHz) this is above one beat
-  per endpoint cycle. Through the NI flit port the AW (two flits on the edge fabric) shares the
-  injection link with the W flits: 19 link flits per 16-beat write, 16 beats in 19 NoC cycles,
-  still above one beat per endpoint cycle.
-* R: one beat per cycle from VC0 to the AXI port; a 16-beat packet costs 17 VC0 flits.
-* No make target measures the MI's throughput on its own yet; the requirement's figure (90 %
-  data-channel utilization at the endpoint clock) is to be measured end to end by the test
-  suite.
+  flits (19 with partial strobes on the edge fabric); through the NI flit port the AW (two
+  flits on the edge fabric) shares the injection link with the W flits: 19 link flits per
+  16-beat write, 16 beats in 19 NoC cycles, above one beat per endpoint cycle at 400 MHz.
+* R: one beat per cycle from VC0 into the R buffer and from the R buffer to the AXI port; a
+  16-beat packet costs 17 VC0 flits. The reservation does not limit 8 outstanding 16-beat reads
+  with the shipped ``mi_rbuf_beats``.
 
 Assertions
 ~~~~~~~~~~
 
 Elaboration checks on every type parameter width, the configuration (``cfg_is_legal``), the
 reset address map fitting ``axi_addr_w`` and naming SIs, ``DataW`` a power-of-two multiple of
-``FlitW`` with strobes fitting a flit. Concurrent assertions on the tag lookup (one match),
-allocation on a free slot and a free or hit tag, completion on an active tag of the right
-direction finding exactly one slot, queue pushes only when ready, held valid on every output
-handshake, W buffer level and pop, a stored beat present at each beat fetch, decode-stage issue
-only when valid, node register acknowledge timing, saturating event counts, one timeout per
-cycle on a tag that is not on hold, no drop-mark use or completion of a tag in the cycle it
-times out, and no network B of a tag on hold. AXI inputs that the MI relies on (valid held until ready) are written as
-assumptions.
-
+``FlitW`` with strobes fitting a flit, the request and response heads fitting their flits.
+Concurrent assertions on the tag lookup (one match), allocation on a free slot and a free or hit
+tag, completion of a valid slot that is the oldest of its tag, queue pushes only when ready, B
+and R buffers never full while a reservation is held, reservation counters within range, held
+valid on every output handshake, W buffer level and pop, a stored beat present at each beat
+fetch, the park register taken only when empty, decode-stage issue only when valid, node register
+acknowledge timing, saturating event counts, one answer per cycle on a tag that is not on hold,
+no network response of a tag on hold, and one-hot selects (issue grant, slot answer). AXI inputs
+that the MI relies on (valid held until ready) are written as assumptions.
