@@ -74,7 +74,8 @@ package ori_model_axi_dpi_pkg;
   // timeout's answer of {slot, epoch} (also after the model took a response that the MI
   // dropped in the cycle of the timeout). ori_model_axi_mi_slot field: 0 busy, 1 outcome (MiOpen, MiDone, MiLost,
   // MiTimedOut), 2 SLVERR fill beats of the last completion, 3 R beats delivered, 4 epoch,
-  // 5 epoch the next request on the slot must carry (-1 unknown).
+  // 5 epoch the next request on the slot must carry (-1 unknown), 6 SLVERR beats placed before
+  // the last R packet taken (an earlier packet of the burst was lost).
   localparam int MiDrop = -4;
   localparam int MiBadSlot = -5;
   localparam int MiBadEpoch = -6;

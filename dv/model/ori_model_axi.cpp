@@ -189,7 +189,9 @@ int MiTracker::response(bool is_read, int tag, int slot, int epoch, int beats, b
     finish(slot, kDone);
     return static_cast<int>(lost_.size());
   }
-  x.delivered += beats;
+  x.pad = 0;
+  if (last && x.delivered + beats < x.beats) x.pad = x.beats - x.delivered - beats;
+  x.delivered += x.pad + beats;
   if (x.delivered > x.beats) x.delivered = x.beats;  // beats past len + 1 are dropped
   if (last || x.delivered >= x.beats) finish(slot, kDone);
   return static_cast<int>(lost_.size());

@@ -83,7 +83,8 @@ int r_flits(const AxiConfig& cfg, int beats);
 // the beats still missing as SLVERR, RLAST on beat len + 1). A response whose slot is free,
 // of another tag or direction, or of another epoch is late and dropped. A read completes at
 // its beat count (RLAST from the count, never from another read's beats); an R packet with
-// last before the count completes it with SLVERR fill. A slot whose transaction timed out or
+// last whose beats would end before the count is preceded by SLVERR beats up to its first
+// position (an earlier packet of the burst was lost), so that its beats end the burst. A slot whose transaction timed out or
 // was declared lost advances its epoch (mod 16) for its next transaction.
 class MiTracker {
  public:
@@ -103,6 +104,7 @@ class MiTracker {
     bool epoch_known = false;  // false until the slot's first request after reset
     int outcome = kOpen;
     int fill = 0;  // SLVERR fill beats of the last completion
+    int pad = 0;   // SLVERR beats placed before the last R packet taken
   };
   void reset();
   // A network request left the MI on slot with epoch; 0, kBadSlot or kBadEpoch (registered

@@ -135,7 +135,7 @@ int ori_model_axi_mi_lost(int h, int k) {
 
 // field: 0 busy, 1 outcome (0 open, 1 done, 2 lost, 3 timed out), 2 SLVERR fill beats of the
 // last completion, 3 R beats delivered, 4 epoch, 5 epoch the next request must carry (-1
-// unknown).
+// unknown), 6 SLVERR beats placed before the last R packet taken (a lost earlier packet).
 int ori_model_axi_mi_slot(int h, int slot, int field) {
   ori::axi::MiTracker* t = tracker(h);
   if (t == nullptr || !slot_ok(slot)) return -1;
@@ -147,6 +147,7 @@ int ori_model_axi_mi_slot(int h, int slot, int field) {
     case 3: return x.delivered;
     case 4: return x.epoch;
     case 5: return t->expected_epoch(slot);
+    case 6: return x.pad;
     default: return -1;
   }
 }

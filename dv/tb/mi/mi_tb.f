@@ -1,4 +1,5 @@
 +incdir+dv/tb/mi
-dv/tb/mi/ori_mi_flit_if.sv
-dv/tb/mi/ori_mi_ctl_if.sv
+-f dv/agents/ni/ni_agent.f
+dv/agents/ni/ori_ni_axi_check.sv
+dv/agents/ni/ori_ni_mi_node.sv
 dv/tb/mi/ori_mi_tb_pkg.sv

@@ -97,6 +97,83 @@ virtual class ori_mi_base_test;
     return it;
   endfunction
 
+  // A full-width INCR burst of len + 1 beats (write beats filled, full strobes).
+  function ori_axi_item burst(bit is_write, int id, bit [63:0] addr, int len);
+    ori_axi_item it;
+    it          = new();
+    it.is_write = is_write;
+    it.id       = MaxIdW'(id);
+    it.addr     = addr;
+    it.len      = 8'(len);
+    it.size     = 3'($clog2(env.cfg.axi_data_w / 8));
+    it.burst    = ori_pkg::AxiBurstIncr;
+    it.cache    = 4'($urandom());
+    it.prot     = 3'($urandom());
+    it.qos      = 4'($urandom());
+    it.user     = '0;
+    if (is_write) env.mgr.fill_beats(it, 1'b0);
+    return it;
+  endfunction
+
+  // Address off bytes into reset region r of the model's map.
+  function bit [63:0] region_addr(int r, bit [63:0] off);
+    return 64'(ori_model_axi_dpi_pkg::ori_model_axi_region(env.cfg_idx, r, 0)) + off;
+  endfunction
+
+  // Sends it with a plan: delay -2 none, -1 lost, else cycles to the response; exp as in the
+  // scoreboard (0 none).
+  function void send_plan(ori_axi_item it, int delay, int exp);
+    env.mgr.send(it);
+    if (delay >= -1) env.sb.plan_delay[int'(it.serial)] = delay;
+    if (exp > 0) env.sb.plan_expect[int'(it.serial)] = exp;
+  endfunction
+
+  task wait_done(ori_axi_item it, string what, int unsigned max_cycles = 5000);
+    int unsigned n;
+    n = 0;
+    while (!it.done && n < max_cycles) begin
+      @(posedge ctl.clk_i);
+      n++;
+    end
+    if (!it.done) fail($sformatf("%s: %s not answered after %0d cycles", what, it.sprint(), n));
+  endtask
+
+  // Waits until the emulators have taken n request packets since their counters were reset.
+  task wait_requests(int unsigned n, string what, int unsigned max_cycles = 5000);
+    int unsigned k;
+    k = 0;
+    while (env.n_req() < n && k < max_cycles) begin
+      @(posedge ctl.clk_i);
+      k++;
+    end
+    if (env.n_req() < n) fail($sformatf("%s: %0d of %0d request packets", what, env.n_req(), n));
+  endtask
+
+  // Event count deltas since the snapshot s (timeout, late_drop, lost_rsp, discard,
+  // poison_rsp) against the expected ones.
+  function void snapshot(ref int unsigned s[5]);
+    s[0] = ctl.n_timeout;
+    s[1] = ctl.n_late_drop;
+    s[2] = ctl.n_lost_rsp;
+    s[3] = ctl.n_discard;
+    s[4] = ctl.n_poison;
+  endfunction
+
+  function void expect_events(string what, int unsigned s[5], int to, int ld, int lr, int dc,
+                              int pr = -1);
+    int unsigned d[5];
+    d[0] = ctl.n_timeout - s[0];
+    d[1] = ctl.n_late_drop - s[1];
+    d[2] = ctl.n_lost_rsp - s[2];
+    d[3] = ctl.n_discard - s[3];
+    d[4] = ctl.n_poison - s[4];
+    if (d[0] != to || d[1] != ld || d[2] != lr || d[3] != dc || (pr >= 0 && d[4] != pr)) begin
+      fail($sformatf({"%s: events timeout %0d late_drop %0d lost_rsp %0d discard %0d",
+                      " poison_rsp %0d, expected %0d %0d %0d %0d %0d"}, what, d[0], d[1], d[2],
+                     d[3], d[4], to, ld, lr, dc, pr));
+    end
+  endfunction
+
   function void final_checks();
     if (!env.idle()) fail("transactions left in flight at the end");
     if (env.sb.n_checked == 0) fail("no transaction checked");

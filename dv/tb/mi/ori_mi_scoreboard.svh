@@ -254,6 +254,30 @@ class ori_mi_scoreboard;
     slot_rec[slot] = r;
   endfunction
 
+  // The next R packet of r reached the MI: its beats become expected (after pad SLVERR beats
+  // with unchecked data), or are dropped with it.
+  function void take_seg(ori_mi_rec r, bit keep, int pad);
+    int unsigned n;
+    n = r.seg_beats.pop_front();
+    if (keep) begin
+      for (int k = 0; k < pad; k++) begin
+        r.it.exp_resp.push_back(ori_pkg::AxiRespSlverr);
+        r.it.exp_rdata.push_back('0);
+        r.data_chk.push_back(1'b0);
+      end
+    end
+    for (int unsigned k = 0; k < n; k++) begin
+      if (keep) begin
+        r.it.exp_resp.push_back(r.seg_resp[0]);
+        r.it.exp_rdata.push_back(r.seg_data[0]);
+        r.data_chk.push_back(r.seg_chk[0]);
+      end
+      void'(r.seg_resp.pop_front());
+      void'(r.seg_data.pop_front());
+      void'(r.seg_chk.pop_front());
+    end
+  endfunction
+
   // A response head reached the MI (handshake at the emulator in unit mode; at the SI flit
   // port in the network, which keeps the order per tag).
   function void on_response_head(ori_mi_rec r, bit [127:0] payload, int unsigned cycle);
@@ -267,7 +291,11 @@ class ori_mi_scoreboard;
                                                          int'(f.last));
     if (n == ori_model_axi_dpi_pkg::MiDrop) begin
       n_model_drop++;
+      if (f.is_r && r.seg_beats.size() > 0) take_seg(r, 1'b0, 0);
       return;
+    end
+    if (f.is_r && r.seg_beats.size() > 0) begin
+      take_seg(r, 1'b1, ori_model_axi_dpi_pkg::ori_model_axi_mi_slot(model_h, int'(f.slot), 6));
     end
     for (int k = 0; k < n; k++) begin
       s = ori_model_axi_dpi_pkg::ori_model_axi_mi_lost(model_h, k);

@@ -342,6 +342,10 @@ class ori_mi_si_emu;
     r.it.exp_resp.delete();
     r.it.exp_rdata.delete();
     r.data_chk.delete();
+    r.seg_beats.delete();
+    r.seg_resp.delete();
+    r.seg_data.delete();
+    r.seg_chk.delete();
     r.r_pkts_lost = 0;
     resp = rand_resp();
     for (int unsigned s = 0; s < seg_start.size(); s++) begin
@@ -371,6 +375,7 @@ class ori_mi_si_emu;
       f.beats_m1 = 4'(b1 - b0 - 1);
       f.last = final_seg;
       push_flit(1'b1, 1'b0, 1'b0, r.exp_code, lay.pack_r_head(f), r, 1'b0);
+      r.seg_beats.push_back(b1 - b0);
       for (int unsigned k = b0; k < b1; k++) begin
         bit poisoned;
         bit is_tail;
@@ -387,9 +392,9 @@ class ori_mi_si_emu;
         end else begin
           poisoned = 1'b1;  // missing after a truncation
         end
-        r.it.exp_resp.push_back(poisoned ? ori_pkg::AxiRespSlverr : resp);
-        r.it.exp_rdata.push_back(d);
-        r.data_chk.push_back(!poisoned);
+        r.seg_resp.push_back(poisoned ? ori_pkg::AxiRespSlverr : resp);
+        r.seg_data.push_back(d);
+        r.seg_chk.push_back(!poisoned);
       end
       n_r_pkts++;
     end
