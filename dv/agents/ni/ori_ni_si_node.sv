@@ -63,7 +63,6 @@ module ori_ni_si_node #(
       .ej_ready_o         (ej_ready_o),
       .ej_flit_i          (ej_flit_i),
       .timeout_tick_i     (ctl.timeout_tick),
-      .timeout_limit_i    (ctl.timeout_limit),
       .sub_timeout_limit_i(ctl.sub_timeout_limit),
       .quiesce_req_i      (ctl.quiesce_req),
       .quiesce_ack_o      (quiesce_ack),

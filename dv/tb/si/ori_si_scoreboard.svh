@@ -4,14 +4,20 @@
 // source (a manager interface never has more than Cfg.mi_outstanding) and at the AXI port, and
 // at quiescence matches, per outgoing ID {source, tag}, the transactions sent against the
 // subordinate's completed transactions (fields, beats, strobes, ID) and the response packets
-// (destination = source, tag, response, R data, packet split on a response change, last flag).
+// (destination = source, tag, the request's slot and epoch, response, R data, packet split on
+// a response change, last flag). It also keeps the sources' outstanding-table slots as their
+// MIs would: a transaction takes the lowest free slot of its source with the slot's epoch; its
+// response frees it; a slot freed without a response (its transaction lost, answered by the
+// MI's timeout) advances its epoch. A transaction answered by the SI itself (si_answer: fenced
+// or quiesced) must never reach the subordinate and gets SLVERR: a B, or len + 1 R beats of
+// zero data.
 // The AXI4-Lite check (check_lite) is memory based: a reference memory built from the
 // specification's address sequences against the subordinate's memory, and the expected
 // responses of ori_si_resp_map.
 class ori_si_scoreboard;
 
   ori_pkg::cfg_t      cfg;
-  ori_si_layout       lay;
+  ori_ni_layout       lay;
   virtual ori_ni_if   nvif;
   virtual ori_axi_if  avif;
   ori_ni_sink         sink;
@@ -40,7 +46,11 @@ class ori_si_scoreboard;
   int unsigned        errors;
   int unsigned        max_errors;
 
-  function new(ori_pkg::cfg_t noc_cfg, ori_si_layout layout, virtual ori_ni_if ni_vif,
+  // MI slots per source: busy and epoch
+  bit                 slot_busy[int][16];
+  bit [3:0]           slot_epoch[int][16];
+
+  function new(ori_pkg::cfg_t noc_cfg, ori_ni_layout layout, virtual ori_ni_if ni_vif,
                virtual ori_axi_if axi_vif, ori_ni_sink ni_sink, ori_axi_subordinate axi_sub,
                bit is_lite);
     cfg        = noc_cfg;
@@ -80,6 +90,36 @@ class ori_si_scoreboard;
   function void fail(string msg);
     errors++;
     if (errors <= max_errors) $error("cycle %0d: %s", nvif.cycle, msg);
+  endfunction
+
+  // Lowest free slot of src (-1: none), taken.
+  function int alloc_slot(int unsigned src);
+    for (int k = 0; k < int'(cfg.mi_outstanding); k++) begin
+      if (!slot_busy[src][k]) begin
+        slot_busy[src][k] = 1'b1;
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Frees a slot; advance: its transaction was lost (the MI's timeout answered it).
+  function void free_slot(int unsigned src, int unsigned k, bit advance);
+    slot_busy[src][k] = 1'b0;
+    if (advance) slot_epoch[src][k] = slot_epoch[src][k] + 4'd1;
+  endfunction
+
+  // After a reset of the MIs: every slot free, epochs 0.
+  function void reset_slots();
+    slot_busy.delete();
+    slot_epoch.delete();
+  endfunction
+
+  // Every slot still held without a response: lost, answered by the MI's timeout.
+  function void release_lost();
+    foreach (slot_busy[src]) begin
+      for (int k = 0; k < 16; k++) if (slot_busy[src][k]) free_slot(src, k, 1'b1);
+    end
   endfunction
 
   static function int key(int unsigned src, bit [3:0] tag);
@@ -127,24 +167,27 @@ class ori_si_scoreboard;
   endtask
 
   function void take(ori_ni_packet p);
-    ori_si_rx_pkt     r;
-    ori_si_rsp_head_t h;
-    int unsigned      fpb;
+    ori_si_rx_pkt r;
+    ori_ni_rsp_t  h;
+    bit [MaxDataW-1:0] beats[$];
+    bit [127:0] pl[$];
     if (p.cls != int'(ori_pkg::MsgRsp)) begin
       fail($sformatf("SI sent a packet on class %0d (responses go on VC0)", p.cls));
       return;
     end
     if (p.poison) fail($sformatf("SI sent a poisoned packet to %0d", p.src));
-    h       = lay.rsp_head(p.payload[0]);
+    lay.unpack_rsp(ori_ni_layout::bits_t'(p.payload[0]), h);
+    if (h.rest) fail($sformatf("response head to %0d: bits above the fields", p.src));
     r       = new();
     r.is_r  = h.is_r;
     r.dst   = p.src;
     r.tag   = h.tag;
+    r.slot  = h.slot;
+    r.epoch = h.epoch;
     r.resp  = h.resp;
     r.last  = h.last;
     r.user  = h.user;
     r.cycle = p.t_tail_ej;
-    fpb     = lay.flits_per_beat();
     if (!h.is_r) begin
       if (p.len() != 1) fail($sformatf("B packet of %0d flits (one specified)", p.len()));
       r.beats = 0;
@@ -152,22 +195,14 @@ class ori_si_scoreboard;
       n_b++;
     end else begin
       r.beats = int'(h.beats_m1) + 1;
-      if (p.len() != 1 + r.beats * fpb) begin
-        fail($sformatf("%s: %0d flits, the layout gives %0d", r.sprint(), p.len(), 1 + r.beats * fpb
-             ));
+      if (p.len() != lay.r_flits(r.beats)) begin
+        fail($sformatf("%s: %0d flits, the layout gives %0d", r.sprint(), p.len(),
+                       lay.r_flits(r.beats)));
       end
-      for (int unsigned k = 0; k < r.beats; k++) begin
-        bit [MaxDataW-1:0] d;
-        d = '0;
-        for (int unsigned f = 0; f < fpb; f++) begin
-          if (1 + k * fpb + f < p.len()) begin
-            for (int unsigned i = 0; i < lay.flit_w; i++) begin
-              d[f*lay.flit_w+i] = p.payload[1+k*fpb+f][i];
-            end
-          end
-        end
-        r.data.push_back(d);
-      end
+      foreach (p.payload[i]) pl.push_back(128'(p.payload[i]));
+      lay.parse_r_beats(pl, beats);
+      foreach (beats[k]) r.data.push_back(MaxDataW'(beats[k]));
+      while (r.data.size() < r.beats) r.data.push_back('0);
       r_rx[key(r.dst, r.tag)].push_back(r);
       n_r_pkts++;
     end
@@ -175,6 +210,10 @@ class ori_si_scoreboard;
       fail($sformatf("%s with nothing outstanding from node %0d", r.sprint(), r.dst));
     end else if (!r.is_r || r.last) begin
       os[r.dst]--;
+      if (!slot_busy[r.dst][r.slot]) begin
+        fail($sformatf("%s names a slot that its MI does not hold", r.sprint()));
+      end
+      free_slot(r.dst, r.slot, 1'b0);
     end
   endfunction
 
@@ -302,13 +341,27 @@ class ori_si_scoreboard;
     ori_si_rx_pkt                b;
     bit           [MaxDataW-1:0] m;
     bit           [         1:0] exp_resp;
+    int unsigned j;
+    j = 0;
     for (int unsigned i = 0; i < wr_exp[kk].size(); i++) begin
       t = wr_exp[kk][i];
-      if (!sub_wr.exists(kk) || i >= sub_wr[kk].size()) begin
+      if (t.si_answer) begin
+        if (!b_rx_q.exists(kk) || i >= b_rx_q[kk].size()) begin
+          fail($sformatf("%s: no B packet", t.sprint()));
+        end else begin
+          b = b_rx_q[kk][i];
+          if (b.resp != ori_pkg::AxiRespSlverr || b.slot != t.slot || b.epoch != t.epoch) begin
+            fail($sformatf("%s answered by the SI: %s, expected SLVERR", t.sprint(), b.sprint()));
+          end
+        end
+        continue;
+      end
+      if (!sub_wr.exists(kk) || j >= sub_wr[kk].size()) begin
         fail($sformatf("%s never reached the subordinate", t.sprint()));
         return;
       end
-      s = sub_wr[kk][i];
+      s = sub_wr[kk][j];
+      j++;
       check_fields(t, s);
       if (s.w_beats != t.beats()) begin
         fail($sformatf("%s: %0d W beats at the subordinate", t.sprint(), s.w_beats));
@@ -343,7 +396,7 @@ class ori_si_scoreboard;
       end
       b        = b_rx_q[kk][i];
       exp_resp = t.faulty() ? ori_pkg::AxiRespSlverr : s.resp[0];
-      if (b.resp != exp_resp || b.user != 0) begin
+      if (b.resp != exp_resp || b.user != 0 || b.slot != t.slot || b.epoch != t.epoch) begin
         fail($sformatf("%s: %s, expected resp %0d user 0", t.sprint(), b.sprint(), exp_resp));
       end
     end
@@ -359,13 +412,20 @@ class ori_si_scoreboard;
     int unsigned        beat;
     bit           [1:0] prev_resp;
     bit                 first;
+    int unsigned j;
+    j = 0;
     for (int unsigned i = 0; i < rd_exp[kk].size(); i++) begin
       t = rd_exp[kk][i];
-      if (!sub_rd.exists(kk) || i >= sub_rd[kk].size()) begin
+      if (t.si_answer) begin
+        check_si_read(kk, t);
+        continue;
+      end
+      if (!sub_rd.exists(kk) || j >= sub_rd[kk].size()) begin
         fail($sformatf("%s never reached the subordinate", t.sprint()));
         return;
       end
-      s = sub_rd[kk][i];
+      s = sub_rd[kk][j];
+      j++;
       check_fields(t, s);
       beat  = 0;
       first = 1'b1;
@@ -375,6 +435,9 @@ class ori_si_scoreboard;
           return;
         end
         p = r_rx[kk].pop_front();
+        if (p.slot != t.slot || p.epoch != t.epoch) begin
+          fail($sformatf("%s: %s carries another slot or epoch", t.sprint(), p.sprint()));
+        end
         if (!first && p.resp == prev_resp) begin
           fail($sformatf("%s: %s splits the burst without a response change", t.sprint(), p.sprint()
                ));
@@ -405,6 +468,34 @@ class ori_si_scoreboard;
         if (p.user != 0) fail($sformatf("%s: %s user %0h", t.sprint(), p.sprint(), p.user));
         prev_resp = p.resp;
         first     = 1'b0;
+      end
+    end
+  endfunction
+
+  // A read answered by the SI: len + 1 beats of SLVERR and zero data, last on the final
+  // packet, the request's slot and epoch.
+  function void check_si_read(int kk, ori_si_txn t);
+    ori_si_rx_pkt p;
+    int unsigned  beat;
+    beat = 0;
+    while (beat < t.beats()) begin
+      if (!r_rx.exists(kk) || r_rx[kk].size() == 0) begin
+        fail($sformatf("%s answered by the SI: R packets end at beat %0d", t.sprint(), beat));
+        return;
+      end
+      p = r_rx[kk].pop_front();
+      if (p.resp != ori_pkg::AxiRespSlverr || p.slot != t.slot || p.epoch != t.epoch) begin
+        fail($sformatf("%s answered by the SI: %s, expected SLVERR", t.sprint(), p.sprint()));
+      end
+      foreach (p.data[n]) begin
+        if ((p.data[n] & data_mask()) != '0) begin
+          fail($sformatf("%s answered by the SI: beat data %0h, expected zero", t.sprint(),
+                         p.data[n]));
+        end
+      end
+      beat += p.beats;
+      if (p.last != (beat >= t.beats())) begin
+        fail($sformatf("%s answered by the SI: %s last flag wrong", t.sprint(), p.sprint()));
       end
     end
   endfunction

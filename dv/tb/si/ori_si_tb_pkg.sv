@@ -1,5 +1,6 @@
-// ori_si_tb_pkg: classes of the SI bench (dv/tb/si): packet layouts, transactions, the
-// ejection-side flit driver, the subordinates, the scoreboard and the test. Needs
+// ori_si_tb_pkg: classes of the SI bench (dv/tb/si): transactions, the ejection-side flit
+// driver, the subordinates, the scoreboard and the tests (the packet layouts are the NI
+// agent's ori_ni_layout). Needs
 // ori_axi_agent_pkg and ori_ni_agent_pkg (dv/tb/si/si_tb.f gives the order).
 // Members of the bench's classes are written in one class and read in another, which the
 // per-variable lint reports as undriven or unused.
@@ -13,6 +14,10 @@ package ori_si_tb_pkg;
   import ori_axi_agent_pkg::ori_axi_lite_subordinate;
   import ori_ni_agent_pkg::ori_ni_packet;
   import ori_ni_agent_pkg::ori_ni_sink;
+  import ori_ni_agent_pkg::ori_ni_layout;
+  import ori_ni_agent_pkg::ori_ni_req_t;
+  import ori_ni_agent_pkg::ori_ni_whead_t;
+  import ori_ni_agent_pkg::ori_ni_rsp_t;
 
   localparam int unsigned MaxPayW = 128;  // flit payload bound of the NI agent
   localparam int unsigned MaxDataW = ori_axi_agent_pkg::MaxDataW;
@@ -28,19 +33,7 @@ package ori_si_tb_pkg;
     logic [MaxPayW-1:0] payload;
   } ori_si_flit_t;
 
-  // Fields of a B flit or an R head flit; rest holds the bits above the fields.
-  typedef struct {
-    bit                 is_r;
-    bit [3:0]           tag;
-    bit [1:0]           resp;
-    bit [3:0]           beats_m1;
-    bit                 last;
-    bit [7:0]           user;
-    logic [MaxPayW-1:0] rest;
-  } ori_si_rsp_head_t;
-
   `include "ori_si_txn.svh"
-  `include "ori_si_layout.svh"
   `include "ori_si_rx_pkt.svh"
   `include "ori_si_resp_map.svh"
   `include "ori_si_sub.svh"
@@ -48,5 +41,8 @@ package ori_si_tb_pkg;
   `include "ori_si_flit_drv.svh"
   `include "ori_si_scoreboard.svh"
   `include "ori_si_test.svh"
+  `include "ori_si_pairing_test.svh"
+  `include "ori_si_fence_test.svh"
+  `include "ori_si_quiesce_test.svh"
 
 endpackage

@@ -12,25 +12,22 @@
 //   reset     reset asserted under traffic, then a checked phase from the fresh state
 //   lite      AXI4-Lite SI: split bursts, worst write response, R beats, exclusive accesses,
 //             checked against a reference memory (ori_si_scoreboard::check_lite)
-//   wseq      write sequence numbers: a lost W packet (the AW issued with WSTRB 0 beats, B
-//             SLVERR, one poison_rsp), a lost AW (its W drained, one discard) with the next
-//             AW before or after that W, a W whose AW never comes (drained after the timeout
-//             limit, not before), then a mix of both losses; events counted per case
 //   wfull     whole-burst W acceptance: the subordinate holds WREADY low while writes (16
 //             beats and 1 to 4 beats) and reads arrive; a W packet whose head was taken is
 //             taken to its tail without a stall, a W head then waits on VC1, every read
 //             completes; WREADY is then raised and everything completes
-// Every write carries its source's write sequence number (one counter per source, as an MI
-// keeps one per destination).
+// Every transaction takes a slot of its source's outstanding table, with the slot's epoch
+// (ori_si_scoreboard keeps them as the MIs would). The pairing, fence and quiesce tests extend
+// this class (one per file) and override run_mode.
 class ori_si_test;
 
   ori_pkg::cfg_t             cfg;
   int unsigned               node_id;
   bit                        lite;
-  virtual ori_si_tb_if       tvif;
+  virtual ori_ni_ctl_if      tvif;
   virtual ori_ni_if          nvif;
   virtual ori_axi_if         avif;
-  ori_si_layout              lay;
+  ori_ni_layout              lay;
   ori_si_flit_drv            drv;
   ori_ni_sink                sink;
   ori_axi_subordinate        sub;
@@ -50,11 +47,10 @@ class ori_si_test;
   int unsigned               n_poison_w;
   int unsigned               n_trunc_w;
   int unsigned               n_aw_poison;
-  bit                  [3:0] wseq_next[int];
   int unsigned               max_mid_stall;
   int unsigned               n_w_heads;
 
-  function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite, virtual ori_si_tb_if tb_vif,
+  function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite, virtual ori_ni_ctl_if tb_vif,
                virtual ori_ni_if ni_vif, virtual ori_axi_if axi_vif);
     ori_si_sub      s4;
     ori_si_lite_sub sl;
@@ -64,7 +60,7 @@ class ori_si_test;
     tvif    = tb_vif;
     nvif    = ni_vif;
     avif    = axi_vif;
-    lay     = new(cfg);
+    lay     = ori_ni_layout::from_cfg(cfg);
     drv     = new(nvif);
     sink    = new("si_sink", nvif, node_id);
     if (lite) begin
@@ -195,39 +191,76 @@ class ori_si_test;
   endfunction
 
   // Sends one transaction once its source has room; a write's W packet goes on VC1.
+  // Request packet payload of t.
+  function void req_payload(ori_si_txn t, ref bit [127:0] pay[$]);
+    ori_ni_req_t q;
+    q.is_ar = !t.is_write;
+    q.tag   = t.tag;
+    q.slot  = t.slot;
+    q.epoch = t.epoch;
+    q.len   = t.len;
+    q.size  = t.size;
+    q.burst = t.burst;
+    q.lock  = t.lock;
+    q.cache = t.cache;
+    q.prot  = t.prot;
+    q.qos   = t.qos;
+    q.user  = t.user;
+    q.addr  = t.addr;
+    q.rest  = 1'b0;
+    lay.req_payload(q, pay);
+  endfunction
+
+  // W packet payload of t: head {tag, slot, epoch, beats_m1, partial, user of beat 0}, strobe
+  // flits when partial, beats.
+  function void w_payload(ori_si_txn t, ref bit [127:0] pay[$]);
+    ori_ni_whead_t h;
+    bit [ori_ni_agent_pkg::MaxBeatStrbW-1:0] strb[$];
+    bit [ori_ni_agent_pkg::MaxBeatDataW-1:0] data[$];
+    h.tag      = t.tag;
+    h.slot     = t.slot;
+    h.epoch    = t.epoch;
+    h.beats_m1 = 4'(t.len);
+    h.partial  = t.partial;
+    h.user     = t.wuser[0];
+    h.rest     = 1'b0;
+    foreach (t.wstrb[k]) strb.push_back(t.wstrb[k]);
+    foreach (t.wdata[k]) data.push_back(t.wdata[k]);
+    lay.w_payload(h, strb, data, pay);
+  endfunction
+
+  // Sends one transaction once its source has a free slot (as its MI would); a write's W
+  // packet goes on VC1.
   task send(ori_si_txn t);
-    logic        [MaxPayW-1:0] pay        [$];
-    bit                        pois       [$];
+    bit          [127:0] p128       [$];
+    logic        [MaxPayW-1:0] pay  [$];
+    bit                        pois [$];
     int                        cut;
     int unsigned               first_beat;
-    while (!stop && sb.outstanding(
-        t.src
-    ) + (pois_os.exists(
-        t.src
-    ) ? pois_os[t.src] : 0) >= int'(cfg.mi_outstanding)) begin
+    int                        k;
+    k = -1;
+    while (!stop) begin
+      k = sb.alloc_slot(t.src);
+      if (k >= 0) break;
       @(posedge nvif.clk_i);
     end
     if (stop) return;
+    t.slot   = 4'(k);
+    t.epoch  = sb.slot_epoch[t.src][k];
     t.serial = serial++;
     n_txn++;
-    if (t.is_write) begin
-      if (!wseq_next.exists(t.src)) wseq_next[t.src] = '0;
-      t.wseq           = wseq_next[t.src];
-      wseq_next[t.src] = wseq_next[t.src] + 4'd1;
-    end
     sb.expect_txn(t);
-    if (t.aw_poison) begin
-      if (!pois_os.exists(t.src)) pois_os[t.src] = 0;
-      pois_os[t.src]++;
-      n_aw_poison++;
-    end
-    lay.req_payload(t, pay);
+    if (t.aw_poison) n_aw_poison++;
+    req_payload(t, p128);
+    foreach (p128[i]) pay.push_back(p128[i]);
     foreach (pay[i]) pois.push_back(t.aw_poison && i == 0);
     if (!t.aw_lost) push_pkt(int'(ori_pkg::MsgReq), t.src, pay, pois, -1);
     if (!t.is_write || t.w_lost) return;
+    p128.delete();
     pay.delete();
     pois.delete();
-    lay.w_payload(t, pay);
+    w_payload(t, p128);
+    foreach (p128[i]) pay.push_back(p128[i]);
     first_beat = 1 + (t.partial ? lay.strb_flits(t.beats()) : 0);
     foreach (pay[i]) begin
       pois.push_back((i >= first_beat) && t.poison_beat[(i-first_beat)/lay.flits_per_beat()]);
@@ -269,6 +302,7 @@ class ori_si_test;
     last_wr_os_max = sb.axi_wr_os_max;
     last_rd_os_max = sb.axi_rd_os_max;
     sb.clear();
+    sb.release_lost();
     pois_os.delete();
   endtask
 
@@ -331,19 +365,24 @@ class ori_si_test;
     else if (mode == "directed") run_directed();
     else if (mode == "reset") run_reset();
     else if (mode == "lite") run_lite();
-    else if (mode == "wseq") run_wseq();
     else if (mode == "wfull") run_wfull();
-    else sb.fail($sformatf("unknown mode %s", mode));
+    else run_mode(mode);
     $display("SI bench: %0d transactions, %0d with poisoned beats, %0d truncated, %0d poisoned AW",
              n_txn, n_poison_w, n_trunc_w, n_aw_poison);
     $display("SI bench: %0d W packets ahead of their AW, %0d R bursts split on a response change",
              drv.overtakes, sb.n_r_splits);
   endtask
 
+  // Modes of the extending tests.
+  virtual task run_mode(string mode);
+    sb.fail($sformatf("unknown mode %s", mode));
+  endtask
+
   task reset(int unsigned cycles);
-    tvif.rst_ni <= 1'b0;
+    tvif.rst_n <= 1'b0;
     repeat (cycles) @(posedge nvif.clk_i);
-    tvif.rst_ni <= 1'b1;
+    sb.reset_slots();
+    tvif.rst_n <= 1'b1;
     @(posedge nvif.clk_i);
   endtask
 
@@ -466,15 +505,15 @@ class ori_si_test;
       // Reset in the middle of the traffic; everything in flight is dropped.
       $display("reset %0d at cycle %0d: %0d transactions sent, AXI outstanding %0d/%0d", r,
                nvif.cycle, sb.all_txn.size(), sb.axi_wr_os, sb.axi_rd_os);
-      tvif.rst_ni <= 1'b0;
+      tvif.rst_n <= 1'b0;
       @(posedge nvif.clk_i);
       drv.flush();
       drv.clear_counts();
       repeat (5) @(posedge nvif.clk_i);
       sb.clear();
+      sb.reset_slots();
       pois_os.delete();
-      wseq_next.delete();
-      tvif.rst_ni <= 1'b1;
+      tvif.rst_n <= 1'b1;
       @(posedge nvif.clk_i);
       stop = 1'b0;
       random_traffic(200, 5, 5);
@@ -661,9 +700,7 @@ class ori_si_test;
     end
   endfunction
 
-  // ------------------------------------------------------------------------------------------
-  // Write sequence numbers
-  // ------------------------------------------------------------------------------------------
+  // Event count deltas since (p0, x0) of poison_rsp and discard.
   function void expect_events(string what, int unsigned p0, int unsigned x0, int unsigned exp_p,
                               int unsigned exp_x);
     if (tvif.n_poison - p0 != exp_p || tvif.n_discard - x0 != exp_x) begin
@@ -677,120 +714,6 @@ class ori_si_test;
               ));
     end
   endfunction
-
-  task run_wseq();
-    ori_si_txn   a;
-    ori_si_txn   b;
-    int unsigned p0;
-    int unsigned x0;
-    int unsigned src;
-    int unsigned t0;
-    int unsigned waited;
-    int unsigned n_wl;
-    int unsigned n_al;
-    int unsigned period;
-    int unsigned limit;
-    set_backpressure(100);
-    sub.lat_min = 0;
-    sub.lat_max = 4;
-    // W packet lost (d in 1 .. 7 at the next W head of the source).
-    for (int unsigned i = 0; i < 4; i++) begin
-      src      = srcs[i%srcs.size()];
-      p0       = tvif.n_poison;
-      x0       = tvif.n_discard;
-      a        = gen(src, 1'b1, (i << 4) | 1);
-      a.w_lost = 1'b1;
-      send(a);
-      if (i == 3) begin
-        // Two lost in a row.
-        b        = gen(src, 1'b1, (i << 4) | 2);
-        b.w_lost = 1'b1;
-        send(b);
-      end
-      b = gen(src, 1'b1, (i << 4) | 3);
-      send(b);
-      quiesce($sformatf("W packet lost %0d", i));
-      expect_events("W packet lost", p0, x0, (i == 3) ? 2 : 1, 0);
-    end
-    // AW packet lost (d in 8 .. 15): its W is drained; the next AW of the source comes before
-    // (VC2 free) or after (VC2 held) that W reaches the head of VC1.
-    for (int unsigned i = 0; i < 4; i++) begin
-      src       = srcs[i%srcs.size()];
-      p0        = tvif.n_poison;
-      x0        = tvif.n_discard;
-      a         = gen(src, 1'b1, ((i + 8) << 4) | 1);
-      a.aw_lost = 1'b1;
-      if (i % 2 == 1) drv.hold[ori_pkg::MsgReq] = 1'b1;
-      send(a);
-      b = gen(src, 1'b1, ((i + 8) << 4) | 2);
-      send(b);
-      if (i % 2 == 1) begin
-        repeat (100) @(posedge nvif.clk_i);
-        drv.hold[ori_pkg::MsgReq] = 1'b0;
-      end
-      quiesce($sformatf("AW packet lost %0d", i));
-      expect_events("AW packet lost", p0, x0, 0, 1);
-    end
-    // A W packet whose AW never comes: drained once held for the timeout limit.
-    period             = 4;
-    limit              = 10;
-    tvif.prescale      = period - 1;
-    tvif.timeout_limit = ori_pkg::TimeoutW'(limit);
-    for (int unsigned i = 0; i < 2; i++) begin
-      src       = srcs[i%srcs.size()];
-      p0        = tvif.n_poison;
-      x0        = tvif.n_discard;
-      a         = gen(src, 1'b1, ((i + 16) << 4) | 1);
-      a.aw_lost = 1'b1;
-      send(a);
-      t0     = nvif.cycle;
-      waited = 0;
-      while (drv.q[ori_pkg::MsgWdata].size() != 0 && waited < 5000) begin
-        @(posedge nvif.clk_i);
-        waited++;
-      end
-      $display("held W packet drained %0d cycles after it was queued (limit %0d ticks of %0d)",
-               nvif.cycle - t0, limit, period);
-      if (nvif.cycle - t0 < (limit - 1) * period || nvif.cycle - t0 > (limit + 1) * period + 40)
-      begin
-        sb.fail($sformatf(
-                "held W packet drained after %0d cycles, window %0d .. %0d",
-                nvif.cycle - t0,
-                (limit - 1) * period,
-                (limit + 1) * period + 40
-                ));
-      end
-      // The source's next write pairs normally.
-      b = gen(src, 1'b1, ((i + 16) << 4) | 2);
-      send(b);
-      quiesce($sformatf("held W packet %0d", i));
-      expect_events("held W packet", p0, x0, 0, 1);
-    end
-    // A mix of both losses among writes from every source (limit 10 ticks of 8 cycles).
-    tvif.prescale = 7;
-    p0            = tvif.n_poison;
-    x0            = tvif.n_discard;
-    n_wl          = 0;
-    n_al          = 0;
-    for (int unsigned i = 0; i < 240; i++) begin
-      a = gen(srcs[$urandom_range(srcs.size()-1)], 1'b1, ((i % 200) << 4) | (i % 13));
-      if (i < 220 && $urandom_range(99) < 10) begin
-        a.w_lost = 1'b1;
-        n_wl++;
-      end else if (i < 220 && $urandom_range(99) < 10) begin
-        a.aw_lost = 1'b1;
-        n_al++;
-      end
-      send(a);
-    end
-    // A clean write per source closes every lost W packet's AW.
-    foreach (srcs[k]) send(gen(srcs[k], 1'b1, (k << 4) | 14));
-    quiesce("wseq mix");
-    expect_events("wseq mix", p0, x0, n_wl, n_al);
-    $display("wseq mix: %0d W packets and %0d AW packets lost", n_wl, n_al);
-    tvif.prescale      = 63;
-    tvif.timeout_limit = ori_pkg::TimeoutW'(1000);
-  endtask
 
   // ------------------------------------------------------------------------------------------
   // Whole-burst W acceptance

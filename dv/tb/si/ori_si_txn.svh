@@ -1,7 +1,9 @@
 // ori_si_txn: one transaction as a manager interface would send it to the SI under test:
 // source node, direction, tag and address fields, the write beats, and the faults the test
 // applies to its packets (poisoned beats, a truncated W packet, a poisoned AW head, a W packet
-// or an AW packet lost in the network), with the write sequence number of its source.
+// or an AW packet lost in the network), with the {slot, epoch} its MI gave it (the MI's
+// outstanding-table slot and that slot's epoch), and whether the SI answers it itself
+// (fenced or quiesced: SLVERR, never issued to the subordinate).
 // exp_strb() gives the WSTRB the SI must drive for each beat (zero for a poisoned beat, for
 // every beat from the truncation point on and for every beat of a write whose W packet was
 // lost).
@@ -29,7 +31,9 @@ class ori_si_txn;
   bit                         aw_poison;
   bit                         w_lost;  // the W packet is not sent
   bit                         aw_lost;  // the AW packet is not sent
-  bit          [         3:0] wseq;
+  bit          [         3:0] slot;
+  bit          [         3:0] epoch;
+  bit                         si_answer;  // answered SLVERR by the SI (fence or quiesce)
   int unsigned                serial;
 
   function new();
@@ -37,7 +41,9 @@ class ori_si_txn;
     aw_poison = 1'b0;
     w_lost    = 1'b0;
     aw_lost   = 1'b0;
-    wseq      = '0;
+    slot      = '0;
+    epoch     = '0;
+    si_answer = 1'b0;
     partial   = 1'b0;
   endfunction
 
@@ -60,11 +66,13 @@ class ori_si_txn;
 
   function string sprint();
     return $sformatf(
-        "%s#%0d src=%0d tag=%0d addr=%0h len=%0d size=%0d burst=%0d lock=%0d",
+        "%s#%0d src=%0d tag=%0d slot=%0d epoch=%0d addr=%0h len=%0d size=%0d burst=%0d lock=%0d",
         is_write ? "W" : "R",
         serial,
         src,
         tag,
+        slot,
+        epoch,
         addr,
         len,
         size,
