@@ -4,6 +4,10 @@
 +incdir+dv/tb/e2e
 dv/common/ori_axi_checker.sv
 dv/common/ori_model_axi_dpi_pkg.sv
+dv/agents/ni/ori_ni_axi_check.sv
+dv/agents/ni/ori_ni_mi_node.sv
+dv/agents/ni/ori_ni_si_node.sv
+dv/agents/ni/ori_ni_fabric.sv
 dv/tb/si/ori_si_tb_pkg.sv
 dv/tb/e2e/ori_e2e_ctl_if.sv
 dv/tb/e2e/ori_e2e_tb_pkg.sv

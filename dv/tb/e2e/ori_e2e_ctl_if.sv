@@ -1,7 +1,8 @@
 // ori_e2e_ctl_if: timeout timebase and event counts of the end-to-end bench. The timebase
 // ticks for one cycle every prescale + 1 cycles from a free-running phase counter and is
 // broadcast to every NI with the limit in ticks (0: off), as ori_cfg does; the test sets both.
-// The bench counts each endpoint's timeout, late_drop and discard pulses (index = endpoint).
+// The SI's subordinate limit is set here too. The bench counts each endpoint's timeout,
+// late_drop, discard, lost_rsp and sub_timeout pulses (index = endpoint).
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off MULTIDRIVEN */
 interface ori_e2e_ctl_if (
@@ -12,20 +13,26 @@ interface ori_e2e_ctl_if (
 
   int unsigned                         prescale;
   logic        [ori_pkg::TimeoutW-1:0] timeout_limit;
+  logic        [ori_pkg::TimeoutW-1:0] sub_timeout_limit;
   int unsigned                         tick_phase;
   logic                                timeout_tick;
   int unsigned                         n_timeout     [MaxEp];
   int unsigned                         n_late_drop   [MaxEp];
   int unsigned                         n_discard     [MaxEp];
+  int unsigned                         n_lost_rsp    [MaxEp];
+  int unsigned                         n_sub_timeout [MaxEp];
 
   initial begin
     prescale      = 63;
     timeout_limit = ori_pkg::TimeoutW'(1000);
+    sub_timeout_limit = ori_pkg::TimeoutW'(512);
     tick_phase    = 0;
     for (int e = 0; e < MaxEp; e++) begin
       n_timeout[e]   = 0;
       n_late_drop[e] = 0;
       n_discard[e]   = 0;
+      n_lost_rsp[e]  = 0;
+      n_sub_timeout[e] = 0;
     end
   end
 

@@ -319,6 +319,9 @@ class ori_e2e_test;
     e                 = mgr_ep[m];
     ctl.prescale      = Period - 1;
     ctl.timeout_limit = ori_pkg::TimeoutW'(Limit);
+    // The SI's own subordinate timeout is off here, so that the MI's timeout answers (the SI's
+    // fence has its own tests).
+    ctl.sub_timeout_limit = '0;
     for (int dir = 0; dir < 2; dir++) begin
       it          = new();
       it.is_write = (dir == 1);
@@ -379,8 +382,7 @@ class ori_e2e_test;
     end
     // The subordinate's never-answered transactions stay outstanding for their IDs {source,
     // tag} at its AXI port (its protocol checker would take a later same-ID response for
-    // theirs), so this manager sends it nothing more. Unused drop marks retire after a
-    // second limit.
+    // theirs), so this manager sends it nothing more.
     repeat (3 * Limit * Period) @(posedge clk_vif.clk_i);
     ctl.prescale      = 63;
     ctl.timeout_limit = ori_pkg::TimeoutW'(1000);

@@ -14,6 +14,7 @@ dv/tb/common/ori_tb_util_pkg.sv
 dv/model/ori_model_axi.cpp
 dv/model/ori_model_axi_dpi.cpp
 -f dv/tb/mi/mi_tb.f
+dv/agents/ni/ori_ni_fabric.sv
 dv/tb/mi/tb_net.sv
 -GCfgSel=0
 -GNodeId=1
