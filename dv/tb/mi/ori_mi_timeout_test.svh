@@ -39,41 +39,6 @@ class ori_mi_timeout_test extends ori_mi_base_test;
     quiet_events = 1'b0;
   endfunction
 
-  function ori_axi_item item(bit is_write, int id, bit [63:0] addr, int len);
-    ori_axi_item it;
-    it          = new();
-    it.is_write = is_write;
-    it.id       = MaxIdW'(id);
-    it.addr     = addr;
-    it.len      = 8'(len);
-    it.size     = 3'($clog2(env.cfg.axi_data_w / 8));
-    it.burst    = ori_pkg::AxiBurstIncr;
-    it.cache    = 4'($urandom());
-    it.prot     = 3'($urandom());
-    it.qos      = 4'($urandom());
-    it.user     = '0;
-    if (is_write) env.mgr.fill_beats(it, 1'b0);
-    return it;
-  endfunction
-
-  // Sends it with a plan: delay -2 none, -1 lost, else cycles to the response; expect as in
-  // the scoreboard (0 none).
-  function void send_plan(ori_axi_item it, int delay, int exp);
-    env.mgr.send(it);
-    if (delay >= -1) env.sb.plan_delay[int'(it.serial)] = delay;
-    if (exp > 0) env.sb.plan_expect[int'(it.serial)] = exp;
-  endfunction
-
-  task wait_done(ori_axi_item it, string what, int unsigned max_cycles = 5000);
-    int unsigned n;
-    n = 0;
-    while (!it.done && n < max_cycles) begin
-      @(posedge ctl.clk_i);
-      n++;
-    end
-    if (!it.done) fail($sformatf("%s: %s not answered after %0d cycles", what, it.sprint(), n));
-  endtask
-
   // Waits for the tick phase counter to reach 0 (the next request then issues on a fixed
   // phase of the timebase).
   task align();
@@ -143,7 +108,7 @@ class ori_mi_timeout_test extends ori_mi_base_test;
       t0 = ctl.n_timeout;
       d0 = ctl.n_late_drop;
       x0 = ctl.n_discard;
-      it = item(dir == 0, 1, dest_a, dir == 0 ? 3 : 7);
+      it = burst(dir == 0, 1, dest_a, dir == 0 ? 3 : 7);
       align();
       send_plan(it, -1, 1);
       wait_done(it, "lost");
@@ -170,11 +135,11 @@ class ori_mi_timeout_test extends ori_mi_base_test;
       x0                      = ctl.n_discard;
       // A read split into R packets by RRESP changes.
       env.emu.resp_change_pct = 100;
-      it                      = item(dir == 0, 2, dest_a, 11);
+      it                      = burst(dir == 0, 2, dest_a, 11);
       send_plan(it, int'(Limit * Period) + 30, 1);
       wait_done(it, "late");
       env.emu.resp_change_pct = 0;
-      nx                      = item(dir == 0, 2, dest_a, 5);
+      nx                      = burst(dir == 0, 2, dest_a, 5);
       env.mgr.send(nx);
       wait_done(nx, "after a late response");
       ndrop = ctl.n_late_drop - d0;
@@ -201,13 +166,13 @@ class ori_mi_timeout_test extends ori_mi_base_test;
     t0 = ctl.n_timeout;
     d0 = ctl.n_late_drop;
     x0 = ctl.n_discard;
-    it = item(1'b1, 3, dest_a, 2);
+    it = burst(1'b1, 3, dest_a, 2);
     send_plan(it, 2, 1);
     env.sb.plan_poison_b[int'(it.serial)] = 1'b1;
     wait_done(it, "poisoned B");
     expect_counts("poisoned B", t0, d0, x0, 1, 0, 1);
     settle();
-    nx = item(1'b1, 3, dest_a, 2);
+    nx = burst(1'b1, 3, dest_a, 2);
     env.mgr.send(nx);
     wait_done(nx, "after a poisoned B");
     settle();
@@ -218,9 +183,9 @@ class ori_mi_timeout_test extends ori_mi_base_test;
     ori_axi_item b;
     ori_axi_item c;
     env.mgr.r_ready_pct = 8;
-    a                   = item(1'b0, 7, dest_a, 15);
-    b                   = item(1'b0, 7, dest_a, 3);
-    c                   = item(1'b0, 7, 64'hF000_0000, 2);
+    a                   = burst(1'b0, 7, dest_a, 15);
+    b                   = burst(1'b0, 7, dest_a, 3);
+    c                   = burst(1'b0, 7, 64'hF000_0000, 2);
     send_plan(a, 2, 0);
     send_plan(b, -1, 3);
     env.mgr.send(c);
@@ -253,12 +218,12 @@ class ori_mi_timeout_test extends ori_mi_base_test;
       t0         = ctl.n_timeout;
       d0         = ctl.n_late_drop;
       x0         = ctl.n_discard;
-      a          = item(is_write, 10, dest_a, 3);
+      a          = burst(is_write, 10, dest_a, 3);
       // The late response comes 60 cycles after the timeout; the new one's 10 or 200 cycles
       // after its request.
       send_plan(a, int'(Limit * Period) + 60, 1);
       wait_done(a, "reuse: timed out");
-      b = item(is_write, 10, dest_a, 3);
+      b = burst(is_write, 10, dest_a, 3);
       send_plan(b, late_first ? 200 : 10, 0);
       wait_done(b, "reuse: new transaction");
       cycles(300);
@@ -293,7 +258,7 @@ class ori_mi_timeout_test extends ori_mi_base_test;
       t0 = ctl.n_timeout;
       d0 = ctl.n_late_drop;
       x0 = ctl.n_discard;
-      it = item(is_write, 12, dest_a, is_write ? 3 : 7);
+      it = burst(is_write, 12, dest_a, is_write ? 3 : 7);
       align();
       // The emulator presents the response flit one cycle after its due cycle.
       send_plan(it, (cal + k - 1 > 0) ? cal + k - 1 : 0, 2);
@@ -310,7 +275,7 @@ class ori_mi_timeout_test extends ori_mi_base_test;
       else outcome = "answered with the response";
       $display("same cycle %s: response offered %0d cycles after the timeout event: %s", dir, k,
                outcome);
-      nx = item(is_write, 12, dest_a, is_write ? 3 : 7);
+      nx = burst(is_write, 12, dest_a, is_write ? 3 : 7);
       env.mgr.send(nx);
       wait_done(nx, "after the same-cycle case");
       if (env.sb.is_timeout_answer(nx)) begin
