@@ -22,17 +22,23 @@ class ori_mi_quiesce_test extends ori_mi_base_test;
 
   // Acknowledge while something is open (records or manager outstanding).
   task watch();
+    logic prev_req;
+    prev_req = 1'b0;
     forever begin
       @(posedge ctl.clk_i);
       if (watching && ctl.rst_n && ctl.quiesce_ack === 1'b1 && ctl.quiesce_req === 1'b1 &&
           (env.mgr.outstanding != 0 || env.sb.recs.size() != 0)) begin
         early_acks++;
       end
-      if (ctl.rst_n && (ctl.stat.quiesce_req !== ctl.quiesce_req ||
+      // stat_o mirrors the request (as the port, or registered: one cycle later) and the
+      // acknowledge; the fence bits are the SI's and stay 0.
+      if (ctl.rst_n && ((ctl.stat.quiesce_req !== ctl.quiesce_req &&
+                         ctl.stat.quiesce_req !== prev_req) ||
                         ctl.stat.quiesce_ack !== ctl.quiesce_ack || ctl.stat.fenced !== 1'b0 ||
                         ctl.stat.fenced_rsp !== 1'b0)) begin
         fail("stat_o does not mirror quiesce_req and quiesce_ack (fenced bits 0)");
       end
+      prev_req = ctl.quiesce_req;
     end
   endtask
 

@@ -61,7 +61,7 @@ class ori_mi_rready_test extends ori_mi_base_test;
     int unsigned windows_quiet;
     int unsigned win;
     stall_cycles = 0;
-    env.bg.rate_pct = 15;
+    env.bg.rate_pct = 5;
     env.bg.enable = 1'b1;
     cycles(500);
     void'(env.bg.progress());

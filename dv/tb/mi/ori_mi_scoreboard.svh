@@ -421,8 +421,10 @@ class ori_mi_scoreboard;
     r.released = 1'b1;
     if (tag_cnt[r.tag] > 0) tag_cnt[r.tag]--;
     in_flight--;
+    // A transaction with an R packet not sent keeps its slot record: the model may still
+    // declare it lost, or the MI answer it by its timeout.
     if (r.slot >= 0 && slot_rec.exists(r.slot) && slot_rec[r.slot] == r && !r.ambiguous &&
-        !r.by_timeout && !r.model_lost) begin
+        !r.by_timeout && !r.model_lost && r.r_pkts_lost == 0) begin
       slot_rec.delete(r.slot);
     end
   endfunction
