@@ -82,7 +82,8 @@ Reads
   store-and-forward. An R packet ends at RLAST, where RRESP changes, where the subordinate
   interleaves beats of another ID, and where the SI's own beats of a transaction follow the
   subordinate's. ``last`` is set only on the packet that ends the burst. The read entry counts
-  the beats it has received and retires with the beat that carries RLAST.
+  the beats it has received; the burst ends with the beat that carries RLAST or with beat
+  ``len + 1``, whichever comes first (that beat is sent as the last), and the entry retires.
 * An R packet's ``user`` is the RUSER of its first beat.
 
 Writes: pending-write store and W pairing
@@ -144,12 +145,21 @@ VC1 in the same order, and each VC delivers in order; the network may lose a pac
   11  ``S`` invalid, ``H`` a marker                     the W packet is taken as the
                                                         poisoned AW's: pop ``H``, drain the
                                                         W, ``discard``
-  12  ``S`` invalid, ``H`` current                      the W's AW is proved lost: drain the
-                                                        W, ``discard``; ``H`` stays
-  13  ``S`` invalid, ``H`` empty, the W wait timer      drain the W, ``discard``
-      has reached ``sub_timeout_limit_i`` (not 0)
-  14  ``S`` invalid, ``H`` empty                        wait (W wait timer runs)
+  12  ``S`` invalid, ``H`` current, the head has been  the W's AW is taken as lost (a later
+      at the front for the grace of 64 cycles           AW of ``s`` is here and its own is
+                                                        not): drain the W, ``discard``;
+                                                        ``H`` stays
+  13  ``S`` invalid, ``H`` current or empty, the W      drain the W, ``discard``
+      wait timer has reached ``sub_timeout_limit_i``
+      (not 0)
+  14  ``S`` invalid, ``H`` current or empty             wait (W wait timer runs)
   ==  ================================================  ====================================
+
+  The grace of rule 12 covers the usual lead of a W packet over its own AW: a W packet that
+  overtakes its AW while the previous W packet of its source was lost finds the lost one's AW
+  as ``H`` and waits for its own (then rule 7 fills ``H`` and rule 6 pairs), instead of being
+  taken for a W packet whose AW was lost. After the grace, ``H`` appearing (a later AW
+  arriving) drains the waiting head at once.
 
   "Pair" and "issue" (rules 5 to 7) also need a free write entry and, when the write goes to
   the subordinate, room for ``len + 1`` beats in the W queue and room in the AW queue;
@@ -160,17 +170,21 @@ VC1 in the same order, and each VC delivers in order; the network may lose a pac
   before the W's own. So ``H`` is empty or is the W's own AW (rules 6 and 14), and rules 7, 8,
   11, 12 and 13 never fire. After a loss:
 
-  - a lost AW: its W packet finds ``S`` invalid and waits (14) until a later AW of ``s``
-    arrives (12: drained) or, with none, until the limit (13: drained); the MI answers the
-    transaction by its own timeout;
+  - a lost AW: its W packet finds ``S`` invalid and waits (14) until a later AW of ``s`` is
+    stored and the grace has passed (12: drained) or, with none, until the limit (13:
+    drained); the MI answers the transaction by its own timeout;
   - a lost W packet: the next W packet of ``s`` finds its own AW stored behind the lost one's
-    (7: filled, SLVERR); with no later W packet the store entry stays until the MI reuses the
-    slot (replaced, ``discard``), and the MI answers the transaction by its own timeout;
-  - ambiguity: when a lost W packet's AW arrives only after the next W packet of ``s`` is at
-    the front (a W overtaking its AW while the previous W was lost), rule 12 cannot tell it from
-    a lost AW and drains that next W packet too; its AW is then filled (7) by the W packet after
-    it. Both transactions are answered SLVERR, each exactly once. The same holds for a clean W
-    packet taken for a poisoned AW's (11).
+    (7: filled, SLVERR), also when it overtook its own AW by less than the grace (it waits
+    under 14 with ``H`` current); with no later W packet the store entry stays until the MI
+    reuses the slot (replaced, ``discard``), and the MI answers the transaction by its own
+    timeout;
+  - ambiguity: a W packet at the front whose own AW is not stored, with an older AW of its
+    source stored, cannot tell "my AW is still coming and the older one's W packet was lost"
+    from "my AW was lost and the stored one is later". Rule 12 takes the second after the
+    grace. So when a W packet overtakes its own AW by more than the grace while the previous W
+    packet of its source was lost, it is drained too, and its AW is filled (7) by the W packet
+    after it: both transactions are answered SLVERR, each exactly once. The same holds for a
+    clean W packet taken for a poisoned AW's (11).
 
 * No W bubble: the head is taken in one cycle and the next flit in the next; the next head
   follows the tail in the next cycle when the W queue has room for its burst and no AW of the
@@ -217,10 +231,19 @@ Subordinate time-out and fence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * Each entry of a transaction that goes to the subordinate counts ``timeout_tick_i`` pulses
-  (16 bits, saturating) from its acceptance: a write from its pairing (W packet at hand), a
-  read from the AR taken from VC2, so a subordinate that withholds AWREADY, WREADY, ARREADY,
-  BVALID or RVALID is caught alike. When a count reaches ``sub_timeout_limit_i`` (0: never)
-  the subordinate is *hung*: ``evt_o.sub_timeout`` pulses once, and the SI sets its fence.
+  (16 bits, saturating) from its acceptance (a write from its pairing, a read from the AR
+  taken from VC2, so a subordinate that withholds AWREADY, WREADY, ARREADY, BVALID or RVALID
+  is caught alike), but only ticks that end a tick period in which the subordinate made no
+  progress in the transaction's direction (no AW, W or B handshake for a write, no AR or R
+  handshake for a read). So a transaction that waits while the subordinate serves the ones
+  before it does not age, and a loaded subordinate is not taken for a hung one whatever the
+  limit; a subordinate that stops in one direction for the limit is caught within the limit
+  plus one tick period. When a count reaches ``sub_timeout_limit_i`` (0: never) the
+  subordinate is *hung*: ``evt_o.sub_timeout`` pulses once, and the SI sets its fence.
+* The price: a subordinate that keeps answering some transactions of a direction while it
+  never answers one is not caught while it keeps doing so; that transaction is answered by
+  its MI's timeout, and the SI's entry stays until the subordinate falls idle in that
+  direction for the limit (then it is fenced).
 * Fence (``stat_o.fenced``): at once every transaction still held for the subordinate is
   answered by the SI with SLVERR: the stuck one and every other one outstanding (the
   subordinate is taken to answer none of them): a write gets a B SLVERR, a read gets its
@@ -414,7 +437,8 @@ W unpacker (``ori_ni_si_w_unpack``)
   room (``slot_avail_i``) and the W queue has ``len + 1`` free entries (``w_free_i``), so every
   beat of a taken burst finds room (assertion ``BeatRoomReserved``).
 * Wait timer: a 16-bit count of ticks under rules 3 and 14, restarted with every head; the
-  limit compare is registered (``expired_q``), so it is off the ``ej_ready`` path.
+  limit compare is registered (``expired_q``), so it is off the ``ej_ready`` path. A 7-bit
+  count of cycles at the front, saturating at the grace (64), serves rule 12.
 * Beats: ``partial``: ``(len >> log2(FlitW / StrbW)) + 1`` strobe flits fill a strobe register
   of 16 beats; ``n = DataW / FlitW`` flits per beat, the low parts registered, the beat pushed
   with its last flit. Errors: a poisoned part makes its beat WSTRB 0; a poisoned strobe flit
@@ -454,7 +478,9 @@ Write tracking and B (``ori_ni_si_btrack``)
   answer register; in the next cycle its B SLVERR is pushed into the B queue unless a
   subordinate B is pushed in that cycle, and the entry is freed.
 * Timers (``ori_ni_si_timer``): one per entry, cleared at allocation, running while the entry
-  is valid and not ``own``; any expiry raises the fence.
+  is valid and not ``own``; a sticky flag of write progress at the port (AW, W or B
+  handshake) since the last tick keeps the tick that ends such a period from counting; any
+  expiry raises the fence.
 
 Read tracking (``ori_ni_si_rtrack``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -463,12 +489,13 @@ Read tracking (``ori_ni_si_rtrack``)
   allocated when an AR is taken from VC2; ``own`` as for writes. ``count`` = beats received.
 * Subordinate R beat: the hit is the ``oldest`` valid entry of its key; taken when the hit is
   not ``own`` and the R buffer takes it; the beat goes to the R buffer with the entry's
-  ``{slot, epoch}``; ``count`` advances; RLAST frees the entry. While fenced, or with no hit,
+  ``{slot, epoch}``; ``count`` advances; RLAST, or ``count = len``, marks the beat last and
+  frees the entry. While fenced, or with no hit,
   RREADY is high and the beat is dropped.
 * SI's R answers: an answer register takes the lowest valid, ``own``, ``oldest`` entry with
   its ``count`` and ``len`` and offers SLVERR beats with zero data, RLAST on beat ``len``, one
   per cycle in cycles without a subordinate beat; the last one frees the entry.
-* Timers as for writes.
+* Timers as for writes, with read progress (AR or R handshake) pausing them.
 
 R buffer (``ori_ni_si_rbuf``) and response packer (``ori_ni_si_rsp_pack``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -232,6 +232,8 @@ module ori_ni_si #(
   logic                  rd_idle;
   logic                  ctrl_idle;
   logic                  lite_idle;
+  logic                  wr_prog;
+  logic                  rd_prog;
 
   // ------------------------------------------------------------------------------------------
   // Requests (VC2), read entries and the pending-write store
@@ -397,6 +399,7 @@ module ori_ni_si #(
       .b_o        (b_rsp),
       .tick_i     (timeout_tick_i),
       .limit_i    (sub_timeout_limit_i),
+      .prog_i     (wr_prog),
       .expire_o   (wr_expire),
       .held_o     (wr_held),
       .answer_o   (wr_answer),
@@ -426,6 +429,7 @@ module ori_ni_si #(
       .beat_o      (rbeat),
       .tick_i      (timeout_tick_i),
       .limit_i     (sub_timeout_limit_i),
+      .prog_i      (rd_prog),
       .expire_o    (rd_expire),
       .held_o      (rd_held),
       .answer_o    (rd_answer),
@@ -520,6 +524,12 @@ module ori_ni_si #(
     assign core_rsp  = axi_rsp_i;
     assign lite_idle = 1'b1;
   end
+
+  // Progress of the subordinate at the port, per direction: pauses the response timers.
+  assign wr_prog = (axi_req_o.aw_valid && axi_rsp_i.aw_ready) ||
+      (axi_req_o.w_valid && axi_rsp_i.w_ready) || (axi_rsp_i.b_valid && axi_req_o.b_ready);
+  assign rd_prog = (axi_req_o.ar_valid && axi_rsp_i.ar_ready) ||
+      (axi_rsp_i.r_valid && axi_req_o.r_ready);
 
   // ------------------------------------------------------------------------------------------
   // Fence, quiesce, status and events

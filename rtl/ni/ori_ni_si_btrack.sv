@@ -12,7 +12,8 @@
 // SLVERR is pushed in a cycle without a subordinate B; answer_o pulses.
 // The W bursts of entries that go to the subordinate leave in allocation order: an order queue
 // of entry indices names the entry of each burst; its last beat (w_last_i) records the error.
-// Timers: one per entry, running while it is valid and not own; expire_o raises the fence.
+// Timers: one per entry, running while it is valid and not own, paused in tick periods with
+// progress of the subordinate in this direction (prog_i); expire_o raises the fence.
 // Latency: B handshake or answer in t -> b_valid_o in t+1 (two-entry B queue).
 `include "ori_assert.svh"
 
@@ -46,6 +47,8 @@ module ori_ni_si_btrack #(
     // Timebase and SI limit
     input  logic                    tick_i,
     input  logic     [TimeoutW-1:0] limit_i,
+    // A handshake of the subordinate in this direction (pauses the timers)
+    input  logic                    prog_i,
     // Status: a timer expired; an entry is held for the subordinate; an SI answer was sent;
     // nothing held at all
     output logic                    expire_o,
@@ -344,6 +347,7 @@ module ori_ni_si_btrack #(
       .rst_ni   (rst_ni),
       .tick_i   (tick_i),
       .limit_i  (limit_i),
+      .prog_i   (prog_i),
       .clr_i    (clr),
       .run_i    (run),
       .expired_o(expired)

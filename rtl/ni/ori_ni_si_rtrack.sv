@@ -11,7 +11,8 @@
 // SI answers: an answer register takes the lowest valid, own, oldest entry and offers its
 // remaining beats (len + 1 minus those received) with RRESP SLVERR, zero data and RLAST on the
 // last, one per cycle without a subordinate beat; answer_o pulses with the last one.
-// Timers: one per entry, running while it is valid and not own; expire_o raises the fence.
+// Timers: one per entry, running while it is valid and not own, paused in tick periods with
+// progress of the subordinate in this direction (prog_i); expire_o raises the fence.
 // Latency: combinational from the R channel to the R buffer input; AR to the AR queue in the
 // cycle it is taken.
 `include "ori_assert.svh"
@@ -46,6 +47,8 @@ module ori_ni_si_rtrack #(
     // Timebase and SI limit
     input  logic                    tick_i,
     input  logic     [TimeoutW-1:0] limit_i,
+    // A handshake of the subordinate in this direction (pauses the timers)
+    input  logic                    prog_i,
     // Status: a timer expired; an entry is held for the subordinate; an SI answer ended;
     // nothing held at all
     output logic                    expire_o,
@@ -311,6 +314,7 @@ module ori_ni_si_rtrack #(
       .rst_ni   (rst_ni),
       .tick_i   (tick_i),
       .limit_i  (limit_i),
+      .prog_i   (prog_i),
       .clr_i    (clr),
       .run_i    (run),
       .expired_o(expired)

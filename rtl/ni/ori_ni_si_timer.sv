@@ -1,7 +1,10 @@
 // ori_ni_si_timer: per-entry response timers of the subordinate interface, one per write or
-// read entry. Entry e counts timeout_tick_i pulses (saturating) while run_i[e] is high; clr_i[e]
-// (the entry's allocation) restarts it at zero. expired_o[e] is a register: high from the
-// cycle after the count has reached limit_i while run_i[e] was high (limit_i = 0: never).
+// read entry. Entry e counts timeout_tick_i pulses (saturating) while run_i[e] is high, but
+// only ticks that end a tick period in which the subordinate made no progress in the entry's
+// direction (prog_i never high since the previous tick): a transaction that waits while the
+// subordinate serves others does not age. clr_i[e] (the entry's allocation) restarts it.
+// expired_o[e] is a register: high from the cycle after the count has reached limit_i while
+// run_i[e] was high (limit_i = 0: never).
 // Latency: a tick in t makes the count limit in t+1 and expired_o high in t+2, so the limit
 // compare is registered and off every handshake path. No handshakes.
 `include "ori_assert.svh"
@@ -15,6 +18,8 @@ module ori_ni_si_timer #(
     // Timebase: one-cycle tick and the limit in ticks (0: off)
     input  logic                tick_i,
     input  logic [TimeoutW-1:0] limit_i,
+    // A handshake of the subordinate in this direction this cycle
+    input  logic                prog_i,
     // Per entry: restart, count enable, expiry
     input  logic [  NumEnt-1:0] clr_i,
     input  logic [  NumEnt-1:0] run_i,
@@ -27,13 +32,17 @@ module ori_ni_si_timer #(
   logic [NumEnt-1:0][TimeoutW-1:0] cnt_q;
   logic [NumEnt-1:0]               expired_d;
   logic [NumEnt-1:0]               expired_q;
+  logic                            prog_q;  // progress since the last tick
+  logic                            stall_tick;  // a tick that ends a period without progress
+
+  assign stall_tick = tick_i && !prog_q && !prog_i;
 
   always_comb begin : cnt_next
     for (int unsigned e = 0; e < NumEnt; e++) begin
       cnt_d[e] = cnt_q[e];
       if (clr_i[e]) begin
         cnt_d[e] = '0;
-      end else if (run_i[e] && tick_i && (cnt_q[e] != '1)) begin
+      end else if (run_i[e] && stall_tick && (cnt_q[e] != '1)) begin
         cnt_d[e] = cnt_q[e] + 1'b1;
       end
       expired_d[e] = run_i[e] && !clr_i[e] && (limit_i != '0) && (cnt_q[e] >= limit_i);
@@ -44,9 +53,11 @@ module ori_ni_si_timer #(
     if (!rst_ni) begin
       cnt_q     <= '0;
       expired_q <= '0;
+      prog_q    <= 1'b0;
     end else begin
       cnt_q     <= cnt_d;
       expired_q <= expired_d;
+      prog_q    <= !tick_i && (prog_q || prog_i);
     end
   end
 

@@ -89,6 +89,12 @@ module ori_ni_si_w_unpack #(
   localparam int unsigned StrbSlots = MaxBeats / BeatsPerStrbFlit;
   localparam int unsigned StrbIdxW = ori_pkg::clog2_min1(StrbSlots);
   localparam logic [PartW-1:0] LastPart = PartW'(FlitsPerBeat - 1);
+  // Grace for a W head whose own AW is not stored while an older AW of its source is (rule
+  // 12): NoC cycles at the front before the W's AW is taken as lost. It covers the usual lead
+  // of a W packet over its AW, so that a lost W packet is not mistaken for a lost AW.
+  localparam int unsigned Grace = 64;
+  localparam int unsigned AgeW = $clog2(Grace + 1);
+  localparam logic [AgeW-1:0] AgeMax = AgeW'(Grace);
 
   `ORI_ASSERT_INIT(DataIsFlitMultiple, (DataW >= FlitW) && (DataW == FlitsPerBeat * FlitW))
   `ORI_ASSERT_INIT(FlitsPerBeatPow2, (FlitsPerBeat & (FlitsPerBeat - 1)) == 0)
@@ -141,6 +147,8 @@ module ori_ni_si_w_unpack #(
   logic                                    c_mdrain;  // rule 11
   logic                                    c_lost;  // rule 12
   logic                                    waiting;  // rules 3, 13, 14
+  logic    [          AgeW-1:0]            front_age_d;
+  logic    [          AgeW-1:0]            front_age_q;  // cycles the head has been at the front
   logic                                    use_front;  // the AW issued is the front's
   logic    [        BeatsW-1:0]            iss_len;
   logic                                    room;
@@ -230,8 +238,8 @@ module ori_ni_si_w_unpack #(
       c_retire = s_valid_i && !s_match && w_newer;
       c_stale  = s_valid_i && !s_match && !w_newer;
       c_mdrain = !s_valid_i && h_mark;
-      c_lost   = !s_valid_i && h_cur;
-      waiting  = !s_valid_i && h_none;
+      c_lost   = !s_valid_i && h_cur && (front_age_q == AgeMax);
+      waiting  = !s_valid_i && !h_mark && !c_lost;
     end
   end
 
@@ -257,6 +265,13 @@ module ori_ni_si_w_unpack #(
   // ej_ready path.
   // ------------------------------------------------------------------------------------------
   always_comb begin : wait_next
+    // Cycles the head has been at the front, saturating at the grace of rule 12.
+    front_age_d = front_age_q;
+    if (!at_head || head_take) begin
+      front_age_d = '0;
+    end else if (front_age_q != AgeMax) begin
+      front_age_d = front_age_q + 1'b1;
+    end
     wait_cnt_d = wait_cnt_q;
     if (!(at_head && waiting) || head_take) begin
       wait_cnt_d = '0;
@@ -382,6 +397,7 @@ module ori_ni_si_w_unpack #(
       err_q         <= 1'b0;
       part_poison_q <= 1'b0;
       drop_q        <= 1'b0;
+      front_age_q   <= '0;
       wait_cnt_q    <= '0;
       expired_q     <= 1'b0;
     end else begin
@@ -392,6 +408,7 @@ module ori_ni_si_w_unpack #(
       err_q         <= err_d;
       part_poison_q <= part_poison_d;
       drop_q        <= drop_d;
+      front_age_q   <= front_age_d;
       wait_cnt_q    <= wait_cnt_d;
       expired_q     <= expired_d;
     end
