@@ -219,10 +219,12 @@ drains toward an SI:
    always drains at the MIs (each MI reserves R-buffer space before it issues an AR), and the
    SI's own answers need no subordinate. The AR queue drains into the subordinate, or is
    flushed by the fence.
-3. So with ``sub_timeout_limit_i`` not 0 every read entry is freed within the limit plus the
-   R packet's transfer, whatever the subordinate does, and VC2 moves. With the limit 0 a
-   subordinate that keeps 16 reads unanswered holds a complete AR at the front of VC2; that is
-   the only case in which VC2 toward an SI stops.
+3. So with ``sub_timeout_limit_i`` not 0, while all read entries are in use, either the
+   subordinate hands over R beats (each read it completes frees an entry) or it makes no read
+   progress and the fence answers every read within the limit plus one tick period; either
+   way an entry frees and VC2 moves. With the limit 0 a subordinate that keeps 16 reads
+   unanswered holds a complete AR at the front of VC2; that is the only case in which VC2
+   toward an SI stops.
 
 By the same argument VC1 moves whenever a write entry is free; write entries are freed by the
 subordinate's B or by the SI's own answers, within the limit when it is not 0.
