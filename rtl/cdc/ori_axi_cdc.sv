@@ -12,21 +12,25 @@
 // Resets: ep_rst_ni and noc_rst_ni are each synchronized into both domains (ori_rst_sync);
 // each side of the FIFOs is reset while either is asserted (asynchronous assertion, release
 // two edges of its own clock after the later pin reset rises). scan_mode_i passes the pin
-// resets through. Outstanding traffic must be fenced by quiesce before either reset.
+// resets through. Quiesce (four-phase, ep_qreq_i or noc_qreq_i): at an MI the endpoint side is
+// fenced (AWREADY, ARREADY low; W only for accepted AWs) before noc_qreq_o rises, and the
+// acknowledge reaches ep_qack_o once the R and B FIFOs are empty; at an SI request and
+// acknowledge only pass through synchronizers (ori_sync).
 `include "ori_assert.svh"
 
 module ori_axi_cdc #(
-    parameter ori_pkg::cfg_t Cfg         = ori_cfg_pkg::EdgeCfg,
-    parameter bit            EpIsManager = 1'b1,
-    parameter int unsigned   WDepth      = EpIsManager ? 2 * ori_pkg::MaxBurstBeats : Cfg.cdc_depth,
-    parameter int unsigned   RDepth      = EpIsManager ? Cfg.cdc_depth : 2 * ori_pkg::MaxBurstBeats,
-    parameter type           aw_chan_t   = logic,
-    parameter type           w_chan_t    = logic,
-    parameter type           b_chan_t    = logic,
-    parameter type           ar_chan_t   = logic,
-    parameter type           r_chan_t    = logic,
-    parameter type           axi_req_t   = logic,
-    parameter type           axi_rsp_t   = logic
+    parameter ori_pkg::cfg_t Cfg = ori_cfg_pkg::EdgeCfg,
+    parameter bit EpIsManager = 1'b1,
+    parameter bit Lite = 1'b0,  // AXI4-Lite endpoint: every W beat is last
+    parameter int unsigned WDepth = EpIsManager ? 2 * ori_pkg::MaxBurstBeats : Cfg.cdc_depth,
+    parameter int unsigned RDepth = EpIsManager ? Cfg.cdc_depth : 2 * ori_pkg::MaxBurstBeats,
+    parameter type aw_chan_t = logic,
+    parameter type w_chan_t = logic,
+    parameter type b_chan_t = logic,
+    parameter type ar_chan_t = logic,
+    parameter type r_chan_t = logic,
+    parameter type axi_req_t = logic,
+    parameter type axi_rsp_t = logic
 ) (
     // Endpoint clock domain
     input  logic     ep_clk_i,
@@ -36,6 +40,13 @@ module ori_axi_cdc #(
     input  logic     noc_rst_ni,     // NoC reset, asynchronous
     // Test
     input  logic     scan_mode_i,    // 1: the reset synchronizers pass the pin resets
+    // Quiesce, endpoint side (endpoint clock)
+    input  logic     ep_qreq_i,      // qreq pin
+    output logic     ep_qack_o,      // qack pin
+    // Quiesce, NoC side (NoC clock)
+    input  logic     noc_qreq_i,     // QUIESCE_REQ register bit
+    output logic     noc_qreq_o,     // to the network interface's quiesce_req_i
+    input  logic     noc_qack_i,     // from the network interface's quiesce_ack_o
     // Manager side: the endpoint when EpIsManager = 1, else the SI (NoC clock)
     input  axi_req_t axi_mgr_req_i,
     output axi_rsp_t axi_mgr_rsp_o,
@@ -121,6 +132,144 @@ module ori_axi_cdc #(
   end
 
   // ------------------------------------------------------------------------------------------
+  // Quiesce
+  // ------------------------------------------------------------------------------------------
+  logic aw_gate;
+  logic w_gate;
+  logic ar_gate;
+  logic aw_fifo_ready;
+  logic w_fifo_ready;
+  logic ar_fifo_ready;
+  logic b_mgr_valid;
+  logic r_mgr_valid;
+
+  assign axi_mgr_rsp_o.aw_ready = aw_fifo_ready && aw_gate;
+  assign axi_mgr_rsp_o.w_ready  = w_fifo_ready && w_gate;
+  assign axi_mgr_rsp_o.ar_ready = ar_fifo_ready && ar_gate;
+
+  if (EpIsManager) begin : g_mgr_quiesce
+    // Signed count of AW handshakes minus W bursts (WLAST handshakes): positive while an
+    // accepted AW lacks its W burst, negative while W bursts lead their AWs. The AXI4 bursts
+    // in flight are bounded by the FIFOs and the MI (below WbalMax either way).
+    localparam int unsigned WbalW = 8;
+    localparam logic signed [WbalW-1:0] WbalMax = 8'sd100;
+
+    logic                    qreq_noc_in_ep;
+    logic                    fence_q;  // endpoint side fenced (reset value: fenced)
+    logic                    fenced_q;  // the crossing bit toward the NoC side
+    logic signed [WbalW-1:0] wbal_q;
+    logic signed [WbalW-1:0] wbal_d;
+    logic                    aw_hs;
+    logic                    wlast_hs;
+    logic                    fenced_in_noc;
+    logic        [      1:0] qreq_dly_q;  // covers the FIFO read-side valid register
+    logic                    qack_in_ep;
+    logic        [      1:0] qack_dly_q;  // covers the R and B FIFO pointer latency
+    logic                    ep_qack_q;
+    logic                    ep_live_q;  // out of reset, for the assertions
+
+    ori_sync u_noc_qreq_sync (
+        .clk_i (ep_clk_i),
+        .rst_ni(ep_side_rst_n),
+        .d_i   (noc_qreq_i),
+        .q_o   (qreq_noc_in_ep)
+    );
+
+    assign aw_hs = axi_mgr_req_i.aw_valid && axi_mgr_rsp_o.aw_ready;
+    assign wlast_hs = axi_mgr_req_i.w_valid && axi_mgr_rsp_o.w_ready &&
+        (Lite || axi_mgr_req_i.w.last);
+
+    always_comb begin : wbal_next
+      wbal_d = wbal_q;
+      if (aw_hs && !wlast_hs) wbal_d = wbal_q + 8'sd1;
+      if (!aw_hs && wlast_hs) wbal_d = wbal_q - 8'sd1;
+    end
+
+    always_ff @(posedge ep_clk_i or negedge ep_side_rst_n) begin : ep_fence_regs
+      if (!ep_side_rst_n) begin
+        fence_q    <= 1'b1;
+        fenced_q   <= 1'b1;
+        wbal_q     <= '0;
+        qack_dly_q <= '0;
+        ep_qack_q  <= 1'b0;
+        ep_live_q  <= 1'b0;
+      end else begin
+        fence_q    <= ep_qreq_i || qreq_noc_in_ep;
+        fenced_q   <= fence_q;
+        wbal_q     <= wbal_d;
+        qack_dly_q <= {qack_dly_q[0], qack_in_ep};
+        ep_qack_q  <= qack_dly_q[1] && fence_q && !b_mgr_valid && !r_mgr_valid;
+        ep_live_q  <= 1'b1;
+      end
+    end
+
+    // Gates from registers only: an AW whose W burst is already in, a W for an accepted AW.
+    assign aw_gate   = !fence_q || (wbal_q < 0);
+    assign w_gate    = !fence_q || (wbal_q > 0);
+    assign ar_gate   = !fence_q;
+    assign ep_qack_o = ep_qack_q;
+
+    ori_sync #(
+        .ResetValue(1'b1)
+    ) u_fenced_sync (
+        .clk_i (noc_clk_i),
+        .rst_ni(noc_side_rst_n),
+        .d_i   (fenced_q),
+        .q_o   (fenced_in_noc)
+    );
+
+    always_ff @(posedge noc_clk_i or negedge noc_side_rst_n) begin : noc_qreq_regs
+      if (!noc_side_rst_n) begin
+        qreq_dly_q <= '1;
+      end else begin
+        qreq_dly_q <= {qreq_dly_q[0] && fenced_in_noc, fenced_in_noc};
+      end
+    end
+
+    assign noc_qreq_o = qreq_dly_q[1];
+
+    ori_sync u_qack_sync (
+        .clk_i (ep_clk_i),
+        .rst_ni(ep_side_rst_n),
+        .d_i   (noc_qack_i),
+        .q_o   (qack_in_ep)
+    );
+
+    `ORI_ASSERT(FenceHoldsAr, (fence_q && axi_mgr_req_i.ar_valid) |-> !axi_mgr_rsp_o.ar_ready,
+                ep_clk_i, ep_live_q)
+    `ORI_ASSERT(FenceHoldsAw, (fence_q && aw_hs) |-> (wbal_q < 0), ep_clk_i, ep_live_q)
+    `ORI_ASSERT(FenceHoldsW,
+                (fence_q && axi_mgr_req_i.w_valid && axi_mgr_rsp_o.w_ready) |-> (wbal_q > 0),
+                ep_clk_i, ep_live_q)
+    `ORI_ASSERT(WbalInRange, (wbal_q <= WbalMax) && (wbal_q >= -WbalMax), ep_clk_i, ep_live_q)
+    `ORI_ASSERT(QackWithQreq, ep_qack_o |-> fence_q, ep_clk_i, ep_live_q)
+  end else begin : g_sub_quiesce
+    logic ep_qreq_in_noc;
+
+    ori_sync u_qreq_sync (
+        .clk_i (noc_clk_i),
+        .rst_ni(noc_side_rst_n),
+        .d_i   (ep_qreq_i),
+        .q_o   (ep_qreq_in_noc)
+    );
+
+    ori_sync u_qack_sync (
+        .clk_i (ep_clk_i),
+        .rst_ni(ep_side_rst_n),
+        .d_i   (noc_qack_i),
+        .q_o   (ep_qack_o)
+    );
+
+    assign noc_qreq_o = noc_qreq_i || ep_qreq_in_noc;
+    assign aw_gate    = 1'b1;
+    assign w_gate     = 1'b1;
+    assign ar_gate    = 1'b1;
+
+    logic unused_lite;
+    assign unused_lite = Lite;
+  end
+
+  // ------------------------------------------------------------------------------------------
   // Manager to subordinate: AW, W, AR
   // ------------------------------------------------------------------------------------------
   ori_cdc_fifo #(
@@ -129,8 +278,8 @@ module ori_axi_cdc #(
   ) u_aw_fifo (
       .wr_clk_i  (mgr_clk),
       .wr_rst_ni (mgr_rst_n),
-      .wr_valid_i(axi_mgr_req_i.aw_valid),
-      .wr_ready_o(axi_mgr_rsp_o.aw_ready),
+      .wr_valid_i(axi_mgr_req_i.aw_valid && aw_gate),
+      .wr_ready_o(aw_fifo_ready),
       .wr_data_i (axi_mgr_req_i.aw),
       .rd_clk_i  (sub_clk),
       .rd_rst_ni (sub_rst_n),
@@ -145,8 +294,8 @@ module ori_axi_cdc #(
   ) u_w_fifo (
       .wr_clk_i  (mgr_clk),
       .wr_rst_ni (mgr_rst_n),
-      .wr_valid_i(axi_mgr_req_i.w_valid),
-      .wr_ready_o(axi_mgr_rsp_o.w_ready),
+      .wr_valid_i(axi_mgr_req_i.w_valid && w_gate),
+      .wr_ready_o(w_fifo_ready),
       .wr_data_i (axi_mgr_req_i.w),
       .rd_clk_i  (sub_clk),
       .rd_rst_ni (sub_rst_n),
@@ -161,8 +310,8 @@ module ori_axi_cdc #(
   ) u_ar_fifo (
       .wr_clk_i  (mgr_clk),
       .wr_rst_ni (mgr_rst_n),
-      .wr_valid_i(axi_mgr_req_i.ar_valid),
-      .wr_ready_o(axi_mgr_rsp_o.ar_ready),
+      .wr_valid_i(axi_mgr_req_i.ar_valid && ar_gate),
+      .wr_ready_o(ar_fifo_ready),
       .wr_data_i (axi_mgr_req_i.ar),
       .rd_clk_i  (sub_clk),
       .rd_rst_ni (sub_rst_n),
@@ -172,8 +321,11 @@ module ori_axi_cdc #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Subordinate to manager: B, R
+  // Subordinate to manager: B, R. At an MI the manager side is the endpoint side.
   // ------------------------------------------------------------------------------------------
+  assign axi_mgr_rsp_o.b_valid = b_mgr_valid;
+  assign axi_mgr_rsp_o.r_valid = r_mgr_valid;
+
   ori_cdc_fifo #(
       .Depth (ChanDepth),
       .data_t(b_chan_t)
@@ -185,7 +337,7 @@ module ori_axi_cdc #(
       .wr_data_i (axi_sub_rsp_i.b),
       .rd_clk_i  (mgr_clk),
       .rd_rst_ni (mgr_rst_n),
-      .rd_valid_o(axi_mgr_rsp_o.b_valid),
+      .rd_valid_o(b_mgr_valid),
       .rd_ready_i(axi_mgr_req_i.b_ready),
       .rd_data_o (axi_mgr_rsp_o.b)
   );
@@ -201,7 +353,7 @@ module ori_axi_cdc #(
       .wr_data_i (axi_sub_rsp_i.r),
       .rd_clk_i  (mgr_clk),
       .rd_rst_ni (mgr_rst_n),
-      .rd_valid_o(axi_mgr_rsp_o.r_valid),
+      .rd_valid_o(r_mgr_valid),
       .rd_ready_i(axi_mgr_req_i.r_ready),
       .rd_data_o (axi_mgr_rsp_o.r)
   );

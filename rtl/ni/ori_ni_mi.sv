@@ -3,16 +3,16 @@
 // specification, "Manager interface (MI)").
 // Request path, per direction: two-entry AXI queue (AxREADY is its registered not-full flag),
 // decode stage (address regions and burst legality, registered), issue stage (tag lookup,
-// outstanding limit, same-ID destination rule; one request per cycle over both directions,
-// round-robin), then the request packer on VC2 (an AW with its destination's write sequence
-// number), or the local responder for DECERR and SLVERR. A request that must wait holds the
-// issue stage, and AxREADY falls when its queue fills.
+// outstanding limit, same-ID destination rule, response reservation; one request per cycle
+// over both directions, round-robin), then the request packer on VC2 (slot and epoch in every
+// request), or the local responder for DECERR and SLVERR.
 // Write data: W buffer of one burst, W packer on VC1 in AW order (store-and-forward).
-// Responses: VC0 unpacker, merged with local responses into two-entry B and R output queues.
-// Timeout unit: an expired network transaction is answered SLVERR by the local responder and
-// its late response dropped.
-// Latency at zero load: AW or AR accepted in cycle t reaches the flit port in cycle t+3 (queue,
-// decode, issue, packer queue); a response flit taken in cycle t is on the AXI port in t+1.
+// Responses: VC0 unpacker matching each response to its slot and epoch, merged with local
+// responses into the B buffer and the R buffer, both reserved at issue, so VC0 drains at line
+// rate. Timeout unit: an expired or lost network transaction is answered SLVERR by the local
+// responder; late responses are dropped by slot and epoch.
+// Latency at zero load: AW or AR accepted in cycle t reaches the flit port in cycle t+3; a
+// response flit taken in cycle t is on the AXI port in t+1.
 // Throughput: one request per cycle into the issue stage, one flit per cycle per class into
 // the flit port, one R and one W beat per cycle on the AXI port.
 `include "ori_assert.svh"
@@ -44,6 +44,14 @@ module ori_ni_mi #(
     // Timeout timebase (ori_cfg): one-cycle tick and the limit in ticks (0: off)
     input  logic                                       timeout_tick_i,
     input  logic               [ori_pkg::TimeoutW-1:0] timeout_limit_i,
+    // Quiesce (level, from the clock crossing's fence) and its acknowledge (level)
+    input  logic                                       quiesce_req_i,
+    output logic                                       quiesce_ack_o,
+    // Nothing outstanding or buffered, no timer running (NI clock gate)
+    output logic                                       idle_o,
+    // Performance events and quiesce status (counter node)
+    output ori_pkg::mi_perf_t                          perf_o,
+    output ori_pkg::ni_stat_t                          stat_o,
     // Events for counters and error logs
     output ori_pkg::ni_evt_t                           evt_o
 );
@@ -68,7 +76,8 @@ module ori_ni_mi #(
   localparam int unsigned ProtW = ori_pkg::AxiProtW;
   localparam int unsigned QosW = ori_pkg::AxiQosW;
   localparam int unsigned RespW = ori_pkg::AxiRespW;
-  localparam int unsigned WseqW = ori_pkg::WseqW;
+  localparam int unsigned EpochW = ori_pkg::EpochW;
+  localparam int unsigned StampW = ori_pkg::LatW + 4;
   localparam int unsigned RegionW = 4;  // AxREGION, not carried
   localparam int unsigned NumDir = 2;
   localparam int unsigned DirW = 0;  // index of the write direction (AW)
@@ -102,13 +111,15 @@ module ori_ni_mi #(
 
   // Decoded request: destination, or local with the response it gets.
   typedef struct packed {
-    ax_t              ax;
-    logic [NodeW-1:0] dest;
-    logic             local_rsp;
-    logic [RespW-1:0] resp;
+    ax_t               ax;
+    logic [NodeW-1:0]  dest;
+    logic              local_rsp;
+    logic [RespW-1:0]  resp;
+    logic [StampW-1:0] stamp;
   } dec_t;
 
   logic [NumDir-1:0] ax_ready;
+  logic [StampW-1:0] stamp_now;
 
   // ------------------------------------------------------------------------------------------
   // Request front end: AXI address channels (AXI4-Lite mapping), queues, decode stage
@@ -116,78 +127,96 @@ module ori_ni_mi #(
   dec_t [NumDir-1:0] dec_q;
   logic [NumDir-1:0] dec_valid_q;
   logic [NumDir-1:0] issue;
+  logic              front_empty;
 
   ori_ni_mi_req_front #(
       .Cfg      (Cfg),
       .Lite     (Lite),
       .axi_req_t(axi_req_t),
       .ax_t     (ax_t),
-      .dec_t    (dec_t)
+      .dec_t    (dec_t),
+      .StampW   (StampW)
   ) u_req_front (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .axi_req_i  (axi_req_i),
+      .stamp_i    (stamp_now),
       .ax_ready_o (ax_ready),
       .dec_valid_o(dec_valid_q),
       .dec_o      (dec_q),
       .issue_i    (issue),
       .node_req_i (node_req_i),
-      .node_rsp_o (node_rsp_o)
+      .node_rsp_o (node_rsp_o),
+      .empty_o    (front_empty)
   );
 
   // ------------------------------------------------------------------------------------------
   // Issue stage: tag lookup for both directions in parallel, then one grant per cycle.
   // ------------------------------------------------------------------------------------------
-  logic [ NumDir-1:0][  IdW-1:0] lk_id;
-  logic [ NumDir-1:0][NodeW-1:0] lk_dest;
-  logic [ NumDir-1:0]            lk_local;
-  logic [ NumDir-1:0]            lk_hit;
-  logic [ NumDir-1:0]            lk_conflict;
-  logic [ NumDir-1:0][ TagW-1:0] lk_tag;
-  logic                          slot_avail;
-  logic [  SlotW-1:0]            free_slot;
-  logic [ NumDir-1:0]            path_ready;
-  logic [ NumDir-1:0]            can_issue;
-  logic                          issue_dir;
-  logic                          issue_valid;
-  dec_t                          sel;
-  logic [   TagW-1:0]            sel_tag;
-  logic                          sel_hit;
-  logic                          req_ready;
-  logic                          ord_ready;
-  logic                          lar_ready;
+  logic [  NumDir-1:0][   IdW-1:0] lk_id;
+  logic [  NumDir-1:0][ NodeW-1:0] lk_dest;
+  logic [  NumDir-1:0]             lk_local;
+  logic [  NumDir-1:0]             lk_hit;
+  logic [  NumDir-1:0]             lk_conflict;
+  logic [  NumDir-1:0][  TagW-1:0] lk_tag;
+  logic                            slot_avail;
+  logic [   SlotW-1:0]             free_slot;
+  logic [  EpochW-1:0]             free_epoch;
+  logic [  NumDir-1:0]             path_ready;
+  logic [  NumDir-1:0]             resv_ok;
+  logic [  NumDir-1:0]             can_issue;
+  logic                            issue_dir;
+  logic                            issue_valid;
+  dec_t                            sel;
+  logic [    TagW-1:0]             sel_tag;
+  logic                            sel_hit;
+  logic                            req_ready;
+  logic                            ord_ready;
+  logic                            lar_ready;
+  logic                            aw_resv_ok;
+  logic                            ar_resv_ok;
+  logic                            tok_ok;
 
-  logic                          werr_set;
-  logic [  SlotW-1:0]            werr_slot;
-  logic                          cpl_b;
-  logic [   TagW-1:0]            cpl_b_tag;
-  logic                          cpl_b_werr;
-  logic                          cpl_r;
-  logic [   TagW-1:0]            cpl_r_tag;
-  logic [NumTags-1:0]            tag_active;
-  logic [NumTags-1:0]            tag_dir;
-  logic [NumTags-1:0]            tag_local;
-  logic [NumTags-1:0][  IdW-1:0] tag_id;
-  logic                          tags_idle;
+  logic                            werr_set;
+  logic [   SlotW-1:0]             werr_slot;
+  logic                            wdone;
+  logic [   SlotW-1:0]             wdone_slot;
+  logic                            cpl_b;
+  logic [   SlotW-1:0]             cpl_b_slot;
+  logic                            cpl_b_werr;
+  logic [  StampW-1:0]             cpl_b_stamp;
+  logic                            cpl_r;
+  logic [   SlotW-1:0]             cpl_r_slot;
+  logic [  StampW-1:0]             cpl_r_stamp;
+  logic [ NumTags-1:0][   IdW-1:0] tag_id;
+  logic                            tags_idle;
 
-  // Timeout signals between the tag table, the W packer, the response path and the local
-  // responder.
-  logic                          wdone;
-  logic [  SlotW-1:0]            wdone_slot;
-  logic [NumTags-1:0]            tag_busy;
-  logic                          r_beat;
-  logic [   TagW-1:0]            r_beat_tag;
-  logic                          r_beat_last;
-  logic                          to_valid;
-  logic                          to_ready;
-  logic                          to_read;
-  logic [   TagW-1:0]            to_tag;
-  logic [   LenW-1:0]            to_len;
-  logic [NumTags-1:0]            drop_mark;
-  logic                          drop_use;
-  logic [   TagW-1:0]            drop_use_tag;
-  logic [NumTags-1:0]            rsp_hold;
-  logic                          timeout;
+  // Slot state toward the response path
+  logic [NumSlots-1:0]             slot_valid;
+  logic [NumSlots-1:0]             slot_head;
+  logic [NumSlots-1:0]             slot_net;
+  logic [NumSlots-1:0]             slot_dir;
+  logic [NumSlots-1:0][  TagW-1:0] slot_tag;
+  logic [NumSlots-1:0][  LenW-1:0] slot_len;
+  logic [NumSlots-1:0]             slot_wdone;
+  logic [NumSlots-1:0]             slot_answered;
+  logic [NumSlots-1:0][EpochW-1:0] slot_epoch;
+  logic [NumSlots-1:0][  BeatsW:0] slot_pos;
+
+  // Answers (timeout and loss) between the tables, the response path and the local responder
+  logic [ NumTags-1:0]             tag_busy;
+  logic [ NumTags-1:0]             lost_req;
+  logic                            r_beat;
+  logic [   SlotW-1:0]             r_beat_slot;
+  logic                            to_valid;
+  logic                            to_ready;
+  logic                            to_read;
+  logic [   SlotW-1:0]             to_slot;
+  logic [    TagW-1:0]             to_tag;
+  logic [    LenW-1:0]             to_len;
+  logic [ NumTags-1:0]             rsp_hold;
+  logic                            timeout;
+  logic                            lost;
 
   always_comb begin : lookup_input
     for (int unsigned d = 0; d < NumDir; d++) begin
@@ -197,11 +226,14 @@ module ori_ni_mi #(
     end
   end
 
+  // Every AW reserves a B entry; a network AR its beats and a read token, a local AR a token.
   always_comb begin : issue_check
     path_ready[DirW] = ord_ready && (dec_q[DirW].local_rsp || req_ready);
     path_ready[DirR] = dec_q[DirR].local_rsp ? lar_ready : req_ready;
+    resv_ok[DirW]    = aw_resv_ok;
+    resv_ok[DirR]    = dec_q[DirR].local_rsp ? tok_ok : ar_resv_ok;
     for (int unsigned d = 0; d < NumDir; d++) begin
-      can_issue[d] = dec_valid_q[d] && slot_avail && !lk_conflict[d] && path_ready[d];
+      can_issue[d] = dec_valid_q[d] && slot_avail && !lk_conflict[d] && path_ready[d] && resv_ok[d];
     end
   end
 
@@ -224,67 +256,109 @@ module ori_ni_mi #(
   assign sel_hit = lk_hit[issue_dir];
 
   ori_ni_mi_tags #(
-      .Cfg(Cfg)
+      .Cfg   (Cfg),
+      .StampW(StampW)
   ) u_tags (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lk_id_i       (lk_id),
-      .lk_dest_i     (lk_dest),
-      .lk_local_i    (lk_local),
-      .lk_hit_o      (lk_hit),
-      .lk_conflict_o (lk_conflict),
-      .lk_tag_o      (lk_tag),
-      .slot_avail_o  (slot_avail),
-      .free_slot_o   (free_slot),
-      .alloc_i       (issue_valid),
-      .alloc_dir_i   (issue_dir),
-      .alloc_id_i    (sel.ax.id),
-      .alloc_dest_i  (sel.dest),
-      .alloc_local_i (sel.local_rsp),
-      .alloc_hit_i   (sel_hit),
-      .alloc_tag_i   (sel_tag),
-      .alloc_len_i   (sel.ax.len),
-      .werr_set_i    (werr_set),
-      .werr_slot_i   (werr_slot),
-      .cpl_b_i       (cpl_b),
-      .cpl_b_tag_i   (cpl_b_tag),
-      .cpl_b_werr_o  (cpl_b_werr),
-      .cpl_r_i       (cpl_r),
-      .cpl_r_tag_i   (cpl_r_tag),
-      .tag_active_o  (tag_active),
-      .tag_dir_o     (tag_dir),
-      .tag_local_o   (tag_local),
-      .tag_id_o      (tag_id),
-      .tick_i        (timeout_tick_i),
-      .limit_i       (timeout_limit_i),
-      .wdone_i       (wdone),
-      .wdone_slot_i  (wdone_slot),
-      .tag_busy_i    (tag_busy),
-      .r_beat_i      (r_beat),
-      .r_beat_tag_i  (r_beat_tag),
-      .r_beat_last_i (r_beat_last),
-      .to_valid_o    (to_valid),
-      .to_ready_i    (to_ready),
-      .to_read_o     (to_read),
-      .to_tag_o      (to_tag),
-      .to_len_o      (to_len),
-      .drop_mark_o   (drop_mark),
-      .drop_use_i    (drop_use),
-      .drop_use_tag_i(drop_use_tag),
-      .hold_o        (rsp_hold),
-      .timeout_o     (timeout),
-      .idle_o        (tags_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lk_id_i        (lk_id),
+      .lk_dest_i      (lk_dest),
+      .lk_local_i     (lk_local),
+      .lk_hit_o       (lk_hit),
+      .lk_conflict_o  (lk_conflict),
+      .lk_tag_o       (lk_tag),
+      .slot_avail_o   (slot_avail),
+      .free_slot_o    (free_slot),
+      .free_epoch_o   (free_epoch),
+      .alloc_i        (issue_valid),
+      .alloc_dir_i    (issue_dir),
+      .alloc_id_i     (sel.ax.id),
+      .alloc_dest_i   (sel.dest),
+      .alloc_local_i  (sel.local_rsp),
+      .alloc_hit_i    (sel_hit),
+      .alloc_tag_i    (sel_tag),
+      .alloc_len_i    (sel.ax.len),
+      .alloc_stamp_i  (sel.stamp),
+      .werr_set_i     (werr_set),
+      .werr_slot_i    (werr_slot),
+      .wdone_i        (wdone),
+      .wdone_slot_i   (wdone_slot),
+      .cpl_b_i        (cpl_b),
+      .cpl_b_slot_i   (cpl_b_slot),
+      .cpl_b_werr_o   (cpl_b_werr),
+      .cpl_b_stamp_o  (cpl_b_stamp),
+      .cpl_r_i        (cpl_r),
+      .cpl_r_slot_i   (cpl_r_slot),
+      .cpl_r_stamp_o  (cpl_r_stamp),
+      .tag_id_o       (tag_id),
+      .slot_valid_o   (slot_valid),
+      .slot_head_o    (slot_head),
+      .slot_net_o     (slot_net),
+      .slot_dir_o     (slot_dir),
+      .slot_tag_o     (slot_tag),
+      .slot_len_o     (slot_len),
+      .slot_wdone_o   (slot_wdone),
+      .slot_answered_o(slot_answered),
+      .slot_epoch_o   (slot_epoch),
+      .slot_pos_o     (slot_pos),
+      .tick_i         (timeout_tick_i),
+      .limit_i        (timeout_limit_i),
+      .tag_busy_i     (tag_busy),
+      .lost_req_i     (lost_req),
+      .r_beat_i       (r_beat),
+      .r_beat_slot_i  (r_beat_slot),
+      .to_valid_o     (to_valid),
+      .to_ready_i     (to_ready),
+      .to_read_o      (to_read),
+      .to_slot_o      (to_slot),
+      .to_tag_o       (to_tag),
+      .to_len_o       (to_len),
+      .hold_o         (rsp_hold),
+      .timeout_o      (timeout),
+      .lost_o         (lost),
+      .idle_o         (tags_idle)
   );
 
-  // Quiescence is read by the quiesce controller, which is outside this unit.
-  logic unused_tags_idle;
-  assign unused_tags_idle = tags_idle;
+  // ------------------------------------------------------------------------------------------
+  // Response reservation
+  // ------------------------------------------------------------------------------------------
+  logic b_done;
+  logic r_done;
+  logic r_last_done;
+  logic local_ok;
+  logic local_beat;
+  logic resv_idle;
+
+  assign b_done      = axi_rsp_o.b_valid && axi_req_i.b_ready;
+  assign r_done      = axi_rsp_o.r_valid && axi_req_i.r_ready;
+  assign r_last_done = r_done && axi_rsp_o.r.last;
+
+  ori_ni_mi_resv #(
+      .Cfg(Cfg)
+  ) u_resv (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ar_len_i     (dec_q[DirR].ax.len),
+      .aw_ok_o      (aw_resv_ok),
+      .ar_ok_o      (ar_resv_ok),
+      .tok_ok_o     (tok_ok),
+      .issue_i      (issue_valid),
+      .issue_read_i (issue_dir == 1'(DirR)),
+      .issue_net_i  (!sel.local_rsp),
+      .issue_len_i  (sel.ax.len),
+      .local_ok_o   (local_ok),
+      .local_beat_i (local_beat),
+      .b_done_i     (b_done),
+      .r_done_i     (r_done),
+      .r_last_done_i(r_last_done),
+      .idle_o       (resv_idle)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Request packer (VC2)
   // ------------------------------------------------------------------------------------------
-  logic             req_valid;
-  logic [WseqW-1:0] sel_wseq;
+  logic req_valid;
+  logic req_idle;
 
   assign req_valid = issue_valid && !sel.local_rsp;
 
@@ -298,6 +372,8 @@ module ori_ni_mi #(
       .ready_o    (req_ready),
       .read_i     (issue_dir),
       .tag_i      (sel_tag),
+      .slot_i     (ori_pkg::SlotW'(free_slot)),
+      .epoch_i    (free_epoch),
       .dest_i     (sel.dest),
       .len_i      (sel.ax.len),
       .size_i     (sel.ax.size),
@@ -308,10 +384,10 @@ module ori_ni_mi #(
       .qos_i      (sel.ax.qos),
       .user_i     (sel.ax.user),
       .addr_i     (sel.ax.addr),
-      .wseq_o     (sel_wseq),
       .inj_valid_o(inj_valid_o[ori_pkg::MsgReq]),
       .inj_ready_i(inj_ready_i[ori_pkg::MsgReq]),
-      .inj_flit_o (inj_flit_o[ori_pkg::MsgReq])
+      .inj_flit_o (inj_flit_o[ori_pkg::MsgReq]),
+      .idle_o     (req_idle)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -329,12 +405,15 @@ module ori_ni_mi #(
   logic                wb_mismatch;
   logic [StrbIdxW-1:0] wb_strb_idx;
   logic [   FlitW-1:0] wb_strb_flit;
+  logic                wb_empty;
   logic                w_ready;
   logic                lbp_valid;
   logic                lbp_ready;
+  logic [   SlotW-1:0] lbp_slot;
   logic [    TagW-1:0] lbp_tag;
   logic [   RespW-1:0] lbp_resp;
   logic                w_proto_err;
+  logic                wpack_idle;
 
   assign ord_valid = issue_valid && (issue_dir == 1'(DirW));
 
@@ -360,7 +439,8 @@ module ori_ni_mi #(
       .partial_o   (wb_partial),
       .mismatch_o  (wb_mismatch),
       .strb_idx_i  (wb_strb_idx),
-      .strb_flit_o (wb_strb_flit)
+      .strb_flit_o (wb_strb_flit),
+      .empty_o     (wb_empty)
   );
 
   ori_ni_mi_w_pack #(
@@ -375,7 +455,7 @@ module ori_ni_mi #(
       .ord_tag_i      (sel_tag),
       .ord_dest_i     (sel.dest),
       .ord_len_i      (sel.ax.len),
-      .ord_wseq_i     (sel_wseq),
+      .ord_epoch_i    (free_epoch),
       .ord_local_i    (sel.local_rsp),
       .ord_resp_i     (sel.resp),
       .wb_head_valid_i(wb_head_valid),
@@ -394,122 +474,155 @@ module ori_ni_mi #(
       .inj_flit_o     (inj_flit_o[ori_pkg::MsgWdata]),
       .lb_valid_o     (lbp_valid),
       .lb_ready_i     (lbp_ready),
+      .lb_slot_o      (lbp_slot),
       .lb_tag_o       (lbp_tag),
       .lb_resp_o      (lbp_resp),
       .werr_set_o     (werr_set),
       .werr_slot_o    (werr_slot),
       .wdone_o        (wdone),
       .wdone_slot_o   (wdone_slot),
-      .proto_err_o    (w_proto_err)
+      .proto_err_o    (w_proto_err),
+      .idle_o         (wpack_idle)
   );
 
   // ------------------------------------------------------------------------------------------
-  // Local responder
+  // Local responder. The beats of a local read take R-buffer space one by one (local_ok); the
+  // beats of a timeout or loss answer use their network read's reservation.
   // ------------------------------------------------------------------------------------------
   logic             lar_valid;
   logic             lb_valid;
   logic             lb_ready;
+  logic [SlotW-1:0] lb_slot;
   logic [ TagW-1:0] lb_tag;
   logic [RespW-1:0] lb_resp;
   logic             lr_valid;
   logic             lr_ready;
+  logic             lr_gate;
+  logic [SlotW-1:0] lr_slot;
   logic [ TagW-1:0] lr_tag;
   logic [RespW-1:0] lr_resp;
   logic             lr_last;
+  logic             lr_resv;
+  logic             merge_lr_ready;
+  logic             local_idle;
 
-  assign lar_valid = issue_valid && (issue_dir == 1'(DirR)) && sel.local_rsp;
+  assign lar_valid  = issue_valid && (issue_dir == 1'(DirR)) && sel.local_rsp;
+  assign lr_gate    = lr_resv || local_ok;
+  assign lr_ready   = merge_lr_ready && lr_gate;
+  assign local_beat = lr_valid && lr_ready && !lr_resv;
 
-  ori_ni_mi_local_rsp u_local_rsp (
+  ori_ni_mi_local_rsp #(
+      .SlotW(SlotW)
+  ) u_local_rsp (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .ar_valid_i(lar_valid),
       .ar_ready_o(lar_ready),
+      .ar_slot_i (free_slot),
       .ar_tag_i  (sel_tag),
       .ar_len_i  (sel.ax.len),
       .ar_resp_i (sel.resp),
       .to_valid_i(to_valid),
       .to_ready_o(to_ready),
       .to_read_i (to_read),
+      .to_slot_i (to_slot),
       .to_tag_i  (to_tag),
       .to_len_i  (to_len),
       .bp_valid_i(lbp_valid),
       .bp_ready_o(lbp_ready),
+      .bp_slot_i (lbp_slot),
       .bp_tag_i  (lbp_tag),
       .bp_resp_i (lbp_resp),
       .b_valid_o (lb_valid),
       .b_ready_i (lb_ready),
+      .b_slot_o  (lb_slot),
       .b_tag_o   (lb_tag),
       .b_resp_o  (lb_resp),
       .r_valid_o (lr_valid),
       .r_ready_i (lr_ready),
+      .r_slot_o  (lr_slot),
       .r_tag_o   (lr_tag),
       .r_resp_o  (lr_resp),
-      .r_last_o  (lr_last)
+      .r_last_o  (lr_last),
+      .r_resv_o  (lr_resv),
+      .idle_o    (local_idle)
   );
 
   // ------------------------------------------------------------------------------------------
-  // Responses: VC0 unpacker and merge (the unpacker is inside the merge)
+  // Responses: VC0 unpacker and merge into the B and R buffers (the unpacker is inside)
   // ------------------------------------------------------------------------------------------
-  logic           rsp_poison;
-  logic           rsp_discard;
-  logic           late_drop;
-  logic [IdW-1:0] b_id;
-  logic [IdW-1:0] r_id;
-  logic           r_last;
+  logic              rsp_poison;
+  logic              rsp_discard;
+  logic              late_drop;
+  logic [   IdW-1:0] b_id;
+  logic [StampW-1:0] b_stamp;
+  logic [   IdW-1:0] r_id;
+  logic              r_last;
+  logic              merge_idle;
 
   ori_ni_mi_rsp_merge #(
       .Cfg      (Cfg),
-      .ni_flit_t(ni_flit_t)
+      .ni_flit_t(ni_flit_t),
+      .StampW   (StampW)
   ) u_rsp_merge (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .ej_valid_i    (ej_valid_i[ori_pkg::MsgRsp]),
-      .ej_ready_o    (ej_ready_o[ori_pkg::MsgRsp]),
-      .ej_flit_i     (ej_flit_i[ori_pkg::MsgRsp]),
-      .tag_active_i  (tag_active),
-      .tag_dir_i     (tag_dir),
-      .tag_local_i   (tag_local),
-      .drop_mark_i   (drop_mark),
-      .hold_i        (rsp_hold),
-      .drop_use_o    (drop_use),
-      .drop_use_tag_o(drop_use_tag),
-      .tag_busy_o    (tag_busy),
-      .r_beat_o      (r_beat),
-      .r_beat_tag_o  (r_beat_tag),
-      .r_beat_last_o (r_beat_last),
-      .lb_valid_i    (lb_valid),
-      .lb_ready_o    (lb_ready),
-      .lb_tag_i      (lb_tag),
-      .lb_resp_i     (lb_resp),
-      .lr_valid_i    (lr_valid),
-      .lr_ready_o    (lr_ready),
-      .lr_tag_i      (lr_tag),
-      .lr_resp_i     (lr_resp),
-      .lr_last_i     (lr_last),
-      .tag_id_i      (tag_id),
-      .cpl_b_o       (cpl_b),
-      .cpl_b_tag_o   (cpl_b_tag),
-      .cpl_b_werr_i  (cpl_b_werr),
-      .cpl_r_o       (cpl_r),
-      .cpl_r_tag_o   (cpl_r_tag),
-      .b_valid_o     (axi_rsp_o.b_valid),
-      .b_ready_i     (axi_req_i.b_ready),
-      .b_id_o        (b_id),
-      .b_resp_o      (axi_rsp_o.b.resp),
-      .b_user_o      (axi_rsp_o.b.user),
-      .r_valid_o     (axi_rsp_o.r_valid),
-      .r_ready_i     (axi_req_i.r_ready),
-      .r_id_o        (r_id),
-      .r_data_o      (axi_rsp_o.r.data),
-      .r_resp_o      (axi_rsp_o.r.resp),
-      .r_last_o      (r_last),
-      .r_user_o      (axi_rsp_o.r.user),
-      .poison_o      (rsp_poison),
-      .discard_o     (rsp_discard),
-      .late_drop_o   (late_drop)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ej_valid_i     (ej_valid_i[ori_pkg::MsgRsp]),
+      .ej_ready_o     (ej_ready_o[ori_pkg::MsgRsp]),
+      .ej_flit_i      (ej_flit_i[ori_pkg::MsgRsp]),
+      .slot_valid_i   (slot_valid),
+      .slot_head_i    (slot_head),
+      .slot_net_i     (slot_net),
+      .slot_dir_i     (slot_dir),
+      .slot_tag_i     (slot_tag),
+      .slot_len_i     (slot_len),
+      .slot_wdone_i   (slot_wdone),
+      .slot_answered_i(slot_answered),
+      .slot_epoch_i   (slot_epoch),
+      .slot_pos_i     (slot_pos),
+      .hold_i         (rsp_hold),
+      .lost_req_o     (lost_req),
+      .tag_busy_o     (tag_busy),
+      .r_beat_o       (r_beat),
+      .r_beat_slot_o  (r_beat_slot),
+      .lb_valid_i     (lb_valid),
+      .lb_ready_o     (lb_ready),
+      .lb_slot_i      (lb_slot),
+      .lb_tag_i       (lb_tag),
+      .lb_resp_i      (lb_resp),
+      .lr_valid_i     (lr_valid && lr_gate),
+      .lr_ready_o     (merge_lr_ready),
+      .lr_slot_i      (lr_slot),
+      .lr_tag_i       (lr_tag),
+      .lr_resp_i      (lr_resp),
+      .lr_last_i      (lr_last),
+      .tag_id_i       (tag_id),
+      .cpl_b_o        (cpl_b),
+      .cpl_b_slot_o   (cpl_b_slot),
+      .cpl_b_werr_i   (cpl_b_werr),
+      .cpl_b_stamp_i  (cpl_b_stamp),
+      .cpl_r_o        (cpl_r),
+      .cpl_r_slot_o   (cpl_r_slot),
+      .b_valid_o      (axi_rsp_o.b_valid),
+      .b_ready_i      (axi_req_i.b_ready),
+      .b_id_o         (b_id),
+      .b_resp_o       (axi_rsp_o.b.resp),
+      .b_user_o       (axi_rsp_o.b.user),
+      .b_stamp_o      (b_stamp),
+      .r_valid_o      (axi_rsp_o.r_valid),
+      .r_ready_i      (axi_req_i.r_ready),
+      .r_id_o         (r_id),
+      .r_data_o       (axi_rsp_o.r.data),
+      .r_resp_o       (axi_rsp_o.r.resp),
+      .r_last_o       (r_last),
+      .r_user_o       (axi_rsp_o.r.user),
+      .poison_o       (rsp_poison),
+      .discard_o      (rsp_discard),
+      .late_drop_o    (late_drop),
+      .idle_o         (merge_idle)
   );
 
-  // AXI4-Lite has no ID and no RLAST: ID 0 and RLAST on every beat.
+  // AXI4-Lite has no ID and no RLAST: ID 0 and RLAST on every beat (every read is one beat).
   assign axi_rsp_o.aw_ready = ax_ready[DirW];
   assign axi_rsp_o.ar_ready = ax_ready[DirR];
   assign axi_rsp_o.w_ready  = w_ready;
@@ -539,6 +652,7 @@ module ori_ni_mi #(
   // ------------------------------------------------------------------------------------------
   logic issue_proto;
   logic issue_decerr;
+  logic events_idle;
 
   assign issue_proto  = issue_valid && sel.local_rsp && (sel.resp == ori_pkg::AxiRespSlverr);
   assign issue_decerr = issue_valid && sel.local_rsp && (sel.resp == ori_pkg::AxiRespDecerr);
@@ -547,6 +661,7 @@ module ori_ni_mi #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .timeout_i     (timeout),
+      .lost_i        (lost),
       .late_drop_i   (late_drop),
       .issue_proto_i (issue_proto),
       .w_proto_i     (w_proto_err),
@@ -554,7 +669,44 @@ module ori_ni_mi #(
       .poison_i      (rsp_poison),
       .rsp_discard_i (rsp_discard),
       .stray_head_i  (stray_head),
-      .evt_o         (evt_o)
+      .evt_o         (evt_o),
+      .idle_o        (events_idle)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Performance outputs, idle, quiesce
+  // ------------------------------------------------------------------------------------------
+  logic perf_idle;
+  logic port_idle;
+
+  ori_ni_mi_perf #(
+      .Cfg   (Cfg),
+      .StampW(StampW)
+  ) u_perf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .stamp_o      (stamp_now),
+      .r_cpl_i      (cpl_r),
+      .r_cpl_stamp_i(cpl_r_stamp),
+      .r_last_done_i(r_last_done),
+      .b_done_i     (b_done),
+      .b_stamp_i    (b_stamp),
+      .perf_o       (perf_o),
+      .idle_o       (perf_idle)
+  );
+
+  // No AXI valid at the port: the W crossing and the address crossings are empty.
+  assign port_idle = !axi_req_i.aw_valid && !axi_req_i.ar_valid && !axi_req_i.w_valid;
+  assign idle_o = port_idle && front_empty && tags_idle && req_idle && wb_empty && wpack_idle &&
+      local_idle && merge_idle && resv_idle && events_idle && perf_idle;
+
+  ori_ni_mi_quiesce u_quiesce (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .quiesce_req_i(quiesce_req_i),
+      .idle_i       (idle_o),
+      .quiesce_ack_o(quiesce_ack_o),
+      .stat_o       (stat_o)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -564,6 +716,11 @@ module ori_ni_mi #(
   `ORI_ASSERT(OrdPushWhenReady, ord_valid |-> ord_ready, clk_i, rst_ni)
   `ORI_ASSERT(LarPushWhenReady, lar_valid |-> lar_ready, clk_i, rst_ni)
   `ORI_ASSERT(IssueNoConflict, issue_valid |-> !lk_conflict[issue_dir], clk_i, rst_ni)
+  `ORI_ASSERT(IssueReserved, issue_valid |-> resv_ok[issue_dir], clk_i, rst_ni)
   `ORI_ASSERT_ONEHOT0(IssueOneHot, issue, clk_i, rst_ni)
+  `ORI_ASSERT(BRespHeld, (axi_rsp_o.b_valid && !axi_req_i.b_ready) |=> axi_rsp_o.b_valid, clk_i,
+              rst_ni)
+  `ORI_ASSERT(RRespHeld, (axi_rsp_o.r_valid && !axi_req_i.r_ready) |=> axi_rsp_o.r_valid, clk_i,
+              rst_ni)
 
 endmodule

@@ -12,6 +12,7 @@ module ori_ni_mi_events (
     input  logic                   rst_ni,
     // Sources
     input  logic                   timeout_i,       // timeout unit
+    input  logic                   lost_i,          // timeout unit: loss answered
     input  logic                   late_drop_i,     // VC0 unpacker
     input  logic                   issue_proto_i,   // issue stage: illegal burst
     input  logic                   w_proto_i,       // W packer: WLAST mismatch
@@ -20,7 +21,9 @@ module ori_ni_mi_events (
     input  logic                   rsp_discard_i,   // VC0 unpacker
     input  logic             [1:0] stray_head_i,    // VC1 and VC2: a head toward an MI
     // Pulses
-    output ori_pkg::ni_evt_t       evt_o
+    output ori_pkg::ni_evt_t       evt_o,
+    // Status
+    output logic                   idle_o           // no event pending
 );
 
   localparam int unsigned NumEvt = $bits(ori_pkg::ni_evt_t);
@@ -47,7 +50,7 @@ module ori_ni_mi_events (
 
   always_comb begin : event_sources
     src[EvtSubTimeout] = '0;  // an SI event
-    src[EvtLostRsp]    = '0;
+    src[EvtLostRsp]    = SrcW'(lost_i);
     src[EvtTimeout]    = SrcW'(timeout_i);
     src[EvtLateDrop]   = SrcW'(late_drop_i);
     src[EvtProto]      = SrcW'(issue_proto_i) + SrcW'(w_proto_i);
@@ -76,6 +79,7 @@ module ori_ni_mi_events (
 
   always_comb begin : event_out
     evt            = '0;
+    evt.lost_rsp   = out[EvtLostRsp];
     evt.timeout    = out[EvtTimeout];
     evt.late_drop  = out[EvtLateDrop];
     evt.proto_err  = out[EvtProto];
@@ -84,7 +88,8 @@ module ori_ni_mi_events (
     evt.discard    = out[EvtDiscard];
   end
 
-  assign evt_o = evt;
+  assign evt_o  = evt;
+  assign idle_o = (pend_q == '0);
 
   // A pending count never wraps: at PendMax with two sources it stays at PendMax.
   for (genvar k = 0; k < NumEvt; k++) begin : g_evt_check

@@ -3,9 +3,9 @@
 // the full data width, INCR, ID 0. The region compares (ori_ni_mi_decode) and the burst
 // legality check (ori_ni_mi_check) run on the request as it enters its two-entry queue
 // (ax_ready_o is the queue's registered not-full flag) and are stored with it as a match
-// vector and an illegal flag. The decode stage then selects the lowest matching region's
-// destination and registers {request, dest, local, resp}, so no compare is in the AXI
-// handshake path, the decode stage or the tag lookup. A miss is local with DECERR, an illegal
+// vector and an illegal flag, with the handshake's time stamp. The decode stage then selects
+// the lowest matching region's destination and registers {request, dest, local, resp, stamp},
+// so no compare is in the AXI handshake path, the decode stage or the tag lookup. A miss is local with DECERR, an illegal
 // burst local with SLVERR (also where it misses). The decode stage holds its request until
 // issue_i; it reloads in the same cycle, so one request per cycle and direction can pass.
 // Latency: a request accepted in cycle t is in the decode stage in cycle t+2.
@@ -17,12 +17,14 @@ module ori_ni_mi_req_front #(
     parameter  type           axi_req_t = logic,
     parameter  type           ax_t      = logic,
     parameter  type           dec_t     = logic,
+    parameter  int unsigned   StampW    = ori_pkg::LatW + 4,
     localparam int unsigned   NumDir    = 2
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     // AXI port: the AW and AR channels are read; ready by direction (AWREADY, ARREADY)
     input  axi_req_t                        axi_req_i,
+    input  logic               [StampW-1:0] stamp_i,      // time stamp of this cycle
     output logic               [NumDir-1:0] ax_ready_o,
     // Decode stage toward the issue stage
     output logic               [NumDir-1:0] dec_valid_o,
@@ -30,7 +32,9 @@ module ori_ni_mi_req_front #(
     input  logic               [NumDir-1:0] issue_i,
     // Node registers (address regions)
     input  ori_pkg::node_req_t              node_req_i,
-    output ori_pkg::node_rsp_t              node_rsp_o
+    output ori_pkg::node_rsp_t              node_rsp_o,
+    // Status
+    output logic                            empty_o       // queues and decode stage empty
 );
 
   localparam int unsigned AddrW = Cfg.axi_addr_w;
@@ -45,6 +49,7 @@ module ori_ni_mi_req_front #(
     ax_t                   ax;
     logic [NumRegions-1:0] match;
     logic                  illegal;
+    logic [StampW-1:0]     stamp;
   } entry_t;
 
   ax_t    [NumDir-1:0]                 ax_in;
@@ -123,7 +128,7 @@ module ori_ni_mi_req_front #(
 
   always_comb begin : entry_build
     for (int unsigned d = 0; d < NumDir; d++) begin
-      in_entry[d] = '{ax: ax_in[d], match: in_match[d], illegal: in_illegal[d]};
+      in_entry[d] = '{ax: ax_in[d], match: in_match[d], illegal: in_illegal[d], stamp: stamp_i};
     end
   end
 
@@ -186,6 +191,7 @@ module ori_ni_mi_req_front #(
       dec_d[d].dest      = dec_dest[d];
       dec_d[d].local_rsp = q_entry[d].illegal || !dec_hit[d];
       dec_d[d].resp      = q_entry[d].illegal ? ori_pkg::AxiRespSlverr : ori_pkg::AxiRespDecerr;
+      dec_d[d].stamp     = q_entry[d].stamp;
     end
   end
 
@@ -212,6 +218,7 @@ module ori_ni_mi_req_front #(
 
   assign dec_valid_o = dec_valid_q;
   assign dec_o       = dec_q;
+  assign empty_o     = !(|q_valid) && !(|dec_valid_q);
 
   `ORI_ASSUME(AxValidHeld0, (ax_valid[0] && !ax_ready_o[0]) |=> ax_valid[0], clk_i, rst_ni)
   `ORI_ASSUME(AxValidHeld1, (ax_valid[1] && !ax_ready_o[1]) |=> ax_valid[1], clk_i, rst_ni)

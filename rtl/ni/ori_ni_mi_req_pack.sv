@@ -1,11 +1,9 @@
 // ori_ni_mi_req_pack: request packer of the manager interface. Takes issued AW and AR
 // requests, builds the request layout of the AXI network interface specification ("Packet
-// layouts", request on VC2: type, tag, len, size, burst, lock, cache, prot, qos, user, addr,
-// and for an AW wseq, least significant first) and sends it as ArFlits or AwFlits flits (head
+// layouts", request on VC2: type, tag, slot, epoch, len, size, burst, lock, cache, prot, qos,
+// user, addr, least significant first; AW and AR alike) and sends it as ReqFlits flits (head
 // on the first, tail on the last) to the VC2 injection channel of the flit port, one flit per
-// cycle. Bits past the layout's end are zero. Write sequence numbers: one counter per
-// destination router; an AW takes its destination's value (wseq_o, also for its W packet) and
-// increments it as it is accepted.
+// cycle. Bits past the layout's end are zero.
 // Handshakes: valid_i/ready_o into a two-entry queue (ready_o is its registered not-full
 // flag); inj_valid_o/inj_ready_i toward the flit port. Requests leave in issue order.
 // Latency: a request accepted in cycle t offers its first flit in cycle t+1.
@@ -24,7 +22,8 @@ module ori_ni_mi_req_pack #(
     localparam int unsigned   CacheW    = ori_pkg::AxiCacheW,
     localparam int unsigned   ProtW     = ori_pkg::AxiProtW,
     localparam int unsigned   QosW      = ori_pkg::AxiQosW,
-    localparam int unsigned   WseqW     = ori_pkg::WseqW
+    localparam int unsigned   SlotW     = ori_pkg::SlotW,
+    localparam int unsigned   EpochW    = ori_pkg::EpochW
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -33,6 +32,8 @@ module ori_ni_mi_req_pack #(
     output logic                  ready_o,
     input  logic                  read_i,       // 0 AW, 1 AR
     input  logic     [  TagW-1:0] tag_i,
+    input  logic     [ SlotW-1:0] slot_i,
+    input  logic     [EpochW-1:0] epoch_i,
     input  logic     [ NodeW-1:0] dest_i,
     input  logic     [  LenW-1:0] len_i,
     input  logic     [ SizeW-1:0] size_i,
@@ -43,70 +44,43 @@ module ori_ni_mi_req_pack #(
     input  logic     [  QosW-1:0] qos_i,
     input  logic     [ UserW-1:0] user_i,
     input  logic     [ AddrW-1:0] addr_i,
-    output logic     [ WseqW-1:0] wseq_o,       // write sequence number of this AW
     // VC2 injection channel of the flit port
     output logic                  inj_valid_o,
     input  logic                  inj_ready_i,
-    output ni_flit_t              inj_flit_o
+    output ni_flit_t              inj_flit_o,
+    // Status
+    output logic                  idle_o        // nothing queued
 );
 
   localparam int unsigned FlitW = Cfg.flit_data_w;
-  localparam int unsigned ArW =
-      1 + TagW + LenW + SizeW + BurstW + 1 + CacheW + ProtW + QosW + UserW + AddrW;
-  localparam int unsigned AwW = ArW + WseqW;
-  localparam int unsigned ArFlits = (ArW + FlitW - 1) / FlitW;
-  localparam int unsigned AwFlits = (AwW + FlitW - 1) / FlitW;
-  localparam int unsigned PadW = AwFlits * FlitW;
-  localparam int unsigned FlitIdxW = ori_pkg::clog2_min1(AwFlits);
-  localparam int unsigned NumDest = 1 << NodeW;
+  localparam int unsigned ReqW = 1 + TagW + SlotW + EpochW + LenW + SizeW + BurstW + 1 + CacheW +
+      ProtW + QosW + UserW + AddrW;
+  localparam int unsigned ReqFlits = (ReqW + FlitW - 1) / FlitW;
+  localparam int unsigned PadW = ReqFlits * FlitW;
+  localparam int unsigned FlitIdxW = ori_pkg::clog2_min1(ReqFlits);
   localparam int unsigned QueueDepth = 2;
 
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + FlitW)
-  `ORI_ASSERT_INIT(AwNotShorter, AwFlits >= ArFlits)
 
   typedef struct packed {
     logic [NodeW-1:0] dest;
-    logic             read;
-    logic [AwW-1:0]   bits;
+    logic [ReqW-1:0]  bits;
   } req_pkt_t;
 
-  req_pkt_t                                       wr_pkt;
-  req_pkt_t                                       rd_pkt;
-  logic                                           rd_valid;
-  logic                                           rd_pop;
-  logic     [$clog2(QueueDepth+1)-1:0]            queue_level;
-  logic     [            FlitIdxW-1:0]            flit_idx_q;
-  logic     [            FlitIdxW-1:0]            flit_idx_d;
-  logic     [            FlitIdxW-1:0]            last_idx;
-  logic                                           last_flit;
-  logic     [                PadW-1:0]            pad_bits;
-
-  // ------------------------------------------------------------------------------------------
-  // Write sequence numbers, by destination
-  // ------------------------------------------------------------------------------------------
-  logic     [             NumDest-1:0][WseqW-1:0] wseq_q;
-  logic     [             NumDest-1:0][WseqW-1:0] wseq_d;
-
-  assign wseq_o = wseq_q[dest_i];
-
-  always_comb begin : wseq_next
-    wseq_d = wseq_q;
-    if (valid_i && !read_i) wseq_d[dest_i] = wseq_o + WseqW'(1);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : wseq_reg
-    if (!rst_ni) begin
-      wseq_q <= '0;
-    end else begin
-      wseq_q <= wseq_d;
-    end
-  end
+  req_pkt_t                            wr_pkt;
+  req_pkt_t                            rd_pkt;
+  logic                                rd_valid;
+  logic                                rd_pop;
+  logic     [$clog2(QueueDepth+1)-1:0] queue_level;
+  logic     [            FlitIdxW-1:0] flit_idx_q;
+  logic     [            FlitIdxW-1:0] flit_idx_d;
+  logic     [            FlitIdxW-1:0] last_idx;
+  logic                                last_flit;
+  logic     [                PadW-1:0] pad_bits;
 
   // Layout, least significant field first.
   assign wr_pkt.dest = dest_i;
-  assign wr_pkt.read = read_i;
   assign wr_pkt.bits = {
-    read_i ? WseqW'(0) : wseq_o,
     addr_i,
     user_i,
     qos_i,
@@ -116,6 +90,8 @@ module ori_ni_mi_req_pack #(
     burst_i,
     size_i,
     len_i,
+    epoch_i,
+    slot_i,
     tag_i,
     read_i
   };
@@ -143,7 +119,7 @@ module ori_ni_mi_req_pack #(
   // Serializer: flit k carries bits [k * FlitW +: FlitW] of the zero-padded layout.
   // ------------------------------------------------------------------------------------------
   assign pad_bits           = PadW'(rd_pkt.bits);
-  assign last_idx           = rd_pkt.read ? FlitIdxW'(ArFlits - 1) : FlitIdxW'(AwFlits - 1);
+  assign last_idx           = FlitIdxW'(ReqFlits - 1);
   assign last_flit          = (flit_idx_q == last_idx);
   assign rd_pop             = rd_valid && inj_ready_i && last_flit;
 
@@ -157,6 +133,7 @@ module ori_ni_mi_req_pack #(
   end
 
   assign inj_valid_o = rd_valid;
+  assign idle_o      = !rd_valid;
 
   always_comb begin : flit_idx_next
     flit_idx_d = flit_idx_q;
@@ -171,8 +148,8 @@ module ori_ni_mi_req_pack #(
     end
   end
 
-  if (AwFlits < (1 << FlitIdxW)) begin : g_idx_check
-    `ORI_ASSERT(FlitIdxInRange, flit_idx_q <= FlitIdxW'(AwFlits - 1), clk_i, rst_ni)
+  if (ReqFlits < (1 << FlitIdxW)) begin : g_idx_check
+    `ORI_ASSERT(FlitIdxInRange, flit_idx_q <= FlitIdxW'(ReqFlits - 1), clk_i, rst_ni)
   end
   `ORI_ASSERT(InjStable, (inj_valid_o && !inj_ready_i) |=> (inj_valid_o && $stable(inj_flit_o)),
               clk_i, rst_ni)

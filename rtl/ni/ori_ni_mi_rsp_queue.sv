@@ -1,18 +1,20 @@
-// ori_ni_mi_rsp_queue: two-source response channel of the manager interface merge: a
-// two-input round-robin arbiter (ori_rr_arb, index 0 the network, 1 the local responder) and a
-// two-entry output queue (ori_fifo) toward the AXI port. The caller builds the entry of the
-// granted source (wr_data_i, from gnt_idx_o) so that lookups by tag are made once, after the
+// ori_ni_mi_rsp_queue: response channel of the manager interface merge: a NumSrc-input
+// round-robin arbiter (ori_rr_arb) and the output buffer of Depth entries (ori_ni_mi_rbuf,
+// flops or a two-port RAM) toward the AXI port. The caller builds the entry of the granted
+// source (wr_data_i, from gnt_idx_o) so that lookups by tag and slot are made once, after the
 // grant. With Lock = 1 a source keeps the grant from its first to its end_i entry (an R packet
-// or a local R burst); with Lock = 0 every entry is arbitrated (B).
-// Handshakes: valid_i/ready_o per source (ready_o is the grant and the queue's registered
+// run or a local R burst); with Lock = 0 every entry is arbitrated (B).
+// Handshakes: valid_i/ready_o per source (ready_o is the grant and the buffer's registered
 // not-full flag, so no AXI ready reaches the sources in the same cycle); valid_o/ready_i at
-// the output. Latency: an entry pushed in cycle t is offered in cycle t+1.
+// the output. Latency: an entry pushed in cycle t is offered in cycle t+1 (empty buffer).
 `include "ori_assert.svh"
 
 module ori_ni_mi_rsp_queue #(
     parameter  type         data_t = logic,
     parameter  bit          Lock   = 1'b0,
-    localparam int unsigned NumSrc = 2
+    parameter  int unsigned NumSrc = 2,
+    parameter  int unsigned Depth  = 2,
+    localparam int unsigned IdxW   = ori_pkg::clog2_min1(NumSrc)
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -21,17 +23,19 @@ module ori_ni_mi_rsp_queue #(
     output logic  [NumSrc-1:0] ready_o,
     input  logic  [NumSrc-1:0] end_i,      // with Lock: this entry ends the source's run
     // Grant and the granted source's entry
-    output logic               gnt_idx_o,
+    output logic  [  IdxW-1:0] gnt_idx_o,
     output logic               push_o,     // the granted entry enters the queue
     input  data_t              wr_data_i,
     // Output queue
     output logic               valid_o,
     input  logic               ready_i,
-    output data_t              data_o
+    output data_t              data_o,
+    // Status
+    output logic               empty_o,
+    output logic               full_o
 );
 
-  localparam int unsigned QueueDepth = 2;
-  localparam int unsigned LevelW = $clog2(QueueDepth + 1);
+  localparam int unsigned LevelW = $clog2(Depth + 1);
 
   logic [NumSrc-1:0] req;
   logic [NumSrc-1:0] gnt;
@@ -40,14 +44,14 @@ module ori_ni_mi_rsp_queue #(
   logic [LevelW-1:0] level;
 
   if (Lock) begin : g_lock
-    logic lock_q;
-    logic lock_d;
-    logic owner_q;
-    logic owner_d;
+    logic            lock_q;
+    logic            lock_d;
+    logic [IdxW-1:0] owner_q;
+    logic [IdxW-1:0] owner_d;
 
     always_comb begin : lock_request
       req = valid_i;
-      if (lock_q) req = valid_i & (owner_q ? 2'b10 : 2'b01);
+      if (lock_q) req = valid_i & (NumSrc'(1) << owner_q);
     end
 
     always_comb begin : lock_next
@@ -62,7 +66,7 @@ module ori_ni_mi_rsp_queue #(
     always_ff @(posedge clk_i or negedge rst_ni) begin : lock_reg
       if (!rst_ni) begin
         lock_q  <= 1'b0;
-        owner_q <= 1'b0;
+        owner_q <= '0;
       end else begin
         lock_q  <= lock_d;
         owner_q <= owner_d;
@@ -94,13 +98,12 @@ module ori_ni_mi_rsp_queue #(
   assign push_o  = gnt_valid && q_ready;
   assign ready_o = gnt & {NumSrc{q_ready}};
 
-  ori_fifo #(
-      .Depth (QueueDepth),
+  ori_ni_mi_rbuf #(
+      .Depth (Depth),
       .data_t(data_t)
   ) u_queue (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .clr_i     (1'b0),
       .wr_valid_i(push_o),
       .wr_ready_o(q_ready),
       .wr_data_i (wr_data_i),
@@ -110,8 +113,8 @@ module ori_ni_mi_rsp_queue #(
       .level_o   (level)
   );
 
-  logic unused_level;
-  assign unused_level = ^level;
+  assign empty_o = (level == '0);
+  assign full_o  = !q_ready;
 
   `ORI_ASSERT(OutHeld, (valid_o && !ready_i) |=> (valid_o && $stable(data_o)), clk_i, rst_ni)
   `ORI_ASSERT_ONEHOT0(GrantOneHot, gnt, clk_i, rst_ni)

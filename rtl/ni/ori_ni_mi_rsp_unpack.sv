@@ -1,20 +1,19 @@
 // ori_ni_mi_rsp_unpack: response unpacker of the manager interface, on the VC0 ejection
-// channel of the flit port. A B flit {type 0, tag, resp, user} becomes one B; an R packet
-// {type 1, tag, resp, beats_m1, last, user} and its beats (DataW / FlitW flits each, low part
-// first) become beats_m1 + 1 R beats with last_o (RLAST) on the final beat of a packet whose
-// last is set, and end_o on the final beat of every packet.
-// Errors: a poisoned beat flit makes its beat SLVERR; a packet closed by its tail before its
-// beats are complete (a truncated packet) is completed with SLVERR beats, RLAST in place; each
-// such packet pulses poison_o once. A packet whose head is poisoned (a B included), or whose
-// tag is not active in the packet's direction toward the network, cannot be attributed: it is
-// drained to its tail and pulses discard_o. Flits after the announced beats are drained too.
-// Timeout: a clean head of a tag with a drop mark is a late response: its packet is drained,
-// and a B or an R packet with last uses the mark (drop_use_o, late_drop_o). A head of a tag
-// on hold (its timed-out transaction's local answer is pending) waits at the channel front.
-// tag_busy_o names the tag of a head at the front and of a packet in progress.
-// Handshakes: ej_valid_i/ej_ready_o, one flit per cycle; ej_ready_o follows the B or R ready
-// of the response merge for a flit that completes a response. Latency: combinational from the
-// ejection channel to the B and R outputs (the merge registers them).
+// channel of the flit port (AXI network interface specification, "Response identification").
+// A head names its slot; it is live when clean and its slot is outstanding toward the network
+// in its direction with its tag and epoch and not answered here. A live head of the oldest slot
+// of its tag (no answer of that tag pending) is taken: a B {type 0, tag, slot, epoch, resp,
+// user} goes to the B merge, or into the park register while its write still lacks W done; an
+// R {type 1, tag, slot, epoch, resp, beats_m1, last, user} gives R beats at positions counted
+// from the slot's delivered beats, RLAST at position len. A packet with last that would end
+// early is preceded by SLVERR pad beats; a truncated packet is completed with SLVERR beats (up
+// to RLAST with last, else to its announced count); beats after RLAST are drained. A live head
+// of a younger slot waits at the front and raises lost_req_o for its tag. Other heads are
+// drained: late_drop_o (a B or an R packet with last) when the named slot is free, answered,
+// reused or of another epoch; discard_o when poisoned, out of range or not a head.
+// Handshakes: ej_valid_i/ej_ready_o, one flit per cycle; b, pb (parked B) and r valid/ready
+// toward the merge, whose ready is never low while a reservation is held. Latency:
+// combinational from the ejection channel to the B and R outputs (the merge registers them).
 `include "ori_assert.svh"
 
 module ori_ni_mi_rsp_unpack #(
@@ -22,128 +21,232 @@ module ori_ni_mi_rsp_unpack #(
     parameter  type           ni_flit_t = logic,
     localparam int unsigned   NumTags   = ori_pkg::NumTags,
     localparam int unsigned   TagW      = ori_pkg::TagW,
+    localparam int unsigned   NumSlots  = Cfg.mi_outstanding,
+    localparam int unsigned   SlotW     = ori_pkg::clog2_min1(NumSlots),
+    localparam int unsigned   EpochW    = ori_pkg::EpochW,
+    localparam int unsigned   BeatsW    = ori_pkg::BeatsW,
+    localparam int unsigned   LenW      = ori_pkg::AxiLenW,
     localparam int unsigned   DataW     = Cfg.axi_data_w,
     localparam int unsigned   UserW     = Cfg.axi_user_w,
     localparam int unsigned   RespW     = ori_pkg::AxiRespW
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // VC0 ejection channel of the flit port
-    input  logic                   ej_valid_i,
-    output logic                   ej_ready_o,
-    input  ni_flit_t               ej_flit_i,
-    // Tag state
-    input  logic     [NumTags-1:0] tag_active_i,
-    input  logic     [NumTags-1:0] tag_dir_i,       // 0 write, 1 read
-    input  logic     [NumTags-1:0] tag_local_i,
-    // Timeout: drop marks and holds by tag, busy tags
-    input  logic     [NumTags-1:0] drop_mark_i,
-    input  logic     [NumTags-1:0] hold_i,
-    output logic                   drop_use_o,
-    output logic     [   TagW-1:0] drop_use_tag_o,
-    output logic     [NumTags-1:0] tag_busy_o,
+    input  logic                                ej_valid_i,
+    output logic                                ej_ready_o,
+    input  ni_flit_t                            ej_flit_i,
+    // Outstanding table, by slot
+    input  logic     [NumSlots-1:0]             slot_valid_i,
+    input  logic     [NumSlots-1:0]             slot_head_i,      // oldest of its tag
+    input  logic     [NumSlots-1:0]             slot_net_i,
+    input  logic     [NumSlots-1:0]             slot_dir_i,       // 0 write, 1 read
+    input  logic     [NumSlots-1:0][  TagW-1:0] slot_tag_i,
+    input  logic     [NumSlots-1:0][  LenW-1:0] slot_len_i,
+    input  logic     [NumSlots-1:0]             slot_wdone_i,
+    input  logic     [NumSlots-1:0]             slot_answered_i,
+    input  logic     [NumSlots-1:0][EpochW-1:0] slot_epoch_i,
+    input  logic     [NumSlots-1:0][  BeatsW:0] slot_pos_i,       // R beats delivered
+    // Answers: holds by tag, loss requests and busy tags toward the timeout unit
+    input  logic     [ NumTags-1:0]             hold_i,
+    output logic     [ NumTags-1:0]             lost_req_o,
+    output logic     [ NumTags-1:0]             tag_busy_o,
     // B toward the response merge
-    output logic                   b_valid_o,
-    input  logic                   b_ready_i,
-    output logic     [   TagW-1:0] b_tag_o,
-    output logic     [  RespW-1:0] b_resp_o,
-    output logic     [  UserW-1:0] b_user_o,
+    output logic                                b_valid_o,
+    input  logic                                b_ready_i,
+    output logic     [   SlotW-1:0]             b_slot_o,
+    output logic     [    TagW-1:0]             b_tag_o,
+    output logic     [   RespW-1:0]             b_resp_o,
+    output logic     [   UserW-1:0]             b_user_o,
+    // Parked B (its write's W done came after the B) toward the response merge
+    output logic                                pb_valid_o,
+    input  logic                                pb_ready_i,
+    output logic     [   SlotW-1:0]             pb_slot_o,
+    output logic     [    TagW-1:0]             pb_tag_o,
+    output logic     [   RespW-1:0]             pb_resp_o,
+    output logic     [   UserW-1:0]             pb_user_o,
     // R beats toward the response merge
-    output logic                   r_valid_o,
-    input  logic                   r_ready_i,
-    output logic     [   TagW-1:0] r_tag_o,
-    output logic     [  DataW-1:0] r_data_o,
-    output logic     [  RespW-1:0] r_resp_o,
-    output logic                   r_last_o,        // RLAST
-    output logic                   r_end_o,         // final beat of this packet
-    output logic     [  UserW-1:0] r_user_o,
-    // Events
-    output logic                   poison_o,
-    output logic                   discard_o,
-    output logic                   late_drop_o
+    output logic                                r_valid_o,
+    input  logic                                r_ready_i,
+    output logic     [   SlotW-1:0]             r_slot_o,
+    output logic     [    TagW-1:0]             r_tag_o,
+    output logic     [   DataW-1:0]             r_data_o,
+    output logic     [   RespW-1:0]             r_resp_o,
+    output logic                                r_last_o,         // RLAST
+    output logic                                r_end_o,          // final beat of this run
+    output logic     [   UserW-1:0]             r_user_o,
+    // Events and status
+    output logic                                poison_o,
+    output logic                                discard_o,
+    output logic                                late_drop_o,
+    output logic                                idle_o            // no packet, no parked B
 );
 
   localparam int unsigned FlitW = Cfg.flit_data_w;
   localparam int unsigned NodeW = ori_pkg::node_w(Cfg);
-  localparam int unsigned BeatsW = ori_pkg::BeatsW;
   localparam int unsigned NumParts = DataW / FlitW;
   localparam int unsigned PartW = ori_pkg::clog2_min1(NumParts);
+  localparam int unsigned PktSlotW = ori_pkg::SlotW;
+  localparam int unsigned PosW = BeatsW + 1;
   // Response head fields, least significant first (AXI network interface specification).
   localparam int unsigned TypeBit = 0;
   localparam int unsigned TagLsb = 1;
-  localparam int unsigned RespLsb = TagLsb + TagW;
+  localparam int unsigned SlotLsb = TagLsb + TagW;
+  localparam int unsigned EpochLsb = SlotLsb + PktSlotW;
+  localparam int unsigned RespLsb = EpochLsb + EpochW;
   localparam int unsigned BUserLsb = RespLsb + RespW;
   localparam int unsigned BeatsLsb = RespLsb + RespW;
   localparam int unsigned LastBit = BeatsLsb + BeatsW;
   localparam int unsigned RUserLsb = LastBit + 1;
   localparam logic TypeB = 1'b0;
-  localparam logic DirWrite = 1'b0;
-  localparam logic DirRead = 1'b1;
 
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + FlitW)
   `ORI_ASSERT_INIT(RHeadFitsFlit, RUserLsb + UserW <= FlitW)
   `ORI_ASSERT_INIT(DataIsFlitMultiple, (NumParts >= 1) && (NumParts * FlitW == DataW))
+  `ORI_ASSERT_INIT(SlotsFitField, (NumSlots >= 1) && (NumSlots <= (1 << PktSlotW)))
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     StHead,    // expect a head flit
+    StPre,     // SLVERR beats before a final packet whose earlier packets were lost
     StBeats,   // beat flits of an R packet
     StPad,     // SLVERR beats completing a truncated R packet
     StDiscard  // drain to the tail
   } state_e;
 
-  state_e              state_q;
-  state_e              state_d;
-  logic   [  TagW-1:0] tag_q;
-  logic   [ RespW-1:0] resp_q;
-  logic   [BeatsW-1:0] beats_m1_q;
-  logic                last_q;
-  logic   [ UserW-1:0] user_q;
-  logic   [BeatsW-1:0] beat_q;
-  logic   [BeatsW-1:0] beat_d;
-  logic   [ PartW-1:0] part_q;
-  logic   [ PartW-1:0] part_d;
-  logic                part_err_q;  // a poisoned part in the beat being assembled
-  logic                part_err_d;
-  logic                pkt_err_q;  // a poisoned or missing beat earlier in this packet
-  logic                pkt_err_d;
+  state_e                state_q;
+  state_e                state_d;
+  logic   [   SlotW-1:0] slot_q;
+  logic   [    TagW-1:0] tag_q;
+  logic   [   RespW-1:0] resp_q;
+  logic   [  BeatsW-1:0] beats_m1_q;
+  logic                  last_q;
+  logic   [   UserW-1:0] user_q;
+  logic   [  BeatsW-1:0] len_q;
+  logic   [  BeatsW-1:0] first_q;  // position of the packet's first beat after padding
+  logic   [    PosW-1:0] pos_q;  // position of the next beat in the burst
+  logic   [    PosW-1:0] pos_d;
+  logic   [  BeatsW-1:0] cnt_q;  // index of the next beat in the packet
+  logic   [  BeatsW-1:0] cnt_d;
+  logic   [   PartW-1:0] part_q;
+  logic   [   PartW-1:0] part_d;
+  logic                  part_err_q;  // a poisoned part in the beat being assembled
+  logic                  part_err_d;
+  logic                  pkt_err_q;  // a poisoned, missing or padded beat in this packet
+  logic                  pkt_err_d;
 
-  logic                ej_go;
-  logic   [ FlitW-1:0] pl;
-  logic   [  TagW-1:0] hd_tag;
-  logic                hd_is_b;
-  logic                b_ok;
-  logic                r_ok;
-  logic                hd_late;
-  logic                hd_wait;
-  logic                hd_capture;
-  logic                beat_end;
-  logic                beat_out;
-  logic                beat_err;
-  logic                pkt_final;
-  logic                part_store;
+  // ------------------------------------------------------------------------------------------
+  // Head evaluation: the slot field indexes the outstanding table (no search).
+  // ------------------------------------------------------------------------------------------
+  logic   [   FlitW-1:0] pl;
+  logic   [    TagW-1:0] hd_tag;
+  logic   [PktSlotW-1:0] hd_slot_field;
+  logic   [   SlotW-1:0] hd_slot;
+  logic   [  EpochW-1:0] hd_epoch;
+  logic   [  BeatsW-1:0] hd_beats_m1;
+  logic                  hd_last;
+  logic                  hd_is_b;
+  logic                  hd_clean;
+  logic                  hd_in_range;
+  logic                  hd_live;
+  logic                  hd_take;
+  logic                  hd_wait;
+  logic                  hd_late;
+  logic   [  BeatsW-1:0] hd_len;
+  logic   [    PosW-1:0] hd_pos;
+  logic   [    PosW-1:0] hd_end;  // position of the packet's last beat without padding
+  logic                  hd_pad;
+  logic                  hd_capture;
+  logic                  hd_park;
 
-  assign pl = ej_flit_i.payload;
-  assign hd_tag = pl[TagLsb+:TagW];
-  assign hd_is_b = (pl[TypeBit] == TypeB);
-  assign ej_go = ej_valid_i && ej_ready_o;
-  assign beat_end = (part_q == PartW'(NumParts - 1));
-  assign beat_out = beat_end || ej_flit_i.tail;
-  assign beat_err = ej_flit_i.poison || part_err_q || !beat_end;
-  assign pkt_final = (beat_q == beats_m1_q);
+  assign pl            = ej_flit_i.payload;
+  assign hd_tag        = pl[TagLsb+:TagW];
+  assign hd_slot_field = pl[SlotLsb+:PktSlotW];
+  assign hd_slot       = SlotW'(hd_slot_field);
+  assign hd_epoch      = pl[EpochLsb+:EpochW];
+  assign hd_beats_m1   = pl[BeatsLsb+:BeatsW];
+  assign hd_last       = pl[LastBit];
+  assign hd_is_b       = (pl[TypeBit] == TypeB);
+  assign hd_clean      = ej_valid_i && ej_flit_i.head && !ej_flit_i.poison;
+  assign hd_in_range   = (32'(hd_slot_field) < NumSlots);
+  assign hd_len        = slot_len_i[hd_slot][BeatsW-1:0];
+  assign hd_pos        = slot_pos_i[hd_slot];
+  assign hd_end        = hd_pos + PosW'(hd_beats_m1);
+  assign hd_pad        = hd_last && (hd_end < PosW'(hd_len));
 
-  // A B is a single clean flit (head and tail); an R head must be clean too. A clean head of
-  // a tag with a drop mark is late; one of a tag on hold waits.
-  assign hd_late = ej_flit_i.head && !ej_flit_i.poison && drop_mark_i[hd_tag];
-  assign hd_wait = ej_flit_i.head && !ej_flit_i.poison && !drop_mark_i[hd_tag] && hold_i[hd_tag];
-  assign b_ok = ej_flit_i.head && ej_flit_i.tail && !ej_flit_i.poison && tag_active_i[hd_tag] &&
-      (tag_dir_i[hd_tag] == DirWrite) && !tag_local_i[hd_tag];
-  assign r_ok = ej_flit_i.head && !ej_flit_i.poison && tag_active_i[hd_tag] &&
-      (tag_dir_i[hd_tag] == DirRead) && !tag_local_i[hd_tag];
+  // A B is a single flit; the slot must be live in the head's direction.
+  always_comb begin : head_match
+    hd_live = hd_clean && hd_in_range && slot_valid_i[hd_slot] && slot_net_i[hd_slot] &&
+        (slot_dir_i[hd_slot] == !hd_is_b) && (slot_tag_i[hd_slot] == hd_tag) &&
+        (slot_epoch_i[hd_slot] == hd_epoch) && !slot_answered_i[hd_slot] &&
+        (!hd_is_b || ej_flit_i.tail);
+    hd_take = hd_live && slot_head_i[hd_slot] && !hold_i[hd_tag];
+    hd_wait = hd_live && !hd_take;
+    hd_late = hd_clean && hd_in_range && !hd_live;
+  end
+
+  always_comb begin : loss_request
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      lost_req_o[t] = (state_q == StHead) && hd_wait && !slot_head_i[hd_slot] &&
+          (hd_tag == TagW'(t));
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Park register: a B whose write has not yet taken its last W beat (WLAST came late)
+  // ------------------------------------------------------------------------------------------
+  logic             park_valid_q;
+  logic [SlotW-1:0] park_slot_q;
+  logic [ TagW-1:0] park_tag_q;
+  logic [RespW-1:0] park_resp_q;
+  logic [UserW-1:0] park_user_q;
+  logic             park_load;
+
+  assign hd_park   = hd_take && hd_is_b && !slot_wdone_i[hd_slot];
+  assign park_load = (state_q == StHead) && hd_park && !park_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : park_valid_reg
+    if (!rst_ni) begin
+      park_valid_q <= 1'b0;
+    end else if (park_load) begin
+      park_valid_q <= 1'b1;
+    end else if (pb_valid_o && pb_ready_i) begin
+      park_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : park_data_reg
+    if (park_load) begin
+      park_slot_q <= hd_slot;
+      park_tag_q  <= hd_tag;
+      park_resp_q <= pl[RespLsb+:RespW];
+      park_user_q <= pl[BUserLsb+:UserW];
+    end
+  end
+
+  assign pb_valid_o = park_valid_q && slot_wdone_i[park_slot_q];
+  assign pb_slot_o  = park_slot_q;
+  assign pb_tag_o   = park_tag_q;
+  assign pb_resp_o  = park_resp_q;
+  assign pb_user_o  = park_user_q;
 
   // ------------------------------------------------------------------------------------------
   // Beat data: the low parts are held until the last part of the beat arrives.
   // ------------------------------------------------------------------------------------------
+  logic             ej_go;
+  logic             beat_end;
+  logic             beat_out;
+  logic             beat_err;
+  logic             pkt_final;
+  logic             part_store;
+  logic             rlast;
   logic [DataW-1:0] beat_data;
+
+  assign ej_go     = ej_valid_i && ej_ready_o;
+  assign beat_end  = (part_q == PartW'(NumParts - 1));
+  assign beat_out  = beat_end || ej_flit_i.tail;
+  assign beat_err  = ej_flit_i.poison || part_err_q || !beat_end;
+  assign pkt_final = (cnt_q == beats_m1_q);
+  assign rlast     = (pos_q == PosW'(len_q));
 
   if (NumParts == 1) begin : g_one_part
     assign beat_data = pl;
@@ -164,13 +267,14 @@ module ori_ni_mi_rsp_unpack #(
   // ------------------------------------------------------------------------------------------
   // Outputs and flow control
   // ------------------------------------------------------------------------------------------
+  assign b_slot_o = hd_slot;
   assign b_tag_o  = hd_tag;
   assign b_resp_o = pl[RespLsb+:RespW];
   assign b_user_o = pl[BUserLsb+:UserW];
+  assign r_slot_o = slot_q;
   assign r_tag_o  = tag_q;
   assign r_user_o = user_q;
-  assign r_last_o = last_q && pkt_final;
-  assign r_end_o  = pkt_final;
+  assign r_last_o = rlast;
 
   always_comb begin : flow
     b_valid_o  = 1'b0;
@@ -178,32 +282,38 @@ module ori_ni_mi_rsp_unpack #(
     ej_ready_o = 1'b0;
     r_data_o   = beat_data;
     r_resp_o   = resp_q;
+    r_end_o    = rlast;
     hd_capture = 1'b0;
     part_store = 1'b0;
     unique case (state_q)
       StHead: begin
-        if (hd_late) begin
-          ej_ready_o = 1'b1;
-        end else if (hd_wait) begin
+        if (hd_wait) begin
           ej_ready_o = 1'b0;
-        end else if (hd_is_b && b_ok) begin
-          b_valid_o  = ej_valid_i;
-          ej_ready_o = b_ready_i;
+        end else if (hd_take && hd_is_b) begin
+          b_valid_o  = !hd_park;
+          ej_ready_o = hd_park ? !park_valid_q : b_ready_i;
         end else begin
           ej_ready_o = 1'b1;
-          hd_capture = ej_valid_i && r_ok && !hd_is_b;
+          hd_capture = hd_take;
         end
+      end
+      StPre: begin
+        r_valid_o = 1'b1;
+        r_data_o  = '0;
+        r_resp_o  = ori_pkg::AxiRespSlverr;
       end
       StBeats: begin
         r_valid_o  = ej_valid_i && beat_out;
         ej_ready_o = beat_out ? r_ready_i : 1'b1;
         part_store = ej_valid_i && !beat_out;
+        r_end_o    = rlast || pkt_final;
         if (beat_err) r_resp_o = ori_pkg::AxiRespSlverr;
       end
       StPad: begin
         r_valid_o = 1'b1;
         r_data_o  = '0;
         r_resp_o  = ori_pkg::AxiRespSlverr;
+        r_end_o   = rlast || (!last_q && pkt_final);
       end
       default: ej_ready_o = 1'b1;
     endcase
@@ -212,37 +322,48 @@ module ori_ni_mi_rsp_unpack #(
   // ------------------------------------------------------------------------------------------
   // Packet sequencing
   // ------------------------------------------------------------------------------------------
+  logic r_go;
+
+  assign r_go = r_valid_o && r_ready_i;
+
   always_comb begin : sequence_next
-    state_d    = state_q;
-    beat_d     = beat_q;
-    part_d     = part_q;
-    part_err_d = part_err_q;
-    pkt_err_d  = pkt_err_q;
-    poison_o   = 1'b0;
-    discard_o  = 1'b0;
-    drop_use_o = 1'b0;
+    state_d     = state_q;
+    pos_d       = pos_q;
+    cnt_d       = cnt_q;
+    part_d      = part_q;
+    part_err_d  = part_err_q;
+    pkt_err_d   = pkt_err_q;
+    poison_o    = 1'b0;
+    discard_o   = 1'b0;
+    late_drop_o = 1'b0;
     unique case (state_q)
       StHead: begin
-        beat_d     = '0;
+        pos_d      = hd_pos;
+        cnt_d      = '0;
         part_d     = '0;
         part_err_d = 1'b0;
         pkt_err_d  = 1'b0;
-        if (ej_go) begin
-          if (hd_late) begin
-            drop_use_o = hd_is_b || pl[LastBit];
-            if (!ej_flit_i.tail) state_d = StDiscard;
-          end else if (hd_capture) begin
-            if (ej_flit_i.tail) begin
-              pkt_err_d = 1'b1;
-              state_d   = StPad;
-            end else begin
-              state_d = StBeats;
-            end
-          end else if (!(hd_is_b && b_ok)) begin
-            // A clean B is one flit and needs no sequencing; anything else is discarded.
-            discard_o = 1'b1;
-            if (!ej_flit_i.tail) state_d = StDiscard;
+        if (ej_go && !hd_take) begin
+          // Not attributable to a live transaction: drained to its tail.
+          late_drop_o = hd_late && (hd_is_b || hd_last);
+          discard_o   = !hd_late;
+          if (!ej_flit_i.tail) state_d = StDiscard;
+        end else if (hd_capture) begin
+          if (ej_flit_i.tail) begin
+            pkt_err_d = 1'b1;
+            state_d   = StPad;
+          end else if (hd_pad) begin
+            pkt_err_d = 1'b1;
+            state_d   = StPre;
+          end else begin
+            state_d = StBeats;
           end
+        end
+      end
+      StPre: begin
+        if (r_go) begin
+          pos_d = pos_q + PosW'(1);
+          if (pos_q + PosW'(1) == PosW'(first_q)) state_d = StBeats;
         end
       end
       StBeats: begin
@@ -253,9 +374,11 @@ module ori_ni_mi_rsp_unpack #(
           end else begin
             part_d     = '0;
             part_err_d = 1'b0;
-            beat_d     = beat_q + BeatsW'(1);
+            pos_d      = pos_q + PosW'(1);
+            cnt_d      = cnt_q + BeatsW'(1);
             pkt_err_d  = pkt_err_q || beat_err;
-            if (pkt_final) begin
+            if (rlast || pkt_final) begin
+              // End of the burst or of this packet: anything after it is drained.
               poison_o  = pkt_err_q || beat_err;
               discard_o = !ej_flit_i.tail;
               state_d   = ej_flit_i.tail ? StHead : StDiscard;
@@ -267,9 +390,10 @@ module ori_ni_mi_rsp_unpack #(
         end
       end
       StPad: begin
-        if (r_ready_i) begin
-          beat_d = beat_q + BeatsW'(1);
-          if (pkt_final) begin
+        if (r_go) begin
+          pos_d = pos_q + PosW'(1);
+          cnt_d = cnt_q + BeatsW'(1);
+          if (r_end_o) begin
             poison_o = 1'b1;
             state_d  = StHead;
           end
@@ -284,13 +408,15 @@ module ori_ni_mi_rsp_unpack #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : sequence_regs
     if (!rst_ni) begin
       state_q    <= StHead;
-      beat_q     <= '0;
+      pos_q      <= '0;
+      cnt_q      <= '0;
       part_q     <= '0;
       part_err_q <= 1'b0;
       pkt_err_q  <= 1'b0;
     end else begin
       state_q    <= state_d;
-      beat_q     <= beat_d;
+      pos_q      <= pos_d;
+      cnt_q      <= cnt_d;
       part_q     <= part_d;
       part_err_q <= part_err_d;
       pkt_err_q  <= pkt_err_d;
@@ -299,28 +425,32 @@ module ori_ni_mi_rsp_unpack #(
 
   always_ff @(posedge clk_i) begin : head_regs
     if (hd_capture) begin
+      slot_q     <= hd_slot;
       tag_q      <= hd_tag;
       resp_q     <= pl[RespLsb+:RespW];
-      beats_m1_q <= pl[BeatsLsb+:BeatsW];
-      last_q     <= pl[LastBit];
+      beats_m1_q <= hd_beats_m1;
+      last_q     <= hd_last;
       user_q     <= pl[RUserLsb+:UserW];
+      len_q      <= hd_len;
+      first_q    <= hd_len - hd_beats_m1;
     end
   end
 
-  assign drop_use_tag_o = hd_tag;
-  assign late_drop_o    = drop_use_o;
-
-  // A head at the front (taken or waiting) and a packet whose beats are being delivered.
+  // A head at the front (taken or waiting), a packet whose beats are being delivered, a B
+  // parked: no answer of that tag may start.
   always_comb begin : busy_tags
     for (int unsigned t = 0; t < NumTags; t++) begin
-      tag_busy_o[t] = ((state_q == StBeats) || (state_q == StPad)) && (tag_q == TagW'(t));
+      tag_busy_o[t] = (state_q inside {StPre, StBeats, StPad}) && (tag_q == TagW'(t));
       if ((state_q == StHead) && ej_valid_i && ej_flit_i.head && (hd_tag == TagW'(t))) begin
         tag_busy_o[t] = 1'b1;
       end
+      if (park_valid_q && (park_tag_q == TagW'(t))) tag_busy_o[t] = 1'b1;
     end
   end
 
-  // The source node is not needed: the tag names the transaction.
+  assign idle_o = (state_q == StHead) && !park_valid_q;
+
+  // The source node is not needed: slot and epoch name the transaction.
   logic unused_src;
   assign unused_src = ^ej_flit_i.node;
 
@@ -328,5 +458,11 @@ module ori_ni_mi_rsp_unpack #(
   `ORI_ASSERT(RHeld, (r_valid_o && !r_ready_i) |=> r_valid_o, clk_i, rst_ni)
   `ORI_ASSERT(OneResponseKind, !(b_valid_o && r_valid_o), clk_i, rst_ni)
   `ORI_ASSERT(NoBWhenHeld, b_valid_o |-> !hold_i[hd_tag], clk_i, rst_ni)
+  // Only the write in the W packer's drop state can lack W done when its B comes.
+  `ORI_ASSERT(ParkFreeWhenNeeded, ((state_q == StHead) && hd_park) |-> !park_valid_q, clk_i, rst_ni)
+  `ORI_ASSERT(PreBeforeFirst, (state_q == StPre) |-> (pos_q < PosW'(first_q)), clk_i, rst_ni)
+  `ORI_ASSERT(PosWithinBurst, (state_q inside {StPre, StBeats, StPad}) |-> (pos_q <= PosW'(len_q)),
+              clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(LostReqOneHot, lost_req_o, clk_i, rst_ni)
 
 endmodule

@@ -1,14 +1,15 @@
 // ori_ni_mi_w_pack: W packer of the manager interface. Holds the W order queue (one entry per
-// issued AW, in AW order: slot, tag, destination, len, wseq, local) and attributes the beats of
-// the W buffer to those AWs in order.
+// issued AW, in AW order: slot, epoch, tag, destination, len, local) and attributes the beats
+// of the W buffer to those AWs in order.
 // Network write: once the burst is complete in the W buffer (store-and-forward), sends on VC1
-// the head flit {tag, beats_m1, partial, wseq, user}, the strobe flits when partial, then
+// the head flit {tag, slot, epoch, beats_m1, partial, user}, the strobe flits when partial, then
 // len + 1 beats of DataW / FlitW flits each, one flit per cycle. Each beat is taken from the
 // buffer into a beat register with the flit before its first one, so the buffer has room for
 // the next burst's last beat while this burst's last beat is sent. A burst whose WLAST comes
 // early is completed with zero beats (strobes zero); the beats of a burst whose WLAST is
 // missing at beat len + 1 are dropped up to WLAST. Either case marks the transaction's slot
-// (its B becomes SLVERR) and pulses proto_err_o. wdone_o names the slot with the tail flit.
+// (its B becomes SLVERR) and pulses proto_err_o. wdone_o names the slot once its beats are all
+// taken: with the tail flit, or when the dropped extra beats reach WLAST.
 // Local write (DECERR or SLVERR): the beats are consumed up to WLAST and the local response
 // {tag, resp} is pushed with the last of them, so the B follows the last W beat.
 // Handshakes: ord_valid_i/ord_ready_o (registered not-full flag); inj_valid_o/inj_ready_i;
@@ -28,7 +29,7 @@ module ori_ni_mi_w_pack #(
     localparam int unsigned NodeW = ori_pkg::node_w(Cfg),
     localparam int unsigned LenW = ori_pkg::AxiLenW,
     localparam int unsigned RespW = ori_pkg::AxiRespW,
-    localparam int unsigned WseqW = ori_pkg::WseqW,
+    localparam int unsigned EpochW = ori_pkg::EpochW,
     localparam int unsigned SlotW = ori_pkg::clog2_min1(Cfg.mi_outstanding),
     localparam int unsigned StrbIdxW = ori_pkg::clog2_min1(ori_pkg::MaxBurstBeats * StrbW / FlitW)
 ) (
@@ -41,7 +42,7 @@ module ori_ni_mi_w_pack #(
     input  logic     [    TagW-1:0] ord_tag_i,
     input  logic     [   NodeW-1:0] ord_dest_i,
     input  logic     [    LenW-1:0] ord_len_i,
-    input  logic     [   WseqW-1:0] ord_wseq_i,       // write sequence number of the AW
+    input  logic     [  EpochW-1:0] ord_epoch_i,      // epoch of the AW's slot
     input  logic                    ord_local_i,
     input  logic     [   RespW-1:0] ord_resp_i,       // response of a local write
     // W buffer
@@ -63,15 +64,17 @@ module ori_ni_mi_w_pack #(
     // Local write response
     output logic                    lb_valid_o,
     input  logic                    lb_ready_i,
+    output logic     [   SlotW-1:0] lb_slot_o,
     output logic     [    TagW-1:0] lb_tag_o,
     output logic     [   RespW-1:0] lb_resp_o,
-    // Outstanding table: W error mark; W packet of a network write sent (its tail flit)
+    // Outstanding table: W error mark; W data of a network write all taken (W done)
     output logic                    werr_set_o,
     output logic     [   SlotW-1:0] werr_slot_o,
     output logic                    wdone_o,
     output logic     [   SlotW-1:0] wdone_slot_o,
-    // Event
-    output logic                    proto_err_o
+    // Event and status
+    output logic                    proto_err_o,
+    output logic                    idle_o            // no AW waiting for its W data
 );
 
   localparam int unsigned NumParts = DataW / FlitW;
@@ -79,7 +82,8 @@ module ori_ni_mi_w_pack #(
   localparam int unsigned OrdDepth = Cfg.mi_outstanding;
   localparam int unsigned BeatsPerStrbFlit = FlitW / StrbW;
   localparam int unsigned StrbShift = $clog2(BeatsPerStrbFlit);
-  localparam int unsigned HeadW = TagW + BeatsW + 1 + WseqW + UserW;
+  localparam int unsigned PktSlotW = ori_pkg::SlotW;
+  localparam int unsigned HeadW = TagW + PktSlotW + EpochW + BeatsW + 1 + UserW;
 
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + FlitW)
   `ORI_ASSERT_INIT(
@@ -88,13 +92,13 @@ module ori_ni_mi_w_pack #(
   `ORI_ASSERT_INIT(HeadFitsFlit, HeadW <= FlitW)
 
   typedef struct packed {
-    logic [SlotW-1:0] slot;
-    logic [TagW-1:0]  tag;
-    logic [NodeW-1:0] dest;
-    logic [LenW-1:0]  len;
-    logic [WseqW-1:0] wseq;
-    logic             local_rsp;
-    logic [RespW-1:0] resp;
+    logic [SlotW-1:0]  slot;
+    logic [TagW-1:0]   tag;
+    logic [NodeW-1:0]  dest;
+    logic [LenW-1:0]   len;
+    logic [EpochW-1:0] epoch;
+    logic              local_rsp;
+    logic [RespW-1:0]  resp;
   } ord_t;
 
   typedef enum logic [2:0] {
@@ -116,7 +120,7 @@ module ori_ni_mi_w_pack #(
           tag: ord_tag_i,
           dest: ord_dest_i,
           len: ord_len_i,
-          wseq: ord_wseq_i,
+          epoch: ord_epoch_i,
           local_rsp: ord_local_i,
           resp: ord_resp_i
       };
@@ -180,9 +184,11 @@ module ori_ni_mi_w_pack #(
     inj_valid_o       = 1'b0;
     unique case (state_q)
       StIdle: begin
-        inj_valid_o        = ord_valid && !ord.local_rsp && wb_complete_i;
-        inj_flit_o.head    = 1'b1;
-        inj_flit_o.payload = FlitW'({wb_head_user_i, ord.wseq, wb_partial_i, wb_len_o, ord.tag});
+        inj_valid_o = ord_valid && !ord.local_rsp && wb_complete_i;
+        inj_flit_o.head = 1'b1;
+        inj_flit_o.payload = FlitW'({
+          wb_head_user_i, wb_partial_i, wb_len_o, ord.epoch, PktSlotW'(ord.slot), ord.tag
+        });
       end
       StStrb: begin
         inj_valid_o        = 1'b1;
@@ -233,6 +239,7 @@ module ori_ni_mi_w_pack #(
     endcase
   end
 
+  assign lb_slot_o = ord.slot;
   assign lb_tag_o  = ord.tag;
   assign lb_resp_o = ord.resp;
 
@@ -324,8 +331,9 @@ module ori_ni_mi_w_pack #(
   // (whose response keeps its own code).
   assign werr_set_o = head_go && wb_mismatch_i;
   assign werr_slot_o = ord.slot;
-  // At the tail flit the slot is still valid: its B cannot come before the whole W packet.
-  assign wdone_o = (state_q == StBeat) && flit_go && tail;
+  // The slot is still valid here: its B is parked until this point if it came earlier.
+  assign wdone_o = ((state_q == StBeat) && flit_go && tail && seg_done_q) ||
+      ((state_q == StDrop) && wb_pop_o && wb_head_last_i);
   assign wdone_slot_o = ord.slot;
   assign proto_err_o = werr_set_o ||
       ((state_q == StLocal) && wb_pop_o && wb_head_last_i && (local_cnt_q != ord.len));
@@ -333,6 +341,8 @@ module ori_ni_mi_w_pack #(
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
+  assign idle_o = !ord_valid && (state_q == StIdle);
+
   `ORI_ASSERT(StoredBeatPresent, fetch_pop |-> wb_head_valid_i, clk_i, rst_ni)
   `ORI_ASSERT(NetworkBurstLegal,
               (ord_valid && !ord.local_rsp) |-> (ord.len < LenW'(ori_pkg::MaxBurstBeats)), clk_i,

@@ -47,7 +47,9 @@ module ori_ni_mi_wbuf #(
     output logic                partial_o,
     output logic                mismatch_o,
     input  logic [StrbIdxW-1:0] strb_idx_i,
-    output logic [   FlitW-1:0] strb_flit_o
+    output logic [   FlitW-1:0] strb_flit_o,
+    // Status
+    output logic                empty_o
 );
 
   localparam int unsigned PtrW = $clog2(Depth);
@@ -151,6 +153,7 @@ module ori_ni_mi_wbuf #(
   // Head beat
   // ------------------------------------------------------------------------------------------
   assign head_valid_o = (level_q != '0);
+  assign empty_o      = (level_q == '0);
   assign head_data_o  = data_q[rd_ptr_q];
   assign head_user_o  = user_q[rd_ptr_q];
   assign head_last_o  = last_q[rd_ptr_q];

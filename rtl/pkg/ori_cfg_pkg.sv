@@ -52,7 +52,7 @@ package ori_cfg_pkg;
       mi_outstanding: 16,
       si_outstanding: 16,
       cdc_depth: 8,
-      mi_rbuf_beats: 64,
+      mi_rbuf_beats: 128,
       ep: edge_ep(),
       addr_map: edge_addr_map()
   };
@@ -75,7 +75,7 @@ package ori_cfg_pkg;
       mi_outstanding: 16,
       si_outstanding: 16,
       cdc_depth: 8,
-      mi_rbuf_beats: 64,
+      mi_rbuf_beats: 128,
       ep: edge_ep(),
       addr_map: edge_addr_map()
   };
@@ -120,7 +120,7 @@ package ori_cfg_pkg;
       mi_outstanding: 16,
       si_outstanding: 16,
       cdc_depth: 8,
-      mi_rbuf_beats: 64,
+      mi_rbuf_beats: 32,
       ep: hub_ep(),
       addr_map: hub_addr_map()
   };

@@ -34,7 +34,7 @@ package ori_net_cfg_pkg;
       mi_outstanding: 16,
       si_outstanding: 16,
       cdc_depth: 8,
-      mi_rbuf_beats: 64,
+      mi_rbuf_beats: 32,
       ep: ring6_ep(),
       addr_map: '0
   };
