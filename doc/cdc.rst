@@ -131,7 +131,9 @@ and, from the network interface, is read by the register block directly.
 * While acknowledged the endpoint may be reset: the crossing's FIFOs are empty, so the reset of
   both their sides loses nothing. During the endpoint reset the endpoint-side fence register
   holds its reset value (fenced), so ``noc_qreq_o`` stays high and the MI stays acknowledged
-  until the endpoint is out of reset and the request is dropped.
+  until the endpoint is out of reset and the request is dropped. The same holds after every
+  reset: ``noc_qreq_o`` is high until the unfenced state of the endpoint side has crossed (a few
+  NoC cycles after the later reset release), and the MI may raise its acknowledge meanwhile.
 
 ori_apb_cdc
 -----------

@@ -194,7 +194,9 @@ network for an uncorrectable header, or a response head discarded at the MI as p
 MI then answers the oldest waiting slot of tag ``t`` at once with SLVERR (a write's B, or a
 read's remaining beats up to ``len + 1`` with RLAST on the last), pulses the ``lost_rsp``
 event, and repeats until ``s`` is the oldest; only then is the response for ``s`` delivered. The
-answers keep the AXI order of tag ``t``. Should the lost response still arrive (it cannot, by
+answers keep the AXI order of tag ``t``. The response that proved the loss stays at the front of
+VC0, not taken, until the answers have entered the B or R buffer (a few cycles, plus one per
+SLVERR beat of a lost read). Should the lost response still arrive (it cannot, by
 the argument above, unless several packets of one burst were split and only some lost), it is
 dropped by its slot state.
 
@@ -274,11 +276,17 @@ does with RREADY and BREADY, and a slow manager never holds VC0 in the network:
 * B buffer: ``Cfg.mi_outstanding`` entries. An AW (network or local) issues only with a B entry
   reserved; the reservation is returned at the B handshake on the AXI port.
 * R buffer: ``Cfg.mi_rbuf_beats`` beats; in flops up to 4,096 bits, above in an
-  ``ori_tech_ram_2p``. An AR (network or local) issues only with ``len + 1`` beats reserved;
-  each R handshake on the AXI port returns one beat. Every read delivers exactly ``len + 1``
-  beats (above), so the reservation always matches.
-* At most ``Cfg.mi_outstanding`` reads hold a reservation at once (outstanding or waiting in the
-  R buffer); this bounds the time-stamp queue of the performance outputs.
+  ``ori_tech_ram_2p``. A network AR issues only with its ``len + 1`` beats reserved (and one
+  more beat free, for a local beat that takes space in the same cycle); each R handshake on the
+  AXI port returns one beat. Every read delivers exactly ``len + 1`` beats (above), and the
+  beats of a timeout or loss answer replace the network beats it stands for, so the
+  reservation always matches. A locally answered read (DECERR, or SLVERR for an illegal burst,
+  which may have up to 256 beats) reserves nothing at issue: each of its beats enters the R
+  buffer only while a beat is free, taking it, and it never holds the R buffer's input while
+  it waits, so it cannot delay a network response.
+* At most ``Cfg.mi_outstanding`` reads, network or local, are issued and not yet completed on
+  the AXI port at once (read tokens); this bounds the time-stamp queue of the performance
+  outputs.
 * So a network B or R beat always finds room, the unpacker takes one flit per cycle from VC0,
   and B and R are independent: a manager that raises RREADY only after BVALID (or the reverse)
   cannot deadlock its interface.
@@ -435,8 +443,9 @@ Request path
 * Issue stage: both decoded requests are looked up in the tag table in parallel. A direction
   may issue when a slot is free, its (direction, ID) has no active tag toward another
   destination (the local responder counts as a destination of its own), its response is
-  reserved (``ori_ni_mi_resv``: a B entry for an AW; ``len + 1`` R beats and a read token for an
-  AR, one compare of the free count against the decode register's ``len``), and its next queue
+  reserved (``ori_ni_mi_resv``: a B entry for an AW; ``len + 2`` free R beats and a read token
+  for a network AR, one compare of the free count against the decode register's ``len``; a read
+  token for a local AR), and its next queue
   has room (request queue for a network request, W order queue for every AW, local read queue
   for a local AR). A two-input round-robin (``ori_rr_arb``) grants one direction per cycle. A
   request that may not issue holds the decode register; AxREADY then falls once the AXI queue
@@ -537,8 +546,9 @@ Response path
   answer pends (``hold[t]``) until it has entered the B or R buffer, which completes that slot
   and advances the tag's head; the waiting head is then re-evaluated.
 * Merge (``ori_ni_mi_rsp_queue``): B from the network, the park register and the local responder
-  by round robin per response; R by round robin per packet (a network R packet or a local burst
-  keeps the channel to its RLAST or packet end). The AXI ID is read from the tag table by tag;
+  by round robin per response; R by round robin, a network run (pad beats and packet) keeping the
+  channel to its RLAST or packet end, local beats taken one at a time (a local read's beat only
+  while a free R beat is counted: it must not hold the channel while it waits). The AXI ID is read from the tag table by tag;
   the B response becomes SLVERR when the slot has its W error bit set. B goes into a flop FIFO of
   ``Cfg.mi_outstanding`` entries, R into the R buffer of ``Cfg.mi_rbuf_beats`` beats
   (``ori_ni_mi_rbuf``: ``ori_tech_ram_2p`` above 4,096 bits, with a two-entry prefetch queue
@@ -557,10 +567,13 @@ Reservation (``ori_ni_mi_resv``)
 
 Three registered counters: free B entries (reset ``Cfg.mi_outstanding``; minus one at AW issue,
 plus one at the B handshake on the AXI port), free R beats (reset ``Cfg.mi_rbuf_beats``; minus
-``len + 1`` at AR issue, plus one per R handshake) and read tokens (reset
-``Cfg.mi_outstanding``; minus one at AR issue, plus one at the RLAST handshake). The issue check
-compares the registered counts with the decode registers' ``len``; the update of the issue cycle
-is seen in the next cycle, so a grant never over-reserves.
+``len + 1`` at network AR issue, minus one per beat of a local read entering the R buffer, plus
+one per R handshake) and read tokens (reset ``Cfg.mi_outstanding``; minus one at AR issue, plus
+one at the RLAST handshake). The issue check compares the registered counts with the decode
+registers' ``len``; a network AR needs ``len + 2`` free beats, so that a local beat admitted in
+the same cycle (it needs one free beat, also read from the register) cannot make the count
+negative. Updates are seen in the next cycle; one request issues and one local beat enters per
+cycle, so nothing over-reserves.
 
 Timeout unit
 ~~~~~~~~~~~~
