@@ -408,7 +408,9 @@ module                     function
                            (timeout or declared loss); delivered-beat counts
 ``ori_ni_mi_req_pack``     request queue and VC2 serializer
 ``ori_ni_mi_wbuf``         W buffer of 16 beats with segment bookkeeping
+``ori_ni_mi_wpath``        write-data path: W buffer and W packer
 ``ori_ni_mi_w_pack``       W order queue and VC1 packer, WLAST mismatch handling, W done
+``ori_ni_mi_rsp_path``     response side: local responder and response merge, local-beat gate
 ``ori_ni_mi_local_rsp``    local DECERR and SLVERR responses, timeout and loss answers
 ``ori_ni_mi_rsp_merge``    response path: unpacker, parked B, merge with the local responses,
                            ID lookup, B and R buffers

@@ -68,7 +68,6 @@ module ori_ni_mi #(
   localparam int unsigned BeatsW = ori_pkg::BeatsW;
   localparam int unsigned NumSlots = Cfg.mi_outstanding;
   localparam int unsigned SlotW = ori_pkg::clog2_min1(NumSlots);
-  localparam int unsigned StrbIdxW = ori_pkg::clog2_min1(ori_pkg::MaxBurstBeats * StrbW / FlitW);
   localparam int unsigned LenW = ori_pkg::AxiLenW;
   localparam int unsigned SizeW = ori_pkg::AxiSizeW;
   localparam int unsigned BurstW = ori_pkg::AxiBurstW;
@@ -393,34 +392,23 @@ module ori_ni_mi #(
   // ------------------------------------------------------------------------------------------
   // Write data: W buffer and W packer (VC1)
   // ------------------------------------------------------------------------------------------
-  logic                ord_valid;
-  logic                wb_head_valid;
-  logic [   DataW-1:0] wb_head_data;
-  logic [   UserW-1:0] wb_head_user;
-  logic                wb_head_last;
-  logic                wb_pop;
-  logic [  BeatsW-1:0] wb_len;
-  logic                wb_complete;
-  logic                wb_partial;
-  logic                wb_mismatch;
-  logic [StrbIdxW-1:0] wb_strb_idx;
-  logic [   FlitW-1:0] wb_strb_flit;
-  logic                wb_empty;
-  logic                w_ready;
-  logic                lbp_valid;
-  logic                lbp_ready;
-  logic [   SlotW-1:0] lbp_slot;
-  logic [    TagW-1:0] lbp_tag;
-  logic [   RespW-1:0] lbp_resp;
-  logic                w_proto_err;
-  logic                wpack_idle;
+  logic             ord_valid;
+  logic             w_ready;
+  logic             lbp_valid;
+  logic             lbp_ready;
+  logic [SlotW-1:0] lbp_slot;
+  logic [ TagW-1:0] lbp_tag;
+  logic [RespW-1:0] lbp_resp;
+  logic             w_proto_err;
+  logic             wpath_idle;
 
   assign ord_valid = issue_valid && (issue_dir == 1'(DirW));
 
-  ori_ni_mi_wbuf #(
-      .Cfg (Cfg),
-      .Lite(Lite)
-  ) u_wbuf (
+  ori_ni_mi_wpath #(
+      .Cfg      (Cfg),
+      .Lite     (Lite),
+      .ni_flit_t(ni_flit_t)
+  ) u_wpath (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .w_valid_i   (axi_req_i.w_valid),
@@ -429,128 +417,35 @@ module ori_ni_mi #(
       .w_strb_i    (axi_req_i.w.strb),
       .w_last_i    (axi_req_i.w.last),
       .w_user_i    (axi_req_i.w.user),
-      .head_valid_o(wb_head_valid),
-      .head_data_o (wb_head_data),
-      .head_user_o (wb_head_user),
-      .head_last_o (wb_head_last),
-      .pop_i       (wb_pop),
-      .len_i       (wb_len),
-      .complete_o  (wb_complete),
-      .partial_o   (wb_partial),
-      .mismatch_o  (wb_mismatch),
-      .strb_idx_i  (wb_strb_idx),
-      .strb_flit_o (wb_strb_flit),
-      .empty_o     (wb_empty)
-  );
-
-  ori_ni_mi_w_pack #(
-      .Cfg      (Cfg),
-      .ni_flit_t(ni_flit_t)
-  ) u_w_pack (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .ord_valid_i    (ord_valid),
-      .ord_ready_o    (ord_ready),
-      .ord_slot_i     (free_slot),
-      .ord_tag_i      (sel_tag),
-      .ord_dest_i     (sel.dest),
-      .ord_len_i      (sel.ax.len),
-      .ord_epoch_i    (free_epoch),
-      .ord_local_i    (sel.local_rsp),
-      .ord_resp_i     (sel.resp),
-      .wb_head_valid_i(wb_head_valid),
-      .wb_head_data_i (wb_head_data),
-      .wb_head_user_i (wb_head_user),
-      .wb_head_last_i (wb_head_last),
-      .wb_pop_o       (wb_pop),
-      .wb_len_o       (wb_len),
-      .wb_complete_i  (wb_complete),
-      .wb_partial_i   (wb_partial),
-      .wb_mismatch_i  (wb_mismatch),
-      .wb_strb_idx_o  (wb_strb_idx),
-      .wb_strb_flit_i (wb_strb_flit),
-      .inj_valid_o    (inj_valid_o[ori_pkg::MsgWdata]),
-      .inj_ready_i    (inj_ready_i[ori_pkg::MsgWdata]),
-      .inj_flit_o     (inj_flit_o[ori_pkg::MsgWdata]),
-      .lb_valid_o     (lbp_valid),
-      .lb_ready_i     (lbp_ready),
-      .lb_slot_o      (lbp_slot),
-      .lb_tag_o       (lbp_tag),
-      .lb_resp_o      (lbp_resp),
-      .werr_set_o     (werr_set),
-      .werr_slot_o    (werr_slot),
-      .wdone_o        (wdone),
-      .wdone_slot_o   (wdone_slot),
-      .proto_err_o    (w_proto_err),
-      .idle_o         (wpack_idle)
+      .ord_valid_i (ord_valid),
+      .ord_ready_o (ord_ready),
+      .ord_slot_i  (free_slot),
+      .ord_epoch_i (free_epoch),
+      .ord_tag_i   (sel_tag),
+      .ord_dest_i  (sel.dest),
+      .ord_len_i   (sel.ax.len),
+      .ord_local_i (sel.local_rsp),
+      .ord_resp_i  (sel.resp),
+      .inj_valid_o (inj_valid_o[ori_pkg::MsgWdata]),
+      .inj_ready_i (inj_ready_i[ori_pkg::MsgWdata]),
+      .inj_flit_o  (inj_flit_o[ori_pkg::MsgWdata]),
+      .lb_valid_o  (lbp_valid),
+      .lb_ready_i  (lbp_ready),
+      .lb_slot_o   (lbp_slot),
+      .lb_tag_o    (lbp_tag),
+      .lb_resp_o   (lbp_resp),
+      .werr_set_o  (werr_set),
+      .werr_slot_o (werr_slot),
+      .wdone_o     (wdone),
+      .wdone_slot_o(wdone_slot),
+      .proto_err_o (w_proto_err),
+      .idle_o      (wpath_idle)
   );
 
   // ------------------------------------------------------------------------------------------
-  // Local responder. The beats of a local read take R-buffer space one by one (local_ok); the
-  // beats of a timeout or loss answer use their network read's reservation.
+  // Responses: local responder, VC0 unpacker and merge into the B and R buffers
   // ------------------------------------------------------------------------------------------
-  logic             lar_valid;
-  logic             lb_valid;
-  logic             lb_ready;
-  logic [SlotW-1:0] lb_slot;
-  logic [ TagW-1:0] lb_tag;
-  logic [RespW-1:0] lb_resp;
-  logic             lr_valid;
-  logic             lr_ready;
-  logic             lr_gate;
-  logic [SlotW-1:0] lr_slot;
-  logic [ TagW-1:0] lr_tag;
-  logic [RespW-1:0] lr_resp;
-  logic             lr_last;
-  logic             lr_resv;
-  logic             merge_lr_ready;
-  logic             local_idle;
-
-  assign lar_valid  = issue_valid && (issue_dir == 1'(DirR)) && sel.local_rsp;
-  assign lr_gate    = lr_resv || local_ok;
-  assign lr_ready   = merge_lr_ready && lr_gate;
-  assign local_beat = lr_valid && lr_ready && !lr_resv;
-
-  ori_ni_mi_local_rsp #(
-      .SlotW(SlotW)
-  ) u_local_rsp (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .ar_valid_i(lar_valid),
-      .ar_ready_o(lar_ready),
-      .ar_slot_i (free_slot),
-      .ar_tag_i  (sel_tag),
-      .ar_len_i  (sel.ax.len),
-      .ar_resp_i (sel.resp),
-      .to_valid_i(to_valid),
-      .to_ready_o(to_ready),
-      .to_read_i (to_read),
-      .to_slot_i (to_slot),
-      .to_tag_i  (to_tag),
-      .to_len_i  (to_len),
-      .bp_valid_i(lbp_valid),
-      .bp_ready_o(lbp_ready),
-      .bp_slot_i (lbp_slot),
-      .bp_tag_i  (lbp_tag),
-      .bp_resp_i (lbp_resp),
-      .b_valid_o (lb_valid),
-      .b_ready_i (lb_ready),
-      .b_slot_o  (lb_slot),
-      .b_tag_o   (lb_tag),
-      .b_resp_o  (lb_resp),
-      .r_valid_o (lr_valid),
-      .r_ready_i (lr_ready),
-      .r_slot_o  (lr_slot),
-      .r_tag_o   (lr_tag),
-      .r_resp_o  (lr_resp),
-      .r_last_o  (lr_last),
-      .r_resv_o  (lr_resv),
-      .idle_o    (local_idle)
-  );
-
-  // ------------------------------------------------------------------------------------------
-  // Responses: VC0 unpacker and merge into the B and R buffers (the unpacker is inside)
-  // ------------------------------------------------------------------------------------------
+  logic              lar_valid;
   logic              rsp_poison;
   logic              rsp_discard;
   logic              late_drop;
@@ -558,13 +453,15 @@ module ori_ni_mi #(
   logic [StampW-1:0] b_stamp;
   logic [   IdW-1:0] r_id;
   logic              r_last;
-  logic              merge_idle;
+  logic              rsp_idle;
 
-  ori_ni_mi_rsp_merge #(
+  assign lar_valid = issue_valid && (issue_dir == 1'(DirR)) && sel.local_rsp;
+
+  ori_ni_mi_rsp_path #(
       .Cfg      (Cfg),
       .ni_flit_t(ni_flit_t),
       .StampW   (StampW)
-  ) u_rsp_merge (
+  ) u_rsp_path (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .ej_valid_i     (ej_valid_i[ori_pkg::MsgRsp]),
@@ -585,17 +482,25 @@ module ori_ni_mi #(
       .tag_busy_o     (tag_busy),
       .r_beat_o       (r_beat),
       .r_beat_slot_o  (r_beat_slot),
-      .lb_valid_i     (lb_valid),
-      .lb_ready_o     (lb_ready),
-      .lb_slot_i      (lb_slot),
-      .lb_tag_i       (lb_tag),
-      .lb_resp_i      (lb_resp),
-      .lr_valid_i     (lr_valid && lr_gate),
-      .lr_ready_o     (merge_lr_ready),
-      .lr_slot_i      (lr_slot),
-      .lr_tag_i       (lr_tag),
-      .lr_resp_i      (lr_resp),
-      .lr_last_i      (lr_last),
+      .ar_valid_i     (lar_valid),
+      .ar_ready_o     (lar_ready),
+      .ar_slot_i      (free_slot),
+      .ar_tag_i       (sel_tag),
+      .ar_len_i       (sel.ax.len),
+      .ar_resp_i      (sel.resp),
+      .to_valid_i     (to_valid),
+      .to_ready_o     (to_ready),
+      .to_read_i      (to_read),
+      .to_slot_i      (to_slot),
+      .to_tag_i       (to_tag),
+      .to_len_i       (to_len),
+      .bp_valid_i     (lbp_valid),
+      .bp_ready_o     (lbp_ready),
+      .bp_slot_i      (lbp_slot),
+      .bp_tag_i       (lbp_tag),
+      .bp_resp_i      (lbp_resp),
+      .local_ok_i     (local_ok),
+      .local_beat_o   (local_beat),
       .tag_id_i       (tag_id),
       .cpl_b_o        (cpl_b),
       .cpl_b_slot_o   (cpl_b_slot),
@@ -619,7 +524,7 @@ module ori_ni_mi #(
       .poison_o       (rsp_poison),
       .discard_o      (rsp_discard),
       .late_drop_o    (late_drop),
-      .idle_o         (merge_idle)
+      .idle_o         (rsp_idle)
   );
 
   // AXI4-Lite has no ID and no RLAST: ID 0 and RLAST on every beat (every read is one beat).
@@ -697,8 +602,8 @@ module ori_ni_mi #(
 
   // No AXI valid at the port: the W crossing and the address crossings are empty.
   assign port_idle = !axi_req_i.aw_valid && !axi_req_i.ar_valid && !axi_req_i.w_valid;
-  assign idle_o = port_idle && front_empty && tags_idle && req_idle && wb_empty && wpack_idle &&
-      local_idle && merge_idle && resv_idle && events_idle && perf_idle;
+  assign idle_o = port_idle && front_empty && tags_idle && req_idle && wpath_idle &&
+      rsp_idle && resv_idle && events_idle && perf_idle;
 
   ori_ni_mi_quiesce u_quiesce (
       .clk_i        (clk_i),

@@ -5,9 +5,10 @@
 // (ax_ready_o is the queue's registered not-full flag) and are stored with it as a match
 // vector and an illegal flag, with the handshake's time stamp. The decode stage then selects
 // the lowest matching region's destination and registers {request, dest, local, resp, stamp},
-// so no compare is in the AXI handshake path, the decode stage or the tag lookup. A miss is local with DECERR, an illegal
-// burst local with SLVERR (also where it misses). The decode stage holds its request until
-// issue_i; it reloads in the same cycle, so one request per cycle and direction can pass.
+// so no compare is in the AXI handshake path, the decode stage or the tag lookup. A miss is
+// local with DECERR, an illegal burst local with SLVERR (also where it misses). The decode
+// stage holds its request until issue_i; it reloads in the same cycle, so one request per
+// cycle and direction can pass.
 // Latency: a request accepted in cycle t is in the decode stage in cycle t+2.
 `include "ori_assert.svh"
 

@@ -181,15 +181,36 @@ module ori_ni_mi_rsp_unpack #(
         (!hd_is_b || ej_flit_i.tail);
     hd_take = hd_live && slot_head_i[hd_slot] && !hold_i[hd_tag];
     hd_wait = hd_live && !hd_take;
-    hd_late = hd_clean && hd_in_range && !hd_live;
+    // Late: the named slot is free, answered here, or reused with another epoch.
+    hd_late = hd_clean && hd_in_range && !hd_live &&
+        (!slot_valid_i[hd_slot] || slot_answered_i[hd_slot] ||
+         (slot_epoch_i[hd_slot] != hd_epoch));
   end
+
+  // Registered, to keep the slot lookup out of the answer select. A request of cycle t is
+  // used in t+1; the waiting head is still at the front then (it is not taken while an older
+  // slot of its tag waits). While the tag is held (an answer pending) no request is
+  // registered, so a request from before the answer's completion never reaches the slot that
+  // has become the oldest by it.
+  logic [NumTags-1:0] lost_req_q;
+  logic [NumTags-1:0] lost_req_d;
 
   always_comb begin : loss_request
     for (int unsigned t = 0; t < NumTags; t++) begin
-      lost_req_o[t] = (state_q == StHead) && hd_wait && !slot_head_i[hd_slot] &&
-          (hd_tag == TagW'(t));
+      lost_req_d[t] = (state_q == StHead) && hd_wait && !slot_head_i[hd_slot] &&
+          (hd_tag == TagW'(t)) && !hold_i[t];
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : loss_request_reg
+    if (!rst_ni) begin
+      lost_req_q <= '0;
+    end else begin
+      lost_req_q <= lost_req_d;
+    end
+  end
+
+  assign lost_req_o = lost_req_q;
 
   // ------------------------------------------------------------------------------------------
   // Park register: a B whose write has not yet taken its last W beat (WLAST came late)
@@ -463,6 +484,6 @@ module ori_ni_mi_rsp_unpack #(
   `ORI_ASSERT(PreBeforeFirst, (state_q == StPre) |-> (pos_q < PosW'(first_q)), clk_i, rst_ni)
   `ORI_ASSERT(PosWithinBurst, (state_q inside {StPre, StBeats, StPad}) |-> (pos_q <= PosW'(len_q)),
               clk_i, rst_ni)
-  `ORI_ASSERT_ONEHOT0(LostReqOneHot, lost_req_o, clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(LostReqOneHot, lost_req_d, clk_i, rst_ni)
 
 endmodule

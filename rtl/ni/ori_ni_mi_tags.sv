@@ -348,14 +348,16 @@ module ori_ni_mi_tags #(
   `ORI_ASSERT(AllocNeedsSlot, alloc_i |-> slot_avail_o, clk_i, rst_ni)
   `ORI_ASSERT(AllocHitOnActive, (alloc_i && alloc_hit_i) |-> tag_active[alloc_tag_i], clk_i, rst_ni)
   `ORI_ASSERT(AllocNewOnFree, (alloc_i && !alloc_hit_i) |-> !tag_active[alloc_tag_i], clk_i, rst_ni)
-  `ORI_ASSERT(
-      CplBOnOldestWrite,
-      cpl_b_i |-> (slot_valid_q[cpl_b_slot_i] && slot_head_o[cpl_b_slot_i] && (slot_q[cpl_b_slot_i].dir == DirWrite)),
-      clk_i, rst_ni)
-  `ORI_ASSERT(
-      CplROnOldestRead,
-      cpl_r_i |-> (slot_valid_q[cpl_r_slot_i] && slot_head_o[cpl_r_slot_i] && (slot_q[cpl_r_slot_i].dir == DirRead)),
-      clk_i, rst_ni)
+  logic cpl_b_ok;
+  logic cpl_r_ok;
+
+  assign cpl_b_ok = slot_valid_q[cpl_b_slot_i] && slot_head_o[cpl_b_slot_i] &&
+      (slot_q[cpl_b_slot_i].dir == DirWrite);
+  assign cpl_r_ok = slot_valid_q[cpl_r_slot_i] && slot_head_o[cpl_r_slot_i] &&
+      (slot_q[cpl_r_slot_i].dir == DirRead);
+
+  `ORI_ASSERT(CplBOnOldestWrite, cpl_b_i |-> cpl_b_ok, clk_i, rst_ni)
+  `ORI_ASSERT(CplROnOldestRead, cpl_r_i |-> cpl_r_ok, clk_i, rst_ni)
   `ORI_ASSERT(CplTagsDiffer, (cpl_b_i && cpl_r_i) |-> (cpl_b_tag != cpl_r_tag), clk_i, rst_ni)
   `ORI_ASSERT(WerrOnValidSlot, werr_set_i |-> slot_valid_q[werr_slot_i], clk_i, rst_ni)
 
