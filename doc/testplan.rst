@@ -964,156 +964,180 @@ Manager interface (MI)
 ----------------------
 
 Benches ``dv/tb/mi/tb.sv`` (unit, top ``tb``, parameters ``CfgSel``, ``NodeId``, ``Lite``) and
-``dv/tb/mi/tb_net.sv`` (in the network), plusarg
-``+mi_test=random|directed|stream|reset|timeout|region`` (``timeout`` and ``region`` in the unit
-bench). The bench's control interface (``ori_mi_ctl_if``) drives the timeout timebase (a
-one-cycle tick every ``prescale + 1`` cycles, limit in ticks; 1000 ticks of 64 cycles unless a
-test sets another) and the node register port, and counts the MI's event pulses.
-Unit bench: ``ori_ni_mi`` with the AXI manager agent (``dv/agents/axi``, through
-``ori_axi_if`` and ``ori_axi_if_req_adapter``) on its AXI port, ``ori_axi_checker``
-(``dv/common``) on the same port with the burst-legality and WLAST rules off (the tests break
-them on purpose; handshake stability, BID/RID of outstanding IDs, B after the last W beat and
-RLAST placement stay on), and an SI-side emulator on its NI flit port that decodes request and
-W packets and answers with B and R packets, all in the layouts of the AXI network interface
-specification, "Packet layouts", written for the bench (``ori_mi_layout``). Network bench: the
-same MI at router 1 of the edge fabric (``-GNodeId=1``) with its ``ori_ni_flit_port``, ``ori_network`` and an
-emulator behind the flit port of every SI router (8 to 15). Expected values: the destination,
-local SLVERR (illegal burst) or DECERR (miss) of each request from the reference model
-(``ori_model_axi_expect``, model document "AXI network interfaces"); write packet contents from
-what the manager agent sent; B and R responses from what the emulator answered. The scoreboard
-(``ori_mi_scoreboard``) checks request packets (per direction and destination in acceptance
-order, every AXI field, destination node, no bits above the fields, the AW and AR sizes of the
-layout against the model's ``ori_model_axi_req_flits``: AR 63 bits, AW 67 bits), the write
-sequence numbers (per destination each AW carries the previous AW's ``wseq`` plus one modulo 16,
-the first after reset taken as it comes, and its W head the same value), the tag rules (one tag per
-active (direction, ID), no tag shared by two active ones), that a request enters the network
-only after earlier same-ID transactions to other destinations were answered, W packets (per
-destination in AW order, tag of their AW, ``beats_m1 = len``, ``partial`` exactly when some
-strobe is zero, strobe flits, data of enabled bytes, WUSER of the first beat), the responses at
-the AXI port (B and each R beat, RRESP and RDATA, order per ID, RLAST on beat ``len + 1``), that
-at most ``Cfg.mi_outstanding`` network transactions are in flight, and that the MI's
-``proto_err`` and ``decerr`` event pulses count the local SLVERR plus WLAST-mismatch
-transactions and the DECERR transactions (``discard``, ``timeout`` and ``late_drop`` never
-pulse outside the timeout test). A transaction the MI must answer by its timeout is checked
-for SLVERR on the B or on every one of ``len + 1`` R beats, no earlier than ``limit - 1`` tick
-periods after its request packet reached the emulator and, unless it waits behind an earlier
-same-ID transaction, no later than ``limit`` periods and 40 cycles. A test passes only without
-any scoreboard mismatch, agent protocol error or failed assertion.
+``dv/tb/mi/tb_net.sv`` (in the network, parameter ``BgMask`` besides), plusarg ``+mi_test=NAME``
+(``ori_mi_runner`` lists the names). Both benches instantiate the shared harness of the NI
+agent (``dv/agents/ni``): ``ori_ni_mi_node`` (the MI, the AXI adapter from the manager agent,
+``ori_axi_checker`` on its AXI port with the burst-legality and WLAST rules off, since the tests
+break them on purpose, and the injection hold rule of the flit port), ``ori_ni_ctl_if`` (reset,
+the timeout timebase, a one-cycle tick every ``prescale + 1`` cycles with the limit in ticks,
+1000 ticks of 64 cycles unless a test sets another; quiesce request; node register port; every
+``ni_evt_t`` pulse counted) and, in the network bench, ``ori_ni_fabric`` (``ori_network`` and a
+flit port per endpoint). Unit bench: an SI-side emulator (``ori_mi_si_emu``) on the MI's class
+channels through ``ori_ni_if``, standing for every destination, decodes request and W packets and
+answers with B and R packets, all in the layouts of the AXI network interface specification,
+"Packet layouts", written for the bench in ``ori_ni_layout`` (request 71 bits with slot and
+epoch, checked against the model's ``ori_model_axi_req_flits``). Network bench: the MI at router
+1 of the edge fabric with an emulator behind the flit port of every SI router, and a background
+agent (``ori_mi_bg_traffic``: ``ori_ni_source`` and ``ori_ni_sink``) at every other MI router and
+at each router set in ``BgMask``; background packets go only between background endpoints.
+Expected values: the destination, local SLVERR (illegal burst) or DECERR (miss) of each request
+from the reference model (``ori_model_axi_expect``); write packet contents from what the manager
+agent sent; B and R responses from what the emulator sent; response matching from the model's
+MI tracker (``ori_model_axi_mi_*``, model document "AXI network interfaces"): every response
+head that reaches the MI is given to it, and it says whether the MI must drop it (late or
+stale), which older slots of its tag it proves lost (answered SLVERR at once), how many SLVERR
+beats precede a packet with ``last`` after a lost packet, and which epoch a reused slot must
+carry. The scoreboard (``ori_mi_scoreboard``) checks request packets (per direction and
+destination in acceptance order, every AXI field, destination node, no bits above the fields),
+the slot (never one an open transaction holds) and epoch (the model's: unchanged after a normal
+completion, advanced by one after a timeout or a declared loss; either where a response came in
+the cycle of its timeout), the tag rules, that a request enters the network only after earlier
+same-ID transactions to other destinations were answered, W packets (per destination in AW
+order, tag, slot and epoch of their AW, ``beats_m1 = len``, ``partial`` exactly when some strobe
+is zero, strobe flits, data of enabled bytes, WUSER of the first beat), the responses at the AXI
+port (B; R beats: those of the packets the emulator sent, in arrival order with the model's
+padding, then SLVERR up to ``len + 1``; RLAST on beat ``len + 1``; order per ID), at most
+``Cfg.mi_outstanding`` network transactions in flight, and (``ori_mi_runner``) that the
+``proto_err`` and ``decerr`` pulses count the local SLVERR plus WLAST-mismatch transactions and
+the DECERR transactions and, where a test expects no loss, that ``discard``, ``timeout``,
+``late_drop`` and ``lost_rsp`` never pulse. A timeout answer is checked for SLVERR and, in the
+timeout test, for its window after the request packet. A test passes only without any
+scoreboard mismatch, agent protocol error or failed assertion.
 
 ``mi_random_edge``, ``mi_random_hub`` (MI at router 1), ``mi_lite_random_hub`` (AXI4-Lite MI at router 5)
   Requirement: item 8 (address regions and DECERR, VC mapping, outstanding table, same-ID stall),
   the reliability items "uncorrectable payload error poisons the packet, the interface answers
-  SLVERR"; specification "Address decode", "Burst legality", "Outstanding table and tags", "Write
-  path", "Read path", "AXI4-Lite MI".
+  SLVERR"; specification "Address decode", "Burst legality", "Outstanding table and tags",
+  "Response identification", "Write path", "Read path", "AXI4-Lite MI".
   Checks: 3,000 random transactions: about 76 % legal bursts of every length 1..16, type, size and
-  strobe pattern (30 % partial, 30 % narrow) into the low and high 64 KiB of every mapped region,
-  10 % to the unmapped space (DECERR: W consumed, ``len + 1`` R beats), 8 % illegal (one legality
-  rule broken at random, mapped address: SLVERR, nothing enters the network), 6 % writes with
-  WLAST early or late (B SLVERR, W packet completed with zero strobes or cut at ``len + 1``); IDs
-  0..31 (more active IDs than tags), up to 24 transactions offered, W beats before their AW; 70 %
-  valid and ready on every AXI channel and on every flit-port channel; the emulator answers out of
-  order across tags after 0..40 cycles with 10 % error responses, 5 %
-  poisoned R beats, 10 % RRESP changes inside a burst (new R packets), 5 % truncated final R
-  packets (missing beats SLVERR, RLAST in place). The hub runs the two-flit request layout; the
-  AXI4-Lite MI gets single full-width beats of ID 0 and is checked for ``len 0``, full size and
-  INCR in its request packets.
-  Not checked: poisoned B flits and poisoned R heads (discarded, then resolved by the timeout:
-  ``mi_timeout_*``; left out here because the drop mark of that timeout may take a later
-  response of the same tag, which the random scoreboard does not predict); node-register
-  reprogramming of the regions (the register port stays idle); an illegal burst to
-  an unmapped address (the specification does not order the two checks; the model answers SLVERR);
-  AxREADY low during a same-ID stall (only that the request waits before entering the network: the
-  MI may accept it into its request queue first).
+  strobe pattern into the low and high 64 KiB of every mapped region, 10 % unmapped (DECERR), 8 %
+  illegal (SLVERR, nothing enters the network), 6 % writes with WLAST early or late (B SLVERR);
+  IDs 0..31, up to 24 transactions offered, W beats before their AW; 70 % valid and ready on
+  every AXI and flit channel; the emulator answers out of order across tags after 0..40 cycles
+  with 10 % error responses, 5 % poisoned R beats, 10 % RRESP changes inside a burst, 5 %
+  truncated final R packets; every request's slot and epoch against the model.
+  Not checked: poisoned B flits and lost responses (``mi_lost_rsp_*``, ``mi_timeout_*``);
+  node-register reprogramming of the regions; AxREADY low during a same-ID stall.
 
 ``mi_directed_edge``, ``mi_directed_hub`` (MI at router 2), ``mi_lite_directed_hub``
   Requirement: as above, directed.
-  Checks: every legal burst shape (INCR and FIXED of 1..16 beats, WRAP of 2, 4, 8, 16 beats, every
-  size, full and partial strobes) written and read; single-beat writes and reads at ``base - 1``,
-  ``base``, ``limit`` and ``limit + 1`` of every enabled region; 40 illegal bursts; a same-ID
-  write and read to a second destination do not enter the network while the first is unanswered
-  (responses held 300 cycles) and complete in order; a DECERR write and read held back behind an
-  unanswered same-ID transaction; with every response held, exactly ``Cfg.mi_outstanding``
-  requests enter the network (``RESULT mi_edge_outstanding_max``, ``mi_hub_``, ``mi_lite_hub_``,
-  target 16); a 16-beat burst's W beats are all accepted before its AW is presented.
-  Not checked: as above.
+  Checks: every legal burst shape written and read; single-beat accesses at ``base - 1``,
+  ``base``, ``limit`` and ``limit + 1`` of every region; 40 illegal bursts; the same-ID stall
+  toward a second destination; a DECERR held behind an unanswered same-ID transaction; exactly
+  ``Cfg.mi_outstanding`` requests enter the network with every response held (``RESULT
+  mi_edge_outstanding_max``, target 16); a burst's W beats all accepted before its AW.
 
-``mi_stream_edge``
-  Requirement: "Throughput" (no interface limits one manager streaming 16-beat bursts; the packer
-  and unpacker move one flit per cycle) and the requirements' streaming figure.
-  Checks: 64 reads then 64 writes of 16 full-width beats, 8 outstanding, zero-wait emulator, no
-  backpressure. Reads: R beats per cycle at the AXI port from the third burst's first beat to the
-  last beat (``RESULT mi_edge_stream_r_beats_per_cycle``, target 16/17 = 0.941, the bound of one
-  flit per cycle with a head flit per 16-beat R packet; ``RESULT mi_edge_stream_r_util``, target
-  0.90). Writes: W flits per cycle entering the flit port from the first to the last W flit
-  (``RESULT mi_edge_stream_w_flits_per_cycle``, target 1.0). Result when this section was last
-  updated: R 0.942, W 1.000 (passes).
-  Not checked: the endpoint-clock utilization through the clock crossing (``top_perf_edge``).
+``mi_lost_rsp_edge`` (MI at router 0), ``mi_lost_rsp_hub`` (MI at router 2)
+  Requirement: item 1 of the interface redesign (per-transaction response identification, loss
+  detection); specification "Response identification".
+  Checks: for writes (lost B) and reads (lost R), two and three same-ID transactions to one
+  destination outstanding at once (responses held until every request packet is out), with the
+  oldest of two lost, the two oldest of three lost, the middle one of three lost, the oldest of
+  three lost: each lost one answered SLVERR (a B, or ``len + 1`` SLVERR beats with RLAST) within
+  2,500 cycles (the timeout is 64,000 cycles), before the younger ones, in AXI order; every other
+  one gets its own response and data; one ``lost_rsp`` per lost transaction, no ``timeout``,
+  ``late_drop`` or ``discard``; the ``lost_rsp`` count equals the model's declared losses; the
+  next transaction of the ID reuses the slots with the next epoch and completes normally.
+  Not checked: a loss with more than three outstanding (the rule is the same per older slot).
+
+``mi_split_r_edge`` (MI at router 0), ``mi_split_r_hub`` (MI at router 2)
+  Requirement: item 3 of the interface redesign (RLAST from the beat count, SLVERR fill, never
+  another read's beats); specification "Read path".
+  Checks: 16-beat reads split into 3 or 4 R packets by response changes: final packet lost with a
+  younger same-ID read behind it (delivered beats, then SLVERR up to beat 16 with RLAST there,
+  one ``lost_rsp``; the younger read gets its own beats); final packet lost with no younger read
+  (the timeout completes it the same way, one ``timeout``, limit 10 ticks of 4 cycles); middle
+  packet lost, first packet lost, two middle packets of four lost (SLVERR beats of zero data
+  before the packet with ``last`` so that its beats end the burst; one ``poison_rsp`` each).
+  Not checked: a lost non-final packet followed by another non-final packet: by the
+  specification its beats are delivered at the positions of the lost ones (the test's
+  first-packet case expects exactly that; see the known issues).
 
 ``mi_timeout_edge`` (MI at router 0), ``mi_timeout_hub`` (MI at router 2)
   Requirement: the reliability items (a lost or unattributable response never hangs the
   manager; the requirements' corner case "a timeout in the cycle its late response arrives");
-  specification "Timeout", "Write path" (a poisoned B is discarded), "Write sequence numbers".
-  Checks, with a tick every 4 cycles and a limit of 10 ticks: a read (8 beats) and a write
-  whose response never comes are answered SLVERR (8 R beats with RLAST on the last), one
-  ``timeout`` event each, no ``late_drop``; a 12-beat read split by the emulator into several R
-  packets by RRESP changes and a write, both answered 70 cycles after their request: SLVERR by
-  the timeout, one ``late_drop`` event per late response, and the next same-ID transaction gets
-  its own response and data (every packet of the late burst was dropped); a poisoned B: one
-  ``discard`` event, the write answered SLVERR by the timeout; order: a 16-beat read answered at
-  once but taken by the manager at 8 % RREADY, then a same-ID read that is never answered and a
-  same-ID read to the unmapped space: the timed-out read's SLVERR beats follow the last beat of
-  the first (still being delivered when the timeout expired) and the DECERR beats follow them;
-  retire: after a lost response and two more limits, a same-ID read and write get their own
-  responses; window: a same-ID read sent at once after a timeout and answered at once is, on
-  the marked tag, dropped by mistake and answered by its own timeout (two ``timeout``, one
-  ``late_drop``), on another tag answered normally (either is accepted; the tags are printed;
-  on the tag-0-first allocation seen here it was the marked tag); same cycle: for a read and
-  then a write, the emulator offers the response at every offset from 8 cycles before to 4
-  cycles after the cycle of the ``timeout`` event measured for a lost transaction on the same
-  tick phase; each transaction is answered exactly once, with the response (no ``timeout``
-  event) or SLVERR with exactly one ``late_drop``, both outcomes occur, and the next same-ID
-  transaction always gets its own response (no drop mark is left behind or used twice);
-  wseq: 48 writes alternating between two destinations with local DECERR writes among them
-  (the scoreboard checks consecutive ``wseq`` per destination in AW and W heads; local writes
-  take none). At the end: ``timeout`` events equal the transactions answered by the timeout.
-  Result when this section was written: both pass; the response offered in the cycle of the
-  ``timeout`` event (offset 0) was taken as the response, from offset 1 on it was dropped.
-  Not checked: the exact expiry cycle (only the window above; the specification leaves the
-  tick phase of the first count open); the timeout of a transaction whose W packet waits in
-  the MI's W buffer for its beats (the timer runs from issue); prescaler and limit values other
-  than these (the ``ori_cfg`` registers are tested by the register tests); a poisoned R head
-  flit (same discard path as the poisoned B, not sent); whether ``late_drop`` pulses once per
-  late R packet or once per late burst (once per burst was seen and accepted).
+  specification "Timeout", "Response identification" (late responses).
+  Checks, with a tick every 4 cycles and a limit of 10 ticks: a read and a write whose response
+  never comes (SLVERR, one ``timeout`` each, no ``late_drop``); a split read and a write
+  answered 70 cycles after their request (SLVERR by the timeout, ``late_drop``, the next same-ID
+  transaction gets its own response); a poisoned B (``discard``, SLVERR by the timeout); order
+  behind a slowly taken 16-beat read and before a same-ID DECERR; reuse: a transaction times
+  out, a same-ID one takes the slot with the next epoch, the late response of the old epoch
+  arrives while the new one is outstanding and is dropped (one ``late_drop``), the new one gets
+  its own response, for reads and writes; same cycle: the response offered at every offset from
+  8 cycles before to 4 after the measured ``timeout`` event: each transaction answered exactly
+  once (the response, or SLVERR with one ``late_drop``), both outcomes occur, the next same-ID
+  transaction gets its own response. At the end ``timeout`` events equal the transactions
+  answered by the timeout.
+  Not checked: the exact expiry cycle (a window only).
+
+``mi_timeout_off_edge`` (MI at router 0)
+  Requirement: item 5 of the interface redesign (``TIMEOUT_LIMIT`` 0 leaves no state); "Timeout".
+  Checks: with the limit at 0, a lost B, a lost R, a poisoned B and a response of a skewed
+  epoch (stale), each followed by a same-ID transaction: answered SLVERR by loss detection
+  (``lost_rsp``; ``discard`` for the poisoned B, ``late_drop`` for the stale one), never by a
+  timeout; then ``idle_o`` high; then the limit set to 40 ticks of 4 cycles and 200 random
+  transactions answered within 60 cycles: no ``timeout`` or ``late_drop``.
+
+``mi_wlast_edge`` (MI at router 0)
+  Requirement: item 6 of the interface redesign (B never before the last W handshake); "Write
+  path".
+  Checks: 24 writes with WLAST late (1 to 4 extra beats), early and in place, W valid 3 % of the
+  cycles against a zero-latency emulator: each BVALID handshake after the write's last W
+  handshake (a watcher on the AXI port); WLAST mismatches answered SLVERR with a
+  ``proto_err``; a write with a late WLAST whose B is lost: its timeout answer no earlier than
+  nine tick periods after its last W handshake (limit 10 ticks of 4 cycles).
+
+``mi_rready_edge`` (MI at router 0), ``mi_net_rready_edge`` (MI at router 1, background at the
+other MI routers and at router 13)
+  Requirement: item 7 of the interface redesign (separate B and R buffers, reservation, a slow
+  manager never holds VC0); "Response buffers and reservation".
+  Checks: a manager that raises RREADY only after BVALID: 12 reads of 16 beats queued, then a
+  write; its B comes while no R beat has been taken; then every read completes. RREADY held low
+  for 10,000 cycles with 24 reads of 16 beats queued: in the unit bench no cycle with a
+  response flit offered to the MI and not taken; in the network bench background packets
+  (5 % per endpoint and cycle, 1 to 5 flits, every class) between the other endpoints, sharing
+  routers and links with the MI's responses (router 13 to 5 over the link 9 to 5 that carries
+  the responses of the SI at router 9), delivered in every 1,000-cycle window, ``RESULT
+  mi_net_edge_rready_low_bg_lat_max`` (target at most 400 cycles); then every read completes.
+
+``mi_quiesce_edge`` (MI at router 0)
+  Requirement: item 14 (quiesce), the MI's part; "Quiesce".
+  Checks: four rounds of 30 random transactions in flight (emulator latency 20 to 200 cycles),
+  the bench acting as the crossing's fence (no new request; the request raised once every
+  request was accepted): ``quiesce_ack`` never high while a transaction is open, rising within 20
+  cycles of the last completion with ``idle_o`` high, staying high for 100 cycles, falling in the
+  cycle after the request falls; one round with RREADY held low 3,000 cycles (no acknowledge
+  until it rises); ``stat_o`` mirrors request and acknowledge, fenced bits 0; a request sent with
+  the quiesce request high is answered normally (the MI has no fence of its own: the
+  crossing's fence is tested with ``ori_axi_cdc``); then 100 transactions complete.
+  Not checked: SLVERR answers of fenced requests (an SI function: ``si_fence_edge``,
+  ``si_quiesce_edge``).
+
+``mi_stream_edge``
+  Requirement: "Throughput" and the requirements' streaming figure.
+  Checks: 64 reads then 64 writes of 16 full-width beats, 8 outstanding, zero-wait emulator:
+  ``RESULT mi_edge_stream_r_beats_per_cycle`` (target 16/17 = 0.941), ``RESULT
+  mi_edge_stream_r_util`` (target 0.90), ``RESULT mi_edge_stream_w_flits_per_cycle`` (target 1.0).
+  Not checked: the endpoint-clock utilization through the clock crossing (``top_perf_edge``).
 
 ``mi_region_edge`` (MI at router 0)
-  Requirement: address regions programmable from the register block; specification "Address
-  decode" (a write of a destination that is not an SI answers ``err`` and is not applied).
-  Checks: on the first enabled region of the reset map, writes of ``{enable, dest}`` for every
-  router number 0 .. 16: each router that is not an SI and the number past the last router
-  answer ``err`` and the word reads back unchanged; each SI answers without ``err`` and reads
-  back (9 refused, 8 taken on the edge fabric); the reset word restored, then 60 random
+  Requirement: address regions programmable from the register block; "Address decode".
+  Checks: writes of ``{enable, dest}`` for every router number 0 .. 16 on the first region: the
+  non-SI numbers answer ``err`` and read back unchanged, the SIs are taken; then 60 random
   transactions decoded by the model's reset map.
-  Not checked: base and limit writes; a region switched to another SI carrying traffic; reads
-  of unmapped register offsets.
 
 ``mi_reset_edge``
   Requirement: reset under traffic.
-  Checks: four times, random traffic with backpressure is cut by a reset at a random cycle;
-  BVALID, RVALID and the injection valids are low during reset; after the last reset 300
-  transactions complete and pass the scoreboard.
-  Not checked: which in-flight transactions are lost (all are forgotten by the bench).
+  Checks: four resets at random cycles under traffic; BVALID, RVALID and the injection valids low
+  in reset; 300 transactions after the last reset pass the scoreboard.
 
 ``mi_net_random_edge``, ``mi_net_directed_edge``, ``mi_net_stream_edge``, ``mi_net_reset_edge``
-  Requirement: as the unit tests, with the real ``ori_ni_flit_port`` and ``ori_network`` between
-  the MI and the SI-side emulators; per source-destination order of requests and W packets through
-  the network.
-  Checks: as the unit tests (2,000 random transactions), without poisoned flits and truncation
-  (poison is not carried on injection); no error event at any router or flit port; the stream
-  figures at the MI's AXI port (R) and at the SI flit port, ``RESULT mi_net_edge_*``; in the
-  network the W figure counts the W and the AW flits of the W window
-  (``mi_net_edge_stream_w_aw_flits_per_cycle``, target 1.0), since the AW packets, two flits
-  each on the edge fabric, share the MI's injection link (one flit per cycle) with the W
-  packets: W flits alone reached 0.905 per cycle with 64 AW packets in the window.
+  Requirement: as the unit tests, with the real ``ori_ni_flit_port`` and ``ori_network``.
+  Checks: as the unit tests (2,000 random transactions) without poisoned flits and truncation;
+  no error event at any router or flit port; the stream figures ``RESULT mi_net_edge_*``
+  (``mi_net_edge_stream_w_aw_flits_per_cycle`` counts the W and AW flits sharing the MI's
+  injection link, target 1.0).
   Not checked: bit errors in the network (the router and network benches inject them).
 
 AXI agents and protocol checker

@@ -1,5 +1,5 @@
 // ori_si_fence_test: a subordinate that never answers (AXI subordinate interface
-// specification, "Subordinate time-out and fence"), with the subordinate timeout at 20 ticks
+// specification, "Subordinate time-out and fence"), with the subordinate timeout at 150 ticks
 // of 4 cycles:
 //   clean traffic first;
 //   the subordinate stops answering (BVALID and RVALID never raised) with writes and reads of
@@ -14,7 +14,7 @@
 class ori_si_fence_test extends ori_si_test;
 
   localparam int unsigned Period = 4;
-  localparam int unsigned Limit = 20;
+  localparam int unsigned Limit = 150;
 
   int unsigned n_fenced_rsp;
 

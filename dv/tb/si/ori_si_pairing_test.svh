@@ -1,9 +1,12 @@
 // ori_si_pairing_test: W-to-AW pairing by {source, slot} with the epoch as proof (AXI
 // subordinate interface specification, "Writes: pending-write store and W pairing"), events
 // counted per case:
-//   lost W packet: the next write of the source finds its own AW behind the lost one's: the
-//     lost one is issued with WSTRB 0 beats and answered SLVERR (one poison_rsp), the next one
-//     pairs (rule 7);
+//   lost W packet: the next write of the source, its W packet presented after its AW was
+//     taken, finds its own AW behind the lost one's: the lost one is issued with WSTRB 0 beats
+//     and answered SLVERR (one poison_rsp), the next one pairs (rule 7);
+//   lost W packet, the next W packet ahead of its AW: by rule 12 that W packet is drained as if
+//     its AW were lost (one discard) and nothing is issued; the source's next write then fills
+//     both (rule 7 twice: WSTRB 0 beats, B SLVERR, two poison_rsp) and pairs;
 //   lost AW: its W packet is drained (one discard) once a later AW of the source arrives,
 //     before or after that W reaches the front (rules 12, 14);
 //   W whose AW never comes: drained once held for the subordinate timeout limit, not before
@@ -16,7 +19,8 @@
 //   stale W: a W packet whose AW was lost waits at the front; its MI reuses the slot: the
 //     new AW (next epoch) makes the waiting W stale, it is drained (one discard, rule 10), the
 //     new write pairs;
-//   mix: 240 writes from every source with random W and AW losses.
+//   mix: 240 writes from every source with random W and AW losses, each W packet presented
+//     after its AW was taken.
 class ori_si_pairing_test extends ori_si_test;
 
   function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite,
@@ -27,15 +31,12 @@ class ori_si_pairing_test extends ori_si_test;
   // The MI times t out: it expects no answer from the SI any more, and its slot is reused with
   // the next epoch.
   function void mi_timeout(ori_si_txn t);
-    int kk;
+    int        kk;
+    ori_si_txn keep[$];
     kk = ori_si_scoreboard::key(t.src, t.tag);
     if (t.is_write && sb.wr_exp.exists(kk)) begin
-      foreach (sb.wr_exp[kk][i]) begin
-        if (sb.wr_exp[kk][i] == t) begin
-          sb.wr_exp[kk].delete(i);
-          break;
-        end
-      end
+      foreach (sb.wr_exp[kk][i]) if (sb.wr_exp[kk][i] != t) keep.push_back(sb.wr_exp[kk][i]);
+      sb.wr_exp[kk] = keep;
     end
     if (!(t.aw_poison || t.aw_lost) && sb.os.exists(t.src)) sb.os[t.src]--;
     sb.free_slot(t.src, t.slot, 1'b1);
@@ -100,7 +101,8 @@ class ori_si_pairing_test extends ori_si_test;
     set_backpressure(100);
     sub.lat_min = 0;
     sub.lat_max = 4;
-    // W packet lost.
+    // W packet lost, the next W packet behind its AW.
+    aw_first = 1'b1;
     for (int unsigned i = 0; i < 4; i++) begin
       src      = srcs[i%srcs.size()];
       p0       = tvif.n_poison;
@@ -117,6 +119,34 @@ class ori_si_pairing_test extends ori_si_test;
       send(b);
       quiesce($sformatf("W packet lost %0d", i));
       expect_events("W packet lost", p0, x0, (i == 3) ? 2 : 1, 0);
+    end
+    aw_first = 1'b0;
+    // W packet lost, the next W packet ahead of its AW (VC2 held): rule 12 drains that W as
+    // if its AW were lost; the write after it fills both (rule 7 twice), then pairs.
+    for (int unsigned i = 0; i < 2; i++) begin
+      ori_si_txn c;
+      src      = srcs[(i+4)%srcs.size()];
+      p0       = tvif.n_poison;
+      x0       = tvif.n_discard;
+      a        = gen(src, 1'b1, ((i + 4) << 4) | 1);
+      a.w_lost = 1'b1;
+      send(a);
+      repeat (50) @(posedge nvif.clk_i);
+      drv.hold[ori_pkg::MsgReq] = 1'b1;
+      b = gen(src, 1'b1, ((i + 4) << 4) | 2);
+      send(b);
+      repeat (100) @(posedge nvif.clk_i);
+      drv.hold[ori_pkg::MsgReq] = 1'b0;
+      repeat (100) @(posedge nvif.clk_i);
+      expect_events($sformatf("W lost, next W ahead %0d", i), p0, x0, 0, 1);
+      // b's W packet was drained: the SI fills it like a lost one.
+      b.w_lost = 1'b1;
+      aw_first = 1'b1;
+      c        = gen(src, 1'b1, ((i + 4) << 4) | 3);
+      send(c);
+      aw_first = 1'b0;
+      quiesce($sformatf("W lost, next W ahead %0d", i));
+      expect_events($sformatf("W lost, next W ahead %0d, filled", i), p0, x0, 2, 1);
     end
     // AW packet lost, the next AW before or after that W reaches the front.
     for (int unsigned i = 0; i < 4; i++) begin
@@ -176,6 +206,7 @@ class ori_si_pairing_test extends ori_si_test;
     tvif.sub_timeout_limit = ori_pkg::TimeoutW'(10);
     p0                     = tvif.n_poison;
     x0                     = tvif.n_discard;
+    aw_first               = 1'b1;
     n_wl                   = 0;
     n_al                   = 0;
     for (int unsigned i = 0; i < 240; i++) begin
@@ -191,6 +222,7 @@ class ori_si_pairing_test extends ori_si_test;
     end
     foreach (srcs[k]) send(gen(srcs[k], 1'b1, (k << 4) | 14));
     quiesce("pairing mix");
+    aw_first = 1'b0;
     expect_events("pairing mix", p0, x0, n_wl, n_al);
     $display("pairing mix: %0d W packets and %0d AW packets lost", n_wl, n_al);
     tvif.prescale          = 63;

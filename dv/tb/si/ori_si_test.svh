@@ -49,6 +49,7 @@ class ori_si_test;
   int unsigned               n_aw_poison;
   int unsigned               max_mid_stall;
   int unsigned               n_w_heads;
+  bit                        aw_first;
 
   function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite, virtual ori_ni_ctl_if tb_vif,
                virtual ori_ni_if ni_vif, virtual ori_axi_if axi_vif);
@@ -84,6 +85,7 @@ class ori_si_test;
     n_aw_poison   = 0;
     max_mid_stall = 0;
     n_w_heads     = 0;
+    aw_first      = 1'b0;
   endfunction
 
   function int unsigned errors();
@@ -256,6 +258,9 @@ class ori_si_test;
     foreach (pay[i]) pois.push_back(t.aw_poison && i == 0);
     if (!t.aw_lost) push_pkt(int'(ori_pkg::MsgReq), t.src, pay, pois, -1);
     if (!t.is_write || t.w_lost) return;
+    // aw_first: the W packet is presented only once every queued request flit was taken, so
+    // that it cannot overtake its AW.
+    while (aw_first && drv.q[ori_pkg::MsgReq].size() != 0) @(posedge nvif.clk_i);
     p128.delete();
     pay.delete();
     pois.delete();
