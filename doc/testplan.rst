@@ -42,12 +42,13 @@ the tests that check it; the sections below give what each test checks and what 
      - ``mi_*``, ``si_*``, ``e2e_*``, ``mi_stream_edge`` (1 flit per cycle)
      - data wider than one flit per beat
    * - 8 manager interface
-     - ``mi_*``, ``mi_net_*``, ``mi_region_edge``, ``mi_timeout_*``, ``e2e_*``,
-       ``top_ordering_edge``
+     - ``mi_*``, ``mi_net_*``, ``mi_region_edge``, ``mi_timeout_*``, ``mi_lost_rsp_*``,
+       ``mi_split_r_*``, ``mi_wlast_edge``, ``mi_rready_edge``, ``mi_net_rready_edge``,
+       ``e2e_*``, ``top_ordering_edge``
      - a poisoned R head through the network
    * - 9 subordinate interface
-     - ``si_*``, ``si_wseq_*``, ``si_wfull_edge``, ``e2e_*``
-     - a subordinate that never answers (slot stays taken)
+     - ``si_*``, ``si_pairing_*``, ``si_wfull_edge``, ``si_fence_edge``, ``e2e_*``
+     -
    * - 10 clock-domain crossing
      - ``cdc_*``, ``formal_sva_cdc_fifo*``, ``make formal``, ``top_*`` (real clocks)
      - metastability
@@ -77,7 +78,7 @@ the tests that check it; the sections below give what each test checks and what 
      - ``router_errors_*``, ``ni_eject_errors_*``
      -
    * - corner: a timeout in the cycle its late response arrives
-     - ``mi_timeout_edge``, ``mi_timeout_hub``
+     - ``mi_timeout_edge``, ``mi_timeout_hub`` (unit level)
      -
    * - corner: W overtaking AW across VCs
      - ``si_random_*`` (``si_w_ahead_of_aw``), ``e2e_*`` (``e2e_w_ahead_of_aw``),
@@ -533,84 +534,80 @@ Subordinate interface (SI)
 --------------------------
 
 Bench ``dv/tb/si`` (top ``tb`` in ``tb_si.sv``, parameters ``CfgSel``, ``NodeId``, ``Lite``;
-plusarg ``+si_test=random|directed|reset|lite|wseq|wfull``): one ``ori_ni_si``. Its ejection inputs are
-driven by ``ori_si_flit_drv`` as the NI flit port's ejection buffers would present them (per
-class a queue of flits, a presented flit held until taken, random gaps, per-class hold), acting
-as every MI node of the configuration and never exceeding ``Cfg.mi_outstanding`` transactions
-per source, as an MI guarantees; its injection outputs go to ``ori_ni_sink`` (random ready);
-its AXI manager port to a memory-backed subordinate agent (``dv/agents/axi``; AXI4-Lite agent
-for ``Lite = 1``) with random ready, valid and latency, watched by ``ori_axi_checker``. The
-request, W, B and R layouts of the AXI network interface specification ("Packet layouts") are
-written independently in ``ori_si_layout``. The subordinates answer by address
-(``ori_si_resp_map``): SLVERR and DECERR pages, a page where RRESP changes from word to word
-inside a read burst, a page where the words of a write answer differently (B = the worst).
-Expected values: the transactions sent and the subordinate agent's own responses and data;
-for AXI4-Lite, a reference memory built from the AXI address sequences. Every write carries
-its source's write sequence number (one 4-bit counter per source, as an MI keeps one per
-destination) in its AW and W head. The timeout timebase comes from ``ori_si_tb_if`` (a tick
-every ``prescale + 1`` cycles; 1000 ticks of 64 cycles unless a test sets another, so that no
-held W packet of the other tests is drained), which also counts the SI's event pulses.
+plusarg ``+si_test=random|directed|reset|lite|wfull`` of ``ori_si_test``, ``pairing``
+(``ori_si_pairing_test``), ``fence`` (``ori_si_fence_test``), ``quiesce``
+(``ori_si_quiesce_test``)): ``ori_ni_si_node`` of the NI agent's shared harness (the SI, the AXI
+adapter, ``ori_axi_checker`` with every rule on). Its ejection inputs are driven by
+``ori_si_flit_drv`` as the NI flit port's ejection buffers would present them (per class a queue
+of flits, a presented flit held until taken, random gaps, per-class hold), acting as every MI
+node of the configuration; every transaction takes the lowest free slot of its source's
+outstanding table with the slot's epoch, as its MI would (``ori_si_scoreboard``: a response frees
+the slot; a slot freed without a response, its transaction lost and answered by the MI's
+timeout, advances its epoch). Its injection outputs go to ``ori_ni_sink`` (random ready); its
+AXI manager port to a memory-backed subordinate agent (AXI4-Lite agent for ``Lite = 1``) with
+random ready, valid and latency. The layouts are the NI agent's ``ori_ni_layout``. The
+subordinates answer by address (``ori_si_resp_map``). Expected values: the transactions sent and
+the subordinate agent's own responses and data; for AXI4-Lite, a reference memory. Every B and
+R packet is checked for the slot and epoch of its request. ``ori_ni_ctl_if`` holds reset, the
+timebase (a tick every ``prescale + 1`` cycles; the subordinate limit 512 ticks of 64 cycles
+unless a test sets another), quiesce, fence clear and the event counts.
 
 ``si_random_edge`` (edge, SI at router 9), ``si_random_hub`` (sensor hub, SI at router 6)
   Requirement: SI ID remapping, W packets that overtake their AW, 16 outstanding; SI
-  specification "Subordinate interface", "Packet layouts".
+  specification "Identification and order", "Reads", "Writes".
   Checks, per outgoing ID at quiescence of each of ten phases of 300 random transactions from all
-  MI sources (every burst type, length 1 to 16, every size, full and partial strobes, random tags,
-  lock, cache, prot, qos, user; backpressure knobs redrawn per phase; VC2 held now and then so
-  that W packets are presented ahead of their AW; 6 % of the writes to the OKAY pages with
-  poisoned beats, 4 % truncated): outgoing ID ``{source, tag}``; AW/AR fields as sent, AxREGION
-  zero; per beat WSTRB as sent (all ones when the packet had no strobe flits), zero for a poisoned
-  beat and for every beat from a truncation on, WDATA under the strobes, WUSER of beat 0, WLAST on
-  beat ``len + 1`` (subordinate agent and checker); one B packet per write to the source, with its
-  tag and the subordinate's response (SLVERR where a beat was poisoned or the packet truncated); R
-  packets per burst to the source, with the tag, beats and data of the subordinate in order, a new
-  packet exactly where RRESP changes, ``last`` on the final packet only, the layout's flit count;
-  nothing on a class other than VC0; the AXI4 protocol checker throughout. Figure:
-  ``RESULT si_w_ahead_of_aw`` (W packets presented before their AW was taken, target at least
-  1). The 32-bit hub fabric covers two-flit requests and four strobe bits per beat.
-  Not checked: BUSER/RUSER other than the subordinate's zero; WUSER of beats after the first
-  (the layout carries only the first); cycle timing and throughput (no figure measured here);
-  the ``evt_o`` pulses (counted and printed only).
+  MI sources (every burst type, length, size, strobes, random tags; backpressure redrawn per
+  phase; VC2 held now and then so that W packets come ahead of their AW; 6 % of the writes with
+  poisoned beats, 4 % truncated): outgoing ID ``{source, tag}``; AW/AR fields; WSTRB, WDATA,
+  WUSER of beat 0, WLAST; one B per write with its tag, slot and epoch and the subordinate's
+  response (SLVERR for poisoned or truncated); R packets per burst with tag, slot, epoch, beats,
+  data, a new packet exactly where RRESP changes, ``last`` on the final packet. ``RESULT
+  si_w_ahead_of_aw`` (target at least 1).
 
 ``si_directed_edge`` (edge, SI at router 9)
-  Requirement: as above, directed.
-  Checks: VC2 held while six W packets of two sources are presented: no AW issued in 300
-  cycles, at least one W packet ahead of its AW, every write completed correctly once VC2 is
-  released; 24 writes, 23 of them with one or two poisoned beats (WSTRB 0, B SLVERR); 30 writes
-  of which 18 truncated by a poisoned tail at a random beat (missing beats completed with WSTRB 0, B
-  SLVERR), mixed with clean writes; poisoned AW heads on three sources between clean writes and
-  reads (no AXI write and no B for them, their W packets drained, the following writes of each
-  source matched to the right W packet); a subordinate with 400 cycles latency and 32 reads
-  and 32 writes from four sources: at most and exactly 16 reads and 16 writes outstanding at
-  the AXI port (``RESULT si_max_outstanding_reads``, ``RESULT si_max_outstanding_writes``,
-  target 16); every burst type with every size and every legal length, read and write, full
-  and partial strobes (288 transactions); 120 random transactions with 25 % ready and valid on
-  every channel of both sides.
-  Not checked: a W packet whose head or strobe flit is poisoned (no rule in the
-  specification); the manager-side timeout of a poisoned AW (MI); how a poisoned AW's
-  ``wseq`` is used (the poisoned AW is followed by its own W packet here, which must be
-  drained).
+  Checks: W before AW with VC2 held; poisoned and truncated W packets; poisoned AW heads (a
+  marker; their W packets drained); exactly 16 reads and 16 writes outstanding at the AXI port
+  (``RESULT si_max_outstanding_reads``, ``_writes``, target 16); every burst shape; heavy
+  backpressure.
 
-``si_wseq_edge`` (edge, SI at router 9), ``si_wseq_hub`` (sensor hub, SI at router 6)
-  Requirement: a lost AW or W packet never pairs a source's writes with the wrong data;
-  specification "Write sequence numbers", "Subordinate interface (SI)".
-  Checks: W packet lost (the AW sent, its W not, then the source's next write): the AW reaches
-  the subordinate with ``len + 1`` beats of WSTRB 0 and WLAST on the last, its B is SLVERR, one
-  ``poison_rsp`` event, and the next write is paired with its own W packet (fields, strobes,
-  data, B); also two lost in a row (two ``poison_rsp``); AW packet lost (its W sent, then the
-  source's next write), with the next AW arriving before the W (VC2 free) and after it (VC2 held
-  100 cycles): nothing reaches the subordinate for it, one ``discard`` event, the next write
-  paired right; a W packet whose AW never comes, with a tick every 4 cycles and a limit of 10
-  ticks: its flits are taken no earlier than 36 and no later than 84 cycles after it was queued
-  (46 and 55 seen on the edge fabric), one ``discard`` event, the source's next write paired
-  right; a mix of 240 writes from every source with 10 % lost W packets and 9 % lost AW packets
-  (up to several in a row, limit 10 ticks of 8 cycles), closed by a clean write per source:
-  every write checked as in ``si_random_edge``, ``poison_rsp`` events equal to the lost W
-  packets and ``discard`` events to the lost AW packets. The ``d = 0`` case is every write of
-  every other SI test.
-  Not checked: more than seven lost W packets in a row (outside the ``d`` range of the
-  specification); a lost packet together with backpressure or VC2 holds longer than the limit
-  (a held W packet would then be drained by design; see the known issues).
+``si_pairing_edge`` (edge, SI at router 9), ``si_pairing_hub`` (sensor hub, SI at router 6)
+  Requirement: items 2 and 4 of the interface redesign (W pairing by ``{source, slot}``, the
+  pending-write store indexed by ``{source, slot}``, a stale entry replaced); specification
+  "Writes: pending-write store and W pairing".
+  Checks: a lost W packet (the next W presented after its AW was taken): the lost one issued with
+  ``len + 1`` WSTRB 0 beats and B SLVERR, one ``poison_rsp``, the next one paired (also two lost
+  in a row); a lost W packet with the next W packet ahead of its AW: that W is drained (one
+  ``discard``) and nothing is issued until the source's next write fills both (two
+  ``poison_rsp``, both B SLVERR) and pairs; a lost AW with the next AW before or after its W
+  reached the front (the W drained, one ``discard``); a W whose AW never comes, drained after
+  36 to 84 cycles with a limit of 10 ticks of 4; a slot reused while its stale AW is stored (the
+  new AW of the next epoch replaces it, one ``discard``, the stale AW never reaches the
+  subordinate, the new write pairs), also with the new W ahead of its AW; a stale W waiting at the
+  front when its slot is reused (drained, one ``discard``); a mix of 240 writes with about 10 %
+  lost W and 10 % lost AW packets (``poison_rsp`` equal to the lost W packets, ``discard`` to the
+  lost AW packets).
+  Not checked: a full order FIFO (more than 16 losses of one source with no W getting through).
+
+``si_fence_edge`` (edge, SI at router 9)
+  Requirement: item 8 of the interface redesign (SI isolation of a hung subordinate);
+  specification "Subordinate time-out and fence", "Answers of the SI".
+  Checks, with a subordinate limit of 150 ticks of 4 cycles: 100 clean transactions; then the
+  subordinate never raises BVALID or RVALID: with 8 writes and reads at it, ``sub_timeout``
+  pulses once between 596 and 800 cycles after the first request, ``stat_o.fenced`` rises, and
+  every held transaction is answered SLVERR toward its MI (B, or ``len + 1`` R beats of zero
+  data) with its slot and epoch; 20 later requests are answered SLVERR by the SI with no AW or
+  AR handshake at the AXI port; ``fenced_rsp`` pulses 28 times; the fence stays; the endpoint is
+  reset (subordinate agent and checker) and ``fence_clear_i`` pulses: the fence falls and 200
+  transactions complete normally.
+  Not checked: a subordinate that withholds AWREADY or WREADY only (the same timer).
+
+``si_quiesce_edge`` (edge, SI at router 9)
+  Requirement: item 14 (quiesce), the SI's part; "Quiesce".
+  Checks, four rounds: 12 transactions delivered (subordinate latency 100 to 300 cycles), then
+  ``quiesce_req``; 10 more while it is high: each answered SLVERR by the SI (never at the
+  subordinate, ``fenced_rsp`` once each); ``quiesce_ack`` never high while the subordinate holds a
+  transaction, rising once it holds none, staying high with ``stat_o`` mirroring it and
+  ``fenced`` 0, falling in the cycle after the request falls; then 60 transactions complete.
 
 ``si_wfull_edge`` (edge, SI at router 9)
   Requirement: a subordinate that holds WREADY low never holds VC1 in the network;

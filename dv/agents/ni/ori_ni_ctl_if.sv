@@ -2,7 +2,9 @@
 // bench). The test drives rst_n (active low, applied asynchronously, released after a rising
 // edge), the timeout timebase (a one-cycle tick every prescale + 1 cycles from a free-running
 // phase counter; timeout_limit and sub_timeout_limit in ticks, 0: off), the quiesce request
-// level, the SI's fence-clear pulse and the MI's node register port (one access at a time).
+// level, the SI's fence-clear pulse, the endpoint reset of the AXI port's checker (ep_rst_n: a
+// test that resets the endpoint agent resets the checker's bookkeeping with it) and the MI's
+// node register port (one access at a time).
 // The NI's event pulses are counted here while rst_n is high, per ori_pkg::ni_evt_t kind,
 // with the cycle of the last timeout, late_drop, lost_rsp and sub_timeout pulse.
 interface ori_ni_ctl_if (
@@ -21,6 +23,7 @@ interface ori_ni_ctl_if (
   logic                                       quiesce_ack;
   logic                                       idle;
   logic                                       fence_clear;
+  logic                                       ep_rst_n;
   ori_pkg::ni_stat_t                          stat;
   // Node register port (MI)
   ori_pkg::node_req_t                         node_req;
@@ -48,6 +51,7 @@ interface ori_ni_ctl_if (
     tick_phase             = 0;
     quiesce_req            = 1'b0;
     fence_clear            = 1'b0;
+    ep_rst_n               = 1'b1;
     node_req               = '0;
     cycle                  = 0;
     n_proto                = 0;

@@ -96,7 +96,7 @@ module ori_ni_si_node #(
       .axi_rsp_t  (axi_rsp_t)
   ) u_axi_check (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_ni && ctl.ep_rst_n),
       .axi_req_i(axi_req),
       .axi_rsp_i(axi_rsp)
   );

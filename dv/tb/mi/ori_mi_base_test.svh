@@ -168,9 +168,10 @@ virtual class ori_mi_base_test;
     d[3] = ctl.n_discard - s[3];
     d[4] = ctl.n_poison - s[4];
     if (d[0] != to || d[1] != ld || d[2] != lr || d[3] != dc || (pr >= 0 && d[4] != pr)) begin
-      fail($sformatf({"%s: events timeout %0d late_drop %0d lost_rsp %0d discard %0d",
-                      " poison_rsp %0d, expected %0d %0d %0d %0d %0d"}, what, d[0], d[1], d[2],
-                     d[3], d[4], to, ld, lr, dc, pr));
+      fail($sformatf("%s: events timeout %0d late_drop %0d lost_rsp %0d discard %0d", what,
+                     d[0], d[1], d[2], d[3]));
+      fail($sformatf("%s: poison_rsp %0d; expected %0d %0d %0d %0d %0d", what, d[4], to, ld,
+                     lr, dc, pr));
     end
   endfunction
 

@@ -50,9 +50,9 @@ class ori_mi_lost_rsp_test extends ori_mi_base_test;
       end
     end
     cycles(50);
-    expect_events($sformatf("%s pattern %b of %0d", is_write ? "write" : "read", pattern, n), s,
+    expect_events($sformatf("%s pattern %0b of %0d", is_write ? "write" : "read", pattern, n), s,
                   0, 0, n_lost, 0);
-    $display("lost_rsp: %s, %0d outstanding, lost %b: %0d lost_rsp events", is_write ? "writes" :
+    $display("lost_rsp: %s, %0d outstanding, lost %0b: %0d lost_rsp events", is_write ? "writes" :
              "reads", n, pattern, ctl.n_lost_rsp - s[2]);
     // The ID goes on normally.
     nx = burst(is_write, id, region_addr(0, 64'h2000), 1);

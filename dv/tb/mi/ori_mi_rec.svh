@@ -25,6 +25,7 @@ class ori_mi_rec;
   int unsigned r_pkts_lost;  // R packets the emulator did not send
   bit model_lost;  // declared lost by the model: SLVERR beyond the delivered beats
   bit ambiguous;  // its outcome may be the response or the timeout (epoch may advance)
+  bit rsp_dropped;  // the model says the MI drops its response (stale or late)
   bit lost;  // planned: the emulator never answers
   bit by_timeout;  // the MI must answer it by its timeout (SLVERR)
   bit released;  // its tag and in-flight count have been released in the scoreboard
@@ -53,6 +54,7 @@ class ori_mi_rec;
     r_pkts_lost = 0;
     model_lost = 1'b0;
     ambiguous  = 1'b0;
+    rsp_dropped = 1'b0;
     lost       = 1'b0;
     by_timeout = 1'b0;
     released   = 1'b0;

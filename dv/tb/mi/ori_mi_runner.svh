@@ -89,9 +89,10 @@ class ori_mi_runner;
     if (test == null) $fatal(1, "unknown +mi_test=%s", name);
     test.run();
     errs = test.errors + env.errors();
-    $display({"events: proto_err %0d decerr %0d poison_rsp %0d discard %0d timeout %0d",
-              " late_drop %0d lost_rsp %0d"}, ctl.n_proto, ctl.n_decerr, ctl.n_poison,
-             ctl.n_discard, ctl.n_timeout, ctl.n_late_drop, ctl.n_lost_rsp);
+    $display("events: proto_err %0d decerr %0d poison_rsp %0d discard %0d", ctl.n_proto,
+             ctl.n_decerr, ctl.n_poison, ctl.n_discard);
+    $display("events: timeout %0d late_drop %0d lost_rsp %0d", ctl.n_timeout, ctl.n_late_drop,
+             ctl.n_lost_rsp);
     if (test.check_counts) begin
       if (ctl.n_decerr != env.sb.n_decerr) begin
         $error("%0d DECERR events, %0d DECERR transactions", ctl.n_decerr, env.sb.n_decerr);

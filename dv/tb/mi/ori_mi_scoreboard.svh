@@ -69,6 +69,8 @@ class ori_mi_scoreboard;
   int plan_expect[int];
   int unsigned t_req_of[int];  // by serial: cycle of the request packet
   int tag_of[int];  // by serial: tag of the request packet
+  int slot_of[int];  // by serial: slot and epoch of the request packet
+  int epoch_of[int];
   // Timeout window: tick period in cycles and limit in ticks (0: no window check)
   int unsigned to_period;
   int unsigned to_limit;
@@ -249,9 +251,11 @@ class ori_mi_scoreboard;
     end else if (code != 0) begin
       fail($sformatf("%s: slot %0d refused by the model (%0d)", r.it.sprint(), slot, code));
     end
-    r.slot         = slot;
-    r.epoch        = epoch;
-    slot_rec[slot] = r;
+    r.slot                     = slot;
+    r.epoch                    = epoch;
+    slot_rec[slot]             = r;
+    slot_of[int'(r.it.serial)]  = slot;
+    epoch_of[int'(r.it.serial)] = epoch;
   endfunction
 
   // The next R packet of r reached the MI: its beats become expected (after pad SLVERR beats
@@ -291,6 +295,7 @@ class ori_mi_scoreboard;
                                                          int'(f.last));
     if (n == ori_model_axi_dpi_pkg::MiDrop) begin
       n_model_drop++;
+      r.rsp_dropped = 1'b1;
       if (f.is_r && r.seg_beats.size() > 0) take_seg(r, 1'b0, 0);
       return;
     end
@@ -424,7 +429,7 @@ class ori_mi_scoreboard;
     // A transaction with an R packet not sent keeps its slot record: the model may still
     // declare it lost, or the MI answer it by its timeout.
     if (r.slot >= 0 && slot_rec.exists(r.slot) && slot_rec[r.slot] == r && !r.ambiguous &&
-        !r.by_timeout && !r.model_lost && r.r_pkts_lost == 0) begin
+        !r.by_timeout && !r.model_lost && r.r_pkts_lost == 0 && !r.rsp_dropped) begin
       slot_rec.delete(r.slot);
     end
   endfunction

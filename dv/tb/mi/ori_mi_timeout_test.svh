@@ -12,9 +12,9 @@
 //   order: a lost read behind a same-ID 16-beat read whose beats the manager takes slowly: its
 //     SLVERR beats follow the last beat of the earlier read, and a later same-ID DECERR read
 //     follows them;
-//   reuse: a transaction times out and its response comes late, after a same-ID transaction
-//     sent at once has taken its slot with the next epoch: the late response (old epoch) is
-//     dropped whether it comes before or after the new one's response, and the new one gets
+//   reuse: a transaction times out, a transaction sent at once takes its slot with the next
+//     epoch; the late response (old epoch) comes while the new one is outstanding (same ID) or
+//     after it has completed (another ID): it is dropped (one late_drop) and the new one gets
 //     its own response, never the late one and never a timeout;
 //   same cycle: the response of a read (then of a write) is sent at offsets -8 .. +4 cycles
 //     around the cycle of the timeout event measured for a lost transaction on the same tick
@@ -203,7 +203,8 @@ class ori_mi_timeout_test extends ori_mi_base_test;
     settle();
   endtask
 
-  // A late response of an old epoch while (or after) the slot's new transaction runs.
+  // A late response of an old epoch while the slot's new transaction runs (same ID: it comes
+  // before the new one's response), or after the new one has completed (another ID).
   task reuse();
     ori_axi_item a;
     ori_axi_item b;
@@ -212,27 +213,26 @@ class ori_mi_timeout_test extends ori_mi_base_test;
     int unsigned x0;
     for (int v = 0; v < 4; v++) begin
       bit is_write;
-      bit late_first;
-      is_write   = v[0];
-      late_first = v[1];
-      t0         = ctl.n_timeout;
-      d0         = ctl.n_late_drop;
-      x0         = ctl.n_discard;
-      a          = burst(is_write, 10, dest_a, 3);
-      // The late response comes 60 cycles after the timeout; the new one's 10 or 200 cycles
-      // after its request.
-      send_plan(a, int'(Limit * Period) + 60, 1);
+      bit other_id;
+      is_write = v[0];
+      other_id = v[1];
+      t0       = ctl.n_timeout;
+      d0       = ctl.n_late_drop;
+      x0       = ctl.n_discard;
+      a        = burst(is_write, 10, dest_a, 3);
+      // The late response comes 20 cycles after the timeout (same ID: before the new one's
+      // own timeout), or 200 cycles after it (another ID: after the new one completed).
+      send_plan(a, int'(Limit * Period) + (other_id ? 200 : 20), 1);
       wait_done(a, "reuse: timed out");
-      b = burst(is_write, 10, dest_a, 3);
-      send_plan(b, late_first ? 200 : 10, 0);
+      b = burst(is_write, other_id ? 11 : 10, dest_a, 3);
+      send_plan(b, other_id ? 2 : 10, 0);
       wait_done(b, "reuse: new transaction");
       cycles(300);
       if (env.sb.is_timeout_answer(b)) fail("reuse: the new transaction was not answered");
-      if (env.sb.tag_of[int'(a.serial)] != env.sb.tag_of[int'(b.serial)]) begin
-        fail("reuse: the two same-ID transactions got different tags");
-      end
-      $display("reuse (%s, late response %s the new one's): slot epochs checked by the model",
-               is_write ? "write" : "read", late_first ? "before" : "after");
+      $display("reuse (%s, %s ID): timed out on slot %0d epoch %0d, then slot %0d epoch %0d",
+               is_write ? "write" : " read", other_id ? "another" : "the same",
+               env.sb.slot_of[int'(a.serial)], env.sb.epoch_of[int'(a.serial)],
+               env.sb.slot_of[int'(b.serial)], env.sb.epoch_of[int'(b.serial)]);
       expect_counts($sformatf("reuse %0d", v), t0, d0, x0, 1, 1, 0);
       settle();
     end

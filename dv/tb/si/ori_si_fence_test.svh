@@ -9,7 +9,8 @@
 //   while fenced: later writes and reads are answered SLVERR by the SI, their W packets drained,
 //     none reaches the AXI port; stat_o.fenced_rsp pulses once per transaction answered by the
 //     SI;
-//   the endpoint is reset (the subordinate agent forgets everything and answers again) and
+//   the endpoint is reset (the subordinate agent forgets everything and answers again, the
+//     AXI checker's bookkeeping is reset with it) and
 //     fence_clear_i pulses: the fence falls and traffic completes normally again.
 class ori_si_fence_test extends ori_si_test;
 
@@ -83,23 +84,30 @@ class ori_si_fence_test extends ori_si_test;
       t.si_answer = 1'b1;
       send(t);
     end
-    quiesce("fenced");
-    if (tvif.n_sub_timeout - n_to != 1) begin
-      sb.fail($sformatf("%0d sub_timeout events, one expected", tvif.n_sub_timeout - n_to));
+    waited = 0;
+    while (!(drv.idle() && sb.all_done()) && waited < 20000) begin
+      @(posedge nvif.clk_i);
+      waited++;
     end
     if (sb.axi_aw_cnt != aw0 || sb.axi_ar_cnt != ar0) begin
       sb.fail($sformatf("%0d AW and %0d AR handshakes while fenced", sb.axi_aw_cnt - aw0,
                         sb.axi_ar_cnt - ar0));
+    end
+    quiesce("fenced");
+    if (tvif.n_sub_timeout - n_to != 1) begin
+      sb.fail($sformatf("%0d sub_timeout events, one expected", tvif.n_sub_timeout - n_to));
     end
     $display("fence: %0d transactions answered by the SI (fenced_rsp), %0d expected",
              n_fenced_rsp - fr0, 28);
     if (n_fenced_rsp - fr0 != 28) sb.fail("fenced_rsp count differs from the answered requests");
     if (tvif.stat.fenced !== 1'b1) sb.fail("the fence fell without fence_clear");
     // Endpoint reset, then the fence is cleared.
+    tvif.ep_rst_n <= 1'b0;
     sub.clear();
     sub.b_valid_pct = 100;
     sub.r_valid_pct = 100;
     repeat (20) @(posedge nvif.clk_i);
+    tvif.ep_rst_n <= 1'b1;
     tvif.pulse_fence_clear();
     repeat (2) @(posedge nvif.clk_i);
     if (tvif.stat.fenced !== 1'b0) sb.fail("the fence did not fall on fence_clear");

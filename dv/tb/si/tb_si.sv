@@ -120,9 +120,9 @@ module tb #(
       default: test = new(Cfg, NodeId, Lite, tb_if, ni_bus, axi_bus);
     endcase
     test.run(mode);
-    $display({"SI events: %0d protocol error, %0d DECERR, %0d poisoned response, %0d discard,",
-              " %0d sub_timeout"}, tb_if.n_proto, tb_if.n_decerr, tb_if.n_poison,
-             tb_if.n_discard, tb_if.n_sub_timeout);
+    $display("SI events: %0d protocol error, %0d DECERR, %0d poisoned response, %0d discard",
+             tb_if.n_proto, tb_if.n_decerr, tb_if.n_poison, tb_if.n_discard);
+    $display("SI events: %0d sub_timeout", tb_if.n_sub_timeout);
     ori_tb_util_pkg::ori_tb_finish(test.errors());
   end
 
