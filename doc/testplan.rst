@@ -652,17 +652,15 @@ End to end: MI to SI through the network
 ----------------------------------------
 
 Bench ``dv/tb/e2e`` (top ``tb`` in ``tb_e2e.sv``, parameter ``CfgSel``; plusarg
-``+e2e_test=random|lite|timeout``): ``ori_network`` of the configuration; at every MI router
-``ori_ni_mi`` (``Lite`` from the configuration) and ``ori_ni_flit_port`` behind an AXI manager
-agent (AXI4-Lite manager on an MI-Lite), at every SI router ``ori_ni_si`` and
-``ori_ni_flit_port`` in front of a memory-backed subordinate agent (AXI4-Lite on an SI-Lite)
-answering by ``ori_si_resp_map``; ``ori_axi_checker`` on every AXI port (burst legality at the
-SIs only, since the managers send illegal bursts on purpose); ``ori_e2e_ovt_mon`` at each SI's
-flit port counts W packets offered before their AW was taken. Expected outcomes: the
-reference model over DPI (``ori_model_axi_expect``: destination, SLVERR for an illegal burst,
-DECERR for an address outside the map) and ``ori_e2e_scoreboard``'s reference memory. Each
-manager owns a window per SI; a phase writes fresh 256-byte slots of one half and reads the
-other half, so every read is predicted exactly; the memories are compared after each phase.
+``+e2e_test=random|lite|timeout``): the NI agent's shared harness: ``ori_ni_fabric``
+(``ori_network`` and a flit port per endpoint), at every MI router ``ori_ni_mi_node`` behind an
+AXI manager agent (AXI4-Lite manager on an MI-Lite), at every SI router ``ori_ni_si_node`` in
+front of a memory-backed subordinate agent (AXI4-Lite on an SI-Lite) answering by
+``ori_si_resp_map``; the AXI checkers of the node harnesses (burst legality at the SIs only);
+``ori_e2e_ovt_mon`` at each SI's flit port counts W packets offered before their AW was taken.
+The MI limit (1000 ticks of 64 cycles) and the SI subordinate limit (512 ticks) are set in
+``ori_e2e_ctl_if`` and copied to each endpoint's ``ori_ni_ctl_if``. Expected outcomes: the
+reference model over DPI and ``ori_e2e_scoreboard``'s reference memory, as before.
 
 ``e2e_random_edge`` (edge XY), ``e2e_random_hub`` (sensor hub)
   Requirement: items 1 to 9 end to end (AXI4 bursts through the final routers and interfaces),
@@ -677,8 +675,8 @@ other half, so every read is predicted exactly; the memories are compared after 
   order per ID through the agents' matching) against the prediction; each subordinate's memory
   against the reference after each phase; no protocol violation on any AXI port. Figure:
   ``RESULT e2e_w_ahead_of_aw`` (target at least 1).
-  No ``timeout``, ``late_drop`` or ``discard`` event at any MI or SI (limit 1000 ticks of 64
-  cycles).
+  No ``timeout``, ``late_drop``, ``discard``, ``lost_rsp`` or ``sub_timeout`` event at any MI or
+  SI.
   Not checked: latency and throughput figures (other tests measure those); reprogrammed
   address regions; poisoned packets inside the network (SI bench covers poisoned and truncated
   W packets at the SI boundary, ``e2e_timeout_edge`` a subordinate that never answers); reset
@@ -687,8 +685,9 @@ other half, so every read is predicted exactly; the memories are compared after 
 ``e2e_timeout_edge`` (edge XY)
   Requirement: the reliability items (a lost response never hangs the manager), end to end;
   specification "Timeout".
-  Checks: a checked phase of 30 transactions per manager; then, with a tick every 16 cycles and
-  a limit of 20 ticks, a 4-beat read and a 4-beat write from the first AXI4 manager that the
+  Checks: a checked phase of 30 transactions per manager; then, with a tick every 16 cycles, an
+  MI limit of 20 ticks and the SI's subordinate timeout off (so that the MI's timeout answers;
+  the SI's fence has its own test), a 4-beat read and a 4-beat write from the first AXI4 manager that the
   first AXI4 subordinate takes and never answers: the MI answers each with SLVERR (4 R beats,
   RLAST on the last) between 304 and 636 cycles after its address handshake, one ``timeout``
   event at that MI and no ``late_drop``; after three more limits, with the default limit, a

@@ -40,7 +40,7 @@ class ori_mi_si_emu;
   bit [127:0] rx_pl[ori_pkg::NumClasses][$];
   int rx_node[ori_pkg::NumClasses];
   // Answer state
-  ori_mi_rec pend[16][$];  // per tag, in request order
+  ori_mi_rec pend[int][$];  // per destination * 16 + tag, in request order
   ori_mi_tx_flit_t tx_q[$];
   bit tx_presenting;
   int unsigned n_req;
@@ -80,7 +80,7 @@ class ori_mi_si_emu;
       rx_pl[c].delete();
       rx_node[c] = -1;
     end
-    foreach (pend[t]) pend[t].delete();
+    pend.delete();
     tx_q.delete();
     tx_presenting = 1'b0;
   endfunction
@@ -141,11 +141,11 @@ class ori_mi_si_emu;
     end
     // Response flit handshake of the ending cycle
     if (tx_presenting && vif.inj_valid[ori_pkg::MsgRsp] && vif.inj_ready[ori_pkg::MsgRsp]) begin
-      if (tx_q[0].final_flit) sb.on_response_sent(tx_q[0].rec);
       // A poisoned head cannot be attributed by the MI: the model does not see it.
       if (tx_q[0].head && !tx_q[0].poison) begin
         sb.on_response_head(tx_q[0].rec, tx_q[0].payload, vif.cycle);
       end
+      if (tx_q[0].final_flit) sb.on_response_sent(tx_q[0].rec);
       void'(tx_q.pop_front());
       tx_presenting = 1'b0;
     end
@@ -212,7 +212,7 @@ class ori_mi_si_emu;
     end else begin
       r.t_due = vif.cycle + $urandom_range(lat_max, lat_min);
     end
-    pend[r.tag].push_back(r);
+    pend[r.exp_code*16+r.tag].push_back(r);
   endfunction
 
   function void rx_w(bit [127:0] pl[$], int node);
@@ -246,13 +246,14 @@ class ori_mi_si_emu;
     return v;
   endfunction
 
-  // Starts the answer of one random tag whose oldest transaction is due.
+  // Starts the answer of one random (destination, tag) whose oldest transaction is due; each
+  // SI answers per tag in order, different SIs independently.
   function void build_responses();
     int        cand[$];
     int        t;
     ori_mi_rec r;
     if (hold || tx_q.size() > 2 * (lay.flits_per_beat() * 16 + 1)) return;
-    for (int u = 0; u < 16; u++) begin
+    foreach (pend[u]) begin
       if (pend[u].size() > 0) begin
         r = pend[u][0];
         if (r.t_due <= vif.cycle && (!r.it.is_write || r.w_seen)) cand.push_back(u);

@@ -14,8 +14,8 @@
 //     follows them;
 //   reuse: a transaction times out, a transaction sent at once takes its slot with the next
 //     epoch; the late response (old epoch) comes while the new one is outstanding (same ID) or
-//     after it has completed (another ID): it is dropped (one late_drop) and the new one gets
-//     its own response, never the late one and never a timeout;
+//     after it has completed (another ID and destination): it is dropped (one late_drop) and
+//     the new one gets its own response, never the late one and never a timeout;
 //   same cycle: the response of a read (then of a write) is sent at offsets -8 .. +4 cycles
 //     around the cycle of the timeout event measured for a lost transaction on the same tick
 //     phase; each is answered exactly once, either with the response or SLVERR with one
@@ -204,7 +204,8 @@ class ori_mi_timeout_test extends ori_mi_base_test;
   endtask
 
   // A late response of an old epoch while the slot's new transaction runs (same ID: it comes
-  // before the new one's response), or after the new one has completed (another ID).
+  // before the new one's response), or after the new one has completed (another ID to
+  // another destination).
   task reuse();
     ori_axi_item a;
     ori_axi_item b;
@@ -224,7 +225,7 @@ class ori_mi_timeout_test extends ori_mi_base_test;
       // own timeout), or 200 cycles after it (another ID: after the new one completed).
       send_plan(a, int'(Limit * Period) + (other_id ? 200 : 20), 1);
       wait_done(a, "reuse: timed out");
-      b = burst(is_write, other_id ? 11 : 10, dest_a, 3);
+      b = burst(is_write, other_id ? 11 : 10, other_id ? dest_b : dest_a, 3);
       send_plan(b, other_id ? 2 : 10, 0);
       wait_done(b, "reuse: new transaction");
       cycles(300);
