@@ -20,6 +20,9 @@ interface ori_e2e_ctl_if (
   int unsigned                         n_late_drop   [MaxEp];
   int unsigned                         n_discard     [MaxEp];
   int unsigned                         n_lost_rsp    [MaxEp];
+  // Per endpoint: the SI's fence-clear pulse and the endpoint reset of its AXI checker
+  logic                                fence_clear   [MaxEp];
+  logic                                ep_rst_n      [MaxEp];
   int unsigned                         n_sub_timeout [MaxEp];
 
   initial begin
@@ -32,6 +35,8 @@ interface ori_e2e_ctl_if (
       n_late_drop[e] = 0;
       n_discard[e]   = 0;
       n_lost_rsp[e]  = 0;
+      fence_clear[e] = 1'b0;
+      ep_rst_n[e]    = 1'b1;
       n_sub_timeout[e] = 0;
     end
   end

@@ -26,5 +26,6 @@ package ori_e2e_tb_pkg;
   `include "ori_e2e_txn.svh"
   `include "ori_e2e_scoreboard.svh"
   `include "ori_e2e_test.svh"
+  `include "ori_e2e_fence_test.svh"
 
 endpackage

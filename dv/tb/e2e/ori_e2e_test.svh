@@ -31,6 +31,7 @@ class ori_e2e_test;
   bit                    lite_only;
   virtual ori_e2e_ctl_if ctl;
   int unsigned           mgr_ep                                                              [$];
+  int unsigned           sub_ep                                                              [$];
   bit                    excl[int];  // manager * 64 + subordinate: pairs that get no traffic
   int unsigned           n_ep;
 
@@ -75,6 +76,7 @@ class ori_e2e_test;
         sb.subs[r] = s;
       end
       sub_router.push_back(r);
+      sub_ep.push_back(n_ep);
       sub_lite.push_back(cfg.ep[r] == ori_pkg::EpSiAxiLite);
     end
     n_ep++;
@@ -280,7 +282,7 @@ class ori_e2e_test;
     end
   endfunction
 
-  task run(string test_mode);
+  virtual task run(string test_mode);
     lite_only = (test_mode == "lite");
     while (!clk_vif.rst_ni) @(posedge clk_vif.clk_i);
     repeat (5) @(posedge clk_vif.clk_i);

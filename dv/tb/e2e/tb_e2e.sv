@@ -7,7 +7,8 @@
 // ori_e2e_ctl_if (MI limit 1000, SI subordinate limit 512 ticks of 64 cycles unless the test
 // sets others) and copied to each endpoint's ori_ni_ctl_if; the event counts per endpoint are
 // kept in ori_e2e_ctl_if. Parameter
-// CfgSel (ori_cfg_pkg::cfg_by_index); plusarg +e2e_test=random|lite|timeout. Clock period
+// CfgSel (ori_cfg_pkg::cfg_by_index); plusarg +e2e_test=random|lite|timeout (ori_e2e_test),
+// fence (ori_e2e_fence_test). Clock period
 // 2 ns; a watchdog ends a hung run with TEST FAILED.
 // Bench conventions: the top is named tb in every bench, the clock starts from an initial
 // value, the bench reset drives flops with both reset styles, and design outputs that no check
@@ -92,6 +93,8 @@ module tb #(
       u_ctl.prescale          = ctl.prescale;
       u_ctl.timeout_limit     = ctl.timeout_limit;
       u_ctl.sub_timeout_limit = ctl.sub_timeout_limit;
+      u_ctl.fence_clear       = ctl.fence_clear[e];
+      u_ctl.ep_rst_n          = ctl.ep_rst_n[e];
     end
 
     if (ori_pkg::is_mi(Kind)) begin : g_mi
@@ -172,11 +175,17 @@ module tb #(
     int unsigned                 ovt;
     int unsigned                 errors;
     ori_e2e_tb_pkg::ori_e2e_test test;
+    ori_e2e_tb_pkg::ori_e2e_fence_test t_fence;
     rst_n = 1'b0;
     if (!$value$plusargs("e2e_test=%s", mode)) mode = "random";
     $display("end-to-end bench: configuration %0d, %0d endpoints, mode %s", CfgSel, NumEp, mode);
     #1ns;
-    test = new(Cfg, CfgSel, ctl);
+    if (mode == "fence") begin
+      t_fence = new(Cfg, CfgSel, ctl);
+      test    = t_fence;
+    end else begin
+      test = new(Cfg, CfgSel, ctl);
+    end
     for (int unsigned e = 0; e < NumEp; e++) test.add_ep(ori_pkg::ep_router(Cfg, e), axi_vif[e]);
     test.start();
     repeat (10) @(posedge clk);
@@ -189,7 +198,7 @@ module tb #(
     $display("events: %0d timeout, %0d late_drop, %0d discard, %0d lost_rsp, %0d sub_timeout",
              ctl.total(ctl.n_timeout), ctl.total(ctl.n_late_drop), ctl.total(ctl.n_discard),
              ctl.total(ctl.n_lost_rsp), ctl.total(ctl.n_sub_timeout));
-    if (mode != "timeout" && ctl.total(ctl.n_timeout) + ctl.total(ctl.n_late_drop) +
+    if (mode != "timeout" && mode != "fence" && ctl.total(ctl.n_timeout) + ctl.total(ctl.n_late_drop) +
         ctl.total(ctl.n_discard) + ctl.total(ctl.n_lost_rsp) + ctl.total(ctl.n_sub_timeout) != 0)
     begin
       $error("timeout, late_drop, discard, lost_rsp or sub_timeout events without a lost packet");
