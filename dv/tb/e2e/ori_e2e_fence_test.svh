@@ -52,8 +52,10 @@ class ori_e2e_fence_test extends ori_e2e_test;
     end
     foreach (it.resp[k]) begin
       if (it.resp[k] != ori_pkg::AxiRespSlverr) begin
-        sb.fail($sformatf("fence: %s %s beat %0d answered %0d, expected SLVERR", what,
-                          it.sprint(), k, it.resp[k]));
+        sb.fail(
+            $sformatf(
+            "fence: %s %s beat %0d answered %0d, expected SLVERR", what, it.sprint(), k, it.resp[k]
+            ));
       end
     end
   endfunction
@@ -87,7 +89,7 @@ class ori_e2e_fence_test extends ori_e2e_test;
     st0                   = ctl.n_sub_timeout[e_si];
     // The hang: a read and a write taken and never answered.
     for (int dir = 0; dir < 2; dir++) begin
-      it = req(m, si, dir == 1, dir);
+      it                     = req(m, si, dir == 1, dir);
       subs[si].mute[it.addr] = 1'b1;
       mgrs[m].send(it);
       wait_item(it, 20000);
@@ -98,13 +100,18 @@ class ori_e2e_fence_test extends ori_e2e_test;
                  it.sprint(), dt, SiLimit, Period);
         // The first request starts the timer; the second is answered by the fence at once.
         if (dir == 0 && (dt < int'((SiLimit - 1) * Period) || dt > int'(260 * Period))) begin
-          sb.fail($sformatf("fence: answered after %0d cycles, window %0d .. %0d", dt,
-                            (SiLimit - 1) * Period, 260 * Period));
+          sb.fail($sformatf(
+                  "fence: answered after %0d cycles, window %0d .. %0d",
+                  dt,
+                  (SiLimit - 1) * Period,
+                  260 * Period
+                  ));
         end
       end
     end
     if (subs[si].n_muted != 1) begin
-      sb.fail($sformatf("fence: the subordinate took %0d hung requests, 1 expected", subs[si].n_muted));
+      sb.fail($sformatf(
+              "fence: the subordinate took %0d hung requests, 1 expected", subs[si].n_muted));
     end
     // While fenced.
     for (int k = 0; k < 4; k++) begin
@@ -114,8 +121,11 @@ class ori_e2e_fence_test extends ori_e2e_test;
       expect_slverr(it, "fenced");
     end
     if (ctl.n_sub_timeout[e_si] - st0 != 1 || ctl.n_timeout[e_mi] != to0) begin
-      sb.fail($sformatf("fence: %0d sub_timeout events at the SI, %0d timeout at the MI; 1, 0",
-                        ctl.n_sub_timeout[e_si] - st0, ctl.n_timeout[e_mi] - to0));
+      sb.fail($sformatf(
+              "fence: %0d sub_timeout events at the SI, %0d timeout at the MI; 1, 0",
+              ctl.n_sub_timeout[e_si] - st0,
+              ctl.n_timeout[e_mi] - to0
+              ));
     end
     // Endpoint reset, fence clear.
     ctl.ep_rst_n[e_si] = 1'b0;

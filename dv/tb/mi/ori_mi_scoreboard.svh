@@ -565,8 +565,8 @@ class ori_mi_scoreboard;
     it        = r.it;
     data_mask = (MaxDataW'(1) << lay.data_w) - 1;
     if (it.is_write) begin
-      e = (r.model_lost || !r.rsp_sent || it.exp_resp.size() == 0) ? ori_pkg::AxiRespSlverr :
-          it.exp_resp[0];
+      e = (r.model_lost || !r.rsp_sent || r.rsp_dropped || it.exp_resp.size() == 0) ?
+          ori_pkg::AxiRespSlverr : it.exp_resp[0];
       if (it.resp[0] != e) begin
         fail($sformatf("%s (%s): BRESP %0d, expected %0d", it.sprint(), what, it.resp[0], e));
       end
