@@ -50,8 +50,8 @@ package ori_model_axi_dpi_pkg;
     input int     burst,
     input int     lite
   );
-  // Packet sizes in flits: request (AW and AR alike, with slot and epoch), W packet of beats (1..16) with or without strobe flits,
-  // R packet of beats.
+  // Packet sizes in flits: request (AW and AR alike, with slot and epoch), W packet of beats
+  // (1..16) with or without strobe flits, R packet of beats.
   import "DPI-C" function int ori_model_axi_req_flits(
     input int cfg,
     input int is_aw
@@ -72,10 +72,10 @@ package ori_model_axi_dpi_pkg;
   // 0) or R packet: MiDrop (late or stale: dropped), else the number of older slots of the tag
   // it proves lost (ori_model_axi_mi_lost(h, k), oldest first); ori_model_axi_mi_timeout the
   // timeout's answer of {slot, epoch} (also after the model took a response that the MI
-  // dropped in the cycle of the timeout). ori_model_axi_mi_slot field: 0 busy, 1 outcome (MiOpen, MiDone, MiLost,
-  // MiTimedOut), 2 SLVERR fill beats of the last completion, 3 R beats delivered, 4 epoch,
-  // 5 epoch the next request on the slot must carry (-1 unknown), 6 SLVERR beats placed before
-  // the last R packet taken (an earlier packet of the burst was lost).
+  // dropped in the cycle of the timeout). ori_model_axi_mi_slot field: 0 busy, 1 outcome
+  // (MiOpen, MiDone, MiLost, MiTimedOut), 2 SLVERR fill beats of the last completion, 3 R beats
+  // delivered, 4 epoch, 5 epoch the next request on the slot must carry (-1 unknown), 6 SLVERR
+  // beats placed before the last R packet taken (an earlier packet of the burst was lost).
   localparam int MiDrop = -4;
   localparam int MiBadSlot = -5;
   localparam int MiBadEpoch = -6;

@@ -16,18 +16,18 @@ module ori_ni_fabric #(
     localparam int unsigned   NumEp      = ori_pkg::num_ep(Cfg),
     localparam int unsigned   NumCls     = ori_pkg::NumClasses
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // Per endpoint: injection into its flit port (node = destination)
-    input  logic     [NumEp-1:0][NumCls-1:0] inj_valid_i,
-    output logic     [NumEp-1:0][NumCls-1:0] inj_ready_o,
-    input  ni_flit_t [NumEp-1:0][NumCls-1:0] inj_flit_i,
+    input  logic        [NumEp-1:0][NumCls-1:0] inj_valid_i,
+    output logic        [NumEp-1:0][NumCls-1:0] inj_ready_o,
+    input  ni_flit_t    [NumEp-1:0][NumCls-1:0] inj_flit_i,
     // Per endpoint: ejection from its flit port (node = source)
-    output logic     [NumEp-1:0][NumCls-1:0] ej_valid_o,
-    input  logic     [NumEp-1:0][NumCls-1:0] ej_ready_i,
-    output ni_flit_t [NumEp-1:0][NumCls-1:0] ej_flit_o,
+    output logic        [NumEp-1:0][NumCls-1:0] ej_valid_o,
+    input  logic        [NumEp-1:0][NumCls-1:0] ej_ready_i,
+    output ni_flit_t    [NumEp-1:0][NumCls-1:0] ej_flit_o,
     // Error events seen (routers and flit ports)
-    output int unsigned                      err_cnt_o
+    output int unsigned                         err_cnt_o
 );
 
   localparam int unsigned NumRouters = ori_pkg::num_routers(Cfg);

@@ -22,8 +22,7 @@ class ori_ni_layout;
   int unsigned data_w;
   int unsigned user_w;
 
-  function new(int unsigned flit_w, int unsigned addr_w, int unsigned data_w,
-               int unsigned user_w);
+  function new(int unsigned flit_w, int unsigned addr_w, int unsigned data_w, int unsigned user_w);
     this.flit_w = flit_w;
     this.addr_w = addr_w;
     this.data_w = data_w;
@@ -204,7 +203,7 @@ class ori_ni_layout;
     int unsigned                    beats;
     int unsigned                    nsf;
     int unsigned                    fpb;
-    bit          [           127:0] sp   [$];
+    bit          [           127:0] sp    [$];
     bits_t                          sbits;
     bit          [MaxBeatDataW-1:0] d;
     beats = int'(h.beats_m1) + 1;
@@ -215,8 +214,8 @@ class ori_ni_layout;
     sbits = join_flits(sp);
     for (int unsigned k = 0; k < beats; k++) begin
       if (h.partial) begin
-        strb.push_back(MaxBeatStrbW'(sbits >> (k * strb_w())) &
-                       ((MaxBeatStrbW'(1) << strb_w()) - 1));
+        strb.push_back(
+            MaxBeatStrbW'(sbits >> (k * strb_w())) & ((MaxBeatStrbW'(1) << strb_w()) - 1));
       end else begin
         strb.push_back((MaxBeatStrbW'(1) << strb_w()) - 1);
       end

@@ -12,19 +12,19 @@ module ori_ni_si_node #(
     parameter  type           ni_flit_t = logic,
     localparam int unsigned   NumCls    = ori_pkg::NumClasses
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
     // Subordinate agent
-           ori_axi_if             bus,
+           ori_axi_if                 bus,
     // Control and observation
-           ori_ni_ctl_if          ctl,
+           ori_ni_ctl_if              ctl,
     // Class channels toward the network
-    output logic     [NumCls-1:0] inj_valid_o,
-    input  logic     [NumCls-1:0] inj_ready_i,
-    output ni_flit_t [NumCls-1:0] inj_flit_o,
-    input  logic     [NumCls-1:0] ej_valid_i,
-    output logic     [NumCls-1:0] ej_ready_o,
-    input  ni_flit_t [NumCls-1:0] ej_flit_i
+    output logic         [NumCls-1:0] inj_valid_o,
+    input  logic         [NumCls-1:0] inj_ready_i,
+    output ni_flit_t     [NumCls-1:0] inj_flit_o,
+    input  logic         [NumCls-1:0] ej_valid_i,
+    output logic         [NumCls-1:0] ej_ready_o,
+    input  ni_flit_t     [NumCls-1:0] ej_flit_i
 );
 
   localparam int unsigned AddrW = Cfg.axi_addr_w;

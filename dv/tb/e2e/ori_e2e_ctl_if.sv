@@ -16,27 +16,27 @@ interface ori_e2e_ctl_if (
   logic        [ori_pkg::TimeoutW-1:0] sub_timeout_limit;
   int unsigned                         tick_phase;
   logic                                timeout_tick;
-  int unsigned                         n_timeout     [MaxEp];
-  int unsigned                         n_late_drop   [MaxEp];
-  int unsigned                         n_discard     [MaxEp];
-  int unsigned                         n_lost_rsp    [MaxEp];
+  int unsigned                         n_timeout         [MaxEp];
+  int unsigned                         n_late_drop       [MaxEp];
+  int unsigned                         n_discard         [MaxEp];
+  int unsigned                         n_lost_rsp        [MaxEp];
   // Per endpoint: the SI's fence-clear pulse and the endpoint reset of its AXI checker
-  logic                                fence_clear   [MaxEp];
-  logic                                ep_rst_n      [MaxEp];
-  int unsigned                         n_sub_timeout [MaxEp];
+  logic                                fence_clear       [MaxEp];
+  logic                                ep_rst_n          [MaxEp];
+  int unsigned                         n_sub_timeout     [MaxEp];
 
   initial begin
-    prescale      = 63;
-    timeout_limit = ori_pkg::TimeoutW'(1000);
+    prescale          = 63;
+    timeout_limit     = ori_pkg::TimeoutW'(1000);
     sub_timeout_limit = ori_pkg::TimeoutW'(512);
-    tick_phase    = 0;
+    tick_phase        = 0;
     for (int e = 0; e < MaxEp; e++) begin
-      n_timeout[e]   = 0;
-      n_late_drop[e] = 0;
-      n_discard[e]   = 0;
-      n_lost_rsp[e]  = 0;
-      fence_clear[e] = 1'b0;
-      ep_rst_n[e]    = 1'b1;
+      n_timeout[e]     = 0;
+      n_late_drop[e]   = 0;
+      n_discard[e]     = 0;
+      n_lost_rsp[e]    = 0;
+      fence_clear[e]   = 1'b0;
+      ep_rst_n[e]      = 1'b1;
       n_sub_timeout[e] = 0;
     end
   end

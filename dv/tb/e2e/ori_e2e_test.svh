@@ -318,9 +318,9 @@ class ori_e2e_test;
       sb.fail("timeout: no AXI4 manager or no AXI4 subordinate in the configuration");
       return;
     end
-    e                 = mgr_ep[m];
-    ctl.prescale      = Period - 1;
-    ctl.timeout_limit = ori_pkg::TimeoutW'(Limit);
+    e                     = mgr_ep[m];
+    ctl.prescale          = Period - 1;
+    ctl.timeout_limit     = ori_pkg::TimeoutW'(Limit);
     // The SI's own subordinate timeout is off here, so that the MI's timeout answers (the SI's
     // fence has its own tests).
     ctl.sub_timeout_limit = '0;

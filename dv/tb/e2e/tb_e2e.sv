@@ -38,17 +38,17 @@ module tb #(
   `ORI_TYPEDEF_NOC(ori, Cfg)
   `ORI_TYPEDEF_AXI(ori_axi, AddrW, DataW, IdW, UserW)
 
-  logic                                             clk = 1'b0;
-  logic                                             rst_n;
-  logic              [NumEp-1:0][NumCls-1:0]        inj_valid;
-  logic              [NumEp-1:0][NumCls-1:0]        inj_ready;
-  ori_ni_flit_t      [NumEp-1:0][NumCls-1:0]        inj_flit;
-  logic              [NumEp-1:0][NumCls-1:0]        ej_valid;
-  logic              [NumEp-1:0][NumCls-1:0]        ej_ready;
-  ori_ni_flit_t      [NumEp-1:0][NumCls-1:0]        ej_flit;
-  int unsigned                                      err_cnt;
-  int unsigned                                      overtakes       [NumEp];
-  virtual ori_axi_if                                axi_vif         [NumEp];
+  logic                                      clk = 1'b0;
+  logic                                      rst_n;
+  logic              [NumEp-1:0][NumCls-1:0] inj_valid;
+  logic              [NumEp-1:0][NumCls-1:0] inj_ready;
+  ori_ni_flit_t      [NumEp-1:0][NumCls-1:0] inj_flit;
+  logic              [NumEp-1:0][NumCls-1:0] ej_valid;
+  logic              [NumEp-1:0][NumCls-1:0] ej_ready;
+  ori_ni_flit_t      [NumEp-1:0][NumCls-1:0] ej_flit;
+  int unsigned                               err_cnt;
+  int unsigned                               overtakes  [NumEp];
+  virtual ori_axi_if                         axi_vif    [NumEp];
 
   always #1ns clk = ~clk;
 
@@ -171,10 +171,10 @@ module tb #(
   end
 
   initial begin
-    string                       mode;
-    int unsigned                 ovt;
-    int unsigned                 errors;
-    ori_e2e_tb_pkg::ori_e2e_test test;
+    string                             mode;
+    int unsigned                       ovt;
+    int unsigned                       errors;
+    ori_e2e_tb_pkg::ori_e2e_test       test;
     ori_e2e_tb_pkg::ori_e2e_fence_test t_fence;
     rst_n = 1'b0;
     if (!$value$plusargs("e2e_test=%s", mode)) mode = "random";
@@ -198,9 +198,17 @@ module tb #(
     $display("events: %0d timeout, %0d late_drop, %0d discard, %0d lost_rsp, %0d sub_timeout",
              ctl.total(ctl.n_timeout), ctl.total(ctl.n_late_drop), ctl.total(ctl.n_discard),
              ctl.total(ctl.n_lost_rsp), ctl.total(ctl.n_sub_timeout));
-    if (mode != "timeout" && mode != "fence" && ctl.total(ctl.n_timeout) + ctl.total(ctl.n_late_drop) +
-        ctl.total(ctl.n_discard) + ctl.total(ctl.n_lost_rsp) + ctl.total(ctl.n_sub_timeout) != 0)
-    begin
+    if (mode != "timeout" && mode != "fence" && ctl.total(
+            ctl.n_timeout
+        ) + ctl.total(
+            ctl.n_late_drop
+        ) + ctl.total(
+            ctl.n_discard
+        ) + ctl.total(
+            ctl.n_lost_rsp
+        ) + ctl.total(
+            ctl.n_sub_timeout
+        ) != 0) begin
       $error("timeout, late_drop, discard, lost_rsp or sub_timeout events without a lost packet");
       errors++;
     end

@@ -3,18 +3,18 @@
 // checks (nothing left in flight, no mismatch).
 virtual class ori_mi_base_test;
 
-  ori_mi_env    env;
+  ori_mi_env            env;
   virtual ori_ni_ctl_if ctl;
-  int unsigned  errors;
+  int unsigned          errors;
   // Event checks of ori_mi_runner: quiet_events: no discard, timeout, late_drop or lost_rsp
   // event may occur; check_counts: DECERR and protocol-error events equal the scoreboard's.
-  bit           quiet_events;
-  bit           check_counts;
+  bit                   quiet_events;
+  bit                   check_counts;
 
   function new(ori_mi_env env, virtual ori_ni_ctl_if ctl);
-    this.env = env;
-    this.ctl = ctl;
-    errors   = 0;
+    this.env     = env;
+    this.ctl     = ctl;
+    errors       = 0;
     quiet_events = 1'b1;
     check_counts = 1'b1;
   endfunction
@@ -168,10 +168,16 @@ virtual class ori_mi_base_test;
     d[3] = ctl.n_discard - s[3];
     d[4] = ctl.n_poison - s[4];
     if (d[0] != to || d[1] != ld || d[2] != lr || d[3] != dc || (pr >= 0 && d[4] != pr)) begin
-      fail($sformatf("%s: events timeout %0d late_drop %0d lost_rsp %0d discard %0d", what,
-                     d[0], d[1], d[2], d[3]));
-      fail($sformatf("%s: poison_rsp %0d; expected %0d %0d %0d %0d %0d", what, d[4], to, ld,
-                     lr, dc, pr));
+      fail($sformatf(
+           "%s: events timeout %0d late_drop %0d lost_rsp %0d discard %0d",
+           what,
+           d[0],
+           d[1],
+           d[2],
+           d[3]
+           ));
+      fail($sformatf(
+           "%s: poison_rsp %0d; expected %0d %0d %0d %0d %0d", what, d[4], to, ld, lr, dc, pr));
     end
   endfunction
 

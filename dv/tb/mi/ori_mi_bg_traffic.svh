@@ -10,9 +10,9 @@ class ori_mi_bg_traffic;
   ori_pkg::cfg_t cfg;
   ori_ni_source  src[int];
   ori_ni_sink    snk[int];
-  int            nodes[$];
-  int            pairs_src[$];  // when not empty: only these (source, destination) pairs
-  int            pairs_dst[$];
+  int            nodes        [$];
+  int            pairs_src    [$];  // when not empty: only these (source, destination) pairs
+  int            pairs_dst    [$];
   bit            enable;
   int unsigned   rate_pct;
   int unsigned   n_sent;
@@ -21,7 +21,7 @@ class ori_mi_bg_traffic;
   int unsigned   max_lat;
   int unsigned   errors;
   int unsigned   cycle;
-  ori_ni_packet  exp_q[string][$];
+  ori_ni_packet  exp_q[string]                                                               [$];
 
   function new(ori_pkg::cfg_t cfg);
     this.cfg = cfg;
@@ -85,8 +85,19 @@ class ori_mi_bg_traffic;
 
   function void send_one(int s, int d);
     ori_ni_packet p;
-    p = new(n_sent, s, d, $urandom_range(ori_pkg::NumClasses - 1), $urandom_range(5, 1),
-            cfg.flit_data_w, cycle);
+    p = new(
+        n_sent,
+        s,
+        d,
+        $urandom_range(
+            ori_pkg::NumClasses - 1
+        ),
+        $urandom_range(
+            5, 1
+        ),
+        cfg.flit_data_w,
+        cycle
+    );
     src[s].send(p);
     exp_q[key(s, d, p.cls)].push_back(p);
     n_sent++;
@@ -108,7 +119,7 @@ class ori_mi_bg_traffic;
         foreach (nodes[i]) begin
           int d;
           if ($urandom_range(99) >= rate_pct) continue;
-          do d = nodes[$urandom_range(nodes.size() - 1)]; while (d == nodes[i]);
+          do d = nodes[$urandom_range(nodes.size()-1)]; while (d == nodes[i]);
           send_one(nodes[i], d);
         end
       end

@@ -1,25 +1,25 @@
 // ori_mi_env: the MI bench's components (manager agent, AXI monitor, scoreboard, SI-side
-// emulators, background traffic of the network bench) and their clock loop. Each rising edge runs, in order, the manager's step, the
-// scoreboard's (accepted and completed transactions), the emulator's and the monitor's, so that
+// emulators, background traffic of the network bench) and their clock loop. Each rising edge
+// runs, in order, the manager's step, the scoreboard's (accepted and completed transactions), the emulator's and the monitor's, so that
 // a request is recorded before its packet can be matched. In reset every driver is idle.
 class ori_mi_env;
 
-  virtual ori_axi_if     axi_vif;
-  virtual ori_ni_if flit_vif;
-  virtual ori_ni_ctl_if  ctl_vif;
-  ori_pkg::cfg_t         cfg;
-  int                    cfg_idx;
-  bit                    lite;
-  ori_ni_layout          lay;
-  ori_axi_manager        mgr;
-  ori_axi_monitor        mon;
-  ori_mi_scoreboard      sb;
+  virtual ori_axi_if    axi_vif;
+  virtual ori_ni_if     flit_vif;
+  virtual ori_ni_ctl_if ctl_vif;
+  ori_pkg::cfg_t        cfg;
+  int                   cfg_idx;
+  bit                   lite;
+  ori_ni_layout         lay;
+  ori_axi_manager       mgr;
+  ori_axi_monitor       mon;
+  ori_mi_scoreboard     sb;
   // Unit mode: emu is the only emulator; network mode: one per SI, emu carries the knobs.
-  ori_mi_si_emu          emu;
-  ori_mi_si_emu          emus          [$];
-  ori_mi_bg_traffic      bg;
-  string                 result_prefix;
-  int unsigned           cycle;
+  ori_mi_si_emu         emu;
+  ori_mi_si_emu         emus          [$];
+  ori_mi_bg_traffic     bg;
+  string                result_prefix;
+  int unsigned          cycle;
 
   function new(virtual ori_axi_if axi_vif, virtual ori_ni_if flit_vif,
                virtual ori_ni_ctl_if ctl_vif, ori_pkg::cfg_t cfg, int cfg_idx, bit lite);
@@ -43,7 +43,7 @@ class ori_mi_env;
     sb             = new(mgr, lay, cfg_idx, lite, cfg.mi_outstanding);
     emu            = new(flit_vif, sb, lay);
     emus.push_back(emu);
-    bg = new(cfg);
+    bg            = new(cfg);
     result_prefix = lite ? "mi_lite" : "mi";
     result_prefix = {result_prefix, fabric_name()};
   endfunction

@@ -18,16 +18,16 @@ class ori_mi_lost_rsp_test extends ori_mi_base_test;
 
   // pattern: bit k set = transaction k lost; n transactions.
   task case_run(bit is_write, int n, int pattern, int id);
-    ori_axi_item it    [$];
+    ori_axi_item it     [$];
     ori_axi_item nx;
-    int unsigned s     [5];
+    int unsigned s      [5];
     int          n_lost;
     int unsigned t0;
     n_lost = 0;
     snapshot(s);
     env.reset_counts();
     env.emu.hold = 1'b1;
-    t0 = ctl.cycle;
+    t0           = ctl.cycle;
     for (int k = 0; k < n; k++) begin
       it.push_back(burst(is_write, id, region_addr(0, 64'h1000 + 64'(k) * 64'h100), 3));
       if (pattern[k]) begin
@@ -42,18 +42,21 @@ class ori_mi_lost_rsp_test extends ori_mi_base_test;
     foreach (it[k]) wait_done(it[k], "lost_rsp", 3000);
     foreach (it[k]) begin
       if (pattern[k] && it[k].done && it[k].t_done - t0 > 2500) begin
-        fail($sformatf("%s: lost one answered %0d cycles after the start, not at once",
-                       it[k].sprint(), it[k].t_done - t0));
+        fail($sformatf(
+             "%s: lost one answered %0d cycles after the start, not at once",
+             it[k].sprint(),
+             it[k].t_done - t0
+             ));
       end
       if (k > 0 && it[k].done && it[k-1].done && it[k].t_first < it[k-1].t_done) begin
         fail($sformatf("%s answered before the older %s", it[k].sprint(), it[k-1].sprint()));
       end
     end
     cycles(50);
-    expect_events($sformatf("%s pattern %0b of %0d", is_write ? "write" : "read", pattern, n), s,
-                  0, 0, n_lost, 0);
-    $display("lost_rsp: %s, %0d outstanding, lost %0b: %0d lost_rsp events", is_write ? "writes" :
-             "reads", n, pattern, ctl.n_lost_rsp - s[2]);
+    expect_events($sformatf("%s pattern %0b of %0d", is_write ? "write" : "read", pattern, n), s, 0,
+                  0, n_lost, 0);
+    $display("lost_rsp: %s, %0d outstanding, lost %0b: %0d lost_rsp events",
+             is_write ? "writes" : "reads", n, pattern, ctl.n_lost_rsp - s[2]);
     // The ID goes on normally.
     nx = burst(is_write, id, region_addr(0, 64'h2000), 1);
     send_plan(nx, 2, 0);
@@ -73,8 +76,11 @@ class ori_mi_lost_rsp_test extends ori_mi_base_test;
     end
     drain("lost_rsp");
     if (env.sb.n_model_lost != ctl.n_lost_rsp) begin
-      fail($sformatf("%0d lost_rsp events, the model declared %0d transactions lost",
-                     ctl.n_lost_rsp, env.sb.n_model_lost));
+      fail($sformatf(
+           "%0d lost_rsp events, the model declared %0d transactions lost",
+           ctl.n_lost_rsp,
+           env.sb.n_model_lost
+           ));
     end
     final_checks();
   endtask

@@ -61,7 +61,7 @@ class ori_mi_quiesce_test extends ori_mi_base_test;
       if (ctl.quiesce_ack) fail($sformatf("round %0d: acknowledge with RREADY held low", r));
       env.mgr.r_ready_pct = 100;
     end
-    n = 0;
+    n      = 0;
     t_last = 0;
     while (ctl.quiesce_ack !== 1'b1 && n < 50000) begin
       @(posedge ctl.clk_i);
@@ -73,8 +73,12 @@ class ori_mi_quiesce_test extends ori_mi_base_test;
       return;
     end
     if (t_last == 0 || n - t_last > AckMax) begin
-      fail($sformatf("round %0d: acknowledge %0d cycles after the last completion (at most %0d)",
-                     r, n - t_last, AckMax));
+      fail($sformatf(
+           "round %0d: acknowledge %0d cycles after the last completion (at most %0d)",
+           r,
+           n - t_last,
+           AckMax
+           ));
     end
     if (ctl.idle !== 1'b1) fail($sformatf("round %0d: acknowledge while idle_o is low", r));
     $display("quiesce round %0d: acknowledged %0d cycles after the request", r, n);
@@ -110,8 +114,8 @@ class ori_mi_quiesce_test extends ori_mi_base_test;
     cycles(5);
     for (int i = 0; i < 100; i++) env.mgr.send(make($urandom_range(1), 0));
     drain("after quiesce");
-    if (early_acks != 0) fail($sformatf("%0d cycles acknowledged with transactions open",
-                                        early_acks));
+    if (early_acks != 0)
+      fail($sformatf("%0d cycles acknowledged with transactions open", early_acks));
     final_checks();
   endtask
 

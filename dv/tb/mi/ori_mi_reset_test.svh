@@ -33,8 +33,7 @@ class ori_mi_reset_test extends ori_mi_base_test;
              ));
       end
       if (env.emu.my_node < 0 && env.flit_vif.ej_valid != '0) begin
-        fail($sformatf("round %0d: injection valid %b during reset", round, env.flit_vif.ej_valid
-             ));
+        fail($sformatf("round %0d: injection valid %b during reset", round, env.flit_vif.ej_valid));
       end
       cycles(4);
       env.clear();

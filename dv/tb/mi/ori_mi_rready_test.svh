@@ -57,12 +57,12 @@ class ori_mi_rready_test extends ori_mi_base_test;
   endtask
 
   task held_low();
-    ori_axi_item rd[$];
+    ori_axi_item rd            [$];
     int unsigned windows_quiet;
     int unsigned win;
-    stall_cycles = 0;
+    stall_cycles    = 0;
     env.bg.rate_pct = 5;
-    env.bg.enable = 1'b1;
+    env.bg.enable   = 1'b1;
     cycles(500);
     void'(env.bg.progress());
     env.mgr.r_ready_pct = 0;
@@ -86,8 +86,8 @@ class ori_mi_rready_test extends ori_mi_base_test;
                env.bg.max_lat, BgLatMax);
       $display("rready held low: background %0d packets sent, %0d received, %0d windows quiet",
                env.bg.n_sent, env.bg.n_rcvd, windows_quiet);
-      if (windows_quiet != 0) fail($sformatf("background traffic stopped in %0d windows",
-                                             windows_quiet));
+      if (windows_quiet != 0)
+        fail($sformatf("background traffic stopped in %0d windows", windows_quiet));
       if (env.bg.max_lat > BgLatMax) fail("background latency above its bound");
     end
     env.mgr.r_ready_pct = 100;

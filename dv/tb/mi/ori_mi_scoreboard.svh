@@ -169,8 +169,8 @@ class ori_mi_scoreboard;
     end
     r = req_q[d].pop_front();
     check_req_fields(r, q, node);
-    r.tag      = int'(q.tag);
-    r.req_seen = 1'b1;
+    r.tag       = int'(q.tag);
+    r.req_seen  = 1'b1;
     r.ambiguous = plan_expect.exists(int'(r.it.serial)) && plan_expect[int'(r.it.serial)] == 2;
     check_slot(r, int'(q.slot), int'(q.epoch));
     t_req_of[int'(r.it.serial)] = cycle;
@@ -179,8 +179,16 @@ class ori_mi_scoreboard;
     check_order(r);
     if (r.it.is_write && r.w_seen && (r.w_tag != r.tag || r.w_slot != r.slot ||
                                       r.w_epoch != r.epoch)) begin
-      fail($sformatf("%s: W packet tag/slot/epoch %0d/%0d/%0d, AW %0d/%0d/%0d", r.it.sprint(),
-                     r.w_tag, r.w_slot, r.w_epoch, r.tag, r.slot, r.epoch));
+      fail($sformatf(
+           "%s: W packet tag/slot/epoch %0d/%0d/%0d, AW %0d/%0d/%0d",
+           r.it.sprint(),
+           r.w_tag,
+           r.w_slot,
+           r.w_epoch,
+           r.tag,
+           r.slot,
+           r.epoch
+           ));
     end
     in_flight++;
     if (in_flight > max_in_flight) max_in_flight = in_flight;
@@ -227,11 +235,10 @@ class ori_mi_scoreboard;
     bit        amb;
     amb = 1'b0;
     if (slot_rec.exists(slot)) begin
-      o = slot_rec[slot];
+      o   = slot_rec[slot];
       amb = o.ambiguous;
       if (!(o.lost || o.by_timeout || o.ambiguous || o.model_lost || o.rsp_sent)) begin
-        fail($sformatf("%s: slot %0d reused while %s is open", r.it.sprint(), slot,
-                       o.it.sprint()));
+        fail($sformatf("%s: slot %0d reused while %s is open", r.it.sprint(), slot, o.it.sprint()));
       end
       // The MI answered the old one locally.
       if (ori_model_axi_dpi_pkg::ori_model_axi_mi_slot(model_h, slot, 0) == 1) begin
@@ -239,21 +246,21 @@ class ori_mi_scoreboard;
       end
     end
     exp_e = ori_model_axi_dpi_pkg::ori_model_axi_mi_slot(model_h, slot, 5);
-    code = ori_model_axi_dpi_pkg::ori_model_axi_mi_issue(model_h, int'(!r.it.is_write), r.tag,
-                                                         slot, epoch, int'(r.it.beats()));
+    code = ori_model_axi_dpi_pkg::ori_model_axi_mi_issue(model_h, int'(!r.it.is_write), r.tag, slot,
+                                                         epoch, int'(r.it.beats()));
     if (code == ori_model_axi_dpi_pkg::MiBadEpoch) begin
       // An ambiguous outcome (response in the cycle of the timeout) may or may not advance it.
       if (!(amb && (epoch == exp_e || epoch == ((exp_e + 15) % 16) ||
                     epoch == ((exp_e + 1) % 16)))) begin
-        fail($sformatf("%s: slot %0d epoch %0d, model expects %0d", r.it.sprint(), slot, epoch,
-                       exp_e));
+        fail($sformatf(
+             "%s: slot %0d epoch %0d, model expects %0d", r.it.sprint(), slot, epoch, exp_e));
       end
     end else if (code != 0) begin
       fail($sformatf("%s: slot %0d refused by the model (%0d)", r.it.sprint(), slot, code));
     end
-    r.slot                     = slot;
-    r.epoch                    = epoch;
-    slot_rec[slot]             = r;
+    r.slot                      = slot;
+    r.epoch                     = epoch;
+    slot_rec[slot]              = r;
     slot_of[int'(r.it.serial)]  = slot;
     epoch_of[int'(r.it.serial)] = epoch;
   endfunction
@@ -289,10 +296,15 @@ class ori_mi_scoreboard;
     int          n;
     int          s;
     lay.unpack_rsp(ori_ni_layout::bits_t'(payload), f);
-    n = ori_model_axi_dpi_pkg::ori_model_axi_mi_response(model_h, int'(f.is_r), int'(f.tag),
-                                                         int'(f.slot), int'(f.epoch),
-                                                         f.is_r ? int'(f.beats_m1) + 1 : 0,
-                                                         int'(f.last));
+    n = ori_model_axi_dpi_pkg::ori_model_axi_mi_response(
+        model_h,
+        int'(f.is_r),
+        int'(f.tag),
+        int'(f.slot),
+        int'(f.epoch),
+        f.is_r ? int'(f.beats_m1) + 1 : 0,
+        int'(f.last)
+    );
     if (n == ori_model_axi_dpi_pkg::MiDrop) begin
       n_model_drop++;
       r.rsp_dropped = 1'b1;
@@ -408,8 +420,16 @@ class ori_mi_scoreboard;
     r.w_slot  = int'(h.slot);
     r.w_epoch = int'(h.epoch);
     if (r.req_seen && (r.tag != r.w_tag || r.slot != r.w_slot || r.epoch != r.w_epoch)) begin
-      fail($sformatf("%s: W packet tag/slot/epoch %0d/%0d/%0d, AW %0d/%0d/%0d", it.sprint(),
-                     r.w_tag, r.w_slot, r.w_epoch, r.tag, r.slot, r.epoch));
+      fail($sformatf(
+           "%s: W packet tag/slot/epoch %0d/%0d/%0d, AW %0d/%0d/%0d",
+           it.sprint(),
+           r.w_tag,
+           r.w_slot,
+           r.w_epoch,
+           r.tag,
+           r.slot,
+           r.epoch
+           ));
     end
     return r;
   endfunction
@@ -428,8 +448,10 @@ class ori_mi_scoreboard;
     in_flight--;
     // A transaction with an R packet not sent keeps its slot record: the model may still
     // declare it lost, or the MI answer it by its timeout.
-    if (r.slot >= 0 && slot_rec.exists(r.slot) && slot_rec[r.slot] == r && !r.ambiguous &&
-        !r.by_timeout && !r.model_lost && r.r_pkts_lost == 0 && !r.rsp_dropped) begin
+    if (r.slot >= 0 && slot_rec.exists(
+            r.slot
+        ) && slot_rec[r.slot] == r && !r.ambiguous && !r.by_timeout && !r.model_lost &&
+            r.r_pkts_lost == 0 && !r.rsp_dropped) begin
       slot_rec.delete(r.slot);
     end
   endfunction
@@ -573,23 +595,40 @@ class ori_mi_scoreboard;
       return;
     end
     if (it.resp.size() != it.beats()) begin
-      fail($sformatf("%s (%s): %0d R beats, expected %0d", it.sprint(), what, it.resp.size(),
-                     it.beats()));
+      fail($sformatf(
+           "%s (%s): %0d R beats, expected %0d", it.sprint(), what, it.resp.size(), it.beats()));
       return;
     end
     foreach (it.resp[k]) begin
       if (k < it.exp_resp.size()) begin
         if (it.resp[k] != it.exp_resp[k]) begin
-          fail($sformatf("%s (%s) beat %0d: RRESP %0d, expected %0d", it.sprint(), what, k,
-                         it.resp[k], it.exp_resp[k]));
+          fail($sformatf(
+               "%s (%s) beat %0d: RRESP %0d, expected %0d",
+               it.sprint(),
+               what,
+               k,
+               it.resp[k],
+               it.exp_resp[k]
+               ));
         end
         if (r.data_chk[k] && ((it.rdata[k] ^ it.exp_rdata[k]) & data_mask) != '0) begin
-          fail($sformatf("%s (%s) beat %0d: RDATA %0h, expected %0h", it.sprint(), what, k,
-                         it.rdata[k], it.exp_rdata[k]));
+          fail($sformatf(
+               "%s (%s) beat %0d: RDATA %0h, expected %0h",
+               it.sprint(),
+               what,
+               k,
+               it.rdata[k],
+               it.exp_rdata[k]
+               ));
         end
       end else if (it.resp[k] != ori_pkg::AxiRespSlverr) begin
-        fail($sformatf("%s (%s) beat %0d: RRESP %0d, expected SLVERR (not delivered)",
-                       it.sprint(), what, k, it.resp[k]));
+        fail($sformatf(
+             "%s (%s) beat %0d: RRESP %0d, expected SLVERR (not delivered)",
+             it.sprint(),
+             what,
+             k,
+             it.resp[k]
+             ));
       end
     end
   endfunction

@@ -186,13 +186,18 @@ class ori_mi_si_emu;
     bit          is_aw;
     n_req++;
     is_aw = !pl[0][0];
-    if (ori_model_axi_dpi_pkg::ori_model_axi_req_flits(sb.cfg_idx, int'(is_aw)) !=
-        int'(lay.req_flits())) begin
+    if (ori_model_axi_dpi_pkg::ori_model_axi_req_flits(
+            sb.cfg_idx, int'(is_aw)
+        ) != int'(lay.req_flits())) begin
       fail($sformatf("bench layout and model disagree on the %s size", is_aw ? "AW" : "AR"));
     end
     if (pl.size() != lay.req_flits()) begin
-      fail($sformatf("%s request packet of %0d flits, layout %0d", is_aw ? "AW" : "AR",
-                     pl.size(), lay.req_flits()));
+      fail($sformatf(
+           "%s request packet of %0d flits, layout %0d",
+           is_aw ? "AW" : "AR",
+           pl.size(),
+           lay.req_flits()
+           ));
       return;
     end
     lay.unpack_req(lay.join_flits(pl), q);
@@ -224,9 +229,16 @@ class ori_mi_si_emu;
     lay.unpack_w_head(ori_ni_layout::bits_t'(pl[0]), h);
     if (h.rest) fail("W head flit: bits above the fields are not zero");
     if (!lay.parse_w(h, pl, strb, data)) begin
-      fail($sformatf("W packet tag %0d of %0d flits, layout %0d (beats %0d partial %0d)", h.tag,
-                     pl.size(), lay.w_flits(int'(h.beats_m1) + 1, h.partial),
-                     int'(h.beats_m1) + 1, h.partial));
+      fail($sformatf(
+           "W packet tag %0d of %0d flits, layout %0d (beats %0d partial %0d)",
+           h.tag,
+           pl.size(),
+           lay.w_flits(
+               int'(h.beats_m1) + 1, h.partial
+           ),
+           int'(h.beats_m1) + 1,
+           h.partial
+           ));
       return;
     end
     if (my_node >= 0 && node != mi_node) begin
@@ -282,16 +294,16 @@ class ori_mi_si_emu;
 
   function ori_ni_rsp_t rsp_fields(ori_mi_rec r, bit [1:0] resp);
     ori_ni_rsp_t f;
-    f.is_r     = !r.it.is_write;
-    f.tag      = 4'(r.tag);
-    f.slot     = 4'(r.slot);
-    f.epoch    = 4'(r.epoch + (sb.plan_epoch_skew.exists(int'(r.it.serial)) ?
-                               sb.plan_epoch_skew[int'(r.it.serial)] : 0));
-    f.resp     = resp;
+    f.is_r = !r.it.is_write;
+    f.tag = 4'(r.tag);
+    f.slot = 4'(r.slot);
+    f.epoch = 4'(r.epoch + (sb.plan_epoch_skew.exists(int'(r.it.serial)) ?
+                            sb.plan_epoch_skew[int'(r.it.serial)] : 0));
+    f.resp = resp;
     f.beats_m1 = '0;
-    f.last     = 1'b1;
-    f.user     = 8'($urandom()) & ((8'(1) << lay.user_w) - 1);
-    f.rest     = 1'b0;
+    f.last = 1'b1;
+    f.user = 8'($urandom()) & ((8'(1) << lay.user_w) - 1);
+    f.rest = 1'b0;
     return f;
   endfunction
 
@@ -315,7 +327,7 @@ class ori_mi_si_emu;
   // sent. The expected beats are those sent, in order.
   function void build_r(ori_mi_rec r);
     int unsigned                beats;
-    int unsigned                seg_start[$];
+    int unsigned                seg_start [$];
     int unsigned                split;
     int unsigned                n_pkts;
     bit          [         1:0] resp;
@@ -330,7 +342,8 @@ class ori_mi_si_emu;
     seg_start.push_back(0);
     if (sb.plan_r_pkts.exists(int'(r.it.serial))) begin
       n_pkts = sb.plan_r_pkts[int'(r.it.serial)];
-      for (int unsigned s = 1; s < n_pkts && s < beats; s++) seg_start.push_back(s * beats / n_pkts);
+      for (int unsigned s = 1; s < n_pkts && s < beats; s++)
+      seg_start.push_back(s * beats / n_pkts);
     end else if (beats > 1 && chance(resp_change_pct) && resp_change_pct > 0) begin
       split = $urandom_range(beats - 1, 1);
       seg_start.push_back(split);
@@ -348,7 +361,7 @@ class ori_mi_si_emu;
     r.seg_data.delete();
     r.seg_chk.delete();
     r.r_pkts_lost = 0;
-    resp = rand_resp();
+    resp          = rand_resp();
     for (int unsigned s = 0; s < seg_start.size(); s++) begin
       int unsigned b0;
       int unsigned b1;

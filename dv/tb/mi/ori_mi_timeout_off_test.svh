@@ -20,11 +20,11 @@ class ori_mi_timeout_off_test extends ori_mi_base_test;
   task pair(bit is_write, int kind, int id);
     ori_axi_item a;
     ori_axi_item b;
-    int unsigned s[5];
+    int unsigned s [5];
     snapshot(s);
     env.reset_counts();
     env.emu.hold = 1'b1;
-    a = burst(is_write, id, region_addr(1, 64'h100), 3);
+    a            = burst(is_write, id, region_addr(1, 64'h100), 3);
     if (kind == 0) begin
       send_plan(a, -1, 4);
     end else begin
@@ -72,8 +72,10 @@ class ori_mi_timeout_off_test extends ori_mi_base_test;
     end
     drain("after the limit is set");
     if (ctl.n_timeout + ctl.n_late_drop != n) begin
-      fail($sformatf("%0d timeout or late_drop events after the limit was set",
-                     ctl.n_timeout + ctl.n_late_drop - n));
+      fail($sformatf(
+           "%0d timeout or late_drop events after the limit was set",
+           ctl.n_timeout + ctl.n_late_drop - n
+           ));
     end
     final_checks();
   endtask

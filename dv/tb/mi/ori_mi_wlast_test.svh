@@ -35,7 +35,7 @@ class ori_mi_wlast_test extends ori_mi_base_test;
 
   function ori_axi_item wr(int len, int w_beats, int off);
     ori_axi_item it;
-    it = burst(1'b1, 7, region_addr(2, 64'h100 * 64'(off)), len);
+    it         = burst(1'b1, 7, region_addr(2, 64'h100 * 64'(off)), len);
     it.w_beats = w_beats;
     w_order.push_back(it);
     return it;
@@ -45,8 +45,12 @@ class ori_mi_wlast_test extends ori_mi_base_test;
     if (!t_wlast.exists(int'(it.serial))) begin
       fail($sformatf("%s: no last W handshake seen", it.sprint()));
     end else if (it.t_first <= t_wlast[int'(it.serial)]) begin
-      fail($sformatf("%s: B in cycle %0d, last W handshake in cycle %0d", it.sprint(), it.t_first,
-                     t_wlast[int'(it.serial)]));
+      fail($sformatf(
+           "%s: B in cycle %0d, last W handshake in cycle %0d",
+           it.sprint(),
+           it.t_first,
+           t_wlast[int'(it.serial)]
+           ));
     end
   endfunction
 
@@ -60,16 +64,16 @@ class ori_mi_wlast_test extends ori_mi_base_test;
       watch();
     join_none
     env.set_pressure(100);
-    env.emu.lat_min = 0;
-    env.emu.lat_max = 0;
+    env.emu.lat_min     = 0;
+    env.emu.lat_max     = 0;
     env.mgr.w_valid_pct = 3;
     for (int i = 0; i < 24; i++) begin
       int len;
       int wb;
       len = 1 + (i % 4) * 4;
       case (i % 3)
-        0: wb = len + 1 + 1 + (i % 4);  // late: 1 to 4 extra beats
-        1: wb = (i % 4) + 1;  // early
+        0:       wb = len + 1 + 1 + (i % 4);  // late: 1 to 4 extra beats
+        1:       wb = (i % 4) + 1;  // early
         default: wb = len + 1;
       endcase
       it = wr(len, wb, i);
@@ -80,10 +84,10 @@ class ori_mi_wlast_test extends ori_mi_base_test;
     foreach (its[i]) check_order(its[i]);
     env.mgr.w_valid_pct = 100;
     // Timeout with a late WLAST: the timer starts when the extra beats are taken.
-    ctl.prescale      = 3;
-    ctl.timeout_limit = ori_pkg::TimeoutW'(10);
+    ctl.prescale        = 3;
+    ctl.timeout_limit   = ori_pkg::TimeoutW'(10);
     env.mgr.w_valid_pct = 2;
-    it = wr(3, 8, 40);
+    it                  = wr(3, 8, 40);
     send_plan(it, -1, 3);
     wait_done(it, "wlast timeout", 30000);
     check_order(it);

@@ -13,10 +13,10 @@
 `include "ori_axi_typedef.svh"
 
 module tb #(
-    parameter int unsigned CfgSel = 0,
-    parameter int unsigned NodeId = 0,
-    parameter bit          Lite   = 1'b0,
-    parameter logic [31:0] BgMask = '0
+    parameter int unsigned        CfgSel = 0,
+    parameter int unsigned        NodeId = 0,
+    parameter bit                 Lite   = 1'b0,
+    parameter logic        [31:0] BgMask = '0
 );
 
   import ori_mi_tb_pkg::*;
@@ -29,18 +29,18 @@ module tb #(
   `ORI_TYPEDEF_NOC(ori, Cfg)
   `ORI_TYPEDEF_AXI(ori_axi, Cfg.axi_addr_w, Cfg.axi_data_w, Cfg.axi_id_w, Cfg.axi_user_w)
 
-  logic                                                 clk = 1'b0;
-  logic                                                 rst_n;
-  logic                  [NumEp-1:0][NumCls-1:0]        inj_valid;
-  logic                  [NumEp-1:0][NumCls-1:0]        inj_ready;
-  ori_ni_flit_t          [NumEp-1:0][NumCls-1:0]        inj_flit;
-  logic                  [NumEp-1:0][NumCls-1:0]        ej_valid;
-  logic                  [NumEp-1:0][NumCls-1:0]        ej_ready;
-  ori_ni_flit_t          [NumEp-1:0][NumCls-1:0]        ej_flit;
-  int unsigned                                          err_cnt;
-  ori_pkg::mi_perf_t                                    perf;
-  virtual ori_ni_if                                     si_vif         [NumEp];
-  virtual ori_ni_if                                     bg_vif         [NumEp];
+  logic                                      clk = 1'b0;
+  logic                                      rst_n;
+  logic              [NumEp-1:0][NumCls-1:0] inj_valid;
+  logic              [NumEp-1:0][NumCls-1:0] inj_ready;
+  ori_ni_flit_t      [NumEp-1:0][NumCls-1:0] inj_flit;
+  logic              [NumEp-1:0][NumCls-1:0] ej_valid;
+  logic              [NumEp-1:0][NumCls-1:0] ej_ready;
+  ori_ni_flit_t      [NumEp-1:0][NumCls-1:0] ej_flit;
+  int unsigned                               err_cnt;
+  ori_pkg::mi_perf_t                         perf;
+  virtual ori_ni_if                          si_vif     [NumEp];
+  virtual ori_ni_if                          bg_vif     [NumEp];
 
   always #1ns clk = ~clk;
 

@@ -19,8 +19,8 @@ class ori_si_fence_test extends ori_si_test;
 
   int unsigned n_fenced_rsp;
 
-  function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite,
-               virtual ori_ni_ctl_if tb_vif, virtual ori_ni_if ni_vif, virtual ori_axi_if axi_vif);
+  function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite, virtual ori_ni_ctl_if tb_vif,
+               virtual ori_ni_if ni_vif, virtual ori_axi_if axi_vif);
     super.new(noc_cfg, node, is_lite, tb_vif, ni_vif, axi_vif);
   endfunction
 
@@ -33,7 +33,7 @@ class ori_si_fence_test extends ori_si_test;
 
   virtual task run_mode(string mode);
     ori_si_txn   t;
-    ori_si_txn   stuck[$];
+    ori_si_txn   stuck  [$];
     int unsigned t0;
     int unsigned n_to;
     int unsigned aw0;
@@ -53,11 +53,11 @@ class ori_si_fence_test extends ori_si_test;
     // The subordinate stops answering.
     sub.b_valid_pct = 0;
     sub.r_valid_pct = 0;
-    n_to = tvif.n_sub_timeout;
-    t0   = nvif.cycle;
-    fr0  = n_fenced_rsp;
+    n_to            = tvif.n_sub_timeout;
+    t0              = nvif.cycle;
+    fr0             = n_fenced_rsp;
     for (int unsigned i = 0; i < 8; i++) begin
-      t = gen(srcs[i%srcs.size()], i[0], (i << 4) | 1);
+      t           = gen(srcs[i%srcs.size()], i[0], (i << 4) | 1);
       t.si_answer = 1'b1;
       stuck.push_back(t);
       send(t);
@@ -80,7 +80,7 @@ class ori_si_fence_test extends ori_si_test;
     aw0 = sb.axi_aw_cnt;
     ar0 = sb.axi_ar_cnt;
     for (int unsigned i = 0; i < 20; i++) begin
-      t = gen(srcs[i%srcs.size()], 1'($urandom_range(1)), ((i + 16) << 4) | 2);
+      t           = gen(srcs[i%srcs.size()], 1'($urandom_range(1)), ((i + 16) << 4) | 2);
       t.si_answer = 1'b1;
       send(t);
     end
@@ -90,8 +90,9 @@ class ori_si_fence_test extends ori_si_test;
       waited++;
     end
     if (sb.axi_aw_cnt != aw0 || sb.axi_ar_cnt != ar0) begin
-      sb.fail($sformatf("%0d AW and %0d AR handshakes while fenced", sb.axi_aw_cnt - aw0,
-                        sb.axi_ar_cnt - ar0));
+      sb.fail($sformatf(
+              "%0d AW and %0d AR handshakes while fenced", sb.axi_aw_cnt - aw0, sb.axi_ar_cnt - ar0
+              ));
     end
     quiesce("fenced");
     if (tvif.n_sub_timeout - n_to != 1) begin

@@ -23,8 +23,8 @@
 //     after its AW was taken.
 class ori_si_pairing_test extends ori_si_test;
 
-  function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite,
-               virtual ori_ni_ctl_if tb_vif, virtual ori_ni_if ni_vif, virtual ori_axi_if axi_vif);
+  function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite, virtual ori_ni_ctl_if tb_vif,
+               virtual ori_ni_if ni_vif, virtual ori_axi_if axi_vif);
     super.new(noc_cfg, node, is_lite, tb_vif, ni_vif, axi_vif);
   endfunction
 
@@ -102,7 +102,7 @@ class ori_si_pairing_test extends ori_si_test;
     sub.lat_min = 0;
     sub.lat_max = 4;
     // W packet lost, the next W packet behind its AW.
-    aw_first = 1'b1;
+    aw_first    = 1'b1;
     for (int unsigned i = 0; i < 4; i++) begin
       src      = srcs[i%srcs.size()];
       p0       = tvif.n_poison;
@@ -133,7 +133,7 @@ class ori_si_pairing_test extends ori_si_test;
       send(a);
       repeat (50) @(posedge nvif.clk_i);
       drv.hold[ori_pkg::MsgReq] = 1'b1;
-      b = gen(src, 1'b1, ((i + 4) << 4) | 2);
+      b                         = gen(src, 1'b1, ((i + 4) << 4) | 2);
       send(b);
       repeat (100) @(posedge nvif.clk_i);
       drv.hold[ori_pkg::MsgReq] = 1'b0;
@@ -188,8 +188,12 @@ class ori_si_pairing_test extends ori_si_test;
                nvif.cycle - t0, limit, period);
       if (nvif.cycle - t0 < (limit - 1) * period || nvif.cycle - t0 > (limit + 1) * period + 40)
       begin
-        sb.fail($sformatf("held W packet drained after %0d cycles, window %0d .. %0d",
-                          nvif.cycle - t0, (limit - 1) * period, (limit + 1) * period + 40));
+        sb.fail($sformatf(
+                "held W packet drained after %0d cycles, window %0d .. %0d",
+                nvif.cycle - t0,
+                (limit - 1) * period,
+                (limit + 1) * period + 40
+                ));
       end
       b = gen(src, 1'b1, ((i + 16) << 4) | 2);
       send(b);

@@ -14,8 +14,8 @@ class ori_si_quiesce_test extends ori_si_test;
   int unsigned n_fenced_rsp;
   int unsigned early_acks;
 
-  function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite,
-               virtual ori_ni_ctl_if tb_vif, virtual ori_ni_if ni_vif, virtual ori_axi_if axi_vif);
+  function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite, virtual ori_ni_ctl_if tb_vif,
+               virtual ori_ni_if ni_vif, virtual ori_axi_if axi_vif);
     super.new(noc_cfg, node, is_lite, tb_vif, ni_vif, axi_vif);
   endfunction
 
@@ -55,7 +55,7 @@ class ori_si_quiesce_test extends ori_si_test;
       ar0 = sb.axi_ar_cnt;
       fr0 = n_fenced_rsp;
       for (int unsigned i = 0; i < 10; i++) begin
-        t = gen(srcs[(i+r)%srcs.size()], 1'($urandom_range(1)), ((i + 32) << 4) | 3);
+        t           = gen(srcs[(i+r)%srcs.size()], 1'($urandom_range(1)), ((i + 32) << 4) | 3);
         t.si_answer = 1'b1;
         send(t);
       end
@@ -91,8 +91,8 @@ class ori_si_quiesce_test extends ori_si_test;
       quiesce($sformatf("after quiesce round %0d", r));
     end
     if (early_acks != 0) begin
-      sb.fail($sformatf("%0d cycles acknowledged with the subordinate holding transactions",
-                        early_acks));
+      sb.fail($sformatf(
+              "%0d cycles acknowledged with the subordinate holding transactions", early_acks));
     end
   endtask
 

@@ -16,39 +16,39 @@
 // responses of ori_si_resp_map.
 class ori_si_scoreboard;
 
-  ori_pkg::cfg_t      cfg;
-  ori_ni_layout       lay;
-  virtual ori_ni_if   nvif;
-  virtual ori_axi_if  avif;
-  ori_ni_sink         sink;
-  ori_axi_subordinate sub;
-  bit                 lite;
-  int unsigned        node_w;
+  ori_pkg::cfg_t            cfg;
+  ori_ni_layout             lay;
+  virtual ori_ni_if         nvif;
+  virtual ori_axi_if        avif;
+  ori_ni_sink               sink;
+  ori_axi_subordinate       sub;
+  bit                       lite;
+  int unsigned              node_w;
   // Expected, per key src * 16 + tag
-  ori_si_txn          wr_exp[int]       [$];
-  ori_si_txn          rd_exp[int]       [$];
-  ori_si_txn          all_txn       [$];
+  ori_si_txn                wr_exp[int]        [ $];
+  ori_si_txn                rd_exp[int]        [ $];
+  ori_si_txn                all_txn        [$];
   // Received response packets, per key
-  ori_si_rx_pkt       b_rx[int]         [$];
-  ori_si_rx_pkt       r_rx[int]         [$];
+  ori_si_rx_pkt             b_rx[int]          [ $];
+  ori_si_rx_pkt             r_rx[int]          [ $];
   // Outstanding per source (sent, response not complete)
-  int                 os[int];
+  int                       os[int];
   // AXI port outstanding and counters
-  int                 axi_wr_os;
-  int                 axi_rd_os;
-  int                 axi_wr_os_max;
-  int                 axi_rd_os_max;
-  int unsigned        axi_aw_cnt;
-  int unsigned        axi_ar_cnt;
-  int unsigned        n_b;
-  int unsigned        n_r_pkts;
-  int unsigned        n_r_splits;
-  int unsigned        errors;
-  int unsigned        max_errors;
+  int                       axi_wr_os;
+  int                       axi_rd_os;
+  int                       axi_wr_os_max;
+  int                       axi_rd_os_max;
+  int unsigned              axi_aw_cnt;
+  int unsigned              axi_ar_cnt;
+  int unsigned              n_b;
+  int unsigned              n_r_pkts;
+  int unsigned              n_r_splits;
+  int unsigned              errors;
+  int unsigned              max_errors;
 
   // MI slots per source: busy and epoch
-  bit                 slot_busy[int][16];
-  bit [3:0]           slot_epoch[int][16];
+  bit                       slot_busy[int]     [16];
+  bit                 [3:0] slot_epoch[int]    [16];
 
   function new(ori_pkg::cfg_t noc_cfg, ori_ni_layout layout, virtual ori_ni_if ni_vif,
                virtual ori_axi_if axi_vif, ori_ni_sink ni_sink, ori_axi_subordinate axi_sub,
@@ -167,10 +167,10 @@ class ori_si_scoreboard;
   endtask
 
   function void take(ori_ni_packet p);
-    ori_si_rx_pkt r;
-    ori_ni_rsp_t  h;
-    bit [MaxDataW-1:0] beats[$];
-    bit [127:0] pl[$];
+    ori_si_rx_pkt                r;
+    ori_ni_rsp_t                 h;
+    bit           [MaxDataW-1:0] beats[$];
+    bit           [       127:0] pl   [$];
     if (p.cls != int'(ori_pkg::MsgRsp)) begin
       fail($sformatf("SI sent a packet on class %0d (responses go on VC0)", p.cls));
       return;
@@ -196,8 +196,8 @@ class ori_si_scoreboard;
     end else begin
       r.beats = int'(h.beats_m1) + 1;
       if (p.len() != lay.r_flits(r.beats)) begin
-        fail($sformatf("%s: %0d flits, the layout gives %0d", r.sprint(), p.len(),
-                       lay.r_flits(r.beats)));
+        fail($sformatf(
+             "%s: %0d flits, the layout gives %0d", r.sprint(), p.len(), lay.r_flits(r.beats)));
       end
       foreach (p.payload[i]) pl.push_back(128'(p.payload[i]));
       lay.parse_r_beats(pl, beats);
@@ -341,7 +341,7 @@ class ori_si_scoreboard;
     ori_si_rx_pkt                b;
     bit           [MaxDataW-1:0] m;
     bit           [         1:0] exp_resp;
-    int unsigned j;
+    int unsigned                 j;
     j = 0;
     for (int unsigned i = 0; i < wr_exp[kk].size(); i++) begin
       t = wr_exp[kk][i];
@@ -412,7 +412,7 @@ class ori_si_scoreboard;
     int unsigned        beat;
     bit           [1:0] prev_resp;
     bit                 first;
-    int unsigned j;
+    int unsigned        j;
     j = 0;
     for (int unsigned i = 0; i < rd_exp[kk].size(); i++) begin
       t = rd_exp[kk][i];
@@ -489,8 +489,8 @@ class ori_si_scoreboard;
       end
       foreach (p.data[n]) begin
         if ((p.data[n] & data_mask()) != '0) begin
-          fail($sformatf("%s answered by the SI: beat data %0h, expected zero", t.sprint(),
-                         p.data[n]));
+          fail($sformatf(
+               "%s answered by the SI: beat data %0h, expected zero", t.sprint(), p.data[n]));
         end
       end
       beat += p.beats;

@@ -21,35 +21,35 @@
 // this class (one per file) and override run_mode.
 class ori_si_test;
 
-  ori_pkg::cfg_t             cfg;
-  int unsigned               node_id;
-  bit                        lite;
-  virtual ori_ni_ctl_if      tvif;
-  virtual ori_ni_if          nvif;
-  virtual ori_axi_if         avif;
-  ori_ni_layout              lay;
-  ori_si_flit_drv            drv;
-  ori_ni_sink                sink;
-  ori_axi_subordinate        sub;
-  ori_si_scoreboard          sb;
-  int unsigned               srcs           [$];
-  int unsigned               serial;
-  int unsigned               pois_os[int];
-  bit                        stop;
-  bit                        vc2_toggle;
-  int unsigned               next_wslot;
+  ori_pkg::cfg_t              cfg;
+  int unsigned                node_id;
+  bit                         lite;
+  virtual ori_ni_ctl_if       tvif;
+  virtual ori_ni_if           nvif;
+  virtual ori_axi_if          avif;
+  ori_ni_layout               lay;
+  ori_si_flit_drv             drv;
+  ori_ni_sink                 sink;
+  ori_axi_subordinate         sub;
+  ori_si_scoreboard           sb;
+  int unsigned                srcs           [$];
+  int unsigned                serial;
+  int unsigned                pois_os[int];
+  bit                         stop;
+  bit                         vc2_toggle;
+  int unsigned                next_wslot;
   // AXI4-Lite reference memory and the write slots whose contents are known
-  bit                  [7:0] ref_mem[bit         [63:0]];
-  int unsigned               clean_slots    [$];
-  int unsigned               n_txn;
-  int                        last_wr_os_max;
-  int                        last_rd_os_max;
-  int unsigned               n_poison_w;
-  int unsigned               n_trunc_w;
-  int unsigned               n_aw_poison;
-  int unsigned               max_mid_stall;
-  int unsigned               n_w_heads;
-  bit                        aw_first;
+  bit                   [7:0] ref_mem[bit         [63:0]];
+  int unsigned                clean_slots    [$];
+  int unsigned                n_txn;
+  int                         last_wr_os_max;
+  int                         last_rd_os_max;
+  int unsigned                n_poison_w;
+  int unsigned                n_trunc_w;
+  int unsigned                n_aw_poison;
+  int unsigned                max_mid_stall;
+  int unsigned                n_w_heads;
+  bit                         aw_first;
 
   function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite, virtual ori_ni_ctl_if tb_vif,
                virtual ori_ni_if ni_vif, virtual ori_axi_if axi_vif);
@@ -216,9 +216,9 @@ class ori_si_test;
   // W packet payload of t: head {tag, slot, epoch, beats_m1, partial, user of beat 0}, strobe
   // flits when partial, beats.
   function void w_payload(ori_si_txn t, ref bit [127:0] pay[$]);
-    ori_ni_whead_t h;
-    bit [ori_ni_agent_pkg::MaxBeatStrbW-1:0] strb[$];
-    bit [ori_ni_agent_pkg::MaxBeatDataW-1:0] data[$];
+    ori_ni_whead_t                                      h;
+    bit            [ori_ni_agent_pkg::MaxBeatStrbW-1:0] strb[$];
+    bit            [ori_ni_agent_pkg::MaxBeatDataW-1:0] data[$];
     h.tag      = t.tag;
     h.slot     = t.slot;
     h.epoch    = t.epoch;
@@ -234,9 +234,9 @@ class ori_si_test;
   // Sends one transaction once its source has a free slot (as its MI would); a write's W
   // packet goes on VC1.
   task send(ori_si_txn t);
-    bit          [127:0] p128       [$];
-    logic        [MaxPayW-1:0] pay  [$];
-    bit                        pois [$];
+    bit          [      127:0] p128       [$];
+    logic        [MaxPayW-1:0] pay        [$];
+    bit                        pois       [$];
     int                        cut;
     int unsigned               first_beat;
     int                        k;

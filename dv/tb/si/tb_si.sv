@@ -92,10 +92,10 @@ module tb #(
   );
 
   initial begin
-    string                     mode;
-    ori_si_tb_pkg::ori_si_test test;
+    string                             mode;
+    ori_si_tb_pkg::ori_si_test         test;
     ori_si_tb_pkg::ori_si_pairing_test t_pairing;
-    ori_si_tb_pkg::ori_si_fence_test t_fence;
+    ori_si_tb_pkg::ori_si_fence_test   t_fence;
     ori_si_tb_pkg::ori_si_quiesce_test t_quiesce;
     tb_if.rst_n             = 1'b0;
     tb_if.prescale          = 63;
