@@ -687,8 +687,8 @@ reference model over DPI and ``ori_e2e_scoreboard``'s reference memory, as befor
   specification "Timeout".
   Checks: a checked phase of 30 transactions per manager; then, with a tick every 16 cycles, an
   MI limit of 20 ticks and the SI's subordinate timeout off (so that the MI's timeout answers;
-  the SI's fence has its own test), a 4-beat read and a 4-beat write from the first AXI4 manager that the
-  first AXI4 subordinate takes and never answers: the MI answers each with SLVERR (4 R beats,
+  the SI's fence has its own test), a 4-beat read and a 4-beat write from the first AXI4
+  manager that the first AXI4 subordinate takes and never answers: the MI answers each with SLVERR (4 R beats,
   RLAST on the last) between 304 and 636 cycles after its address handshake, one ``timeout``
   event at that MI and no ``late_drop``; after three more limits, with the default limit, a
   checked phase of 40 transactions per manager with backpressure and W-before-AW managers, and

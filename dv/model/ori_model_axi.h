@@ -84,8 +84,9 @@ int r_flits(const AxiConfig& cfg, int beats);
 // of another tag or direction, or of another epoch is late and dropped. A read completes at
 // its beat count (RLAST from the count, never from another read's beats); an R packet with
 // last whose beats would end before the count is preceded by SLVERR beats up to its first
-// position (an earlier packet of the burst was lost), so that its beats end the burst. A slot whose transaction timed out or
-// was declared lost advances its epoch (mod 16) for its next transaction.
+// position (an earlier packet of the burst was lost), so that its beats end the burst. A slot
+// whose transaction timed out or was declared lost advances its epoch (mod 16) for its next
+// transaction.
 class MiTracker {
  public:
   enum Code : int {

@@ -1,7 +1,8 @@
 // ori_mi_env: the MI bench's components (manager agent, AXI monitor, scoreboard, SI-side
 // emulators, background traffic of the network bench) and their clock loop. Each rising edge
-// runs, in order, the manager's step, the scoreboard's (accepted and completed transactions), the emulator's and the monitor's, so that
-// a request is recorded before its packet can be matched. In reset every driver is idle.
+// runs, in order, the manager's step, the scoreboard's (accepted and completed transactions),
+// the emulators' and the monitor's, so that a request is recorded before its packet can be
+// matched. In reset every driver is idle.
 class ori_mi_env;
 
   virtual ori_axi_if    axi_vif;
