@@ -57,7 +57,8 @@ the tests that check it; the sections below give what each test checks and what 
      - SI-Lite exclusive writes against an erroring subordinate
    * - 12 reliability: correction, poison, discard, timeout, first-error capture
      - ``router_errors_*``, ``ni_eject_errors_*``, ``ni_link_rx_*``, ``mi_timeout_*``,
-       ``e2e_timeout_edge``, ``rel_*``
+       ``mi_lost_rsp_*``, ``mi_split_r_*``, ``mi_timeout_off_edge``, ``si_pairing_*``,
+       ``si_fence_edge``, ``e2e_timeout_edge``, ``e2e_fence_edge``, ``rel_*``
      - interrupt service by the driver (not built)
    * - 13 register block, status chain, interrupts, error injection
      - ``regs_*``, ``rel_log_*``, ``rel_inject_*``
@@ -88,8 +89,8 @@ the tests that check it; the sections below give what each test checks and what 
      - ``network_saturate_hub``
      -
    * - corner: quiesce of an endpoint with bursts in flight
-     -
-     - quiesce is not built
+     - ``mi_quiesce_edge``, ``si_quiesce_edge`` (unit level)
+     - at the top level, through the clock crossing's fence
    * - reset under traffic, random initial state
      - ``router_random_*``, ``ni_inject_*``, ``mi_reset_edge``, ``mi_net_reset_edge``,
        ``si_reset_edge``, ``cdc_*``, ``top_reset_edge``; every test starts from a random state
@@ -652,7 +653,7 @@ End to end: MI to SI through the network
 ----------------------------------------
 
 Bench ``dv/tb/e2e`` (top ``tb`` in ``tb_e2e.sv``, parameter ``CfgSel``; plusarg
-``+e2e_test=random|lite|timeout``): the NI agent's shared harness: ``ori_ni_fabric``
+``+e2e_test=random|lite|timeout|fence``): the NI agent's shared harness: ``ori_ni_fabric``
 (``ori_network`` and a flit port per endpoint), at every MI router ``ori_ni_mi_node`` behind an
 AXI manager agent (AXI4-Lite manager on an MI-Lite), at every SI router ``ori_ni_si_node`` in
 front of a memory-backed subordinate agent (AXI4-Lite on an SI-Lite) answering by
@@ -696,6 +697,18 @@ reference model over DPI and ``ori_e2e_scoreboard``'s reference memory, as befor
   Not checked: a response lost inside the network (poison is not carried on injection; the MI
   bench covers it); the state the unanswered transactions leave at the SI (its write slot and
   read count stay taken, as for any subordinate that never answers).
+
+``e2e_fence_edge`` (edge XY)
+  Requirement: item 8 of the interface redesign end to end (a hung subordinate is isolated by
+  its SI before the MI's timeout); SI specification "Subordinate time-out and fence".
+  Checks: a checked phase of 30 transactions per manager; then, with a tick every 4 cycles, the
+  MI limit at 400 ticks and the SI limit at 200: a 4-beat read that the first AXI4 subordinate
+  takes and never answers is answered SLVERR by its SI (4 beats, RLAST on the last) between 796
+  and 1,040 cycles after its address handshake, one ``sub_timeout`` at that SI, no ``timeout``
+  at the MI; a write and four more requests to that SI while fenced are answered SLVERR within
+  500 cycles each and reach no subordinate; the endpoint is reset (subordinate agent and AXI
+  checker) and ``fence_clear_i`` pulses; a checked phase of 40 transactions per manager to every
+  subordinate follows with no ``sub_timeout`` or ``timeout`` event.
 
 ``e2e_lite_edge`` (edge XY)
   Requirement: AXI4-Lite SIs at routers 12 and 13 of the edge configuration.
