@@ -1,5 +1,5 @@
-// ori_mi_timeout_test: the MI's timeout and write sequence numbers (AXI network interface
-// specification, "Timeout", "Write path", "Write sequence numbers"), with a tick every Period
+// ori_mi_timeout_test: the MI's timeout and late responses (AXI network interface
+// specification, "Timeout", "Outstanding table and tags"), with a tick every Period
 // cycles and a limit of Limit ticks. The scoreboard checks every answer (a timeout: SLVERR,
 // len + 1 R beats with RLAST, in the window after the request packet); here the event counts
 // and the order are checked per scenario:
@@ -12,16 +12,16 @@
 //   order: a lost read behind a same-ID 16-beat read whose beats the manager takes slowly: its
 //     SLVERR beats follow the last beat of the earlier read, and a later same-ID DECERR read
 //     follows them;
-//   retire: after a lost response, a same-ID transaction sent once two limits have passed gets
-//     its own response; one sent at once and answered at once either gets it (another tag) or,
-//     on the marked tag, is dropped by mistake and answered by its own timeout;
+//   reuse: a transaction times out, a transaction sent at once takes its slot with the next
+//     epoch; the late response (old epoch) comes while the new one is outstanding (same ID) or
+//     after it has completed (another ID and destination): it is dropped (one late_drop) and
+//     the new one gets its own response, never the late one and never a timeout;
 //   same cycle: the response of a read (then of a write) is sent at offsets -8 .. +4 cycles
 //     around the cycle of the timeout event measured for a lost transaction on the same tick
 //     phase; each is answered exactly once, either with the response or SLVERR with one
 //     late_drop, both outcomes occur, and the following same-ID transaction gets its own
-//     response (no drop mark left behind, none used twice);
-//   wseq: 48 writes alternating between two destinations with local DECERR writes in between
-//     (the scoreboard checks consecutive wseq per destination in AW and W heads).
+//     response.
+// The scoreboard checks every slot's epoch against the model (advanced after a timeout).
 class ori_mi_timeout_test extends ori_mi_base_test;
 
   localparam int unsigned Period = 4;
@@ -34,44 +34,10 @@ class ori_mi_timeout_test extends ori_mi_base_test;
   int        cal_r;
   int        cal_w;
 
-  function new(ori_mi_env env, virtual ori_mi_ctl_if ctl);
+  function new(ori_mi_env env, virtual ori_ni_ctl_if ctl);
     super.new(env, ctl);
+    quiet_events = 1'b0;
   endfunction
-
-  function ori_axi_item item(bit is_write, int id, bit [63:0] addr, int len);
-    ori_axi_item it;
-    it          = new();
-    it.is_write = is_write;
-    it.id       = MaxIdW'(id);
-    it.addr     = addr;
-    it.len      = 8'(len);
-    it.size     = 3'($clog2(env.cfg.axi_data_w / 8));
-    it.burst    = ori_pkg::AxiBurstIncr;
-    it.cache    = 4'($urandom());
-    it.prot     = 3'($urandom());
-    it.qos      = 4'($urandom());
-    it.user     = '0;
-    if (is_write) env.mgr.fill_beats(it, 1'b0);
-    return it;
-  endfunction
-
-  // Sends it with a plan: delay -2 none, -1 lost, else cycles to the response; expect as in
-  // the scoreboard (0 none).
-  function void send_plan(ori_axi_item it, int delay, int exp);
-    env.mgr.send(it);
-    if (delay >= -1) env.sb.plan_delay[int'(it.serial)] = delay;
-    if (exp > 0) env.sb.plan_expect[int'(it.serial)] = exp;
-  endfunction
-
-  task wait_done(ori_axi_item it, string what, int unsigned max_cycles = 5000);
-    int unsigned n;
-    n = 0;
-    while (!it.done && n < max_cycles) begin
-      @(posedge ctl.clk_i);
-      n++;
-    end
-    if (!it.done) fail($sformatf("%s: %s not answered after %0d cycles", what, it.sprint(), n));
-  endtask
 
   // Waits for the tick phase counter to reach 0 (the next request then issues on a fixed
   // phase of the timebase).
@@ -118,10 +84,9 @@ class ori_mi_timeout_test extends ori_mi_base_test;
     late();
     poisoned_b();
     order();
-    retire();
+    reuse();
     same_cycle(1'b0);
     same_cycle(1'b1);
-    wseq();
     drain("timeout test");
     if (ctl.n_timeout != env.sb.n_timed_out) begin
       fail($sformatf(
@@ -143,7 +108,7 @@ class ori_mi_timeout_test extends ori_mi_base_test;
       t0 = ctl.n_timeout;
       d0 = ctl.n_late_drop;
       x0 = ctl.n_discard;
-      it = item(dir == 0, 1, dest_a, dir == 0 ? 3 : 7);
+      it = burst(dir == 0, 1, dest_a, dir == 0 ? 3 : 7);
       align();
       send_plan(it, -1, 1);
       wait_done(it, "lost");
@@ -170,11 +135,11 @@ class ori_mi_timeout_test extends ori_mi_base_test;
       x0                      = ctl.n_discard;
       // A read split into R packets by RRESP changes.
       env.emu.resp_change_pct = 100;
-      it                      = item(dir == 0, 2, dest_a, 11);
+      it                      = burst(dir == 0, 2, dest_a, 11);
       send_plan(it, int'(Limit * Period) + 30, 1);
       wait_done(it, "late");
       env.emu.resp_change_pct = 0;
-      nx                      = item(dir == 0, 2, dest_a, 5);
+      nx                      = burst(dir == 0, 2, dest_a, 5);
       env.mgr.send(nx);
       wait_done(nx, "after a late response");
       ndrop = ctl.n_late_drop - d0;
@@ -201,13 +166,13 @@ class ori_mi_timeout_test extends ori_mi_base_test;
     t0 = ctl.n_timeout;
     d0 = ctl.n_late_drop;
     x0 = ctl.n_discard;
-    it = item(1'b1, 3, dest_a, 2);
+    it = burst(1'b1, 3, dest_a, 2);
     send_plan(it, 2, 1);
     env.sb.plan_poison_b[int'(it.serial)] = 1'b1;
     wait_done(it, "poisoned B");
     expect_counts("poisoned B", t0, d0, x0, 1, 0, 1);
     settle();
-    nx = item(1'b1, 3, dest_a, 2);
+    nx = burst(1'b1, 3, dest_a, 2);
     env.mgr.send(nx);
     wait_done(nx, "after a poisoned B");
     settle();
@@ -218,9 +183,9 @@ class ori_mi_timeout_test extends ori_mi_base_test;
     ori_axi_item b;
     ori_axi_item c;
     env.mgr.r_ready_pct = 8;
-    a                   = item(1'b0, 7, dest_a, 15);
-    b                   = item(1'b0, 7, dest_a, 3);
-    c                   = item(1'b0, 7, 64'hF000_0000, 2);
+    a                   = burst(1'b0, 7, dest_a, 15);
+    b                   = burst(1'b0, 7, dest_a, 3);
+    c                   = burst(1'b0, 7, 64'hF000_0000, 2);
     send_plan(a, 2, 0);
     send_plan(b, -1, 3);
     env.mgr.send(c);
@@ -238,50 +203,40 @@ class ori_mi_timeout_test extends ori_mi_base_test;
     settle();
   endtask
 
-  task retire();
+  // A late response of an old epoch while the slot's new transaction runs (same ID: it comes
+  // before the new one's response), or after the new one has completed (another ID to
+  // another destination).
+  task reuse();
     ori_axi_item a;
     ori_axi_item b;
     int unsigned t0;
     int unsigned d0;
     int unsigned x0;
-    int          tag_a;
-    int          tag_b;
-    string       outcome;
-    // After two limits: the mark has retired, the next response is its own.
-    for (int dir = 0; dir < 2; dir++) begin
-      a = item(dir == 0, 9, dest_a, 1);
-      send_plan(a, -1, 1);
-      wait_done(a, "retire");
+    for (int v = 0; v < 4; v++) begin
+      bit is_write;
+      bit other_id;
+      is_write = v[0];
+      other_id = v[1];
+      t0       = ctl.n_timeout;
+      d0       = ctl.n_late_drop;
+      x0       = ctl.n_discard;
+      a        = burst(is_write, 10, dest_a, 3);
+      // The late response comes 20 cycles after the timeout (same ID: before the new one's
+      // own timeout), or 200 cycles after it (another ID: after the new one completed).
+      send_plan(a, int'(Limit * Period) + (other_id ? 200 : 20), 1);
+      wait_done(a, "reuse: timed out");
+      b = burst(is_write, other_id ? 11 : 10, other_id ? dest_b : dest_a, 3);
+      send_plan(b, other_id ? 2 : 10, 0);
+      wait_done(b, "reuse: new transaction");
+      cycles(300);
+      if (env.sb.is_timeout_answer(b)) fail("reuse: the new transaction was not answered");
+      $display("reuse (%s, %s ID): timed out on slot %0d epoch %0d, then slot %0d epoch %0d",
+               is_write ? "write" : " read", other_id ? "another" : "the same",
+               env.sb.slot_of[int'(a.serial)], env.sb.epoch_of[int'(a.serial)],
+               env.sb.slot_of[int'(b.serial)], env.sb.epoch_of[int'(b.serial)]);
+      expect_counts($sformatf("reuse %0d", v), t0, d0, x0, 1, 1, 0);
       settle();
-      b = item(dir == 0, 9, dest_a, 1);
-      send_plan(b, 2, 0);
-      wait_done(b, "retire");
-      $display("retire: tag %0d then %0d", env.sb.tag_of[int'(a.serial)],
-               env.sb.tag_of[int'(b.serial)]);
     end
-    // At once: dropped by mistake on the marked tag, then answered by its own timeout.
-    t0 = ctl.n_timeout;
-    d0 = ctl.n_late_drop;
-    x0 = ctl.n_discard;
-    a  = item(1'b0, 10, dest_a, 1);
-    send_plan(a, -1, 1);
-    wait_done(a, "window");
-    b = item(1'b0, 10, dest_a, 1);
-    send_plan(b, 2, 2);
-    wait_done(b, "window");
-    tag_a = env.sb.tag_of[int'(a.serial)];
-    tag_b = env.sb.tag_of[int'(b.serial)];
-    if (env.sb.is_timeout_answer(b)) outcome = "by its timeout";
-    else outcome = "with its response";
-    $display("window: lost read on tag %0d, next read on tag %0d answered %s", tag_a, tag_b,
-             outcome);
-    if (env.sb.is_timeout_answer(b)) begin
-      if (tag_a != tag_b) fail("window: a response on an unmarked tag was dropped");
-      expect_counts("window", t0, d0, x0, 2, 1, 0);
-    end else begin
-      expect_counts("window", t0, d0, x0, 1, 0, 0);
-    end
-    settle();
   endtask
 
   // The response sent around the cycle of the timeout event.
@@ -304,7 +259,7 @@ class ori_mi_timeout_test extends ori_mi_base_test;
       t0 = ctl.n_timeout;
       d0 = ctl.n_late_drop;
       x0 = ctl.n_discard;
-      it = item(is_write, 12, dest_a, is_write ? 3 : 7);
+      it = burst(is_write, 12, dest_a, is_write ? 3 : 7);
       align();
       // The emulator presents the response flit one cycle after its due cycle.
       send_plan(it, (cal + k - 1 > 0) ? cal + k - 1 : 0, 2);
@@ -321,7 +276,7 @@ class ori_mi_timeout_test extends ori_mi_base_test;
       else outcome = "answered with the response";
       $display("same cycle %s: response offered %0d cycles after the timeout event: %s", dir, k,
                outcome);
-      nx = item(is_write, 12, dest_a, is_write ? 3 : 7);
+      nx = burst(is_write, 12, dest_a, is_write ? 3 : 7);
       env.mgr.send(nx);
       wait_done(nx, "after the same-cycle case");
       if (env.sb.is_timeout_answer(nx)) begin
@@ -334,17 +289,6 @@ class ori_mi_timeout_test extends ori_mi_base_test;
     if (n_rsp == 0 || n_to == 0) begin
       fail($sformatf("same cycle %s: the sweep did not cross the timeout", dir));
     end
-  endtask
-
-  task wseq();
-    ori_axi_item it;
-    for (int i = 0; i < 48; i++) begin
-      it = item(1'b1, i % 4, (i % 3 == 2) ? dest_b : dest_a, i % 4);
-      env.mgr.send(it);
-      if (i % 5 == 4) env.mgr.send(item(1'b1, 5, 64'hF000_0000, 0));
-    end
-    drain("wseq");
-    if (env.sb.wseq_last.size() < 2) fail("wseq: writes did not reach two destinations");
   endtask
 
 endclass
