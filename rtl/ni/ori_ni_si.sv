@@ -5,8 +5,9 @@
 // slot} and equal epochs, with loss rules for lost AWs and W packets; the AW is then issued
 // with ID = {source, tag} and the beats follow. B and R (VC0) go back to the source named by
 // the ID's upper bits with the {slot, epoch} of their request, R packets store-and-forward.
-// A subordinate that does not answer within sub_timeout_limit_i ticks is fenced: everything
-// outstanding at it and every later request is answered SLVERR by the SI until fence_clear_i.
+// A subordinate that holds a transaction for sub_timeout_limit_i ticks without progress in its
+// direction is fenced: everything outstanding at it and every later request is answered
+// SLVERR by the SI until fence_clear_i.
 // Quiesce (quiesce_req_i / quiesce_ack_o, four-phase): later requests are answered SLVERR by
 // the SI; the acknowledge rises when nothing is outstanding at the subordinate.
 // Latency (zero load, NoC cycles): AR tail taken from ej_* in t -> AR on axi_req_o in t+1; W
