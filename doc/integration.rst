@@ -27,28 +27,35 @@ macros ``hdr_t``, ``flit_t``, ``link_fwd_t``, ``link_bwd_t``, ``ni_flit_t``, the
      parameter type           apb_rsp_t  = logic
    ) (
      // NoC clock and reset
-     input  logic                         clk_noc_i,
-     input  logic                         rst_noc_ni,
+     input  logic                 clk_noc_i,
+     input  logic                 rst_noc_ni,
      // Configuration clock, reset and APB4 subordinate port
-     input  logic                         clk_cfg_i,
-     input  logic                         rst_cfg_ni,
-     input  apb_req_t                     apb_req_i,
-     output apb_rsp_t                     apb_rsp_o,
+     input  logic                 clk_cfg_i,
+     input  logic                 rst_cfg_ni,
+     input  apb_req_t             apb_req_i,
+     output apb_rsp_t             apb_rsp_o,
      // Endpoint clocks and resets, indexed by endpoint (ascending router order)
-     input  logic     [NumEp-1:0]         clk_ep_i,
-     input  logic     [NumEp-1:0]         rst_ep_ni,
+     input  logic     [NumEp-1:0] clk_ep_i,
+     input  logic     [NumEp-1:0] rst_ep_ni,
      // Manager interfaces: AXI4 subordinate ports, indexed by MI (ascending router order)
-     input  axi_req_t [NumMi-1:0]         mi_req_i,
-     output axi_rsp_t [NumMi-1:0]         mi_rsp_o,
+     input  axi_req_t [NumMi-1:0] mi_req_i,
+     output axi_rsp_t [NumMi-1:0] mi_rsp_o,
      // Subordinate interfaces: AXI4 manager ports, indexed by SI (ascending router order)
-     output axi_req_t [NumSi-1:0]         si_req_o,
-     input  axi_rsp_t [NumSi-1:0]         si_rsp_i,
+     output axi_req_t [NumSi-1:0] si_req_o,
+     input  axi_rsp_t [NumSi-1:0] si_rsp_i,
+     // Quiesce request and acknowledge per endpoint, four-phase
+     input  logic     [NumEp-1:0] qreq_i,
+     output logic     [NumEp-1:0] qack_o,
      // Level interrupts (NoC clock domain, register outputs)
-     output logic                         irq_error_o,
-     output logic                         irq_timeout_o,
+     output logic                 irq_error_o,
+     output logic                 irq_timeout_o,
      // Test
-     input  logic                         scan_mode_i
+     input  logic                 scan_mode_i,
+     input  logic                 scan_en_i
    );
+
+This port list is final for the first release. ``ori_noc_edge`` and ``ori_noc_hub`` have the
+same ports with the configuration's types.
 
 ``NumEp``, ``NumMi``, ``NumSi`` are ``ori_pkg::num_ep``, ``num_mi``, ``num_si`` of ``Cfg``. MI
 ``m`` is the ``m``-th router (ascending) whose endpoint is an MI, and its clock is
@@ -56,13 +63,64 @@ macros ``hdr_t``, ``flit_t``, ``link_fwd_t``, ``link_bwd_t``, ``ni_flit_t``, the
 interface uses the same bundles; the fields AXI4-Lite lacks are ignored on input and driven to
 zero (or the full-width, single-beat values) on output.
 
-Inside, per endpoint: ``ori_axi_cdc`` (endpoint clock to NoC clock, resets of both sides as the
-clock-crossing document says), ``ori_ni_mi`` or ``ori_ni_si`` with ``Lite`` from
-``Cfg.ep``, and ``ori_ni_flit_port``; the network ``ori_network``; the APB crossing
-``ori_apb_cdc`` and ``ori_cfg`` (register block, status-chain master, timeout timebase and
-interrupts); per router one chain stop and one error-log node (reliability document): the stop
-reaches the router's node registers and the node, which passes offsets 0x000 - 0x1FF on to the
-router's MI; the nodes' summary chain ends at ``ori_cfg``.
+Clock domain of every port:
+
+======================================  ==============  ====================================
+port                                    domain          notes
+======================================  ==============  ====================================
+``clk_noc_i``, ``rst_noc_ni``           NoC             reset asynchronous, synchronized
+                                                        inside
+``clk_cfg_i``, ``rst_cfg_ni``,          configuration   APB4, zero wait states at the block;
+``apb_req_i``, ``apb_rsp_o``                            the crossing adds NoC cycles
+``clk_ep_i[e]``, ``rst_ep_ni[e]``       endpoint ``e``  reset asynchronous, synchronized
+                                                        into both sides of its crossing
+``mi_req_i[m]``, ``mi_rsp_o[m]``        endpoint of     AXI4 (or AXI4-Lite) valid/ready
+                                        MI ``m``
+``si_req_o[s]``, ``si_rsp_i[s]``        endpoint of     AXI4 (or AXI4-Lite) valid/ready
+                                        SI ``s``
+``qreq_i[e]``, ``qack_o[e]``            endpoint ``e``  four-phase: raise qreq, wait for
+                                                        qack, reset the endpoint if needed,
+                                                        drop qreq, wait for qack low
+``irq_error_o``, ``irq_timeout_o``      NoC             level, from flops; synchronize them
+                                                        into the interrupt controller's
+                                                        clock
+``scan_mode_i``, ``scan_en_i``          static / scan   0 in functional mode
+======================================  ==============  ====================================
+
+Inside: ``ori_cfg`` (register block, status-chain master, timeout timebase, interrupts) behind
+the APB crossing ``ori_apb_cdc``; the network ``ori_network``, every router with its own clock
+gate; per router position one ``ori_noc_node``: the chain stop, the error-log node (offsets
+0x000 - 0x3FF, passing 0x000 - 0x1FF on to the position's MI) and the counter node (0x800 -
+0xBFF), the router itself answering 0x400 - 0x7FF; per endpoint one ``ori_noc_ep``:
+``ori_axi_cdc`` (endpoint clock to NoC clock, resets of both sides and the quiesce handshake as
+the clock-crossing document says), ``ori_ni_mi`` or ``ori_ni_si`` with ``Lite`` from
+``Cfg.ep``, ``ori_ni_flit_port``, and the NI clock gate ``ori_ni_gate`` in front of both. The
+error-log nodes' summary chain ends at ``ori_cfg``.
+
+Clock gating
+~~~~~~~~~~~~
+
+Every router and every network interface (the NI with its flit port) runs on a clock of its
+own behind one ``ori_tech_clkgate``. A gate is on while anything arrives for its unit (a flit
+or credit on a link, an AXI valid from the crossing, a node register access, an armed
+injection, a quiesce or fence change), while the unit holds state, and for a few cycles after
+the last of these; it is always on while ``CTRL.clkgate_en`` is 0 and whenever ``scan_mode_i``
+or ``scan_en_i`` is 1 (the gate's test enable). The enable comes from registers of the
+neighbours, so the gate opens for the very edge that captures the first arriving flit: a
+wake-up costs no cycle. The clock crossings, the register unit and the status nodes run on the
+ungated NoC clock; each router's ``GATED_CYCLES`` counter counts the cycles its gate
+suppressed. The implementation flow replaces ``ori_tech_clkgate`` by the platform's
+integrated clock-gate cell; clock-tree synthesis balances the gated clocks with the ungated
+one, so that the flops on either side of a gate see one clock edge.
+
+Scan
+~~~~
+
+``scan_mode_i`` (held 1 for the whole scan test) makes every reset synchronizer pass its pin
+reset (``ori_rst_sync``) and turns every clock gate on; ``scan_en_i`` (1 while shifting) turns
+every clock gate on as well. Synchronizer flops are ordinary flops, reset by the reset
+synchronizer of their own domain, which passes the pin reset in scan mode. No scan chain is
+inserted by this repository (the implementation flow's step).
 
 Clocks and resets
 -----------------

@@ -50,11 +50,15 @@ module ori_lint_top #(
     // Subordinate interfaces
     output logic [  NumSi-1:0][AxiReqW-1:0] si_req_o,
     input  logic [  NumSi-1:0][AxiRspW-1:0] si_rsp_i,
+    // Quiesce request and acknowledge per endpoint (endpoint clocks)
+    input  logic [  NumEp-1:0]              qreq_i,
+    output logic [  NumEp-1:0]              qack_o,
     // Level interrupts
     output logic                            irq_error_o,
     output logic                            irq_timeout_o,
     // Test
-    input  logic                            scan_mode_i
+    input  logic                            scan_mode_i,
+    input  logic                            scan_en_i
 );
 
   `ORI_ASSERT_INIT(CfgSelInRange, CfgSel <= 2)
@@ -75,7 +79,10 @@ module ori_lint_top #(
         .si_rsp_i     (si_rsp_i),
         .irq_error_o  (irq_error_o),
         .irq_timeout_o(irq_timeout_o),
-        .scan_mode_i  (scan_mode_i)
+        .qreq_i       (qreq_i),
+        .qack_o       (qack_o),
+        .scan_mode_i  (scan_mode_i),
+        .scan_en_i    (scan_en_i)
     );
   end else begin : g_edge
     ori_noc_edge #(
@@ -95,7 +102,10 @@ module ori_lint_top #(
         .si_rsp_i     (si_rsp_i),
         .irq_error_o  (irq_error_o),
         .irq_timeout_o(irq_timeout_o),
-        .scan_mode_i  (scan_mode_i)
+        .qreq_i       (qreq_i),
+        .qack_o       (qack_o),
+        .scan_mode_i  (scan_mode_i),
+        .scan_en_i    (scan_en_i)
     );
   end
 

@@ -22,9 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/ori_regs.sv" -match "*is_valid_rw*"
 // The generated package's block size constant; ori_cfg uses the address width constant.
 lint_off -rule UNUSEDPARAM -file "*rtl/regs/ori_regs_pkg.sv" -match "*ORI_REGS_SIZE*"
 
-// ori_noc names rel_* the CTRL fields that no unit consumes yet (router clock gates, error
-// report gating); the known-issues list names them.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ori_noc.sv" -match "*'rel_*"
 // ori_axi_cdc's reset assertions sample the endpoint pin reset (top-level name rst_ep_ni),
 // which its flops use asynchronously.
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ep_ni'*"

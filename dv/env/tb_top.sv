@@ -335,7 +335,10 @@ module tb #(
         .mi_rsp_o   (hub_mi_rsp),
         .si_req_o   (hub_si_req),
         .si_rsp_i   (hub_si_rsp),
-        .scan_mode_i(1'b0)
+        .qreq_i     ('0),
+        .qack_o     (),
+        .scan_mode_i(1'b0),
+        .scan_en_i  (1'b0)
     );
 
     always @(posedge clk_noc) begin
@@ -364,7 +367,10 @@ module tb #(
         .mi_rsp_o   (edge_mi_rsp),
         .si_req_o   (edge_si_req),
         .si_rsp_i   (edge_si_rsp),
-        .scan_mode_i(1'b0)
+        .qreq_i     ('0),
+        .qack_o     (),
+        .scan_mode_i(1'b0),
+        .scan_en_i  (1'b0)
     );
 
     always @(posedge clk_noc) begin

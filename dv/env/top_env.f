@@ -15,4 +15,5 @@ dv/model/ori_model_axi.cpp
 dv/model/ori_model_axi_dpi.cpp
 sw/ori_noc_drv.c
 sw/ori_noc_topo.c
+sw/ori_noc_rel.c
 sw/dpi/ori_noc_drv_dpi.c

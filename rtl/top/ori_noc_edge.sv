@@ -31,11 +31,15 @@ module ori_noc_edge #(
     // Subordinate interfaces: AXI4 manager ports, indexed by SI (ascending router order)
     output ori_edge_types_pkg::axi_req_t [NumSi-1:0] si_req_o,
     input  ori_edge_types_pkg::axi_rsp_t [NumSi-1:0] si_rsp_i,
+    // Quiesce request and acknowledge per endpoint (endpoint clocks)
+    input  logic                         [NumEp-1:0] qreq_i,
+    output logic                         [NumEp-1:0] qack_o,
     // Level interrupts
     output logic                                     irq_error_o,
     output logic                                     irq_timeout_o,
     // Test
-    input  logic                                     scan_mode_i
+    input  logic                                     scan_mode_i,
+    input  logic                                     scan_en_i
 );
 
   // The types are declared for EdgeCfg; the routing is the only difference of EdgeYxCfg.
@@ -68,7 +72,10 @@ module ori_noc_edge #(
       .si_rsp_i     (si_rsp_i),
       .irq_error_o  (irq_error_o),
       .irq_timeout_o(irq_timeout_o),
-      .scan_mode_i  (scan_mode_i)
+      .qreq_i       (qreq_i),
+      .qack_o       (qack_o),
+      .scan_mode_i  (scan_mode_i),
+      .scan_en_i    (scan_en_i)
   );
 
 endmodule

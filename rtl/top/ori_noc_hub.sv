@@ -27,11 +27,15 @@ module ori_noc_hub #(
     // Subordinate interfaces: AXI4 manager ports, indexed by SI (ascending router order)
     output ori_hub_types_pkg::axi_req_t [NumSi-1:0] si_req_o,
     input  ori_hub_types_pkg::axi_rsp_t [NumSi-1:0] si_rsp_i,
+    // Quiesce request and acknowledge per endpoint (endpoint clocks)
+    input  logic                        [NumEp-1:0] qreq_i,
+    output logic                        [NumEp-1:0] qack_o,
     // Level interrupts
     output logic                                    irq_error_o,
     output logic                                    irq_timeout_o,
     // Test
-    input  logic                                    scan_mode_i
+    input  logic                                    scan_mode_i,
+    input  logic                                    scan_en_i
 );
 
   ori_noc #(
@@ -60,7 +64,10 @@ module ori_noc_hub #(
       .si_rsp_i     (si_rsp_i),
       .irq_error_o  (irq_error_o),
       .irq_timeout_o(irq_timeout_o),
-      .scan_mode_i  (scan_mode_i)
+      .qreq_i       (qreq_i),
+      .qack_o       (qack_o),
+      .scan_mode_i  (scan_mode_i),
+      .scan_en_i    (scan_en_i)
   );
 
 endmodule

@@ -1,5 +1,8 @@
 rtl/top/ori_edge_types_pkg.sv
 rtl/top/ori_hub_types_pkg.sv
+rtl/top/ori_ni_gate.sv
+rtl/top/ori_noc_ep.sv
+rtl/top/ori_noc_node.sv
 rtl/top/ori_noc.sv
 rtl/top/ori_noc_edge.sv
 rtl/top/ori_noc_hub.sv

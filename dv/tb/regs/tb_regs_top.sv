@@ -89,7 +89,10 @@ module tb #(
         .mi_rsp_o     (mi_rsp),
         .si_req_o     (si_req),
         .si_rsp_i     (si_rsp),
+        .qreq_i       ('0),
+        .qack_o       (),
         .scan_mode_i  (1'b0),
+        .scan_en_i    (1'b0),
         .irq_error_o  (irq_error),
         .irq_timeout_o(irq_timeout)
     );
@@ -135,7 +138,10 @@ module tb #(
         .mi_rsp_o     (mi_rsp),
         .si_req_o     (si_req),
         .si_rsp_i     (si_rsp),
+        .qreq_i       ('0),
+        .qack_o       (),
         .scan_mode_i  (1'b0),
+        .scan_en_i    (1'b0),
         .irq_error_o  (irq_error),
         .irq_timeout_o(irq_timeout)
     );

@@ -1,0 +1,78 @@
+// ori_ni_gate: clock gate of one network interface and its NI flit port (integration guide,
+// "Clock gating"). One ori_tech_clkgate; its enable is high while anything arrives for the NI
+// or the flit port (an AXI valid from the clock crossing, a flit or a credit on the Local
+// link, a node register access, an armed injection, a fence clear), while either holds state
+// (not idle), while a quiesce request and its acknowledge differ, and for HystCycles cycles
+// after the last of these, so that one-cycle event registers of the last active cycle clear
+// before the clock stops. Always on while clkgate_en_i is 0 or in scan (test enable).
+// Timing: the arriving valid, credit and request wires come from registers of the crossing,
+// the router and the node, so the enable settles early in the cycle, before the gate's latch
+// closes at the rising edge; a wake-up therefore costs no cycle: the edge that captures the
+// first arriving flit or beat is not suppressed.
+`include "ori_assert.svh"
+
+module ori_ni_gate #(
+    parameter int unsigned HystCycles = 4
+) (
+    // Ungated NoC clock and reset
+    input  logic clk_i,
+    input  logic rst_ni,
+    // State of the NI and its flit port
+    input  logic ni_idle_i,
+    input  logic port_idle_i,
+    // Arrivals, from registers of the neighbours: an AXI valid from the crossing, a flit or a
+    // credit on the Local link, a node register access, an armed injection, a fence clear
+    input  logic wake_i,
+    // Quiesce request and acknowledge of the NI
+    input  logic qreq_i,
+    input  logic qack_i,
+    // Control and test
+    input  logic clkgate_en_i,
+    input  logic scan_mode_i,
+    input  logic scan_en_i,
+    // Gated clock of the NI and its flit port
+    output logic clk_o
+);
+
+  localparam int unsigned HystW = $clog2(HystCycles + 1);
+
+  `ORI_ASSERT_INIT(HystRange, HystCycles >= 2 && HystCycles <= 15)
+
+  logic             activity;
+  logic [HystW-1:0] hyst_q;
+  logic [HystW-1:0] hyst_d;
+  logic             gate_en;
+
+  assign activity = !ni_idle_i || !port_idle_i || wake_i || (qreq_i != qack_i);
+
+  // Hysteresis: reloaded by activity, counts down to zero after it.
+  always_comb begin : hyst_next
+    hyst_d = hyst_q;
+    if (activity) begin
+      hyst_d = HystW'(HystCycles);
+    end else if (hyst_q != '0) begin
+      hyst_d = hyst_q - HystW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : hyst_reg
+    if (!rst_ni) begin
+      hyst_q <= HystW'(HystCycles);
+    end else begin
+      hyst_q <= hyst_d;
+    end
+  end
+
+  assign gate_en = activity || (hyst_q != '0) || !clkgate_en_i;
+
+  ori_tech_clkgate u_clkgate (
+      .clk_i    (clk_i),
+      .en_i     (gate_en),
+      .test_en_i(scan_mode_i || scan_en_i),
+      .clk_o    (clk_o)
+  );
+
+  `ORI_ASSERT(HystBound, hyst_q <= HystW'(HystCycles), clk_i, rst_ni)
+  `ORI_ASSERT_KNOWN(EnableKnown, gate_en, clk_i, rst_ni)
+
+endmodule
