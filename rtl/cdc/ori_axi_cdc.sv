@@ -149,10 +149,12 @@ module ori_axi_cdc #(
 
   if (EpIsManager) begin : g_mgr_quiesce
     // Signed count of AW handshakes minus W bursts (WLAST handshakes): positive while an
-    // accepted AW lacks its W burst, negative while W bursts lead their AWs. The AXI4 bursts
-    // in flight are bounded by the FIFOs and the MI (below WbalMax either way).
+    // accepted AW lacks its W burst, negative while W bursts lead their AWs. Behind an MI it
+    // stays far inside its range (the FIFOs and the MI's queues bound either lead); it
+    // saturates, and a saturated count while fenced is asserted against.
     localparam int unsigned WbalW = 8;
-    localparam logic signed [WbalW-1:0] WbalMax = 8'sd100;
+    localparam logic signed [WbalW-1:0] WbalMax = 8'sd127;
+    localparam logic signed [WbalW-1:0] WbalMin = -8'sd127;
 
     logic                    qreq_noc_in_ep;
     logic                    fence_q;  // endpoint side fenced (reset value: fenced)
@@ -181,8 +183,8 @@ module ori_axi_cdc #(
 
     always_comb begin : wbal_next
       wbal_d = wbal_q;
-      if (aw_hs && !wlast_hs) wbal_d = wbal_q + 8'sd1;
-      if (!aw_hs && wlast_hs) wbal_d = wbal_q - 8'sd1;
+      if (aw_hs && !wlast_hs && (wbal_q != WbalMax)) wbal_d = wbal_q + 8'sd1;
+      if (!aw_hs && wlast_hs && (wbal_q != WbalMin)) wbal_d = wbal_q - 8'sd1;
     end
 
     always_ff @(posedge ep_clk_i or negedge ep_side_rst_n) begin : ep_fence_regs
@@ -241,7 +243,8 @@ module ori_axi_cdc #(
     `ORI_ASSERT(FenceHoldsW,
                 (fence_q && axi_mgr_req_i.w_valid && axi_mgr_rsp_o.w_ready) |-> (wbal_q > 0),
                 ep_clk_i, ep_live_q)
-    `ORI_ASSERT(WbalInRange, (wbal_q <= WbalMax) && (wbal_q >= -WbalMax), ep_clk_i, ep_live_q)
+    `ORI_ASSERT(WbalNotSaturatedWhenFenced,
+                fence_q |-> ((wbal_q != WbalMax) && (wbal_q != WbalMin)), ep_clk_i, ep_live_q)
     `ORI_ASSERT(QackWithQreq, ep_qack_o |-> fence_q, ep_clk_i, ep_live_q)
   end else begin : g_sub_quiesce
     logic ep_qreq_in_noc;
