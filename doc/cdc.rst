@@ -354,8 +354,10 @@ ori_axi_cdc: quiesce implementation
   ``noc_qack_i`` through ``ori_sync`` into the endpoint clock (``ep_qack_o``). No fence: the AXI
   channels are wired as without quiesce.
 * Assertions: the fence holds (no AW or AR handshake into a FIFO while fenced, except an AW with
-  ``wbal_q < 0``; no W handshake while fenced with ``wbal_q <= 0``); ``wbal_q`` stays within its
-  range; ``ep_qack_o`` only with the request up (``fence_q``).
+  ``wbal_q < 0``; no W handshake while fenced with ``wbal_q <= 0``); ``wbal_q`` (8 bits, signed,
+  saturating at +-127; behind an MI it stays far inside, since the FIFOs and the MI's queues
+  bound either lead) is not saturated while fenced; ``ep_qack_o`` only with the request up
+  (``fence_q``).
 
 Synchronizer cells at each crossing
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
