@@ -1077,7 +1077,9 @@ scoreboard mismatch, agent protocol error or failed assertion.
   8 cycles before to 4 after the measured ``timeout`` event: each transaction answered exactly
   once (the response, or SLVERR with one ``late_drop``), both outcomes occur, the next same-ID
   transaction gets its own response. At the end ``timeout`` events equal the transactions
-  answered by the timeout.
+  answered by the timeout. Result when this section was last updated: both pass; a response
+  offered in the cycle of the ``timeout`` event (offset 0) or earlier was taken as the
+  response, from offset 1 on it was dropped.
   Not checked: the exact expiry cycle (a window only).
 
 ``mi_timeout_off_edge`` (MI at router 0)
@@ -1128,6 +1130,9 @@ other MI routers and at router 13)
   Checks: 64 reads then 64 writes of 16 full-width beats, 8 outstanding, zero-wait emulator:
   ``RESULT mi_edge_stream_r_beats_per_cycle`` (target 16/17 = 0.941), ``RESULT
   mi_edge_stream_r_util`` (target 0.90), ``RESULT mi_edge_stream_w_flits_per_cycle`` (target 1.0).
+  Result when this section was last updated (reservation on, ``mi_rbuf_beats`` 128): R 0.942
+  beats per cycle, W 1.000 flits per cycle (passes); ``mi_net_stream_edge``: R 0.942, W and AW
+  1.000 flits per cycle (passes).
   Not checked: the endpoint-clock utilization through the clock crossing (``top_perf_edge``).
 
 ``mi_region_edge`` (MI at router 0)
