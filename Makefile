@@ -71,10 +71,17 @@ test: model sw
 	[[ $$unexpected -eq 0 && $$((pass+fail)) -gt 0 ]]
 
 # ---------------------------------------------------------------------------------------------
+# The memory macros that the RAM wrappers instantiate under SYNTHESIS are read from their
+# liberty files as black boxes; a missing file fails the target.
+include syn/macros.mk
 elab:
+	@[[ -n "$(FLOW_HOME)" ]] || { echo "elab: FLOW_HOME is not set (macro liberty files)"; exit 1; }
+	@for f in $(ORI_MACRO_LIBS); do [[ -f $$f ]] || { echo "elab: missing $$f"; exit 1; }; done
+	@mkdir -p $(BUILD)
 	@for c in $(CONFIGS); do \
 	  echo "yosys read_slang: configuration $$c"; \
-	  yosys -q -l $(BUILD)/elab_$$c.log -p "read_slang -D SYNTHESIS -f $(DESIGN_F) \
+	  yosys -q -l $(BUILD)/elab_$$c.log -p "$(foreach l,$(ORI_MACRO_LIBS),read_liberty -lib $(l);) \
+	    read_slang -D SYNTHESIS -f $(DESIGN_F) \
 	    lint/$(LINT_TOP).sv --top $(LINT_TOP) -G CfgSel=$$c; \
 	    tcl lint/elab_check.tcl" || exit 1; \
 	done

@@ -1,12 +1,14 @@
 # config_edge.mk: OpenROAD-flow-scripts settings for the edge-compute fabric (ori_noc_edge, XY
 # routing) on ASAP7, for synthesis and timing of the main configuration (make synth). Used as
-#   make -C $(FLOW_HOME) DESIGN_CONFIG=<repository>/syn/config_edge.mk
+#   make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=<repository>/syn/config_edge.mk WORK_HOME=<dir>
+# (make synth in syn/synth.mk does this in build/synth).
 # The sources are the list of rtl/ori_noc.f, expanded here; the clocks and every timing
 # exception are in syn/ori_noc.sdc (picoseconds, the ASAP7 liberty unit).
-# Memory macro: the SI pending-write store holds 128 AW requests (8 MIs x 16 outstanding), above
-# 4,096 bits, and maps to the platform's 1R1W register file fakeregfile_128x64 (architecture,
-# "Memories"): one macro for the 63-bit request of the current RTL, two side by side for the
-# 67-bit request with the write sequence number of the NI specification.
+# Memory macros: the RAM wrappers tile every array above 4,096 bits from the platform's
+# fakeram7 (one port) and fakeregfile (one read, one write port) macros (architecture,
+# "Memories"; the list and the mapping of each array are in the integration guide). All the
+# kinds the wrappers choose from are given to the flow (syn/macros.mk); synthesis keeps only
+# those instantiated.
 
 ORI_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # rtl/ori_noc.f expanded: nested -f lists followed, +incdir lines dropped (include directory
@@ -30,9 +32,10 @@ export SYNTH_ARGS         = -noabc
 # No adder mapping: the platform's adder cells are not used.
 export ADDER_MAP_FILE :=
 
-# Memory macros (the PLATFORM_DIR of the platform's own settings)
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+# Memory macros the RAM wrappers may instantiate
+include $(ORI_ROOT)/syn/macros.mk
+export ADDITIONAL_LEFS = $(ORI_MACRO_LEFS)
+export ADDITIONAL_LIBS = $(ORI_MACRO_LIBS)
 
 # Timing at the slow and fast corners.
 export CORNER       = WC

@@ -1,10 +1,12 @@
 # config_hub.mk: OpenROAD-flow-scripts settings for the sensor-hub fabric (ori_noc_hub) on
 # ASAP7, the configuration of the layout gate (make pnr). Used as
-#   make -C $(FLOW_HOME) DESIGN_CONFIG=<repository>/syn/config_hub.mk
+#   make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=<repository>/syn/config_hub.mk WORK_HOME=<dir>
+# (make synth in syn/synth.mk does this in build/synth).
 # The sources are the list of rtl/ori_noc.f, expanded here; the clocks and every timing
 # exception are in syn/ori_noc.sdc (picoseconds, the ASAP7 liberty unit).
-# The sensor hub has no array above 4,096 bits, so every RAM wrapper stays in flops and no
-# memory macro is added.
+# The sensor hub has no array above 4,096 bits, so every RAM wrapper stays in flops; the macro
+# kinds the wrappers choose from are given to the flow all the same (syn/macros.mk), so that
+# a change of a depth or width that crosses 4,096 bits still synthesizes.
 
 ORI_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # rtl/ori_noc.f expanded: nested -f lists followed, +incdir lines dropped (include directory
@@ -27,6 +29,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 # No adder mapping: the platform's adder cells are not used.
 export ADDER_MAP_FILE :=
+
+# Memory macros the RAM wrappers may instantiate
+include $(ORI_ROOT)/syn/macros.mk
+export ADDITIONAL_LEFS = $(ORI_MACRO_LEFS)
+export ADDITIONAL_LIBS = $(ORI_MACRO_LIBS)
 
 # Timing at the slow and fast corners.
 export CORNER       = WC

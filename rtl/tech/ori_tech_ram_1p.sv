@@ -1,50 +1,83 @@
 // ori_tech_ram_1p: technology wrapper of a synchronous one-port RAM, Depth words of Width
-// bits. Behavioural model; the implementation flow maps arrays over 4,096 bits to the
-// platform's one-port SRAM macros (no write mask) and leaves smaller ones in flops.
-// Access: one per cycle, when req_i is high. we_i = 1 writes wdata_i at addr_i at the edge;
-// we_i = 0 reads addr_i, and rdata_o shows the word from the next cycle on (latency one
-// cycle). rdata_o holds the last read word through idle and write cycles.
+// bits, written in Lanes lanes of Width / Lanes bits.
+// Access: one per cycle, when req_i is high. we_i = 1 writes the lanes enabled in be_i of
+// wdata_i at addr_i at the edge; we_i = 0 reads addr_i, and rdata_o shows the word from the
+// next cycle on (latency one cycle). rdata_o holds the last read word through idle and write
+// cycles.
+// Implementation: an array of up to MaxFlopBits bits is built from flops. A larger one, under
+// SYNTHESIS (and in simulation under ORI_MACRO_MODELS, with the macro models), is tiled from
+// the platform's one-port SRAM macros (ori_tech_ram_1p_tiles); elsewhere it is flops.
 // No reset: the contents and rdata_o are undefined until written and read; callers never use
 // a word they have not written.
 `include "ori_assert.svh"
 
 module ori_tech_ram_1p #(
-    parameter int unsigned Width = 32,
-    parameter int unsigned Depth = 64
+    parameter  int unsigned Width = 32,
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Lanes = 1,
+    localparam int unsigned AddrW = $clog2(Depth)
 ) (
     // Clock
-    input  logic                     clk_i,
+    input  logic             clk_i,
     // Access
-    input  logic                     req_i,    // access this cycle
-    input  logic                     we_i,     // 1: write, 0: read
-    input  logic [$clog2(Depth)-1:0] addr_i,
-    input  logic [        Width-1:0] wdata_i,
+    input  logic             req_i,      // access this cycle
+    input  logic             we_i,       // 1: write, 0: read
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    input  logic [Lanes-1:0] be_i = '1,  // lane write enables (all lanes by default)
     // Read data
-    output logic [        Width-1:0] rdata_o   // read data next cycle
+    output logic [Width-1:0] rdata_o     // read data next cycle
 );
 
-  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned LaneW = Width / Lanes;
+  localparam int unsigned MaxFlopBits = 4096;
   localparam logic [AddrW-1:0] LastAddr = AddrW'(Depth - 1);
+`ifdef SYNTHESIS
+  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+`elsif ORI_MACRO_MODELS
+  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
   `ORI_ASSERT_INIT(WidthInRange, Width >= 1)
   `ORI_ASSERT_INIT(DepthInRange, Depth >= 2)
+  `ORI_ASSERT_INIT(LanesDivideWidth, (Lanes >= 1) && (LaneW * Lanes == Width))
 
-  logic [Width-1:0] mem_q   [Depth];
-  logic [Width-1:0] rdata_q;
+  if (UseMacro) begin : g_macro
+    ori_tech_ram_1p_tiles #(
+        .Width(Width),
+        .Depth(Depth),
+        .Lanes(Lanes)
+    ) u_tiles (
+        .clk_i  (clk_i),
+        .req_i  (req_i),
+        .we_i   (we_i),
+        .addr_i (addr_i),
+        .wdata_i(wdata_i),
+        .be_i   (be_i),
+        .rdata_o(rdata_o)
+    );
+  end else begin : g_flops
+    logic [Lanes-1:0][LaneW-1:0] mem_q   [Depth];
+    logic [Width-1:0]            rdata_q;
 
-  always_ff @(posedge clk_i) begin : mem_write
-    if (req_i && we_i) begin
-      mem_q[addr_i] <= wdata_i;
+    for (genvar l = 0; l < Lanes; l++) begin : g_lane
+      always_ff @(posedge clk_i) begin : mem_write
+        if (req_i && we_i && be_i[l]) begin
+          mem_q[addr_i][l] <= wdata_i[l*LaneW+:LaneW];
+        end
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin : mem_read
-    if (req_i && !we_i) begin
-      rdata_q <= mem_q[addr_i];
+    always_ff @(posedge clk_i) begin : mem_read
+      if (req_i && !we_i) begin
+        rdata_q <= mem_q[addr_i];
+      end
     end
-  end
 
-  assign rdata_o = rdata_q;
+    assign rdata_o = rdata_q;
+  end
 
   // Address range, only where the address width can hold values beyond Depth - 1. No reset
   // pin: the assertion is always enabled.
