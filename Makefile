@@ -7,6 +7,7 @@
 #   make formal  SymbiYosys proofs of the small control blocks
 #   make sw      build the C driver and run its host tests
 #   make regs    regenerate the register block and sw/ori_regs.h from rtl/regs/ori_regs.rdl
+#   make synth   synthesis, floorplan and timing on ASAP7 of both configurations (syn/synth.mk)
 SHELL := bash
 .SHELLFLAGS := -o pipefail -c
 JOBS ?= $(shell nproc)
@@ -21,42 +22,57 @@ SV_FILES := $(shell find rtl dv lint -name '*.sv' -o -name '*.svh' | sort)
 TESTS ?= $(sort $(patsubst dv/tests/%/test.f,%,$(wildcard dv/tests/*/test.f)))
 KNOWN_FAILING := dv/tests/known_failing.txt
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab clean
+.PHONY: all lint lint-verilator lint-slang lint-slang-macro lint-format test elab elab-tools clean
 
 all: lint test elab
 
 # ---------------------------------------------------------------------------------------------
 lint: lint-verilator lint-slang lint-format regs-check
 
-lint-verilator:
-	@for c in $(CONFIGS); do \
-	  echo "verilator -Wall: configuration $$c"; \
-	  verilator --lint-only -Wall lint/verilator.vlt -f $(DESIGN_F) lint/$(LINT_TOP).sv \
-	    --top-module $(LINT_TOP) -GCfgSel=$$c || exit 1; \
-	done
+# One target per configuration, so that make -j runs them side by side.
+lint-verilator: $(addprefix lint-verilator-,$(CONFIGS))
+lint-verilator-%:
+	@echo "verilator -Wall: configuration $*"
+	@verilator --lint-only -Wall lint/verilator.vlt -f $(DESIGN_F) lint/$(LINT_TOP).sv \
+	  --top-module $(LINT_TOP) -GCfgSel=$*
 
-lint-slang:
-	@for c in $(CONFIGS); do \
-	  echo "slang: configuration $$c"; \
-	  slang --quiet -f $(DESIGN_F) lint/$(LINT_TOP).sv --top $(LINT_TOP) -G CfgSel=$$c \
-	    || exit 1; \
-	done
+# slang also elaborates the edge fabric with the memory macro models (ORI_MACRO_MODELS), so
+# that the macro side of the RAM wrappers is checked in place.
+lint-slang: $(addprefix lint-slang-,$(CONFIGS)) lint-slang-macro
+lint-slang-macro:
+	@echo "slang: configuration 0 on the memory macro models"
+	@slang --quiet -f $(DESIGN_F) -f dv/tech/macro_models.f lint/$(LINT_TOP).sv \
+	  --top $(LINT_TOP) -G CfgSel=0
+lint-slang-%:
+	@echo "slang: configuration $*"
+	@slang --quiet -f $(DESIGN_F) lint/$(LINT_TOP).sv --top $(LINT_TOP) -G CfgSel=$*
 
 lint-format:
 	@echo "verible-verilog-format --verify: $(words $(FORMAT_FILES)) files"
-	@bad=0; for f in $(FORMAT_FILES); do \
-	  verible-verilog-format --flagfile lint/verible_format.flags --verify $$f > /dev/null 2>&1 \
-	    || { echo "not formatted: $$f"; bad=1; }; \
-	done; [[ $$bad -eq 0 ]]
+	@printf '%s\n' $(FORMAT_FILES) | xargs -P $(JOBS) -I{} bash -c \
+	  'verible-verilog-format --flagfile lint/verible_format.flags --verify {} > /dev/null 2>&1 \
+	    || { echo "not formatted: {}"; exit 1; }'
 
 # ---------------------------------------------------------------------------------------------
 # Tests run in parallel; the summary counts every test. A test listed in $(KNOWN_FAILING)
 # (and in doc/known_issues.rst) still runs and is counted as failed, but does not fail the
 # target; any other failure does.
+# Order: tests that share one simulator (same test.f) are built once; the first test of each
+# simulator goes ahead, heaviest build first (whole fabric, then the edge network, then the
+# rest; sensor-hub builds a step lighter), and the tests that reuse a simulator follow all of
+# them, so that no job slot waits on a build that another slot is doing.
 test: model sw
 	@rm -rf $(BUILD)/builds $(BUILD)/tests
 	@mkdir -p $(BUILD)/tests
-	@printf '%s\n' $(TESTS) | ORI_REUSE_BUILD=1 xargs -P $(JOBS) -I{} bash dv/run_test.sh {} \
+	@for t in $(TESTS); do f=dv/tests/$$t/test.f; k=$$(md5sum < $$f | cut -c1-16); w=1; \
+	  if grep -q -e 'rtl/ori_noc.f' -e 'rtl/top/' $$f; then w=4; \
+	  elif grep -q 'rtl/network/network.f' $$f; then w=3; fi; \
+	  if [[ $$w -gt 1 ]] && grep -q -e 'CfgSel=[23]' -e 'CfgIdx=[23]' -e 'Hub=1' $$f; then \
+	    w=$$((w-1)); fi; \
+	  echo "$$w $$k $$t"; done | sort -s -k1,1nr \
+	  | awk '!seen[$$2]++ { print $$3; next } { rest = rest $$3 "\n" } END { printf "%s", rest }' \
+	  > $(BUILD)/test_order.txt
+	@ORI_REUSE_BUILD=1 xargs -P $(JOBS) -I{} bash dv/run_test.sh {} < $(BUILD)/test_order.txt \
 	  | tee $(BUILD)/tests.log || true
 	@pass=0; fail=0; unexpected=0; \
 	for t in $(TESTS); do \
@@ -74,17 +90,16 @@ test: model sw
 # The memory macros that the RAM wrappers instantiate under SYNTHESIS are read from their
 # liberty files as black boxes; a missing file fails the target.
 include syn/macros.mk
-elab:
+elab: $(addprefix elab-,$(CONFIGS))
+elab-tools:
 	@[[ -n "$(FLOW_HOME)" ]] || { echo "elab: FLOW_HOME is not set (macro liberty files)"; exit 1; }
 	@for f in $(ORI_MACRO_LIBS); do [[ -f $$f ]] || { echo "elab: missing $$f"; exit 1; }; done
 	@mkdir -p $(BUILD)
-	@for c in $(CONFIGS); do \
-	  echo "yosys read_slang: configuration $$c"; \
-	  yosys -q -l $(BUILD)/elab_$$c.log -p "$(foreach l,$(ORI_MACRO_LIBS),read_liberty -lib $(l);) \
-	    read_slang -D SYNTHESIS -f $(DESIGN_F) \
-	    lint/$(LINT_TOP).sv --top $(LINT_TOP) -G CfgSel=$$c; \
-	    tcl lint/elab_check.tcl" || exit 1; \
-	done
+elab-%: elab-tools
+	@echo "yosys read_slang: configuration $*"
+	@yosys -q -l $(BUILD)/elab_$*.log -p "$(foreach l,$(ORI_MACRO_LIBS),read_liberty -lib $(l);) \
+	  read_slang -D SYNTHESIS -f $(DESIGN_F) lint/$(LINT_TOP).sv --top $(LINT_TOP) -G CfgSel=$*; \
+	  tcl lint/elab_check.tcl"
 
 # ---------------------------------------------------------------------------------------------
 # Reference model: self test, route-table generator (make model, make tables).
@@ -97,6 +112,9 @@ include dv/formal/formal.mk
 
 # The C driver: library and its host tests (make sw).
 include sw/sw.mk
+
+# Synthesis and timing of both configurations on ASAP7 (make synth; outside CI).
+include syn/synth.mk
 
 # Generated files are exempt from the format check.
 FORMAT_FILES = $(filter-out $(REGS_GEN_SV),$(SV_FILES))

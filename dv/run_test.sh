@@ -27,6 +27,11 @@ if [[ -x "${src}/prepare" ]]; then
     exit 1
   fi
 fi
+# C++ build: the code that runs every cycle at -O1; the code Verilator marks as run once
+# (construction, initial values, the first settle; its __Slow files, about 40 % of the code of
+# a network build) at -O0, which compiles in about half the time; model functions split at
+# 3,000 statements, since compile time grows faster than linearly with function size.
+# Never -march=native (GCC 12 miscompiles the generated code with it).
 # Tests with the same test.f share one build (they differ in plusargs only); a lock keeps two
 # parallel runs from building it twice. make test empties build/builds first and sets
 # ORI_REUSE_BUILD=1; a run on its own always rebuilds, so no stale simulator is ever used.
@@ -39,7 +44,9 @@ mkdir -p "${obj}"
   if [[ ! -x "${obj}/Vtb" ]]; then
     verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -Werror-USERFATAL --x-assign unique --x-initial unique -j "${VERILATOR_JOBS:-2}" \
-      -CFLAGS "-O1 -std=c++17" -Mdir "${obj}" -o Vtb -f "${src}/test.f"
+      --output-split-cfuncs 3000 -CFLAGS "-std=c++17" \
+      -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+      -Mdir "${obj}" -o Vtb -f "${src}/test.f"
   fi
 ) 9> "${obj}.lock" > "${out}/build.log" 2>&1
 if [[ ! -x "${obj}/Vtb" ]]; then

@@ -1,0 +1,41 @@
+# syn/synth.mk: make synth, included by the Makefile. Runs outside CI (about an hour for both
+# configurations; start it in the background).
+#   make synth                 both configurations (SYNTH_DESIGNS = edge hub)
+#   make synth SYNTH_DESIGNS=edge
+# Per configuration the stock OpenROAD flow ($(FLOW_HOME)) with syn/config_<d>.mk takes the
+# design through synthesis and floorplan in build/synth/<d>; syn/ori_synth_report.tcl then
+# loads the floorplan with its SDC, times it at the WC and BC corners and writes
+# build/synth/<d>/synth_report.txt (cells and area per unit, macros, worst slack per clock,
+# the ten worst paths). The target fails when the flow fails or a report section is missing.
+SYNTH_DESIGNS ?= edge hub
+SYNTH_DIR := $(BUILD)/synth
+# Threads of the OpenROAD steps.
+SYNTH_CORES ?= 4
+ORI_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config_$*.mk) WORK_HOME=$(abspath $(SYNTH_DIR)/$*) \
+  NUM_CORES=$(SYNTH_CORES)
+
+.PHONY: synth synth-tools
+
+synth: $(addprefix synth-,$(SYNTH_DESIGNS))
+
+synth-tools:
+	@[[ -n "$(FLOW_HOME)" && -f "$(FLOW_HOME)/Makefile" ]] \
+	  || { echo "synth: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
+	@for t in yosys openroad; do \
+	  command -v $$t > /dev/null || { echo "synth: missing tool $$t"; exit 1; }; done
+
+synth-%: synth-tools
+	@mkdir -p $(SYNTH_DIR)/$*
+	@rm -f $(SYNTH_DIR)/$*/synth_report.txt
+	@echo "synth $*: synthesis and floorplan (log: $(SYNTH_DIR)/$*/flow.log)"
+	@TMPDIR=/tmp $(ORI_FLOW) floorplan > $(SYNTH_DIR)/$*/flow.log 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/$*/flow.log; echo "synth $*: flow failed"; exit 1; }
+	@echo "synth $*: timing at WC and BC, report"
+	@ORI_REPORT=$(abspath $(SYNTH_DIR)/$*/synth_report.txt) $(ORI_FLOW) run \
+	  RUN_SCRIPT=$(abspath syn/ori_synth_report.tcl) RUN_LOG_NAME_STEM=ori_synth_report \
+	  > $(SYNTH_DIR)/$*/report.log 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/$*/report.log; echo "synth $*: report failed"; exit 1; }
+	@grep -q '^end of report' $(SYNTH_DIR)/$*/synth_report.txt \
+	  || { echo "synth $*: report incomplete"; exit 1; }
+	@cat $(SYNTH_DIR)/$*/synth_report.txt
