@@ -33,12 +33,13 @@ module ori_tech_ram_1p #(
   localparam int unsigned MaxFlopBits = 4096;
   localparam logic [AddrW-1:0] LastAddr = AddrW'(Depth - 1);
 `ifdef SYNTHESIS
-  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+  localparam bit MacroView = 1'b1;
 `elsif ORI_MACRO_MODELS
-  localparam bit UseMacro = (Width * Depth) > MaxFlopBits;
+  localparam bit MacroView = 1'b1;
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam bit MacroView = 1'b0;
 `endif
+  localparam bit UseMacro = MacroView && ((Width * Depth) > MaxFlopBits);
 
   `ORI_ASSERT_INIT(WidthInRange, Width >= 1)
   `ORI_ASSERT_INIT(DepthInRange, Depth >= 2)
