@@ -31,6 +31,7 @@ class ori_e2e_test;
   bit                    lite_only;
   virtual ori_e2e_ctl_if ctl;
   int unsigned           mgr_ep                                                              [$];
+  int unsigned           sub_ep                                                              [$];
   bit                    excl[int];  // manager * 64 + subordinate: pairs that get no traffic
   int unsigned           n_ep;
 
@@ -75,6 +76,7 @@ class ori_e2e_test;
         sb.subs[r] = s;
       end
       sub_router.push_back(r);
+      sub_ep.push_back(n_ep);
       sub_lite.push_back(cfg.ep[r] == ori_pkg::EpSiAxiLite);
     end
     n_ep++;
@@ -280,7 +282,7 @@ class ori_e2e_test;
     end
   endfunction
 
-  task run(string test_mode);
+  virtual task run(string test_mode);
     lite_only = (test_mode == "lite");
     while (!clk_vif.rst_ni) @(posedge clk_vif.clk_i);
     repeat (5) @(posedge clk_vif.clk_i);
@@ -316,9 +318,12 @@ class ori_e2e_test;
       sb.fail("timeout: no AXI4 manager or no AXI4 subordinate in the configuration");
       return;
     end
-    e                 = mgr_ep[m];
-    ctl.prescale      = Period - 1;
-    ctl.timeout_limit = ori_pkg::TimeoutW'(Limit);
+    e                     = mgr_ep[m];
+    ctl.prescale          = Period - 1;
+    ctl.timeout_limit     = ori_pkg::TimeoutW'(Limit);
+    // The SI's own subordinate timeout is off here, so that the MI's timeout answers (the SI's
+    // fence has its own tests).
+    ctl.sub_timeout_limit = '0;
     for (int dir = 0; dir < 2; dir++) begin
       it          = new();
       it.is_write = (dir == 1);
@@ -379,8 +384,7 @@ class ori_e2e_test;
     end
     // The subordinate's never-answered transactions stay outstanding for their IDs {source,
     // tag} at its AXI port (its protocol checker would take a later same-ID response for
-    // theirs), so this manager sends it nothing more. Unused drop marks retire after a
-    // second limit.
+    // theirs), so this manager sends it nothing more.
     repeat (3 * Limit * Period) @(posedge clk_vif.clk_i);
     ctl.prescale      = 63;
     ctl.timeout_limit = ori_pkg::TimeoutW'(1000);
