@@ -473,9 +473,175 @@ and SI bundle and endpoint reset on its endpoint clock, ``rst_noc_ni`` and ``sca
 ``clk_noc``.
 
 ``syn/config_hub.mk`` (layout gate) and ``syn/config_edge.mk`` (synthesis of the main
-configuration) hold the OpenROAD flow settings for ASAP7. The edge settings add the 1R1W
-register file ``fakeregfile_128x64`` for the SI pending-write store: 128 words of 63 bits in
-the current RTL, one macro; 67 bits with the write sequence number of the NI specification,
-two macros side by side. The sensor hub has no array above 4,096 bits. The synthesis view of
-``ori_tech_ram_2p`` that instantiates that macro is not in the repository yet; until it is,
-synthesis of the edge fabric builds the store from flops. Neither flow has been run yet.
+configuration) hold the OpenROAD flow settings for ASAP7. Both give the flow every memory macro
+the RAM wrappers choose from (``syn/macros.mk``; see "Memories"); synthesis keeps the ones
+instantiated. ``make synth`` runs the flow on both (see "Synthesis and timing").
+
+Memories
+--------
+
+Every RAM goes through ``ori_tech_ram_1p`` (one port) or ``ori_tech_ram_2p`` (one write and one
+read port, one clock), both with one cycle of read latency and a parameter ``Lanes`` of write
+enables (``be_i`` / ``wr_be_i``, all lanes by default; ``Width`` a multiple of ``Lanes``). An
+array of up to 4,096 bits is built from flops. A larger one is tiled, under ``SYNTHESIS``, from
+the ASAP7 platform's macros: ``ori_tech_ram_1p_tiles`` from ``fakeram7_64x28``, ``_128x64``,
+``_256x32`` or ``_2048x39`` (one port, chip and write enable, no write mask);
+``ori_tech_ram_2p_tiles`` from ``fakeregfile_32x46``, ``_64x64`` or ``_128x64`` (one read and
+one write port, both clocks tied to ``clk_i``, write mask driven all ones). The kind is the one
+of least total macro area (liberty areas) for the array; banks tile the depth (upper address
+bits), columns tile the width of each lane, so a lane never shares a macro word and a lane write
+enable is the macro write enable of its columns: that is how the one-port macros, which have no
+write mask, give byte enables. The bank of the last read is registered and selects the read
+data; since the liberty files give no output value after an edge that is not a read, a register
+keeps the read word and the wrapper holds it through idle and write cycles, as the flop array
+does. A read of the word written in the same cycle (two-port) is undefined on the macro, and
+no user does it (assertion in the SI pending-write store).
+
+Simulation models of the macros (``dv/tech``, written from their liberty descriptions: pins,
+active-high enables, setup and hold 50 ps, clock to output 218 ps, minimum period 157 ps, one
+corner) make the read data unknown (random under Verilator's ``--x-assign unique``) after every
+edge that is not a read and for a read of the word written at the same edge; delays are not
+modelled. ``-f dv/tech/macro_models.f`` (which defines ``ORI_MACRO_MODELS``) switches every
+wrapper above 4,096 bits to the macro tiling in simulation. ``make lint`` elaborates the edge
+fabric on the models with slang, ``make elab`` reads the macros' liberty files as black boxes,
+and the tests ``ram_wrappers_macro`` and ``ram_wrappers_flops`` check both wrappers in six
+shapes (every macro kind, banks, columns, eight byte lanes, a depth that is not a power of two)
+against a reference array, on the models and on flops. No top-level test has run on the macro
+models yet.
+
+Storage of each configuration, from the elaborated design (``read_slang -D SYNTHESIS``,
+``proc``, before the merge of the MI R buffer; flop and array bits per array, summed over its
+instances; the edge store's bits are those of its macros). Every row not marked
+otherwise is in flops; the largest single instance of each is at most 4,096 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array (instances of words x bits)
+     - edge bits
+     - hub bits
+     - implementation
+   * - SI pending-write store (edge 128 x 63, hub 48 x 63)
+     - 64,512
+     - 9,072
+     - edge: 8 ``fakeregfile_128x64``, one per SI; hub: flops
+   * - MI R buffer (64 beats of the R entry)
+     - see below
+     - see below
+     - edge: macros; hub: flops
+   * - router VC buffers (edge 192 of 6 x 97, hub 72 of 4 x 61)
+     - 111,744
+     - 17,568
+     - flops
+   * - NI ejection buffers (edge 48 of 6 x 71, hub 18 of 4 x 38)
+     - 20,448
+     - 2,736
+     - flops
+   * - CDC FIFOs, all five channels of every endpoint
+     - 67,328
+     - 17,088
+     - flops
+   * - SI R beat queue (edge 8 of 32 x 64, hub 3 of 32 x 32)
+     - 16,384
+     - 3,072
+     - flops
+   * - SI W issue queue (edge 8 of 18 x 75, hub 3 of 18 x 39)
+     - 10,800
+     - 2,106
+     - flops
+   * - MI W buffer data (edge 8 of 16 x 64, hub 3 of 16 x 32)
+     - 8,192
+     - 1,536
+     - flops
+   * - MI address regions (base, limit, destination)
+     - 8,832
+     - 3,312
+     - flops
+   * - NI injection queues
+     - 6,816
+     - 1,368
+     - flops
+   * - error-log nodes (counters, capture, injection masks)
+     - 21,362
+     - 7,237
+     - flops
+   * - all storage outside the macros (total)
+     - 355,213
+     - 91,791
+     - 
+
+The table was taken before the MI R buffer of the MI design landed (``ori_ni_mi_rbuf``,
+``mi_rbuf_beats`` = 64 on both configurations). Its entry is the R channel entry of the MI; if
+it is 76 bits on the edge fabric (the width of the R clock-crossing FIFO there), 64 x 76 =
+4,864 bits go into macros, and the two-port wrapper chooses four ``fakeregfile_32x46`` per MI
+(two banks of two columns, 330 um2 of macro area against 459 for two ``fakeregfile_64x64``),
+32 on the edge fabric; on the sensor hub 64 x 44 = 2,816 bits stay in flops. ``make synth``
+lists the macros it instantiates; that list is the one to trust.
+
+Synthesis and timing
+--------------------
+
+``make synth`` (``syn/synth.mk``; outside CI, start it in the background) runs, per
+configuration (``SYNTH_DESIGNS = edge hub``), the stock OpenROAD flow with
+``syn/config_<d>.mk`` through synthesis and floorplan in ``build/synth/<d>``, and then
+``syn/ori_synth_report.tcl`` inside the flow (``make run``): it loads the floorplan with the SDC
+as it is, and writes ``build/synth/<d>/synth_report.txt``: cells and area per top-level unit
+(routers, MIs, SIs, AXI and APB crossings, NI flit ports, register unit, chain stops, error logs,
+reset synchronizers, counted from the instance names of the floorplan netlist, tap cells left
+out, with the synthesis chip area of ``synth_stat.txt`` beside them), the macro instances, the
+worst setup slack per clock at WC and the worst hold slack per clock at BC, and the ten worst
+setup paths at WC with start and end points. Before placement the reset trees are unbuffered,
+so recovery and removal checks are off and only data pins are timed. A missing report, report
+section, clock without a timed path or instance of no unit fails the target. Synthesis is flat
+(the flow's default); the per-unit figures come from the instance names.
+
+What was run: the report script's timing part on the flow's own ``gcd`` design at both
+corners; an edge-fabric run whose synthesis was stopped by the machine's memory limit (the
+Yosys process was killed after 35 minutes, at 2.6 GB, in the FSM pass, while the machine was
+loaded about four times over), and reruns of both configurations that did not finish. No
+figure of either configuration exists yet.
+
+Layout plan for the sensor hub (the layout gate, ``make pnr``): the gate takes the hub whole if
+its synthesized cell count is at most 40,000, otherwise in partitions of at most 40,000 cells
+each. The hub holds 91,791 storage bits in flops, so it is above 40,000 cells before any logic
+is counted, and goes in partitions: the network (seven routers with their links), and per
+endpoint the NI with its clock crossing and flit port, with the register unit, chain stops and
+error logs in a partition of their own; partitions are cut at the registered link and at the
+clock crossings, whose paths are bounded in the SDC. The partition sizes come from the first
+``make synth`` report of the hub.
+
+CI run time
+-----------
+
+Measured on this machine (8 cores shared with other work; load average between 25 and 37
+during most measurements, so wall times are inflated several times and CPU times are the
+figures to compare), ``JOBS=4``, ``VERILATOR_JOBS=2``:
+
+* ``make lint`` before the changes, Verilator part (three configurations one after another):
+  186 s wall, 185 CPU-s; slang, the format check and the register check did not run (the
+  package then failed slang). After: the format check of 279 files takes 14 s wall, 8 CPU-s
+  in parallel.
+* The generated C++ of an edge-network bench (``network_traffic_edge_xy``) is 90 MB in 85
+  files: 38.5 MB of run-once code, 50 MB of per-cycle code and 5.5 MB of headers, from 1,492
+  inlined module instances, 4,185 concurrent assertions and 36,166 unrolled loop iterations;
+  single functions reach 26,000 lines. The size follows from flattening: 16 routers with 64
+  input ports of three six-entry 97-bit VC buffers each, all different modules once RouterId
+  and the present ports are parameters. Verilator's hierarchical verilation of ``ori_router``
+  stops with an internal error on the type parameters, and ``-fno-inline`` leaves 70 MB,
+  because the generated code is per instance either way.
+* C++ build of that bench, same generated sources, ``make -j2``: 790 CPU-s with everything at
+  ``-O1`` (before); 595 CPU-s with the run-once code at ``-O0``; 541 CPU-s (-32 %) with
+  ``--output-split-cfuncs 3000`` as well (now). Verilation itself is about 61 CPU-s in both. Its
+  simulation (run side by side): 77, 80 and 85 CPU-s.
+* ``make elab`` (three configurations, with the macro black boxes): about 97 CPU-s per
+  configuration.
+* Whole ``make test``, ``make formal`` and the CI total: not measured; a run of the suite before
+  the changes was stopped after 81 minutes with 27 of 88 tests done, and the run after them was
+  ended with its session.
+
+The changes: run-once code at ``-O0`` and split model functions (``dv/run_test.sh``); tests
+ordered so that each distinct simulator is built once, heaviest first, with the tests that
+reuse it after all first builds, so that no job slot waits on another slot's build
+(``make test``); lint, slang and elab per configuration as separate targets and the format
+check in parallel; ``.ci/run`` runs ``make -j 4 --output-sync=target lint test elab formal``.
+No test or check was dropped.
