@@ -28,6 +28,8 @@ class ori_top_cfg;
   int unsigned mesh_y;
   int unsigned topo;
   int unsigned routing;
+  bit [4:0] port_en[ori_pkg::MaxRouters];  // router ports present (configuration)
+  ori_tb_flit_pkg::tb_cfg_t flit;  // flit widths, from the flit document's formulas
   // Ports
   virtual ori_axi_if mi_vif[MaxPorts];
   virtual ori_axi_if si_vif[MaxPorts];
@@ -73,12 +75,14 @@ class ori_top_cfg;
     mesh_y         = cfg.mesh_y;
     topo           = int'(cfg.topo);
     routing        = int'(cfg.routing);
+    flit           = ori_tb_flit_pkg::tb_cfg(model_cfg);
     m              = 0;
     s              = 0;
     e              = 0;
     for (int unsigned r = 0; r < ori_pkg::MaxRouters; r++) begin
       ep_kind[r] = int'(cfg.ep[r]);
       if (r >= num_routers) continue;
+      port_en[r] = 5'(ori_pkg::port_en(cfg, r));
       if (ori_pkg::is_mi(cfg.ep[r])) begin
         mi_router[m] = r;
         mi_ep[m]     = e;
@@ -120,6 +124,16 @@ class ori_top_cfg;
   function int mi_of_router(int unsigned router);
     for (int unsigned m = 0; m < num_mi; m++) if (mi_router[m] == router) return int'(m);
     return -1;
+  endfunction
+
+  // Bins of the occupancy cover point: present router input ports x VCs x (depth + 1).
+  function int unsigned occ_bins();
+    int unsigned n;
+    n = 0;
+    for (int unsigned r = 0; r < num_routers; r++) begin
+      for (int unsigned p = 0; p < 5; p++) if (port_en[r][p]) n += 3 * (vc_depth + 1);
+    end
+    return n;
   endfunction
 
   // Random backpressure on every channel (percent valid and ready) and random subordinate

@@ -1,6 +1,10 @@
 // ori_top_ctl_if: clocks and resets of the top-level bench (tb_top), driven by the test
 // through the environment. clk_noc is the 500 MHz NoC clock; cycle counts its rising edges.
 // The resets are active low and asynchronous; the test asserts and releases them.
+// irq_error and irq_timeout are the fabric's interrupt outputs (driven by the harness).
+// qreq, qack and scan_en are the hooks of the quiesce and scan ports: the harness connects
+// them once the top has qreq_i, qack_o and scan_en_i; until a test drives them, qreq and
+// scan_en are 0.
 interface ori_top_ctl_if (
     input logic clk_noc,
     input logic clk_cfg
@@ -12,8 +16,20 @@ interface ori_top_ctl_if (
   logic                    rst_cfg_n;
   logic        [MaxEp-1:0] rst_ep_n;
   int unsigned             cycle;
+  logic                    irq_error;
+  logic                    irq_timeout;
+  logic        [MaxEp-1:0] qreq;
+  logic        [MaxEp-1:0] qack;
+  logic                    scan_en;
 
-  initial cycle = 0;
+  initial begin
+    rst_noc_n = 1'b0;
+    rst_cfg_n = 1'b0;
+    rst_ep_n  = '0;
+    cycle     = 0;
+    qreq      = '0;
+    scan_en   = 1'b0;
+  end
   always @(posedge clk_noc) cycle <= cycle + 1;
 
 endinterface

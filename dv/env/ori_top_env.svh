@@ -4,7 +4,10 @@
 // monitor on every MI for channel counts, the APB manager on the configuration port, the
 // end-to-end scoreboard and the coverage collector. It runs the fabric's C driver over DPI
 // (ori_drv_dpi_pkg, stepped way): each register access of the driver is one APB transfer of
-// the APB agent (ori_top_apb_port). It also owns the resets of the bench (ori_top_ctl_if).
+// the APB agent (ori_top_apb_port), through ori_top_drv. The interrupt agent services
+// irq_error_o and irq_timeout_o through the driver and feeds the error scoreboard, which
+// predicts the effects of the injections of ori_top_inj_seq. It also owns the resets of the
+// bench (ori_top_ctl_if) and a forward-progress watchdog.
 class ori_top_env;
 
   ori_top_cfg cfg;
@@ -16,7 +19,15 @@ class ori_top_env;
   ori_top_apb_port port;
   ori_top_scoreboard sb;
   ori_top_cov cov;
+  ori_top_drv drv;
+  ori_top_err_sb esb;
+  ori_top_irq_agent irq;
   virtual ori_top_ctl_if ctl;
+  // Forward-progress watchdog: fails when no transaction completes for progress_limit NoC
+  // cycles while some are open (0: off)
+  int unsigned progress_limit;
+  int unsigned last_progress;
+  int unsigned max_stall;
   // Address map as programmed at bring-up
   bit [63:0] si_base[MaxPorts];  // a region of each SI
   bit [63:0] alias_base;  // region programmed by the driver, to the last SI
@@ -57,9 +68,17 @@ class ori_top_env;
       mon_si[s]     = new($sformatf("si%0d_mon", s), cfg.si_vif[s]);
       si_enabled[s] = 1'b1;
     end
-    apb  = new("apb", cfg.apb_vif);
-    port = new(apb);
-    sb   = new(cfg, cov, sub);
+    apb    = new("apb", cfg.apb_vif);
+    port   = new(apb);
+    drv    = new(port, cfg.num_routers);
+    sb     = new(cfg, cov, sub);
+    esb    = new(cfg, cov, drv);
+    sb.esb = esb;
+    irq    = new(ctl, drv, esb, cov);
+    for (int unsigned s = 0; s < cfg.num_si; s++) cov.is_si_ep[cfg.si_ep[s]] = 1'b1;
+    progress_limit = 0;
+    last_progress  = 0;
+    max_stall      = 0;
     apply_knobs();
   endfunction
 
@@ -111,7 +130,31 @@ class ori_top_env;
     end
     fork
       sb_loop();
+      irq.run();
+      progress_loop();
     join_none
+  endtask
+
+  // Forward-progress watchdog (progress_limit set by the test).
+  task progress_loop();
+    int unsigned done_before;
+    done_before = 0;
+    forever begin
+      @(posedge ctl.clk_noc);
+      if (sb.n_txn != done_before || sb.pending() == 0) begin
+        done_before   = sb.n_txn;
+        last_progress = ctl.cycle;
+      end
+      if (ctl.cycle - last_progress > max_stall) max_stall = ctl.cycle - last_progress;
+      if (progress_limit > 0 && ctl.cycle - last_progress > progress_limit) begin
+        fail($sformatf(
+             "watchdog: no transaction completed for %0d NoC cycles, %0d open",
+             progress_limit,
+             sb.pending()
+             ));
+        last_progress = ctl.cycle;
+      end
+    end
   endtask
 
   // Hands completed transactions to the scoreboard, SI side first so that a subordinate's
@@ -166,6 +209,7 @@ class ori_top_env;
       sb.drop_mi(m);
     end
     repeat (cycles) @(posedge ctl.clk_noc);
+    drv.forget_masks();
     ctl.rst_noc_n = 1'b1;
     ctl.rst_ep_n  = '1;
     repeat (20) @(posedge ctl.clk_noc);
@@ -184,9 +228,7 @@ class ori_top_env;
   // ------------------------------------------------------------------------------------------
   task drv_call(input ori_drv_cmd_e cmd, input int a0, input int a1, input int a2, input int a3,
                 input int a4, input int a5, output int rc, output int outs[4]);
-    int args[6];
-    args = '{a0, a1, a2, a3, a4, a5};
-    ori_drv_run(port, cmd, args, outs, rc);
+    drv.call(cmd, a0, a1, a2, a3, a4, a5, rc, outs);
   endtask
 
   function void check_info(int idx, int exp, string what);
@@ -371,8 +413,9 @@ class ori_top_env;
     sb.final_check();
     for (int unsigned m = 0; m < cfg.num_mi; m++) agent_err += mgr[m].errors;
     for (int unsigned s = 0; s < cfg.num_si; s++) agent_err += sub[s].wlast_errors;
-    cov.report(cfg.num_mi, cfg.num_si);
-    return (errors == 0) && (sb.errors == 0) && (agent_err == 0) && (port.slverrs == 0);
+    cov.report(cfg);
+    return (errors == 0) && (sb.errors == 0) && (agent_err == 0) && (port.slverrs == 0) &&
+        (esb.errors == 0) && (drv.errors == 0);
   endfunction
 
 endclass

@@ -4,14 +4,21 @@
 //   ori_top_apb_port       register access of the C driver (ori_drv_dpi_pkg) by the APB agent
 //   ori_top_txn            one manager transaction with its prediction
 //   ori_top_refmem         reference memory of one SI's address space
-//   ori_top_cov            covergroups: routes, VC occupancy, burst shapes, error classes
+//   ori_top_cov            covergroups and own bin counts (cover points of the test plan)
+//   ori_top_err_rec        one record of the interrupt service
+//   ori_top_drv            the C driver over DPI, serialized; service, injection, counters
+//   ori_top_inj            one error injection with its prediction
+//   ori_top_err_sb         error scoreboard: counters, captures, affected transactions
 //   ori_top_scoreboard     end-to-end scoreboard (model's address map, reference memories)
-//   ori_top_env            agents, scoreboard, coverage, driver over DPI, resets
+//   ori_top_irq_agent      interrupt agent: services irq_error_o and irq_timeout_o
+//   ori_top_env            agents, scoreboards, coverage, driver, resets, watchdog
 //   ori_top_traffic_vseq   constrained-random traffic virtual sequence
+//   ori_top_inj_seq        error-injection sequence
 //   tests/ori_top_*_test   one test class per file, chosen by +top_test=<name>
 // Needs ori_axi_agent_pkg, ori_apb_agent_pkg, ori_model_axi_dpi_pkg, ori_model_dpi_pkg,
-// ori_drv_dpi_pkg and
-// the interfaces ori_axi_if, ori_apb_if and ori_top_ctl_if compiled first (dv/env/top_env.f).
+// ori_drv_dpi_pkg, ori_tb_flit_pkg and the interfaces ori_axi_if, ori_apb_if and
+// ori_top_ctl_if compiled first (dv/env/top_env.f). The bench's modules publish their
+// interfaces in g_mi_vif, g_si_vif, g_apb_vif and g_ctl_vif.
 package ori_top_env_pkg;
 
   import ori_axi_agent_pkg::*;
@@ -23,17 +30,29 @@ package ori_top_env_pkg;
   localparam int unsigned MaxPorts = 16;  // MIs or SIs of a fabric
 
   typedef class ori_top_cov;
-  // Coverage collector of the running test, sampled by the bench's link probes.
+  typedef class ori_top_cfg;
+  // Coverage collector of the running test, sampled by the probes bound into the design.
   ori_top_cov g_cov;
+  // Interfaces of the bench (ori_top_harness, ori_top_port)
+  virtual ori_axi_if g_mi_vif[MaxPorts];
+  virtual ori_axi_if g_si_vif[MaxPorts];
+  virtual ori_apb_if g_apb_vif;
+  virtual ori_top_ctl_if g_ctl_vif;
 
   `include "ori_top_cfg.svh"
   `include "ori_top_apb_port.svh"
   `include "ori_top_txn.svh"
   `include "ori_top_refmem.svh"
   `include "ori_top_cov.svh"
+  `include "ori_top_err_rec.svh"
+  `include "ori_top_drv.svh"
+  `include "ori_top_inj.svh"
+  `include "ori_top_err_sb.svh"
   `include "ori_top_scoreboard.svh"
+  `include "ori_top_irq_agent.svh"
   `include "ori_top_env.svh"
   `include "ori_top_traffic_vseq.svh"
+  `include "ori_top_inj_seq.svh"
   `include "tests/ori_top_base_test.svh"
   `include "tests/ori_top_ref_placement_test.svh"
   `include "tests/ori_top_random_test.svh"
@@ -41,8 +60,17 @@ package ori_top_env_pkg;
   `include "tests/ori_top_reset_test.svh"
   `include "tests/ori_top_hub_test.svh"
   `include "tests/ori_top_perf_test.svh"
+  `include "tests/ori_top_err_single_test.svh"
+  `include "tests/ori_top_err_payload_test.svh"
+  `include "tests/ori_top_err_header_test.svh"
+  `include "tests/ori_top_route_parity_test.svh"
+  `include "tests/ori_top_timeout_test.svh"
+  `include "tests/ori_top_w_overtake_test.svh"
+  `include "tests/ori_top_saturate_test.svh"
+  `include "tests/ori_top_err_soak_test.svh"
 
-  // The test named by +top_test; null for an unknown name.
+  // The test named by +top_test; null for an unknown name. Tests that run on several
+  // configurations carry the configuration in their name.
   function automatic ori_top_base_test make_test(string name, ori_top_cfg cfg);
     ori_top_ref_placement_test t_ref;
     ori_top_random_test        t_random;
@@ -50,13 +78,21 @@ package ori_top_env_pkg;
     ori_top_reset_test         t_reset;
     ori_top_hub_test           t_hub;
     ori_top_perf_test          t_perf;
+    ori_top_err_single_test    t_single;
+    ori_top_err_payload_test   t_payload;
+    ori_top_err_header_test    t_header;
+    ori_top_route_parity_test  t_parity;
+    ori_top_timeout_test       t_timeout;
+    ori_top_w_overtake_test    t_overtake;
+    ori_top_saturate_test      t_saturate;
+    ori_top_err_soak_test      t_soak;
     case (name)
       "top_ref_placement": begin
         t_ref = new(cfg);
         return t_ref;
       end
-      "top_random_edge": begin
-        t_random = new(cfg);
+      "top_random_edge", "top_random_edge_yx": begin
+        t_random = new(cfg, name);
         return t_random;
       end
       "top_ordering_edge": begin
@@ -74,6 +110,38 @@ package ori_top_env_pkg;
       "top_perf_edge": begin
         t_perf = new(cfg);
         return t_perf;
+      end
+      "top_err_single_edge", "top_err_single_hub": begin
+        t_single = new(cfg, name);
+        return t_single;
+      end
+      "top_err_payload_edge", "top_err_payload_hub": begin
+        t_payload = new(cfg, name);
+        return t_payload;
+      end
+      "top_err_header_edge", "top_err_header_hub": begin
+        t_header = new(cfg, name);
+        return t_header;
+      end
+      "top_route_parity_hub": begin
+        t_parity = new(cfg);
+        return t_parity;
+      end
+      "top_timeout_edge", "top_timeout_hub": begin
+        t_timeout = new(cfg, name);
+        return t_timeout;
+      end
+      "top_w_overtake_edge", "top_w_overtake_hub": begin
+        t_overtake = new(cfg, name);
+        return t_overtake;
+      end
+      "top_saturate_hub": begin
+        t_saturate = new(cfg, name);
+        return t_saturate;
+      end
+      "top_err_soak_edge", "top_err_soak_hub": begin
+        t_soak = new(cfg, name);
+        return t_soak;
       end
       default: return null;
     endcase

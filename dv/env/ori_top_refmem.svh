@@ -102,6 +102,8 @@ class ori_top_refmem;
       a     = ori_axi_burst::beat_addr(it.addr, it.len, it.size, it.burst, k);
       lanes = ori_axi_burst::lane_mask(it.addr, it.len, it.size, it.burst, k, strb_w);
       a     = a & ~64'(strb_w - 1);
+      // A beat answered with an error carries no data to check.
+      if (k < it.resp.size() && it.resp[k] != ori_pkg::AxiRespOkay) continue;
       for (int unsigned b = 0; b < strb_w; b++) begin
         if (!lanes[b]) continue;
         if (!expect_byte(a + 64'(b), t_sent, v)) continue;

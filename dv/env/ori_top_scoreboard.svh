@@ -10,7 +10,11 @@
 // finished it. Checks at each SI: the address decodes to that SI, the AXI ID carries a
 // manager router in its upper bits (AXI4 SIs), single full-width transfers at an AXI4-Lite SI,
 // and at the end the number of transfers equals the prediction and the subordinate memories
-// equal the reference.
+// equal the reference. A response in error where OKAY was predicted is accepted only when the
+// error scoreboard (ori_top_err_sb) attributes it to an uncorrectable injection; such a
+// transaction's OKAY read beats are still checked, its write bytes become unknown and its
+// SI's transfer count is no longer predicted. A test may force the response of a transaction
+// it makes time out (force_timeout).
 class ori_top_scoreboard;
 
   ori_top_cfg cfg;
@@ -21,6 +25,11 @@ class ori_top_scoreboard;
   int unsigned exp_si_xfer[MaxPorts];
   int unsigned got_si_xfer[MaxPorts];
   bit counts_valid;
+  bit si_counts_valid[MaxPorts];
+  ori_top_err_sb esb;
+  int unsigned n_timeouts;  // transactions of may_timeout answered by a timeout
+  bit keep_si_items;  // record the SI transfers in si_items
+  ori_axi_item si_items[MaxPorts][$];
   int unsigned errors;
   int unsigned n_txn;
   int unsigned n_bytes_checked;
@@ -33,7 +42,11 @@ class ori_top_scoreboard;
     this.cfg = cfg;
     this.cov = cov;
     for (int unsigned s = 0; s < cfg.num_si; s++) refmem[s] = new(sub[s], cfg.data_w / 8);
-    counts_valid    = 1'b1;
+    counts_valid = 1'b1;
+    foreach (si_counts_valid[s]) si_counts_valid[s] = 1'b1;
+    esb             = null;
+    n_timeouts      = 0;
+    keep_si_items   = 1'b0;
     errors          = 0;
     n_txn           = 0;
     n_bytes_checked = 0;
@@ -111,39 +124,21 @@ class ori_top_scoreboard;
     txn[mi].delete(int'(it.serial));
     n_txn++;
     resp_ok = 1'b1;
-    if (it.is_write) begin
-      if (it.resp.size() != 1 || it.resp[0] != t.exp_resp) begin
-        fail($sformatf(
-             "MI %0d %s: BRESP %0d expected %0d",
-             mi,
-             it.sprint(),
-             (it.resp.size() > 0) ? it.resp[0] : 2'bxx,
-             t.exp_resp
-             ));
-        resp_ok = 1'b0;
-      end
-    end else begin
-      if (it.rdata.size() != it.beats()) begin
-        fail($sformatf(
-             "MI %0d %s: %0d R beats expected %0d", mi, it.sprint(), it.rdata.size(), it.beats()));
-        resp_ok = 1'b0;
-      end
-      foreach (it.resp[k]) begin
-        if (it.resp[k] != t.exp_resp) begin
+    if (!check_resp(mi, t, it)) resp_ok = 1'b0;
+    if (t.si >= 0 && (t.affected || t.forced)) begin
+      // No transfer count and no completion order for a transaction lost or answered in
+      // error on the way; its write bytes become unknown, its OKAY read beats are checked.
+      si_counts_valid[t.si] = 1'b0;
+      if (it.is_write) begin
+        refmem[t.si].write_end(it, 1'b0);
+      end else begin
+        bad = refmem[t.si].check_read(it, t.t_sent, msg, n_bytes_checked);
+        if (bad > 0)
           fail($sformatf(
-               "MI %0d %s: RRESP %0d on beat %0d expected %0d",
-               mi,
-               it.sprint(),
-               it.resp[k],
-               k,
-               t.exp_resp
+               "MI %0d %s from SI %0d: %0d bytes differ, first %s", mi, it.sprint(), t.si, bad, msg
                ));
-          resp_ok = 1'b0;
-          break;
-        end
       end
-    end
-    if (t.si >= 0) begin
+    end else if (t.si >= 0) begin
       // The subordinate finished this transfer (its first transfer at an AXI4-Lite SI)
       // before the manager got the response.
       if (si_done.exists(
@@ -196,11 +191,92 @@ class ori_top_scoreboard;
     end
   endfunction
 
+  // Response codes and beat count against the prediction; an error where OKAY was predicted
+  // goes to the error scoreboard, which may attribute it to an injection (t.affected).
+  function bit check_resp(int unsigned mi, ori_top_txn t, ori_axi_item it);
+    bit mism;
+    bit only_slverr;
+    if (it.is_write && it.resp.size() != 1) begin
+      fail($sformatf("MI %0d %s: %0d B responses", mi, it.sprint(), it.resp.size()));
+      return 1'b0;
+    end
+    if (!it.is_write && it.rdata.size() != it.beats()) begin
+      fail($sformatf(
+           "MI %0d %s: %0d R beats expected %0d", mi, it.sprint(), it.rdata.size(), it.beats()));
+      return 1'b0;
+    end
+    mism        = 1'b0;
+    only_slverr = 1'b1;
+    foreach (it.resp[k]) begin
+      if (it.resp[k] != t.exp_resp) begin
+        mism = 1'b1;
+        if (it.resp[k] != ori_pkg::AxiRespSlverr) only_slverr = 1'b0;
+      end
+    end
+    if (!mism) return 1'b1;
+    if (t.may_timeout && t.exp_resp == ori_pkg::AxiRespOkay && t.si >= 0) begin
+      mism = 1'b0;
+      foreach (it.resp[k]) if (it.resp[k] != ori_pkg::AxiRespSlverr) mism = 1'b1;
+      if (!mism) begin
+        t.forced = 1'b1;
+        n_timeouts++;
+        return 1'b1;
+      end
+    end
+    if (t.exp_resp == ori_pkg::AxiRespOkay && only_slverr && t.si >= 0 && esb != null && esb.claim(
+            cfg.mi_router[mi], t.dest_router, it.is_write
+        )) begin
+      t.affected = 1'b1;
+      $display("%0t SCOREBOARD MI %0d %s: SLVERR attributed to an injection", $time, mi,
+               it.sprint());
+      return 1'b0;
+    end
+    foreach (it.resp[k]) begin
+      if (it.resp[k] != t.exp_resp) begin
+        fail($sformatf(
+             "MI %0d %s: %s %0d on beat %0d expected %0d",
+             mi,
+             it.sprint(),
+             it.is_write ? "BRESP" : "RRESP",
+             it.resp[k],
+             k,
+             t.exp_resp
+             ));
+        break;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The test makes transaction serial of manager mi time out: SLVERR, and its subordinate
+  // may still perform it later.
+  function void force_timeout(int unsigned mi, int unsigned serial);
+    if (!txn.exists(mi) || !txn[mi].exists(int'(serial))) begin
+      fail($sformatf("MI %0d: no open transaction %0d to time out", mi, serial));
+      return;
+    end
+    txn[mi][int'(serial)].exp_resp = ori_pkg::AxiRespSlverr;
+    txn[mi][int'(serial)].forced   = 1'b1;
+  endfunction
+
+  // The test accepts either outcome for transaction serial of manager mi: OKAY with its data,
+  // or SLVERR on every beat (a timeout it provokes at the boundary).
+  function void allow_timeout(int unsigned mi, int unsigned serial);
+    if (!txn.exists(mi) || !txn[mi].exists(int'(serial))) begin
+      fail($sformatf("MI %0d: no open transaction %0d", mi, serial));
+      return;
+    end
+    txn[mi][int'(serial)].may_timeout = 1'b1;
+  endfunction
+
   // A transfer completed at SI si (seen by its monitor).
   function void on_si_done(int unsigned si, ori_axi_item it);
     int          region;
     int unsigned src;
     got_si_xfer[si]++;
+    if (keep_si_items) si_items[si].push_back(it);
+    if (cfg.log_txn)
+      $display("%0t SI %0d (router %0d) done %s", $time, si, cfg.si_router[si], it.sprint());
     region = ori_model_axi_match(cfg.model_cfg, longint'(it.addr));
     if (region < 0 || ori_model_axi_region(cfg.model_cfg, region, 2) != cfg.si_router[si]) begin
       fail($sformatf(
@@ -243,7 +319,7 @@ class ori_top_scoreboard;
     int unsigned checked;
     if (pending() > 0) fail($sformatf("%0d transactions never completed", pending()));
     for (int unsigned s = 0; s < cfg.num_si; s++) begin
-      if (counts_valid && exp_si_xfer[s] != got_si_xfer[s]) begin
+      if (counts_valid && si_counts_valid[s] && exp_si_xfer[s] != got_si_xfer[s]) begin
         fail($sformatf(
              "SI %0d (router %0d): %0d transfers, expected %0d",
              s,

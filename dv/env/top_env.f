@@ -6,8 +6,13 @@ dv/common/ori_model_dpi_pkg.sv
 dv/common/ori_model_axi_dpi_pkg.sv
 dv/common/ori_axi_checker.sv
 dv/common/ori_drv_dpi_pkg.sv
+dv/common/ori_tb_flit_pkg.sv
 dv/env/ori_top_ctl_if.sv
 dv/env/ori_top_env_pkg.sv
+dv/env/ori_top_port.sv
+dv/env/ori_top_noc_probe.sv
+dv/env/ori_top_vc_occ_mon.sv
+dv/env/ori_top_harness.sv
 dv/env/tb_top.sv
 dv/model/ori_model.cpp
 dv/model/ori_model_dpi.cpp

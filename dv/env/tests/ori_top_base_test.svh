@@ -1,7 +1,10 @@
 // ori_top_base_test: base of the top-level tests. run() builds the environment from the
 // configuration object, starts the agents, applies the power-on reset, runs the driver's
 // bring-up over DPI (identification, configuration readback, up-down tables where the fabric
-// has them, address map programming), then the test's body(), and ends with the
+// has them, address map programming), enables both interrupts (so that any error the test
+// did not provoke is serviced and fails in the error scoreboard), then the test's body(), and
+// ends with the interrupt agent settled, the error scoreboard's check of every error counter
+// of every present port through the driver (zero unless the test injected), the
 // scoreboard's and the agents' final checks and "TEST PASSED" or "TEST FAILED".
 class ori_top_base_test;
 
@@ -9,11 +12,13 @@ class ori_top_base_test;
   ori_top_cfg  cfg;
   ori_top_env  env;
   int unsigned errors;
+  bit          check_claims;  // every fired uncorrectable injection explains one transaction
 
   function new(string name, ori_top_cfg cfg);
-    this.name = name;
-    this.cfg  = cfg;
-    errors    = 0;
+    this.name    = name;
+    this.cfg     = cfg;
+    errors       = 0;
+    check_claims = 1'b1;
   endfunction
 
   function void fail(string msg);
@@ -53,6 +58,44 @@ class ori_top_base_test;
     return it;
   endfunction
 
+  // A full-width INCR burst of len + 1 beats of manager m to SI s, AXI ID id, at offset off
+  // of the (s, m, id) window, random data and full strobes.
+  function ori_axi_item incr_to(int unsigned m, int unsigned s, int unsigned id, bit is_write,
+                                int unsigned len, int unsigned off = 0);
+    ori_axi_item it;
+    it          = new();
+    it.is_write = is_write;
+    it.id       = MaxIdW'(cfg.mi_lite[m] ? 0 : id);
+    it.len      = 8'(cfg.mi_lite[m] ? 0 : len);
+    it.size     = 3'($clog2(cfg.data_w / 8));
+    it.burst    = ori_pkg::AxiBurstIncr;
+    it.addr     = env.window(s, m, id, 1'b0) + 64'(off);
+    if (is_write) env.mgr[m].fill_beats(it, 1'b0);
+    return it;
+  endfunction
+
+  // Waits until item it has completed at its manager (at most max_cycles).
+  task automatic wait_done(ori_axi_item it, int unsigned max_cycles);
+    int unsigned n;
+    n = 0;
+    while (!it.done && n < max_cycles) begin
+      @(posedge env.ctl.clk_noc);
+      n++;
+    end
+    if (!it.done) fail($sformatf("%s not completed within %0d cycles", it.sprint(), max_cycles));
+  endtask
+
+  // Waits until the interrupt service has read the capture of injection x (at most 40,000
+  // cycles).
+  task automatic wait_captured(ori_top_inj x);
+    int unsigned n;
+    n = 0;
+    while (!x.captured && n < 40000) begin
+      @(posedge env.ctl.clk_noc);
+      n++;
+    end
+  endtask
+
   task drain(int unsigned max_cycles);
     bit ok;
     env.drain(max_cycles, ok);
@@ -62,11 +105,15 @@ class ori_top_base_test;
   task run();
     bit pass;
     configure();
+    if ($test$plusargs("top_log")) cfg.log_txn = 1'b1;
     env = new(cfg);
     env.start();
     env.power_on_reset();
     env.bringup();
+    env.drv.irq_enable(1'b1, 1'b1);
     body();
+    env.irq.settle(20000);
+    env.esb.final_check(check_claims);
     pass = env.final_check() && (errors == 0);
     $display("%0t %s: %0d NoC cycles", $time, name, env.ctl.cycle);
     if (pass) $display("TEST PASSED");

@@ -1,0 +1,377 @@
+// ori_top_err_sb: the error side of the end-to-end scoreboard. From every injection it
+// predicts (ori_top_inj) what the error logs must hold and which transactions may end in
+// error:
+//   - counts: each fired injection adds one to ERR_CNT(receiving router, log port, class);
+//     at the end the driver reads every counter of every present port and each must equal
+//     the prediction (injected = corrected + uncorrectable per router and port);
+//   - captures: corrected errors never capture; an uncorrectable one captures at its
+//     receiving node with its port, VC, the predicted syndrome and a (SrcID, DestID) whose
+//     packets of that VC cross the link (for a header error the IDs may be those received,
+//     with the mask applied); NI events capture as kind 7 only after an uncorrectable
+//     injection, a route error or a timeout the test provoked;
+//   - transactions: the main scoreboard asks claim() for every transaction that ended with
+//     SLVERR where the model predicted OKAY; it is accepted when an uncorrectable injection
+//     on a link its packets cross (request and W from MI to SI, B and R back) has no
+//     transaction attributed yet. At the end every fired uncorrectable injection has exactly
+//     one, and every single-bit injection none.
+// Route-table parity errors and timeouts that a test provokes are announced with
+// expect_route() and expect_timeouts().
+class ori_top_err_sb;
+
+  ori_top_cfg     cfg;
+  ori_top_cov     cov;
+  ori_top_drv     drv;
+  ori_top_inj     inj                                                                     [$];
+  int unsigned    exp_cnt[int][int][int];  // [router][log port][class]
+  int unsigned    errors;
+  int unsigned    n_records;
+  int unsigned    n_claims;
+  int unsigned    n_timeout_flags;
+  int unsigned    route_router;  // expected route error: router, input port, VC, src, dst
+  int unsigned    route_port;
+  int unsigned    route_vc;
+  int unsigned    route_src;
+  int unsigned    route_dst;
+  int unsigned    route_expected;
+  int unsigned    route_seen;
+  bit             timeouts_expected;
+  ori_top_err_rec recs                                                                    [$];
+
+  function new(ori_top_cfg cfg, ori_top_cov cov, ori_top_drv drv);
+    this.cfg          = cfg;
+    this.cov          = cov;
+    this.drv          = drv;
+    errors            = 0;
+    n_records         = 0;
+    n_claims          = 0;
+    n_timeout_flags   = 0;
+    route_expected    = 0;
+    route_seen        = 0;
+    timeouts_expected = 1'b0;
+  endfunction
+
+  function void fail(string msg);
+    $error("error scoreboard: %s", msg);
+    errors++;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Topology from the model
+  // ------------------------------------------------------------------------------------------
+  // Port of router n that faces router r; -1 when none.
+  function int facing(int unsigned n, int unsigned r);
+    for (int q = 1; q < 5; q++) if (ori_model_neighbor(cfg.model_cfg, n, q) == int'(r)) return q;
+    return -1;
+  endfunction
+
+  // Where a flit sent on (router, port) is checked: router output 1..4 at the neighbour's
+  // facing input port, router output 0 (Local) at the NI flit port (log port 5), the NI
+  // injection port (5) at the router's Local input.
+  function void link_rx(int unsigned router, int unsigned port, output int unsigned rx_router,
+                        output int unsigned rx_port);
+    int n;
+    if (port == 5) begin
+      rx_router = router;
+      rx_port   = 0;
+    end else if (port == 0) begin
+      rx_router = router;
+      rx_port   = 5;
+    end else begin
+      n         = ori_model_neighbor(cfg.model_cfg, router, port);
+      rx_router = int'(n);
+      rx_port   = facing(n, router);
+    end
+  endfunction
+
+  // The link (router, port) is present: an endpoint for 0 and 5, a neighbour for 1..4.
+  function bit link_present(int unsigned router, int unsigned port);
+    if (port == 0 || port == 5) return cfg.ep_kind[router] != 0;
+    return ori_model_neighbor(cfg.model_cfg, router, port) >= 0;
+  endfunction
+
+  // A packet from src to dst crosses (router, port) on the model's route.
+  function bit path_uses(int unsigned src, int unsigned dst, int unsigned router,
+                         int unsigned port);
+    int r;
+    int in_port;
+    int out;
+    int n;
+    if (port == 5) return src == router;
+    r       = int'(src);
+    in_port = 0;
+    for (int hop = 0; hop < 32; hop++) begin
+      out = ori_model_route(cfg.model_cfg, r, in_port, dst);
+      if (out < 0) return 1'b0;
+      if (r == int'(router) && out == int'(port)) return 1'b1;
+      if (out == 0) return 1'b0;
+      n       = ori_model_neighbor(cfg.model_cfg, r, out);
+      in_port = facing(n, r);
+      r       = n;
+    end
+    return 1'b0;
+  endfunction
+
+  // Syndrome of an error pattern: the XOR of the parity-check columns of its bits.
+  function int unsigned mask_syndrome(bit [127:0] mask, int unsigned k, int unsigned n);
+    int unsigned s;
+    s = 0;
+    for (int unsigned b = 0; b < n; b++) if (mask[b]) s ^= ori_tb_flit_pkg::secded_col(k, b);
+    return s;
+  endfunction
+
+  // Number of (MI, SI) pairs whose packets of VC vc cross (router, port).
+  function int unsigned n_pairs(int unsigned router, int unsigned port, int unsigned vc);
+    int unsigned n;
+    n = 0;
+    for (int unsigned m = 0; m < cfg.num_mi; m++) begin
+      for (int unsigned s = 0; s < cfg.num_si; s++) begin
+        if (vc == 0 ? path_uses(
+                cfg.si_router[s], cfg.mi_router[m], router, port
+            ) : path_uses(
+                cfg.mi_router[m], cfg.si_router[s], router, port
+            ))
+          n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Injections
+  // ------------------------------------------------------------------------------------------
+  // A new injection with its prediction (not armed yet).
+  function ori_top_inj make(int unsigned router, int unsigned port, int unsigned vc, bit hdr,
+                            bit dbl, bit [127:0] mask);
+    ori_top_inj  x;
+    int unsigned srcs[$];
+    int unsigned dsts[$];
+    x          = new();
+    x.id       = inj.size();
+    x.router   = router;
+    x.port     = port;
+    x.vc       = vc;
+    x.hdr      = hdr;
+    x.dbl      = dbl;
+    x.hdr_mask = hdr ? mask[31:0] : '0;
+    x.pl_mask  = hdr ? '0 : mask;
+    link_rx(router, port, x.rx_router, x.rx_port);
+    x.syndrome = hdr ? mask_syndrome(mask, cfg.flit.hdr_w, cfg.flit.hdr_cw_w) :
+        mask_syndrome(mask, cfg.flit.data_w, cfg.flit.pl_cw_w);
+    for (int unsigned m = 0; m < cfg.num_mi; m++) begin
+      for (int unsigned s = 0; s < cfg.num_si; s++) begin
+        if (vc == 0) begin
+          if (path_uses(cfg.si_router[s], cfg.mi_router[m], router, port))
+            x.pairs.push_back({8'(cfg.si_router[s]), 8'(cfg.mi_router[m])});
+        end else if (path_uses(cfg.mi_router[m], cfg.si_router[s], router, port)) begin
+          x.pairs.push_back({8'(cfg.mi_router[m]), 8'(cfg.si_router[s])});
+        end
+      end
+    end
+    inj.push_back(x);
+    return x;
+  endfunction
+
+  // A random one- or two-bit mask inside the codeword of n bits.
+  function bit [127:0] rand_mask(int unsigned n, bit dbl);
+    bit          [127:0] m;
+    int unsigned         a;
+    int unsigned         b;
+    m    = '0;
+    a    = $urandom_range(n - 1);
+    m[a] = 1'b1;
+    if (dbl) begin
+      do b = $urandom_range(n - 1); while (b == a);
+      m[b] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  function void on_fire(ori_top_inj x, int unsigned cycle);
+    int r;
+    int p;
+    int k;
+    x.fired  = 1'b1;
+    x.t_fire = cycle;
+    r        = int'(x.rx_router);
+    p        = int'(x.rx_port);
+    k        = int'(x.cls());
+    if (!exp_cnt.exists(r) || !exp_cnt[r].exists(p) || !exp_cnt[r][p].exists(k)) begin
+      exp_cnt[r][p][k] = 0;
+    end
+    exp_cnt[r][p][k]++;
+    cov.sample_err(x.cls(), x.rx_port, x.vc);
+  endfunction
+
+  function int unsigned n_uncorr_fired();
+    int unsigned n;
+    n = 0;
+    foreach (inj[i]) if (inj[i].fired && inj[i].dbl) n++;
+    return n;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Transactions
+  // ------------------------------------------------------------------------------------------
+  // A transaction between the MI at mi_router and the SI at si_router ended in SLVERR where
+  // OKAY was predicted: 1 when an uncorrectable injection explains it (and is used up).
+  function bit claim(int unsigned mi_router, int unsigned si_router, bit is_write);
+    // Fired injections first, then armed ones whose firing was not polled yet.
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (inj[i]) begin
+        if (!inj[i].dbl || inj[i].claims > 0 || (pass == 0 && !inj[i].fired)) continue;
+        if ((inj[i].vc == 2 && inj[i].has_pair(
+                mi_router, si_router
+            )) || (inj[i].vc == 1 && is_write && inj[i].has_pair(
+                mi_router, si_router
+            )) || (inj[i].vc == 0 && inj[i].has_pair(
+                si_router, mi_router
+            ))) begin
+          inj[i].claims++;
+          n_claims++;
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Records of the interrupt service
+  // ------------------------------------------------------------------------------------------
+  function void expect_route(int unsigned router, int unsigned port, int unsigned vc,
+                             int unsigned src, int unsigned dst);
+    route_router = router;
+    route_port   = port;
+    route_vc     = vc;
+    route_src    = src;
+    route_dst    = dst;
+    route_expected++;
+  endfunction
+
+  function void expect_timeouts();
+    timeouts_expected = 1'b1;
+  endfunction
+
+  // Header IDs as received: the true IDs with the mask's bits in their fields applied.
+  function bit hdr_ids_match(ori_top_inj x, ori_top_err_rec rec);
+    ori_tb_flit_pkg::tb_hdr_t h;
+    h = ori_tb_flit_pkg::hdr_unpack(cfg.flit, ori_tb_flit_pkg::cw_vec_t'(x.hdr_mask));
+    foreach (x.pairs[i]) begin
+      if ((x.pairs[i][15:8] ^ 8'(h.src)) == 8'(rec.src) &&
+          (x.pairs[i][7:0] ^ 8'(h.dst)) == 8'(rec.dst)) begin
+        return 1'b1;
+      end
+    end
+    return x.has_pair(rec.src, rec.dst);
+  endfunction
+
+  function void on_records(ori_top_err_rec r[$]);
+    bit found;
+    foreach (r[i]) begin
+      recs.push_back(r[i]);
+      n_records++;
+      if (r[i].status[3]) n_timeout_flags++;
+      if (!r[i].status[0]) begin
+        if (!r[i].status[3])
+          fail($sformatf("record without capture or timeout: %s", r[i].sprint()));
+        else if (!timeouts_expected) fail($sformatf("unexpected timeout flag: %s", r[i].sprint()));
+        continue;
+      end
+      case (r[i].kind)
+        2, 4: begin
+          found = 1'b0;
+          foreach (inj[k]) begin
+            if (found || !inj[k].dbl || inj[k].rx_router != r[i].router ||
+                inj[k].rx_port != r[i].port || inj[k].vc != r[i].vc ||
+                inj[k].hdr != (r[i].kind == 2) || inj[k].syndrome != r[i].syndrome)
+              continue;
+            if (inj[k].hdr ? !hdr_ids_match(inj[k], r[i]) : !inj[k].has_pair(r[i].src, r[i].dst))
+              continue;
+            inj[k].captured = 1'b1;
+            found           = 1'b1;
+          end
+          if (!found) fail($sformatf("capture matches no injection: %s", r[i].sprint()));
+        end
+        5: begin
+          route_seen++;
+          if (route_expected == 0 || r[i].router != route_router || r[i].port != route_port ||
+              r[i].vc != route_vc || r[i].src != route_src || r[i].dst != route_dst) begin
+            fail($sformatf(
+                 "route capture %s, expected router %0d port %0d vc %0d src %0d dst %0d",
+                 r[i].sprint(),
+                 route_router,
+                 route_port,
+                 route_vc,
+                 route_src,
+                 route_dst
+                 ));
+          end else begin
+            cov.sample_err(4, r[i].port, r[i].vc);
+          end
+        end
+        7: begin
+          if (n_uncorr_fired() == 0 && route_expected == 0 && !timeouts_expected) begin
+            fail($sformatf("NI event captured without a provoked error: %s", r[i].sprint()));
+          end
+          if ((r[i].ni & 8'h0C) != 0) begin
+            fail($sformatf("capture of a decerr or proto_err event: %s", r[i].sprint()));
+          end
+          cov.sample_err(5, 5, 0);
+        end
+        default: fail($sformatf("unexpected capture kind: %s", r[i].sprint()));
+      endcase
+    end
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // End of test: counters of every present port through the driver, attributions, captures
+  // ------------------------------------------------------------------------------------------
+  task final_check(bit check_claims);
+    int          v;
+    int unsigned exp;
+    int unsigned n_cnt;
+    int unsigned n_fired;
+    int unsigned node_uncorr[int];
+    bit          node_rec   [int];
+    n_cnt   = 0;
+    n_fired = 0;
+    for (int unsigned r = 0; r < cfg.num_routers; r++) begin
+      for (int unsigned p = 0; p < 6; p++) begin
+        if (p < 5 ? !cfg.port_en[r][p] : cfg.ep_kind[r] == 0) continue;
+        for (int unsigned k = 0; k < 4; k++) begin
+          drv.err_count(r, p, k, v);
+          exp = (exp_cnt.exists(r) && exp_cnt[r].exists(p) && exp_cnt[r][p].exists(k)) ?
+              exp_cnt[r][p][k] : 0;
+          n_cnt += exp;
+          if (v != int'(exp)) begin
+            fail($sformatf(
+                 "ERR_CNT router %0d port %0d kind %0d reads %0d, %0d injected", r, p, k, v, exp));
+          end
+        end
+      end
+    end
+    foreach (inj[i]) begin
+      if (!inj[i].fired && inj[i].claims > 0) begin
+        fail($sformatf("%s never fired but a transaction was attributed to it", inj[i].sprint()));
+      end
+      if (!inj[i].fired) continue;
+      n_fired++;
+      if (inj[i].dbl) begin
+        node_uncorr[inj[i].rx_router] = 1;
+        if (check_claims && inj[i].claims != 1) begin
+          fail($sformatf(
+               "%s: %0d transactions attributed, expected 1", inj[i].sprint(), inj[i].claims));
+        end
+      end
+    end
+    foreach (recs[i]) node_rec[recs[i].router] = 1'b1;
+    foreach (node_uncorr[r]) begin
+      if (!node_rec.exists(r)) fail($sformatf("router %0d: uncorrectable errors, no record", r));
+    end
+    $display("ERRSB %0d injections fired (%0d uncorrectable), %0d counted events checked, %s%0d",
+             n_fired, n_uncorr_fired(), n_cnt, "records ", n_records);
+    $display("ERRSB %0d transactions attributed to injections, %0d timeout flags, %0d errors",
+             n_claims, n_timeout_flags, errors);
+  endtask
+
+endclass
