@@ -56,10 +56,13 @@ the tests that check it; the sections below give what each test checks and what 
      - SI-Lite exclusive writes against an erroring subordinate
    * - 12 reliability: correction, poison, discard, timeout, first-error capture
      - ``router_errors_*``, ``ni_eject_errors_*``, ``ni_link_rx_*``, ``mi_timeout_*``,
-       ``e2e_timeout_edge``, ``rel_*``
-     - interrupt service by the driver (not built)
+       ``e2e_timeout_edge``, ``rel_*``; at the top level through the driver:
+       ``top_err_single_*``, ``top_err_payload_*``, ``top_err_header_*``, ``top_timeout_*``,
+       ``top_err_soak_*``
+     - the syndrome of a corrected error (corrected errors are not captured)
    * - 13 register block, status chain, interrupts, error injection
-     - ``regs_*``, ``rel_log_*``, ``rel_inject_*``
+     - ``regs_*``, ``rel_log_*``, ``rel_inject_*``; interrupt service and injection through
+       the driver at the top level: ``top_err_*``, ``top_timeout_*``, ``top_route_parity_hub``
      -
    * - 14 performance counters, quiesce, clock gates, scan
      - ``cdc_rst_sync`` (scan mode of the reset synchronizer)
@@ -74,21 +77,22 @@ the tests that check it; the sections below give what each test checks and what 
      - ``top_ref_placement``
      -
    * - corner: uncorrectable header while the previous packet is still leaving
-     - ``router_errors_*``, ``ni_eject_errors_*``
+     - ``router_errors_*``, ``ni_eject_errors_*``, ``top_err_header_*`` (B)
      -
    * - corner: a timeout in the cycle its late response arrives
-     - ``mi_timeout_edge``, ``mi_timeout_hub``
+     - ``mi_timeout_edge``, ``mi_timeout_hub``, ``top_timeout_*`` (within 3 cycles)
      -
    * - corner: W overtaking AW across VCs
      - ``si_random_*`` (``si_w_ahead_of_aw``), ``e2e_*`` (``e2e_w_ahead_of_aw``),
-       ``top_ordering_edge``
+       ``top_ordering_edge``, ``top_w_overtake_*`` (observed at the SI)
      -
    * - corner: saturating all-to-all traffic on the hybrid under a watchdog
-     - ``network_saturate_hub``
+     - ``network_saturate_hub``, ``top_saturate_hub`` (AXI, whole ``ori_noc_hub``)
      -
    * - corner: quiesce of an endpoint with bursts in flight
      -
-     - quiesce is not built
+     - quiesce is not in the top of this release; the top-level environment has the hooks
+       (``ori_top_ctl_if`` qreq, qack, scan_en)
    * - reset under traffic, random initial state
      - ``router_random_*``, ``ni_inject_*``, ``mi_reset_edge``, ``mi_net_reset_edge``,
        ``si_reset_edge``, ``cdc_*``, ``top_reset_edge``; every test starts from a random state
@@ -860,38 +864,131 @@ of the configuration. Cycles are counted in ``clk_noc``.
 Top level
 ---------
 
-Bench ``dv/env/tb_top.sv`` (top ``tb``, parameter ``CfgSel``: 0 ``ori_noc_edge`` XY, 2
-``ori_noc_hub``), environment ``dv/env`` (``ori_top_env_pkg``: configuration object,
-environment, traffic virtual sequence, end-to-end scoreboard with one reference memory per SI,
-coverage collector; test classes in ``dv/env/tests``, chosen by ``+top_test``). Clocks: NoC
-500 MHz, every endpoint 400 MHz, APB 100 MHz, each with a random phase from the seed. An AXI
-manager agent on every MI (the AXI4-Lite manager at an AXI4-Lite MI), a memory-backed
-subordinate agent (zero-wait or random latency) and a monitor on every SI, ``ori_axi_checker``
-on every port (burst rules off at the MIs, which are sent illegal bursts on purpose), the APB
-agent on the configuration port. Every test starts with the fabric's C driver over DPI
-(``ori_drv_dpi_pkg``, the stepped way: each register access of the driver is one APB transfer
-of the agent): the ID register read by the bench, the driver's bring-up (ID and version check,
+Bench ``dv/env/tb_top.sv`` (top ``tb``, parameter ``CfgSel``: 0 ``ori_noc_edge`` XY, 1
+``ori_noc_edge`` YX, 2 ``ori_noc_hub``). ``tb`` instantiates ``ori_top_harness`` once with the
+configuration's types; the harness holds the clocks (NoC 500 MHz, every endpoint 400 MHz, APB
+100 MHz, each with a random phase from the seed), the resets and interrupt lines
+(``ori_top_ctl_if``), one ``ori_top_port`` per MI and per SI (agent interface, adapter to the
+configuration's structs, ``ori_axi_checker``; burst rules off at the MIs, which are sent
+illegal bursts on purpose) and the APB agent's interface. Two monitors are bound into the
+design for coverage only: ``ori_top_noc_probe`` into ``ori_noc`` (head flits on the links into
+every NI flit port, MI timeout pulses) and ``ori_top_vc_occ_mon`` into every router VC buffer
+(fill level). Environment ``dv/env`` (``ori_top_env_pkg``): configuration object, environment,
+the driver's DPI way (``ori_top_drv``), interrupt agent, traffic and error-injection
+sequences, end-to-end scoreboard with one reference memory per SI, error scoreboard, coverage
+collector; test classes in ``dv/env/tests``, chosen by ``+top_test``.
+
+Driver. Every register access of the tests goes through the fabric's C driver over DPI
+(``ori_drv_dpi_pkg``, stepped way: each access of the driver is one APB transfer of the agent),
+serialized by ``ori_top_drv``: bring-up, regions, tables, node registers (error logs,
+injection, route tables). The driver's DPI bridge of this release has no command for the global
+registers IRQ_STATUS, IRQ_ENABLE, TIMEOUT_LIMIT and TIMEOUT_PRESCALE: ``ori_top_drv`` reaches
+them with the APB agent directly, and its interrupt service and injection functions are built
+from the driver's node accesses (known-issues list) until the driver provides its own. The ID
+register is read by the bench itself once at bring-up. The direct chain access stays in the
+register tests.
+
+Bring-up (every test): the ID register, the driver's bring-up (ID and version check,
 configuration readback compared with the configuration, up-down tables on the hub), region 8
 (edge) or 3 (hub) programmed on every MI to map the first unmapped 256 MiB block to the last SI
 and read back by the driver, region 0 of the first MI read back and compared with the model's
-reset map. Expected responses come from ``ori_model_axi_expect`` (destination, DECERR on a
-decode miss, SLVERR for an illegal burst) with the same region programmed into the model; read
-data from the reference memory (a read byte is checked only when no write to it was in flight
-during the read, since AXI does not order them; writes of different managers and different AXI
-IDs use disjoint address windows, so every final byte is determined). Checks on every
-transaction: BRESP, RRESP of every beat, ``len + 1`` R beats with RLAST on the last, per-ID
-order (the manager agent matches each response to the oldest open transaction of its ID),
-read data, and that the destination SI's subordinate finished the transfer before the
-response reached the manager. At each SI: the address decodes to that SI in the model, the
-AXI ID's upper bits name an MI router (AXI4 SIs), single full-width transfers at an AXI4-Lite
-SI. At the end: nothing open, the number of transfers at each SI equals the prediction
-(skipped after a reset loses transactions), every subordinate memory equals the reference
-memory. Coverage (``--coverage-user``, plain crosses; no threshold yet): routes (MI x SI), VC
-occupancy on the endpoint links (which VCs carry a flit in a cycle, per endpoint and
-direction), burst shapes (length x size x type x strobe kind), error classes (direction x
-OKAY, SLVERR, DECERR); the bench prints its own bin counts (``COVERAGE`` lines), since
-Verilator's ``get_coverage()`` returns 0. The five edge tests share one build (same
-``test.f``).
+reset map; then both interrupts are enabled, so that every error a test did not provoke is
+serviced and fails.
+
+End-to-end scoreboard. Expected responses from ``ori_model_axi_expect`` (destination, DECERR on
+a decode miss, SLVERR for an illegal burst) with the same regions programmed into the model;
+read data from the reference memory (a read byte is checked only when no write to it was in
+flight during the read; writes of different managers and AXI IDs use disjoint windows). Checks
+on every transaction: BRESP, RRESP of every beat, ``len + 1`` R beats with RLAST on the last,
+per-ID order, read data, and that the destination SI's subordinate finished the transfer
+before the response reached the manager. At each SI: the address decodes to that SI, the AXI
+ID's upper bits name an MI router (AXI4 SIs), single full-width transfers at an AXI4-Lite SI.
+At the end: nothing open, the number of transfers at each SI equals the prediction, every
+subordinate memory equals the reference memory. An error response where OKAY was predicted is
+accepted only when the error scoreboard attributes it to an uncorrectable injection on a link
+that the transaction's packets cross (request and W from MI to SI on VC2 and VC1, B and R back
+on VC0, routes from the model); the OKAY beats of such a read are still checked, its write
+bytes become unknown, and its SI's transfer count is no longer predicted. A test that provokes
+a timeout forces that transaction's expected response to SLVERR.
+
+Error scoreboard (``ori_top_err_sb``). Each injection is predicted when it is armed: the port
+that checks the flit (router output 1..4 at the neighbour's facing input port, router output 0
+at the NI flit port, log port 5; the NI injection port at the router's Local input; model
+``ori_model_neighbor``), the class (header or payload, corrected or uncorrectable), the
+syndrome (XOR of the parity-check columns of the flipped bits, from the bench's SECDED code
+``ori_tb_flit_pkg``, written from the flit document), and the (source, destination) router
+pairs whose packets of that VC cross the link (model ``ori_model_route``). Checks: every
+fired injection adds one to ERR_CNT of its receiving router, port and class, and at the end of
+every test the driver reads every counter (kinds 0 to 3) of every present port: each equals the
+prediction, so a fault-free test must read zero everywhere; a capture read by the interrupt
+service matches an uncorrectable injection (router, port, VC, kind, syndrome, and SrcID and
+DestID of a pair crossing the link, for a header error possibly with the mask's bits applied);
+corrected errors never capture; kind 7 (NI event) captures only after an uncorrectable
+injection, a route error or a timeout the test provoked, never for decerr or proto_err; every
+router that received an uncorrectable error has a record; every fired uncorrectable injection
+explains exactly one transaction (``check_claims``).
+
+Interrupt agent (``ori_top_irq_agent``). When ``irq_error_o`` or ``irq_timeout_o`` is high it
+runs the service (IRQ_STATUS, then ERR_STATUS of every node; for a node flagging an error or a
+timeout: ERR_CAP_KIND, ERR_CAP_INFO, ERR_CAP_NI, then ERR_CLEAR[0]) and hands the records to
+the error scoreboard; it then waits 64 NoC cycles for the summary chain before it looks again.
+
+Error-injection sequence (``ori_top_inj_seq``). Every ``period`` cycles, with at most four
+armed, it picks a present link (router output 0..4 or NI injection port 5) whose VC carries
+traffic of some MI-SI pair by the model's routes, a VC, header or payload and one or two bits,
+and arms a next-flit injection through the driver (mask words written only when they change);
+it polls INJ_CTRL.arm and reports each firing. A link and VC is not used again within 3,000
+cycles of its last firing, so that two injections never meet in one packet at one input (the
+reliability specification leaves a flit discarded before its check uncounted). At the end
+the injections that never fired (no flit of their VC passed) are disarmed while the fabric is
+idle and left out of the prediction.
+
+Cover points (``ori_top_cov``; ``--coverage-user`` covergroups, plain crosses, and the bench's
+own bin counts printed as ``COVERAGE`` lines, since Verilator's ``get_coverage()`` returns 0;
+no threshold is applied in this release):
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - bins
+     - tests that hit it
+   * - ``route``: source MI x destination SI
+     - 64 (edge), 9 (hub)
+     - ``top_random_edge``, ``top_random_edge_yx``, ``top_reset_edge``, ``top_hub``,
+       ``top_err_single_*``, ``top_err_soak_*``, ``top_saturate_hub``
+   * - ``shape``: length (1, 2, 3-4, 5-8, 9-15, 16) x size x type x strobe kind
+     - 216
+     - ``top_random_*``, ``top_hub``, ``top_err_single_*``, ``top_err_soak_*``,
+       ``top_saturate_hub``
+   * - ``resp``: direction x OKAY, SLVERR, DECERR (per B, per R beat)
+     - 6
+     - OKAY, DECERR and SLVERR of illegal bursts: ``top_random_*``, ``top_hub``; SLVERR of
+       errors: ``top_err_payload_*``, ``top_err_header_*``, ``top_timeout_*``,
+       ``top_route_parity_hub``, ``top_err_soak_*``
+   * - ``occupancy``: router x input port x VC x fill level 0..depth
+     - present ports x 3 x (depth + 1): 360 (hub)
+     - every top test; the most from ``top_saturate_hub``, ``top_err_soak_*``
+   * - ``err_class``: header corrected, header uncorrectable, payload corrected, payload
+       uncorrectable, route, NI event x log port 0..5 x VC
+     - 108
+     - corrected classes: ``top_err_single_*``, ``top_err_soak_*``; uncorrectable:
+       ``top_err_payload_*``, ``top_err_header_*``, ``top_err_soak_*``; route:
+       ``top_route_parity_hub``; NI event: ``top_timeout_*``, ``top_err_payload_*``,
+       ``top_err_header_*``, ``top_route_parity_hub``, ``top_err_soak_*``
+   * - ``irq``: error, timeout interrupt taken
+     - 2
+     - error: ``top_err_payload_*``, ``top_err_header_*``, ``top_route_parity_hub``,
+       ``top_err_soak_*``; timeout: ``top_timeout_*``, ``top_err_header_*``,
+       ``top_route_parity_hub``, ``top_err_soak_*``
+   * - ``w_ahead``: a W head reaching an SI before the AW of its write
+     - 1
+     - ``top_w_overtake_*`` (required), also ``top_hub`` and the random tests
+   * - ``to_late``: an MI timeout within 3 NoC cycles of a VC0 head arriving at that MI
+     - 1
+     - ``top_timeout_*`` (required)
+
+The tests of one configuration share one build (same ``test.f``): edge XY, edge YX, hub.
 
 ``top_ref_placement``
   Requirement: the directed test of the reference placement (*TPNoC: An Efficient Topology
@@ -902,14 +999,14 @@ Verilator's ``get_coverage()`` returns 0. The five edge tests share one build (s
   (``PKT``, address handshake to last response in endpoint cycles).
   Not checked: NoC-cycle head-flit latency (the network bench measures it).
 
-``top_random_edge``
-  Requirement: items 7 to 9 and 11 end to end; the AXI network interface specification
-  (address decode, burst legality, ordering). 120 transactions per MI from all eight MIs to
-  all eight SIs (the AXI4-Lite SIs at routers 12 and 13 included) and to the programmed
-  region: INCR, WRAP and FIXED, 1 to 16 beats, narrow sizes, partial strobes, AXI IDs 0 to 15,
-  3 % to the unmapped block (DECERR), 3 % illegal bursts of every rule (SLVERR); valid 70 %
-  and ready 60 % on every channel of every port, subordinate latency 0 to 20 cycles with read
-  data interleaved across IDs.
+``top_random_edge``, ``top_random_edge_yx``
+  Requirement: items 7 to 9 and 11 end to end, on the edge fabric with XY and with YX routing;
+  the AXI network interface specification (address decode, burst legality, ordering). 120
+  transactions per MI from all eight MIs to all eight SIs (the AXI4-Lite SIs at routers 12 and
+  13 included) and to the programmed region: INCR, WRAP and FIXED, 1 to 16 beats, narrow
+  sizes, partial strobes, AXI IDs 0 to 15, 3 % to the unmapped block (DECERR), 3 % illegal
+  bursts of every rule (SLVERR); valid 70 % and ready 60 % on every channel of every port,
+  subordinate latency 0 to 20 cycles with read data interleaved across IDs.
   Not checked: exclusive accesses, AxUSER/WUSER/BUSER/RUSER values, AxCACHE/AxPROT/AxQOS at
   the SI.
 
@@ -922,8 +1019,8 @@ Verilator's ``get_coverage()`` returns 0. The five edge tests share one build (s
   in order. (3) The managers at routers 3 to 6 send 96 requests to the SI at router 10, whose
   subordinate answers after 150 to 200 cycles, so requests back up on VC2, while the manager
   at router 7 writes 16-beat bursts to it.
-  Not checked: that a W packet actually arrived before its AW in (3) (not visible at the
-  ports); the stall itself is checked only through its effect on response order and data.
+  Not checked: the stall itself is checked only through its effect on response order and
+  data (the overtaking is observed in ``top_w_overtake_*``).
 
 ``top_reset_edge``
   Requirement: reset under traffic (sign-off: "reset under traffic"); integration guide
@@ -934,8 +1031,8 @@ Verilator's ``get_coverage()`` returns 0. The five edge tests share one build (s
   reset of the SI at router 11 while the MIs send to the other SIs (traffic to it drained
   first).
   Not checked: an endpoint reset with transactions of that endpoint in flight (it needs the
-  quiesce handshake of the architecture, not built yet); the transfer counts at the SIs after
-  a reset.
+  quiesce handshake, whose tests come with the quiesce ports); the transfer counts at the SIs
+  after a reset.
 
 ``top_hub``
   Requirement: item 3 (up-down tables loaded at boot), items 7 to 9 and 11 on the sensor-hub
@@ -945,8 +1042,7 @@ Verilator's ``get_coverage()`` returns 0. The five edge tests share one build (s
   model's entry is valid) and runs the driver's verification again. Then random traffic as in
   ``top_random_edge`` (150 per MI) from the MIs at routers 1, 2 and the AXI4-Lite MI at router
   5 to the AXI4-Lite SI at router 3 and the SIs at 6 and 7.
-  Not checked: route-table parity injection (the register benches do it), saturating traffic
-  under a forward-progress watchdog.
+  Not checked: non-default tables under traffic.
 
 ``top_perf_edge``
   Requirement: the streaming target (at least 90 % data-channel utilization at the endpoint
@@ -959,6 +1055,104 @@ Verilator's ``get_coverage()`` returns 0. The five edge tests share one build (s
   stream_read_utilization``, ``stream_write_utilization``, target >= 90). The test fails when a
   figure misses its target.
   Not checked: head-flit latency in NoC cycles and the load figures (network bench).
+
+``top_err_single_edge``, ``top_err_single_hub``
+  Requirement: reliability unit "single-bit errors are corrected in place and counted";
+  reliability specification "Error injection", "Error log node". Random traffic (300 per MI
+  on the edge, 800 on the hub, random backpressure) with next-flit single-bit header and
+  payload injections every 150 cycles on random links and VCs, armed through the driver.
+  Checks: every transaction as predicted with its data intact (no error response accepted);
+  every fired injection counted at the port that corrected it, in its class, and every other
+  counter of every present port zero; no interrupt (corrected errors never capture, by the
+  reliability specification, so the first error is not captured: the requirement's "the
+  first captured with the model's syndrome" is checked for uncorrectable errors in the tests
+  below); at least 20 injections fired.
+  Not checked: the syndrome of a corrected error (not captured, hence not readable).
+
+``top_err_payload_edge``, ``top_err_payload_hub``
+  Requirement: "an uncorrectable payload error poisons the packet, and the interface answers
+  SLVERR"; "each router captures its first error"; error interrupt and service. W: the
+  subordinate of SI s (router 8 edge, 6 hub) withholds WREADY; a 16-beat write W0 fills the
+  SI's W buffer, a second one W1 waits in the network with its head and ``ni_depth - 1`` beats
+  in the NI flit port's ejection buffer; a next-flit double-bit payload flip is armed on VC1 at
+  router s's Local output, WREADY released. Checks: W0 OKAY, W1 SLVERR; the subordinate saw W1
+  with WSTRB 0 on exactly beat ``ni_depth - 1`` and the manager's data and strobes elsewhere;
+  ErrPlUncorr captured at router s, log port 5, VC1, with the predicted syndrome, SrcID the
+  MI's router, DestID s, read by the interrupt service; counted once. R: the first MI keeps
+  16-beat reads outstanding from every AXI4 SI, so R packets stream through its router's
+  Local output, where a double-bit payload flip is armed on VC0; exactly one read affected:
+  one beat SLVERR and the others OKAY with their data (flit was a beat), or SLVERR on every
+  beat by the timeout (flit was an R head, unattributable); repeated up to six times until the
+  beat case occurs; capture as predicted with the SrcID of the SI of the affected read.
+  Not checked: a poisoned strobe flit.
+
+``top_err_header_edge``, ``top_err_header_hub``
+  Requirement: "an uncorrectable header is discarded at that input, draining exactly to its
+  tail"; the corner case "an uncorrectable header while the same input's previous packet is
+  still leaving"; the AXI interface specification's resolution of a lost request (timeout).
+  Background random traffic of the other MIs to the other SIs throughout. (A) Double-bit
+  header flip on VC2 at the first MI's NI injection port, then read R1 and read R2 of another
+  ID: R1's AR is discarded at the router's Local input, R2 right behind it completes OKAY
+  with its data (the drain stopped at R1's tail), R1 is answered SLVERR by the MI timeout; the
+  capture (log port 0, VC2, header syndrome of the mask) is the prediction. (B) The
+  subordinate withholds WREADY and the MI (router 4 edge, 1 hub) sends 16-beat writes to it
+  until a previous packet's flits sit in the router's Local input VC1 buffer (occupancy
+  probe); a double-bit header flip is armed on VC1 at the MI's NI injection port; a single-beat
+  write P2 and a 2-beat write P3 follow; WREADY released. Checks: every earlier write and P3
+  OKAY with their data, P2 SLVERR (its W lost), capture as predicted, counted once.
+  Not checked: an uncorrectable header in the middle of a packet at the top level (router and
+  NI benches).
+
+``top_route_parity_hub``
+  Requirement: item 3 "the tables are parity-protected"; route-table parity injection through
+  the driver. The driver rewrites the entry (last SI, phase up) at the first MI's router with
+  inverted parity; a read and a write to that SI are discarded at the router's Local input
+  with ErrRoute and answered SLVERR by the MI timeout; the service reads the capture (kind
+  route, port 0, VC2, SrcID and DestID); the driver restores the entry and verifies every
+  table; a write and a read then complete OKAY.
+
+``top_timeout_edge``, ``top_timeout_hub``
+  Requirement: "a manager-interface timeout answers SLVERR and drops the late response"; the
+  timeout interrupt; the corner case "a timeout in the cycle its late response arrives".
+  TIMEOUT_LIMIT 500 ticks of one NoC cycle. (1) The last SI's subordinate answers after 600
+  endpoint cycles (after the limit, before the pending drop is retired): a read and a write of
+  the first MI are answered SLVERR (R with ``len + 1`` beats), the timeout interrupt is taken
+  and serviced (record with the timeout flag at the MI's router), the late responses never
+  reach the manager, NI_EVT_CNT reads 2 timeouts and 2 late drops. (2) Single-beat reads one
+  at a time with the subordinate latency stepped across the boundary (coarse, then one
+  endpoint cycle per read): each ends OKAY with its data or SLVERR on every beat; both occur,
+  and at least one timeout falls within 3 NoC cycles of a VC0 head arriving at the MI
+  (``to_late``).
+  Not checked: that the coincidence is exactly the same cycle (the probe counts within 3
+  cycles; the outcome either way is checked).
+
+``top_w_overtake_edge``, ``top_w_overtake_hub``
+  Requirement: the corner case "W overtaking AW across VCs". The last AXI4 SI's subordinate
+  answers after 150 to 200 cycles; every other MI sends 24 requests (mostly reads) to it, so
+  its 16 reads fill and ARs back up on VC2; the last AXI4 MI writes 16-beat bursts to it.
+  Checks: all data and responses; at least one W head reached the SI before its AW
+  (``w_ahead``).
+
+``top_saturate_hub``
+  Requirement: the corner case "saturating all-to-all traffic on the hybrid under a
+  forward-progress watchdog", on the whole ``ori_noc_hub``. Every MI keeps up to 16
+  transactions outstanding to every SI, zero-wait subordinates, managers always ready, 1,500
+  transactions per MI; the watchdog fails the test when no transaction completes for 5,000
+  NoC cycles while some are open (``RESULT saturate_longest_gap``); all responses and bytes
+  checked.
+
+``top_err_soak_edge``, ``top_err_soak_hub``
+  Requirement: the error soak: random single- and double-bit injections at a set rate under
+  random traffic for at least 20,000 transactions. Random traffic of every MI to every SI,
+  managers always valid and ready, subordinate latency 0 to 4 cycles (so that the run stays
+  within the runner's time limit), 2 % DECERR, 2 % illegal bursts; a next-flit injection every
+  300 cycles (at most four armed; header or payload; one bit 60 %, two bits 40 %); MI timeout
+  1,024 ticks of 8 cycles; watchdog 20,000 cycles. Checks: no hang, no wrong data, every error response
+  attributed to an uncorrectable injection on a link its packets cross, every fired
+  uncorrectable injection explains exactly one transaction, every fired injection counted at
+  its receiving router and port (injected = corrected + uncorrectable per router and port,
+  every counter read through the driver), every capture a prediction (``RESULT
+  soak_transactions``, target >= 20,000).
 
 Manager interface (MI)
 ----------------------

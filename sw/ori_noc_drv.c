@@ -72,6 +72,8 @@ const char *ori_noc_strerror(int err)
     case ORI_NOC_EPARITY: return "route-table parity error";
     case ORI_NOC_ENOTABLE: return "fabric has no up-down tables";
     case ORI_NOC_ESTATE: return "driver not initialized";
+    case ORI_NOC_ENOTREADY: return "hardware did not reach the state within the poll bound";
+    case ORI_NOC_ESATURATED: return "counter saturated";
     default: return "unknown error";
   }
 }

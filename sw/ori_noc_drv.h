@@ -10,6 +10,11 @@
  * Plain C11. No dynamic allocation; every wait on the hardware is a bounded poll loop. All
  * register access goes through the two HAL functions below, which the platform supplies.
  * Every function returns ORI_NOC_OK (0) or a negative ori_noc_err_e code.
+ *
+ * Reliability, counter, quiesce and timeout functions (ori_noc_rel.c) follow the reliability
+ * specification ("Error log node", "Error injection", "Summary chain and interrupts") and the
+ * register specification (counter node, quiesce and timeout registers); the driver document
+ * describes them.
  */
 #ifndef ORI_NOC_DRV_H
 #define ORI_NOC_DRV_H
@@ -119,7 +124,11 @@ typedef enum {
   ORI_NOC_EVERIFY = -9,   /* a read-back differs from what was written */
   ORI_NOC_EPARITY = -10,  /* a route-table entry reads back with its parity-error bit set */
   ORI_NOC_ENOTABLE = -11, /* the fabric has no up-down tables (dimension-order mesh) */
-  ORI_NOC_ESTATE = -12    /* the context was not initialized by ori_noc_init */
+  ORI_NOC_ESTATE = -12,   /* the context was not initialized by ori_noc_init */
+  ORI_NOC_ENOTREADY = -13, /* a bounded wait ended before the hardware reached the state
+                              (quiesce acknowledge, injection fire) */
+  ORI_NOC_ESATURATED = -14 /* a counter read saturated (all ones): the derived value is not
+                              valid */
 } ori_noc_err_e;
 
 /* Fabric description, read from CFG_TOPO, CFG_WIDTH and CFG_EP. */
@@ -173,7 +182,8 @@ typedef struct {
 int ori_noc_init(ori_noc_t *noc, void *hal_ctx);
 
 /* One status-chain access: node = router index, offset = node register byte offset
- * (0x000-0x3FF NI, 0x400-0x7FF router), 4-byte aligned. */
+ * (0x000-0x1FF MI, 0x200-0x3FF error log, 0x400-0x7FF router, 0x800-0xBFF counter node),
+ * 4-byte aligned. */
 int ori_noc_node_read(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t *value);
 int ori_noc_node_write(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t value);
 
@@ -223,6 +233,273 @@ int ori_noc_bringup(ori_noc_t *noc, void *hal_ctx, const uint8_t *ep_kind,
 
 /* Text of an error code, for logs. */
 const char *ori_noc_strerror(int err);
+
+
+/* =============================================================================================
+ * Reliability, counters, quiesce and timeouts (ori_noc_rel.c)
+ * ===========================================================================================*/
+
+/* Error-log node registers (reliability specification, "Error log node"), node offsets. */
+#define ORI_NOC_ERR_STATUS 0x200u
+#define ORI_NOC_ERR_CLEAR 0x204u
+#define ORI_NOC_ERR_CAP_KIND 0x208u
+#define ORI_NOC_ERR_CAP_INFO 0x20Cu
+#define ORI_NOC_ERR_CAP_NI 0x210u
+#define ORI_NOC_ERR_CNT_BASE 0x220u /* + 32 * port + 4 * kind */
+#define ORI_NOC_ERR_CNT_PORT_STRIDE 32u
+#define ORI_NOC_NI_EVT_CNT_BASE 0x2E0u /* + 4 * k */
+#define ORI_NOC_INJ_BASE 0x300u        /* + 32 * port: CTRL, HDR_MASK, PL_MASK0..3 */
+#define ORI_NOC_INJ_PORT_STRIDE 32u
+#define ORI_NOC_INJ_CTRL 0x0u
+#define ORI_NOC_INJ_HDR_MASK 0x4u
+#define ORI_NOC_INJ_PL_MASK0 0x8u
+
+/* ERR_STATUS bits, ERR_CLEAR bits, INJ_CTRL fields. */
+#define ORI_NOC_ERR_STATUS_CAPTURED 0x1u
+#define ORI_NOC_ERR_STATUS_OVERFLOW 0x2u
+#define ORI_NOC_ERR_STATUS_SATURATED 0x4u
+#define ORI_NOC_ERR_STATUS_TIMEOUT 0x8u
+#define ORI_NOC_ERR_CLEAR_CAPTURE 0x1u  /* capture, overflow and timeout flag */
+#define ORI_NOC_ERR_CLEAR_COUNTERS 0x2u /* every error and NI event counter of the node */
+#define ORI_NOC_INJ_CTRL_ARM 0x1u
+#define ORI_NOC_INJ_CTRL_EVERY 0x2u
+#define ORI_NOC_INJ_CTRL_VC_BP 2u
+#define ORI_NOC_INJ_CTRL_VC_BM 0xCu
+
+/* Log ports: 0..4 router input ports (counters, capture) or output ports (injection), 5 the NI
+ * flit port (ejection events, injection port). */
+#define ORI_NOC_LOG_PORTS 6u
+#define ORI_NOC_LOG_PORT_NI 5u
+#define ORI_NOC_ERR_KINDS 6u    /* counter kinds: err_type_e values 1..6 */
+#define ORI_NOC_NI_EVT_KINDS 8u /* ni_evt_t bits */
+#define ORI_NOC_NUM_VCS 3u      /* VC 3 is accepted by the injection and matches no flit */
+#define ORI_NOC_NUM_CLASSES 3u  /* 0 responses, 1 write data, 2 requests */
+#define ORI_NOC_INJ_PL_WORDS 4u
+
+/* err_type_e of ERR_CAP_KIND (and counter kind k = type - 1). */
+typedef enum {
+  ORI_NOC_ERR_NONE = 0,
+  ORI_NOC_ERR_HDR_CORR = 1,
+  ORI_NOC_ERR_HDR_UNCORR = 2,
+  ORI_NOC_ERR_PL_CORR = 3,
+  ORI_NOC_ERR_PL_UNCORR = 4,
+  ORI_NOC_ERR_ROUTE = 5,
+  ORI_NOC_ERR_VC_MISMATCH = 6,
+  ORI_NOC_ERR_NI = 7 /* an NI event; ERR_CAP_NI holds its ni_evt_t bits */
+} ori_noc_err_type_e;
+
+/* ni_evt_t bit positions (NI_EVT_CNT index k). */
+typedef enum {
+  ORI_NOC_NI_EVT_DISCARD = 0,
+  ORI_NOC_NI_EVT_POISON_RSP = 1,
+  ORI_NOC_NI_EVT_DECERR = 2,
+  ORI_NOC_NI_EVT_PROTO_ERR = 3,
+  ORI_NOC_NI_EVT_LATE_DROP = 4,
+  ORI_NOC_NI_EVT_TIMEOUT = 5,
+  ORI_NOC_NI_EVT_LOST_RSP = 6,
+  ORI_NOC_NI_EVT_SUB_TIMEOUT = 7
+} ori_noc_ni_evt_e;
+
+/* Counter node registers (register specification, counter node), node offsets. */
+#define ORI_NOC_CNT_PORT_BASE 0x800u /* + 16 * port: BUSY, FLITS, STALL, (reads 0) */
+#define ORI_NOC_CNT_PORT_STRIDE 16u
+#define ORI_NOC_CNT_PORT_BUSY 0x0u
+#define ORI_NOC_CNT_PORT_FLITS 0x4u
+#define ORI_NOC_CNT_PORT_STALL 0x8u
+#define ORI_NOC_CNT_GATED 0x850u
+#define ORI_NOC_CNT_NI_INJ 0x860u /* + 4 * class */
+#define ORI_NOC_CNT_NI_EJ 0x870u  /* + 4 * class */
+#define ORI_NOC_CNT_MI_RD_COUNT 0x880u
+#define ORI_NOC_CNT_MI_RD_LAT_SUM 0x884u
+#define ORI_NOC_CNT_MI_RD_LAT_MAX 0x888u
+#define ORI_NOC_CNT_MI_WR_COUNT 0x88Cu
+#define ORI_NOC_CNT_MI_WR_LAT_SUM 0x890u
+#define ORI_NOC_CNT_MI_WR_LAT_MAX 0x894u
+#define ORI_NOC_NI_STATUS 0x8A0u
+#define ORI_NOC_NI_FENCED_CNT 0x8A4u
+#define ORI_NOC_NI_CTRL 0x8A8u
+#define ORI_NOC_NI_STATUS_QUIESCE_REQ 0x1u
+#define ORI_NOC_NI_STATUS_QUIESCE_ACK 0x2u
+#define ORI_NOC_NI_STATUS_FENCED 0x4u
+#define ORI_NOC_NI_CTRL_FENCE_CLEAR 0x1u
+#define ORI_NOC_CNT_SATURATED 0xFFFFFFFFu
+
+/* IRQ_STATUS / IRQ_ENABLE / IRQ_TEST bits, CTRL bits, CNT_CTRL bits. */
+#define ORI_NOC_IRQ_ERROR 0x1u
+#define ORI_NOC_IRQ_TIMEOUT 0x2u
+#define ORI_NOC_CTRL_CLKGATE_EN 0x1u
+#define ORI_NOC_CTRL_ERR_REPORT_EN 0x2u
+#define ORI_NOC_CNT_CTRL_ENABLE 0x1u
+#define ORI_NOC_CNT_CTRL_FREEZE 0x2u
+#define ORI_NOC_CNT_CTRL_CLEAR 0x4u
+
+/* One node's error log as read by the service routine or ori_noc_errlog_read. The decoded
+ * capture fields are zero when status has no capture (the registers read zero then). */
+typedef struct {
+  uint32_t node;   /* router index */
+  uint32_t status; /* ERR_STATUS as read, before the clear */
+  uint32_t cap_kind_raw;
+  uint32_t cap_info_raw;
+  uint32_t cap_ni_raw;
+  uint8_t captured;  /* ERR_STATUS[0] */
+  uint8_t overflow;  /* ERR_STATUS[1] */
+  uint8_t saturated; /* ERR_STATUS[2] */
+  uint8_t timeout;   /* ERR_STATUS[3] */
+  uint8_t kind;      /* ori_noc_err_type_e */
+  uint8_t port;      /* log port 0..5 */
+  uint8_t vc;
+  uint8_t syndrome;
+  uint8_t src;
+  uint8_t dst;
+  uint8_t ni_evt;      /* ni_evt_t bits of a kind-7 capture */
+  uint8_t has_counts;  /* cnt and ni_cnt were read (ORI_NOC_LOG_COUNTERS) */
+  uint16_t cnt[ORI_NOC_LOG_PORTS][ORI_NOC_ERR_KINDS]; /* ERR_CNT[port][kind] */
+  uint16_t ni_cnt[ORI_NOC_NI_EVT_KINDS];              /* NI_EVT_CNT[k] */
+} ori_noc_err_rec_t;
+
+/* Flags of ori_noc_irq_service and ori_noc_errlog_read. */
+#define ORI_NOC_LOG_COUNTERS 0x1u       /* also read every counter of the node */
+#define ORI_NOC_LOG_CLEAR_COUNTERS 0x2u /* also clear the counters (ERR_CLEAR[1]) */
+#define ORI_NOC_LOG_ALL_NODES 0x4u      /* service: visit every node, even when IRQ_STATUS is 0;
+                                          a record is made for every node whose ERR_STATUS is
+                                          nonzero */
+#define ORI_NOC_LOG_NO_CLEAR 0x8u       /* errlog_read / service: read only, clear nothing */
+
+/* Result of one service call. */
+typedef struct {
+  uint32_t irq_status; /* IRQ_STATUS read at entry */
+  uint32_t num_recs;   /* records written to the caller's array */
+  uint32_t pending;    /* flagged nodes left untouched (uncleared) for lack of room: call
+                          again */
+  uint32_t nodes_read; /* ERR_STATUS reads made */
+} ori_noc_irq_result_t;
+
+/* Interrupt service: read IRQ_STATUS; when it flags an error or a timeout (or with
+ * ORI_NOC_LOG_ALL_NODES), read ERR_STATUS of every node 0 .. N-1; for each node with a capture,
+ * overflow or timeout flag (with ORI_NOC_LOG_COUNTERS also a saturated counter) read the
+ * capture (and the counters), then clear it with ERR_CLEAR (capture and flags; with
+ * ORI_NOC_LOG_CLEAR_COUNTERS also the counters), and store a record in recs[0 .. max_recs-1].
+ * A flagged node found when the array is full is counted in res->pending and not cleared, so
+ * the interrupt stays raised and the next call takes it. IRQ_ENABLE and IRQ_TEST are not
+ * touched. The summary falls at most N NoC cycles after the last clear; an error that arrives
+ * during the walk keeps it raised. recs may be null only with max_recs 0. */
+int ori_noc_irq_service(ori_noc_t *noc, uint32_t flags, ori_noc_err_rec_t *recs,
+                        uint32_t max_recs, ori_noc_irq_result_t *res);
+
+/* IRQ_STATUS, IRQ_ENABLE (mask of ORI_NOC_IRQ_*), IRQ_TEST (forces the interrupt lines). */
+int ori_noc_irq_status(ori_noc_t *noc, uint32_t *status);
+int ori_noc_irq_enable(ori_noc_t *noc, uint32_t mask);
+int ori_noc_irq_test(ori_noc_t *noc, uint32_t mask);
+
+/* CTRL: clock-gate enable and error-report enable (ORI_NOC_CTRL_*); written and read back. */
+int ori_noc_ctrl_set(ori_noc_t *noc, uint32_t ctrl);
+int ori_noc_ctrl_get(ori_noc_t *noc, uint32_t *ctrl);
+
+/* Read one node's error log into rec (flags: ORI_NOC_LOG_COUNTERS); then, unless
+ * ORI_NOC_LOG_NO_CLEAR, clear its capture (and with ORI_NOC_LOG_CLEAR_COUNTERS its counters). */
+int ori_noc_errlog_read(ori_noc_t *noc, uint32_t node, uint32_t flags, ori_noc_err_rec_t *rec);
+/* Write ERR_CLEAR of one node: what = ORI_NOC_ERR_CLEAR_CAPTURE | ORI_NOC_ERR_CLEAR_COUNTERS. */
+int ori_noc_errlog_clear(ori_noc_t *noc, uint32_t node, uint32_t what);
+/* One error counter (log port 0..5, kind 0..5 = err_type_e - 1) and one NI event counter. */
+int ori_noc_err_count(ori_noc_t *noc, uint32_t node, uint32_t port, uint32_t kind,
+                      uint32_t *count);
+int ori_noc_ni_evt_count(ori_noc_t *noc, uint32_t node, uint32_t evt, uint32_t *count);
+
+/* Error injection at router output port or NI injection port `port` (0..4 output port, 5 NI)
+ * of router `router`: flip hdr_mask of the header codeword and pl_mask of the payload codeword
+ * (bit i of the codeword = bit i % 32 of word i / 32) of the next flit (every = 0) or of every
+ * flit (every = 1) of VC vc. Codeword bit i < k is data bit i, bit k + j check bit j (flit and
+ * link specification, "SECDED code"). */
+typedef struct {
+  uint32_t port;
+  uint32_t vc; /* 0..3; 3 matches no flit */
+  uint32_t every;
+  uint32_t hdr_mask;
+  uint32_t pl_mask[ORI_NOC_INJ_PL_WORDS];
+} ori_noc_inj_t;
+
+/* Widths of the header and payload codewords of the fabric (from the router count and
+ * CFG_WIDTH's flit payload bits): 19 and 72 on the edge fabric, 16 and 39 on the hub. */
+int ori_noc_codeword_widths(const ori_noc_fabric_t *fabric, uint32_t *hdr_w, uint32_t *pl_w);
+/* Arm: disarm first (INJ_CTRL 0), write the five masks, then INJ_CTRL {vc, every, arm}, then
+ * read the masks back (ORI_NOC_EVERIFY). ORI_NOC_EINVAL for a mask bit beyond the fabric's
+ * codeword width, a port beyond 5, a VC beyond 3. */
+int ori_noc_inject_arm(ori_noc_t *noc, uint32_t router, const ori_noc_inj_t *inj);
+/* INJ_CTRL 0 (masks kept). */
+int ori_noc_inject_disarm(ori_noc_t *noc, uint32_t router, uint32_t port);
+/* INJ_CTRL as read (arm clears itself after a once-injection fired). */
+int ori_noc_inject_ctrl(ori_noc_t *noc, uint32_t router, uint32_t port, uint32_t *ctrl);
+/* Poll INJ_CTRL until arm reads 0, at most polls reads (0: noc->poll_limit); *ctrl gets the
+ * last value (may be null). ORI_NOC_ENOTREADY when still armed. */
+int ori_noc_inject_wait_fired(ori_noc_t *noc, uint32_t router, uint32_t port, uint32_t polls,
+                              uint32_t *ctrl);
+/* Route-table parity flip: read entry (dst, phase) of router and write it back unchanged with
+ * inverted parity. ORI_NOC_ENOTABLE on a dimension-order fabric. */
+int ori_noc_inject_route_parity(ori_noc_t *noc, uint32_t router, uint32_t dst, uint32_t phase);
+
+/* Counters (CNT_CTRL and the counter node). enable and freeze are read-modify-write of their
+ * CNT_CTRL bit; clear writes the clear pulse with the other bits unchanged. */
+int ori_noc_cnt_enable(ori_noc_t *noc, int enable);
+int ori_noc_cnt_freeze(ori_noc_t *noc, int freeze);
+int ori_noc_cnt_clear(ori_noc_t *noc);
+int ori_noc_cnt_ctrl(ori_noc_t *noc, uint32_t *ctrl);
+
+typedef struct {
+  uint32_t busy;
+  uint32_t flits;
+  uint32_t stalls;
+} ori_noc_port_cnt_t;
+
+typedef struct {
+  uint32_t inj[ORI_NOC_NUM_CLASSES]; /* flits injected per class (0 rsp, 1 wdata, 2 req) */
+  uint32_t ej[ORI_NOC_NUM_CLASSES];  /* flits ejected per class */
+} ori_noc_ni_cnt_t;
+
+typedef struct {
+  uint32_t rd_count;
+  uint32_t rd_lat_sum;
+  uint32_t rd_lat_max;
+  uint32_t wr_count;
+  uint32_t wr_lat_sum;
+  uint32_t wr_lat_max;
+} ori_noc_mi_cnt_t;
+
+/* Output port 0..4 of a router: busy cycles, flits, credit-stall cycles. */
+int ori_noc_cnt_port(ori_noc_t *noc, uint32_t router, uint32_t port, ori_noc_port_cnt_t *c);
+int ori_noc_cnt_gated(ori_noc_t *noc, uint32_t router, uint32_t *cycles);
+int ori_noc_cnt_ni(ori_noc_t *noc, uint32_t router, ori_noc_ni_cnt_t *c);
+int ori_noc_cnt_mi(ori_noc_t *noc, uint32_t router, ori_noc_mi_cnt_t *c);
+/* Average read and write latency in NoC cycles, rounded down (0 with no completion);
+ * ORI_NOC_ESATURATED when a sum or count read saturated (the averages are then 0). Either
+ * output may be null. No register access. */
+int ori_noc_mi_avg_latency(const ori_noc_mi_cnt_t *c, uint32_t *rd_avg, uint32_t *wr_avg);
+
+/* Quiesce by register, per endpoint index (the number of routers below the endpoint's router
+ * that have an endpoint). request sets the mask's bits of QUIESCE_REQ, release clears them
+ * (read-modify-write). wait polls QUIESCE_ACK until every bit of mask is set (wait_release:
+ * clear), at most polls reads (0: noc->poll_limit); *ack gets the last value (may be null);
+ * ORI_NOC_ENOTREADY when the bound is reached. */
+int ori_noc_quiesce_request(ori_noc_t *noc, uint32_t ep_mask);
+int ori_noc_quiesce_release(ori_noc_t *noc, uint32_t ep_mask);
+int ori_noc_quiesce_wait(ori_noc_t *noc, uint32_t ep_mask, uint32_t polls, uint32_t *ack);
+int ori_noc_quiesce_wait_release(ori_noc_t *noc, uint32_t ep_mask, uint32_t polls,
+                                 uint32_t *ack);
+int ori_noc_quiesce_ack(ori_noc_t *noc, uint32_t *ack);
+/* Endpoint index of router in an endpoint table (ep_kind[r], ori_noc_ep_e); -1 when the router
+ * has no endpoint or an argument is out of range. No register access. */
+int ori_noc_ep_index(const ori_noc_t *noc, const uint8_t *ep_kind, uint32_t router);
+/* NI_STATUS (ORI_NOC_NI_STATUS_*) and NI_FENCED_CNT of the NI at router; either may be null. */
+int ori_noc_ni_status(ori_noc_t *noc, uint32_t router, uint32_t *status, uint32_t *fenced_cnt);
+/* NI_CTRL fence clear of the SI at router (after its endpoint was reset). */
+int ori_noc_si_fence_clear(ori_noc_t *noc, uint32_t router);
+
+/* Timeouts: TIMEOUT_LIMIT (MI, ticks, 0 off), TIMEOUT_PRESCALE (NoC cycles per tick minus one),
+ * SI_TIMEOUT_LIMIT (SI, ticks, 0 off); each 16 bits (ORI_NOC_EINVAL beyond), written and read
+ * back (ORI_NOC_EVERIFY). get: any pointer may be null. */
+int ori_noc_timeout_set(ori_noc_t *noc, uint32_t mi_limit, uint32_t prescale,
+                        uint32_t si_limit);
+int ori_noc_timeout_get(ori_noc_t *noc, uint32_t *mi_limit, uint32_t *prescale,
+                        uint32_t *si_limit);
 
 /* ---------------------------------------------------------------------------------------------
  * Topology helpers (ori_noc_topo.c), on the fabric description.

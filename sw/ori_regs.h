@@ -170,6 +170,37 @@ extern "C" {
 #define ORI_REGS__IRQ_TEST__TIMEOUT_bw 1
 #define ORI_REGS__IRQ_TEST__TIMEOUT_reset 0x0
 
+// reg - ori_regs::SI_TIMEOUT_LIMIT
+#define ORI_REGS__SI_TIMEOUT_LIMIT__LIMIT_bm 0xffff
+#define ORI_REGS__SI_TIMEOUT_LIMIT__LIMIT_bp 0
+#define ORI_REGS__SI_TIMEOUT_LIMIT__LIMIT_bw 16
+#define ORI_REGS__SI_TIMEOUT_LIMIT__LIMIT_reset 0x200
+
+// reg - ori_regs::CNT_CTRL
+#define ORI_REGS__CNT_CTRL__ENABLE_bm 0x1
+#define ORI_REGS__CNT_CTRL__ENABLE_bp 0
+#define ORI_REGS__CNT_CTRL__ENABLE_bw 1
+#define ORI_REGS__CNT_CTRL__ENABLE_reset 0x1
+#define ORI_REGS__CNT_CTRL__FREEZE_bm 0x2
+#define ORI_REGS__CNT_CTRL__FREEZE_bp 1
+#define ORI_REGS__CNT_CTRL__FREEZE_bw 1
+#define ORI_REGS__CNT_CTRL__FREEZE_reset 0x0
+#define ORI_REGS__CNT_CTRL__CLEAR_bm 0x4
+#define ORI_REGS__CNT_CTRL__CLEAR_bp 2
+#define ORI_REGS__CNT_CTRL__CLEAR_bw 1
+#define ORI_REGS__CNT_CTRL__CLEAR_reset 0x0
+
+// reg - ori_regs::QUIESCE_REQ
+#define ORI_REGS__QUIESCE_REQ__REQ_bm 0xffffffff
+#define ORI_REGS__QUIESCE_REQ__REQ_bp 0
+#define ORI_REGS__QUIESCE_REQ__REQ_bw 32
+#define ORI_REGS__QUIESCE_REQ__REQ_reset 0x0
+
+// reg - ori_regs::QUIESCE_ACK
+#define ORI_REGS__QUIESCE_ACK__ACK_bm 0xffffffff
+#define ORI_REGS__QUIESCE_ACK__ACK_bp 0
+#define ORI_REGS__QUIESCE_ACK__ACK_bw 32
+
 // addrmap - ori_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -190,10 +221,14 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t IRQ_STATUS;
     uint32_t IRQ_ENABLE;
     uint32_t IRQ_TEST;
+    uint32_t SI_TIMEOUT_LIMIT;
+    uint32_t CNT_CTRL;
+    uint32_t QUIESCE_REQ;
+    uint32_t QUIESCE_ACK;
 } ori_regs_t;
 
 
-static_assert(sizeof(ori_regs_t) == 0x4c, "Packing error");
+static_assert(sizeof(ori_regs_t) == 0x5c, "Packing error");
 
 #ifdef __cplusplus
 }

@@ -1,9 +1,11 @@
 # sw/sw.mk: build rules of the C driver, for `include sw/sw.mk` in the top Makefile (run from
 # the repository root).
 #   make sw   builds the driver as a static library, compiles the DPI bridge (C11, and as C++
-#             the way Verilator compiles it), then runs the host self test (fake register
-#             file) and the comparison of the computed up-down tables with the C++ reference
-#             model; each prints "N passed, N failed" and fails the target on any failure.
+#             the way Verilator compiles it), then runs the host self tests against the fake
+#             register file (bring-up, chain, regions, tables; interrupt service, error logs,
+#             injection, counters, quiesce, timeouts) and the comparison of the computed
+#             up-down tables with the C++ reference model; each prints "N passed, N failed"
+#             and fails the target on any failure.
 # A Verilator build that imports dv/common/ori_drv_dpi_pkg.sv lists $(ORI_SW_DPI_SRCS) as
 # sources and adds -CFLAGS -I$(CURDIR)/sw.
 BUILD ?= build
@@ -13,7 +15,7 @@ ORI_SW_CC ?= gcc
 ORI_SW_CXX ?= g++
 ORI_SW_CFLAGS := -std=c11 -Wall -Wextra -Werror -O2 -I$(ORI_SW_DIR)
 ORI_SW_HDRS := $(ORI_SW_DIR)/ori_noc_drv.h $(ORI_SW_DIR)/ori_regs.h
-ORI_SW_SRCS := $(ORI_SW_DIR)/ori_noc_drv.c $(ORI_SW_DIR)/ori_noc_topo.c
+ORI_SW_SRCS := $(ORI_SW_DIR)/ori_noc_drv.c $(ORI_SW_DIR)/ori_noc_topo.c $(ORI_SW_DIR)/ori_noc_rel.c
 ORI_SW_OBJS := $(patsubst $(ORI_SW_DIR)/%.c,$(ORI_SW_OUT)/%.o,$(ORI_SW_SRCS))
 ORI_SW_DPI_SRCS := $(ORI_SW_DIR)/dpi/ori_noc_drv_dpi.c $(ORI_SW_SRCS)
 # svdpi.h comes with Verilator; a missing Verilator fails the target.
@@ -37,9 +39,18 @@ $(ORI_SW_OUT)/ori_noc_drv_dpi.o: $(ORI_SW_DIR)/dpi/ori_noc_drv_dpi.c $(ORI_SW_HD
 	$(ORI_SW_CXX) -std=c++17 -x c++ -Wall -Wextra -Werror -O2 -DVERILATOR=1 -I$(ORI_SW_DIR) \
 	  -I$(ORI_SW_SVDPI_INC) -c $< -o $(ORI_SW_OUT)/ori_noc_drv_dpi_cxx.o
 
-$(ORI_SW_OUT)/ori_noc_drv_selftest: $(ORI_SW_DIR)/test/ori_noc_drv_selftest.c \
-    $(ORI_SW_OUT)/libori_noc_drv.a $(ORI_SW_HDRS)
-	$(ORI_SW_CC) $(ORI_SW_CFLAGS) $< $(ORI_SW_OUT)/libori_noc_drv.a -o $@
+ORI_SW_FAKE := $(ORI_SW_DIR)/test/ori_fake_regs.c
+ORI_SW_FAKE_HDR := $(ORI_SW_DIR)/test/ori_fake_regs.h
+
+$(ORI_SW_OUT)/ori_noc_drv_selftest: $(ORI_SW_DIR)/test/ori_noc_drv_selftest.c $(ORI_SW_FAKE) \
+    $(ORI_SW_FAKE_HDR) $(ORI_SW_OUT)/libori_noc_drv.a $(ORI_SW_HDRS)
+	$(ORI_SW_CC) $(ORI_SW_CFLAGS) -I$(ORI_SW_DIR)/test $< $(ORI_SW_FAKE) \
+	  $(ORI_SW_OUT)/libori_noc_drv.a -o $@
+
+$(ORI_SW_OUT)/ori_noc_rel_selftest: $(ORI_SW_DIR)/test/ori_noc_rel_selftest.c $(ORI_SW_FAKE) \
+    $(ORI_SW_FAKE_HDR) $(ORI_SW_OUT)/libori_noc_drv.a $(ORI_SW_HDRS)
+	$(ORI_SW_CC) $(ORI_SW_CFLAGS) -I$(ORI_SW_DIR)/test $< $(ORI_SW_FAKE) \
+	  $(ORI_SW_OUT)/libori_noc_drv.a -o $@
 
 $(ORI_SW_OUT)/ori_noc_drv_model_check: $(ORI_SW_DIR)/test/ori_noc_drv_model_check.c \
     $(ORI_SW_OUT)/libori_noc_drv.a $(ORI_SW_MODEL_SRCS) $(ORI_SW_HDRS)
@@ -48,6 +59,8 @@ $(ORI_SW_OUT)/ori_noc_drv_model_check: $(ORI_SW_DIR)/test/ori_noc_drv_model_chec
 	  $(ORI_SW_MODEL_SRCS) $(ORI_SW_OUT)/libori_noc_drv.a -o $@
 
 sw: $(ORI_SW_OUT)/libori_noc_drv.a $(ORI_SW_OUT)/ori_noc_drv_dpi.o \
-    $(ORI_SW_OUT)/ori_noc_drv_selftest $(ORI_SW_OUT)/ori_noc_drv_model_check
+    $(ORI_SW_OUT)/ori_noc_drv_selftest $(ORI_SW_OUT)/ori_noc_rel_selftest \
+    $(ORI_SW_OUT)/ori_noc_drv_model_check
 	$(ORI_SW_OUT)/ori_noc_drv_selftest
+	$(ORI_SW_OUT)/ori_noc_rel_selftest
 	$(ORI_SW_OUT)/ori_noc_drv_model_check

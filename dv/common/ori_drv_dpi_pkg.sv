@@ -28,18 +28,89 @@ package ori_drv_dpi_pkg;
   localparam int OriNocEparity = -10;
   localparam int OriNocEnotable = -11;
   localparam int OriNocEstate = -12;
+  localparam int OriNocEnotready = -13;
+  localparam int OriNocEsaturated = -14;
+
+  // Flags of OriDrvCmdIrqService and OriDrvCmdErrlogRead (ORI_NOC_LOG_* of the driver).
+  localparam int OriDrvLogCounters = 1;  // also read every counter of the node
+  localparam int OriDrvLogClearCounters = 2;  // also clear the counters
+  localparam int OriDrvLogAllNodes = 4;  // visit every node even when IRQ_STATUS is 0
+  localparam int OriDrvLogNoClear = 8;  // read only
+
+  // Fields of a record of the last service or error-log read (ori_drv_rec).
+  localparam int OriDrvRecNode = 0;
+  localparam int OriDrvRecStatus = 1;  // ERR_STATUS as read
+  localparam int OriDrvRecCaptured = 2;
+  localparam int OriDrvRecOverflow = 3;
+  localparam int OriDrvRecSaturated = 4;
+  localparam int OriDrvRecTimeout = 5;
+  localparam int OriDrvRecKind = 6;  // err_type_e, 7 for an NI event
+  localparam int OriDrvRecPort = 7;  // log port 0..4 router input, 5 NI
+  localparam int OriDrvRecVc = 8;
+  localparam int OriDrvRecSyndrome = 9;
+  localparam int OriDrvRecSrc = 10;
+  localparam int OriDrvRecDst = 11;
+  localparam int OriDrvRecNiEvt = 12;  // ni_evt_t bits of a kind-7 capture
+  localparam int OriDrvRecHasCounts = 13;
+  localparam int OriDrvRecCapKindRaw = 14;
+  localparam int OriDrvRecCapInfoRaw = 15;
+  localparam int OriDrvRecCapNiRaw = 16;
+  localparam int OriDrvRecCnt = 32;  // + 6 * log port + kind (kind = err_type_e - 1)
+  localparam int OriDrvRecNiCnt = 68;  // + ni_evt_t bit position
   /* verilator lint_on UNUSEDPARAM */
 
   // Commands of the stepped way (arguments a0..a5, outputs o0..o3).
   typedef enum int {
-    OriDrvCmdInit         = 0,  // ori_noc_init
-    OriDrvCmdBringup      = 1,  // init, then compute, load and verify the up-down tables
-    OriDrvCmdNodeRead     = 2,  // a0 node, a1 offset; o0 value
-    OriDrvCmdNodeWrite    = 3,  // a0 node, a1 offset, a2 value
-    OriDrvCmdSetRegion    = 4,  // a0 MI router, a1 region, a2 base, a3 limit, a4 dest, a5 enable
-    OriDrvCmdGetRegion    = 5,  // a0 MI router, a1 region; o0 base, o1 limit, o2 dest, o3 enable
+    OriDrvCmdInit = 0,  // ori_noc_init
+    OriDrvCmdBringup = 1,  // init, then compute, load and verify the up-down tables
+    OriDrvCmdNodeRead = 2,  // a0 node, a1 offset; o0 value
+    OriDrvCmdNodeWrite = 3,  // a0 node, a1 offset, a2 value
+    OriDrvCmdSetRegion = 4,  // a0 MI router, a1 region, a2 base, a3 limit, a4 dest, a5 enable
+    OriDrvCmdGetRegion = 5,  // a0 MI router, a1 region; o0 base, o1 limit, o2 dest, o3 enable
     OriDrvCmdUpdownVerify = 6,  // read back the tables of the last bring-up
-    OriDrvCmdRouteInject  = 7   // a0 router, a1 dst, a2 phase: entry with inverted parity
+    OriDrvCmdRouteInject = 7,  // a0 router, a1 dst, a2 phase: entry with inverted parity
+    // Interrupts and error logs. Records: ori_drv_num_recs, ori_drv_rec.
+    OriDrvCmdIrqService = 8,  // a0 flags, a1 max records (0: all 32); o0 records,
+                              // o1 IRQ_STATUS at entry, o2 nodes left pending, o3 nodes read
+    OriDrvCmdIrqStatus = 9,  // o0 IRQ_STATUS
+    OriDrvCmdIrqEnable = 10,  // a0 mask (1 error, 2 timeout)
+    OriDrvCmdIrqTest = 11,  // a0 mask
+    OriDrvCmdCtrlSet = 12,  // a0 CTRL (1 clkgate_en, 2 err_report_en)
+    OriDrvCmdCtrlGet = 13,  // o0 CTRL
+    OriDrvCmdErrlogRead = 14,  // a0 node, a1 flags; record 0; o0 status, o1 kind, o2 info,
+                               // o3 NI bits (raw capture registers)
+    OriDrvCmdErrlogClear = 15,  // a0 node, a1 what (1 capture, 2 counters)
+    OriDrvCmdErrCount = 16,  // a0 node, a1 log port, a2 kind (0..5); o0 count
+    OriDrvCmdNiEvtCount = 17,  // a0 node, a1 ni_evt_t bit; o0 count
+    // Error injection; masks from ori_drv_set_inj_masks.
+    OriDrvCmdInjectArm = 18,  // a0 router, a1 port (0..4 output, 5 NI), a2 VC, a3 every
+    OriDrvCmdInjectDisarm = 19,  // a0 router, a1 port
+    OriDrvCmdInjectCtrl = 20,  // a0 router, a1 port; o0 INJ_CTRL
+    OriDrvCmdInjectWaitFired = 21,  // a0 router, a1 port, a2 polls (0: poll limit); o0 INJ_CTRL
+    OriDrvCmdInjectRouteParity = 22,  // a0 router, a1 dst, a2 phase: the entry as read back,
+                                      // written with inverted parity
+    // Counters
+    OriDrvCmdCntEnable = 23,  // a0 enable
+    OriDrvCmdCntFreeze = 24,  // a0 freeze
+    OriDrvCmdCntClear = 25,
+    OriDrvCmdCntCtrl = 26,  // o0 CNT_CTRL
+    OriDrvCmdCntPort = 27,  // a0 router, a1 output port; o0 busy, o1 flits, o2 stalls
+    OriDrvCmdCntGated = 28,  // a0 router; o0 gated cycles
+    OriDrvCmdCntNi = 29,  // a0 router; o0..o2 injected per class, ori_drv_out(4..6) ejected
+    OriDrvCmdCntMi = 30,  // a0 router; o0 rd count, o1 rd sum, o2 rd max, o3 wr count,
+                          // ori_drv_out(4) wr sum, (5) wr max, (6) rd average,
+                          // (7) wr average, (8) result of the average
+    // Quiesce (endpoint index masks) and NI status
+    OriDrvCmdQuiesceRequest = 31,  // a0 mask
+    OriDrvCmdQuiesceRelease = 32,  // a0 mask
+    OriDrvCmdQuiesceWait = 33,  // a0 mask, a1 polls (0: poll limit); o0 QUIESCE_ACK
+    OriDrvCmdQuiesceWaitRelease = 34,  // a0 mask, a1 polls; o0 QUIESCE_ACK
+    OriDrvCmdQuiesceAck = 35,  // o0 QUIESCE_ACK
+    OriDrvCmdNiStatus = 36,  // a0 router; o0 NI_STATUS, o1 NI_FENCED_CNT
+    OriDrvCmdSiFenceClear = 37,  // a0 router
+    // Timeouts
+    OriDrvCmdTimeoutSet = 38,  // a0 MI limit, a1 prescale, a2 SI limit
+    OriDrvCmdTimeoutGet = 39  // o0 MI limit, o1 prescale, o2 SI limit
   } ori_drv_cmd_e;
 
   // Functions without register access.
@@ -55,6 +126,26 @@ package ori_drv_dpi_pkg;
   );
   import "DPI-C" function int ori_drv_fabric(input int field);
   import "DPI-C" function string ori_drv_strerror(input int err);
+  // Masks of the next OriDrvCmdInjectArm: header codeword, payload codeword words 0..3.
+  import "DPI-C" function void ori_drv_set_inj_masks(
+    input int hdr,
+    input int pl0,
+    input int pl1,
+    input int pl2,
+    input int pl3
+  );
+  // Output word i (0..15) of the last command; words 0..3 are its outputs o0..o3.
+  import "DPI-C" function int ori_drv_out(input int i);
+  // Records of the last OriDrvCmdIrqService or OriDrvCmdErrlogRead; field: OriDrvRec*.
+  import "DPI-C" function int ori_drv_num_recs();
+  import "DPI-C" function int ori_drv_rec(
+    input int idx,
+    input int field
+  );
+  // Endpoint index of a router in the endpoint table (ori_drv_set_endpoint); -1 without one.
+  import "DPI-C" function int ori_drv_ep_index(input int router);
+  // Codeword widths of the initialized fabric: which 0 header, 1 payload; -1 before init.
+  import "DPI-C" function int ori_drv_codeword_width(input int which);
 
   // Direct way: context tasks whose register accesses call the exported tasks.
   import "DPI-C" context task ori_drv_init(output int result);
@@ -94,6 +185,22 @@ package ori_drv_dpi_pkg;
     input  int router,
     input  int dst,
     input  int phase,
+    output int result
+  );
+
+  // Direct way, any command: the same arguments and outputs as the stepped way.
+  import "DPI-C" context task ori_drv_call(
+    input  int cmd,
+    input  int a0,
+    input  int a1,
+    input  int a2,
+    input  int a3,
+    input  int a4,
+    input  int a5,
+    output int o0,
+    output int o1,
+    output int o2,
+    output int o3,
     output int result
   );
 

@@ -1,25 +1,21 @@
 // ori_top_drv: the environment's way to the fabric's C driver (sw/) over DPI, stepped way
 // (ori_drv_dpi_pkg::ori_drv_run): every register access the driver makes is one APB transfer
 // of the APB agent. One command at a time: a semaphore serializes the tests, the interrupt
-// agent and the injection sequence. Functions:
-//   node_read / node_write      one status-chain access by the driver (node registers:
-//                               error logs, injection, route tables, MI regions)
-//   irq_enable, timeout_setup   global registers IRQ_ENABLE, TIMEOUT_LIMIT, TIMEOUT_PRESCALE
-//   service                     interrupt service: IRQ_STATUS, then every node's ERR_STATUS;
-//                               for a node that flags an error or a timeout its capture is
-//                               read and cleared (ERR_CLEAR[0]); counters are not cleared
-//   inj_arm, inj_ctrl           error injection registers of a router output port or NI
-//                               injection port (log port 5); a mask word is written only
-//                               when it differs from the value last written (a NoC reset
-//                               zeroes them: call forget_masks)
-//   err_count, ni_evt_count     the node's counters
-//   route_parity_inject         a route-table entry rewritten with inverted parity (driver)
+// agent and the injection sequence (a command and the reading of its records stay under it).
+// Each task is one driver function (driver document):
+//   node_read / node_write      ori_noc_node_read / _write (status-chain access)
+//   irq_enable                  ori_noc_irq_enable
+//   service                     ori_noc_irq_service without counters: IRQ_STATUS, every
+//                               node's ERR_STATUS, the capture of each flagging node, cleared
+//   inj_arm, inj_ctrl,          ori_noc_inject_arm (masks, VC, every), ori_noc_inject_ctrl,
+//   inj_disarm                  ori_noc_inject_disarm: router output port 0..4 or NI
+//                               injection port 5
+//   err_count, ni_evt_count     ori_noc_err_count, ori_noc_ni_evt_count
+//   route_parity_inject         ori_noc_inject_route_parity
 //   route_entry_restore         the entry of the driver's last bring-up written back
-// The driver of this release has commands for node accesses, regions and route tables only;
-// the global registers (IRQ_STATUS, IRQ_ENABLE, TIMEOUT_*) are reached by the APB agent
-// directly (glob_read, glob_write), and the service and injection sequences are built here
-// from the driver's node accesses, until the driver's own interrupt service, error-log,
-// injection and timeout functions are in its DPI bridge.
+// timeout_setup writes TIMEOUT_PRESCALE and TIMEOUT_LIMIT with the APB agent directly: the
+// driver's ori_noc_timeout_set also writes SI_TIMEOUT_LIMIT, which the register block of
+// this release does not have yet (known-issues list); it becomes the driver call when it does.
 class ori_top_drv;
 
   ori_top_apb_port         port;
@@ -32,19 +28,9 @@ class ori_top_drv;
   bit              [ 31:0] hdr_mask_q[bit [15:0]];
   bit              [127:0] pl_mask_q[bit  [15:0]];
 
-  // Register offsets (register document; reliability specification, "Error log node")
+  // Global registers written directly (see the header; register document)
   localparam int TimeoutLimit = 'h018;
   localparam int TimeoutPrescale = 'h01C;
-  localparam int IrqStatus = 'h040;
-  localparam int IrqEnable = 'h044;
-  localparam int ErrStatus = 'h200;
-  localparam int ErrClear = 'h204;
-  localparam int ErrCapKind = 'h208;
-  localparam int ErrCapInfo = 'h20C;
-  localparam int ErrCapNi = 'h210;
-  localparam int ErrCnt = 'h220;
-  localparam int NiEvtCnt = 'h2E0;
-  localparam int InjBase = 'h300;
 
   function new(ori_top_apb_port port, int unsigned num_routers);
     this.port        = port;
@@ -62,130 +48,131 @@ class ori_top_drv;
   // One driver command, serialized.
   task call(input ori_drv_cmd_e cmd, input int a0, input int a1, input int a2, input int a3,
             input int a4, input int a5, output int rc, output int outs[4]);
-    int args[6];
-    args = '{a0, a1, a2, a3, a4, a5};
     lock.get(1);
-    ori_drv_run(port, cmd, args, outs, rc);
-    calls++;
+    run(cmd, a0, a1, a2, a3, a4, a5, rc, outs);
     lock.put(1);
   endtask
+
+  // A command while the caller holds the lock.
+  task run(input ori_drv_cmd_e cmd, input int a0, input int a1, input int a2, input int a3,
+           input int a4, input int a5, output int rc, output int outs[4]);
+    int args[6];
+    args = '{a0, a1, a2, a3, a4, a5};
+    ori_drv_run(port, cmd, args, outs, rc);
+    calls++;
+  endtask
+
+  function void check(int rc, string what);
+    if (rc != 0) fail($sformatf("%s: %s (%0d)", what, ori_drv_strerror(rc), rc));
+  endfunction
 
   task node_read(input int node, input int offset, output int value);
     int rc;
     int outs[4];
     call(OriDrvCmdNodeRead, node, offset, 0, 0, 0, 0, rc, outs);
     value = outs[0];
-    if (rc != 0)
-      fail($sformatf("node %0d read 0x%03h: %s (%0d)", node, offset, ori_drv_strerror(rc), rc));
+    check(rc, $sformatf("node %0d read 0x%03h", node, offset));
   endtask
 
   task node_write(input int node, input int offset, input int value);
     int rc;
     int outs[4];
     call(OriDrvCmdNodeWrite, node, offset, value, 0, 0, 0, rc, outs);
-    if (rc != 0)
-      fail($sformatf("node %0d write 0x%03h: %s (%0d)", node, offset, ori_drv_strerror(rc), rc));
-  endtask
-
-  // Global registers by the APB agent (see the header).
-  task glob_read(input int addr, output int value);
-    lock.get(1);
-    port.read(addr, value);
-    lock.put(1);
-  endtask
-
-  task glob_write(input int addr, input int value);
-    lock.get(1);
-    port.write(addr, value);
-    lock.put(1);
+    check(rc, $sformatf("node %0d write 0x%03h", node, offset));
   endtask
 
   task irq_enable(input bit error, input bit timeout);
-    glob_write(IrqEnable, {30'd0, timeout, error});
+    int rc;
+    int outs[4];
+    call(OriDrvCmdIrqEnable, int'({timeout, error}), 0, 0, 0, 0, 0, rc, outs);
+    check(rc, "irq_enable");
   endtask
 
-  // MI timeout: limit in ticks, a tick every prescale + 1 NoC cycles.
+  // MI timeout: limit in ticks, a tick every prescale + 1 NoC cycles (see the header).
   task timeout_setup(input int unsigned limit, input int unsigned prescale);
-    glob_write(TimeoutPrescale, int'(prescale));
-    glob_write(TimeoutLimit, int'(limit));
+    lock.get(1);
+    port.write(TimeoutPrescale, int'(prescale));
+    port.write(TimeoutLimit, int'(limit));
+    lock.put(1);
   endtask
 
   // Interrupt service: the records of every node that flags an error or a timeout, each
-  // capture cleared after it was read.
+  // capture cleared after it was read; irq_status is IRQ_STATUS at entry.
   task service(output ori_top_err_rec recs[$], output int irq_status, input int unsigned cycle);
-    int             st;
-    int             v;
+    int             rc;
+    int             outs[4];
     ori_top_err_rec rec;
     recs.delete();
-    glob_read(IrqStatus, irq_status);
-    for (int unsigned r = 0; r < num_routers; r++) begin
-      node_read(r, ErrStatus, st);
-      if ((st & 'hB) == 0) continue;
-      rec        = new();
-      rec.router = r;
-      rec.status = st;
-      rec.cycle  = cycle;
-      node_read(r, ErrCapKind, v);
-      rec.kind = v & 7;
-      rec.port = (v >> 4) & 7;
-      rec.vc   = (v >> 8) & 3;
-      node_read(r, ErrCapInfo, v);
-      rec.syndrome = v & 'hFF;
-      rec.src      = (v >> 16) & 'h1F;
-      rec.dst      = (v >> 24) & 'h1F;
-      node_read(r, ErrCapNi, v);
-      rec.ni = 8'(v);
-      node_write(r, ErrClear, 1);
+    lock.get(1);
+    run(OriDrvCmdIrqService, 0, 0, 0, 0, 0, 0, rc, outs);
+    check(rc, "irq_service");
+    irq_status = outs[1];
+    if (outs[2] != 0) fail($sformatf("irq_service left %0d nodes pending", outs[2]));
+    for (int i = 0; i < ori_drv_num_recs(); i++) begin
+      rec          = new();
+      rec.router   = ori_drv_rec(i, OriDrvRecNode);
+      rec.status   = ori_drv_rec(i, OriDrvRecStatus);
+      rec.kind     = ori_drv_rec(i, OriDrvRecKind);
+      rec.port     = ori_drv_rec(i, OriDrvRecPort);
+      rec.vc       = ori_drv_rec(i, OriDrvRecVc);
+      rec.syndrome = ori_drv_rec(i, OriDrvRecSyndrome);
+      rec.src      = ori_drv_rec(i, OriDrvRecSrc);
+      rec.dst      = ori_drv_rec(i, OriDrvRecDst);
+      rec.ni       = 8'(ori_drv_rec(i, OriDrvRecNiEvt));
+      rec.cycle    = cycle;
       recs.push_back(rec);
     end
+    lock.put(1);
   endtask
 
   // Arm an injection at router output port (0..4) or NI injection port (5).
   task inj_arm(input int unsigned router, input int unsigned port, input int unsigned vc,
                input bit every, input bit [31:0] hdr_mask, input bit [127:0] pl_mask);
-    int        base;
-    bit [15:0] key;
-    base = InjBase + 32 * int'(port);
-    key  = {router[7:0], port[7:0]};
-    if (!hdr_mask_q.exists(key)) begin
-      hdr_mask_q[key] = '0;
-      pl_mask_q[key]  = '0;
-    end
-    if (hdr_mask_q[key] != hdr_mask) node_write(router, base + 4, int'(hdr_mask));
-    for (int k = 0; k < 4; k++) begin
-      if (pl_mask_q[key][32*k+:32] != pl_mask[32*k+:32])
-        node_write(router, base + 8 + 4 * k, int'(pl_mask[32*k+:32]));
-    end
-    hdr_mask_q[key] = hdr_mask;
-    pl_mask_q[key]  = pl_mask;
-    node_write(router, base, int'({vc[1:0], every, 1'b1}));
+    int rc;
+    int outs[4];
+    lock.get(1);
+    ori_drv_set_inj_masks(int'(hdr_mask), int'(pl_mask[31:0]), int'(pl_mask[63:32]),
+                          int'(pl_mask[95:64]), int'(pl_mask[127:96]));
+    run(OriDrvCmdInjectArm, router, port, vc, every, 0, 0, rc, outs);
+    lock.put(1);
+    check(rc, $sformatf("inject_arm router %0d port %0d", router, port));
   endtask
 
-  function void forget_masks();
-    hdr_mask_q.delete();
-    pl_mask_q.delete();
-  endfunction
-
   task inj_ctrl(input int unsigned router, input int unsigned port, output int value);
-    node_read(router, InjBase + 32 * int'(port), value);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdInjectCtrl, router, port, 0, 0, 0, 0, rc, outs);
+    value = outs[0];
+    check(rc, $sformatf("inject_ctrl router %0d port %0d", router, port));
   endtask
 
   task inj_disarm(input int unsigned router, input int unsigned port);
-    node_write(router, InjBase + 32 * int'(port), 0);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdInjectDisarm, router, port, 0, 0, 0, 0, rc, outs);
+    check(rc, $sformatf("inject_disarm router %0d port %0d", router, port));
   endtask
 
   task err_count(input int unsigned router, input int unsigned port, input int unsigned kind,
                  output int value);
-    node_read(router, ErrCnt + 32 * int'(port) + 4 * int'(kind), value);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdErrCount, router, port, kind, 0, 0, 0, rc, outs);
+    value = outs[0];
+    check(rc, $sformatf("err_count router %0d port %0d kind %0d", router, port, kind));
   endtask
 
   task ni_evt_count(input int unsigned router, input int unsigned k, output int value);
-    node_read(router, NiEvtCnt + 4 * int'(k), value);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdNiEvtCount, router, k, 0, 0, 0, 0, rc, outs);
+    value = outs[0];
+    check(rc, $sformatf("ni_evt_count router %0d event %0d", router, k));
   endtask
 
   task route_parity_inject(input int router, input int dst, input int phase, output int rc);
     int outs[4];
-    call(OriDrvCmdRouteInject, router, dst, phase, 0, 0, 0, rc, outs);
+    call(OriDrvCmdInjectRouteParity, router, dst, phase, 0, 0, 0, rc, outs);
   endtask
 
   task route_entry_restore(input int router, input int dst, input int phase);

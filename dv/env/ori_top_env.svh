@@ -209,7 +209,6 @@ class ori_top_env;
       sb.drop_mi(m);
     end
     repeat (cycles) @(posedge ctl.clk_noc);
-    drv.forget_masks();
     ctl.rst_noc_n = 1'b1;
     ctl.rst_ep_n  = '1;
     repeat (20) @(posedge ctl.clk_noc);

@@ -16,9 +16,9 @@
 //   ori_top_inj_seq        error-injection sequence
 //   tests/ori_top_*_test   one test class per file, chosen by +top_test=<name>
 // Needs ori_axi_agent_pkg, ori_apb_agent_pkg, ori_model_axi_dpi_pkg, ori_model_dpi_pkg,
-// ori_drv_dpi_pkg, ori_tb_flit_pkg and the interfaces ori_axi_if, ori_apb_if and
-// ori_top_ctl_if compiled first (dv/env/top_env.f). The bench's modules publish their
-// interfaces in g_mi_vif, g_si_vif, g_apb_vif and g_ctl_vif.
+// ori_drv_dpi_pkg, ori_model_rel_dpi_pkg, ori_tb_flit_pkg and the interfaces ori_axi_if,
+// ori_apb_if and ori_top_ctl_if compiled first (dv/env/top_env.f). The bench's modules
+// publish their interfaces in g_mi_vif, g_si_vif, g_apb_vif and g_ctl_vif.
 package ori_top_env_pkg;
 
   import ori_axi_agent_pkg::*;
@@ -26,6 +26,7 @@ package ori_top_env_pkg;
   import ori_model_axi_dpi_pkg::*;
   import ori_model_dpi_pkg::*;
   import ori_drv_dpi_pkg::*;
+  import ori_model_rel_dpi_pkg::*;
 
   localparam int unsigned MaxPorts = 16;  // MIs or SIs of a fabric
 

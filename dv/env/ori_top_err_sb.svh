@@ -1,6 +1,7 @@
 // ori_top_err_sb: the error side of the end-to-end scoreboard. From every injection it
 // predicts (ori_top_inj) what the error logs must hold and which transactions may end in
-// error:
+// error (receiving site and syndrome from the model, cross-checked with the bench's own
+// topology walk and SECDED code):
 //   - counts: each fired injection adds one to ERR_CNT(receiving router, log port, class);
 //     at the end the driver reads every counter of every present port and each must equal
 //     the prediction (injected = corrected + uncorrectable per router and port);
@@ -143,8 +144,10 @@ class ori_top_err_sb;
   function ori_top_inj make(int unsigned router, int unsigned port, int unsigned vc, bit hdr,
                             bit dbl, bit [127:0] mask);
     ori_top_inj  x;
-    int unsigned srcs[$];
-    int unsigned dsts[$];
+    int unsigned rx_r;
+    int unsigned rx_p;
+    int unsigned k;
+    int unsigned syn;
     x          = new();
     x.id       = inj.size();
     x.router   = router;
@@ -154,9 +157,32 @@ class ori_top_err_sb;
     x.dbl      = dbl;
     x.hdr_mask = hdr ? mask[31:0] : '0;
     x.pl_mask  = hdr ? '0 : mask;
-    link_rx(router, port, x.rx_router, x.rx_port);
-    x.syndrome = hdr ? mask_syndrome(mask, cfg.flit.hdr_w, cfg.flit.hdr_cw_w) :
+    // Where the flit is checked and its syndrome: the model (ori_model_err_site,
+    // ori_model_secded_syndrome), cross-checked with the bench's own topology walk and
+    // SECDED code.
+    link_rx(router, port, rx_r, rx_p);
+    x.rx_router = ori_model_err_site(cfg.model_cfg, router, port, 0);
+    x.rx_port   = ori_model_err_site(cfg.model_cfg, router, port, 1);
+    if (x.rx_router != rx_r || x.rx_port != rx_p) begin
+      fail($sformatf(
+           "site of router %0d port %0d: model %0d/%0d, bench %0d/%0d",
+           router,
+           port,
+           x.rx_router,
+           x.rx_port,
+           rx_r,
+           rx_p
+           ));
+    end
+    k = hdr ? cfg.flit.hdr_w : cfg.flit.data_w;
+    x.syndrome = ori_model_secded_syndrome(k, int'(mask[31:0]), int'(mask[63:32]),
+                                           int'(mask[95:64]), int'(mask[127:96]));
+    syn = hdr ? mask_syndrome(mask, cfg.flit.hdr_w, cfg.flit.hdr_cw_w) :
         mask_syndrome(mask, cfg.flit.data_w, cfg.flit.pl_cw_w);
+    if (x.syndrome != syn) begin
+      fail($sformatf(
+           "syndrome of mask 0x%0h (k %0d): model 0x%02h, bench 0x%02h", mask, k, x.syndrome, syn));
+    end
     for (int unsigned m = 0; m < cfg.num_mi; m++) begin
       for (int unsigned s = 0; s < cfg.num_si; s++) begin
         if (vc == 0) begin

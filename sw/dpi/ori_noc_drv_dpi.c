@@ -55,11 +55,50 @@ enum {
   ORI_DRV_CMD_UPDOWN_VERIFY = 6, /* verify the tables computed by the last bring-up */
   ORI_DRV_CMD_ROUTE_INJECT = 7,  /* a0 router, a1 dst, a2 phase: rewrite the entry with
                                     inverted parity */
-  ORI_DRV_CMD_NUM = 8
+  /* Interrupts, error logs (records in g_recs) */
+  ORI_DRV_CMD_IRQ_SERVICE = 8,  /* a0 flags, a1 max records (0: all) -> o0 records,
+                                   o1 IRQ_STATUS, o2 pending, o3 nodes read */
+  ORI_DRV_CMD_IRQ_STATUS = 9,   /* -> o0 */
+  ORI_DRV_CMD_IRQ_ENABLE = 10,  /* a0 mask */
+  ORI_DRV_CMD_IRQ_TEST = 11,    /* a0 mask */
+  ORI_DRV_CMD_CTRL_SET = 12,    /* a0 CTRL */
+  ORI_DRV_CMD_CTRL_GET = 13,    /* -> o0 */
+  ORI_DRV_CMD_ERRLOG_READ = 14, /* a0 node, a1 flags -> record 0; o0..o3 raw registers */
+  ORI_DRV_CMD_ERRLOG_CLEAR = 15, /* a0 node, a1 what */
+  ORI_DRV_CMD_ERR_COUNT = 16,    /* a0 node, a1 port, a2 kind -> o0 */
+  ORI_DRV_CMD_NI_EVT_COUNT = 17, /* a0 node, a1 event bit -> o0 */
+  /* Error injection (masks from ori_drv_set_inj_masks) */
+  ORI_DRV_CMD_INJECT_ARM = 18,    /* a0 router, a1 port, a2 VC, a3 every */
+  ORI_DRV_CMD_INJECT_DISARM = 19, /* a0 router, a1 port */
+  ORI_DRV_CMD_INJECT_CTRL = 20,   /* a0 router, a1 port -> o0 */
+  ORI_DRV_CMD_INJECT_WAIT = 21,   /* a0 router, a1 port, a2 polls -> o0 */
+  ORI_DRV_CMD_INJECT_ROUTE = 22,  /* a0 router, a1 dst, a2 phase */
+  /* Counters */
+  ORI_DRV_CMD_CNT_ENABLE = 23, /* a0 */
+  ORI_DRV_CMD_CNT_FREEZE = 24, /* a0 */
+  ORI_DRV_CMD_CNT_CLEAR = 25,
+  ORI_DRV_CMD_CNT_CTRL = 26,  /* -> o0 */
+  ORI_DRV_CMD_CNT_PORT = 27,  /* a0 router, a1 port -> o0 busy, o1 flits, o2 stalls */
+  ORI_DRV_CMD_CNT_GATED = 28, /* a0 router -> o0 */
+  ORI_DRV_CMD_CNT_NI = 29,    /* a0 router -> o0..o2 inj, out 4..6 ej */
+  ORI_DRV_CMD_CNT_MI = 30,    /* a0 router -> o0..o3, out 4..8 */
+  /* Quiesce, NI status */
+  ORI_DRV_CMD_QUIESCE_REQUEST = 31, /* a0 mask */
+  ORI_DRV_CMD_QUIESCE_RELEASE = 32, /* a0 mask */
+  ORI_DRV_CMD_QUIESCE_WAIT = 33,    /* a0 mask, a1 polls -> o0 */
+  ORI_DRV_CMD_QUIESCE_WAIT_RELEASE = 34, /* a0 mask, a1 polls -> o0 */
+  ORI_DRV_CMD_QUIESCE_ACK = 35,          /* -> o0 */
+  ORI_DRV_CMD_NI_STATUS = 36,            /* a0 router -> o0 status, o1 fenced count */
+  ORI_DRV_CMD_SI_FENCE_CLEAR = 37,       /* a0 router */
+  /* Timeouts */
+  ORI_DRV_CMD_TIMEOUT_SET = 38, /* a0 MI limit, a1 prescale, a2 SI limit */
+  ORI_DRV_CMD_TIMEOUT_GET = 39, /* -> o0, o1, o2 */
+  ORI_DRV_CMD_NUM = 40
 };
 
 #define ORI_DRV_NUM_ARGS 6
-#define ORI_DRV_NUM_OUTS 4
+#define ORI_DRV_NUM_OUTS 16 /* o0..o3 and the extra words of ori_drv_out */
+#define ORI_DRV_MAX_RECS 32
 
 /* HAL contexts: which way the current command reaches the registers. */
 static int g_way_direct;
@@ -70,6 +109,9 @@ static ori_noc_updown_t g_tbl;
 static int g_tbl_valid;
 static uint8_t g_ep[ORI_NOC_MAX_ROUTERS];
 static svScope g_scope;
+static ori_noc_err_rec_t g_recs[ORI_DRV_MAX_RECS]; /* of the last service or error-log read */
+static uint32_t g_num_recs;
+static ori_noc_inj_t g_inj; /* masks of the next injection */
 
 /* ------------------------------------------------------------------------------------------ */
 /* Stepped way: hand-over between the simulation and the driver thread                         */
@@ -132,6 +174,99 @@ void ori_hal_write32(void *ctx, uint32_t offset, uint32_t value)
 /* ------------------------------------------------------------------------------------------ */
 /* Commands                                                                                    */
 /* ------------------------------------------------------------------------------------------ */
+/* Commands of the reliability, counter, quiesce and timeout functions. */
+static int run_rel_cmd(int cmd, const uint32_t *a, uint32_t *o)
+{
+  int rc;
+  ori_noc_irq_result_t res;
+  ori_noc_port_cnt_t pc;
+  ori_noc_ni_cnt_t nc;
+  ori_noc_mi_cnt_t mc;
+  uint32_t k;
+  switch (cmd) {
+    case ORI_DRV_CMD_IRQ_SERVICE:
+      g_num_recs = 0;
+      rc = ori_noc_irq_service(&g_noc, a[0], g_recs,
+                               (a[1] == 0 || a[1] > ORI_DRV_MAX_RECS) ? ORI_DRV_MAX_RECS : a[1],
+                               &res);
+      g_num_recs = res.num_recs;
+      o[0] = res.num_recs;
+      o[1] = res.irq_status;
+      o[2] = res.pending;
+      o[3] = res.nodes_read;
+      return rc;
+    case ORI_DRV_CMD_IRQ_STATUS: return ori_noc_irq_status(&g_noc, &o[0]);
+    case ORI_DRV_CMD_IRQ_ENABLE: return ori_noc_irq_enable(&g_noc, a[0]);
+    case ORI_DRV_CMD_IRQ_TEST: return ori_noc_irq_test(&g_noc, a[0]);
+    case ORI_DRV_CMD_CTRL_SET: return ori_noc_ctrl_set(&g_noc, a[0]);
+    case ORI_DRV_CMD_CTRL_GET: return ori_noc_ctrl_get(&g_noc, &o[0]);
+    case ORI_DRV_CMD_ERRLOG_READ:
+      g_num_recs = 0;
+      rc = ori_noc_errlog_read(&g_noc, a[0], a[1], &g_recs[0]);
+      if (rc == ORI_NOC_OK) g_num_recs = 1;
+      o[0] = g_recs[0].status;
+      o[1] = g_recs[0].cap_kind_raw;
+      o[2] = g_recs[0].cap_info_raw;
+      o[3] = g_recs[0].cap_ni_raw;
+      return rc;
+    case ORI_DRV_CMD_ERRLOG_CLEAR: return ori_noc_errlog_clear(&g_noc, a[0], a[1]);
+    case ORI_DRV_CMD_ERR_COUNT: return ori_noc_err_count(&g_noc, a[0], a[1], a[2], &o[0]);
+    case ORI_DRV_CMD_NI_EVT_COUNT: return ori_noc_ni_evt_count(&g_noc, a[0], a[1], &o[0]);
+    case ORI_DRV_CMD_INJECT_ARM:
+      g_inj.port = a[1];
+      g_inj.vc = a[2];
+      g_inj.every = a[3];
+      return ori_noc_inject_arm(&g_noc, a[0], &g_inj);
+    case ORI_DRV_CMD_INJECT_DISARM: return ori_noc_inject_disarm(&g_noc, a[0], a[1]);
+    case ORI_DRV_CMD_INJECT_CTRL: return ori_noc_inject_ctrl(&g_noc, a[0], a[1], &o[0]);
+    case ORI_DRV_CMD_INJECT_WAIT:
+      return ori_noc_inject_wait_fired(&g_noc, a[0], a[1], a[2], &o[0]);
+    case ORI_DRV_CMD_INJECT_ROUTE: return ori_noc_inject_route_parity(&g_noc, a[0], a[1], a[2]);
+    case ORI_DRV_CMD_CNT_ENABLE: return ori_noc_cnt_enable(&g_noc, a[0] != 0);
+    case ORI_DRV_CMD_CNT_FREEZE: return ori_noc_cnt_freeze(&g_noc, a[0] != 0);
+    case ORI_DRV_CMD_CNT_CLEAR: return ori_noc_cnt_clear(&g_noc);
+    case ORI_DRV_CMD_CNT_CTRL: return ori_noc_cnt_ctrl(&g_noc, &o[0]);
+    case ORI_DRV_CMD_CNT_PORT:
+      memset(&pc, 0, sizeof(pc));
+      rc = ori_noc_cnt_port(&g_noc, a[0], a[1], &pc);
+      o[0] = pc.busy;
+      o[1] = pc.flits;
+      o[2] = pc.stalls;
+      return rc;
+    case ORI_DRV_CMD_CNT_GATED: return ori_noc_cnt_gated(&g_noc, a[0], &o[0]);
+    case ORI_DRV_CMD_CNT_NI:
+      memset(&nc, 0, sizeof(nc));
+      rc = ori_noc_cnt_ni(&g_noc, a[0], &nc);
+      for (k = 0; k < ORI_NOC_NUM_CLASSES; k++) {
+        o[k] = nc.inj[k];
+        o[4 + k] = nc.ej[k];
+      }
+      return rc;
+    case ORI_DRV_CMD_CNT_MI:
+      memset(&mc, 0, sizeof(mc));
+      rc = ori_noc_cnt_mi(&g_noc, a[0], &mc);
+      o[0] = mc.rd_count;
+      o[1] = mc.rd_lat_sum;
+      o[2] = mc.rd_lat_max;
+      o[3] = mc.wr_count;
+      o[4] = mc.wr_lat_sum;
+      o[5] = mc.wr_lat_max;
+      o[8] = (uint32_t)ori_noc_mi_avg_latency(&mc, &o[6], &o[7]);
+      return rc;
+    case ORI_DRV_CMD_QUIESCE_REQUEST: return ori_noc_quiesce_request(&g_noc, a[0]);
+    case ORI_DRV_CMD_QUIESCE_RELEASE: return ori_noc_quiesce_release(&g_noc, a[0]);
+    case ORI_DRV_CMD_QUIESCE_WAIT: return ori_noc_quiesce_wait(&g_noc, a[0], a[1], &o[0]);
+    case ORI_DRV_CMD_QUIESCE_WAIT_RELEASE:
+      return ori_noc_quiesce_wait_release(&g_noc, a[0], a[1], &o[0]);
+    case ORI_DRV_CMD_QUIESCE_ACK: return ori_noc_quiesce_ack(&g_noc, &o[0]);
+    case ORI_DRV_CMD_NI_STATUS: return ori_noc_ni_status(&g_noc, a[0], &o[0], &o[1]);
+    case ORI_DRV_CMD_SI_FENCE_CLEAR: return ori_noc_si_fence_clear(&g_noc, a[0]);
+    case ORI_DRV_CMD_TIMEOUT_SET: return ori_noc_timeout_set(&g_noc, a[0], a[1], a[2]);
+    case ORI_DRV_CMD_TIMEOUT_GET: return ori_noc_timeout_get(&g_noc, &o[0], &o[1], &o[2]);
+    default: return ORI_NOC_EINVAL;
+  }
+}
+
 static int run_cmd(void *way, int cmd, const uint32_t *a, uint32_t *o)
 {
   int rc;
@@ -164,7 +299,7 @@ static int run_cmd(void *way, int cmd, const uint32_t *a, uint32_t *o)
       }
       return ori_noc_route_entry_write(&g_noc, a[0], a[1], a[2], g_tbl.entry[a[0]][a[1]][a[2]],
                                        1);
-    default: return ORI_NOC_EINVAL;
+    default: return run_rel_cmd(cmd, a, o);
   }
 }
 
@@ -232,13 +367,85 @@ int ori_drv_fabric(int field)
 
 const char *ori_drv_strerror(int err) { return ori_noc_strerror(err); }
 
+/* Masks of the next injection command. */
+void ori_drv_set_inj_masks(int hdr, int pl0, int pl1, int pl2, int pl3)
+{
+  g_inj.hdr_mask = (uint32_t)hdr;
+  g_inj.pl_mask[0] = (uint32_t)pl0;
+  g_inj.pl_mask[1] = (uint32_t)pl1;
+  g_inj.pl_mask[2] = (uint32_t)pl2;
+  g_inj.pl_mask[3] = (uint32_t)pl3;
+}
+
+/* Output word i of the last command (words 0..3 are o0..o3); 0 out of range. */
+int ori_drv_out(int i)
+{
+  if (i < 0 || i >= ORI_DRV_NUM_OUTS) return 0;
+  return (int)g_outs[i];
+}
+
+int ori_drv_num_recs(void) { return (int)g_num_recs; }
+
+/* Field of record idx of the last service or error-log read (ori_drv_dpi_pkg OriDrvRec*);
+ * -1 out of range. */
+int ori_drv_rec(int idx, int field)
+{
+  const ori_noc_err_rec_t *r;
+  if (idx < 0 || (uint32_t)idx >= g_num_recs) return -1;
+  r = &g_recs[idx];
+  if (field >= 32 && field < 32 + (int)(ORI_NOC_LOG_PORTS * ORI_NOC_ERR_KINDS)) {
+    return r->cnt[(field - 32) / (int)ORI_NOC_ERR_KINDS][(field - 32) % (int)ORI_NOC_ERR_KINDS];
+  }
+  if (field >= 68 && field < 68 + (int)ORI_NOC_NI_EVT_KINDS) return r->ni_cnt[field - 68];
+  switch (field) {
+    case 0: return (int)r->node;
+    case 1: return (int)r->status;
+    case 2: return r->captured;
+    case 3: return r->overflow;
+    case 4: return r->saturated;
+    case 5: return r->timeout;
+    case 6: return r->kind;
+    case 7: return r->port;
+    case 8: return r->vc;
+    case 9: return r->syndrome;
+    case 10: return r->src;
+    case 11: return r->dst;
+    case 12: return r->ni_evt;
+    case 13: return r->has_counts;
+    case 14: return (int)r->cap_kind_raw;
+    case 15: return (int)r->cap_info_raw;
+    case 16: return (int)r->cap_ni_raw;
+    default: return -1;
+  }
+}
+
+/* Endpoint index of a router in the endpoint table set with ori_drv_set_endpoint. */
+int ori_drv_ep_index(int router)
+{
+  if (router < 0) return -1;
+  return ori_noc_ep_index(&g_noc, g_ep, (uint32_t)router);
+}
+
+/* Codeword width of the initialized fabric: which 0 header, 1 payload; -1 before init. */
+int ori_drv_codeword_width(int which)
+{
+  uint32_t h = 0;
+  uint32_t p = 0;
+  if (!g_noc.initialized || ori_noc_codeword_widths(&g_noc.fabric, &h, &p) != ORI_NOC_OK) {
+    return -1;
+  }
+  if (which == 0) return (int)h;
+  if (which == 1) return (int)p;
+  return -1;
+}
+
 /* ------------------------------------------------------------------------------------------ */
 /* Direct way: imported context tasks. Each returns 0 (not disabled).                          */
 /* ------------------------------------------------------------------------------------------ */
 int ori_drv_init(int *result)
 {
   uint32_t a[ORI_DRV_NUM_ARGS] = {0};
-  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  uint32_t *o = g_outs;
   *result = run_direct(ORI_DRV_CMD_INIT, a, o);
   return 0;
 }
@@ -246,7 +453,7 @@ int ori_drv_init(int *result)
 int ori_drv_run_bringup(int *result)
 {
   uint32_t a[ORI_DRV_NUM_ARGS] = {0};
-  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  uint32_t *o = g_outs;
   *result = run_direct(ORI_DRV_CMD_BRINGUP, a, o);
   return 0;
 }
@@ -254,7 +461,7 @@ int ori_drv_run_bringup(int *result)
 int ori_drv_node_read(int node, int offset, int *value, int *result)
 {
   uint32_t a[ORI_DRV_NUM_ARGS] = {0};
-  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  uint32_t *o = g_outs;
   a[0] = (uint32_t)node;
   a[1] = (uint32_t)offset;
   *result = run_direct(ORI_DRV_CMD_NODE_READ, a, o);
@@ -265,7 +472,7 @@ int ori_drv_node_read(int node, int offset, int *value, int *result)
 int ori_drv_node_write(int node, int offset, int value, int *result)
 {
   uint32_t a[ORI_DRV_NUM_ARGS] = {0};
-  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  uint32_t *o = g_outs;
   a[0] = (uint32_t)node;
   a[1] = (uint32_t)offset;
   a[2] = (uint32_t)value;
@@ -277,7 +484,7 @@ int ori_drv_set_region(int mi_router, int region, int base, int limit, int dest,
                        int *result)
 {
   uint32_t a[ORI_DRV_NUM_ARGS] = {0};
-  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  uint32_t *o = g_outs;
   a[0] = (uint32_t)mi_router;
   a[1] = (uint32_t)region;
   a[2] = (uint32_t)base;
@@ -292,7 +499,7 @@ int ori_drv_get_region(int mi_router, int region, int *base, int *limit, int *de
                        int *result)
 {
   uint32_t a[ORI_DRV_NUM_ARGS] = {0};
-  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  uint32_t *o = g_outs;
   a[0] = (uint32_t)mi_router;
   a[1] = (uint32_t)region;
   *result = run_direct(ORI_DRV_CMD_GET_REGION, a, o);
@@ -306,15 +513,39 @@ int ori_drv_get_region(int mi_router, int region, int *base, int *limit, int *de
 int ori_drv_updown_verify(int *result)
 {
   uint32_t a[ORI_DRV_NUM_ARGS] = {0};
-  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  uint32_t *o = g_outs;
   *result = run_direct(ORI_DRV_CMD_UPDOWN_VERIFY, a, o);
+  return 0;
+}
+
+/* Any command, direct way: outputs o0..o3 (the other words through ori_drv_out). */
+int ori_drv_call(int cmd, int a0, int a1, int a2, int a3, int a4, int a5, int *o0, int *o1,
+                 int *o2, int *o3, int *result)
+{
+  uint32_t a[ORI_DRV_NUM_ARGS];
+  a[0] = (uint32_t)a0;
+  a[1] = (uint32_t)a1;
+  a[2] = (uint32_t)a2;
+  a[3] = (uint32_t)a3;
+  a[4] = (uint32_t)a4;
+  a[5] = (uint32_t)a5;
+  if (cmd < 0 || cmd >= ORI_DRV_CMD_NUM) {
+    memset(g_outs, 0, sizeof(g_outs));
+    *result = ORI_NOC_EINVAL;
+  } else {
+    *result = run_direct(cmd, a, g_outs);
+  }
+  *o0 = (int)g_outs[0];
+  *o1 = (int)g_outs[1];
+  *o2 = (int)g_outs[2];
+  *o3 = (int)g_outs[3];
   return 0;
 }
 
 int ori_drv_inject_route_parity(int router, int dst, int phase, int *result)
 {
   uint32_t a[ORI_DRV_NUM_ARGS] = {0};
-  uint32_t o[ORI_DRV_NUM_OUTS] = {0};
+  uint32_t *o = g_outs;
   a[0] = (uint32_t)router;
   a[1] = (uint32_t)dst;
   a[2] = (uint32_t)phase;

@@ -1,11 +1,10 @@
 /* ori_noc_drv_selftest.c: host self test of the driver against a fake register file.
  *
- * The fake is a C model of the global registers (register specification, "Global
- * registers") and of a status chain whose stops keep the node registers: the MI address
- * regions (AXI network interface specification, "Address decode") and the up-down route
- * tables with their parity bit (router specification, "Node registers"). It counts every use
- * of the chain window that the protocol forbids. The expected tables are the ones printed in
- * the model specification, "Model internals", copied here as text.
+ * The fake (ori_fake_regs.c) is a C model of the global registers and of a status chain
+ * whose stops keep the node registers, written from the specifications; this test uses its MI
+ * address regions and up-down route tables. It counts every use of the chain window that the
+ * protocol forbids. The expected tables are the ones printed in the model specification,
+ * "Model internals", copied here as text.
  *
  * Prints one line per failed check and "N passed, N failed" at the end; exit status 1 when
  * any check failed.
@@ -14,8 +13,8 @@
 #include <stdio.h>
 #include <string.h>
 
+#include "ori_fake_regs.h"
 #include "ori_noc_drv.h"
-#include "ori_regs.h"
 
 /* ------------------------------------------------------------------------------------------ */
 /* Checks                                                                                      */
@@ -36,237 +35,6 @@ static void check(int cond, const char *what, long got, long want)
 /* Each argument is evaluated once: got is often the call under test. */
 static void check_eq(long got, long want, const char *what) { check(got == want, what, got, want); }
 #define CHECK_EQ(got, want, what) check_eq((long)(got), (long)(want), (what))
-
-/* ------------------------------------------------------------------------------------------ */
-/* Fake register file                                                                          */
-/* ------------------------------------------------------------------------------------------ */
-#define OFF(reg) ((uint32_t)offsetof(ori_regs_t, reg))
-
-typedef struct {
-  /* configuration */
-  uint32_t id;
-  uint32_t version;
-  uint32_t cfg_topo;
-  uint32_t cfg_width;
-  uint32_t cfg_ep;
-  uint32_t num_routers;
-  int updown;
-  uint8_t ep[ORI_NOC_MAX_ROUTERS];
-  uint32_t latency; /* CHAIN_STATUS reads that still see busy after a go */
-  /* global registers */
-  uint32_t ctrl;
-  uint32_t chain_addr;
-  uint32_t chain_wdata;
-  int busy;
-  int done;
-  int err;
-  int overrun;
-  uint32_t rdata;
-  /* access in flight */
-  uint32_t acc_addr;
-  uint32_t acc_wdata;
-  int acc_write;
-  uint32_t countdown;
-  /* node registers */
-  uint32_t region[ORI_NOC_MAX_ROUTERS][ORI_NOC_NUM_REGIONS][3];
-  uint8_t tbl_entry[ORI_NOC_MAX_ROUTERS][ORI_NOC_MAX_ROUTERS][2];
-  uint8_t tbl_par[ORI_NOC_MAX_ROUTERS][ORI_NOC_MAX_ROUTERS][2];
-  /* faults */
-  int hang;                 /* an access never completes */
-  int overrun_in_access;    /* a foreign go arrives while the next access is busy */
-  uint32_t limit_stuck_low; /* these bits of every written limit read back as zero */
-  /* protocol use */
-  unsigned violations;    /* chain window written or go while busy, RDATA read too early */
-  unsigned bad_register;  /* access to an unmapped offset or a write to a read-only one */
-  unsigned status_reads;
-  unsigned chain_writes;
-  unsigned chain_reads;
-  unsigned clears;
-  int first_ctrl_write_enable; /* enable bit of the first region control write, -1: none */
-} fake_t;
-
-static uint32_t parity4(uint32_t v)
-{
-  v &= 0xFu;
-  return ((v >> 3) ^ (v >> 2) ^ (v >> 1) ^ v) & 1u;
-}
-
-static void fake_init(fake_t *f, int hub)
-{
-  memset(f, 0, sizeof(*f));
-  f->id = 0x4F52494Eu;
-  f->version = 0x00010000u;
-  f->latency = 3;
-  f->ctrl = 0x3u;
-  f->first_ctrl_write_enable = -1;
-  if (hub) {
-    /* Sensor hub: hybrid, up-down, 8 routers, 2x2 mesh, ring 4, 32/32 bits, depth 4. */
-    f->cfg_topo = 2u | (2u << 2) | (8u << 8) | (2u << 16) | (2u << 24);
-    f->cfg_width = 32u | (32u << 8) | (4u << 16) | (4u << 24);
-    f->cfg_ep = 6u | (3u << 8) | (3u << 16);
-    f->num_routers = 8;
-    f->updown = 1;
-    f->ep[1] = ORI_NOC_EP_MI_AXI4;
-    f->ep[2] = ORI_NOC_EP_MI_AXI4;
-    f->ep[3] = ORI_NOC_EP_SI_AXI4_LITE;
-    f->ep[5] = ORI_NOC_EP_MI_AXI4_LITE;
-    f->ep[6] = ORI_NOC_EP_SI_AXI4;
-    f->ep[7] = ORI_NOC_EP_SI_AXI4;
-  } else {
-    /* Edge compute: 4x4 mesh, XY, 64/64 bits, depth 6. */
-    uint32_t r;
-    f->cfg_topo = 0u | (0u << 2) | (16u << 8) | (4u << 16) | (4u << 24);
-    f->cfg_width = 64u | (64u << 8) | (6u << 16);
-    f->cfg_ep = 16u | (8u << 8) | (8u << 16);
-    f->num_routers = 16;
-    f->updown = 0;
-    for (r = 0; r < 16; r++) {
-      f->ep[r] = (r < 8) ? ORI_NOC_EP_MI_AXI4
-                 : (r == 12 || r == 13) ? ORI_NOC_EP_SI_AXI4_LITE
-                                        : ORI_NOC_EP_SI_AXI4;
-    }
-  }
-}
-
-static int fake_is_mi(const fake_t *f, uint32_t node)
-{
-  return f->ep[node] == ORI_NOC_EP_MI_AXI4 || f->ep[node] == ORI_NOC_EP_MI_AXI4_LITE;
-}
-
-/* Node access at a stop; returns 1 for err. */
-static int fake_node_access(fake_t *f, uint32_t node, uint32_t offset, int write, uint32_t wdata,
-                            uint32_t *rdata)
-{
-  *rdata = 0;
-  if (node >= f->num_routers) return 1; /* no stop: the master times out with err */
-  if (offset < 0x400u) {
-    const uint32_t region = offset >> 4;
-    const uint32_t reg = (offset >> 2) & 3u;
-    if (!fake_is_mi(f, node) || offset >= 0x100u || reg == 3u) return 1;
-    if (write) {
-      if (reg == 2u && (wdata & ORI_NOC_MI_CTRL_DEST_MASK) >= f->num_routers) return 1;
-      if (reg == 2u && f->first_ctrl_write_enable < 0) {
-        f->first_ctrl_write_enable = (wdata & ORI_NOC_MI_CTRL_ENABLE) != 0;
-      }
-      if (reg == 1u) wdata &= ~f->limit_stuck_low;
-      if (reg == 2u) wdata &= ORI_NOC_MI_CTRL_ENABLE | ORI_NOC_MI_CTRL_DEST_MASK;
-      f->region[node][region][reg] = wdata;
-    } else {
-      *rdata = f->region[node][region][reg];
-    }
-    return 0;
-  }
-  if (offset < 0x800u) {
-    const uint32_t idx = (offset - 0x400u) >> 2;
-    const uint32_t dst = idx >> 1;
-    const uint32_t ph = idx & 1u;
-    if (!f->updown || dst >= f->num_routers) return 1;
-    if (write) {
-      f->tbl_entry[node][dst][ph] = (uint8_t)(wdata & 0xFu);
-      f->tbl_par[node][dst][ph] =
-          (uint8_t)(parity4(wdata) ^ ((wdata & ORI_NOC_ROUTE_WR_INJECT_PARITY) ? 1u : 0u));
-    } else {
-      const uint32_t e = f->tbl_entry[node][dst][ph];
-      const uint32_t p = f->tbl_par[node][dst][ph];
-      *rdata = e | (p << 4) | ((p ^ parity4(e)) << 5);
-    }
-    return 0;
-  }
-  return 1;
-}
-
-static void fake_step(fake_t *f)
-{
-  if (!f->busy || f->hang) return;
-  if (f->countdown > 0) {
-    f->countdown--;
-    return;
-  }
-  {
-    const uint32_t node = (f->acc_addr >> 16) & 0x1Fu;
-    const uint32_t offset = f->acc_addr & 0xFFFu;
-    uint32_t rdata = 0;
-    f->err = fake_node_access(f, node, offset, f->acc_write, f->acc_wdata, &rdata);
-    if (!f->acc_write) f->rdata = rdata;
-    f->busy = 0;
-    f->done = 1;
-  }
-}
-
-static uint32_t fake_read(fake_t *f, uint32_t offset)
-{
-  if (offset == OFF(ID)) return f->id;
-  if (offset == OFF(VERSION)) return f->version;
-  if (offset == OFF(CFG_TOPO)) return f->cfg_topo;
-  if (offset == OFF(CFG_WIDTH)) return f->cfg_width;
-  if (offset == OFF(CFG_EP)) return f->cfg_ep;
-  if (offset == OFF(CTRL)) return f->ctrl;
-  if (offset == OFF(CHAIN_ADDR)) return f->chain_addr;
-  if (offset == OFF(CHAIN_WDATA)) return f->chain_wdata;
-  if (offset == OFF(CHAIN_CMD) || offset == OFF(CHAIN_CLEAR)) return 0;
-  if (offset == OFF(CHAIN_STATUS)) {
-    uint32_t s;
-    f->status_reads++;
-    if (f->busy && f->overrun_in_access) {
-      f->overrun = 1;
-      f->overrun_in_access = 0;
-    }
-    s = (f->busy ? ORI_REGS__CHAIN_STATUS__BUSY_bm : 0u) |
-        (f->done ? ORI_REGS__CHAIN_STATUS__DONE_bm : 0u) |
-        (f->err ? ORI_REGS__CHAIN_STATUS__ERR_bm : 0u) |
-        (f->overrun ? ORI_REGS__CHAIN_STATUS__OVERRUN_bm : 0u);
-    fake_step(f);
-    return s;
-  }
-  if (offset == OFF(CHAIN_RDATA)) {
-    if (f->busy || !f->done) f->violations++;
-    f->chain_reads++;
-    return f->rdata;
-  }
-  f->bad_register++;
-  return 0;
-}
-
-static void fake_write(fake_t *f, uint32_t offset, uint32_t value)
-{
-  if (offset == OFF(CTRL)) {
-    f->ctrl = value & 3u;
-  } else if (offset == OFF(CHAIN_ADDR)) {
-    if (f->busy) f->violations++;
-    f->chain_addr = value & (ORI_REGS__CHAIN_ADDR__OFFSET_bm | ORI_REGS__CHAIN_ADDR__NODE_bm);
-  } else if (offset == OFF(CHAIN_WDATA)) {
-    if (f->busy) f->violations++;
-    f->chain_wdata = value;
-  } else if (offset == OFF(CHAIN_CMD)) {
-    if ((value & ORI_REGS__CHAIN_CMD__GO_bm) == 0) return;
-    if (f->busy) {
-      f->violations++;
-      f->overrun = 1;
-      return;
-    }
-    f->acc_addr = f->chain_addr;
-    f->acc_wdata = f->chain_wdata;
-    f->acc_write = (value & ORI_REGS__CHAIN_CMD__WRITE_bm) != 0;
-    f->busy = 1;
-    f->done = 0;
-    f->err = 0;
-    f->countdown = f->latency;
-    if (f->acc_write) f->chain_writes++;
-  } else if (offset == OFF(CHAIN_CLEAR)) {
-    if (value & ORI_REGS__CHAIN_CLEAR__OVERRUN_bm) f->overrun = 0;
-    f->clears++;
-  } else {
-    f->bad_register++;
-  }
-}
-
-/* HAL of the platform: here, the fake. */
-uint32_t ori_hal_read32(void *ctx, uint32_t offset) { return fake_read((fake_t *)ctx, offset); }
-
-void ori_hal_write32(void *ctx, uint32_t offset, uint32_t value)
-{
-  fake_write((fake_t *)ctx, offset, value);
-}
 
 /* ------------------------------------------------------------------------------------------ */
 /* Expected tables, as printed in the model specification, "Model internals"                   */
@@ -412,7 +180,7 @@ static void test_chain(void)
 
   CHECK_EQ(ori_noc_node_read(n, 3, 0x00, &v), ORI_NOC_ECHAIN, "SI answers err");
   CHECK_EQ(n->fail_node, 3, "failing node recorded");
-  CHECK_EQ(ori_noc_node_read(n, 1, 0x800, &v), ORI_NOC_ECHAIN, "offset 0x800 answers err");
+  CHECK_EQ(ori_noc_node_read(n, 1, 0xC00, &v), ORI_NOC_ECHAIN, "offset 0xC00 answers err");
   CHECK_EQ(ori_noc_node_read(n, 1, 0x1000, &v), ORI_NOC_EINVAL, "offset beyond 12 bits");
   CHECK_EQ(ori_noc_node_read(n, 1, 0x2, &v), ORI_NOC_EINVAL, "misaligned offset");
   CHECK_EQ(ori_noc_node_read(n, 8, 0x0, &v), ORI_NOC_EINVAL, "node beyond router count");
@@ -610,7 +378,7 @@ static void test_load_verify(void)
     for (d = 0; d < 8; d++) {
       for (ph = 0; ph < 2; ph++) {
         if (f->tbl_entry[r][d][ph] != g_tbl.entry[r][d][ph]) diff++;
-        if (f->tbl_par[r][d][ph] != parity4(g_tbl.entry[r][d][ph])) diff++;
+        if (f->tbl_par[r][d][ph] != fake_parity4(g_tbl.entry[r][d][ph])) diff++;
       }
     }
   }
@@ -633,7 +401,7 @@ static void test_load_verify(void)
 
   /* A changed entry is found by verify. */
   f->tbl_entry[2][5][0] = ORI_NOC_ROUTE_ENTRY_VALID | ORI_NOC_PORT_WEST;
-  f->tbl_par[2][5][0] = (uint8_t)parity4(f->tbl_entry[2][5][0]);
+  f->tbl_par[2][5][0] = (uint8_t)fake_parity4(f->tbl_entry[2][5][0]);
   CHECK_EQ(ori_noc_updown_verify(n, &g_tbl), ORI_NOC_EVERIFY, "verify finds a changed entry");
   CHECK_EQ(n->fail_node, 2, "changed entry router");
   CHECK_EQ(n->fail_offset, 0x400u + 4u * (2u * 5u), "changed entry offset");
@@ -663,7 +431,7 @@ static void test_strerror(void)
 {
   int e;
   unsigned unknown = 0;
-  for (e = ORI_NOC_ESTATE; e <= ORI_NOC_OK; e++) {
+  for (e = ORI_NOC_ESATURATED; e <= ORI_NOC_OK; e++) {
     if (strcmp(ori_noc_strerror(e), "unknown error") == 0) unknown++;
   }
   CHECK_EQ(unknown, 0, "every error code has a text");
