@@ -1058,8 +1058,8 @@ The tests of one configuration share one build (same ``test.f``): edge XY, edge 
 
 ``top_err_single_edge``, ``top_err_single_hub``
   Requirement: reliability unit "single-bit errors are corrected in place and counted";
-  reliability specification "Error injection", "Error log node". Random traffic (300 per MI
-  on the edge, 800 on the hub, random backpressure) with next-flit single-bit header and
+  reliability specification "Error injection", "Error log node". Random traffic (400 per MI
+  on the edge, 1,200 on the hub, random backpressure) with next-flit single-bit header and
   payload injections every 150 cycles on random links and VCs, armed through the driver.
   Checks: every transaction as predicted with its data intact (no error response accepted);
   every fired injection counted at the port that corrected it, in its class, and every other

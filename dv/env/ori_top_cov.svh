@@ -135,7 +135,17 @@ class ori_top_cov;
     burst     = it.burst;
     strb_kind = !it.is_write ? 2 : partial ? 1 : 0;
     cg_burst.sample();
-    shape_hits[{len[3:0], size[2:0], burst[1:0], strb_kind[1:0]}]++;
+    shape_hits[{len_bin(len), size[2:0], burst[1:0], strb_kind[1:0]}]++;
+  endfunction
+
+  // Length bin of the shape cover point: 1, 2, 3-4, 5-8, 9-15, 16 beats.
+  static function bit [3:0] len_bin(int unsigned len);
+    if (len == 0) return 0;
+    if (len == 1) return 1;
+    if (len <= 3) return 2;
+    if (len <= 7) return 3;
+    if (len <= 14) return 4;
+    return 5;
   endfunction
 
   function void sample_resp(bit [1:0] resp);

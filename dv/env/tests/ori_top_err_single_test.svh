@@ -19,7 +19,7 @@ class ori_top_err_single_test extends ori_top_base_test;
 
   virtual function void configure();
     cfg.set_random_backpressure();
-    cfg.txn_per_mi = (cfg.num_mi > 4) ? 300 : 800;
+    cfg.txn_per_mi = (cfg.num_mi > 4) ? 400 : 1200;
     void'($value$plusargs("top_txn=%d", cfg.txn_per_mi));
   endfunction
 
