@@ -880,13 +880,14 @@ collector; test classes in ``dv/env/tests``, chosen by ``+top_test``.
 
 Driver. Every register access of the tests goes through the fabric's C driver over DPI
 (``ori_drv_dpi_pkg``, stepped way: each access of the driver is one APB transfer of the agent),
-serialized by ``ori_top_drv``: bring-up, regions, tables, node registers (error logs,
-injection, route tables). The driver's DPI bridge of this release has no command for the global
-registers IRQ_STATUS, IRQ_ENABLE, TIMEOUT_LIMIT and TIMEOUT_PRESCALE: ``ori_top_drv`` reaches
-them with the APB agent directly, and its interrupt service and injection functions are built
-from the driver's node accesses (known-issues list) until the driver provides its own. The ID
-register is read by the bench itself once at bring-up. The direct chain access stays in the
-register tests.
+serialized by ``ori_top_drv``: bring-up, regions, tables, node accesses, the interrupt service
+(``ori_noc_irq_service``), interrupt enable, error injection (``ori_noc_inject_arm``,
+``_ctrl``, ``_disarm``, ``ori_noc_inject_route_parity``) and the error counters
+(``ori_noc_err_count``, ``ori_noc_ni_evt_count``). Two exceptions: the ID register is read by
+the bench itself once at bring-up, and TIMEOUT_LIMIT and TIMEOUT_PRESCALE are written by the
+APB agent directly, since the driver's ``ori_noc_timeout_set`` also writes SI_TIMEOUT_LIMIT,
+which the register block of this release does not have yet (known-issues list). The direct
+chain access stays in the register tests.
 
 Bring-up (every test): the ID register, the driver's bring-up (ID and version check,
 configuration readback compared with the configuration, up-down tables on the hub), region 8
@@ -914,9 +915,10 @@ a timeout forces that transaction's expected response to SLVERR.
 Error scoreboard (``ori_top_err_sb``). Each injection is predicted when it is armed: the port
 that checks the flit (router output 1..4 at the neighbour's facing input port, router output 0
 at the NI flit port, log port 5; the NI injection port at the router's Local input; model
-``ori_model_neighbor``), the class (header or payload, corrected or uncorrectable), the
-syndrome (XOR of the parity-check columns of the flipped bits, from the bench's SECDED code
-``ori_tb_flit_pkg``, written from the flit document), and the (source, destination) router
+``ori_model_err_site``), the class (header or payload, corrected or uncorrectable), the
+syndrome (model ``ori_model_secded_syndrome``); both are cross-checked against the bench's
+own topology walk (``ori_model_neighbor``) and SECDED code (``ori_tb_flit_pkg``, written from
+the flit document), and the (source, destination) router
 pairs whose packets of that VC cross the link (model ``ori_model_route``). Checks: every
 fired injection adds one to ERR_CNT of its receiving router, port and class, and at the end of
 every test the driver reads every counter (kinds 0 to 3) of every present port: each equals the
@@ -936,8 +938,8 @@ the error scoreboard; it then waits 64 NoC cycles for the summary chain before i
 Error-injection sequence (``ori_top_inj_seq``). Every ``period`` cycles, with at most four
 armed, it picks a present link (router output 0..4 or NI injection port 5) whose VC carries
 traffic of some MI-SI pair by the model's routes, a VC, header or payload and one or two bits,
-and arms a next-flit injection through the driver (mask words written only when they change);
-it polls INJ_CTRL.arm and reports each firing. A link and VC is not used again within 3,000
+and arms a next-flit injection through the driver;
+it polls INJ_CTRL.arm (driver) and reports each firing. A link and VC is not used again within 3,000
 cycles of its last firing, so that two injections never meet in one packet at one input (the
 reliability specification leaves a flit discarded before its check uncounted). At the end
 the injections that never fired (no flit of their VC passed) are disarmed while the fabric is
@@ -1058,15 +1060,16 @@ The tests of one configuration share one build (same ``test.f``): edge XY, edge 
 
 ``top_err_single_edge``, ``top_err_single_hub``
   Requirement: reliability unit "single-bit errors are corrected in place and counted";
-  reliability specification "Error injection", "Error log node". Random traffic (400 per MI
-  on the edge, 1,200 on the hub, random backpressure) with next-flit single-bit header and
+  reliability specification "Error injection", "Error log node". Random traffic (300 per MI
+  on the edge, 800 on the hub, random backpressure, subordinate latency 0 to 60 cycles) with next-flit single-bit header and
   payload injections every 150 cycles on random links and VCs, armed through the driver.
   Checks: every transaction as predicted with its data intact (no error response accepted);
   every fired injection counted at the port that corrected it, in its class, and every other
   counter of every present port zero; no interrupt (corrected errors never capture, by the
   reliability specification, so the first error is not captured: the requirement's "the
   first captured with the model's syndrome" is checked for uncorrectable errors in the tests
-  below); at least 20 injections fired.
+  below); at least 10 injections fired (each arming takes the driver seven node writes
+  through the status chain, which bounds the injection rate).
   Not checked: the syndrome of a corrected error (not captured, hence not readable).
 
 ``top_err_payload_edge``, ``top_err_payload_hub``

@@ -7,7 +7,7 @@
 // since a corrected error must be invisible); every fired injection counted at the port that
 // corrected it, in the class header or payload corrected, and no other count anywhere
 // (ERR_CNT of every present port read through the driver); no interrupt, since corrected
-// errors never capture (reliability specification, "Error log node"); at least 20
+// errors never capture (reliability specification, "Error log node"); at least 10
 // fired injections (the count fired and never fired is printed).
 class ori_top_err_single_test extends ori_top_base_test;
 
@@ -19,7 +19,8 @@ class ori_top_err_single_test extends ori_top_base_test;
 
   virtual function void configure();
     cfg.set_random_backpressure();
-    cfg.txn_per_mi = (cfg.num_mi > 4) ? 400 : 1200;
+    cfg.sub_lat_max = 60;
+    cfg.txn_per_mi  = (cfg.num_mi > 4) ? 300 : 800;
     void'($value$plusargs("top_txn=%d", cfg.txn_per_mi));
   endfunction
 
@@ -43,7 +44,7 @@ class ori_top_err_single_test extends ori_top_base_test;
     iseq.finish();
     if (env.irq.n_service != 0)
       fail($sformatf("%0d interrupts for corrected errors", env.irq.n_service));
-    if (iseq.n_fired < 20) begin
+    if (iseq.n_fired < 10) begin
       fail($sformatf("only %0d of %0d injections fired", iseq.n_fired, iseq.n_armed));
     end
   endtask
