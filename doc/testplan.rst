@@ -1157,6 +1157,17 @@ The tests of one configuration share one build (same ``test.f``): edge XY, edge 
   every counter read through the driver), every capture a prediction (``RESULT
   soak_transactions``, target >= 20,000).
 
+Results of the top-level error tests (seed 1, ``dv/run_test.sh``, on main before the network
+interfaces' redesign and before the router hooks were merged; the edge, edge YX and soak runs
+were not completed when this was written): ``top_hub``, ``top_err_payload_hub``,
+``top_route_parity_hub``, ``top_timeout_hub`` pass with the driver's functions;
+``top_w_overtake_hub``, ``top_saturate_hub`` (longest gap 45 cycles) and
+``top_err_single_hub`` (22 injections fired) passed with the environment's earlier own service
+and injection code; ``top_err_header_hub`` fails: after R1's request is lost and R1 times out,
+the next write of that MI (another AXI ID) gets the freed tag while the tag's pending drop is
+still armed, and its B is dropped as the late response, so that write times out too (known-
+issues list; the redesigned MI tells responses apart by slot and epoch).
+
 Manager interface (MI)
 ----------------------
 
