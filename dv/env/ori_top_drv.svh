@@ -1,0 +1,182 @@
+// ori_top_drv: the environment's way to the fabric's C driver (sw/) over DPI, stepped way
+// (ori_drv_dpi_pkg::ori_drv_run): every register access the driver makes is one APB transfer
+// of the APB agent. One command at a time: a semaphore serializes the tests, the interrupt
+// agent and the injection sequence (a command and the reading of its records stay under it).
+// Each task is one driver function (driver document):
+//   node_read / node_write      ori_noc_node_read / _write (status-chain access)
+//   irq_enable                  ori_noc_irq_enable
+//   service                     ori_noc_irq_service without counters: IRQ_STATUS, every
+//                               node's ERR_STATUS, the capture of each flagging node, cleared
+//   inj_arm, inj_ctrl,          ori_noc_inject_arm (masks, VC, every), ori_noc_inject_ctrl,
+//   inj_disarm                  ori_noc_inject_disarm: router output port 0..4 or NI
+//                               injection port 5
+//   err_count, ni_evt_count     ori_noc_err_count, ori_noc_ni_evt_count
+//   route_parity_inject         ori_noc_inject_route_parity
+//   route_entry_restore         the entry of the driver's last bring-up written back
+// timeout_setup writes TIMEOUT_PRESCALE and TIMEOUT_LIMIT with the APB agent directly: the
+// driver's ori_noc_timeout_set also writes SI_TIMEOUT_LIMIT, which the register block of
+// this release does not have yet (known-issues list); it becomes the driver call when it does.
+class ori_top_drv;
+
+  ori_top_apb_port         port;
+  std::semaphore           lock;
+  int unsigned             calls;
+  int unsigned             errors;
+  int unsigned             num_routers;
+  // Mask registers as last written, per {router, port} (reset value 0): only changed words
+  // are written again.
+  bit              [ 31:0] hdr_mask_q[bit [15:0]];
+  bit              [127:0] pl_mask_q[bit  [15:0]];
+
+  // Global registers written directly (see the header; register document)
+  localparam int TimeoutLimit = 'h018;
+  localparam int TimeoutPrescale = 'h01C;
+
+  function new(ori_top_apb_port port, int unsigned num_routers);
+    this.port        = port;
+    this.num_routers = num_routers;
+    lock             = new(1);
+    calls            = 0;
+    errors           = 0;
+  endfunction
+
+  function void fail(string msg);
+    $error("driver: %s", msg);
+    errors++;
+  endfunction
+
+  // One driver command, serialized.
+  task call(input ori_drv_cmd_e cmd, input int a0, input int a1, input int a2, input int a3,
+            input int a4, input int a5, output int rc, output int outs[4]);
+    lock.get(1);
+    run(cmd, a0, a1, a2, a3, a4, a5, rc, outs);
+    lock.put(1);
+  endtask
+
+  // A command while the caller holds the lock.
+  task run(input ori_drv_cmd_e cmd, input int a0, input int a1, input int a2, input int a3,
+           input int a4, input int a5, output int rc, output int outs[4]);
+    int args[6];
+    args = '{a0, a1, a2, a3, a4, a5};
+    ori_drv_run(port, cmd, args, outs, rc);
+    calls++;
+  endtask
+
+  function void check(int rc, string what);
+    if (rc != 0) fail($sformatf("%s: %s (%0d)", what, ori_drv_strerror(rc), rc));
+  endfunction
+
+  task node_read(input int node, input int offset, output int value);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdNodeRead, node, offset, 0, 0, 0, 0, rc, outs);
+    value = outs[0];
+    check(rc, $sformatf("node %0d read 0x%03h", node, offset));
+  endtask
+
+  task node_write(input int node, input int offset, input int value);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdNodeWrite, node, offset, value, 0, 0, 0, rc, outs);
+    check(rc, $sformatf("node %0d write 0x%03h", node, offset));
+  endtask
+
+  task irq_enable(input bit error, input bit timeout);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdIrqEnable, int'({timeout, error}), 0, 0, 0, 0, 0, rc, outs);
+    check(rc, "irq_enable");
+  endtask
+
+  // MI timeout: limit in ticks, a tick every prescale + 1 NoC cycles (see the header).
+  task timeout_setup(input int unsigned limit, input int unsigned prescale);
+    lock.get(1);
+    port.write(TimeoutPrescale, int'(prescale));
+    port.write(TimeoutLimit, int'(limit));
+    lock.put(1);
+  endtask
+
+  // Interrupt service: the records of every node that flags an error or a timeout, each
+  // capture cleared after it was read; irq_status is IRQ_STATUS at entry.
+  task service(output ori_top_err_rec recs[$], output int irq_status, input int unsigned cycle);
+    int             rc;
+    int             outs[4];
+    ori_top_err_rec rec;
+    recs.delete();
+    lock.get(1);
+    run(OriDrvCmdIrqService, 0, 0, 0, 0, 0, 0, rc, outs);
+    check(rc, "irq_service");
+    irq_status = outs[1];
+    if (outs[2] != 0) fail($sformatf("irq_service left %0d nodes pending", outs[2]));
+    for (int i = 0; i < ori_drv_num_recs(); i++) begin
+      rec          = new();
+      rec.router   = ori_drv_rec(i, OriDrvRecNode);
+      rec.status   = ori_drv_rec(i, OriDrvRecStatus);
+      rec.kind     = ori_drv_rec(i, OriDrvRecKind);
+      rec.port     = ori_drv_rec(i, OriDrvRecPort);
+      rec.vc       = ori_drv_rec(i, OriDrvRecVc);
+      rec.syndrome = ori_drv_rec(i, OriDrvRecSyndrome);
+      rec.src      = ori_drv_rec(i, OriDrvRecSrc);
+      rec.dst      = ori_drv_rec(i, OriDrvRecDst);
+      rec.ni       = 8'(ori_drv_rec(i, OriDrvRecNiEvt));
+      rec.cycle    = cycle;
+      recs.push_back(rec);
+    end
+    lock.put(1);
+  endtask
+
+  // Arm an injection at router output port (0..4) or NI injection port (5).
+  task inj_arm(input int unsigned router, input int unsigned port, input int unsigned vc,
+               input bit every, input bit [31:0] hdr_mask, input bit [127:0] pl_mask);
+    int rc;
+    int outs[4];
+    lock.get(1);
+    ori_drv_set_inj_masks(int'(hdr_mask), int'(pl_mask[31:0]), int'(pl_mask[63:32]),
+                          int'(pl_mask[95:64]), int'(pl_mask[127:96]));
+    run(OriDrvCmdInjectArm, router, port, vc, every, 0, 0, rc, outs);
+    lock.put(1);
+    check(rc, $sformatf("inject_arm router %0d port %0d", router, port));
+  endtask
+
+  task inj_ctrl(input int unsigned router, input int unsigned port, output int value);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdInjectCtrl, router, port, 0, 0, 0, 0, rc, outs);
+    value = outs[0];
+    check(rc, $sformatf("inject_ctrl router %0d port %0d", router, port));
+  endtask
+
+  task inj_disarm(input int unsigned router, input int unsigned port);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdInjectDisarm, router, port, 0, 0, 0, 0, rc, outs);
+    check(rc, $sformatf("inject_disarm router %0d port %0d", router, port));
+  endtask
+
+  task err_count(input int unsigned router, input int unsigned port, input int unsigned kind,
+                 output int value);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdErrCount, router, port, kind, 0, 0, 0, rc, outs);
+    value = outs[0];
+    check(rc, $sformatf("err_count router %0d port %0d kind %0d", router, port, kind));
+  endtask
+
+  task ni_evt_count(input int unsigned router, input int unsigned k, output int value);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdNiEvtCount, router, k, 0, 0, 0, 0, rc, outs);
+    value = outs[0];
+    check(rc, $sformatf("ni_evt_count router %0d event %0d", router, k));
+  endtask
+
+  task route_parity_inject(input int router, input int dst, input int phase, output int rc);
+    int outs[4];
+    call(OriDrvCmdInjectRouteParity, router, dst, phase, 0, 0, 0, rc, outs);
+  endtask
+
+  task route_entry_restore(input int router, input int dst, input int phase);
+    node_write(router, 'h400 + 4 * (2 * dst + phase), ori_drv_table_entry(router, dst, phase));
+  endtask
+
+endclass
