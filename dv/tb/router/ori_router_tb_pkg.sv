@@ -13,6 +13,9 @@ package ori_router_tb_pkg;
   `include "ori_router_env.sv"
   `include "ori_router_random_test.sv"
   `include "ori_router_errors_test.sv"
+  `include "ori_router_wire_log.sv"
+  `include "ori_router_perf_test.sv"
+  `include "ori_router_gating_test.sv"
 
 endpackage
 /* verilator lint_on UNUSEDSIGNAL */

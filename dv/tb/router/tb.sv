@@ -1,7 +1,8 @@
 // tb: router bench top. One ori_router (configuration index CfgIdx of ori_cfg_pkg, router
 // RouterId) between link agents on all five ports, the node register port and the error event
-// outputs. +test=random or +test=errors picks the test class. A watchdog ends a hung run with
-// TEST FAILED.
+// outputs. +test=random, errors, perf or gating picks the test class; +clkgate sets the router's
+// clkgate_en_i for the whole run (default 0, tests may change it). A watchdog ends a hung run
+// with TEST FAILED.
 `include "ori_typedef.svh"
 
 module tb #(
@@ -35,16 +36,13 @@ module tb #(
       .rst_ni(ctl.rst_n)
   );
 
-  tb_link_fwd_t        [NumPorts-1:0] in_fwd;
-  tb_link_bwd_t        [NumPorts-1:0] in_bwd;
-  tb_link_fwd_t        [NumPorts-1:0] out_fwd;
-  tb_link_bwd_t        [NumPorts-1:0] out_bwd;
+  tb_link_fwd_t       [NumPorts-1:0] in_fwd;
+  tb_link_bwd_t       [NumPorts-1:0] in_bwd;
+  tb_link_fwd_t       [NumPorts-1:0] out_fwd;
+  tb_link_bwd_t       [NumPorts-1:0] out_bwd;
 
-  ori_pkg::port_perf_t [NumPorts-1:0] perf;  // not checked by this bench
-  logic                               gated;
-
-  virtual ori_link_if                 in_vifs                            [NumPorts];
-  virtual ori_link_if                 out_vifs                           [NumPorts];
+  virtual ori_link_if                in_vifs [NumPorts];
+  virtual ori_link_if                out_vifs[NumPorts];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     assign in_fwd[p].flit    = tb_flit_t'(in_if[p].flit[FlitW-1:0]);
@@ -77,22 +75,30 @@ module tb #(
       .node_rsp_o  (ctl.node_rsp),
       .hdr_err_o   (ctl.hdr_err),
       .pl_err_o    (ctl.pl_err),
-      .clkgate_en_i(1'b0),
-      .scan_mode_i (1'b0),
-      .scan_en_i   (1'b0),
-      .perf_o      (perf),
-      .gated_o     (gated)
+      .clkgate_en_i(ctl.clkgate_en),
+      .scan_mode_i (ctl.scan_mode),
+      .scan_en_i   (ctl.scan_en),
+      .perf_o      (ctl.perf),
+      .gated_o     (ctl.gated)
   );
+
+  // Probe on the clock gate's output: rising edges of the router's gated clock.
+  always @(posedge dut.clk_gated) ctl.gclk_edges <= ctl.gclk_edges + 1;
 
   initial begin
     ori_router_env         env;
     ori_router_random_test rnd;
     ori_router_errors_test err;
+    ori_router_perf_test   perf;
+    ori_router_gating_test gating;
     string                 test;
     string                 name;
     int                    errors;
-    ctl.rst_n    = 1'b0;
-    ctl.node_req = '0;
+    ctl.rst_n      = 1'b0;
+    ctl.node_req   = '0;
+    ctl.clkgate_en = $test$plusargs("clkgate");
+    ctl.scan_mode  = 1'b0;
+    ctl.scan_en    = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "random";
     name   = $sformatf("cfg%0d_r%0d", CfgIdx, RouterId);
     errors = 0;
@@ -108,6 +114,14 @@ module tb #(
     if (test == "errors") begin
       err = new(env, name);
       err.run();
+    end else if (test == "perf") begin
+      perf = new(env, name);
+      perf.run();
+      errors += perf.errors;
+    end else if (test == "gating") begin
+      gating = new(env, name);
+      gating.run();
+      errors += gating.errors;
     end else begin
       rnd = new(env, name);
       rnd.run();
