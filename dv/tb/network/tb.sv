@@ -3,7 +3,7 @@
 // the NI-side agent over an ori_ni_if. The endpoint links are copied into ori_net_mon_if for
 // the credit balance check, and every error event of the routers and NI ejection ports is
 // reported and counted (a fault-free run must have none). Node register ports are idle.
-// Plusargs: +NET_TEST=traffic|saturate|perf selects the test; +NET_MAX_CYCLES=n the global
+// Plusargs: +NET_TEST=traffic|saturate|perf|gating selects the test; +NET_MAX_CYCLES=n the global
 // watchdog (default 2,000,000 cycles), after which the test fails; +NET_CLKGATE sets every
 // router's clkgate_en_i (clock gates may switch off; default off), and the bench then prints
 // the cycles each router's clock was gated off.
@@ -69,7 +69,26 @@ module tb #(
   port_perf_t [NumRouters-1:0][NumPorts-1:0] net_perf;  // not checked by this bench
   longint unsigned gated_cycles[NumRouters];
 
-  initial clkgate_en = $test$plusargs("NET_CLKGATE");
+  ori_net_gate_if u_gate (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
+  bit clkgate_plusarg;
+  initial clkgate_plusarg = $test$plusargs("NET_CLKGATE");
+  assign clkgate_en = clkgate_plusarg || u_gate.clkgate_en;
+
+  for (genvar r = 0; r < ori_pkg::MaxRouters; r++) begin : g_gate_probe
+    if (r < NumRouters) begin : g_router
+      assign u_gate.gated[r] = gated[r];
+      always @(posedge u_network.g_router[r].u_router.clk_gated) begin
+        u_gate.gclk_edges[r] <= u_gate.gclk_edges[r] + 1;
+      end
+    end else begin : g_none
+      assign u_gate.gated[r] = 1'b0;
+      always @(posedge clk) u_gate.gclk_edges[r] <= u_gate.gclk_edges[r] + 1;
+    end
+  end
 
   initial begin
     for (int unsigned r = 0; r < NumRouters; r++) gated_cycles[r] = 0;
@@ -235,6 +254,7 @@ module tb #(
     ori_net_traffic_test  traffic;
     ori_net_saturate_test saturate;
     ori_net_perf_test     perf;
+    ori_net_gating_test   gating;
     string                test_name;
     int unsigned          failures;
     if (!$value$plusargs("NET_TEST=%s", test_name)) test_name = "traffic";
@@ -267,13 +287,18 @@ module tb #(
         perf.run();
         failures += perf.errors;
       end
+      "gating": begin
+        gating = new(env, u_gate, NumRouters);
+        gating.run();
+        failures += gating.errors;
+      end
       default: begin
         $error("unknown test %s", test_name);
         failures++;
       end
     endcase
     repeat (10) @(posedge clk);
-    failures += env.errors + env.sb.errors + u_mon.err_count;
+    failures += env.errors + env.sb.errors + u_mon.err_count + u_gate.probe_errors;
     $display(
         "network bench: %0d packets checked, failures: %0d env, %0d scoreboard, %0d error events",
         env.sb.matched, env.errors, env.sb.errors, u_mon.err_count);
