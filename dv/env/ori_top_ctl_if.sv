@@ -4,7 +4,7 @@
 // irq_error and irq_timeout are the fabric's interrupt outputs (driven by the harness).
 // qreq, qack and scan_en are the hooks of the quiesce and scan ports: the harness connects
 // them once the top has qreq_i, qack_o and scan_en_i; until a test drives them, qreq and
-// scan_en are 0.
+// scan_en are 0. scan_mode drives the fabric's scan_mode_i (0 until a test sets it).
 interface ori_top_ctl_if (
     input logic clk_noc,
     input logic clk_cfg
@@ -21,6 +21,7 @@ interface ori_top_ctl_if (
   logic        [MaxEp-1:0] qreq;
   logic        [MaxEp-1:0] qack;
   logic                    scan_en;
+  logic                    scan_mode;
 
   initial begin
     rst_noc_n = 1'b0;
@@ -29,6 +30,7 @@ interface ori_top_ctl_if (
     cycle     = 0;
     qreq      = '0;
     scan_en   = 1'b0;
+    scan_mode = 1'b0;
   end
   always @(posedge clk_noc) cycle <= cycle + 1;
 

@@ -53,6 +53,7 @@ package ori_top_env_pkg;
   `include "ori_top_env.svh"
   `include "ori_top_traffic_vseq.svh"
   `include "ori_top_inj_seq.svh"
+  `include "ori_top_hooks.svh"
   `include "tests/ori_top_base_test.svh"
   `include "tests/ori_top_ref_placement_test.svh"
   `include "tests/ori_top_random_test.svh"
@@ -68,6 +69,10 @@ package ori_top_env_pkg;
   `include "tests/ori_top_w_overtake_test.svh"
   `include "tests/ori_top_saturate_test.svh"
   `include "tests/ori_top_err_soak_test.svh"
+  `include "tests/ori_top_counters_test.svh"
+  `include "tests/ori_top_quiesce_test.svh"
+  `include "tests/ori_top_gating_test.svh"
+  `include "tests/ori_top_scan_test.svh"
 
   // The test named by +top_test; null for an unknown name. Tests that run on several
   // configurations carry the configuration in their name.
@@ -86,6 +91,10 @@ package ori_top_env_pkg;
     ori_top_w_overtake_test    t_overtake;
     ori_top_saturate_test      t_saturate;
     ori_top_err_soak_test      t_soak;
+    ori_top_counters_test      t_counters;
+    ori_top_quiesce_test       t_quiesce;
+    ori_top_gating_test        t_gating;
+    ori_top_scan_test          t_scan;
     case (name)
       "top_ref_placement": begin
         t_ref = new(cfg);
@@ -142,6 +151,22 @@ package ori_top_env_pkg;
       "top_err_soak_edge", "top_err_soak_hub": begin
         t_soak = new(cfg, name);
         return t_soak;
+      end
+      "top_counters_edge", "top_counters_hub": begin
+        t_counters = new(cfg, name);
+        return t_counters;
+      end
+      "top_quiesce_edge", "top_quiesce_hub": begin
+        t_quiesce = new(cfg, name);
+        return t_quiesce;
+      end
+      "top_gating_edge", "top_gating_hub": begin
+        t_gating = new(cfg, name);
+        return t_gating;
+      end
+      "top_scan_edge", "top_scan_hub": begin
+        t_scan = new(cfg, name);
+        return t_scan;
       end
       default: return null;
     endcase

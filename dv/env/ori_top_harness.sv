@@ -187,7 +187,7 @@ module ori_top_harness #(
         .si_rsp_i     (si_rsp),
         .irq_error_o  (irq_error),
         .irq_timeout_o(irq_timeout),
-        .scan_mode_i  (1'b0)
+        .scan_mode_i  (ctl.scan_mode)
     );
   end else begin : g_dut
     ori_noc_edge #(
@@ -207,7 +207,7 @@ module ori_top_harness #(
         .si_rsp_i     (si_rsp),
         .irq_error_o  (irq_error),
         .irq_timeout_o(irq_timeout),
-        .scan_mode_i  (1'b0)
+        .scan_mode_i  (ctl.scan_mode)
     );
   end
 

@@ -6,8 +6,12 @@ dv/common/ori_model_dpi_pkg.sv
 dv/common/ori_model_axi_dpi_pkg.sv
 dv/common/ori_axi_checker.sv
 dv/common/ori_drv_dpi_pkg.sv
+dv/common/ori_model_rel_dpi_pkg.sv
 dv/common/ori_tb_flit_pkg.sv
 dv/env/ori_top_ctl_if.sv
+dv/env/ori_top_hook_probe_pkg.sv
+dv/env/ori_top_gate_probe.sv
+dv/env/ori_top_rst_probe.sv
 dv/env/ori_top_env_pkg.sv
 dv/env/ori_top_port.sv
 dv/env/ori_top_noc_probe.sv
@@ -18,6 +22,9 @@ dv/model/ori_model.cpp
 dv/model/ori_model_dpi.cpp
 dv/model/ori_model_axi.cpp
 dv/model/ori_model_axi_dpi.cpp
+dv/model/ori_model_rel.cpp
+dv/model/ori_model_rel_dpi.cpp
 sw/ori_noc_drv.c
 sw/ori_noc_topo.c
+sw/ori_noc_rel.c
 sw/dpi/ori_noc_drv_dpi.c
