@@ -157,6 +157,56 @@ output link (which the next router sees): 2 per the router specification, "Pipel
   ``InPacket`` (not handled in this release, known-issues list); soft errors on valid and credit
   wires (out of scope of this release).
 
+``router_perf_edge_r5``, ``router_perf_edge_r0``, ``router_perf_hub_r4``
+  Requirement: item 14, per-port performance events (router specification, "Performance
+  events"). Bench ``+test=perf``; the bench connects ``perf_o``, ``gated_o`` and the clock-gate
+  inputs to its control interface. ``ori_router_wire_log`` records every link, credit and event
+  bit in every cycle and evaluates the specification's definitions on the wires alone: a flit on
+  output ``p`` in cycle ``d`` was granted in ``d - 2`` and is a ``flit`` event in ``d - 1``; the
+  credit counter of output VC ``(p, v)`` is its depth minus the grants before the cycle plus
+  the credits that arrived before it; the front flit of an input VC is its oldest flit that has
+  arrived and has not been granted; ``stall`` = a front flit routed to ``p`` (a body flit, or a
+  head whose output VC no other packet holds) with that counter at zero and no credit arriving;
+  ``busy`` = ``flit`` or ``stall`` or an output VC held (from the cycle after the head's VC
+  allocation up to the tail's grant). A VC allocation that is not followed by the head's switch
+  grant in the same cycle is not visible on the wires: such busy cycles are accepted only
+  between the head reaching the front of its input VC and its switch grant, and counted in
+  the log. Checks in every cycle of every phase, per present output port: ``busy``, ``flit``
+  and ``stall`` equal the definitions; over each phase ``flit <= busy <= cycles``, ``stall <=
+  busy`` and the flits of each port equal the flits the reference model routes there
+  (``ori_model_route``). Phases: a lone 5-flit packet from every present input to every output
+  it reaches (busy = flit = 5, stall = 0 on its output, every event zero elsewhere); per output
+  a 16-flit packet against a receiver that holds each flit 12 cycles (at least one stall
+  cycle; ``RESULT router_credit_stall_*`` prints the count: 18 on the edge router, as worked out
+  by hand from the 6-flit buffer and the receiver's delay); two inputs on one output VC under backpressure (the second head waits
+  for VC allocation, no stall) and three VCs of one output without credits (one stall per
+  cycle); random packets of 1 to 8 flits on every input and VC with random backpressure, then
+  a saturating phase. Every phase ends with the scoreboard's drain and credit check.
+  Not checked: events of flits that the router discards (route errors, header errors: the
+  error case of the definition is not exercised); ``perf_o`` of absent ports beyond the
+  router's own assertion; the counter node (``cnt_*`` tests, ``top_counters_*``).
+
+``router_perf_gating_edge_r5``, ``router_perf_gating_hub_r4``
+  Requirement: item 14, clock-gate enables on idle routers; router specification, "Clock
+  gating" (wake-up costs no cycle, ``GateHoldCycles`` = 4, always on while ``clkgate_en_i`` is
+  0 or a scan input is 1). Bench ``+test=gating``, with the wire log of ``router_perf_*`` and a
+  probe counting the rising edges of the router's gated clock. Checks in every cycle:
+  ``gated_o`` equals the definition evaluated on the wires (``clkgate_en_i`` and no scan
+  input, and no active cycle in the cycle and the four before it, a cycle being active when a
+  flit or credit is on any link of the router or a packet is between its head's arrival and
+  its tail's departure), and the gated clock misses the edge that ends a cycle exactly when
+  ``gated_o`` was set in it; the performance events as in ``router_perf_*``. Phases: gating
+  off, one 3-flit packet per present input and VC (no gated cycle; latency 2); gating on, the
+  same packets, each sent once the gate is closed: latency equal to that with gating off (2,
+  ``RESULT router_zero_load_latency_gated_*``); four bursts of random traffic with random
+  backpressure and idle gaps (scoreboard, gated cycles counted); ``scan_mode_i`` and then
+  ``scan_en_i`` high with gating enabled, idle and zero-load packets (no gated cycle, latency
+  2); ``clkgate_en_i`` cleared while the gate is closed (open at the next edge) and set again.
+  The definition check was run once against a deliberately wrong hold of 3 cycles in the
+  test (not in the repository) and failed, so the check sees a one-cycle difference.
+  Not checked: a node register access or an armed injection as wake-up terms (the bench
+  makes no node access in these tests); the gate's latch timing (behavioural model).
+
 NI flit port and arrival checker
 --------------------------------
 
@@ -430,6 +480,27 @@ and a global limit when the test does not end.
   figures are printed regardless.
   Not checked: latency under load on the hub or with YX routing (no target); the knee is
   resolved only to the bisection's last step; other traffic patterns (transpose, hot spot).
+
+``network_gating_edge``, ``network_gating_hub``
+  Requirement: item 14, clock-gate enables on idle routers; the zero-load latency target with
+  gating on (router specification, "Clock gating": a wake-up costs no cycle). Bench
+  ``+NET_TEST=gating``: ``ori_net_gate_if`` drives every router's ``clkgate_en_i`` and probes
+  every router's gated clock. Checks: zero-load head latency of every ordered endpoint pair
+  (one 4-flit packet at a time, measured as in ``network_perf_edge``) with gating off, then
+  with gating on, each packet sent only once every router's gate is closed: every pair equal
+  to its value with gating off and within ``ori_model_latency_budget``; on the edge fabric the
+  corner-to-corner value, router 0 to router 15, at most 18 (``RESULT
+  zero_load_latency_corner_gated``); no gated cycle while gating is off; six phases of random
+  traffic (random rates, lengths 1 to 8, classes, destinations, sink backpressure) separated by
+  idle gaps with gating on: scoreboard, quiescence and credit balances, and gated cycles on
+  every router; over these phases the routers' performance events and the NI flit ports'
+  events against the C++ counter model (every packet sent goes into ``ori_model_cnt_add``):
+  the flits of every router output port and the injected and ejected flits of every NI per
+  class equal the model, busy and stall pass ``ori_model_cnt_check`` for the window; in every
+  cycle of the run, for every router, the gated clock misses exactly the
+  edges that ``gated_o`` announces.
+  Not checked: the NI clock gates (not in this bench; ``top_gating_*``); latency under load
+  with gating on.
 
 Clock-domain crossing
 ---------------------
@@ -959,6 +1030,86 @@ Verilator's ``get_coverage()`` returns 0. The five edge tests share one build (s
   stream_read_utilization``, ``stream_write_utilization``, target >= 90). The test fails when a
   figure misses its target.
   Not checked: head-flit latency in NoC cycles and the load figures (network bench).
+
+Top level: bring-up and power hooks
+-----------------------------------
+
+Tests of requirements item 14 in the top-level bench above, all register access through the
+fabric's C driver over DPI (driver document, "Counters" and "Quiesce and NI status"; ``CTRL``
+through ``ori_noc_ctrl_set``), in ``ori_top_hooks``. The bench binds ``ori_top_gate_probe``
+into every ``ori_tech_clkgate`` (rising edges of the input and the gated clock, input edges
+with the test enable low) and ``ori_top_rst_probe`` into every ``ori_rst_sync`` (output
+against pin reset on request), with their totals in ``ori_top_hook_probe_pkg``; the bench
+drives ``scan_mode_i``, ``scan_en_i`` and every endpoint's ``qreq_i`` and sees ``qack_o``
+(``ori_top_ctl_if``). The tests of one configuration share the configuration's build.
+
+``top_counters_edge``, ``top_counters_hub``
+  Requirement: item 14, performance counters; register specification, "Performance
+  counters"; the reference placement. Counters cleared; then, one transaction at a time, 6
+  bursts from each manager to each subordinate of the placement (edge: managers at routers 0
+  and 1, subordinates at 15 and 8; hub: managers at 1 and 5, subordinates at 7 and 3), reads
+  and writes with random shapes and strobes. Every packet of every transaction goes into the
+  counter model (``ori_model_cnt_add``: AW or AR on VC2 of ``ori_model_axi_req_flits``, W on
+  VC1 of ``ori_model_axi_w_flits`` with the partial flag from the strobes, B of one flit or R
+  of ``ori_model_axi_r_flits`` on VC0), which routes it. Counters frozen, then read: every
+  router's ``PORT_FLITS`` of every port and every NI's ``NI_INJ_FLITS`` and ``NI_EJ_FLITS``
+  per class equal the model; every port's busy and stall pass ``ori_model_cnt_check`` for
+  the counted window (an upper bound on it: the cycles from the clear to the freeze); every
+  MI's ``MI_RD_COUNT`` and ``MI_WR_COUNT`` equal the transactions it completed, its latency
+  sums and maxima (NoC cycles at the MI) agree with the scoreboard's own latencies at the
+  manager (endpoint cycles) times 1.25, within 2 cycles above and 24 cycles per transaction
+  below (the two crossings). Then under random traffic from every MI: a frozen snapshot of
+  four routers' port and NI counters reads the same twice, grows after the unfreeze, reads zero
+  after a clear while frozen and stays zero, and holds with ``CNT_CTRL.enable`` clear.
+  Not checked: saturation (``cnt_sat_edge_r5``, counter-node bench); busy and stall against
+  exact values (router level, ``router_perf_*``); the snapshot's consistency across all routers
+  under traffic.
+
+``top_quiesce_edge``, ``top_quiesce_hub``
+  Requirement: item 14, quiesce; the corner case "quiesce of an endpoint with bursts in
+  flight"; AXI interface documents, "Quiesce"; register specification, "Quiesce". Each side
+  twice, by the ``qreq_i`` pin (acknowledge on ``qack_o``) and by ``QUIESCE_REQ`` through the
+  driver (acknowledge in ``QUIESCE_ACK``, then on the pin), with random traffic and random
+  backpressure from the other managers all along. MI side (edge router 2, hub router 1): 16-beat
+  bursts to every SI, subordinates 150 to 300 cycles slow, until four are accepted and
+  unanswered; request; two more bursts queued at the manager; the queued bursts are not accepted
+  (fence) while requested and acknowledged; at the acknowledge every burst accepted at the port
+  is answered at the manager; ``NI_STATUS`` shows request and acknowledge; endpoint reset while
+  acknowledged; release, acknowledge falls, the queued bursts and four more complete. SI side
+  (edge router 9, hub router 6; the other managers send to the other SIs): four bursts from
+  two managers accepted by a subordinate that answers after 300 to 500 cycles; request; four
+  requests sent after it (one with the ID of a burst still at the subordinate) and four sent
+  while acknowledged are predicted SLVERR without a subordinate transfer (the scoreboard's
+  transfer count fails on a fenced request that reaches the subordinate); at the acknowledge
+  the subordinate holds nothing; endpoint reset while acknowledged; ``NI_FENCED_CNT`` grows by
+  exactly the requests answered; after the release the bursts written before the quiesce are
+  read back and random traffic to the SI resumes. The scoreboard sees every transaction answered
+  exactly once with the predicted response and data.
+  Not checked: a quiesce that ends in an MI timeout or an SI fence; a manager that withholds W
+  data or ready (keeps the quiesce from completing, by the specification); the AXI4-Lite SI.
+
+``top_gating_edge``, ``top_gating_hub``
+  Requirement: item 14, clock-gate enables on idle routers (and NIs); integration guide,
+  "Clock gating". ``CTRL`` reads 0x3 after reset; one gate per router and NI (probe count);
+  random traffic from every MI with random backpressure and gating on (scoreboard clean, edges
+  suppressed); 3,000 idle cycles: every router's ``GATED_CYCLES`` grows by at least 2,000 and
+  the gates suppress at least 2,000 edges each on average; ``CTRL.clkgate_en`` cleared: no
+  router's ``GATED_CYCLES`` moves and no edge is suppressed through idle and traffic; set
+  again: traffic checked again, gating resumes.
+  Not checked: zero-load latency with gating on at the top (network bench,
+  ``network_gating_edge``); which NI gate suppressed which edge (totals only).
+
+``top_scan_edge``, ``top_scan_hub``
+  Requirement: item 14, scan controls; integration guide, "Scan". Functional mode, idle: edges
+  suppressed (the probes see gating). ``scan_mode_i`` high: idle and random traffic, no edge
+  suppressed, the test enable of every gate high at every edge, no ``GATED_CYCLES`` movement.
+  Every pin reset asserted and then released between clock edges in scan mode: every reset
+  synchronizer (``2 + 4 * endpoints`` of them, probe count) equals its pin at once, low and then
+  high; the same release in functional mode leaves every synchronizer low at that instant (two
+  edges of synchronization). Then bring-up again, ``scan_en_i`` alone high: no edge suppressed;
+  random traffic in functional mode checked by the scoreboard.
+  Not checked: scan shifting (no scan chain is inserted by this repository); the data
+  synchronizers' reset in scan mode beyond their domains' reset synchronizers.
 
 Manager interface (MI)
 ----------------------

@@ -11,6 +11,9 @@
 // 3. Gating on: phases of random traffic (random rate, length, class, destination and sink
 //    backpressure) separated by idle gaps; the scoreboard checks every packet; every router
 //    must have gated cycles.
+//    The routers' performance events (flits per output port, busy and stall) and the NI flit
+//    ports' injected and ejected flits per class over these phases are compared with the C++
+//    counter model (ori_model_cnt_add of every packet sent, ori_model_cnt_port, _ni, _check).
 // The gate probe of ori_net_gate_if checks in every cycle of the run that a router's gated
 // clock misses exactly the edges its gated_o announces.
 class ori_net_gating_test;
@@ -118,6 +121,92 @@ class ori_net_gating_test;
              on ? "on" : "off", k, worst, differ);
   endtask
 
+  // Counted events of the bench, for a difference over the random phases.
+  typedef struct {
+    longint unsigned busy[ori_pkg::MaxRouters][ori_pkg::NumPorts];
+    longint unsigned flit[ori_pkg::MaxRouters][ori_pkg::NumPorts];
+    longint unsigned stall[ori_pkg::MaxRouters][ori_pkg::NumPorts];
+    longint unsigned inj[ori_pkg::MaxRouters][ori_pkg::NumClasses];
+    longint unsigned ej[ori_pkg::MaxRouters][ori_pkg::NumClasses];
+  } ev_t;
+
+  protected function ev_t events();
+    ev_t v;
+    v.busy  = gate.ev_busy;
+    v.flit  = gate.ev_flit;
+    v.stall = gate.ev_stall;
+    v.inj   = gate.ev_inj;
+    v.ej    = gate.ev_ej;
+    return v;
+  endfunction
+
+  // Performance events over the random phases against the counter model: flits of every
+  // router output port and of every NI per class equal the model's routes of the packets sent;
+  // busy and stall within the model's bounds for the window.
+  protected function void check_events(ev_t a, ev_t b, int unsigned window);
+    int          exp;
+    int          rule;
+    int unsigned node;
+    int unsigned ports;
+    ports = 0;
+    for (int unsigned r = 0; r < num_routers; r++) begin
+      for (int unsigned p = 0; p < ori_pkg::NumPorts; p++) begin
+        exp = ori_model_rel_dpi_pkg::ori_model_cnt_port(int'(r), int'(p), 0);
+        rule = ori_model_rel_dpi_pkg::ori_model_cnt_check(
+            int'(r),
+            int'(p),
+            int'(window),
+            0,
+            int'(b.busy[r][p] - a.busy[r][p]),
+            int'(b.flit[r][p] - a.flit[r][p]),
+            int'(b.stall[r][p] - a.stall[r][p])
+        );
+        if (longint'(b.flit[r][p] - a.flit[r][p]) != longint'(exp) || rule != 0) begin
+          fail($sformatf(
+               "router %0d port %0d: busy %0d flit %0d stall %0d, model %0d flits%0s",
+               r,
+               p,
+               b.busy[r][p] - a.busy[r][p],
+               b.flit[r][p] - a.flit[r][p],
+               b.stall[r][p] - a.stall[r][p],
+               exp,
+               rule != 0 ? $sformatf(
+                   ", bound rule %0d broken", rule
+               ) : ""
+               ));
+        end
+        if (exp > 0) ports++;
+      end
+    end
+    for (int unsigned e = 0; e < env.num_ep; e++) begin
+      node = env.ep_node[e];
+      for (int unsigned c = 0; c < env.NumCls; c++) begin
+        if (longint'(b.inj[e][c] - a.inj[e][c]) != longint'(ori_model_rel_dpi_pkg::ori_model_cnt_ni(
+                int'(node), 0, int'(c)
+            )) || longint'(b.ej[e][c] - a.ej[e][c]) !=
+                longint'(ori_model_rel_dpi_pkg::ori_model_cnt_ni(
+                int'(node), 1, int'(c)
+            ))) begin
+          fail($sformatf(
+               "NI %0d class %0d: %0d injected %0d ejected, model %0d %0d",
+               node,
+               c,
+               b.inj[e][c] - a.inj[e][c],
+               b.ej[e][c] - a.ej[e][c],
+               ori_model_rel_dpi_pkg::ori_model_cnt_ni(
+                   int'(node), 0, int'(c)
+               ),
+               ori_model_rel_dpi_pkg::ori_model_cnt_ni(
+                   int'(node), 1, int'(c)
+               )
+               ));
+        end
+      end
+    end
+    $display("performance events of %0d ports with traffic and %0d NIs checked against the model",
+             ports, env.num_ep);
+  endfunction
+
   protected task random_phase(int unsigned cycles);
     int unsigned rate_pct[$];
     for (int unsigned e = 0; e < env.num_ep; e++) begin
@@ -127,8 +216,14 @@ class ori_net_gating_test;
     repeat (cycles) begin
       for (int unsigned e = 0; e < env.num_ep; e++) begin
         if ($urandom_range(99) < rate_pct[e]) begin
-          void'(env.send(e, env.random_dest(e), $urandom_range(env.NumCls - 1),
-                         $urandom_range(1, 8)));
+          ori_ni_packet pkt;
+          pkt =
+              env.send(e, env.random_dest(e), $urandom_range(env.NumCls - 1), $urandom_range(1, 8));
+          if (ori_model_rel_dpi_pkg::ori_model_cnt_add(
+                  int'(pkt.src), int'(pkt.dst), int'(pkt.cls), pkt.payload.size()
+              ) < 0) begin
+            fail($sformatf("counter model: no route from %0d to %0d", pkt.src, pkt.dst));
+          end
         end
       end
       env.wait_cycles(1);
@@ -141,6 +236,8 @@ class ori_net_gating_test;
     int unsigned     worst;
     longint unsigned g0;
     longint unsigned g_rnd      [$];
+    ev_t             ev0;
+    int unsigned     t0;
     gate.clkgate_en <= 1'b0;
     env.wait_cycles(2);
     g0 = total_gated();
@@ -158,6 +255,9 @@ class ori_net_gating_test;
     end
 
     for (int unsigned r = 0; r < num_routers; r++) g_rnd.push_back(gate.gated_cycles[r]);
+    void'(ori_model_rel_dpi_pkg::ori_model_cnt_reset(int'(env.cfg_idx)));
+    ev0 = events();
+    t0  = env.now();
     for (int unsigned ph = 0; ph < 6; ph++) begin
       random_phase(300);
       env.set_ready_pct(100);
@@ -165,6 +265,7 @@ class ori_net_gating_test;
       env.wait_cycles($urandom_range(40, 5));
     end
     env.check_quiescent("gated random traffic");
+    check_events(ev0, events(), env.now() - t0);
     for (int unsigned r = 0; r < num_routers; r++) begin
       $display("router %0d: %0d gated cycles in the random phases", r,
                gate.gated_cycles[r] - g_rnd[r]);

@@ -64,10 +64,10 @@ module tb #(
   assign node_req = '0;
 
   // Router clock gating: off unless +NET_CLKGATE; scan inputs inactive.
-  logic clkgate_en;
-  logic [NumRouters-1:0] gated;
-  port_perf_t [NumRouters-1:0][NumPorts-1:0] net_perf;  // not checked by this bench
-  longint unsigned gated_cycles[NumRouters];
+  logic                                           clkgate_en;
+  logic            [NumRouters-1:0]               gated;
+  port_perf_t      [NumRouters-1:0][NumPorts-1:0] net_perf;  // counted in u_gate
+  longint unsigned                                gated_cycles                   [NumRouters];
 
   ori_net_gate_if u_gate (
       .clk_i (clk),
@@ -81,11 +81,13 @@ module tb #(
   for (genvar r = 0; r < ori_pkg::MaxRouters; r++) begin : g_gate_probe
     if (r < NumRouters) begin : g_router
       assign u_gate.gated[r] = gated[r];
+      assign u_gate.perf[r]  = net_perf[r];
       always @(posedge u_network.g_router[r].u_router.clk_gated) begin
         u_gate.gclk_edges[r] <= u_gate.gclk_edges[r] + 1;
       end
     end else begin : g_none
       assign u_gate.gated[r] = 1'b0;
+      assign u_gate.perf[r]  = '0;
       always @(posedge clk) u_gate.gclk_edges[r] <= u_gate.gclk_edges[r] + 1;
     end
   end
@@ -138,7 +140,7 @@ module tb #(
     logic         [NumClasses-1:0] ej_valid;
     logic         [NumClasses-1:0] ej_ready;
     ori_ni_flit_t [NumClasses-1:0] ej_flit;
-    ni_perf_t                      ni_perf;  // not checked by this bench
+    ni_perf_t                      ni_perf;  // counted in u_gate
     logic                          ni_idle;
 
     ori_ni_if u_bus (
@@ -189,6 +191,7 @@ module tb #(
 
     initial ni_bus[e] = u_bus;
 
+    assign u_gate.ni_perf[e]   = ni_perf;
     assign u_mon.inj_valid[e]  = ni_to_net_fwd[e].valid;
     assign u_mon.inj_credit[e] = net_to_ni_bwd[e].credit;
     assign u_mon.ej_valid[e]   = net_to_ni_fwd[e].valid;
@@ -196,6 +199,7 @@ module tb #(
   end
 
   for (genvar e = NumEp; e < ori_pkg::MaxRouters; e++) begin : gen_no_ep
+    assign u_gate.ni_perf[e]   = '0;
     assign u_mon.inj_valid[e]  = '0;
     assign u_mon.inj_credit[e] = '0;
     assign u_mon.ej_valid[e]   = '0;
