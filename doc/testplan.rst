@@ -177,10 +177,10 @@ output link (which the next router sees): 2 per the router specification, "Pipel
   (``ori_model_route``). Phases: a lone 5-flit packet from every present input to every output
   it reaches (busy = flit = 5, stall = 0 on its output, every event zero elsewhere); per output
   a 16-flit packet against a receiver that holds each flit 12 cycles (at least one stall
-  cycle; ``RESULT router_credit_stall_*`` prints the count: 18 on the edge router, as worked out
-  by hand from the 6-flit buffer and the receiver's delay); two inputs on one output VC under backpressure (the second head waits
-  for VC allocation, no stall) and three VCs of one output without credits (one stall per
-  cycle); random packets of 1 to 8 flits on every input and VC with random backpressure, then
+  cycle; ``RESULT router_credit_stall_*`` prints the count: 18 on the edge router, as worked
+  out by hand from the 6-flit buffer and the receiver's delay); two inputs on one output VC
+  under backpressure (the second head waits for VC allocation, no stall) and three VCs of one
+  output without credits (one stall per cycle); random packets of 1 to 8 flits on every input and VC with random backpressure, then
   a saturating phase. Every phase ends with the scoreboard's drain and credit check.
   Not checked: events of flits that the router discards (route errors, header errors: the
   error case of the definition is not exercised); ``perf_o`` of absent ports beyond the
