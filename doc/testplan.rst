@@ -1051,6 +1051,10 @@ with the test enable low) and ``ori_top_rst_probe`` into every ``ori_rst_sync`` 
 against pin reset on request), with their totals in ``ori_top_hook_probe_pkg``; the bench
 drives ``scan_mode_i``, ``scan_en_i`` and every endpoint's ``qreq_i`` and sees ``qack_o``
 (``ori_top_ctl_if``). The tests of one configuration share the configuration's build.
+Status when this section was written: the eight tests below elaborate on both configurations
+(Verilator lint of their ``test.f``) but none has run to completion yet (the first top-level
+build was stopped by the machine running out of memory); their results are open in the
+known-issues list.
 
 ``top_counters_edge``, ``top_counters_hub``
   Requirement: item 14, performance counters; register specification, "Performance
