@@ -8,8 +8,9 @@
 // DUT: ori_noc_hub (CfgSel 2) or ori_noc_edge (CfgSel 0 XY, 1 YX). Probes bound into the
 // design (ori_top_noc_probe into ori_noc, ori_top_vc_occ_mon into every router VC buffer)
 // feed the coverage collector.
-// Quiesce: when the top gains qreq_i, qack_o and scan_en_i, connect them to ctl.qreq,
-// ctl.qack and ctl.scan_en here (ctl drives qreq and scan_en low until a test sets them).
+// Quiesce and scan: qreq_i, qack_o, scan_mode_i and scan_en_i are connected to ctl.qreq,
+// ctl.qack, ctl.scan_mode and ctl.scan_en (ctl drives qreq and the scan inputs low until a test
+// sets them).
 module ori_top_harness #(
     parameter int unsigned CfgSel    = 0,
     parameter type         axi_req_t = logic,
@@ -89,9 +90,11 @@ module ori_top_harness #(
       .clk_cfg(clk_cfg)
   );
 
-  assign rst_ep_n        = ctl.rst_ep_n[NumEp-1:0];
-  assign ctl.irq_error   = irq_error;
-  assign ctl.irq_timeout = irq_timeout;
+  assign rst_ep_n = ctl.rst_ep_n[NumEp-1:0];
+  logic [NumEp-1:0] qack;
+  assign ctl.qack[NumEp-1:0] = qack;
+  assign ctl.irq_error       = irq_error;
+  assign ctl.irq_timeout     = irq_timeout;
 
   initial ori_top_env_pkg::g_ctl_vif = ctl;
 
@@ -187,7 +190,10 @@ module ori_top_harness #(
         .si_rsp_i     (si_rsp),
         .irq_error_o  (irq_error),
         .irq_timeout_o(irq_timeout),
-        .scan_mode_i  (1'b0)
+        .qreq_i       (ctl.qreq[NumEp-1:0]),
+        .qack_o       (qack),
+        .scan_mode_i  (ctl.scan_mode),
+        .scan_en_i    (ctl.scan_en)
     );
   end else begin : g_dut
     ori_noc_edge #(
@@ -207,7 +213,10 @@ module ori_top_harness #(
         .si_rsp_i     (si_rsp),
         .irq_error_o  (irq_error),
         .irq_timeout_o(irq_timeout),
-        .scan_mode_i  (1'b0)
+        .qreq_i       (ctl.qreq[NumEp-1:0]),
+        .qack_o       (qack),
+        .scan_mode_i  (ctl.scan_mode),
+        .scan_en_i    (ctl.scan_en)
     );
   end
 

@@ -9,6 +9,9 @@ dv/common/ori_drv_dpi_pkg.sv
 dv/common/ori_model_rel_dpi_pkg.sv
 dv/common/ori_tb_flit_pkg.sv
 dv/env/ori_top_ctl_if.sv
+dv/env/ori_top_hook_probe_pkg.sv
+dv/env/ori_top_gate_probe.sv
+dv/env/ori_top_rst_probe.sv
 dv/env/ori_top_env_pkg.sv
 dv/env/ori_top_port.sv
 dv/env/ori_top_noc_probe.sv
