@@ -153,6 +153,7 @@ module ori_noc_ep #(
     ori_axi_cdc #(
         .Cfg        (Cfg),
         .EpIsManager(1'b1),
+        .Lite       (Lite),
         .aw_chan_t  (aw_chan_t),
         .w_chan_t   (w_chan_t),
         .b_chan_t   (b_chan_t),
