@@ -93,11 +93,11 @@ include syn/macros.mk
 elab: $(addprefix elab-,$(CONFIGS))
 elab-tools:
 	@[[ -n "$(FLOW_HOME)" ]] || { echo "elab: FLOW_HOME is not set (macro liberty files)"; exit 1; }
-	@for f in $(ORI_MACRO_LIBS); do [[ -f $$f ]] || { echo "elab: missing $$f"; exit 1; }; done
+	@for f in $(ORI_MACRO_LIBS) $(ORI_CELL_LIBS); do [[ -f $$f ]] || { echo "elab: missing $$f"; exit 1; }; done
 	@mkdir -p $(BUILD)
 elab-%: elab-tools
 	@echo "yosys read_slang: configuration $*"
-	@yosys -q -l $(BUILD)/elab_$*.log -p "$(foreach l,$(ORI_MACRO_LIBS),read_liberty -lib $(l);) \
+	@yosys -q -l $(BUILD)/elab_$*.log -p "$(foreach l,$(ORI_MACRO_LIBS) $(ORI_CELL_LIBS),read_liberty -lib $(l);) \
 	  read_slang -D SYNTHESIS -f $(DESIGN_F) lint/$(LINT_TOP).sv --top $(LINT_TOP) -G CfgSel=$*; \
 	  tcl lint/elab_check.tcl"
 

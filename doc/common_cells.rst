@@ -322,8 +322,10 @@ Behavioural model of a latch-based integrated clock gate: the latch ``en_latch``
 effect at the next rising edge, without a glitch. This latch is intended and is the only latch
 in these cells; Verilator's latch warning is switched off around it with a comment, and the
 elaboration check has to accept exactly this one (Yosys ``$dlatch`` in module
-``ori_tech_clkgate``, driving ``en_latch``). The implementation flow is to replace the module by
-the platform's ICG cell; that mapping is not part of these cells.
+``ori_tech_clkgate``, driving ``en_latch``). Under ``SYNTHESIS`` the wrapper instantiates the
+ASAP7 integrated clock-gate cell ``ICGx2_ASAP7_75t_R`` instead (``CLK``, ``ENA`` = ``en_i``,
+``SE`` = ``test_en_i``, ``GCLK``); ``make elab`` reads that cell from the platform's liberty
+file as a black box.
 
 ori_tech_sync and ori_sync: implementation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

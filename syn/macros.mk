@@ -8,3 +8,6 @@ ORI_MACROS := fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39 \
 ORI_MACRO_PLATFORM := $(FLOW_HOME)/platforms/asap7
 ORI_MACRO_LIBS := $(foreach m,$(ORI_MACROS),$(ORI_MACRO_PLATFORM)/lib/NLDM/$(m).lib)
 ORI_MACRO_LEFS := $(foreach m,$(ORI_MACROS),$(ORI_MACRO_PLATFORM)/lef/$(m).lef)
+# The standard-cell library that holds the integrated clock-gate cell, which ori_tech_clkgate
+# instantiates under SYNTHESIS; make elab reads it as black boxes like the macros.
+ORI_CELL_LIBS := $(ORI_MACRO_PLATFORM)/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib

@@ -5,8 +5,10 @@
 // next rising edge, never in the middle of a high phase.
 // Timing: en_i and test_en_i must settle before the rising edge of clk_i (setup to the latch
 // closing), as for a flop. test_en_i forces the clock on for scan shift.
-// The enable latch (en_latch) is the one latch the elaboration check accepts; the
-// implementation flow is to replace this module by the platform's ICG cell.
+// Under SYNTHESIS the wrapper is the ASAP7 integrated clock-gate cell ICGx2_ASAP7_75t_R
+// (latch_posedge_precontrol: ENA functional enable, SE test enable, GCLK gated clock), so the
+// flow times the gate as a clock-gating cell; in simulation it is the behavioural model, whose
+// enable latch (en_latch) is the one latch the elaboration check accepts.
 `include "ori_assert.svh"
 
 module ori_tech_clkgate (
@@ -19,6 +21,14 @@ module ori_tech_clkgate (
     output logic clk_o
 );
 
+`ifdef SYNTHESIS
+  ICGx2_ASAP7_75t_R u_icg (
+      .CLK (clk_i),
+      .ENA (en_i),
+      .SE  (test_en_i),
+      .GCLK(clk_o)
+  );
+`else
   logic en_latch;
 
   // Intended latch: the ICG enable latch, transparent while clk_i is low.
@@ -31,5 +41,6 @@ module ori_tech_clkgate (
   /* verilator lint_on LATCH */
 
   assign clk_o = clk_i && en_latch;
+`endif
 
 endmodule
