@@ -127,7 +127,6 @@ class ori_top_scan_test extends ori_top_base_test;
     for (int unsigned m = 0; m < cfg.num_mi; m++) env.mgr[m].clear();
     repeat (50) @(posedge env.ctl.clk_noc);
     env.apb.wait_reset();
-    env.drv.forget_masks();
     env.bringup();
     env.ctl.scan_en = 1'b1;
     repeat (10) @(posedge env.ctl.clk_noc);
