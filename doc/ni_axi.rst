@@ -66,10 +66,13 @@ Read data (VC0): a head flit then the beats.
 
 * Head flit payload: ``type`` (1, 1 = R), ``tag`` (4), ``slot`` (4), ``epoch`` (4), ``resp``
   (2, RRESP of every beat of this packet), ``beats_m1`` (4), ``last`` (1: this packet ends the
-  burst), ``user`` (UserW).
+  burst), ``first`` (4: the burst beat index, 0 to 15, of the packet's first beat), ``user``
+  (UserW). ``24 + UserW`` bits: one flit on both fabrics.
 * Beats: ``n`` flits per beat, low part of RDATA first.
-* An RRESP change inside a burst ends the packet and starts a new R packet with the new
-  response; ``last`` is set only on the final packet.
+* A burst may travel as several R packets: an RRESP change inside a burst, or beats of another
+  ID interleaved by the subordinate, ends the packet and starts a new one; ``last`` is set only
+  on the final packet. The SI sets ``first`` from its count of the beats it has received for
+  the transaction, so each packet names the positions of its beats in the burst.
 
 Packet sizes on the edge fabric: AR 2 flits, AW 2; W ``1 + beats`` (``+1`` or ``+2`` strobe
 flits); B 1; R ``1 + beats``. On the hub: AR 3, AW 3; W ``1 + beats`` (plus strobe flits); B 1;
@@ -250,19 +253,25 @@ Read path
 * AR goes on VC2. R packets from VC0 are matched by slot and epoch; RID = the tag's AXI ID;
   RRESP from the packet head, SLVERR for a poisoned beat.
 * RLAST comes from the beat count against ARLEN: the MI counts the beats it has delivered for
-  the slot and sets RLAST on beat ``len + 1``; the ``last`` bit of a packet only says that no
-  further packet of the burst follows. A burst always gets exactly ``len + 1`` beats:
+  the slot (``pos``) and sets RLAST on beat ``len + 1``; the ``last`` bit of a packet only says
+  that no further packet of the burst follows. Every R packet, not only the one with ``last``,
+  is placed by its ``first`` field, and a burst always gets exactly ``len + 1`` beats:
 
-  - a packet with ``last`` whose beats would end before beat ``len + 1`` (an earlier packet of
-    the burst was lost) is preceded by SLVERR beats with zero data up to its first position, so
-    its own beats keep their positions at the end of the burst;
+  - a packet with ``first`` above ``pos`` (earlier packets of the burst were lost) is preceded
+    by SLVERR beats with zero data until ``pos`` equals ``first``; its own beats then keep
+    their positions, so no beat is delivered in a lost packet's position;
+  - a packet with ``first`` below ``pos`` (its positions are already answered) or above
+    ``len`` is drained and logged as ``discard``;
   - a truncated packet (closed by a poisoned tail before its beats are complete) is completed
     with SLVERR beats: up to ``len + 1`` if it has ``last``, else up to its announced count;
+  - a packet with ``last`` whose beats end before beat ``len + 1`` (the subordinate ended the
+    burst early with RLAST) is followed by SLVERR beats with zero data up to ``len + 1``;
   - a lost final packet, or all of a burst's packets lost, is completed by loss detection or
     the timeout with SLVERR beats up to ``len + 1``;
   - beats beyond ``len + 1`` are drained and logged as ``discard``.
 
-  So a burst never receives another read's beats and RLAST is never early.
+  So a burst never receives another read's beats, every beat the manager receives with the
+  subordinate's RRESP is at the position the subordinate gave it, and RLAST is never early.
 * A packet whose head flit is poisoned cannot be attributed: it is discarded and logged; the
   transaction is resolved by a later packet of its burst, by loss detection or by the timeout.
 
@@ -537,14 +546,17 @@ Response path
   third source once W done is set. The park register can be full only while the W packer is in
   its drop state for that slot, and no other B can need it then (only that write lacks W done).
 * R: at the head the unpacker loads the slot's ``len`` and its delivered-beat count ``pos``
-  (per slot, kept in the timeout unit), and computes the padding: for a packet with ``last``,
-  ``pad = len - pos - beats_m1`` if positive. It sends ``pad`` SLVERR beats of zero data, then
-  the packet's beats (one R beat per beat flit, combinational from the ejection channel; low
-  parts registered when a beat spans several flits), each with its position; RLAST is
-  ``pos == len``. After RLAST, remaining flits of the packet are drained (``discard`` once). A
-  tail before the announced beats are complete continues with SLVERR beats up to RLAST (packet
-  with ``last``) or to the announced count. A poisoned beat flit makes its beat SLVERR;
-  ``poison_rsp`` pulses once per packet with a poisoned, missing or padded beat.
+  (per slot, kept in the timeout unit) and compares the head's ``first`` with them (a 5-bit
+  compare in the head's cycle, no added cycle): ``first < pos`` or ``first > len`` drains the
+  packet (``discard``); ``first > pos`` sends ``first - pos`` SLVERR beats of zero data
+  first. Then come the packet's beats (one R beat per beat flit, combinational from the
+  ejection channel; low parts registered when a beat spans several flits), each with its
+  position; RLAST is ``pos == len``. After RLAST, remaining flits of the packet are drained
+  (``discard`` once). A tail before the announced beats are complete continues with SLVERR
+  beats up to RLAST (packet with ``last``) or to the announced count; a packet with ``last``
+  whose announced beats end before RLAST continues with SLVERR beats up to RLAST. A poisoned
+  beat flit makes its beat SLVERR; ``poison_rsp`` pulses once per packet with a poisoned,
+  missing or padded beat.
 * Loss request: ``lost_req[t]`` is raised for tag ``t`` while a live head of a younger slot of
   ``t`` waits at the front. The timeout unit answers the oldest slot of ``t`` as lost; the
   answer pends (``hold[t]``) until it has entered the B or R buffer, which completes that slot

@@ -84,7 +84,9 @@ Reads
   subordinate's. ``last`` is set only on the packet that ends the burst. The read entry counts
   the beats it has received; the burst ends with the beat that carries RLAST or with beat
   ``len + 1``, whichever comes first (that beat is sent as the last), and the entry retires.
-* An R packet's ``user`` is the RUSER of its first beat.
+* An R packet's ``user`` is the RUSER of its first beat, and its ``first`` the burst beat
+  index of its first beat: the read entry's count of beats received (or, for the SI's own
+  beats, answered) before that beat. The MI places every packet of a split burst by it.
 
 Writes: pending-write store and W pairing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -491,12 +493,13 @@ Read tracking (``ori_ni_si_rtrack``)
   allocated when an AR is taken from VC2; ``own`` as for writes. ``count`` = beats received.
 * Subordinate R beat: the hit is the ``oldest`` valid entry of its key; taken when the hit is
   not ``own`` and the R buffer takes it; the beat goes to the R buffer with the entry's
-  ``{slot, epoch}``; ``count`` advances; RLAST, or ``count = len``, marks the beat last and
-  frees the entry. While fenced, or with no hit,
-  RREADY is high and the beat is dropped.
+  ``{slot, epoch}`` and its index ``count``; ``count`` advances; RLAST, or ``count = len``,
+  marks the beat last and frees the entry. While fenced, or with no hit, RREADY is high and
+  the beat is dropped.
 * SI's R answers: an answer register takes the lowest valid, ``own``, ``oldest`` entry with
-  its ``count`` and ``len`` and offers SLVERR beats with zero data, RLAST on beat ``len``, one
-  per cycle in cycles without a subordinate beat; the last one frees the entry.
+  its ``count`` and ``len`` and offers SLVERR beats with zero data, each with its index, RLAST
+  on beat ``len``, one per cycle in cycles without a subordinate beat; the last one frees the
+  entry.
 * Timers as for writes, with read progress (AR or R handshake) pausing them.
 
 R buffer (``ori_ni_si_rbuf``) and response packer (``ori_ni_si_rsp_pack``)
@@ -507,7 +510,7 @@ R buffer (``ori_ni_si_rbuf``) and response packer (``ori_ni_si_rsp_pack``)
 * Consecutive beats of one ``{key, slot, epoch, resp}`` form a run; a run closes at RLAST, or
   when a beat of another run arrives: that beat waits one cycle while the open run's
   descriptor is written. A closed run is one R packet: ``{source, tag, slot, epoch, resp,
-  beats_m1, last = RLAST seen, RUSER of its first beat}``.
+  beats_m1, last = RLAST seen, first = index of its first beat, RUSER of its first beat}``.
 * The packer arbitrates round-robin (``ori_rr_arb``) between the B queue and the R descriptors
   between packets, then sends the R packet whole. The next head follows the tail in the next
   cycle.
