@@ -70,12 +70,15 @@ package ori_model_axi_dpi_pkg;
   // test. ori_model_axi_mi_issue registers a request packet (0, MiBadSlot when the slot is
   // busy, MiBadEpoch when the epoch is not the slot's); ori_model_axi_mi_response a B (beats
   // 0) or R packet: MiDrop (late or stale: dropped), else the number of older slots of the tag
-  // it proves lost (ori_model_axi_mi_lost(h, k), oldest first); ori_model_axi_mi_timeout the
+  // it proves lost (ori_model_axi_mi_lost(h, k), oldest first), the R packet placed by its
+  // first field (burst beat index of its first beat; 0 for a B); ori_model_axi_mi_timeout the
   // timeout's answer of {slot, epoch} (also after the model took a response that the MI
   // dropped in the cycle of the timeout). ori_model_axi_mi_slot field: 0 busy, 1 outcome
   // (MiOpen, MiDone, MiLost, MiTimedOut), 2 SLVERR fill beats of the last completion, 3 R beats
   // delivered, 4 epoch, 5 epoch the next request on the slot must carry (-1 unknown), 6 SLVERR
-  // beats placed before the last R packet taken (an earlier packet of the burst was lost).
+  // beats placed before the last R packet taken (up to its first: earlier packets of the burst
+  // were lost), 7 the last R packet taken was drained (first below the beats delivered or past
+  // len: its beats are not delivered, a discard event).
   localparam int MiDrop = -4;
   localparam int MiBadSlot = -5;
   localparam int MiBadEpoch = -6;
@@ -100,7 +103,8 @@ package ori_model_axi_dpi_pkg;
     input int slot,
     input int epoch,
     input int beats,
-    input int last
+    input int last,
+    input int first
   );
   import "DPI-C" function int ori_model_axi_mi_timeout(
     input int h,

@@ -169,7 +169,8 @@ void MiTracker::finish(int s, int outcome) {
   }
 }
 
-int MiTracker::response(bool is_read, int tag, int slot, int epoch, int beats, bool last) {
+int MiTracker::response(bool is_read, int tag, int slot, int epoch, int beats, bool last,
+                        int first) {
   lost_.clear();
   if (slot < 0 || slot >= kNumSlots || tag < 0 || tag >= 16) return kDrop;
   Slot& x = slot_[slot];
@@ -189,10 +190,14 @@ int MiTracker::response(bool is_read, int tag, int slot, int epoch, int beats, b
     finish(slot, kDone);
     return static_cast<int>(lost_.size());
   }
+  // Placed by first: SLVERR beats up to first; first below pos or past len drains the packet.
   x.pad = 0;
-  if (last && x.delivered + beats < x.beats) x.pad = x.beats - x.delivered - beats;
+  x.drained = first < x.delivered || first >= x.beats;
+  if (x.drained) return static_cast<int>(lost_.size());
+  x.pad = first - x.delivered;
   x.delivered += x.pad + beats;
   if (x.delivered > x.beats) x.delivered = x.beats;  // beats past len + 1 are dropped
+  // A packet with last ends the burst: the beats still missing are the fill of finish().
   if (last || x.delivered >= x.beats) finish(slot, kDone);
   return static_cast<int>(lost_.size());
 }

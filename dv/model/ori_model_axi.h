@@ -82,11 +82,16 @@ int r_flits(const AxiConfig& cfg, int beats);
 // older slot of the tag lost, and those are answered SLVERR at once, in AXI order (a read with
 // the beats still missing as SLVERR, RLAST on beat len + 1). A response whose slot is free,
 // of another tag or direction, or of another epoch is late and dropped. A read completes at
-// its beat count (RLAST from the count, never from another read's beats); an R packet with
-// last whose beats would end before the count is preceded by SLVERR beats up to its first
-// position (an earlier packet of the burst was lost), so that its beats end the burst. A slot
-// whose transaction timed out or was declared lost advances its epoch (mod 16) for its next
-// transaction.
+// its beat count (RLAST from the count, never from another read's beats). Every R packet is
+// placed by its first field (the burst beat index of its first beat) against the beats
+// delivered for the slot (pos): first above pos is preceded by first - pos SLVERR beats (the
+// packets in between were lost), so each beat keeps its own position; first below pos or above
+// len is drained (discard) and delivers nothing; a packet with last whose beats end before the
+// count completes the read with SLVERR beats after its own (the fill); beats past len + 1 are
+// dropped. A drained packet is still a live response of its slot: it proves older slots of the
+// tag lost, but it completes nothing, even with last (the specification does not say that it
+// does; the read is then resolved by loss detection or the timeout). A slot whose transaction
+// timed out or was declared lost advances its epoch (mod 16) for its next transaction.
 class MiTracker {
  public:
   enum Code : int {
@@ -106,14 +111,16 @@ class MiTracker {
     int outcome = kOpen;
     int fill = 0;  // SLVERR fill beats of the last completion
     int pad = 0;   // SLVERR beats placed before the last R packet taken
+    bool drained = false;  // the last R packet taken was drained (first below pos or past len)
   };
   void reset();
   // A network request left the MI on slot with epoch; 0, kBadSlot or kBadEpoch (registered
   // in any case, its epoch taken as the slot's from then on).
   int issue(bool is_read, int tag, int slot, int epoch, int beats);
-  // A response packet reached the MI: B (beats 0) or R packet of beats with last. Returns
-  // kDrop, or the number of older slots of the tag that it proves lost (listed by lost()).
-  int response(bool is_read, int tag, int slot, int epoch, int beats, bool last);
+  // A response packet reached the MI: B (beats 0, first 0) or R packet of beats with last and
+  // first. Returns kDrop, or the number of older slots of the tag that it proves lost (listed
+  // by lost()); slot().pad and slot().drained say where the R packet's beats went.
+  int response(bool is_read, int tag, int slot, int epoch, int beats, bool last, int first);
   // The MI's timeout answered the transaction {slot, epoch}: a busy slot is completed; a slot
   // whose last transaction (of that epoch) the model had completed by a response is marked
   // timed out instead (that response came in the cycle of the timeout and was dropped). 0, or

@@ -114,10 +114,10 @@ int ori_model_axi_mi_issue(int h, int is_read, int tag, int slot, int epoch, int
 }
 
 int ori_model_axi_mi_response(int h, int is_read, int tag, int slot, int epoch, int beats,
-                              int last) {
+                              int last, int first) {
   ori::axi::MiTracker* t = tracker(h);
-  if (t == nullptr) return -1;
-  return t->response(is_read != 0, tag, slot, epoch, beats, last != 0);
+  if (t == nullptr || first < 0 || first > 15) return -1;
+  return t->response(is_read != 0, tag, slot, epoch, beats, last != 0, first);
 }
 
 int ori_model_axi_mi_timeout(int h, int slot, int epoch) {
@@ -135,7 +135,9 @@ int ori_model_axi_mi_lost(int h, int k) {
 
 // field: 0 busy, 1 outcome (0 open, 1 done, 2 lost, 3 timed out), 2 SLVERR fill beats of the
 // last completion, 3 R beats delivered, 4 epoch, 5 epoch the next request must carry (-1
-// unknown), 6 SLVERR beats placed before the last R packet taken (a lost earlier packet).
+// unknown), 6 SLVERR beats placed before the last R packet taken (lost earlier packets: up to
+// its first), 7 the last R packet taken was drained (1: first below the delivered beats or
+// past len; its beats are not delivered).
 int ori_model_axi_mi_slot(int h, int slot, int field) {
   ori::axi::MiTracker* t = tracker(h);
   if (t == nullptr || !slot_ok(slot)) return -1;
@@ -148,6 +150,7 @@ int ori_model_axi_mi_slot(int h, int slot, int field) {
     case 4: return x.epoch;
     case 5: return t->expected_epoch(slot);
     case 6: return x.pad;
+    case 7: return x.drained ? 1 : 0;
     default: return -1;
   }
 }

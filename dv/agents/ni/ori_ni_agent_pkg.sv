@@ -56,7 +56,8 @@ package ori_ni_agent_pkg;
     bit       rest;
   } ori_ni_whead_t;
 
-  // B flit or R head fields (beats_m1 0 and last 1 for a B).
+  // B flit or R head fields (beats_m1 0, last 1 and first 0 for a B); first: burst beat index
+  // of the R packet's first beat.
   typedef struct {
     bit       is_r;
     bit [3:0] tag;
@@ -65,6 +66,7 @@ package ori_ni_agent_pkg;
     bit [1:0] resp;
     bit [3:0] beats_m1;
     bit       last;
+    bit [3:0] first;
     bit [7:0] user;
     bit       rest;
   } ori_ni_rsp_t;

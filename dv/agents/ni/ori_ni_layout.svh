@@ -9,12 +9,13 @@
 //     flits (only when partial: the strobes of every beat, beat 0 in the low bits), then the
 //     beats, DataW / FlitW flits each, low part first
 //   B (VC0, one flit): type 1 (0), tag 4, slot 4, epoch 4, resp 2, user UserW
-//   R head (VC0): type 1 (1), tag 4, slot 4, epoch 4, resp 2, beats_m1 4, last 1, user UserW;
-//     then the beats
+//   R head (VC0): type 1 (1), tag 4, slot 4, epoch 4, resp 2, beats_m1 4, last 1, first 4
+//     (burst beat index of the packet's first beat), user UserW; then the beats
 // Fields above the layout are zero; rest reports nonzero bits there.
 class ori_ni_layout;
 
   localparam int unsigned MaxBits = 512;
+  localparam int unsigned FirstW = 4;  // R head: burst beat index of the first beat
   typedef bit [MaxBits-1:0] bits_t;
 
   int unsigned flit_w;
@@ -257,6 +258,7 @@ class ori_ni_layout;
     put(s, p, r.resp, ori_pkg::AxiRespW);
     put(s, p, r.beats_m1, ori_pkg::BeatsW);
     put(s, p, r.last, 1);
+    put(s, p, r.first, FirstW);
     put(s, p, r.user, user_w);
     return s;
   endfunction
@@ -273,9 +275,11 @@ class ori_ni_layout;
     if (r.is_r) begin
       r.beats_m1 = 4'(field(s, p, ori_pkg::BeatsW));
       r.last     = field(s, p, 1) != 0;
+      r.first    = 4'(field(s, p, FirstW));
     end else begin
       r.beats_m1 = '0;
       r.last     = 1'b1;
+      r.first    = '0;
     end
     r.user = 8'(field(s, p, user_w));
     r.rest = (s >> p) != 0;

@@ -25,8 +25,11 @@
 //     which says whether it is dropped (late or stale) and which older slots of its tag it
 //     proves lost; a lost transaction is answered SLVERR beyond the beats already delivered
 //     (RLAST on beat len + 1), counted in n_model_lost (the lost_rsp events);
-//   R beats: those of the packets sent, in order, then SLVERR up to len + 1 (a packet lost or
-//     truncated), never beats of another read;
+//   R beats: every R packet placed by its first field as the model says: SLVERR beats of zero
+//     data in the positions of lost packets before it, then its own beats at their positions,
+//     then SLVERR up to len + 1 (a final packet lost or truncated), never beats of another
+//     read and never the subordinate's beats in a lost packet's position (a packet the model
+//     drains delivers nothing, counted in n_model_drain);
 //   timeout: a transaction whose response never comes, or comes poisoned (B), is answered
 //     SLVERR (len + 1 R beats) no earlier than (limit - 1) tick periods after its request
 //     packet and, unless it waits for an earlier same-ID transaction, within limit periods
@@ -61,6 +64,7 @@ class ori_mi_scoreboard;
   ori_mi_rec slot_rec[int];  // open network transaction of each slot
   int unsigned n_model_lost;
   int unsigned n_model_drop;
+  int unsigned n_model_drain;  // R packets drained by their first field (discard events)
   int plan_r_pkts[int];  // R burst split into this many packets
   int plan_r_lose[int];  // bit k: R packet k is not sent
   int plan_epoch_skew[int];  // the response carries epoch + skew (a stale response)
@@ -95,6 +99,7 @@ class ori_mi_scoreboard;
     max_in_flight = 0;
     n_model_lost  = 0;
     n_model_drop  = 0;
+    n_model_drain = 0;
     model_h       = ori_model_axi_dpi_pkg::ori_model_axi_mi_new();
     clear();
   endfunction
@@ -266,7 +271,7 @@ class ori_mi_scoreboard;
   endfunction
 
   // The next R packet of r reached the MI: its beats become expected (after pad SLVERR beats
-  // with unchecked data), or are dropped with it.
+  // of zero data, the positions of lost packets), or are dropped with it.
   function void take_seg(ori_mi_rec r, bit keep, int pad);
     int unsigned n;
     n = r.seg_beats.pop_front();
@@ -274,7 +279,7 @@ class ori_mi_scoreboard;
       for (int k = 0; k < pad; k++) begin
         r.it.exp_resp.push_back(ori_pkg::AxiRespSlverr);
         r.it.exp_rdata.push_back('0);
-        r.data_chk.push_back(1'b0);
+        r.data_chk.push_back(1'b1);
       end
     end
     for (int unsigned k = 0; k < n; k++) begin
@@ -303,7 +308,8 @@ class ori_mi_scoreboard;
         int'(f.slot),
         int'(f.epoch),
         f.is_r ? int'(f.beats_m1) + 1 : 0,
-        int'(f.last)
+        int'(f.last),
+        f.is_r ? int'(f.first) : 0
     );
     if (n == ori_model_axi_dpi_pkg::MiDrop) begin
       n_model_drop++;
@@ -312,7 +318,12 @@ class ori_mi_scoreboard;
       return;
     end
     if (f.is_r && r.seg_beats.size() > 0) begin
-      take_seg(r, 1'b1, ori_model_axi_dpi_pkg::ori_model_axi_mi_slot(model_h, int'(f.slot), 6));
+      if (ori_model_axi_dpi_pkg::ori_model_axi_mi_slot(model_h, int'(f.slot), 7) == 1) begin
+        n_model_drain++;  // drained by its first field: its beats are not delivered
+        take_seg(r, 1'b0, 0);
+      end else begin
+        take_seg(r, 1'b1, ori_model_axi_dpi_pkg::ori_model_axi_mi_slot(model_h, int'(f.slot), 6));
+      end
     end
     for (int k = 0; k < n; k++) begin
       s = ori_model_axi_dpi_pkg::ori_model_axi_mi_lost(model_h, k);

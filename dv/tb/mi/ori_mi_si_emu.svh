@@ -7,9 +7,10 @@
 // valid gaps, held until ready), each carrying the {slot, epoch} of its request. Error
 // injection, each a percent per response: an error response (SLVERR or DECERR), a poisoned B
 // flit, an RRESP change inside a burst (a new R packet), a poisoned R beat, a truncated final
-// R packet (closed by a poisoned tail). The expected responses are written into the manager's
-// item: the beats of the R packets actually sent, in order (the scoreboard pads them with
-// SLVERR up to len + 1). With hold set no response is started. The scoreboard's plans name
+// R packet (closed by a poisoned tail). Every R head carries first, the burst beat index of
+// its first beat. The expected responses are written into the manager's item: the beats of
+// the R packets actually sent, in order (the scoreboard places them by the model's padding
+// and pads them with SLVERR up to len + 1). With hold set no response is started. The scoreboard's plans name
 // single transactions by serial number: a response that never comes (lost), one due a set
 // number of cycles after the request packet (late), a poisoned B, an R burst split into a set
 // number of packets of which some are not sent. One step per rising clock edge.
@@ -302,6 +303,7 @@ class ori_mi_si_emu;
     f.resp = resp;
     f.beats_m1 = '0;
     f.last = 1'b1;
+    f.first = '0;
     f.user = 8'($urandom()) & ((8'(1) << lay.user_w) - 1);
     f.rest = 1'b0;
     return f;
@@ -388,6 +390,7 @@ class ori_mi_si_emu;
       f = rsp_fields(r, resp);
       f.beats_m1 = 4'(b1 - b0 - 1);
       f.last = final_seg;
+      f.first = 4'(b0);
       push_flit(1'b1, 1'b0, 1'b0, r.exp_code, lay.pack_r_head(f), r, 1'b0);
       r.seg_beats.push_back(b1 - b0);
       for (int unsigned k = b0; k < b1; k++) begin
