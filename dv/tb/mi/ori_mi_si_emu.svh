@@ -10,10 +10,11 @@
 // R packet (closed by a poisoned tail). Every R head carries first, the burst beat index of
 // its first beat. The expected responses are written into the manager's item: the beats of
 // the R packets actually sent, in order (the scoreboard places them by the model's padding
-// and pads them with SLVERR up to len + 1). With hold set no response is started. The scoreboard's plans name
-// single transactions by serial number: a response that never comes (lost), one due a set
-// number of cycles after the request packet (late), a poisoned B, an R burst split into a set
-// number of packets of which some are not sent. One step per rising clock edge.
+// and pads them with SLVERR up to len + 1). With hold set no response is started. The
+// scoreboard's plans name single transactions by serial number: a response that never comes
+// (lost), one due a set number of cycles after the request packet (late), a poisoned B, an R
+// burst split into a set number of packets of which some are not sent. One step per rising
+// clock edge.
 // Unit mode (my_node < 0): the emulator sits on the MI's own flit port and stands for every
 // destination; a packet's node is its destination. Network mode: it sits on the flit port of
 // the SI at router my_node; packets arrive with node = source (the MI at mi_node) and its
