@@ -10,13 +10,14 @@ class ori_si_rx_pkt;
   bit          [         1:0] resp;
   int unsigned                beats;
   bit                         last;
+  bit          [         3:0] first;  // burst beat index of its first beat (R)
   bit          [         7:0] user;
-  bit          [MaxDataW-1:0] data  [$];
+  bit          [MaxDataW-1:0] data                                             [$];
   int unsigned                cycle;
 
   function string sprint();
     return $sformatf(
-        "%s packet to %0d tag %0d slot %0d epoch %0d resp %0d beats %0d last %0d (cycle %0d)",
+        "%s to %0d tag %0d slot %0d epoch %0d resp %0d beats %0d last %0d first %0d (cycle %0d)",
         is_r ? "R" : "B",
         dst,
         tag,
@@ -25,6 +26,7 @@ class ori_si_rx_pkt;
         resp,
         beats,
         last,
+        first,
         cycle
     );
   endfunction

@@ -186,6 +186,7 @@ class ori_si_scoreboard;
     r.epoch = h.epoch;
     r.resp  = h.resp;
     r.last  = h.last;
+    r.first = h.first;
     r.user  = h.user;
     r.cycle = p.t_tail_ej;
     if (!h.is_r) begin
@@ -403,8 +404,9 @@ class ori_si_scoreboard;
   endfunction
 
   // The R packets of key kk against the subordinate's bursts: per burst, consecutive packets,
-  // beats and data as sent by the subordinate, each packet's resp that of its beats, last on
-  // the final packet only, and (AXI4) a new packet only where the response changes.
+  // beats and data as sent by the subordinate, each packet's resp that of its beats, first the
+  // burst beat index of its first beat, last on the final packet only, and (AXI4) a new packet
+  // only where the response changes.
   function void check_reads(int kk, ref ori_axi_item sub_rd[int][$]);
     ori_si_txn          t;
     ori_axi_item        s;
@@ -443,6 +445,11 @@ class ori_si_scoreboard;
                ));
         end
         if (!first) n_r_splits++;
+        if (int'(p.first) != beat) begin
+          fail($sformatf(
+               "%s: %s first %0d, its first beat is beat %0d", t.sprint(), p.sprint(), p.first, beat
+               ));
+        end
         for (int unsigned n = 0; n < p.beats; n++) begin
           if (beat + n >= t.beats()) begin
             fail($sformatf("%s: %s runs past the burst", t.sprint(), p.sprint()));
@@ -473,7 +480,7 @@ class ori_si_scoreboard;
   endfunction
 
   // A read answered by the SI: len + 1 beats of SLVERR and zero data, last on the final
-  // packet, the request's slot and epoch.
+  // packet, first the index of each packet's first beat, the request's slot and epoch.
   function void check_si_read(int kk, ori_si_txn t);
     ori_si_rx_pkt p;
     int unsigned  beat;
@@ -486,6 +493,15 @@ class ori_si_scoreboard;
       p = r_rx[kk].pop_front();
       if (p.resp != ori_pkg::AxiRespSlverr || p.slot != t.slot || p.epoch != t.epoch) begin
         fail($sformatf("%s answered by the SI: %s, expected SLVERR", t.sprint(), p.sprint()));
+      end
+      if (int'(p.first) != beat) begin
+        fail($sformatf(
+             "%s answered by the SI: %s first %0d, expected %0d",
+             t.sprint(),
+             p.sprint(),
+             p.first,
+             beat
+             ));
       end
       foreach (p.data[n]) begin
         if ((p.data[n] & data_mask()) != '0) begin
