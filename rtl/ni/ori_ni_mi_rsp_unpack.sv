@@ -4,13 +4,13 @@
 // in its direction with its tag and epoch and not answered here. A live head of the oldest slot
 // of its tag (no answer of that tag pending) is taken: a B {type 0, tag, slot, epoch, resp,
 // user} goes to the B merge, or into the park register while its write still lacks W done; an
-// R {type 1, tag, slot, epoch, resp, beats_m1, last, user} gives R beats at positions counted
-// from the slot's delivered beats, RLAST at position len. A packet with last that would end
-// early is preceded by SLVERR pad beats; a truncated packet is completed with SLVERR beats (up
-// to RLAST with last, else to its announced count); beats after RLAST are drained. A live head
-// of a younger slot waits at the front and raises lost_req_o for its tag. Other heads are
-// drained: late_drop_o (a B or an R packet with last) when the named slot is free, answered,
-// reused or of another epoch; discard_o when poisoned, out of range or not a head.
+// R {type 1, tag, slot, epoch, resp, beats_m1, last, first, user} gives R beats from position
+// first (SLVERR pad beats from the slot's delivered count up to it), RLAST at position len; a
+// first below the delivered count or above len drains it (discard_o). A truncated packet, or
+// one with last that ends before RLAST, is completed with SLVERR beats (to RLAST with last,
+// else to its announced count); beats after RLAST are drained. A live head of a younger slot
+// waits and raises lost_req_o for its tag. Other heads are drained: late_drop_o (a B or an R
+// packet with last) when the slot is free, answered, reused or of another epoch; discard_o.
 // Handshakes: ej_valid_i/ej_ready_o, one flit per cycle; b, pb (parked B) and r valid/ready
 // toward the merge, whose ready is never low while a reservation is held. Latency:
 // combinational from the ejection channel to the B and R outputs (the merge registers them).
@@ -97,7 +97,8 @@ module ori_ni_mi_rsp_unpack #(
   localparam int unsigned BUserLsb = RespLsb + RespW;
   localparam int unsigned BeatsLsb = RespLsb + RespW;
   localparam int unsigned LastBit = BeatsLsb + BeatsW;
-  localparam int unsigned RUserLsb = LastBit + 1;
+  localparam int unsigned FirstLsb = LastBit + 1;
+  localparam int unsigned RUserLsb = FirstLsb + BeatsW;
   localparam logic TypeB = 1'b0;
 
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + FlitW)
@@ -107,7 +108,7 @@ module ori_ni_mi_rsp_unpack #(
 
   typedef enum logic [2:0] {
     StHead,    // expect a head flit
-    StPre,     // SLVERR beats before a final packet whose earlier packets were lost
+    StPre,     // SLVERR beats up to the packet's first position (earlier packets lost)
     StBeats,   // beat flits of an R packet
     StPad,     // SLVERR beats completing a truncated R packet
     StDiscard  // drain to the tail
@@ -122,7 +123,8 @@ module ori_ni_mi_rsp_unpack #(
   logic                  last_q;
   logic   [   UserW-1:0] user_q;
   logic   [  BeatsW-1:0] len_q;
-  logic   [  BeatsW-1:0] first_q;  // position of the packet's first beat after padding
+  logic   [  BeatsW-1:0] first_q;  // position of the packet's first beat
+  logic                  trunc_q;  // the head was the tail: pad beats only
   logic   [    PosW-1:0] pos_q;  // position of the next beat in the burst
   logic   [    PosW-1:0] pos_d;
   logic   [  BeatsW-1:0] cnt_q;  // index of the next beat in the packet
@@ -144,6 +146,7 @@ module ori_ni_mi_rsp_unpack #(
   logic   [  EpochW-1:0] hd_epoch;
   logic   [  BeatsW-1:0] hd_beats_m1;
   logic                  hd_last;
+  logic   [  BeatsW-1:0] hd_first;
   logic                  hd_is_b;
   logic                  hd_clean;
   logic                  hd_in_range;
@@ -153,8 +156,8 @@ module ori_ni_mi_rsp_unpack #(
   logic                  hd_late;
   logic   [  BeatsW-1:0] hd_len;
   logic   [    PosW-1:0] hd_pos;
-  logic   [    PosW-1:0] hd_end;  // position of the packet's last beat without padding
-  logic                  hd_pad;
+  logic                  hd_pad;  // pad beats up to the packet's first position
+  logic                  hd_stale;  // first already answered, or beyond the burst
   logic                  hd_capture;
   logic                  hd_park;
 
@@ -165,13 +168,14 @@ module ori_ni_mi_rsp_unpack #(
   assign hd_epoch      = pl[EpochLsb+:EpochW];
   assign hd_beats_m1   = pl[BeatsLsb+:BeatsW];
   assign hd_last       = pl[LastBit];
+  assign hd_first      = pl[FirstLsb+:BeatsW];
   assign hd_is_b       = (pl[TypeBit] == TypeB);
   assign hd_clean      = ej_valid_i && ej_flit_i.head && !ej_flit_i.poison;
   assign hd_in_range   = (32'(hd_slot_field) < NumSlots);
   assign hd_len        = slot_len_i[hd_slot][BeatsW-1:0];
   assign hd_pos        = slot_pos_i[hd_slot];
-  assign hd_end        = hd_pos + PosW'(hd_beats_m1);
-  assign hd_pad        = hd_last && (hd_end < PosW'(hd_len));
+  assign hd_pad        = (PosW'(hd_first) > hd_pos);
+  assign hd_stale      = (PosW'(hd_first) < hd_pos) || (hd_first > hd_len);
 
   // A B is a single flit; the slot must be live in the head's direction.
   always_comb begin : head_match
@@ -327,7 +331,7 @@ module ori_ni_mi_rsp_unpack #(
         r_valid_o  = ej_valid_i && beat_out;
         ej_ready_o = beat_out ? r_ready_i : 1'b1;
         part_store = ej_valid_i && !beat_out;
-        r_end_o    = rlast || pkt_final;
+        r_end_o    = rlast || (pkt_final && !last_q);
         if (beat_err) r_resp_o = ori_pkg::AxiRespSlverr;
       end
       StPad: begin
@@ -370,12 +374,16 @@ module ori_ni_mi_rsp_unpack #(
           discard_o   = !hd_late;
           if (!ej_flit_i.tail) state_d = StDiscard;
         end else if (hd_capture) begin
-          if (ej_flit_i.tail) begin
-            pkt_err_d = 1'b1;
-            state_d   = StPad;
+          if (hd_stale) begin
+            // Its positions are answered already, or lie beyond the burst: drained.
+            discard_o = 1'b1;
+            if (!ej_flit_i.tail) state_d = StDiscard;
           end else if (hd_pad) begin
             pkt_err_d = 1'b1;
             state_d   = StPre;
+          end else if (ej_flit_i.tail) begin
+            pkt_err_d = 1'b1;
+            state_d   = StPad;
           end else begin
             state_d = StBeats;
           end
@@ -384,7 +392,7 @@ module ori_ni_mi_rsp_unpack #(
       StPre: begin
         if (r_go) begin
           pos_d = pos_q + PosW'(1);
-          if (pos_q + PosW'(1) == PosW'(first_q)) state_d = StBeats;
+          if (pos_q + PosW'(1) == PosW'(first_q)) state_d = trunc_q ? StPad : StBeats;
         end
       end
       StBeats: begin
@@ -398,7 +406,12 @@ module ori_ni_mi_rsp_unpack #(
             pos_d      = pos_q + PosW'(1);
             cnt_d      = cnt_q + BeatsW'(1);
             pkt_err_d  = pkt_err_q || beat_err;
-            if (rlast || pkt_final) begin
+            if (pkt_final && last_q && !rlast) begin
+              // The burst ended early at the subordinate: SLVERR beats up to RLAST; flits
+              // after the announced beats are drained as headless flits afterwards.
+              pkt_err_d = 1'b1;
+              state_d   = StPad;
+            end else if (rlast || pkt_final) begin
               // End of the burst or of this packet: anything after it is drained.
               poison_o  = pkt_err_q || beat_err;
               discard_o = !ej_flit_i.tail;
@@ -453,7 +466,8 @@ module ori_ni_mi_rsp_unpack #(
       last_q     <= hd_last;
       user_q     <= pl[RUserLsb+:UserW];
       len_q      <= hd_len;
-      first_q    <= hd_len - hd_beats_m1;
+      first_q    <= hd_first;
+      trunc_q    <= ej_flit_i.tail;
     end
   end
 

@@ -131,6 +131,7 @@ module ori_ni_si #(
     logic [EpochW-1:0] epoch;
     logic [RespW-1:0]  resp;
     logic              last;
+    logic [BeatsW-1:0] idx;    // beat index in the burst
     logic [UserW-1:0]  user;
     logic [DataW-1:0]  data;
   } r_beat_t;
@@ -143,6 +144,7 @@ module ori_ni_si #(
     logic [RespW-1:0]  resp;
     logic [BeatsW-1:0] beats_m1;
     logic              last;
+    logic [BeatsW-1:0] first;     // burst beat index of the packet's first beat
     logic [UserW-1:0]  user;
   } r_desc_t;
 

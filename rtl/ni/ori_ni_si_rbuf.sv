@@ -4,8 +4,8 @@
 // Consecutive beats of one {source, tag, slot, epoch, resp} form a run; a run closes at the
 // beat marked last, or when a beat of another run arrives (that beat is taken one cycle
 // later, after the close). A closed run is one R packet: its descriptor {source, tag, slot,
-// epoch, resp, beats_m1, last, user of its first beat} goes into the descriptor queue, so the
-// packer sees a packet only when all of its beats are buffered.
+// epoch, resp, beats_m1, last, first = beat index of its first beat, user of its first beat}
+// goes into the descriptor queue, so the packer sees a packet only when all its beats are in.
 // Handshakes: beat_ready_o = room in both queues and no close pending (combinational from the
 // offered beat); the packer reads desc_o (valid/ready, popped after the tail) and the beat at
 // beat_data_o (beat_pop_i).
@@ -58,6 +58,7 @@ module ori_ni_si_rbuf #(
   logic                  run_active_q;
   run_key_t              run_key_q;
   logic     [ UserW-1:0] run_user_q;
+  logic     [BeatsW-1:0] run_first_q;
   logic     [BeatsW-1:0] run_beats_m1_d;
   logic     [BeatsW-1:0] run_beats_m1_q;
   run_key_t              r_key;
@@ -101,6 +102,7 @@ module ori_ni_si_rbuf #(
       desc_d.resp     = run_key_q.resp;
       desc_d.beats_m1 = run_beats_m1_q;
       desc_d.last     = 1'b0;
+      desc_d.first    = run_first_q;
       desc_d.user     = run_user_q;
     end else begin
       desc_d.src      = beat_i.src;
@@ -110,6 +112,7 @@ module ori_ni_si_rbuf #(
       desc_d.resp     = beat_i.resp;
       desc_d.beats_m1 = run_active_q ? run_beats_m1_q + 1'b1 : '0;
       desc_d.last     = beat_i.last;
+      desc_d.first    = run_active_q ? run_first_q : beat_i.idx;
       desc_d.user     = run_active_q ? run_user_q : beat_i.user;
     end
   end
@@ -143,8 +146,9 @@ module ori_ni_si_rbuf #(
   // Run fields, loaded by the first beat of a run.
   always_ff @(posedge clk_i) begin : run_data_reg
     if (r_fire && !run_active_q) begin
-      run_key_q  <= r_key;
-      run_user_q <= beat_i.user;
+      run_key_q   <= r_key;
+      run_user_q  <= beat_i.user;
+      run_first_q <= beat_i.idx;
     end
   end
 

@@ -62,6 +62,7 @@ module ori_ni_si_rsp_pack #(
 
   typedef struct packed {
     logic [UserW-1:0]  user;
+    logic [BeatsW-1:0] first;
     logic              last;
     logic [BeatsW-1:0] beats_m1;
     logic [RespW-1:0]  resp;
@@ -124,6 +125,7 @@ module ori_ni_si_rsp_pack #(
       };
   assign r_head = '{
           user: desc_i.user,
+          first: desc_i.first,
           last: desc_i.last,
           beats_m1: desc_i.beats_m1,
           resp: desc_i.resp,

@@ -5,12 +5,13 @@
 // queue (arq_*). own: answered by the SI (blocked_i at allocation, or the fence up). older and
 // oldest as in the write tracker.
 // Subordinate R beat: it belongs to the oldest valid entry of its key; offered to the R buffer
-// with the entry's {slot, epoch} when that entry is not own, and counted; the beat with RLAST,
-// or beat len + 1, frees the entry. It waits while the oldest entry of its key is own. Without
-// an entry, or while fenced, it is taken and dropped.
+// with the entry's {slot, epoch} and beat index (its count) when that entry is not own, and
+// counted; the beat with RLAST, or beat len + 1, frees the entry. It waits while the oldest
+// entry of its key is own. Without an entry, or while fenced, it is taken and dropped.
 // SI answers: an answer register takes the lowest valid, own, oldest entry and offers its
-// remaining beats (len + 1 minus those received) with RRESP SLVERR, zero data and RLAST on the
-// last, one per cycle without a subordinate beat; answer_o pulses with the last one.
+// remaining beats (len + 1 minus those received, each with its index) with RRESP SLVERR, zero
+// data and RLAST on the last, one per cycle without a subordinate beat; answer_o pulses with
+// the last one.
 // Timers: one per entry, running while it is valid and not own, paused in tick periods with
 // progress of the subordinate in this direction (prog_i); expire_o raises the fence.
 // Latency: combinational from the R channel to the R buffer input; AR to the AR queue in the
@@ -187,6 +188,7 @@ module ori_ni_si_rtrack #(
     sub_beat.epoch = hit_epoch;
     sub_beat.resp  = axi_rsp_i.r.resp;
     sub_beat.last  = sub_last;
+    sub_beat.idx   = hit_cnt;
     sub_beat.user  = axi_rsp_i.r.user;
     sub_beat.data  = axi_rsp_i.r.data;
   end
@@ -224,6 +226,7 @@ module ori_ni_si_rtrack #(
     ans_beat.epoch = epoch_q[ans_idx_q];
     ans_beat.resp  = ori_pkg::AxiRespSlverr;
     ans_beat.last  = ans_last;
+    ans_beat.idx   = ans_cnt_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ans_reg
