@@ -110,7 +110,7 @@ module ori_ni_mi_rsp_unpack #(
     StHead,    // expect a head flit
     StPre,     // SLVERR beats up to the packet's first position (earlier packets lost)
     StBeats,   // beat flits of an R packet
-    StPad,     // SLVERR beats completing a truncated R packet
+    StPad,     // SLVERR beats completing a truncated or early-ending R packet
     StDiscard  // drain to the tail
   } state_e;
 
