@@ -1052,15 +1052,23 @@ scoreboard mismatch, agent protocol error or failed assertion.
 ``mi_split_r_edge`` (MI at router 0), ``mi_split_r_hub`` (MI at router 2)
   Requirement: item 3 of the interface redesign (RLAST from the beat count, SLVERR fill, never
   another read's beats); specification "Read path".
-  Checks: 16-beat reads split into 3 or 4 R packets by response changes: final packet lost with a
-  younger same-ID read behind it (delivered beats, then SLVERR up to beat 16 with RLAST there,
-  one ``lost_rsp``; the younger read gets its own beats); final packet lost with no younger read
-  (the timeout completes it the same way, one ``timeout``, limit 10 ticks of 4 cycles); middle
-  packet lost, first packet lost, two middle packets of four lost (SLVERR beats of zero data
-  before the packet with ``last`` so that its beats end the burst; one ``poison_rsp`` each).
-  Not checked: a lost non-final packet followed by another non-final packet: by the
-  specification its beats are delivered at the positions of the lost ones (the test's
-  first-packet case expects exactly that; see the known issues).
+  Checks: 16-beat reads split into 3 to 5 R packets by response changes (each head carries
+  ``first``, the burst beat index of its first beat): final packet lost with a younger same-ID
+  read behind it (delivered beats, then SLVERR up to beat 16 with RLAST there, one
+  ``lost_rsp``; the younger read gets its own beats); final packet lost with no younger read
+  (the timeout completes it the same way, one ``timeout``, limit 10 ticks of 4 cycles);
+  packets lost before a later packet of the burst: the middle of three, the first of three (a
+  non-final packet follows), two middle of four (the final packet follows), the middle of four
+  with a non-final packet after it, the first and third of four, the second and fourth of
+  five, two adjacent middle of five with a non-final packet after them. Each packet after a
+  lost one is preceded by SLVERR beats of zero data up to its ``first``, so every beat keeps
+  its own position: the scoreboard compares every beat with the model's placement, and the
+  test checks from the plan alone that every beat of a lost packet's positions is SLVERR with
+  zero data and RLAST comes on beat 16 only; one ``poison_rsp`` per padded packet (9), no
+  ``lost_rsp``, ``timeout`` or ``discard``.
+  Not checked here: a packet whose ``first`` is below the beats already delivered or above
+  ``len`` (drained, ``discard``): a conforming SI never sends one, and the emulator has no knob
+  for it.
 
 ``mi_timeout_edge`` (MI at router 0), ``mi_timeout_hub`` (MI at router 2)
   Requirement: the reliability items (a lost or unattributable response never hangs the
