@@ -4,7 +4,8 @@
 // in which cycle, the response word on the master's input (fields and cycle), and
 // CHAIN_STATUS and CHAIN_RDATA. Expected outcome of (node, offset): node >= n: no stop takes
 // it, the request word returns unanswered and the access ends at once with err; offset >=
-// 0x800 or an absent node: err from the stop; otherwise the node's answer. The access tag of
+// 0xC00 or an absent node: err from the stop; otherwise the answer of the node of the offset
+// (0x000 - 0x3FF NI, 0x400 - 0x7FF router, 0x800 - 0xBFF counter node). The access tag of
 // every request word is checked: it flips after an access that ended by time-out and at no
 // other time (the first request after reset sets the reference), and every response word
 // carries the tag of its request. Steps: every stop and node kind, absent nodes, busy-cycle
@@ -27,8 +28,10 @@ class ori_tb_chain_test;
   virtual ori_tb_chain_if link[];  // 0: master output, k: stop k-1 output
   ori_tb_router_node rtr[];
   ori_tb_ni_node ni[];
+  ori_tb_cnt_node cnt[];
   bit has_router[];
   bit has_ni[];
+  bit has_cnt[];
   int unsigned num_random = 300;
   int unsigned errors;
   int unsigned checks;
@@ -63,8 +66,10 @@ class ori_tb_chain_test;
     link               = new[n_val + 1];
     rtr                = new[n_val];
     ni                 = new[n_val];
+    cnt                = new[n_val];
     has_router         = new[n_val];
     has_ni             = new[n_val];
+    has_cnt            = new[n_val];
     all_q              = new[n_val + 1];
     errors             = 0;
     checks             = 0;
@@ -102,7 +107,7 @@ class ori_tb_chain_test;
   function int unsigned node_errors();
     int unsigned total;
     total = sw.errors;
-    for (int unsigned k = 0; k < n; k++) total += rtr[k].errors + ni[k].errors;
+    for (int unsigned k = 0; k < n; k++) total += rtr[k].errors + ni[k].errors + cnt[k].errors;
     return total;
   endfunction
 
@@ -147,12 +152,21 @@ class ori_tb_chain_test;
     if (node >= n) return KindUnanswered;
     if (addr >= NodeEnd) return KindStopErr;
     if (addr < RouterBase) return has_ni[node] ? KindNode : KindStopErr;
+    if (addr >= CntBase) return has_cnt[node] ? KindNode : KindStopErr;
     return has_router[node] ? KindNode : KindStopErr;
   endfunction
 
   function ori_tb_node_model model_of(int unsigned node, bit [11:0] addr);
     if (addr < RouterBase) return ni[node];
+    if (addr >= CntBase) return cnt[node];
     return rtr[node];
+  endfunction
+
+  // Index of a node model in log_sizes: 3 * stop + 0 router, 1 NI, 2 counter node.
+  function int unsigned model_index(int unsigned node, bit [11:0] addr);
+    if (addr < RouterBase) return 3 * node + 1;
+    if (addr >= CntBase) return 3 * node + 2;
+    return 3 * node;
   endfunction
 
   function bit same_sizes(int unsigned a[], int unsigned b[]);
@@ -168,10 +182,11 @@ class ori_tb_chain_test;
   endfunction
 
   function void log_sizes(output int unsigned sizes[]);
-    sizes = new[2 * n];
+    sizes = new[3 * n];
     for (int unsigned k = 0; k < n; k++) begin
-      sizes[2*k]   = rtr[k].log_q.size();
-      sizes[2*k+1] = ni[k].log_q.size();
+      sizes[3*k]   = rtr[k].log_q.size();
+      sizes[3*k+1] = ni[k].log_q.size();
+      sizes[3*k+2] = cnt[k].log_q.size();
     end
   endfunction
 
@@ -266,16 +281,16 @@ class ori_tb_chain_test;
     unique case (kind)
       KindNode: begin
         m      = model_of(node, addr);
-        target = 2 * node + ((addr < RouterBase) ? 1 : 0);
-        for (int unsigned i = 0; i < 2 * n; i++) begin
+        target = model_index(node, addr);
+        for (int unsigned i = 0; i < 3 * n; i++) begin
           int unsigned want;
           want = prev_sizes[i] + ((i == target) ? 1 : 0);
           check(post_sizes[i] == want, $sformatf(
                 "%s: %0d accesses at %s %0d",
                 what,
                 post_sizes[i] - prev_sizes[i],
-                i[0] ? "NI" : "router",
-                i / 2
+                (i % 3 == 0) ? "router" : (i % 3 == 1) ? "NI" : "counter node",
+                i / 3
                 ));
         end
         if (m.log_q.size() == 0) return;
@@ -421,6 +436,13 @@ class ori_tb_chain_test;
     return 12'(16 * $urandom_range(15) + 4 * $urandom_range(2));
   endfunction
 
+  // A register of the counter node's table (register specification, "Performance counters").
+  function bit [11:0] rand_cnt_reg();
+    bit [11:0] a;
+    do a = 12'(12'h800 + 4 * $urandom_range(42)); while (cnt_word_kind(a) == CntWordNone);
+    return a;
+  endfunction
+
   function bit [31:0] rand_wdata(bit [11:0] addr);
     bit [31:0] d;
     d = $urandom();
@@ -454,9 +476,21 @@ class ori_tb_chain_test;
       do_access(k, a, 1'b0, 32'h0, rdata, err);
       do_access(k, 12'h00C, 1'b0, 32'h0, rdata, err);
       do_access(k, 12'h3FC, 1'b1, $urandom(), rdata, err);
-      do_access(k, 12'h800, 1'b0, 32'h0, rdata, err);
+      // Counter node: a register, NI_CTRL, a write of a read-only register, an unmapped word,
+      // an unaligned offset, the ends of its range; then the stop's own range from 0xC00 up
+      a = rand_cnt_reg();
+      do_access(k, a, 1'b0, 32'h0, rdata, err);
+      do_access(k, a, 1'b1, $urandom(), rdata, err);
+      do_access(k, CntBase, 1'b0, 32'h0, rdata, err);
+      do_access(k, CntNiCtrl, 1'b1, 32'h1, rdata, err);
+      do_access(k, CntNiCtrl, 1'b0, 32'h0, rdata, err);
+      do_access(k, 12'h854, 1'b0, 32'h0, rdata, err);
+      do_access(k, CntGated + 12'h2, 1'b0, 32'h0, rdata, err);
+      do_access(k, 12'hBFC, 1'b1, $urandom(), rdata, err);
+      do_access(k, 12'(12'h800 + 4 * $urandom_range(255)), 1'b0, 32'h0, rdata, err);
+      do_access(k, 12'hC00, 1'b0, 32'h0, rdata, err);
       do_access(k, 12'hFFC, 1'b1, $urandom(), rdata, err);
-      do_access(k, 12'(12'h800 + 4 * $urandom_range(511)), 1'b0, 32'h0, rdata, err);
+      do_access(k, 12'(12'hC00 + 4 * $urandom_range(255)), 1'b0, 32'h0, rdata, err);
     end
     for (int unsigned k = n; k < 32 && k < n + 3; k++) begin
       do_access(k, RouterBase, 1'b0, 32'h0, rdata, err);
@@ -468,6 +502,8 @@ class ori_tb_chain_test;
     int unsigned rk;
     int unsigned nk;
     int unsigned ek;
+    int unsigned ck;
+    int unsigned xk;
     // Farthest stop with a router, a stop with an NI, a stop that answers err itself
     rk = n - 1;
     while (!has_router[rk]) rk--;
@@ -475,11 +511,17 @@ class ori_tb_chain_test;
     while (!has_ni[nk]) nk--;
     ek = 0;
     while (has_ni[ek]) ek++;
+    ck = n - 1;
+    while (!has_cnt[ck]) ck--;
+    xk = 0;
+    while (has_cnt[xk]) xk++;
     for (int unsigned k = 0; k < n; k++) begin
       rtr[k].lat_min = 1;
       rtr[k].lat_max = 1;
       ni[k].lat_min  = 1;
       ni[k].lat_max  = 1;
+      cnt[k].lat_min = 1;
+      cnt[k].lat_max = 1;
     end
     // Register specification, "Latency": N + 2 + L for a node that acknowledges L cycles
     // after req, N + 1 for an err of the stop itself and for a request that returns unanswered.
@@ -492,6 +534,10 @@ class ori_tb_chain_test;
     ni[nk].lat_min = 1;
     ni[nk].lat_max = 1;
     check_busy($sformatf("chain_busy_stop_err_n%0d", n), ek, 12'h000, 1'b0, n + 1);
+    // The counter node acknowledges one cycle after req: N + 3, as a router
+    check_busy($sformatf("chain_busy_cnt_n%0d", n), ck, rand_cnt_reg(), 1'b0, n + 3);
+    check_busy($sformatf("chain_busy_cnt_absent_n%0d", n), xk, CntGated, 1'b0, n + 1);
+    check_busy($sformatf("chain_busy_top_range_n%0d", n), ck, 12'hC00, 1'b0, n + 1);
     check_busy($sformatf("chain_busy_no_stop_n%0d", n), n, RouterBase, 1'b0, n + 1);
   endtask
 
@@ -571,8 +617,10 @@ class ori_tb_chain_test;
     else if (pick < 65) addr = rand_ni_reg();
     else if (pick < 72) addr = 12'(16 * $urandom_range(15) + 12);
     else if (pick < 76) addr = 12'($urandom_range(12'h3FF, 12'h100)) & 12'hFFC;
-    else if (pick < 84) addr = 12'($urandom_range(12'h7FF, int'(RouterBase) + 8 * n));
-    else if (pick < 95) addr = 12'($urandom_range(12'hFFF, 12'h800));
+    else if (pick < 80) addr = 12'($urandom_range(12'h7FF, int'(RouterBase) + 8 * n));
+    else if (pick < 87) addr = rand_cnt_reg();
+    else if (pick < 91) addr = 12'($urandom_range(12'hBFF, 12'h800));
+    else if (pick < 95) addr = 12'($urandom_range(12'hFFF, 12'hC00));
     else begin
       node = $urandom_range(31, n);
       addr = 12'($urandom());
@@ -592,6 +640,8 @@ class ori_tb_chain_test;
       rtr[k].lat_max = lat_max;
       ni[k].lat_min  = 1;
       ni[k].lat_max  = lat_max;
+      cnt[k].lat_min = 1;
+      cnt[k].lat_max = lat_max;
     end
     for (int unsigned i = 0; i < count; i++) begin
       rand_target(node, addr);
@@ -959,11 +1009,14 @@ class ori_tb_chain_test;
   task spawn_models(int unsigned k);
     ori_tb_router_node r;
     ori_tb_ni_node     m;
+    ori_tb_cnt_node    c;
     r = rtr[k];
     m = ni[k];
+    c = cnt[k];
     fork
       r.run();
       m.run();
+      c.run();
     join_none
   endtask
 

@@ -7,11 +7,15 @@
 //   written below the running count (a tick in the next cycle, then the new period)
 //   reset values of every register, CTRL and timeout limit outputs after reset
 //   RO registers ignore writes (no PSLVERR); WO registers read zero
-//   CTRL, TIMEOUT_LIMIT and TIMEOUT_PRESCALE read/write, the CTRL and limit outputs in the
-//   cycle after the access phase; CHAIN_ADDR and CHAIN_WDATA read back through their field
-//   masks; byte strobes; paddr[1:0] ignored
+//   CTRL, TIMEOUT_LIMIT, TIMEOUT_PRESCALE, SI_TIMEOUT_LIMIT, CNT_CTRL and QUIESCE_REQ
+//   read/write, their outputs in the cycle after the access phase (CNT_CTRL.clear a one-cycle
+//   pulse there, reading 0); CHAIN_ADDR and CHAIN_WDATA read back through their field masks;
+//   byte strobes; paddr[1:0] ignored
+//   QUIESCE_ACK read-only: it reads the quiesce acknowledges the test drives (bits from
+//   CFG_EP.endpoints up read 0) and ignores writes
 //   IRQ_STATUS, IRQ_ENABLE and IRQ_TEST against the summary inputs the test drives, and the
-//   interrupt outputs for every combination
+//   interrupt outputs for every combination with CTRL.err_report_en (which gates the error
+//   interrupt but not IRQ_TEST.error)
 //   PSLVERR on the unmapped offsets of the block and on addresses beyond it, reads and
 //   writes, with no register changed
 //   a random phase of transfers over the whole map with random idle cycles, against a shadow
@@ -20,8 +24,11 @@
 // Throughout, a timebase model written from the register specification ("Timeout
 // timebase": a count from 0 up to TIMEOUT_PRESCALE, restarting and ticking the cycle it is at
 // or above the prescaler; a new prescaler from the cycle after the access phase of its write)
-// predicts timeout_tick_o in every cycle, and timeout_limit_o is compared with TIMEOUT_LIMIT
-// in every cycle; the model snoops the APB bus for the writes.
+// predicts timeout_tick_o in every cycle, and timeout_limit_o, si_timeout_limit_o, cnt_ctrl_o
+// and quiesce_req_o are compared with their registers in every cycle (cnt_ctrl_o.clear high
+// exactly in the cycle after the access phase of a write of CNT_CTRL with bit 2 set); the
+// model snoops the APB bus for the writes. Every completed read of QUIESCE_ACK is compared
+// with the acknowledges driven one or two cycles before its access phase.
 class ori_tb_global_test;
 
   string                            name;
@@ -38,6 +45,14 @@ class ori_tb_global_test;
   bit                        [31:0] prescale_q;
   bit                        [31:0] irq_en_q;
   bit                        [31:0] irq_test_q;
+  bit                        [31:0] si_limit_q;
+  bit                        [31:0] cnt_ctrl_q;
+  bit                        [31:0] qreq_q;
+  bit                        [31:0] qack_q;  // quiesce acknowledges driven now
+  int unsigned                      num_ep;
+  int unsigned                      num_qack_reads;
+  int unsigned                      num_qack_lat[3];  // reads matching the input 1, 2 back
+  int unsigned                      num_clear_pulses;
   bit                        [ 1:0] sum_q;  // summary inputs driven now {timeout, error}
   bit                        [31:0] chain_addr_q;
   bit                        [31:0] chain_wdata_q;
@@ -61,6 +76,14 @@ class ori_tb_global_test;
     report_figures  = 1'b0;
     release_cycle   = 0;
     num_tick_checks = 0;
+    num_ep          = exp_val.ep;
+    num_qack_reads  = 0;
+    num_qack_lat    = '{0, 0, 0};
+    num_clear_pulses = 0;
+  endfunction
+
+  function bit [31:0] ep_mask();
+    return 32'((64'd1 << num_ep) - 64'd1);
   endfunction
 
   function void fail(string msg);
@@ -121,6 +144,10 @@ class ori_tb_global_test;
       RegIrqStatus:       return 32'(sum_q);
       RegIrqEnable:       return irq_en_q;
       RegIrqTest:         return irq_test_q;
+      RegSiTimeoutLimit:  return si_limit_q;
+      RegCntCtrl:         return cnt_ctrl_q;
+      RegQuiesceReq:      return qreq_q;
+      RegQuiesceAck:      return qack_q & ep_mask();
       RegChainAddr: begin
         check_value = chain_regs_known;
         return chain_addr_q;
@@ -144,6 +171,9 @@ class ori_tb_global_test;
       RegTimeoutPrescale: prescale_q = ((prescale_q & ~m) | (data & m)) & TimeoutMask;
       RegIrqEnable:       irq_en_q = ((irq_en_q & ~m) | (data & m)) & IrqMask;
       RegIrqTest:         irq_test_q = ((irq_test_q & ~m) | (data & m)) & IrqMask;
+      RegSiTimeoutLimit:  si_limit_q = ((si_limit_q & ~m) | (data & m)) & TimeoutMask;
+      RegCntCtrl:         cnt_ctrl_q = ((cnt_ctrl_q & ~m) | (data & m)) & CntCtrlMask;
+      RegQuiesceReq:      qreq_q = (qreq_q & ~m) | (data & m);
       RegChainAddr:       chain_addr_q = ((chain_addr_q & ~m) | (data & m)) & ChainAddrMask;
       RegChainWdata:      chain_wdata_q = (chain_wdata_q & ~m) | (data & m);
       default:            ;
@@ -154,17 +184,29 @@ class ori_tb_global_test;
     check_bit({when, ": clkgate_en_o"}, ctl.clkgate_en, ctrl_q[CtrlClkgateEn]);
     check_bit({when, ": err_report_en_o"}, ctl.err_report_en, ctrl_q[CtrlErrReportEn]);
     check_eq({when, ": timeout_limit_o"}, 32'(ctl.timeout_limit), limit_q);
+    check_eq({when, ": si_timeout_limit_o"}, 32'(ctl.si_timeout_limit), si_limit_q);
+    check_bit({when, ": cnt_ctrl_o.enable"}, ctl.cnt_ctrl.enable, cnt_ctrl_q[CntEnable]);
+    check_bit({when, ": cnt_ctrl_o.freeze"}, ctl.cnt_ctrl.freeze, cnt_ctrl_q[CntFreeze]);
+    check_eq({when, ": quiesce_req_o"}, 32'(ctl.quiesce_req), qreq_q);
     check_irq(when);
   endtask
 
-  // Interrupts (reliability specification, "Summary chain and interrupts"): each output is its
-  // summary bit ANDed with its enable, ORed with its test bit. Called when the summary inputs
-  // and the IRQ registers have been stable for at least three cycles.
+  // Interrupts (reliability specification, "Summary chain and interrupts"; register
+  // specification, "Interrupts"): each output is its summary bit ANDed with its enable (the
+  // error one also with CTRL.err_report_en), ORed with its test bit. Called when the summary
+  // inputs, CTRL and the IRQ registers have been stable for at least three cycles.
   task check_irq(string when);
     bit [1:0] want;
-    want = (sum_q & irq_en_q[1:0]) | irq_test_q[1:0];
+    want = (sum_q & irq_en_q[1:0] & {1'b1, ctrl_q[CtrlErrReportEn]}) | irq_test_q[1:0];
     check_bit({when, ": irq_error_o"}, ctl.irq_error, want[0]);
     check_bit({when, ": irq_timeout_o"}, ctl.irq_timeout, want[1]);
+  endtask
+
+  // Drives the quiesce acknowledges from the next edge on.
+  task set_qack(bit [31:0] v);
+    @(posedge ctl.clk_i);
+    ctl.quiesce_ack <= v;
+    qack_q = v;
   endtask
 
   // Drives the summary inputs {timeout, error} from the next edge on.
@@ -213,6 +255,9 @@ class ori_tb_global_test;
     prescale_q       = TimeoutPrescaleReset;
     irq_en_q         = 32'h0;
     irq_test_q       = 32'h0;
+    si_limit_q       = SiTimeoutLimitReset;
+    cnt_ctrl_q       = CntCtrlReset;
+    qreq_q           = 32'h0;
     chain_regs_known = 1'b0;
   endtask
 
@@ -226,18 +271,58 @@ class ori_tb_global_test;
     bit        tick_exp;
     bit [31:0] addr;
     bit [31:0] m;
+    bit [31:0] si_lim;
+    bit [31:0] cc;
+    bit        clr_exp;
+    bit [31:0] qr;
+    bit [31:0] qa_hist[3];  // quiesce acknowledges of this cycle, 1 and 2 cycles back
     cnt      = 0;
     pre      = TimeoutPrescaleReset;
     lim      = TimeoutLimitReset;
     tick_exp = 1'b0;
+    si_lim   = SiTimeoutLimitReset;
+    cc       = CntCtrlReset;
+    clr_exp  = 1'b0;
+    qr       = 32'h0;
+    qa_hist  = '{0, 0, 0};
     forever begin
       @(posedge ctl.clk_i);
+      qa_hist[2] = qa_hist[1];
+      qa_hist[1] = qa_hist[0];
+      qa_hist[0] = ctl.quiesce_ack;
       if (ctl.rst_n !== 1'b1) begin
         cnt      = 0;
         pre      = TimeoutPrescaleReset;
         lim      = TimeoutLimitReset;
         tick_exp = 1'b0;
+        si_lim   = SiTimeoutLimitReset;
+        cc       = CntCtrlReset;
+        clr_exp  = 1'b0;
+        qr       = 32'h0;
         continue;
+      end
+      if (32'(ctl.si_timeout_limit) !== si_lim || $isunknown(ctl.si_timeout_limit)) begin
+        fail($sformatf(
+             "si_timeout_limit_o 0x%04h in cycle %0d, SI_TIMEOUT_LIMIT 0x%04h",
+             ctl.si_timeout_limit,
+             ctl.cycle,
+             si_lim
+             ));
+      end
+      if ($isunknown(ctl.cnt_ctrl) || ctl.cnt_ctrl.enable !== cc[CntEnable] ||
+          ctl.cnt_ctrl.freeze !== cc[CntFreeze] || ctl.cnt_ctrl.clear !== clr_exp) begin
+        fail($sformatf(
+             "cnt_ctrl_o {enable, freeze, clear} %03b in cycle %0d, expected %03b",
+             ctl.cnt_ctrl,
+             ctl.cycle,
+             {cc[CntEnable], cc[CntFreeze], clr_exp}
+             ));
+      end
+      if (ctl.cnt_ctrl.clear === 1'b1) num_clear_pulses++;
+      if (32'(ctl.quiesce_req) !== qr || $isunknown(ctl.quiesce_req)) begin
+        fail($sformatf(
+             "quiesce_req_o 0x%08h in cycle %0d, QUIESCE_REQ 0x%08h", ctl.quiesce_req, ctl.cycle,
+             qr));
       end
       num_tick_checks++;
       if (ctl.timeout_tick !== tick_exp) begin
@@ -277,6 +362,36 @@ class ori_tb_global_test;
         end
         if (reg_offset(addr) == RegTimeoutLimit) begin
           lim = ((lim & ~m) | (mgr.vif.pwdata & m)) & TimeoutMask;
+        end
+        if (reg_offset(addr) == RegSiTimeoutLimit) begin
+          si_lim = ((si_lim & ~m) | (mgr.vif.pwdata & m)) & TimeoutMask;
+        end
+        if (reg_offset(addr) == RegQuiesceReq) begin
+          qr = (qr & ~m) | (mgr.vif.pwdata & m);
+        end
+        if (reg_offset(addr) == RegCntCtrl) begin
+          cc = ((cc & ~m) | (mgr.vif.pwdata & m)) & CntCtrlMask;
+        end
+      end
+      // CNT_CTRL.clear: a one-cycle pulse in the cycle after the access phase of its write
+      clr_exp = (mgr.vif.psel === 1'b1 && mgr.vif.penable === 1'b1 && mgr.vif.pready === 1'b1 &&
+                 mgr.vif.pwrite === 1'b1 && !is_outside(addr) && reg_offset(addr) == RegCntCtrl &&
+                 mgr.vif.pstrb[0] === 1'b1 && mgr.vif.pwdata[CntClear] === 1'b1);
+      // A completed read of QUIESCE_ACK: the acknowledges of one or two cycles before
+      if (mgr.vif.psel === 1'b1 && mgr.vif.penable === 1'b1 && mgr.vif.pready === 1'b1 &&
+          mgr.vif.pwrite === 1'b0 && !is_outside(addr) && reg_offset(addr) == RegQuiesceAck) begin
+        num_qack_reads++;
+        if (mgr.vif.prdata === (qa_hist[1] & ep_mask())) num_qack_lat[1]++;
+        if (mgr.vif.prdata === (qa_hist[2] & ep_mask())) num_qack_lat[2]++;
+        if (mgr.vif.prdata !== (qa_hist[1] & ep_mask()) &&
+            mgr.vif.prdata !== (qa_hist[2] & ep_mask())) begin
+          fail($sformatf(
+               "QUIESCE_ACK read 0x%08h in cycle %0d; acknowledges 0x%08h, 0x%08h before",
+               mgr.vif.prdata,
+               ctl.cycle,
+               qa_hist[1],
+               qa_hist[2]
+               ));
         end
       end
     end
@@ -379,7 +494,8 @@ class ori_tb_global_test;
   task step_ro_wo();
     bit [31:0] data;
     bit slverr;
-    bit [31:0] ro_regs[8] = '{
+    bit [31:0] ro_regs[9] = '{
+        RegQuiesceAck,
         RegId,
         RegVersion,
         RegCfgTopo,
@@ -467,6 +583,63 @@ class ori_tb_global_test;
       check_eq($sformatf("TIMEOUT_PRESCALE after a write with pstrb %04b", 4'(s)), data,
                prescale_q);
     end
+    // SI_TIMEOUT_LIMIT and QUIESCE_REQ: all ones, zero, walking ones, random; their outputs
+    // in the cycle after the access phase (the cycle monitor checks every cycle)
+    for (int unsigned k = 0; k < 36; k++) begin
+      unique case (k)
+        0:       val = 32'hFFFF_FFFF;
+        1:       val = 32'h0;
+        default: val = (k < 34) ? (32'h1 << (k - 2)) : $urandom();
+      endcase
+      do_write(RegSiTimeoutLimit, val, 4'hF);
+      do_write(RegQuiesceReq, ~val, 4'hF);
+      @(posedge ctl.clk_i);
+      check_ctrl_ports($sformatf("cycle after SI_TIMEOUT_LIMIT 0x%08h, QUIESCE_REQ 0x%08h", val,
+                                 ~val));
+      do_read(RegSiTimeoutLimit, data, slverr);
+      check_eq($sformatf("SI_TIMEOUT_LIMIT after 0x%08h", val), data, si_limit_q);
+      do_read(RegQuiesceReq, data, slverr);
+      check_eq($sformatf("QUIESCE_REQ after 0x%08h", ~val), data, qreq_q);
+    end
+    // CNT_CTRL: every value of {clear, freeze, enable} with the reserved bits written random;
+    // clear reads 0 and pulses cnt_ctrl_o.clear for the one cycle after the access phase.
+    for (int unsigned v = 0; v < 16; v++) begin
+      int unsigned pulses;
+      val    = {29'($urandom()), 3'(v)};
+      pulses = num_clear_pulses;
+      do_write(RegCntCtrl, val, 4'hF);
+      check_bit("cnt_ctrl_o.clear in the access phase of its write", ctl.cnt_ctrl.clear, 1'b0);
+      @(posedge ctl.clk_i);
+      check_ctrl_ports($sformatf("cycle after CNT_CTRL write 0x%08h", val));
+      check_bit($sformatf("cnt_ctrl_o.clear in the cycle after a write of 0x%08h", val),
+                ctl.cnt_ctrl.clear, val[CntClear]);
+      @(posedge ctl.clk_i);
+      check_bit($sformatf("cnt_ctrl_o.clear two cycles after a write of 0x%08h", val),
+                ctl.cnt_ctrl.clear, 1'b0);
+      checks++;
+      if (num_clear_pulses - pulses != 32'(val[CntClear])) begin
+        fail($sformatf("%0d clear pulses after a CNT_CTRL write of 0x%08h",
+                       num_clear_pulses - pulses, val));
+      end
+      do_read(RegCntCtrl, data, slverr);
+      check_eq($sformatf("CNT_CTRL after 0x%08h", val), data, cnt_ctrl_q);
+    end
+    // Byte strobes on the new registers
+    for (int unsigned s = 0; s < 16; s++) begin
+      do_write(RegSiTimeoutLimit, $urandom(), 4'(s));
+      do_read(RegSiTimeoutLimit, data, slverr);
+      check_eq($sformatf("SI_TIMEOUT_LIMIT after a write with pstrb %04b", 4'(s)), data,
+               si_limit_q);
+      do_write(RegQuiesceReq, $urandom(), 4'(s));
+      do_read(RegQuiesceReq, data, slverr);
+      check_eq($sformatf("QUIESCE_REQ after a write with pstrb %04b", 4'(s)), data, qreq_q);
+      do_write(RegCntCtrl, $urandom(), 4'(s));
+      do_read(RegCntCtrl, data, slverr);
+      check_eq($sformatf("CNT_CTRL after a write with pstrb %04b", 4'(s)), data, cnt_ctrl_q);
+    end
+    do_write(RegCntCtrl, CntCtrlReset, 4'hF);
+    do_write(RegQuiesceReq, 32'h0, 4'hF);
+    do_write(RegSiTimeoutLimit, SiTimeoutLimitReset, 4'hF);
     do_write(RegTimeoutPrescale, TimeoutPrescaleReset, 4'hF);
     do_write(RegCtrl, 32'h0, 4'h0);
     do_read(RegCtrl, data, slverr);
@@ -479,6 +652,43 @@ class ori_tb_global_test;
     end
   endtask
 
+  // QUIESCE_ACK (register specification, "Quiesce"): reads the acknowledges driven at
+  // quiesce_ack_i, bits from CFG_EP.endpoints up 0; read-only (writes ignored, no PSLVERR).
+  // Every read is also compared by the cycle monitor with the inputs one or two cycles before.
+  task step_qack();
+    bit [31:0] data;
+    bit        slverr;
+    bit [31:0] v;
+    for (int unsigned k = 0; k < 40; k++) begin
+      unique case (k)
+        0:       v = 32'hFFFF_FFFF;
+        1:       v = 32'h0;
+        default: v = (k < 34) ? (32'h1 << (k - 2)) : $urandom();
+      endcase
+      set_qack(v);
+      mgr.idle(3);
+      do_read(RegQuiesceAck, data, slverr);
+      check_eq($sformatf("QUIESCE_ACK with acknowledges 0x%08h", v), data, v & ep_mask());
+      do_write(RegQuiesceAck, ~data, 4'hF);
+      do_read(RegQuiesceAck, data, slverr);
+      check_eq($sformatf("QUIESCE_ACK after a write, acknowledges 0x%08h", v), data, v & ep_mask());
+      do_read(RegQuiesceReq, data, slverr);
+      check_eq("QUIESCE_REQ while the acknowledges change", data, qreq_q);
+    end
+    // Acknowledges changing every cycle while QUIESCE_ACK is read back to back
+    fork
+      begin
+        repeat (60) set_qack($urandom());
+      end
+      begin
+        repeat (20) do_read(RegQuiesceAck, data, slverr);
+      end
+    join
+    set_qack(32'h0);
+    mgr.idle(3);
+    check_all("after the quiesce acknowledge step");
+  endtask
+
   // Every combination of the summary inputs, IRQ_ENABLE and IRQ_TEST (reserved bits written
   // random): IRQ_STATUS reads the inputs, the interrupt outputs follow. Then the latency of an
   // output behind a summary change is measured and printed (the specification gives none).
@@ -486,13 +696,16 @@ class ori_tb_global_test;
     bit          [31:0] data;
     bit                 slverr;
     int unsigned        lat;
-    for (int unsigned v = 0; v < 64; v++) begin
+    // v[6] is CTRL.err_report_en (clkgate_en written random).
+    for (int unsigned v = 0; v < 128; v++) begin
       set_sum(2'(v >> 4));
+      do_write(RegCtrl, {30'($urandom()), 1'(v >> 6), 1'($urandom())}, 4'hF);
       do_write(RegIrqEnable, {30'($urandom()), 2'(v >> 2)}, 4'hF);
       do_write(RegIrqTest, {30'($urandom()), 2'(v)}, 4'hF);
       mgr.idle(4);
       check_irq($sformatf(
-                "summary %02b, IRQ_ENABLE %02b, IRQ_TEST %02b", 2'(v >> 4), 2'(v >> 2), 2'(v)));
+                "err_report_en %0b, summary %02b, IRQ_ENABLE %02b, IRQ_TEST %02b", 1'(v >> 6),
+                2'(v >> 4), 2'(v >> 2), 2'(v)));
       do_read(RegIrqStatus, data, slverr);
       check_eq("IRQ_STATUS", data, 32'(sum_q));
       do_read(RegIrqEnable, data, slverr);
@@ -500,6 +713,31 @@ class ori_tb_global_test;
       do_read(RegIrqTest, data, slverr);
       check_eq("IRQ_TEST", data, irq_test_q);
     end
+    do_read(RegCtrl, data, slverr);
+    check_eq("CTRL after the interrupt combinations", data, ctrl_q);
+    // Directed: error summary and enable high, err_report_en clear: no error interrupt, the
+    // timeout interrupt unaffected, IRQ_STATUS still reads the summary; IRQ_TEST.error still
+    // forces the error interrupt; err_report_en set again: the interrupt returns.
+    do_write(RegIrqTest, 32'h0, 4'hF);
+    do_write(RegIrqEnable, IrqMask, 4'hF);
+    do_write(RegCtrl, CtrlReset & ~(32'h1 << CtrlErrReportEn), 4'hF);
+    set_sum(2'b11);
+    mgr.idle(4);
+    check_bit("err_report_en 0, error summary enabled: irq_error_o", ctl.irq_error, 1'b0);
+    check_bit("err_report_en 0: irq_timeout_o", ctl.irq_timeout, 1'b1);
+    do_read(RegIrqStatus, data, slverr);
+    check_eq("err_report_en 0: IRQ_STATUS", data, 32'h3);
+    do_write(RegIrqTest, 32'h1, 4'hF);
+    mgr.idle(4);
+    check_bit("err_report_en 0, IRQ_TEST.error: irq_error_o", ctl.irq_error, 1'b1);
+    do_write(RegIrqTest, 32'h0, 4'hF);
+    mgr.idle(4);
+    check_bit("err_report_en 0, IRQ_TEST cleared: irq_error_o", ctl.irq_error, 1'b0);
+    do_write(RegCtrl, CtrlReset, 4'hF);
+    mgr.idle(4);
+    check_bit("err_report_en set again: irq_error_o", ctl.irq_error, 1'b1);
+    check_irq("after the err_report_en step");
+    set_sum(2'b00);
     // Enabled, no test: each output follows its summary bit up and down.
     do_write(RegIrqTest, 32'h0, 4'hF);
     do_write(RegIrqEnable, IrqMask, 4'hF);
@@ -560,13 +798,14 @@ class ori_tb_global_test;
     bit        check_value;
     bit [ 3:0] strb;
     set_sum(2'($urandom()));
+    set_qack($urandom());
     mgr.idle_min = 0;
     mgr.idle_max = 3;
     for (int unsigned n = 0; n < num_random; n++) begin
       if ($urandom_range(9) == 0) begin
         addr = eff_addr($urandom());
       end else begin
-        addr = 32'($urandom_range(15)) << 2 | 32'($urandom_range(3));
+        addr = 32'($urandom_range(31)) << 2 | 32'($urandom_range(3));
       end
       if ($urandom_range(1) == 1) begin
         data = $urandom();
@@ -574,7 +813,8 @@ class ori_tb_global_test;
         if (!is_outside(addr) && reg_offset(addr) == RegChainCmd) data[0] = 1'b0;
         strb = ($urandom_range(3) == 0) ? 4'($urandom()) : 4'hF;
         do_write(addr, data, strb);
-        if (!is_outside(addr) && reg_offset(addr) == RegCtrl) begin
+        if (!is_outside(addr) && reg_offset(addr) inside {RegCtrl, RegCntCtrl, RegQuiesceReq,
+                                                             RegSiTimeoutLimit}) begin
           @(posedge ctl.clk_i);
           check_ctrl_ports("random phase");
         end
@@ -639,6 +879,7 @@ class ori_tb_global_test;
     step_reset_values();
     step_ro_wo();
     step_rw();
+    step_qack();
     step_irq();
     step_errors();
     step_random();
@@ -650,6 +891,9 @@ class ori_tb_global_test;
     do_write(RegTimeoutPrescale, 32'h0000_0003, 4'hF);
     do_write(RegIrqEnable, IrqMask, 4'hF);
     do_write(RegIrqTest, IrqMask, 4'hF);
+    do_write(RegSiTimeoutLimit, 32'h0000_1234, 4'hF);
+    do_write(RegCntCtrl, 32'h0000_0002, 4'hF);
+    do_write(RegQuiesceReq, 32'hFFFF_FFFF, 4'hF);
     do_write(RegChainAddr, 32'hFFFF_FFFF, 4'hF);
     do_write(RegChainWdata, 32'hFFFF_FFFF, 4'hF);
     @(posedge ctl.clk_i);
@@ -665,6 +909,12 @@ class ori_tb_global_test;
     check_eq("IRQ_ENABLE after a second reset", data, 32'h0);
     do_read(RegIrqTest, data, slverr);
     check_eq("IRQ_TEST after a second reset", data, 32'h0);
+    do_read(RegSiTimeoutLimit, data, slverr);
+    check_eq("SI_TIMEOUT_LIMIT after a second reset", data, SiTimeoutLimitReset);
+    do_read(RegCntCtrl, data, slverr);
+    check_eq("CNT_CTRL after a second reset", data, CntCtrlReset);
+    do_read(RegQuiesceReq, data, slverr);
+    check_eq("QUIESCE_REQ after a second reset", data, 32'h0);
     // The timebase restarts: first tick 64 cycles after reset.
     wait_ticks(2, 200);
     if (tick_log.size() >= 2) begin
@@ -682,6 +932,9 @@ class ori_tb_global_test;
     check_ctrl_ports("after a second reset");
     $display("%s: %0d checks, %0d mismatches, %0d APB transfers, %0d timebase cycles compared",
              name, checks, errors, mgr.num_reads + mgr.num_writes, num_tick_checks);
+    $display("%s: %0d QUIESCE_ACK reads (%0d equal to the acknowledges 1 cycle before, %0d to %s",
+             name, num_qack_reads, num_qack_lat[1], num_qack_lat[2],
+             $sformatf("those 2 cycles before), %0d CNT_CTRL.clear pulses", num_clear_pulses));
   endtask
 
 endclass

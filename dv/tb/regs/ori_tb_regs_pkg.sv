@@ -2,7 +2,8 @@
 // regs_chain_top_*). The bench's own table of the global registers, typed from the register
 // specification ("Global registers"), never taken from the generated register block; node
 // models, the software access class and the test classes:
-//   ori_tb_node_model, ori_tb_router_node, ori_tb_ni_node  node register port models
+//   ori_tb_node_model, ori_tb_router_node, ori_tb_ni_node, ori_tb_cnt_node  node register
+//                        port models
 //   ori_tb_chain_sw      chain accesses through CHAIN_* over an APB manager
 //   ori_tb_global_test   regs_global: one ori_cfg instance
 //   ori_tb_chain_test    regs_chain_*: ori_cfg with a chain of stops and node models
@@ -32,12 +33,16 @@ package ori_tb_regs_pkg;
   localparam bit [31:0] RegIrqStatus = 32'h040;
   localparam bit [31:0] RegIrqEnable = 32'h044;
   localparam bit [31:0] RegIrqTest = 32'h048;
+  localparam bit [31:0] RegSiTimeoutLimit = 32'h04C;
+  localparam bit [31:0] RegCntCtrl = 32'h050;
+  localparam bit [31:0] RegQuiesceReq = 32'h054;
+  localparam bit [31:0] RegQuiesceAck = 32'h058;
 
-  // The highest register, IRQ_TEST at 0x048, needs 7 address bits; every other address
+  // The highest register, QUIESCE_ACK at 0x058, needs 7 address bits; every other address
   // inside or beyond the block answers PSLVERR alike.
   localparam int unsigned BlockAddrW = 7;
-  localparam int unsigned NumMapped = 17;
-  localparam int unsigned NumUnmapped = 6;
+  localparam int unsigned NumMapped = 21;
+  localparam int unsigned NumUnmapped = 7;
   localparam bit [31:0] MappedRegs[NumMapped] = '{
       RegId,
       RegVersion,
@@ -55,14 +60,19 @@ package ori_tb_regs_pkg;
       RegChainClear,
       RegIrqStatus,
       RegIrqEnable,
-      RegIrqTest
+      RegIrqTest,
+      RegSiTimeoutLimit,
+      RegCntCtrl,
+      RegQuiesceReq,
+      RegQuiesceAck
   };
   localparam bit [31:0] UnmappedRegs[NumUnmapped] = '{
       32'h038,
       32'h03C,
-      32'h04C,
-      32'h050,
+      32'h05C,
       32'h060,
+      32'h064,
+      32'h070,
       32'h07C
   };
 
@@ -82,10 +92,42 @@ package ori_tb_regs_pkg;
   localparam int unsigned StatusOverrun = 3;
   localparam bit [31:0] ClearOverrun = 32'h0000_0008;
   localparam bit [31:0] IrqMask = 32'h0000_0003;  // [0] error, [1] timeout
+  localparam bit [31:0] SiTimeoutLimitReset = 32'd512;  // half the MI's 1024
+  localparam bit [31:0] CntCtrlMask = 32'h0000_0003;  // enable, freeze stored; clear a pulse
+  localparam bit [31:0] CntCtrlReset = 32'h0000_0001;  // enable 1, freeze 0
+  localparam int unsigned CntEnable = 0;
+  localparam int unsigned CntFreeze = 1;
+  localparam int unsigned CntClear = 2;
 
-  // Chain node offsets
+  // Chain node offsets: NI (error-log node) 0x000, router 0x400, counter node 0x800 - 0xBFF,
+  // from 0xC00 up err from the stop
   localparam bit [11:0] RouterBase = 12'h400;
-  localparam bit [11:0] NodeEnd = 12'h800;
+  localparam bit [11:0] CntBase = 12'h800;
+  localparam bit [11:0] NodeEnd = 12'hC00;
+
+  // Counter node registers (register specification, "Performance counters")
+  localparam bit [11:0] CntPortBusy = 12'h800;  // + 16 * p
+  localparam bit [11:0] CntPortFlits = 12'h804;  // + 16 * p
+  localparam bit [11:0] CntPortStall = 12'h808;  // + 16 * p
+  localparam bit [11:0] CntPortNone = 12'h80C;  // + 16 * p: reads 0
+  localparam bit [11:0] CntGated = 12'h850;
+  localparam bit [11:0] CntNiInj = 12'h860;  // + 4 * c
+  localparam bit [11:0] CntNiEj = 12'h870;  // + 4 * c
+  localparam bit [11:0] CntMiRdCount = 12'h880;
+  localparam bit [11:0] CntMiRdLatSum = 12'h884;
+  localparam bit [11:0] CntMiRdLatMax = 12'h888;
+  localparam bit [11:0] CntMiWrCount = 12'h88C;
+  localparam bit [11:0] CntMiWrLatSum = 12'h890;
+  localparam bit [11:0] CntMiWrLatMax = 12'h894;
+  localparam bit [11:0] CntNiStatus = 12'h8A0;
+  localparam bit [11:0] CntNiFencedCnt = 12'h8A4;
+  localparam bit [11:0] CntNiCtrl = 12'h8A8;
+
+  // Counter-node word kinds: a read-only register (read 0 without traffic), the write-only
+  // NI_CTRL (reads 0), or no register (err, without effect).
+  localparam int unsigned CntWordRo = 0;
+  localparam int unsigned CntWordWo = 1;
+  localparam int unsigned CntWordNone = 2;
 
   // Configuration readback numbers of one configuration.
   typedef struct {
@@ -152,12 +194,29 @@ package ori_tb_regs_pkg;
       RegIrqStatus:       return "IRQ_STATUS";
       RegIrqEnable:       return "IRQ_ENABLE";
       RegIrqTest:         return "IRQ_TEST";
+      RegSiTimeoutLimit:  return "SI_TIMEOUT_LIMIT";
+      RegCntCtrl:         return "CNT_CTRL";
+      RegQuiesceReq:      return "QUIESCE_REQ";
+      RegQuiesceAck:      return "QUIESCE_ACK";
       default:            return $sformatf("0x%03h", offset);
     endcase
   endfunction
 
   function automatic bit [31:0] strb_mask(bit [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // Kind of a word-aligned counter-node offset (0x800 - 0xBFF) by the specification's table;
+  // an offset that is not word-aligned is no register.
+  function automatic int unsigned cnt_word_kind(bit [11:0] offset);
+    if (offset < CntBase || offset >= NodeEnd || offset[1:0] != 2'b00) return CntWordNone;
+    if (offset < 12'h850) return CntWordRo;  // ports 0 - 4: busy, flits, stall, +0xC
+    if (offset == CntGated) return CntWordRo;
+    if (offset inside {[12'h860 : 12'h868], [12'h870 : 12'h878]}) return CntWordRo;
+    if (offset inside {[12'h880 : 12'h894]}) return CntWordRo;
+    if (offset == CntNiStatus || offset == CntNiFencedCnt) return CntWordRo;
+    if (offset == CntNiCtrl) return CntWordWo;
+    return CntWordNone;
   endfunction
 
   function automatic bit [31:0] chain_addr_value(int unsigned node, bit [11:0] offset);
@@ -176,6 +235,7 @@ package ori_tb_regs_pkg;
   `include "ori_tb_node_model.svh"
   `include "ori_tb_router_node.svh"
   `include "ori_tb_ni_node.svh"
+  `include "ori_tb_cnt_node.svh"
   `include "ori_tb_chain_sw.svh"
   `include "ori_tb_global_test.svh"
   `include "ori_tb_chain_test.svh"

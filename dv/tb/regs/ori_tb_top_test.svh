@@ -13,8 +13,19 @@
 //     (ori_model_table_entry) with its parity bit, write and read back, the parity-injection
 //     bit (inverted parity, parity error flag), entry restored; entries beyond the router
 //     count answered err. Dimension-order fabrics: table offsets answered err at every router
-//   NI offsets at SI routers and routers without an endpoint, offsets from 0x800 up, and
+//   NI offsets at SI routers and routers without an endpoint, offsets from 0xC00 up, and
 //     node indices with no stop (the request returns unanswered) answered err
+//   the new global registers through the crossing: SI_TIMEOUT_LIMIT, CNT_CTRL, QUIESCE_REQ
+//     and QUIESCE_ACK reset values and read/write (QUIESCE_ACK ignores writes)
+//   the counter node of every router position (register specification, "Performance
+//     counters"): every register of 0x800 - 0x8A8 read (zero with the AXI ports idle, except
+//     GATED_CYCLES), NI_CTRL written and read zero, every unmapped word, unaligned offsets and
+//     writes of read-only registers answered err; GATED_CYCLES of every router counting up
+//     while the idle router's clock is gated, held by CNT_CTRL.freeze, by enable low and by
+//     CTRL.clkgate_en low, zeroed by CNT_CTRL.clear (frozen: reads 0; counting: restarts)
+//   quiesce of every endpoint in turn and of all at once through QUIESCE_REQ: QUIESCE_ACK of
+//     that endpoint only, NI_STATUS {quiesce_ack, quiesce_req} at its router position, both
+//     falling after the request is cleared; bits from CFG_EP.endpoints up stored, ack 0
 // kind[r] (0 none, 1 MI, 2 SI) and the reset map are the bench's, typed from the
 // architecture's configuration table; cfg_idx names the model's configuration.
 class ori_tb_top_test;
@@ -35,6 +46,7 @@ class ori_tb_top_test;
   int unsigned               max_wait;
 
   int unsigned               cnt_non_si;
+  bit                 [31:0] prev       [];  // GATED_CYCLES of every router, last pass
 
   localparam int unsigned KindMi = 1;  // kind[r]: 0 no endpoint, 1 MI, 2 SI
   localparam int unsigned KindSi = 2;
@@ -216,13 +228,228 @@ class ori_tb_top_test;
         acc(r, 12'h008, 1'b1, 32'h1, 1'b1, 1'b0, 0, rdata);
         acc(r, 12'h0F4, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
       end
-      acc(r, 12'h800, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
+      acc(r, 12'hC00, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
+      acc(r, 12'hC00, 1'b1, 32'h1, 1'b1, 1'b0, 0, rdata);
+      acc(r, 12'(12'hC00 + 4 * $urandom_range(255)), 1'b0, 0, 1'b1, 1'b0, 0, rdata);
       acc(r, 12'hFFC, 1'b1, 32'h1, 1'b1, 1'b0, 0, rdata);
     end
     for (int unsigned node = n; node < 32; node += (32 - n) / 3 + 1) begin
       acc(node, RouterBase, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
     end
     acc(31, 12'h000, 1'b1, 32'h0, 1'b1, 1'b0, 0, rdata);
+  endtask
+
+
+  // ------------------------------------------------------------------------------------------
+  // New global registers through the crossing
+  // ------------------------------------------------------------------------------------------
+  task step_global_new();
+    bit [31:0] data;
+    bit [31:0] v;
+    sw.read_reg(RegSiTimeoutLimit, data);
+    check(data == SiTimeoutLimitReset, $sformatf("SI_TIMEOUT_LIMIT after reset 0x%08h", data));
+    sw.read_reg(RegCntCtrl, data);
+    check(data == CntCtrlReset, $sformatf("CNT_CTRL after reset 0x%08h", data));
+    sw.read_reg(RegQuiesceReq, data);
+    check(data == 32'h0, $sformatf("QUIESCE_REQ after reset 0x%08h", data));
+    sw.read_reg(RegQuiesceAck, data);
+    check(data == 32'h0, $sformatf("QUIESCE_ACK after reset 0x%08h", data));
+    for (int unsigned k = 0; k < 4; k++) begin
+      v = (k == 0) ? 32'hFFFF_FFFF : (k == 1) ? 32'h0 : $urandom();
+      sw.write_reg(RegSiTimeoutLimit, v);
+      sw.read_reg(RegSiTimeoutLimit, data);
+      check(data == (v & TimeoutMask), $sformatf(
+            "SI_TIMEOUT_LIMIT after 0x%08h reads 0x%08h", v, data));
+    end
+    sw.write_reg(RegSiTimeoutLimit, SiTimeoutLimitReset);
+    // QUIESCE_ACK is read-only: a write is ignored.
+    sw.write_reg(RegQuiesceAck, 32'hFFFF_FFFF);
+    sw.read_reg(RegQuiesceAck, data);
+    check(data == 32'h0, $sformatf("QUIESCE_ACK after a write of ones 0x%08h", data));
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Counter node of every router position
+  // ------------------------------------------------------------------------------------------
+  function bit has_ep(int unsigned r);
+    return kind[r] != 0;
+  endfunction
+
+  // Endpoint index of router r: its rank among the routers with an endpoint.
+  function int unsigned ep_of(int unsigned r);
+    int unsigned e;
+    e = 0;
+    for (int unsigned i = 0; i < r; i++) if (has_ep(i)) e++;
+    return e;
+  endfunction
+
+  task read_gated(int unsigned r, output bit [31:0] v);
+    acc(r, CntGated, 1'b0, 0, 1'b0, 1'b0, 0, v);
+  endtask
+
+  task step_cnt_map();
+    bit [31:0] rdata;
+    bit [11:0] off;
+    int unsigned knd;
+    for (int unsigned r = 0; r < n; r++) begin
+      // Every word of the table; with the AXI ports idle no flit moves, no MI completes and
+      // no NI is quiesced or fenced: every register reads 0 except GATED_CYCLES.
+      for (off = CntBase; off < 12'h8B0; off += 4) begin
+        knd = cnt_word_kind(off);
+        if (knd == CntWordNone) begin
+          acc(r, off, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
+          acc(r, off, 1'b1, $urandom(), 1'b1, 1'b0, 0, rdata);
+        end else if (off == CntGated) begin
+          acc(r, off, 1'b0, 0, 1'b0, 1'b0, 0, rdata);
+          check(rdata != 0, $sformatf("router %0d: GATED_CYCLES 0 on an idle router", r));
+        end else begin
+          acc(r, off, 1'b0, 0, 1'b0, 1'b1, 32'h0, rdata);
+        end
+      end
+      // Writes of read-only registers: err (and no effect: read 0 again)
+      acc(r, CntPortFlits + 12'(16 * $urandom_range(4)), 1'b1, 32'hFFFF_FFFF, 1'b1, 1'b0, 0,
+          rdata);
+      acc(r, CntPortNone, 1'b1, 32'h1, 1'b1, 1'b0, 0, rdata);
+      acc(r, CntNiStatus, 1'b1, 32'h7, 1'b1, 1'b0, 0, rdata);
+      acc(r, CntNiStatus, 1'b0, 0, 1'b0, 1'b1, 32'h0, rdata);
+      acc(r, CntMiRdCount, 1'b1, 32'h5, 1'b1, 1'b0, 0, rdata);
+      acc(r, CntMiRdCount, 1'b0, 0, 1'b0, 1'b1, 32'h0, rdata);
+      acc(r, CntGated, 1'b1, 32'h0, 1'b1, 1'b0, 0, rdata);
+      // NI_CTRL: a write is accepted everywhere (no SI: no effect)
+      acc(r, CntNiCtrl, 1'b1, 32'h1, 1'b0, 1'b0, 0, rdata);
+      acc(r, CntNiCtrl, 1'b1, 32'h0, 1'b0, 1'b0, 0, rdata);
+      acc(r, CntNiStatus, 1'b0, 0, 1'b0, 1'b1, 32'h0, rdata);
+      // Not word-aligned, and unmapped words up to 0xBFF
+      acc(r, CntPortBusy + 12'h1, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
+      acc(r, CntGated + 12'h2, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
+      acc(r, CntNiCtrl + 12'h3, 1'b1, 32'h1, 1'b1, 1'b0, 0, rdata);
+      acc(r, 12'h8FC, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
+      acc(r, 12'h900, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
+      acc(r, 12'(12'h8B0 + 4 * $urandom_range(211)), 1'b0, 0, 1'b1, 1'b0, 0, rdata);
+      acc(r, 12'hBFC, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
+      acc(r, 12'hBFC, 1'b1, 32'h1, 1'b1, 1'b0, 0, rdata);
+    end
+  endtask
+
+  // One pass over every router's GATED_CYCLES against the previous pass (prev); cmp: 0 equal,
+  // 1 above, 2 zero.
+  task gated_pass(string what, int unsigned cmp);
+    bit [31:0] v;
+    for (int unsigned r = 0; r < n; r++) begin
+      read_gated(r, v);
+      unique case (cmp)
+        0: check(v == prev[r], $sformatf(
+               "%s: router %0d GATED_CYCLES %0d, before %0d", what, r, v, prev[r]));
+        1: check(v > prev[r], $sformatf(
+               "%s: router %0d GATED_CYCLES %0d, not above %0d", what, r, v, prev[r]));
+        default: check(v == 0, $sformatf("%s: router %0d GATED_CYCLES %0d", what, r, v));
+      endcase
+      prev[r] = v;
+    end
+  endtask
+
+  // CNT_CTRL end to end on GATED_CYCLES, which counts at every idle router while its clock is
+  // gated (CTRL.clkgate_en 1, the reset value).
+  task step_cnt_ctrl();
+    bit [31:0] data;
+    prev = new[n];
+    for (int unsigned r = 0; r < n; r++) prev[r] = 0;
+    gated_pass("counting", 1);
+    gated_pass("counting, second pass", 1);
+    // Freeze: every counter held
+    sw.write_reg(RegCntCtrl, 32'h3);
+    sw.read_reg(RegCntCtrl, data);
+    check(data == 32'h3, $sformatf("CNT_CTRL after a write of 0x3 reads 0x%08h", data));
+    gated_pass("frozen", 1);  // the last counts before the freeze
+    gated_pass("frozen, second pass", 0);
+    // Clear while frozen: every counter 0, and stays 0; clear reads 0
+    sw.write_reg(RegCntCtrl, 32'h7);
+    sw.read_reg(RegCntCtrl, data);
+    check(data == 32'h3, $sformatf("CNT_CTRL after a write of 0x7 reads 0x%08h", data));
+    gated_pass("cleared while frozen", 2);
+    gated_pass("cleared while frozen, second pass", 2);
+    // Unfreeze: counting again
+    sw.write_reg(RegCntCtrl, 32'h1);
+    gated_pass("unfrozen", 1);
+    // Enable low: held
+    sw.write_reg(RegCntCtrl, 32'h0);
+    sw.read_reg(RegCntCtrl, data);
+    check(data == 32'h0, $sformatf("CNT_CTRL after a write of 0x0 reads 0x%08h", data));
+    gated_pass("disabled", 1);
+    gated_pass("disabled, second pass", 0);
+    sw.write_reg(RegCntCtrl, 32'h1);
+    gated_pass("enabled again", 1);
+    // CTRL.clkgate_en low: every gate on, no gated cycle to count
+    sw.write_reg(RegCtrl, CtrlReset & ~(32'h1 << CtrlClkgateEn));
+    gated_pass("clock gates off", 1);
+    gated_pass("clock gates off, second pass", 0);
+    sw.write_reg(RegCtrl, CtrlReset);
+    gated_pass("clock gates on again", 1);
+    // Clear while counting: every counter restarts from 0, below its value before the clear
+    gated_pass("before a clear", 1);
+    sw.write_reg(RegCntCtrl, 32'h5);
+    sw.read_reg(RegCntCtrl, data);
+    check(data == CntCtrlReset, $sformatf("CNT_CTRL after a write of 0x5 reads 0x%08h", data));
+    for (int unsigned r = 0; r < n; r++) begin
+      bit [31:0] v;
+      read_gated(r, v);
+      check(v < prev[r], $sformatf(
+            "cleared while counting: router %0d GATED_CYCLES %0d, %0d before the clear", r, v,
+            prev[r]));
+    end
+  endtask
+
+  // Waits for QUIESCE_ACK to read want (at most max_polls reads).
+  task wait_qack(bit [31:0] want, string what);
+    bit [31:0] data;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      sw.read_reg(RegQuiesceAck, data);
+      polls++;
+    end while (data != want && polls < 64);
+    check(data == want, $sformatf("%s: QUIESCE_ACK 0x%08h after %0d reads, expected 0x%08h", what,
+                                  data, polls, want));
+  endtask
+
+  task check_ni_status(bit [31:0] req, string what);
+    bit [31:0] rdata;
+    bit [31:0] want;
+    for (int unsigned r = 0; r < n; r++) begin
+      want = (has_ep(r) && req[ep_of(r)]) ? 32'h3 : 32'h0;
+      acc(r, CntNiStatus, 1'b0, 0, 1'b0, 1'b1, want, rdata);
+    end
+  endtask
+
+  task step_quiesce();
+    bit [31:0] data;
+    bit [31:0] ep_mask;
+    ep_mask = 32'((64'd1 << exp.ep) - 64'd1);
+    // One endpoint at a time, the AXI ports idle: the NI drains at once.
+    for (int unsigned r = 0; r < n; r++) begin
+      if (!has_ep(r)) continue;
+      sw.write_reg(RegQuiesceReq, 32'h1 << ep_of(r));
+      sw.read_reg(RegQuiesceReq, data);
+      check(data == 32'h1 << ep_of(r), $sformatf("QUIESCE_REQ reads 0x%08h", data));
+      wait_qack(32'h1 << ep_of(r), $sformatf("quiesce of endpoint %0d (router %0d)", ep_of(r), r));
+      check_ni_status(32'h1 << ep_of(r), $sformatf("quiesce of endpoint %0d", ep_of(r)));
+      sw.write_reg(RegQuiesceReq, 32'h0);
+      wait_qack(32'h0, $sformatf("end of the quiesce of endpoint %0d", ep_of(r)));
+    end
+    check_ni_status(32'h0, "after every quiesce");
+    // Every bit: the bits from CFG_EP.endpoints up are stored and read back, their ack is 0.
+    sw.write_reg(RegQuiesceReq, 32'hFFFF_FFFF);
+    sw.read_reg(RegQuiesceReq, data);
+    check(data == 32'hFFFF_FFFF, $sformatf("QUIESCE_REQ after a write of ones 0x%08h", data));
+    wait_qack(ep_mask, "quiesce of every endpoint");
+    check_ni_status(ep_mask, "quiesce of every endpoint");
+    sw.write_reg(RegQuiesceReq, 32'h0);
+    wait_qack(32'h0, "end of the quiesce of every endpoint");
+    check_ni_status(32'h0, "after the quiesce of every endpoint");
+    // No request was answered while quiesced: NI_FENCED_CNT stays 0.
+    for (int unsigned r = 0; r < n; r++) begin
+      acc(r, CntNiFencedCnt, 1'b0, 0, 1'b0, 1'b1, 32'h0, data);
+    end
   endtask
 
   task run();
@@ -232,6 +459,10 @@ class ori_tb_top_test;
     step_mi_regions();
     step_route_tables();
     step_errors();
+    step_global_new();
+    step_cnt_map();
+    step_cnt_ctrl();
+    step_quiesce();
     errors += sw.errors;
     $display("%s: %0d chain accesses, %0d checks, %0d APB transfers, up to %0d wait states", name,
              sw.num_access, checks, mgr.num_reads + mgr.num_writes, max_wait);

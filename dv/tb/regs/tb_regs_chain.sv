@@ -1,8 +1,9 @@
 // tb: regs_chain bench. ori_cfg of configuration CfgSel (ori_cfg_pkg::cfg_by_index: 0 the
 // edge fabric, N = 16 stops; 2 the sensor hub, N = 8) with a chain of N ori_chain_stop
-// instances; at each stop a router node model and an NI node model (ori_tb_router_node,
-// ori_tb_ni_node). Stops without a router (index 3) and without an NI (index mod 3 = 2) are
-// built with HasRouter or HasNi zero and their models check that they are never addressed.
+// instances; at each stop a router, an NI and a counter node model (ori_tb_router_node,
+// ori_tb_ni_node, ori_tb_cnt_node). Stops without a router (index 3), without an NI (index
+// mod 3 = 2) and without a counter node (index mod 4 = 1) are built with HasRouter, HasNi or
+// HasCnt zero and their models check that they are never addressed.
 // Every link of the chain is watched (ori_tb_chain_if). ori_tb_chain_test runs the steps.
 // Clock period 2 ns; a watchdog ends a hung run with TEST FAILED.
 `include "ori_apb_typedef.svh"
@@ -27,6 +28,10 @@ module tb #(
     return (k % 3) != 2;
   endfunction
 
+  function automatic bit stop_has_cnt(int unsigned k);
+    return (k % 4) != 1;
+  endfunction
+
   logic clk;
   initial clk = 1'b0;
   always #1ns clk = ~clk;
@@ -43,6 +48,7 @@ module tb #(
   virtual ori_tb_chain_if       link_vif[N+1];
   virtual ori_tb_node_if        rtr_vif [  N];
   virtual ori_tb_node_if        ni_vif  [  N];
+  virtual ori_tb_node_if        cnt_vif [  N];
 
   ori_apb_if_adapter #(
       .AddrW    (32),
@@ -95,11 +101,16 @@ module tb #(
         .clk_i (clk),
         .rst_ni(u_ctl.rst_n)
     );
+    ori_tb_node_if u_cnt (
+        .clk_i (clk),
+        .rst_ni(u_ctl.rst_n)
+    );
 
     ori_chain_stop #(
         .StopId   (k),
         .HasRouter(stop_has_router(k)),
-        .HasNi    (stop_has_ni(k))
+        .HasNi    (stop_has_ni(k)),
+        .HasCnt   (stop_has_cnt(k))
     ) u_stop (
         .clk_i       (clk),
         .rst_ni      (u_ctl.rst_n),
@@ -109,20 +120,21 @@ module tb #(
         .router_rsp_i(u_rtr.rsp),
         .ni_req_o    (u_ni.req),
         .ni_rsp_i    (u_ni.rsp),
-        .cnt_req_o   (),
-        .cnt_rsp_i   ('0)
+        .cnt_req_o   (u_cnt.req),
+        .cnt_rsp_i   (u_cnt.rsp)
     );
 
     // At most one node of a stop sees a request in a cycle.
     always @(posedge clk) begin
-      if (u_ctl.rst_n && u_rtr.req.req && u_ni.req.req) begin
-        $error("stop %0d: router and NI requests in the same cycle", k);
+      if (u_ctl.rst_n && (32'(u_rtr.req.req) + 32'(u_ni.req.req) + 32'(u_cnt.req.req) > 1)) begin
+        $error("stop %0d: requests to two nodes in the same cycle", k);
       end
     end
 
     initial begin
       rtr_vif[k] = u_rtr;
       ni_vif[k]  = u_ni;
+      cnt_vif[k] = u_cnt;
     end
   end
 
@@ -139,8 +151,10 @@ module tb #(
     for (int unsigned k = 0; k < N; k++) begin
       test.has_router[k] = stop_has_router(k);
       test.has_ni[k] = stop_has_ni(k);
+      test.has_cnt[k] = stop_has_cnt(k);
       test.rtr[k] = new($sformatf("router_node%0d", k), rtr_vif[k], stop_has_router(k), k, N, 1'b1);
       test.ni[k] = new($sformatf("ni_node%0d", k), ni_vif[k], stop_has_ni(k), k, N);
+      test.cnt[k] = new($sformatf("cnt_node%0d", k), cnt_vif[k], stop_has_cnt(k), k);
     end
     test.run();
     mismatches = test.errors + test.node_errors();

@@ -1,8 +1,8 @@
 // tb: regs_global bench. Three ori_cfg instances, each behind its own APB manager: the edge
 // fabric (EdgeCfg, 32-bit APB address), the edge fabric with YX routing (EdgeYxCfg) and the
 // sensor hub (HubCfg, 12-bit APB address). Each chain output returns to its input through
-// one register, so a chain request returns unanswered; the summary inputs are driven by the
-// test. The expected configuration readback numbers are typed here from the architecture's
+// one register, so a chain request returns unanswered; the summary inputs and the quiesce
+// acknowledges are driven by the test. The expected configuration readback numbers are typed here from the architecture's
 // configuration table; ori_tb_global_test runs the steps on the three in parallel. Clock
 // period 2 ns; a watchdog ends a hung run with TEST FAILED.
 `include "ori_apb_typedef.svh"
@@ -89,10 +89,10 @@ module tb;
       .clkgate_en_o      (u_ctl[0].clkgate_en),
       .timeout_tick_o    (u_ctl[0].timeout_tick),
       .timeout_limit_o   (u_ctl[0].timeout_limit),
-      .si_timeout_limit_o(),
-      .cnt_ctrl_o        (),
-      .quiesce_req_o     (),
-      .quiesce_ack_i     ('0),
+      .si_timeout_limit_o(u_ctl[0].si_timeout_limit),
+      .cnt_ctrl_o        (u_ctl[0].cnt_ctrl),
+      .quiesce_req_o     (u_ctl[0].quiesce_req),
+      .quiesce_ack_i     (u_ctl[0].quiesce_ack),
       .sum_error_i       (u_ctl[0].sum_error),
       .sum_timeout_i     (u_ctl[0].sum_timeout),
       .irq_error_o       (u_ctl[0].irq_error),
@@ -114,10 +114,10 @@ module tb;
       .clkgate_en_o      (u_ctl[1].clkgate_en),
       .timeout_tick_o    (u_ctl[1].timeout_tick),
       .timeout_limit_o   (u_ctl[1].timeout_limit),
-      .si_timeout_limit_o(),
-      .cnt_ctrl_o        (),
-      .quiesce_req_o     (),
-      .quiesce_ack_i     ('0),
+      .si_timeout_limit_o(u_ctl[1].si_timeout_limit),
+      .cnt_ctrl_o        (u_ctl[1].cnt_ctrl),
+      .quiesce_req_o     (u_ctl[1].quiesce_req),
+      .quiesce_ack_i     (u_ctl[1].quiesce_ack),
       .sum_error_i       (u_ctl[1].sum_error),
       .sum_timeout_i     (u_ctl[1].sum_timeout),
       .irq_error_o       (u_ctl[1].irq_error),
@@ -139,10 +139,10 @@ module tb;
       .clkgate_en_o      (u_ctl[2].clkgate_en),
       .timeout_tick_o    (u_ctl[2].timeout_tick),
       .timeout_limit_o   (u_ctl[2].timeout_limit),
-      .si_timeout_limit_o(),
-      .cnt_ctrl_o        (),
-      .quiesce_req_o     (),
-      .quiesce_ack_i     ('0),
+      .si_timeout_limit_o(u_ctl[2].si_timeout_limit),
+      .cnt_ctrl_o        (u_ctl[2].cnt_ctrl),
+      .quiesce_req_o     (u_ctl[2].quiesce_req),
+      .quiesce_ack_i     (u_ctl[2].quiesce_ack),
       .sum_error_i       (u_ctl[2].sum_error),
       .sum_timeout_i     (u_ctl[2].sum_timeout),
       .irq_error_o       (u_ctl[2].irq_error),
@@ -175,6 +175,9 @@ module tb;
     u_ctl[1].sum_timeout = 1'b0;
     u_ctl[2].sum_error   = 1'b0;
     u_ctl[2].sum_timeout = 1'b0;
+    u_ctl[0].quiesce_ack = '0;
+    u_ctl[1].quiesce_ack = '0;
+    u_ctl[2].quiesce_ack = '0;
   end
 
   initial begin : main
