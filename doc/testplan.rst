@@ -733,20 +733,23 @@ design's ``ORI_TYPEDEF_APB`` structs). Expected values: the bench's own table of
 registers (offsets, fields, reset values, ``ori_tb_regs_pkg``), configuration readback numbers
 typed in the bench from the architecture's configuration table, a timebase model written in
 the bench from the specification, node register contents from node models written from the
-node specifications (``ori_tb_router_node``, ``ori_tb_ni_node``) and, at the top level, reset
+node specifications (``ori_tb_router_node``, ``ori_tb_ni_node``, ``ori_tb_cnt_node``) and, at the top level, reset
 route-table entries from the C++ model (``ori_model_table_entry``) and the reset address map
 of the configuration. Cycles are counted in ``clk_noc``.
 
 ``regs_global``
-  Requirement: item 13 (register block on APB4); register specification "Global registers"
-  and "Timeout timebase"; reliability specification "Summary chain and interrupts".
+  Requirement: item 13 (register block on APB4); register specification "Global registers",
+  "Interrupts", "Quiesce" and "Timeout timebase"; reliability specification "Summary chain
+  and interrupts".
   Three ``ori_cfg`` instances in parallel: edge XY and edge YX (32-bit APB address), sensor hub
   (12-bit APB address); the chain output returns to its input through one register; the
-  summary inputs are driven by the test.
+  summary inputs and the quiesce acknowledges are driven by the test.
   Checks: reset value of every register (ID, VERSION 1.0, CFG_TOPO, CFG_WIDTH, CFG_EP against
   the architecture's numbers, CTRL 0x3, TIMEOUT_LIMIT 1024, TIMEOUT_PRESCALE 63, CHAIN_STATUS
   0, CHAIN_CMD and CHAIN_CLEAR read zero, IRQ_STATUS the summary inputs, IRQ_ENABLE and
-  IRQ_TEST 0); CTRL, ``timeout_limit_o`` and the interrupt outputs after reset; writes of
+  IRQ_TEST 0, SI_TIMEOUT_LIMIT 512, CNT_CTRL 0x1, QUIESCE_REQ 0, QUIESCE_ACK the
+  acknowledges); CTRL, ``timeout_limit_o``, ``si_timeout_limit_o``, ``cnt_ctrl_o``,
+  ``quiesce_req_o`` and the interrupt outputs after reset; writes of
   random, all-ones and zero values to every RO register change nothing and answer without
   PSLVERR; CTRL read/write for every field value with the reserved bits written ones (read
   zero), ``clkgate_en_o`` and ``err_report_en_o`` unchanged in the access phase and equal to
@@ -754,13 +757,23 @@ of the configuration. Cycles are counted in ``clk_noc``.
   with all-ones, zero, walking ones and random values, ``timeout_limit_o`` equal to the
   written value in the next cycle; CHAIN_ADDR (field mask 0x001F0FFF) and CHAIN_WDATA with
   all-ones, zero, walking ones and random values; every byte strobe pattern on CHAIN_WDATA,
-  CHAIN_ADDR, TIMEOUT_LIMIT and TIMEOUT_PRESCALE; ``paddr[1:0]`` ignored; every combination of
+  CHAIN_ADDR, TIMEOUT_LIMIT and TIMEOUT_PRESCALE; ``paddr[1:0]`` ignored; SI_TIMEOUT_LIMIT
+  (mask 0xFFFF) and QUIESCE_REQ (32 bits) with all-ones, zero, walking ones, random values
+  and every byte strobe pattern, their outputs equal in the next cycle; CNT_CTRL with every
+  value of ``{clear, freeze, enable}`` and every strobe pattern: enable and freeze stored,
+  clear reads 0 and ``cnt_ctrl_o.clear`` is high exactly in the cycle after the access phase
+  of a write with bit 2 set (pulses counted); QUIESCE_ACK with 40 acknowledge patterns
+  (bits from ``CFG_EP.endpoints`` up read 0), a write ignored without PSLVERR, and read back
+  to back while the acknowledges change every cycle; every combination of CTRL.err_report_en,
   the two summary inputs, IRQ_ENABLE and IRQ_TEST (reserved bits written random): IRQ_STATUS
-  reads the inputs, IRQ_ENABLE and IRQ_TEST read back (mask 0x3), ``irq_error_o`` and
-  ``irq_timeout_o`` equal to ``(summary & enable) | test`` once settled, and each output
-  following its summary bit up and down (the cycles it takes are printed, the specification
-  gives no figure); PSLVERR on reads and writes of unmapped offsets of the block (0x038,
-  0x03C, 0x04C, 0x050, 0x060, 0x07C) and of addresses with a bit set above the 128-byte
+  reads the inputs, IRQ_ENABLE and IRQ_TEST read back (mask 0x3), ``irq_error_o`` equal to
+  ``(summary & enable & err_report_en) | test`` and ``irq_timeout_o`` to ``(summary & enable)
+  | test`` once settled; directed: with err_report_en clear an enabled error summary raises
+  no error interrupt, IRQ_STATUS still reads it, the timeout interrupt is unaffected and
+  IRQ_TEST.error still forces the error interrupt; each output following its summary bit up
+  and down (the cycles it takes are printed, the specification gives no figure); PSLVERR on
+  reads and writes of unmapped offsets of the block (0x038, 0x03C, 0x05C, 0x060, 0x064,
+  0x070, 0x07C) and of addresses with a bit set above the 128-byte
   block (each such bit, aliases of CTRL, CHAIN_WDATA and TIMEOUT_PRESCALE, random), with no
   register changed; 400 random transfers over the map and beyond it with 0 to 3 idle cycles,
   with random summary inputs, against a shadow of the storage fields; a CHAIN_CMD go on the
@@ -774,7 +787,10 @@ of the configuration. Cycles are counted in ``clk_noc``.
   and the new period from there; after the second reset the first tick again 64 cycles after
   reset. Throughout the test (random phase and resets included) the bench's timebase model
   predicts ``timeout_tick_o`` and ``timeout_limit_o`` in every cycle from the writes it snoops
-  on the APB bus.
+  on the APB bus, and compares ``si_timeout_limit_o``, ``cnt_ctrl_o`` (the clear pulse
+  included) and ``quiesce_req_o`` with their registers; every completed read of QUIESCE_ACK
+  is compared with the acknowledges of one or two cycles before its access phase (the counts
+  of each are printed; the specification's "two cycles later" is not timed more exactly).
   Not checked: reset values of CHAIN_ADDR, CHAIN_WDATA and CHAIN_RDATA (the specification
   gives none); APB wait states (the block has none; the top-level tests cross the APB CDC);
   ``pprot`` (random, ignored); the interrupt outputs cycle by cycle (only settled values and
@@ -784,13 +800,15 @@ of the configuration. Cycles are counted in ``clk_noc``.
 ``regs_chain_n16`` (edge configuration, 16 stops), ``regs_chain_n8`` (sensor hub, 8 stops)
   Requirement: item 13 (status chain to the routers); register specification "Status chain",
   "Status-chain master", "Chain stop" and "Latency".
-  One ``ori_cfg`` and a chain of ``ori_chain_stop`` with a router and an NI node model at each
-  stop; stop 3 is built without a router, every stop with index mod 3 = 2 without an NI;
-  every link of the chain is watched.
+  One ``ori_cfg`` and a chain of ``ori_chain_stop`` with a router, an NI and a counter node
+  model at each stop; stop 3 is built without a router, every stop with index mod 3 = 2
+  without an NI, every stop with index mod 4 = 1 without a counter node (``HasCnt`` 0); every
+  link of the chain is watched.
   Checks, for every access: exactly one request word on the master's output with the
   CHAIN_ADDR, CHAIN_WDATA and write fields (data zero for a read); the right node model (and
   no other) sees the request one cycle after the word reaches its stop (the stop's request
-  register: request word cycle + stop index + 1), absent nodes and offsets from 0x800 up see
+  register: request word cycle + stop index + 1): 0x000 - 0x3FF the NI, 0x400 - 0x7FF the
+  router, 0x800 - 0xBFF the counter node; absent nodes and offsets from 0xC00 up see
   nothing; the response word on the master's input with ``rsp``, ``err``, ``node``, ``addr``,
   ``write``, the request's ``tag`` and data (the node's read data, zero for a write or a stop
   error) in the cycle node ack + N - stop index (or request + N for an error from the stop);
@@ -798,13 +816,18 @@ of the configuration. Cycles are counted in ``clk_noc``.
   with err; CHAIN_STATUS (busy low, done, err, overrun) and CHAIN_RDATA. Access tag: every
   request word's tag is compared with the bench's expectation, which flips after each access
   that the test ends by time-out and at no other time (the first request after a reset sets
-  it). Directed: every stop with router, NI, beyond-count, NI-invalid and 0x800-0xFFF
-  offsets, indices N to N+2 and 31. Busy cycles counted from the request word to the first
+  it). Directed: every stop with router, NI, beyond-count, NI-invalid offsets, counter-node
+  offsets (a register read and written, 0x800, NI_CTRL written and read, an unmapped word, an
+  unaligned offset, 0xBFC, a random word) and 0xC00 - 0xFFF offsets, indices N to N+2 and
+  31. Busy cycles counted from the request word to the first
   CHAIN_STATUS read showing busy low, exact by running each access twice with the reads
   shifted by one cycle, against the register specification's "Latency", as ``RESULT`` lines
   with the suffix ``_n16`` or ``_n8``: ``chain_busy_router`` and ``chain_busy_router_stop0``
   N + 3, ``chain_busy_ni_lat1`` N + 3, ``chain_busy_ni_lat2`` N + 4, ``chain_busy_stop_err``
-  N + 1, ``chain_busy_no_stop`` (node index beyond the stops) N + 1, ``chain_busy_mute_node``
+  N + 1, ``chain_busy_cnt`` (counter node, ack one cycle after req) N + 3,
+  ``chain_busy_cnt_absent`` (a stop without a counter node) N + 1, ``chain_busy_top_range``
+  (offset 0xC00) N + 1, ``chain_busy_no_stop`` (node index beyond the stops) N + 1,
+  ``chain_busy_mute_node``
   64 + 4 * N (128 and 96; the mute node is released between the two runs, so that the second
   run finds its stop closed again), ``chain_busy_open_stop`` (another register of the stop
   left open by the mute node) N + 1. Done and err after an unanswered request and cleared by
@@ -840,7 +863,8 @@ of the configuration. Cycles are counted in ``clk_noc``.
 
 ``regs_chain_top_edge`` (``ori_noc_edge``, XY), ``regs_chain_top_hub`` (``ori_noc_hub``)
   Requirement: item 13 through the real chain of every router and MI; router specification
-  "Node registers"; AXI network interface specification "Address decode".
+  "Node registers"; AXI network interface specification "Address decode"; register
+  specification "Global registers", "Quiesce" and "Performance counters".
   The whole fabric over its APB4 port in ``clk_cfg`` (100 MHz) through the APB CDC, ``clk_noc``
   500 MHz, endpoint clocks 400 MHz, AXI ports idle, 0 or 1 idle cycles between transfers.
   Checks: ID, VERSION, CFG_TOPO, CFG_EP and CTRL through the crossing; at every MI router
@@ -858,13 +882,33 @@ of the configuration. Cycles are counted in ``clk_noc``.
   the parity-error flag, the reset entry restored; entries of destinations beyond the router
   count and offset 0x7FC answered err; edge: table offsets answered err at every router
   (dimension order); NI offsets answered err at SI routers and routers without an endpoint;
-  offsets 0x800 and 0xFFC answered err at every router; node indices with no stop answered
-  err (the request returns unanswered).
+  offsets 0xC00, 0xFFC and a random word of 0xC00 - 0xFFF answered err at every router; node
+  indices with no stop answered err (the request returns unanswered). New global registers
+  through the crossing: SI_TIMEOUT_LIMIT 512, CNT_CTRL 0x1, QUIESCE_REQ and QUIESCE_ACK 0
+  after reset, SI_TIMEOUT_LIMIT read/write, QUIESCE_ACK ignoring a write. Counter node at
+  every router: every word of 0x800 - 0x8AC read (0 with the AXI ports idle, GATED_CYCLES
+  above 0), every unmapped word read and written and answered err, NI_CTRL written (accepted
+  everywhere) and read 0, writes of read-only registers (a port counter, a +0xC word,
+  NI_STATUS, MI_RD_COUNT, GATED_CYCLES) answered err and without effect, unaligned offsets,
+  0x8FC - 0xBFC answered err. CNT_CTRL end to end on GATED_CYCLES of every router, which
+  counts while the idle router's clock is gated: rising in successive passes; held by
+  freeze; zero at every router after a clear while frozen and after it; rising after
+  unfreeze; held with enable low; held with CTRL.clkgate_en low (no gated cycle) and rising
+  again with it set; below its previous value after a clear while counting. Quiesce of every
+  endpoint in turn through QUIESCE_REQ (AXI ports idle): QUIESCE_ACK of that endpoint alone
+  within 64 reads, NI_STATUS 0x3 (quiesce_req, quiesce_ack) at its router position and 0
+  elsewhere, the acknowledge falling after the request is cleared; all 32 bits at once:
+  QUIESCE_REQ reads them back, QUIESCE_ACK the endpoints' bits only; NI_FENCED_CNT 0
+  everywhere afterwards.
   Not checked: busy-cycle counts through the crossing (the chain benches count them);
   offsets +12 of a region and 0x100 - 0x3FF at an MI (the specification gives them no
   behaviour); traffic routed with reprogrammed regions or tables; the edge YX fabric (same
   chain, covered by ``regs_global`` for its readback only); the error-log node registers at
-  0x200 - 0x3FF (reliability specification).
+  0x200 - 0x3FF (reliability specification); counter values under traffic (every counter
+  but GATED_CYCLES reads 0 here), saturation, LAT_MAX, NI_FENCED_CNT counting and the
+  fence-clear pulse of NI_CTRL (they need AXI traffic and a subordinate time-out);
+  err_report_en at the ``irq_error_o`` pin of the fabric (``regs_global`` checks it at
+  ``ori_cfg``).
 
 Top level
 ---------
@@ -1321,7 +1365,17 @@ the error-log node it clears ``arm`` at the clock edge that samples ``inj_fire_o
   ERR_STATUS, ERR_CAP_KIND, ERR_CAP_INFO and ERR_CAP_NI against the model, then a random
   ERR_CLEAR (capture, counters, both or none) and the registers again; 16 directed cycles with
   events on many ports at once (lowest port wins, the others set overflow); corrected events
-  counted and never captured; NI pulses captured as kind 7 except decerr and proto_err;
+  counted and never captured; NI pulses (all eight ``ni_evt_t`` bits, random) captured as
+  kind 7 except decerr and proto_err; each NI event bit alone (k = 0 .. 7, lost_rsp k = 6 at
+  0x2F8 and sub_timeout k = 7 at 0x2FC among them): its counter, a capture of kind 7 with
+  ERR_CAP_NI exactly that bit (not for decerr and proto_err), ERR_STATUS[3] and the summary's
+  timeout bit set by timeout and sub_timeout only, kept by ERR_CLEAR[1] and cleared with the
+  capture by ERR_CLEAR[0]; a sub_timeout while a lost_rsp capture is held (overflow, timeout
+  flag, capture kept); lost_rsp, sub_timeout, decerr and proto_err in one cycle (one
+  capture); unmapped words (0x214 - 0x21C, words 6 and 7 of every counter and injection
+  block, 0x3C0, 0x3FC), unaligned offsets, and writes of read-only registers (ERR_STATUS,
+  the captures, NI_EVT_CNT 6 and 7, a port counter) answered err, every register unchanged
+  afterwards;
   ``summary_o`` one cycle after ``summary_i`` equal to ``summary_i`` OR the node's {timeout,
   error} flags, with random ``summary_i``; 24 random reads and writes to ``0x000 - 0x1FF``:
   passed to the MI port unchanged (write, address, data) and the MI's answer (err, rdata,
@@ -1333,17 +1387,16 @@ the error-log node it clears ``arm`` at the clock edge that samples ``inj_fire_o
   Interpretations where the specification leaves a choice: overflow is
   set only by events that would capture (corrected events and decerr/proto_err pulses do not
   set it); when both sides of the winning port capture in the same cycle either event is
-  accepted, likewise any port-5 candidate (NI ejection or NI pulse); the ERR_CLEAR bit that
-  clears the timeout flag (ERR_STATUS[3]) is not specified, so after a write of one bit alone
-  the flag is not checked until the next timeout pulse or a write of both bits, which must
-  clear it; ERR_STATUS[2] is not checked in the cycles where a counter sits exactly at 0xFFFF
+  accepted, likewise any port-5 candidate (NI ejection or NI pulse); ERR_CAP_NI is compared in
+  its capturing bits only when the capture cycle also had decerr or proto_err (the register
+  table says "the ni_evt_t bits of the captured NI event", the microarchitecture masks those
+  two off); ERR_STATUS[2] is not checked in the cycles where a counter sits exactly at 0xFFFF
   before a further event (the specification does not say whether reaching or exceeding sets
   it).
   Not checked: mask register bits beyond the configuration's codeword widths (the
   specification leaves their storage open; the units ignore them); ERR_CAP_KIND port, VC and
-  ERR_CAP_INFO of an NI capture (not specified); injection registers of absent ports; the
-  answer to unmapped offsets inside ``0x200 - 0x3FF`` and to writes of read-only registers
-  (not specified); events in the same cycle as an ERR_CLEAR write (registers are read and
+  ERR_CAP_INFO of an NI capture (given by the microarchitecture only); injection registers of
+  absent ports; events in the same cycle as an ERR_CLEAR write (registers are read and
   cleared while the event inputs are idle); cycle-exact timing of counters and capture after
   an event (only the one-cycle summary register is timed).
 

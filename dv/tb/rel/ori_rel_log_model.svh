@@ -2,25 +2,26 @@
 // specification ("Error log node"). Fed one cycle of input events at a time with step().
 //   cnt[p][k]   16-bit saturating counter of log port p (0..4 router input ports, 5 the NI
 //               ejection port) and kind k = err_type_e - 1
-//   ni_cnt[k]   NI event counters, k = ni_evt_t bit position
+//   ni_cnt[k]   NI event counters, k = ni_evt_t bit position (0 discard .. 5 timeout,
+//               6 lost_rsp, 7 sub_timeout)
 //   capture     the first event of a capturing kind (anything but ErrHdrCorr and ErrPlCorr;
-//               NI pulses with discard, poison_rsp, late_drop or timeout, as kind 7); among
+//               NI pulses with discard, poison_rsp, late_drop, timeout, lost_rsp or
+//               sub_timeout, as kind 7, ERR_CAP_NI the capturing bits of the cycle); among
 //               events of one cycle the lowest log port wins (either event of that port is
 //               accepted when both sides of it capture in that cycle: the specification gives
 //               no order there; likewise any port-5 candidate among NI ejection and NI pulse
 //               events); every other capturing event in that cycle or later sets overflow
-//   timeout     an NI timeout pulse since the last clear; the specification does not say which
-//               ERR_CLEAR bit clears it, so after a write of one bit alone the flag is a
-//               don't-care (timeout_dc) until the next timeout pulse, a write of both bits or
-//               reset
+//   timeout     an NI timeout or sub_timeout pulse since the last clear of the capture
+//               (ERR_CLEAR bit 0 clears capture, overflow and this flag; bit 1 keeps it)
 // Interpretations where the specification leaves a choice are listed in the test plan.
 class ori_rel_log_model;
 
   localparam int unsigned NumLogPorts = ori_pkg::NumPorts + 1;
   localparam int unsigned NumKinds = 6;
-  localparam int unsigned NumNiEvt = 6;
+  localparam int unsigned NumNiEvt = 8;
   localparam int unsigned CntMax = 32'hFFFF;
-  localparam int unsigned CapNiMask = 32'b110011;  // timeout, late_drop, poison_rsp, discard
+  // sub_timeout, lost_rsp, timeout, late_drop, poison_rsp, discard (not decerr, proto_err)
+  localparam int unsigned CapNiMask = 32'b1111_0011;
 
   typedef struct packed {
     logic [2:0] kind;
@@ -29,7 +30,7 @@ class ori_rel_log_model;
     logic [7:0] syndrome;
     logic [4:0] src;
     logic [4:0] dst;
-    logic [5:0] ni;
+    logic [7:0] ni;
   } cap_t;
 
   int unsigned cnt[NumLogPorts][NumKinds];
@@ -38,7 +39,6 @@ class ori_rel_log_model;
   cap_t cap_ok[$];  // acceptable captures (more than one only in a same-port tie)
   bit overflow;
   bit timeout;
-  bit timeout_dc;
 
   function new();
     reset();
@@ -47,8 +47,6 @@ class ori_rel_log_model;
   function void reset();
     clear_counters();
     clear_capture();
-    timeout    = 1'b0;
-    timeout_dc = 1'b0;
   endfunction
 
   function void clear_counters();
@@ -56,10 +54,12 @@ class ori_rel_log_model;
     for (int k = 0; k < NumNiEvt; k++) ni_cnt[k] = 0;
   endfunction
 
+  // ERR_CLEAR bit 0: the capture, overflow and the timeout flag.
   function void clear_capture();
     cap_valid = 1'b0;
     cap_ok.delete();
     overflow = 1'b0;
+    timeout  = 1'b0;
   endfunction
 
   function bit saturated();
@@ -109,15 +109,12 @@ class ori_rel_log_model;
     for (int k = 0; k < NumNiEvt; k++) begin
       if (ni[k] && ni_cnt[k] < CntMax) ni_cnt[k]++;
     end
-    if (ni.timeout) begin
-      timeout    = 1'b1;
-      timeout_dc = 1'b0;
-    end
-    if ((6'(ni) & 6'(CapNiMask)) != 0) begin
+    if (ni.timeout || ni.sub_timeout) timeout = 1'b1;
+    if ((8'(ni) & 8'(CapNiMask)) != 0) begin
       c      = '0;
       c.kind = 3'd7;
       c.port = 3'd5;
-      c.ni   = 6'(ni);
+      c.ni   = 8'(ni) & 8'(CapNiMask);
       cands.push_back(c);
     end
     if (cands.size() == 0) return;

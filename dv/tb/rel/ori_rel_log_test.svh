@@ -8,8 +8,12 @@
 //   random event bursts on every present port (both sides, several ports and the NI in the
 //   same cycle) with every register compared after each burst, random ERR_CLEAR writes and
 //   directed same-cycle ties; the summary chain output against summary_i and the flags;
-//   the pass-through of 0x000 - 0x1FF to the MI port (or err without an MI); counter
-//   saturation; reset under event traffic.
+//   the pass-through of 0x000 - 0x1FF to the MI port (or err without an MI); each NI event
+//   bit alone (lost_rsp k = 6 and sub_timeout k = 7 among them): its counter, its capture as
+//   kind 7 with ERR_CAP_NI, the timeout flag from timeout and sub_timeout and its summary bit,
+//   kept by ERR_CLEAR bit 1 and cleared by bit 0; unmapped offsets, unaligned offsets and
+//   writes of read-only registers answered err without effect; counter saturation; reset
+//   under event traffic.
 // Registers are read while the event inputs are idle (events are registered on entry, so the
 // bench waits a few cycles after the last event).
 class ori_rel_log_test;
@@ -122,7 +126,7 @@ class ori_rel_log_test;
 
   function ori_pkg::ni_evt_t rand_ni(int unsigned pct);
     if ($urandom_range(99) >= pct) return '0;
-    return ori_pkg::ni_evt_t'(6'($urandom_range(63, 1)));
+    return ori_pkg::ni_evt_t'(8'($urandom_range(255, 1)));
   endfunction
 
   // Drives one cycle of events (visible in the cycle after the calling edge) and steps the model.
@@ -252,17 +256,12 @@ class ori_rel_log_test;
     return ErrCntBase + 12'(4 * (8 * p + k));
   endfunction
 
-  // ERR_CLEAR with bit 0 (capture, overflow) and bit 1 (counters), applied to the model.
+  // ERR_CLEAR with bit 0 (capture, overflow, timeout flag) and bit 1 (counters), applied to
+  // the model.
   task clear(logic [1:0] bits);
     wr(ErrClear, 32'(bits));
     if (bits[0]) m.clear_capture();
     if (bits[1]) m.clear_counters();
-    if (bits == 2'b11) begin
-      m.timeout    = 1'b0;
-      m.timeout_dc = 1'b0;
-    end else if (bits != 2'b00) begin
-      m.timeout_dc = 1'b1;
-    end
   endtask
 
   // Every status, capture and counter register against the model.
@@ -271,7 +270,7 @@ class ori_rel_log_test;
     bit                             ok;
     ori_rel_log_model::cap_t        got;
     rd(ErrStatus, d);
-    if (d[0] !== m.cap_valid || d[1] !== m.overflow || (!m.timeout_dc && d[3] !== m.timeout) ||
+    if (d[0] !== m.cap_valid || d[1] !== m.overflow || d[3] !== m.timeout ||
         (check_sat && d[2] !== m.saturated())) begin
       fail($sformatf(
            "%s: ERR_STATUS %h, expected captured %0d overflow %0d saturated %0d timeout %0d",
@@ -296,11 +295,11 @@ class ori_rel_log_test;
       got.src      = d[20:16];
       got.dst      = d[28:24];
       rd(ErrCapNi, d);
-      got.ni = d[5:0];
+      got.ni = d[7:0];
       ok     = 1'b0;
       foreach (m.cap_ok[i]) begin
         if (m.cap_ok[i].kind == 3'd7) begin
-          if (got.kind == 3'd7 && ((got.ni ^ m.cap_ok[i].ni) & 6'(m.CapNiMask)) == 0) ok = 1'b1;
+          if (got.kind == 3'd7 && ((got.ni ^ m.cap_ok[i].ni) & 8'(m.CapNiMask)) == 0) ok = 1'b1;
         end else if (got == m.cap_ok[i]) begin
           ok = 1'b1;
         end
@@ -363,7 +362,6 @@ class ori_rel_log_test;
       vif.summary_in <= 2'($urandom());
       @(posedge vif.clk_i);
       want = prev_in | flags;
-      if (m.timeout_dc) want[1] = vif.summary_out[1];
       if (vif.summary_out !== want) begin
         fail($sformatf(
              "%s: summary_o %b after summary_i %b with flags %b, expected %b",
@@ -556,6 +554,89 @@ class ori_rel_log_test;
   endtask
 
   // ------------------------------------------------------------------------------------------
+  // Each NI event bit alone, then lost_rsp and sub_timeout together with the others
+  // ------------------------------------------------------------------------------------------
+  task ni_pulse(ori_pkg::ni_evt_t ni);
+    ori_pkg::err_evt_t hdr[NumLogPorts];
+    ori_pkg::err_evt_t pl [NumLogPorts];
+    for (int p = 0; p < int'(NumLogPorts); p++) begin
+      hdr[p] = '0;
+      pl[p]  = '0;
+    end
+    @(posedge vif.clk_i);
+    drive_cycle(hdr, pl, ni);
+    @(posedge vif.clk_i);
+    idle_inputs();
+    repeat (4) @(posedge vif.clk_i);
+  endtask
+
+  task phase_ni_bits();
+    logic [31:0] d;
+    string       what;
+    clear(2'b11);
+    for (int k = 0; k < int'(ori_rel_log_model::NumNiEvt); k++) begin
+      what = $sformatf("NI event bit %0d alone", k);
+      ni_pulse(ori_pkg::ni_evt_t'(8'(1 << k)));
+      check_regs(what);
+      check_summary(what, 4);
+      rd(ErrCapKind, d);
+      if (has_ni && ((32'(1 << k) & m.CapNiMask) != 0)) begin
+        if (d[2:0] !== 3'd7) fail($sformatf("%s: ERR_CAP_KIND %h, expected kind 7", what, d));
+        rd(ErrCapNi, d);
+        if (d !== 32'(1 << k)) fail($sformatf("%s: ERR_CAP_NI %h", what, d));
+      end
+      // The timeout flag (timeout, sub_timeout) survives a counter clear, not a capture clear.
+      clear(2'b10);
+      check_regs({what, ", counters cleared"});
+      check_summary({what, ", counters cleared"}, 4);
+      clear(2'b01);
+      check_regs({what, ", capture cleared"});
+      check_summary({what, ", capture cleared"}, 4);
+    end
+    // sub_timeout while a capture is held: overflow and the timeout flag, capture kept
+    ni_pulse(ori_pkg::ni_evt_t'(8'h40));
+    ni_pulse(ori_pkg::ni_evt_t'(8'h80));
+    check_regs("sub_timeout after a lost_rsp capture");
+    check_summary("sub_timeout after a lost_rsp capture", 4);
+    // Both new bits with decerr and proto_err in one cycle: one capture of the capturing bits
+    clear(2'b11);
+    ni_pulse(ori_pkg::ni_evt_t'(8'hCC));
+    check_regs("lost_rsp, sub_timeout, proto_err and decerr in one cycle");
+    clear(2'b11);
+    check_regs("NI event bits cleared");
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Offsets that are not registers: err, without effect
+  // ------------------------------------------------------------------------------------------
+  task phase_unmapped();
+    logic [31:0] d;
+    bit          err;
+    logic [11:0] bad [$];
+    logic [11:0] ro  [$];
+    bad = '{12'h214, 12'h218, 12'h21C, 12'h201, 12'h2FE, 12'h3C0, 12'h3FC};
+    for (int p = 0; p < int'(NumLogPorts); p++) begin
+      bad.push_back(ErrCntBase + 12'(32 * p + 24));
+      bad.push_back(ErrCntBase + 12'(32 * p + 28));
+      bad.push_back(InjBase + 12'(32 * p + 24));
+      bad.push_back(InjBase + 12'(32 * p + 28));
+    end
+    ro = '{ErrStatus, ErrCapKind, ErrCapInfo, ErrCapNi, NiCntBase + 12'h18, NiCntBase + 12'h1C,
+           cnt_addr(2, 1)};
+    foreach (bad[i]) begin
+      node_access(1'b0, bad[i], '0, d, err);
+      if (!err) fail($sformatf("read of offset %h: no err", bad[i]));
+      node_access(1'b1, bad[i], $urandom(), d, err);
+      if (!err) fail($sformatf("write of offset %h: no err", bad[i]));
+    end
+    foreach (ro[i]) begin
+      node_access(1'b1, ro[i], 32'hFFFF_FFFF, d, err);
+      if (!err) fail($sformatf("write of the read-only offset %h: no err", ro[i]));
+    end
+    check_regs("after accesses to offsets that are not registers");
+  endtask
+
+  // ------------------------------------------------------------------------------------------
   // Pass-through of 0x000 - 0x1FF
   // ------------------------------------------------------------------------------------------
   task phase_mi(int n);
@@ -621,7 +702,7 @@ class ori_rel_log_test;
             (i % 4 == 2) ? ori_pkg::ErrRoute : ori_pkg::ErrVcMismatch;
         pl[p].kind = (i % 2 == 0) ? ori_pkg::ErrPlCorr : ori_pkg::ErrPlUncorr;
       end
-      ni = ori_pkg::ni_evt_t'(6'h3F);
+      ni = ori_pkg::ni_evt_t'(8'hFF);
       drive_cycle(hdr, pl, ni);
     end
     @(posedge vif.clk_i);
@@ -665,6 +746,8 @@ class ori_rel_log_test;
     phase_random(24);
     phase_ties(16);
     phase_mi(24);
+    phase_ni_bits();
+    phase_unmapped();
     // Reset under event traffic: every register returns to its reset value.
     p_evt  = 20;
     p_ni   = 10;
