@@ -44,8 +44,10 @@ class ori_tb_cdc_chan #(
     return src_valid_q;
   endfunction
 
+  // Forgets every beat in flight and the beat offered (the crossing and the source were reset).
   virtual function void flush();
     sb.delete();
+    num_offered    = num_src_hs;
     src_valid_q    = 1'b0;
     src_ready_seen = 1'b0;
     dst_valid_seen = 1'b0;
@@ -55,8 +57,19 @@ class ori_tb_cdc_chan #(
     return vif.dst_valid;
   endfunction
 
-  function data_t new_beat();
+  // The source may start a new beat.
+  virtual function bit may_offer();
+    return num_offered < offer_limit;
+  endfunction
+
+  // The source owes a beat whether or not src_on is set (the W of an accepted AW).
+  virtual function bit must_offer();
+    return 1'b0;
+  endfunction
+
+  virtual function data_t new_beat();
     data_t beat;
+    num_offered++;
     for (int unsigned i = 0; i < Width; i += 32) begin
       beat = (beat << 32) | data_t'($urandom);
     end
@@ -71,6 +84,8 @@ class ori_tb_cdc_chan #(
       @(posedge vif.src_clk);
       hs = !src_quiet && src_valid_q && src_ready_seen;
       if (hs) begin
+        num_src_hs++;
+        src_taken(src_data_q);
         sb.push_back(src_data_q);
         if (trace)
           $display("TRACE %s %0t in %h (%0d in flight)", tag, $time, src_data_q, sb.size());
@@ -84,7 +99,7 @@ class ori_tb_cdc_chan #(
         src_valid_q = 1'b0;
       end else if (!src_valid_q || hs) begin
         src_valid_q = 1'b0;
-        if (src_on && $urandom_range(99) < src_pct) begin
+        if (((src_on && may_offer()) || must_offer()) && $urandom_range(99) < src_pct) begin
           src_valid_q = 1'b1;
           src_data_q  = new_beat();
         end
@@ -143,6 +158,10 @@ class ori_tb_cdc_chan #(
       vif.dst_ready  = dst_ready_q;
     end
   endtask
+
+  // Called at each source handshake.
+  virtual function void src_taken(data_t beat);
+  endfunction
 
   virtual task start();
     vif.src_valid = 1'b0;

@@ -13,8 +13,14 @@ virtual class ori_tb_cdc_chan_base;
   // Reset or fence windows: no beat offered (source), no beat may appear (destination)
   bit              src_quiet;
   bit              dst_quiet;
+  // Offer limit: the source starts a new beat (a new burst, for a burst source) only while
+  // fewer than offer_limit have been started; the bench moves it to bound one channel's lead
+  // over another, as the subordinate's buffering bounds it in the system.
+  longint unsigned offer_limit;
+  longint unsigned num_offered;
   // Counters
-  longint unsigned num_beats;
+  longint unsigned num_src_hs;  // handshakes at the source
+  longint unsigned num_beats;  // handshakes at the destination
   longint unsigned num_src_stall;
   longint unsigned num_dst_stall;
 
@@ -27,6 +33,9 @@ virtual class ori_tb_cdc_chan_base;
     dst_pct       = 0;
     src_quiet     = 1'b1;
     dst_quiet     = 1'b1;
+    offer_limit   = 64'hffff_ffff_ffff_ffff;
+    num_offered   = 0;
+    num_src_hs    = 0;
     num_beats     = 0;
     num_src_stall = 0;
     num_dst_stall = 0;

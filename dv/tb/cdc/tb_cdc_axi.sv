@@ -16,7 +16,6 @@ module tb #(
 
   localparam ori_pkg::cfg_t Cfg = ori_cfg_pkg::EdgeCfg;
   localparam int unsigned TimeoutNs = 2_000_000;
-  localparam int unsigned MinPhasePs = 100;
   localparam int unsigned NumChan = 5;
   localparam int unsigned BurstDepth = 2 * 16;  // two whole 16-beat bursts
   localparam string Name = EpIsManager ? "cdc_axi_mi" : "cdc_axi_si";
@@ -28,6 +27,8 @@ module tb #(
   localparam int unsigned BW = $bits(tb_axi_b_chan_t);
   localparam int unsigned ArW = $bits(tb_axi_ar_chan_t);
   localparam int unsigned RW = $bits(tb_axi_r_chan_t);
+  localparam tb_axi_w_chan_t WLast = '{last: 1'b1, default: '0};
+  localparam logic [WW-1:0] WLastMask = WW'(WLast);
 
   // Specified depth per channel: AW, W, B, AR, R.
   localparam int unsigned Depths[NumChan] = '{
@@ -38,130 +39,49 @@ module tb #(
       EpIsManager ? Cfg.cdc_depth : BurstDepth
   };
 
-  logic        ep_clk;
-  logic        noc_clk;
-  logic        ep_rst_n;
-  logic        noc_rst_n;
-  logic        mgr_clk;
-  logic        sub_clk;
+  // Lead of one channel over another that the bench's manager allows: W bursts ahead of their
+  // AWs, AWs ahead of their W bursts (the MI's buffering bounds both in the system).
+  localparam int unsigned WLeadBursts = 2;
+  localparam int unsigned AwLeadBursts = 24;
 
-  tb_axi_req_t mgr_req;
-  tb_axi_rsp_t mgr_rsp;
-  tb_axi_req_t sub_req;
-  tb_axi_rsp_t sub_rsp;
+  logic ep_clk;
+  logic noc_clk;
+  logic ep_rst_n;
+  logic noc_rst_n;
+  logic mgr_clk;
+  logic unused_qack;
+  logic unused_qreq;
 
-  initial begin : gen_ep_clk
-    ep_clk = 1'b0;
-    #((MinPhasePs + $urandom_range(EpPeriodPs)) * 1ps);
-    forever #((EpPeriodPs / 2) * 1ps) ep_clk = ~ep_clk;
-  end
-
-  initial begin : gen_noc_clk
-    noc_clk = 1'b0;
-    #((MinPhasePs + $urandom_range(NocPeriodPs)) * 1ps);
-    forever #((NocPeriodPs / 2) * 1ps) noc_clk = ~noc_clk;
-  end
-
-  assign mgr_clk = EpIsManager ? ep_clk : noc_clk;
-  assign sub_clk = EpIsManager ? noc_clk : ep_clk;
-
-  // Channels: AW, W, AR from the manager side to the subordinate side; B, R back.
-  ori_tb_cdc_chan_if #(
-      .Width(AwW)
-  ) aw_if (
-      .src_clk(mgr_clk),
-      .dst_clk(sub_clk)
-  );
-  ori_tb_cdc_chan_if #(
-      .Width(WW)
-  ) w_if (
-      .src_clk(mgr_clk),
-      .dst_clk(sub_clk)
-  );
-  ori_tb_cdc_chan_if #(
-      .Width(BW)
-  ) b_if (
-      .src_clk(sub_clk),
-      .dst_clk(mgr_clk)
-  );
-  ori_tb_cdc_chan_if #(
-      .Width(ArW)
-  ) ar_if (
-      .src_clk(mgr_clk),
-      .dst_clk(sub_clk)
-  );
-  ori_tb_cdc_chan_if #(
-      .Width(RW)
-  ) r_if (
-      .src_clk(sub_clk),
-      .dst_clk(mgr_clk)
-  );
-
-  always_comb begin
-    mgr_req          = '0;
-    mgr_req.aw       = tb_axi_aw_chan_t'(aw_if.src_data);
-    mgr_req.aw_valid = aw_if.src_valid;
-    mgr_req.w        = tb_axi_w_chan_t'(w_if.src_data);
-    mgr_req.w_valid  = w_if.src_valid;
-    mgr_req.b_ready  = b_if.dst_ready;
-    mgr_req.ar       = tb_axi_ar_chan_t'(ar_if.src_data);
-    mgr_req.ar_valid = ar_if.src_valid;
-    mgr_req.r_ready  = r_if.dst_ready;
-  end
-
-  always_comb begin
-    sub_rsp          = '0;
-    sub_rsp.aw_ready = aw_if.dst_ready;
-    sub_rsp.w_ready  = w_if.dst_ready;
-    sub_rsp.ar_ready = ar_if.dst_ready;
-    sub_rsp.b        = tb_axi_b_chan_t'(b_if.src_data);
-    sub_rsp.b_valid  = b_if.src_valid;
-    sub_rsp.r        = tb_axi_r_chan_t'(r_if.src_data);
-    sub_rsp.r_valid  = r_if.src_valid;
-  end
-
-  assign aw_if.src_ready = mgr_rsp.aw_ready;
-  assign w_if.src_ready  = mgr_rsp.w_ready;
-  assign ar_if.src_ready = mgr_rsp.ar_ready;
-  assign b_if.dst_valid  = mgr_rsp.b_valid;
-  assign b_if.dst_data   = mgr_rsp.b;
-  assign r_if.dst_valid  = mgr_rsp.r_valid;
-  assign r_if.dst_data   = mgr_rsp.r;
-  assign aw_if.dst_valid = sub_req.aw_valid;
-  assign aw_if.dst_data  = sub_req.aw;
-  assign w_if.dst_valid  = sub_req.w_valid;
-  assign w_if.dst_data   = sub_req.w;
-  assign ar_if.dst_valid = sub_req.ar_valid;
-  assign ar_if.dst_data  = sub_req.ar;
-  assign b_if.src_ready  = sub_req.b_ready;
-  assign r_if.src_ready  = sub_req.r_ready;
-
-  ori_axi_cdc #(
+  ori_tb_cdc_axi_harness #(
       .Cfg        (Cfg),
-      .EpIsManager(EpIsManager),
-      .aw_chan_t  (tb_axi_aw_chan_t),
-      .w_chan_t   (tb_axi_w_chan_t),
-      .b_chan_t   (tb_axi_b_chan_t),
-      .ar_chan_t  (tb_axi_ar_chan_t),
-      .r_chan_t   (tb_axi_r_chan_t),
-      .axi_req_t  (tb_axi_req_t),
-      .axi_rsp_t  (tb_axi_rsp_t)
-  ) i_dut (
-      .ep_clk_i     (ep_clk),
-      .ep_rst_ni    (ep_rst_n),
-      .noc_clk_i    (noc_clk),
-      .noc_rst_ni   (noc_rst_n),
-      .scan_mode_i  (1'b0),
-      .axi_mgr_req_i(mgr_req),
-      .axi_mgr_rsp_o(mgr_rsp),
-      .axi_sub_req_o(sub_req),
-      .axi_sub_rsp_i(sub_rsp)
+      .EpIsManager(EpIsManager)
+  ) h (
+      .ep_period_ps (EpPeriodPs),
+      .noc_period_ps(NocPeriodPs),
+      .ep_clk       (ep_clk),
+      .noc_clk      (noc_clk),
+      .mgr_clk      (mgr_clk),
+      .sub_clk      (),
+      .ep_rst_n     (ep_rst_n),
+      .noc_rst_n    (noc_rst_n),
+      .ep_qreq      (1'b0),
+      .ep_qack      (unused_qack),
+      .noc_qreq_in  (1'b0),
+      .noc_qreq_out (unused_qreq),
+      .noc_qack     (1'b0)
   );
+
+  always @(posedge mgr_clk) begin : manager_leads
+    if (test.w_chan != null) begin
+      test.aw_chan.offer_limit = test.aw_chan.num_src_hs +
+          ((test.w_chan.aw_lead() < AwLeadBursts) ? 1 : 0);
+    end
+  end
 
   initial begin : test
     ori_tb_cdc_chan_base   chans          [NumChan];
     ori_tb_cdc_chan #(AwW) aw_chan;
-    ori_tb_cdc_chan #(WW)  w_chan;
+    ori_tb_cdc_wburst_chan #(WW) w_chan;
     ori_tb_cdc_chan #(BW)  b_chan;
     ori_tb_cdc_chan #(ArW) ar_chan;
     ori_tb_cdc_chan #(RW)  r_chan;
@@ -169,11 +89,11 @@ module tb #(
     int unsigned           num_reset_busy;
     bit                    finished;
 
-    aw_chan        = new(aw_if, {Name, "_aw"});
-    w_chan         = new(w_if, {Name, "_w"});
-    b_chan         = new(b_if, {Name, "_b"});
-    ar_chan        = new(ar_if, {Name, "_ar"});
-    r_chan         = new(r_if, {Name, "_r"});
+    aw_chan        = new(h.aw_if, {Name, "_aw"});
+    w_chan         = new(h.w_if, {Name, "_w"}, aw_chan, WLastMask, WLeadBursts);
+    b_chan         = new(h.b_if, {Name, "_b"});
+    ar_chan        = new(h.ar_if, {Name, "_ar"});
+    r_chan         = new(h.r_if, {Name, "_r"});
     chans[0]       = aw_chan;
     chans[1]       = w_chan;
     chans[2]       = b_chan;

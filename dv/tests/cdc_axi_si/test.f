@@ -9,6 +9,7 @@ dv/tb/common/ori_tb_error_count.cpp
 dv/tb/common/ori_tb_util_pkg.sv
 dv/tb/cdc/ori_tb_cdc_chan_if.sv
 dv/tb/cdc/ori_tb_cdc_axi_pkg.sv
+dv/tb/cdc/ori_tb_cdc_axi_harness.sv
 dv/tb/cdc/tb_cdc_axi.sv
 -GEpIsManager=0
 -GEpPeriodPs=2500
