@@ -478,9 +478,12 @@ assertion of the design occurred; a watchdog fails a hang.
   asynchronous FIFO in its direction; depths; reset of one side empties both sides of that
   interface while the other keeps running); at 400 MHz endpoint and 500 MHz NoC clock, on the
   edge-compute configuration's AXI bundles, ``EpIsManager`` 1 (MI) and 0 (SI).
-  Bench ``tb_cdc_axi.sv`` with one ``ori_tb_cdc_chan`` per channel (AW, W, AR from the manager
-  side to the subordinate side; B, R back): random beats held until taken, random sink
-  readiness. Checks per channel as for the FIFO (in order, no loss or duplicate, no beat
+  Bench ``tb_cdc_axi.sv`` on the harness ``ori_tb_cdc_axi_harness`` (clocks, channel
+  interfaces, the crossing; quiesce inputs low) with one ``ori_tb_cdc_chan`` per channel (AW,
+  W, AR from the manager side to the subordinate side; B, R back): random beats held until
+  taken, random sink readiness; W in bursts of 1 to 16 beats with WLAST on the last
+  (``ori_tb_cdc_wburst_chan``), one burst per AW, at most 2 bursts ahead of their AWs and at
+  most 24 AWs ahead of their bursts. Checks per channel as for the FIFO (in order, no loss or duplicate, no beat
   with none in flight, valid and data held until taken, no X out of reset). Phases: eight
   phases of 2,000 endpoint cycles with random rates on all five channels at once; depth: all
   sinks stalled, all sources offering, beats taken per channel (``RESULT
@@ -495,6 +498,42 @@ assertion of the design occurred; a watchdog fails a hang.
   random payloads); ``scan_mode_i`` high; latency and throughput of the channels (covered
   for the cell by the ``cdc_fifo_*`` tests, not measured through ``ori_axi_cdc``); beats
   offered during a reset; other clock ratios.
+
+``cdc_quiesce_mi_pin``, ``cdc_quiesce_mi_reg``, ``cdc_quiesce_mi_mixed``, ``cdc_quiesce_mi_rerequest``, ``cdc_quiesce_si_mixed``
+  Requirement: clock-domain crossing document ``ori_axi_cdc`` (quiesce) and AXI network
+  interface document "Quiesce"; edge-compute configuration. Bench ``tb_cdc_quiesce.sv`` on
+  ``ori_tb_cdc_axi_harness``: rounds of random traffic on all five channels (W bursts as
+  above, in some rounds W well ahead of AW), each round at new random endpoint and NoC clock
+  periods of 1 to 8 ns, then a request by the pin (``_pin``), the register bit (``_reg``) or
+  either or both (``_mixed``), held, dropped. The bench plays the network interface at the
+  NoC side: it takes AW, W and AR at random rates, answers one B per AW and one R beat per AR
+  and raises its acknowledge when the request is high, nothing is valid at its port, every
+  AW has its W burst and every response is written; it drops it in the cycle after the
+  request falls. Expected values from the specification, at every edge:
+  manager-side crossing (``_mi_``): from the first endpoint edge after the pin is sampled
+  high or the fifth after the register bit rises, ARREADY low, AWREADY low unless W bursts
+  lead their AWs, WREADY low unless AWs lack their W; ``noc_qreq_o`` high during every
+  reset, rising only with every request accepted before the fence valid at the NoC side
+  (the bench then takes them without meeting a valid low), rising and falling within 8
+  endpoint plus 8 NoC periods of the request; ``ep_qack_o`` rising only with the request and
+  the interface's acknowledge up, high with the request only while every channel of the
+  crossing is empty, falling only after the interface's acknowledge fell; in a third of the
+  rounds the endpoint's B and R sinks are stalled across the acknowledge, which must wait
+  for them; AWREADY and ARREADY high again 6 endpoint edges after the request is dropped.
+  ``_mixed`` also resets the endpoint in 40 percent of the rounds while acknowledged (pin
+  request kept or dropped during the reset, or the register request held): ``noc_qreq_o``
+  stays high until the request is dropped after the reset, the acknowledge returns, no beat
+  appears. ``_rerequest``: the endpoint drops the pin request, waits for ``ep_qack_o`` low,
+  sends an AR and requests again at once; the acknowledge must not return before the AR has
+  crossed. Subordinate-side crossing (``_si_``): ``noc_qreq_o`` equals the register bit or
+  the pin, ``ep_qack_o`` the interface's acknowledge, once the input has been stable for 3
+  edges of the receiving clock; handshakes continue while requested; endpoint resets while
+  acknowledged as above. Cover counts printed (``INFO``): AWs and W beats through the fence,
+  edges with a request held off, edges with the acknowledge waiting for B or R, resets.
+  Not checked: ``Lite = 1``; a NoC reset during quiesce; the fence and acknowledge bounds are
+  the bench's (a synchronizer and a register), not figures of the specification;
+  ``noc_qreq_o`` of the subordinate-side crossing during an endpoint reset (the specification
+  says nothing; the bench prints the NoC edges at which it was low with the pin request up).
 
 ``cdc_apb_100_500``
   Requirement: clock-domain crossing document ``ori_apb_cdc`` (one APB4 transfer at a time

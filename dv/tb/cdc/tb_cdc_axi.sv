@@ -79,15 +79,15 @@ module tb #(
   end
 
   initial begin : test
-    ori_tb_cdc_chan_base   chans          [NumChan];
-    ori_tb_cdc_chan #(AwW) aw_chan;
+    ori_tb_cdc_chan_base         chans          [NumChan];
+    ori_tb_cdc_chan #(AwW)       aw_chan;
     ori_tb_cdc_wburst_chan #(WW) w_chan;
-    ori_tb_cdc_chan #(BW)  b_chan;
-    ori_tb_cdc_chan #(ArW) ar_chan;
-    ori_tb_cdc_chan #(RW)  r_chan;
-    int unsigned           errors;
-    int unsigned           num_reset_busy;
-    bit                    finished;
+    ori_tb_cdc_chan #(BW)        b_chan;
+    ori_tb_cdc_chan #(ArW)       ar_chan;
+    ori_tb_cdc_chan #(RW)        r_chan;
+    int unsigned                 errors;
+    int unsigned                 num_reset_busy;
+    bit                          finished;
 
     aw_chan        = new(h.aw_if, {Name, "_aw"});
     w_chan         = new(h.w_if, {Name, "_w"}, aw_chan, WLastMask, WLeadBursts);
