@@ -1,5 +1,5 @@
-# ori_cdc_fifo: properties of ori_cdc_fifo_fv with two free clocks (multiclock), Depth 8,
-# 2-bit data.
+# ori_cdc_fifo: properties of ori_cdc_fifo_sva_chk in the harness ori_cdc_fifo_fv, with two
+# free clocks (multiclock), Depth 8, 2-bit data.
 #   ptr   pointer, occupancy and flag properties; PDR (unbounded).
 #   data  tracked words, with the properties of task ptr as assumptions; k-induction (smtbmc
 #         with yices), depth 20.
@@ -18,8 +18,8 @@ ptr: abc pdr
 data: smtbmc yices
 
 [script]
-ptr: read_slang -D FORMAL ori_cdc_fifo.sv ori_sync.sv ori_tech_sync.sv ori_cdc_fifo_fv.sv --top ori_cdc_fifo_fv -G Depth=8 -G DataW=2
-data: read_slang -D FORMAL -D ORI_FV_CDC_DATA ori_cdc_fifo.sv ori_sync.sv ori_tech_sync.sv ori_cdc_fifo_fv.sv --top ori_cdc_fifo_fv -G Depth=8 -G DataW=2
+ptr: read_slang -D FORMAL ori_cdc_fifo.sv ori_sync.sv ori_tech_sync.sv ori_cdc_fifo_sva_chk.sv ori_cdc_fifo_fv.sv --top ori_cdc_fifo_fv -G Depth=8 -G DataW=2
+data: read_slang -D FORMAL -D ORI_FV_CDC_DATA ori_cdc_fifo.sv ori_sync.sv ori_tech_sync.sv ori_cdc_fifo_sva_chk.sv ori_cdc_fifo_fv.sv --top ori_cdc_fifo_fv -G Depth=8 -G DataW=2
 prep -top ori_cdc_fifo_fv
 
 [files]
@@ -27,4 +27,6 @@ prep -top ori_cdc_fifo_fv
 ../../rtl/tech/ori_tech_sync.sv
 ../../rtl/common/ori_sync.sv
 ../../rtl/cdc/ori_cdc_fifo.sv
+ori_fv_prop.svh
+ori_cdc_fifo_sva_chk.sv
 ori_cdc_fifo_fv.sv

@@ -1,6 +1,17 @@
-// ori_credit_counter_sva_chk: the properties of ori_credit_counter_fv as concurrent
-// assertions, for a simulation bench (dv/tests/formal_sva_credit_counter). The two credit loop
-// rules, assumptions in the formal harness, are assertions here, so the bench must keep them.
+// ori_credit_counter_sva_chk: the properties of ori_credit_counter, stated once from the
+// specification (common cells document, "ori_credit_counter") against a count model kept here,
+// for the SymbiYosys harness ori_credit_counter_fv (immediate form) and the simulation bench
+// dv/tests/formal_sva_credit_counter (concurrent form), through the macros of ori_fv_prop.svh:
+//   NoConsumeWithoutAvail, NoReturnWhenFull  the credit loop rules of the sender and the
+//                      receiver: assumptions in the formal harness, assertions in simulation,
+//                      so the bench must keep them;
+//   CountMatchesModel  count_o equals the model: Depth after reset, minus one per consume,
+//                      plus one per return, unchanged on both or neither;
+//   CountInRange       count_o never above Depth;
+//   AvailDecode        avail_o exactly when count > 0 or return_i (zero bubble);
+//   FullDecode         full_o exactly when count == Depth.
+`include "ori_fv_prop.svh"
+
 module ori_credit_counter_sva_chk #(
     parameter  int unsigned Depth  = 6,
     // Derived width, not set by the instance.
@@ -29,17 +40,11 @@ module ori_credit_counter_sva_chk #(
     end
   end
 
-  NoConsumeWithoutAvail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) consume_i |-> avail_i);
-  NoReturnWhenFull :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) return_i |-> !full_i);
-  CountMatchesModel :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) {1'b0, count_i} == model_q);
-  CountInRange :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_i <= FullCount);
-  AvailDecode :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) avail_i == (count_i != '0 || return_i));
-  FullDecode :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) full_i == (count_i == FullCount));
+  `ORI_FV_ASSUME(NoConsumeWithoutAvail, clk_i, rst_ni, !consume_i || avail_i)
+  `ORI_FV_ASSUME(NoReturnWhenFull, clk_i, rst_ni, !return_i || !full_i)
+  `ORI_FV_ASSERT(CountMatchesModel, clk_i, rst_ni, {1'b0, count_i} == model_q)
+  `ORI_FV_ASSERT(CountInRange, clk_i, rst_ni, count_i <= FullCount)
+  `ORI_FV_ASSERT(AvailDecode, clk_i, rst_ni, avail_i == (count_i != '0 || return_i))
+  `ORI_FV_ASSERT(FullDecode, clk_i, rst_ni, full_i == (count_i == FullCount))
 
 endmodule

@@ -1,7 +1,22 @@
-// ori_fifo_sva_chk: the properties of ori_fifo_fv as concurrent assertions, for a simulation
-// bench (dv/tests/formal_sva_fifo). Same occupancy model and two tracked words (A, then B),
-// chosen by track_a_i / track_b_i. reads_a_o and reads_b_o count the tracked words checked,
-// so that a bench can show the data properties were exercised.
+// ori_fifo_sva_chk: the properties of ori_fifo, stated once from the specification (common
+// cells document, "ori_fifo") against an occupancy model kept here, for the SymbiYosys harness
+// ori_fifo_fv (immediate form) and the simulation benches dv/tests/formal_sva_fifo* (concurrent
+// form), through the macros of ori_fv_prop.svh:
+//   LevelMatchesModel  level_o equals the count of writes minus reads since reset or flush;
+//   LevelInRange       level_o never above Depth;
+//   NoOverflow         the count of accepted writes minus reads never exceeds Depth;
+//   NoUnderflow        no read is accepted when the count is zero;
+//   WrReadyDecode      wr_ready_o exactly when level_o != Depth (low when full, also with a
+//                      read in the same cycle);
+//   RdValidDecode      rd_valid_o exactly when level_o != 0 (no fall-through);
+//   TrackedAData, TrackedBData, TrackedOrder, TrackedAInside, TrackedBInside: two tracked
+//                      words, A and then B, written at cycles chosen by track_a_i / track_b_i,
+//                      are read out with their written data, A first, each after exactly the
+//                      entries written before it.
+// reads_a_o and reads_b_o (simulation only) count the tracked words checked, so that a bench
+// can show the data properties were exercised.
+`include "ori_fv_prop.svh"
+
 module ori_fifo_sva_chk #(
     parameter  int unsigned Depth  = 4,
     parameter  int unsigned DataW  = 8,
@@ -98,6 +113,7 @@ module ori_fifo_sva_chk #(
     end
   end
 
+`ifndef FORMAL
   // Statistics only: start at zero and are never reset, so they span the whole run.
   int unsigned reads_a_q;
   int unsigned reads_b_q;
@@ -111,32 +127,24 @@ module ori_fifo_sva_chk #(
   end
   assign reads_a_o = reads_a_q;
   assign reads_b_o = reads_b_q;
+`else
+  assign reads_a_o = 0;
+  assign reads_b_o = 0;
+`endif
 
-  LevelMatchesModel :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) {1'b0, level_i} == model_q);
+  `ORI_FV_ASSERT(LevelMatchesModel, clk_i, rst_ni, {1'b0, level_i} == model_q)
   // Constant true where Depth + 1 is a power of two (level_o has no spare code).
   /* verilator lint_off CMPCONST */
-  LevelInRange :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) level_i <= FullLevel);
+  `ORI_FV_ASSERT(LevelInRange, clk_i, rst_ni, level_i <= FullLevel)
   /* verilator lint_on CMPCONST */
-  NoOverflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) model_q <= (LevelW + 1)'(Depth));
-  NoUnderflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> model_q != '0);
-  WrReadyDecode :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_ready_i == (level_i != FullLevel));
-  RdValidDecode :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i == (level_i != '0));
-  TrackedAData :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_a |-> rd_data_i == a_data_q);
-  TrackedBData :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_b |-> rd_data_i == b_data_q);
-  TrackedOrder :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (a_armed_q && b_armed_q) |-> a_pos_q < b_pos_q);
-  TrackedAInside :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) a_armed_q |-> a_pos_q < level_i);
-  TrackedBInside :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_armed_q |-> b_pos_q < level_i);
+  `ORI_FV_ASSERT(NoOverflow, clk_i, rst_ni, model_q <= (LevelW + 1)'(Depth))
+  `ORI_FV_ASSERT(NoUnderflow, clk_i, rst_ni, !pop || model_q != '0)
+  `ORI_FV_ASSERT(WrReadyDecode, clk_i, rst_ni, wr_ready_i == (level_i != FullLevel))
+  `ORI_FV_ASSERT(RdValidDecode, clk_i, rst_ni, rd_valid_i == (level_i != '0))
+  `ORI_FV_ASSERT(TrackedAData, clk_i, rst_ni, !read_a || rd_data_i == a_data_q)
+  `ORI_FV_ASSERT(TrackedBData, clk_i, rst_ni, !read_b || rd_data_i == b_data_q)
+  `ORI_FV_ASSERT(TrackedOrder, clk_i, rst_ni, !(a_armed_q && b_armed_q) || a_pos_q < b_pos_q)
+  `ORI_FV_ASSERT(TrackedAInside, clk_i, rst_ni, !a_armed_q || a_pos_q < level_i)
+  `ORI_FV_ASSERT(TrackedBInside, clk_i, rst_ni, !b_armed_q || b_pos_q < level_i)
 
 endmodule

@@ -1,7 +1,17 @@
-// ori_rr_arb_sva_chk: the properties of ori_rr_arb_fv as concurrent assertions, for a
-// simulation bench (dv/tests/formal_sva_rr_arb*). Same pointer model and fairness counters;
-// every port is an input observed from the arbiter's ports. max_wait_o reports the largest
-// fairness count reached, so that a bench can show the bound was exercised.
+// ori_rr_arb_sva_chk: the properties of ori_rr_arb, stated once from the specification
+// (common cells document, "ori_rr_arb") against a model of the pointer kept here, for the
+// SymbiYosys harness ori_rr_arb_fv (immediate form) and the simulation benches
+// dv/tests/formal_sva_rr_arb* (concurrent form), through the macros of ori_fv_prop.svh:
+//   GntOneHot0, GntOnlyToReq, GntWhenReq, GntValidIsAnyGnt, GntIdxMatchesGnt;
+//   GntTopLevel      the granted requester is of the highest requested level;
+//   GntIsNextInOrder the grant is the first requester of that level at or after the pointer;
+//   GntHeldNoUpdate  without update_i, unchanged requests get the same grant again;
+//   GntFair          (NumLevels = 1) a requester that keeps its request sees at most
+//                    NumReq - 1 used grants to others before its own.
+// Every port is an input observed from the arbiter's ports. max_wait_o (simulation only)
+// reports the largest fairness count reached, so that a bench can show the bound was exercised.
+`include "ori_fv_prop.svh"
+
 module ori_rr_arb_sva_chk #(
     parameter  int unsigned NumReq    = 4,
     parameter  int unsigned NumLevels = 1,
@@ -58,8 +68,13 @@ module ori_rr_arb_sva_chk #(
     end
   end
 
-  // High from the second cycle out of reset: $past then refers to a cycle out of reset.
-  logic prev_ok_q;
+  // Inputs and grant of the previous cycle, for GntHeldNoUpdate; prev_ok_q is high from the
+  // second cycle out of reset, when they belong to a cycle out of reset.
+  logic                         prev_ok_q;
+  logic [NumReq-1:0]            prev_req_q;
+  logic [NumReq-1:0][PrioW-1:0] prev_prio_q;
+  logic                         prev_update_q;
+  logic [NumReq-1:0]            prev_gnt_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_ok_q <= 1'b0;
@@ -67,32 +82,24 @@ module ori_rr_arb_sva_chk #(
       prev_ok_q <= 1'b1;
     end
   end
+  always_ff @(posedge clk_i) begin
+    prev_req_q    <= req_i;
+    prev_prio_q   <= prio_i;
+    prev_update_q <= update_i;
+    prev_gnt_q    <= gnt_i;
+  end
 
-  GntOneHot0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_i));
-  GntOnlyToReq :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_i & ~req_i) == '0);
-  GntWhenReq :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (|req_i) |-> gnt_valid_i);
-  GntValidIsAnyGnt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_valid_i == (|gnt_i));
-  GntIdxMatchesGnt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_valid_i |-> gnt_i[gnt_idx_i]);
-  GntTopLevel :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gnt_valid_i |-> level[gnt_idx_i] == top_level);
-  GntIsNextInOrder :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_i == exp_gnt);
-  GntHeldNoUpdate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (prev_ok_q && !$past(
-      update_i
-  ) && $stable(
-      req_i
-  ) && $stable(
-      prio_i
-  )) |-> $stable(
-      gnt_i
-  ));
+  `ORI_FV_ASSERT(GntOneHot0, clk_i, rst_ni, (gnt_i & (gnt_i - 1'b1)) == '0)
+  `ORI_FV_ASSERT(GntOnlyToReq, clk_i, rst_ni, (gnt_i & ~req_i) == '0)
+  `ORI_FV_ASSERT(GntWhenReq, clk_i, rst_ni, !(|req_i) || gnt_valid_i)
+  `ORI_FV_ASSERT(GntValidIsAnyGnt, clk_i, rst_ni, gnt_valid_i == (|gnt_i))
+  `ORI_FV_ASSERT(GntIdxMatchesGnt, clk_i, rst_ni, !gnt_valid_i || gnt_i[gnt_idx_i])
+  `ORI_FV_ASSERT(GntTopLevel, clk_i, rst_ni, !gnt_valid_i || level[gnt_idx_i] == top_level)
+  `ORI_FV_ASSERT(GntIsNextInOrder, clk_i, rst_ni, gnt_i == exp_gnt)
+  // The previous cycle was out of reset, without update_i, with the same requests and levels.
+  logic same_inputs;
+  assign same_inputs = prev_ok_q && !prev_update_q && prev_req_q == req_i && prev_prio_q == prio_i;
+  `ORI_FV_ASSERT(GntHeldNoUpdate, clk_i, rst_ni, !same_inputs || gnt_i == prev_gnt_q)
 
   if (NumLevels == 1) begin : g_fair
     logic [NumReq-1:0][WaitW-1:0] wait_q;
@@ -106,9 +113,9 @@ module ori_rr_arb_sva_chk #(
           wait_q[i] <= wait_q[i] + 1'b1;
         end
       end
-      GntFair :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wait_q[i]) <= NumReq - 1);
+      `ORI_FV_ASSERT(GntFair, clk_i, rst_ni, 32'(wait_q[i]) <= NumReq - 1)
     end
+`ifndef FORMAL
     // Statistics only: starts at zero and is never reset, so it spans the whole run.
     logic [WaitW-1:0] max_wait_q;
     initial max_wait_q = '0;
@@ -118,6 +125,9 @@ module ori_rr_arb_sva_chk #(
       end
     end
     assign max_wait_o = max_wait_q;
+`else
+    assign max_wait_o = '0;
+`endif
   end else begin : g_no_fair
     assign max_wait_o = '0;
   end

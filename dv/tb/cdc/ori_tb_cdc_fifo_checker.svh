@@ -16,7 +16,7 @@
 class ori_tb_cdc_fifo_checker #(
     int unsigned Depth = 8,
     int unsigned DataW = 32
-);
+) extends ori_tb_cell_pkg::ori_tb_cell_checker;
   localparam int unsigned MaxReports = 10;
   localparam int unsigned SeqW = 16;
   localparam int unsigned LatTarget_min = 3;
@@ -30,7 +30,6 @@ class ori_tb_cdc_fifo_checker #(
   int unsigned                        wr_period_ps;
   int unsigned                        rd_period_ps;
   bit                                 wr_slow;  // the write clock is the slower one (or equal)
-  int unsigned                        errors;
   bit                                 trace;  // +cdc_trace: print every clock edge of each side
 
   // Scoreboard: words written and not yet read, oldest first.

@@ -19,8 +19,6 @@ module tb #(
 
   typedef logic [DataW-1:0] data_t;
 
-  bit          done  [NumDepths];
-  int unsigned errors[NumDepths];
 
   for (genvar g = 0; g < NumDepths; g++) begin : g_depth
     localparam int unsigned Depth = Depths[g];
@@ -78,28 +76,9 @@ module tb #(
       ori_tb_cdc_fifo_checker #(Depth, DataW) fifo_checker;
       fifo_checker = new(fifo_if, $sformatf("cdc_fifo_%0d_%0d_d%0d", WrMhz, RdMhz, Depth),
                          WrPeriodPs, RdPeriodPs);
-      fifo_checker.run();
-      errors[g] = fifo_checker.errors;
-      done[g]   = 1'b1;
+      ori_tb_cell_pkg::ori_tb_cell_runs::run(fifo_checker);
     end
   end
 
-  initial begin : main
-    int unsigned total_errors;
-    fork
-      begin
-        for (int unsigned i = 0; i < NumDepths; i++) wait (done[i]);
-      end
-      begin
-        #(TimeoutNs * 1ns);
-        $error("watchdog: the CDC FIFO checks did not finish within %0d ns", TimeoutNs);
-      end
-    join_any
-    total_errors = 0;
-    for (int unsigned i = 0; i < NumDepths; i++) begin
-      if (!done[i]) total_errors++;
-      total_errors += errors[i];
-    end
-    ori_tb_util_pkg::ori_tb_finish(total_errors);
-  end
+  initial ori_tb_cell_pkg::ori_tb_cell_runs::finish(NumDepths, "the CDC FIFO checks", TimeoutNs);
 endmodule

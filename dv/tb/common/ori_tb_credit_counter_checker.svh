@@ -9,14 +9,13 @@
 // link does, and measures the consume rate.
 class ori_tb_credit_counter_checker #(
     int unsigned Depth = 6
-);
+) extends ori_tb_cell_pkg::ori_tb_cell_checker;
   localparam int unsigned MaxReports = 10;
   localparam int unsigned LoopCycles = 3;  // grant, link register, receiver, credit register
   localparam int unsigned CountW = $clog2(Depth + 1);
 
   virtual ori_tb_credit_counter_if #(Depth) vif;
   int unsigned                              count;
-  int unsigned                              errors;
   int unsigned                              cycles;
   real                                      loop_rate;
   bit                                       last_consumed;  // consume of the last step

@@ -10,13 +10,12 @@
 class ori_tb_fifo_checker #(
     int unsigned Depth = 4,
     int unsigned DataW = 16
-);
+) extends ori_tb_cell_pkg::ori_tb_cell_checker;
   localparam int unsigned MaxReports = 10;
   localparam int unsigned LevelW = $clog2(Depth + 1);
 
   virtual ori_tb_fifo_if #(Depth, DataW) vif;
   logic [DataW-1:0] model[$];
-  int unsigned errors;
   int unsigned cycles;
   // Cover counters
   int unsigned num_push;

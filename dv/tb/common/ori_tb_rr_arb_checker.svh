@@ -13,7 +13,7 @@
 class ori_tb_rr_arb_checker #(
     int unsigned NumReq    = 4,
     int unsigned NumLevels = 1
-);
+) extends ori_tb_cell_pkg::ori_tb_cell_checker;
   localparam int unsigned MaxReports = 10;
   localparam int unsigned PrioW = $clog2(NumLevels + 1);
   localparam int unsigned IdxW = $clog2(NumReq > 1 ? NumReq : 2);
@@ -22,7 +22,6 @@ class ori_tb_rr_arb_checker #(
 
   virtual ori_tb_rr_arb_if #(NumReq, NumLevels) vif;
   int unsigned ptr;
-  int unsigned errors;
   int unsigned cycles;
   bit equal_levels;  // fairness is checked
   int unsigned waits[NumReq];

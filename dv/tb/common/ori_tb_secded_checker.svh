@@ -9,13 +9,12 @@
 class ori_tb_secded_checker #(
     int unsigned DataW = 64,
     int unsigned ChkW  = 8
-);
+) extends ori_tb_cell_pkg::ori_tb_cell_checker;
   localparam int unsigned CwW = DataW + ChkW;
   localparam int unsigned MaxReports = 10;
 
   virtual ori_tb_secded_if #(DataW, ChkW) vif;
   string                                  path;
-  int unsigned                            errors;
   int unsigned                            num_enc;
   int unsigned                            num_single;
   int unsigned                            num_double;

@@ -6,7 +6,9 @@
 -f rtl/cdc/cdc.f
 +incdir+dv/tb/cdc
 dv/tb/common/ori_tb_error_count.cpp
++incdir+dv/tb/common
 dv/tb/common/ori_tb_util_pkg.sv
+dv/tb/common/ori_tb_cell_pkg.sv
 dv/tb/cdc/ori_tb_cdc_fifo_if.sv
 dv/tb/cdc/ori_tb_cdc_fifo_pkg.sv
 dv/tb/cdc/tb_cdc_fifo.sv

@@ -9,9 +9,7 @@ module tb;
   localparam int unsigned Depths[NumDepths] = '{1, 3, 4, 6};
   localparam int unsigned TimeoutNs = 2_000_000;
 
-  logic        clk;
-  bit          done  [NumDepths];
-  int unsigned errors[NumDepths];
+  logic clk;
 
   initial clk = 1'b0;
   always #5ns clk = ~clk;
@@ -36,29 +34,10 @@ module tb;
     initial begin : run
       ori_tb_credit_counter_checker #(Depth) credit_checker;
       credit_checker = new(credit_if);
-      credit_checker.run();
-      credit_checker.report();
-      errors[g] = credit_checker.errors;
-      done[g]   = 1'b1;
+      ori_tb_cell_pkg::ori_tb_cell_runs::run(credit_checker);
     end
   end
 
-  initial begin : main
-    int unsigned total_errors;
-    fork
-      begin
-        for (int unsigned i = 0; i < NumDepths; i++) wait (done[i]);
-      end
-      begin
-        #(TimeoutNs * 1ns);
-        $error("watchdog: the credit counter checks did not finish within %0d ns", TimeoutNs);
-      end
-    join_any
-    total_errors = 0;
-    for (int unsigned i = 0; i < NumDepths; i++) begin
-      if (!done[i]) total_errors++;
-      total_errors += errors[i];
-    end
-    ori_tb_util_pkg::ori_tb_finish(total_errors);
-  end
+  initial
+    ori_tb_cell_pkg::ori_tb_cell_runs::finish(NumDepths, "the credit counter checks", TimeoutNs);
 endmodule

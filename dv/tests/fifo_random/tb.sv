@@ -11,9 +11,7 @@ module tb;
 
   typedef logic [DataW-1:0] data_t;
 
-  logic        clk;
-  bit          done  [NumDepths];
-  int unsigned errors[NumDepths];
+  logic clk;
 
   initial clk = 1'b0;
   always #5ns clk = ~clk;
@@ -47,29 +45,9 @@ module tb;
     initial begin : run
       ori_tb_fifo_checker #(Depth, DataW) fifo_checker;
       fifo_checker = new(fifo_if);
-      fifo_checker.run();
-      fifo_checker.report();
-      errors[g] = fifo_checker.errors;
-      done[g]   = 1'b1;
+      ori_tb_cell_pkg::ori_tb_cell_runs::run(fifo_checker);
     end
   end
 
-  initial begin : main
-    int unsigned total_errors;
-    fork
-      begin
-        for (int unsigned i = 0; i < NumDepths; i++) wait (done[i]);
-      end
-      begin
-        #(TimeoutNs * 1ns);
-        $error("watchdog: the FIFO checks did not finish within %0d ns", TimeoutNs);
-      end
-    join_any
-    total_errors = 0;
-    for (int unsigned i = 0; i < NumDepths; i++) begin
-      if (!done[i]) total_errors++;
-      total_errors += errors[i];
-    end
-    ori_tb_util_pkg::ori_tb_finish(total_errors);
-  end
+  initial ori_tb_cell_pkg::ori_tb_cell_runs::finish(NumDepths, "the FIFO checks", TimeoutNs);
 endmodule

@@ -5,6 +5,7 @@
 -f rtl/cdc/cdc.f
 dv/tb/common/ori_tb_error_count.cpp
 dv/tb/common/ori_tb_util_pkg.sv
++incdir+dv/formal
 dv/formal/ori_cdc_fifo_sva_chk.sv
 dv/tests/formal_sva_cdc_fifo/tb.sv
 -GWrPeriodPs=2000

@@ -9,9 +9,7 @@ module tb;
   localparam int unsigned Levels[NumCfg] = '{1, 1, 1, 1, 3, 3, 3, 3};
   localparam int unsigned TimeoutNs = 2_000_000;
 
-  logic        clk;
-  bit          done  [NumCfg];
-  int unsigned errors[NumCfg];
+  logic clk;
 
   initial clk = 1'b0;
   always #5ns clk = ~clk;
@@ -44,29 +42,9 @@ module tb;
     initial begin : run
       ori_tb_rr_arb_checker #(NumReq, NumLevels) arb_checker;
       arb_checker = new(arb_if);
-      arb_checker.run();
-      arb_checker.report();
-      errors[g] = arb_checker.errors;
-      done[g]   = 1'b1;
+      ori_tb_cell_pkg::ori_tb_cell_runs::run(arb_checker);
     end
   end
 
-  initial begin : main
-    int unsigned total_errors;
-    fork
-      begin
-        for (int unsigned i = 0; i < NumCfg; i++) wait (done[i]);
-      end
-      begin
-        #(TimeoutNs * 1ns);
-        $error("watchdog: the arbiter checks did not finish within %0d ns", TimeoutNs);
-      end
-    join_any
-    total_errors = 0;
-    for (int unsigned i = 0; i < NumCfg; i++) begin
-      if (!done[i]) total_errors++;
-      total_errors += errors[i];
-    end
-    ori_tb_util_pkg::ori_tb_finish(total_errors);
-  end
+  initial ori_tb_cell_pkg::ori_tb_cell_runs::finish(NumCfg, "the arbiter checks", TimeoutNs);
 endmodule

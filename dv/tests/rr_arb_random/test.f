@@ -5,6 +5,7 @@
 +incdir+dv/tb/common
 dv/tb/common/ori_tb_error_count.cpp
 dv/tb/common/ori_tb_util_pkg.sv
+dv/tb/common/ori_tb_cell_pkg.sv
 dv/tb/common/ori_tb_rr_arb_if.sv
 dv/tb/common/ori_tb_rr_arb_pkg.sv
 dv/tests/rr_arb_random/tb.sv

@@ -9,8 +9,6 @@ module tb;
   localparam int unsigned Widths[NumWidths] = '{11, 13, 32, 64};
   localparam int unsigned TimeoutNs = 10_000_000;
 
-  bit          done  [NumWidths];
-  int unsigned errors[NumWidths];
 
   for (genvar g = 0; g < NumWidths; g++) begin : g_width
     localparam int unsigned DataW = Widths[g];
@@ -42,29 +40,9 @@ module tb;
     initial begin : run
       ori_tb_secded_checker #(DataW, ChkW) vec_checker;
       vec_checker = new(secded_if, $sformatf("secded_%0d.vec", DataW));
-      vec_checker.run();
-      vec_checker.report();
-      errors[g] = vec_checker.errors;
-      done[g]   = 1'b1;
+      ori_tb_cell_pkg::ori_tb_cell_runs::run(vec_checker);
     end
   end
 
-  initial begin : main
-    int unsigned total_errors;
-    fork
-      begin
-        for (int unsigned i = 0; i < NumWidths; i++) wait (done[i]);
-      end
-      begin
-        #(TimeoutNs * 1ns);
-        $error("watchdog: the vector checks did not finish within %0d ns", TimeoutNs);
-      end
-    join_any
-    total_errors = 0;
-    for (int unsigned i = 0; i < NumWidths; i++) begin
-      if (!done[i]) total_errors++;
-      total_errors += errors[i];
-    end
-    ori_tb_util_pkg::ori_tb_finish(total_errors);
-  end
+  initial ori_tb_cell_pkg::ori_tb_cell_runs::finish(NumWidths, "the vector checks", TimeoutNs);
 endmodule
