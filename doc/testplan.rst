@@ -42,12 +42,13 @@ the tests that check it; the sections below give what each test checks and what 
      - ``mi_*``, ``si_*``, ``e2e_*``, ``mi_stream_edge`` (1 flit per cycle)
      - data wider than one flit per beat
    * - 8 manager interface
-     - ``mi_*``, ``mi_net_*``, ``mi_region_edge``, ``mi_timeout_*``, ``e2e_*``,
-       ``top_ordering_edge``
+     - ``mi_*``, ``mi_net_*``, ``mi_region_edge``, ``mi_timeout_*``, ``mi_lost_rsp_*``,
+       ``mi_split_r_*``, ``mi_wlast_edge``, ``mi_rready_edge``, ``mi_net_rready_edge``,
+       ``e2e_*``, ``top_ordering_edge``
      - a poisoned R head through the network
    * - 9 subordinate interface
-     - ``si_*``, ``si_wseq_*``, ``si_wfull_edge``, ``e2e_*``
-     - a subordinate that never answers (slot stays taken)
+     - ``si_*``, ``si_pairing_*``, ``si_wfull_edge``, ``si_fence_edge``, ``e2e_*``
+     -
    * - 10 clock-domain crossing
      - ``cdc_*``, ``formal_sva_cdc_fifo*``, ``make formal``, ``top_*`` (real clocks)
      - metastability
@@ -56,7 +57,8 @@ the tests that check it; the sections below give what each test checks and what 
      - SI-Lite exclusive writes against an erroring subordinate
    * - 12 reliability: correction, poison, discard, timeout, first-error capture
      - ``router_errors_*``, ``ni_eject_errors_*``, ``ni_link_rx_*``, ``mi_timeout_*``,
-       ``e2e_timeout_edge``, ``rel_*``
+       ``mi_lost_rsp_*``, ``mi_split_r_*``, ``mi_timeout_off_edge``, ``si_pairing_*``,
+       ``si_fence_edge``, ``e2e_timeout_edge``, ``e2e_fence_edge``, ``rel_*``
      - interrupt service by the driver (not built)
    * - 13 register block, status chain, interrupts, error injection
      - ``regs_*``, ``rel_log_*``, ``rel_inject_*``
@@ -77,7 +79,7 @@ the tests that check it; the sections below give what each test checks and what 
      - ``router_errors_*``, ``ni_eject_errors_*``
      -
    * - corner: a timeout in the cycle its late response arrives
-     - ``mi_timeout_edge``, ``mi_timeout_hub``
+     - ``mi_timeout_edge``, ``mi_timeout_hub`` (unit level)
      -
    * - corner: W overtaking AW across VCs
      - ``si_random_*`` (``si_w_ahead_of_aw``), ``e2e_*`` (``e2e_w_ahead_of_aw``),
@@ -87,8 +89,8 @@ the tests that check it; the sections below give what each test checks and what 
      - ``network_saturate_hub``
      -
    * - corner: quiesce of an endpoint with bursts in flight
-     -
-     - quiesce is not built
+     - ``mi_quiesce_edge``, ``si_quiesce_edge`` (unit level)
+     - at the top level, through the clock crossing's fence
    * - reset under traffic, random initial state
      - ``router_random_*``, ``ni_inject_*``, ``mi_reset_edge``, ``mi_net_reset_edge``,
        ``si_reset_edge``, ``cdc_*``, ``top_reset_edge``; every test starts from a random state
@@ -156,6 +158,56 @@ output link (which the next router sees): 2 per the router specification, "Pipel
   is not measured); two errors in different ports in the same cycle; a good head arriving
   ``InPacket`` (not handled in this release, known-issues list); soft errors on valid and credit
   wires (out of scope of this release).
+
+``router_perf_edge_r5``, ``router_perf_edge_r0``, ``router_perf_hub_r4``
+  Requirement: item 14, per-port performance events (router specification, "Performance
+  events"). Bench ``+test=perf``; the bench connects ``perf_o``, ``gated_o`` and the clock-gate
+  inputs to its control interface. ``ori_router_wire_log`` records every link, credit and event
+  bit in every cycle and evaluates the specification's definitions on the wires alone: a flit on
+  output ``p`` in cycle ``d`` was granted in ``d - 2`` and is a ``flit`` event in ``d - 1``; the
+  credit counter of output VC ``(p, v)`` is its depth minus the grants before the cycle plus
+  the credits that arrived before it; the front flit of an input VC is its oldest flit that has
+  arrived and has not been granted; ``stall`` = a front flit routed to ``p`` (a body flit, or a
+  head whose output VC no other packet holds) with that counter at zero and no credit arriving;
+  ``busy`` = ``flit`` or ``stall`` or an output VC held (from the cycle after the head's VC
+  allocation up to the tail's grant). A VC allocation that is not followed by the head's switch
+  grant in the same cycle is not visible on the wires: such busy cycles are accepted only
+  between the head reaching the front of its input VC and its switch grant, and counted in
+  the log. Checks in every cycle of every phase, per present output port: ``busy``, ``flit``
+  and ``stall`` equal the definitions; over each phase ``flit <= busy <= cycles``, ``stall <=
+  busy`` and the flits of each port equal the flits the reference model routes there
+  (``ori_model_route``). Phases: a lone 5-flit packet from every present input to every output
+  it reaches (busy = flit = 5, stall = 0 on its output, every event zero elsewhere); per output
+  a 16-flit packet against a receiver that holds each flit 12 cycles (at least one stall
+  cycle; ``RESULT router_credit_stall_*`` prints the count: 18 on the edge router, as worked
+  out by hand from the 6-flit buffer and the receiver's delay); two inputs on one output VC
+  under backpressure (the second head waits for VC allocation, no stall) and three VCs of one
+  output without credits (one stall per cycle); random packets of 1 to 8 flits on every input and VC with random backpressure, then
+  a saturating phase. Every phase ends with the scoreboard's drain and credit check.
+  Not checked: events of flits that the router discards (route errors, header errors: the
+  error case of the definition is not exercised); ``perf_o`` of absent ports beyond the
+  router's own assertion; the counter node (``cnt_*`` tests, ``top_counters_*``).
+
+``router_perf_gating_edge_r5``, ``router_perf_gating_hub_r4``
+  Requirement: item 14, clock-gate enables on idle routers; router specification, "Clock
+  gating" (wake-up costs no cycle, ``GateHoldCycles`` = 4, always on while ``clkgate_en_i`` is
+  0 or a scan input is 1). Bench ``+test=gating``, with the wire log of ``router_perf_*`` and a
+  probe counting the rising edges of the router's gated clock. Checks in every cycle:
+  ``gated_o`` equals the definition evaluated on the wires (``clkgate_en_i`` and no scan
+  input, and no active cycle in the cycle and the four before it, a cycle being active when a
+  flit or credit is on any link of the router or a packet is between its head's arrival and
+  its tail's departure), and the gated clock misses the edge that ends a cycle exactly when
+  ``gated_o`` was set in it; the performance events as in ``router_perf_*``. Phases: gating
+  off, one 3-flit packet per present input and VC (no gated cycle; latency 2); gating on, the
+  same packets, each sent once the gate is closed: latency equal to that with gating off (2,
+  ``RESULT router_zero_load_latency_gated_*``); four bursts of random traffic with random
+  backpressure and idle gaps (scoreboard, gated cycles counted); ``scan_mode_i`` and then
+  ``scan_en_i`` high with gating enabled, idle and zero-load packets (no gated cycle, latency
+  2); ``clkgate_en_i`` cleared while the gate is closed (open at the next edge) and set again.
+  The definition check was run once against a deliberately wrong hold of 3 cycles in the
+  test (not in the repository) and failed, so the check sees a one-cycle difference.
+  Not checked: a node register access or an armed injection as wake-up terms (the bench
+  makes no node access in these tests); the gate's latch timing (behavioural model).
 
 NI flit port and arrival checker
 --------------------------------
@@ -431,6 +483,27 @@ and a global limit when the test does not end.
   Not checked: latency under load on the hub or with YX routing (no target); the knee is
   resolved only to the bisection's last step; other traffic patterns (transpose, hot spot).
 
+``network_gating_edge``, ``network_gating_hub``
+  Requirement: item 14, clock-gate enables on idle routers; the zero-load latency target with
+  gating on (router specification, "Clock gating": a wake-up costs no cycle). Bench
+  ``+NET_TEST=gating``: ``ori_net_gate_if`` drives every router's ``clkgate_en_i`` and probes
+  every router's gated clock. Checks: zero-load head latency of every ordered endpoint pair
+  (one 4-flit packet at a time, measured as in ``network_perf_edge``) with gating off, then
+  with gating on, each packet sent only once every router's gate is closed: every pair equal
+  to its value with gating off and within ``ori_model_latency_budget``; on the edge fabric the
+  corner-to-corner value, router 0 to router 15, at most 18 (``RESULT
+  zero_load_latency_corner_gated``); no gated cycle while gating is off; six phases of random
+  traffic (random rates, lengths 1 to 8, classes, destinations, sink backpressure) separated by
+  idle gaps with gating on: scoreboard, quiescence and credit balances, and gated cycles on
+  every router; over these phases the routers' performance events and the NI flit ports'
+  events against the C++ counter model (every packet sent goes into ``ori_model_cnt_add``):
+  the flits of every router output port and the injected and ejected flits of every NI per
+  class equal the model, busy and stall pass ``ori_model_cnt_check`` for the window; in every
+  cycle of the run, for every router, the gated clock misses exactly the
+  edges that ``gated_o`` announces.
+  Not checked: the NI clock gates (not in this bench; ``top_gating_*``); latency under load
+  with gating on.
+
 Clock-domain crossing
 ---------------------
 
@@ -572,84 +645,80 @@ Subordinate interface (SI)
 --------------------------
 
 Bench ``dv/tb/si`` (top ``tb`` in ``tb_si.sv``, parameters ``CfgSel``, ``NodeId``, ``Lite``;
-plusarg ``+si_test=random|directed|reset|lite|wseq|wfull``): one ``ori_ni_si``. Its ejection inputs are
-driven by ``ori_si_flit_drv`` as the NI flit port's ejection buffers would present them (per
-class a queue of flits, a presented flit held until taken, random gaps, per-class hold), acting
-as every MI node of the configuration and never exceeding ``Cfg.mi_outstanding`` transactions
-per source, as an MI guarantees; its injection outputs go to ``ori_ni_sink`` (random ready);
-its AXI manager port to a memory-backed subordinate agent (``dv/agents/axi``; AXI4-Lite agent
-for ``Lite = 1``) with random ready, valid and latency, watched by ``ori_axi_checker``. The
-request, W, B and R layouts of the AXI network interface specification ("Packet layouts") are
-written independently in ``ori_si_layout``. The subordinates answer by address
-(``ori_si_resp_map``): SLVERR and DECERR pages, a page where RRESP changes from word to word
-inside a read burst, a page where the words of a write answer differently (B = the worst).
-Expected values: the transactions sent and the subordinate agent's own responses and data;
-for AXI4-Lite, a reference memory built from the AXI address sequences. Every write carries
-its source's write sequence number (one 4-bit counter per source, as an MI keeps one per
-destination) in its AW and W head. The timeout timebase comes from ``ori_si_tb_if`` (a tick
-every ``prescale + 1`` cycles; 1000 ticks of 64 cycles unless a test sets another, so that no
-held W packet of the other tests is drained), which also counts the SI's event pulses.
+plusarg ``+si_test=random|directed|reset|lite|wfull`` of ``ori_si_test``, ``pairing``
+(``ori_si_pairing_test``), ``fence`` (``ori_si_fence_test``), ``quiesce``
+(``ori_si_quiesce_test``)): ``ori_ni_si_node`` of the NI agent's shared harness (the SI, the AXI
+adapter, ``ori_axi_checker`` with every rule on). Its ejection inputs are driven by
+``ori_si_flit_drv`` as the NI flit port's ejection buffers would present them (per class a queue
+of flits, a presented flit held until taken, random gaps, per-class hold), acting as every MI
+node of the configuration; every transaction takes the lowest free slot of its source's
+outstanding table with the slot's epoch, as its MI would (``ori_si_scoreboard``: a response frees
+the slot; a slot freed without a response, its transaction lost and answered by the MI's
+timeout, advances its epoch). Its injection outputs go to ``ori_ni_sink`` (random ready); its
+AXI manager port to a memory-backed subordinate agent (AXI4-Lite agent for ``Lite = 1``) with
+random ready, valid and latency. The layouts are the NI agent's ``ori_ni_layout``. The
+subordinates answer by address (``ori_si_resp_map``). Expected values: the transactions sent and
+the subordinate agent's own responses and data; for AXI4-Lite, a reference memory. Every B and
+R packet is checked for the slot and epoch of its request. ``ori_ni_ctl_if`` holds reset, the
+timebase (a tick every ``prescale + 1`` cycles; the subordinate limit 512 ticks of 64 cycles
+unless a test sets another), quiesce, fence clear and the event counts.
 
 ``si_random_edge`` (edge, SI at router 9), ``si_random_hub`` (sensor hub, SI at router 6)
   Requirement: SI ID remapping, W packets that overtake their AW, 16 outstanding; SI
-  specification "Subordinate interface", "Packet layouts".
+  specification "Identification and order", "Reads", "Writes".
   Checks, per outgoing ID at quiescence of each of ten phases of 300 random transactions from all
-  MI sources (every burst type, length 1 to 16, every size, full and partial strobes, random tags,
-  lock, cache, prot, qos, user; backpressure knobs redrawn per phase; VC2 held now and then so
-  that W packets are presented ahead of their AW; 6 % of the writes to the OKAY pages with
-  poisoned beats, 4 % truncated): outgoing ID ``{source, tag}``; AW/AR fields as sent, AxREGION
-  zero; per beat WSTRB as sent (all ones when the packet had no strobe flits), zero for a poisoned
-  beat and for every beat from a truncation on, WDATA under the strobes, WUSER of beat 0, WLAST on
-  beat ``len + 1`` (subordinate agent and checker); one B packet per write to the source, with its
-  tag and the subordinate's response (SLVERR where a beat was poisoned or the packet truncated); R
-  packets per burst to the source, with the tag, beats and data of the subordinate in order, a new
-  packet exactly where RRESP changes, ``last`` on the final packet only, the layout's flit count;
-  nothing on a class other than VC0; the AXI4 protocol checker throughout. Figure:
-  ``RESULT si_w_ahead_of_aw`` (W packets presented before their AW was taken, target at least
-  1). The 32-bit hub fabric covers two-flit requests and four strobe bits per beat.
-  Not checked: BUSER/RUSER other than the subordinate's zero; WUSER of beats after the first
-  (the layout carries only the first); cycle timing and throughput (no figure measured here);
-  the ``evt_o`` pulses (counted and printed only).
+  MI sources (every burst type, length, size, strobes, random tags; backpressure redrawn per
+  phase; VC2 held now and then so that W packets come ahead of their AW; 6 % of the writes with
+  poisoned beats, 4 % truncated): outgoing ID ``{source, tag}``; AW/AR fields; WSTRB, WDATA,
+  WUSER of beat 0, WLAST; one B per write with its tag, slot and epoch and the subordinate's
+  response (SLVERR for poisoned or truncated); R packets per burst with tag, slot, epoch, beats,
+  data, a new packet exactly where RRESP changes, ``last`` on the final packet. ``RESULT
+  si_w_ahead_of_aw`` (target at least 1).
 
 ``si_directed_edge`` (edge, SI at router 9)
-  Requirement: as above, directed.
-  Checks: VC2 held while six W packets of two sources are presented: no AW issued in 300
-  cycles, at least one W packet ahead of its AW, every write completed correctly once VC2 is
-  released; 24 writes, 23 of them with one or two poisoned beats (WSTRB 0, B SLVERR); 30 writes
-  of which 18 truncated by a poisoned tail at a random beat (missing beats completed with WSTRB 0, B
-  SLVERR), mixed with clean writes; poisoned AW heads on three sources between clean writes and
-  reads (no AXI write and no B for them, their W packets drained, the following writes of each
-  source matched to the right W packet); a subordinate with 400 cycles latency and 32 reads
-  and 32 writes from four sources: at most and exactly 16 reads and 16 writes outstanding at
-  the AXI port (``RESULT si_max_outstanding_reads``, ``RESULT si_max_outstanding_writes``,
-  target 16); every burst type with every size and every legal length, read and write, full
-  and partial strobes (288 transactions); 120 random transactions with 25 % ready and valid on
-  every channel of both sides.
-  Not checked: a W packet whose head or strobe flit is poisoned (no rule in the
-  specification); the manager-side timeout of a poisoned AW (MI); how a poisoned AW's
-  ``wseq`` is used (the poisoned AW is followed by its own W packet here, which must be
-  drained).
+  Checks: W before AW with VC2 held; poisoned and truncated W packets; poisoned AW heads (a
+  marker; their W packets drained); exactly 16 reads and 16 writes outstanding at the AXI port
+  (``RESULT si_max_outstanding_reads``, ``_writes``, target 16); every burst shape; heavy
+  backpressure.
 
-``si_wseq_edge`` (edge, SI at router 9), ``si_wseq_hub`` (sensor hub, SI at router 6)
-  Requirement: a lost AW or W packet never pairs a source's writes with the wrong data;
-  specification "Write sequence numbers", "Subordinate interface (SI)".
-  Checks: W packet lost (the AW sent, its W not, then the source's next write): the AW reaches
-  the subordinate with ``len + 1`` beats of WSTRB 0 and WLAST on the last, its B is SLVERR, one
-  ``poison_rsp`` event, and the next write is paired with its own W packet (fields, strobes,
-  data, B); also two lost in a row (two ``poison_rsp``); AW packet lost (its W sent, then the
-  source's next write), with the next AW arriving before the W (VC2 free) and after it (VC2 held
-  100 cycles): nothing reaches the subordinate for it, one ``discard`` event, the next write
-  paired right; a W packet whose AW never comes, with a tick every 4 cycles and a limit of 10
-  ticks: its flits are taken no earlier than 36 and no later than 84 cycles after it was queued
-  (46 and 55 seen on the edge fabric), one ``discard`` event, the source's next write paired
-  right; a mix of 240 writes from every source with 10 % lost W packets and 9 % lost AW packets
-  (up to several in a row, limit 10 ticks of 8 cycles), closed by a clean write per source:
-  every write checked as in ``si_random_edge``, ``poison_rsp`` events equal to the lost W
-  packets and ``discard`` events to the lost AW packets. The ``d = 0`` case is every write of
-  every other SI test.
-  Not checked: more than seven lost W packets in a row (outside the ``d`` range of the
-  specification); a lost packet together with backpressure or VC2 holds longer than the limit
-  (a held W packet would then be drained by design; see the known issues).
+``si_pairing_edge`` (edge, SI at router 9), ``si_pairing_hub`` (sensor hub, SI at router 6)
+  Requirement: items 2 and 4 of the interface redesign (W pairing by ``{source, slot}``, the
+  pending-write store indexed by ``{source, slot}``, a stale entry replaced); specification
+  "Writes: pending-write store and W pairing".
+  Checks: a lost W packet (the next W presented after its AW was taken): the lost one issued with
+  ``len + 1`` WSTRB 0 beats and B SLVERR, one ``poison_rsp``, the next one paired (also two lost
+  in a row); a lost W packet with the next W packet ahead of its AW: that W is drained (one
+  ``discard``) and nothing is issued until the source's next write fills both (two
+  ``poison_rsp``, both B SLVERR) and pairs; a lost AW with the next AW before or after its W
+  reached the front (the W drained, one ``discard``); a W whose AW never comes, drained after
+  36 to 84 cycles with a limit of 10 ticks of 4; a slot reused while its stale AW is stored (the
+  new AW of the next epoch replaces it, one ``discard``, the stale AW never reaches the
+  subordinate, the new write pairs), also with the new W ahead of its AW; a stale W waiting at the
+  front when its slot is reused (drained, one ``discard``); a mix of 240 writes with about 10 %
+  lost W and 10 % lost AW packets (``poison_rsp`` equal to the lost W packets, ``discard`` to the
+  lost AW packets).
+  Not checked: a full order FIFO (more than 16 losses of one source with no W getting through).
+
+``si_fence_edge`` (edge, SI at router 9)
+  Requirement: item 8 of the interface redesign (SI isolation of a hung subordinate);
+  specification "Subordinate time-out and fence", "Answers of the SI".
+  Checks, with a subordinate limit of 150 ticks of 4 cycles: 100 clean transactions; then the
+  subordinate never raises BVALID or RVALID: with 8 writes and reads at it, ``sub_timeout``
+  pulses once between 596 and 800 cycles after the first request, ``stat_o.fenced`` rises, and
+  every held transaction is answered SLVERR toward its MI (B, or ``len + 1`` R beats of zero
+  data) with its slot and epoch; 20 later requests are answered SLVERR by the SI with no AW or
+  AR handshake at the AXI port; ``fenced_rsp`` pulses 28 times; the fence stays; the endpoint is
+  reset (subordinate agent and checker) and ``fence_clear_i`` pulses: the fence falls and 200
+  transactions complete normally.
+  Not checked: a subordinate that withholds AWREADY or WREADY only (the same timer).
+
+``si_quiesce_edge`` (edge, SI at router 9)
+  Requirement: item 14 (quiesce), the SI's part; "Quiesce".
+  Checks, four rounds: 12 transactions delivered (subordinate latency 100 to 300 cycles), then
+  ``quiesce_req``; 10 more while it is high: each answered SLVERR by the SI (never at the
+  subordinate, ``fenced_rsp`` once each); ``quiesce_ack`` never high while the subordinate holds a
+  transaction, rising once it holds none, staying high with ``stat_o`` mirroring it and
+  ``fenced`` 0, falling in the cycle after the request falls; then 60 transactions complete.
 
 ``si_wfull_edge`` (edge, SI at router 9)
   Requirement: a subordinate that holds WREADY low never holds VC1 in the network;
@@ -694,17 +763,15 @@ End to end: MI to SI through the network
 ----------------------------------------
 
 Bench ``dv/tb/e2e`` (top ``tb`` in ``tb_e2e.sv``, parameter ``CfgSel``; plusarg
-``+e2e_test=random|lite|timeout``): ``ori_network`` of the configuration; at every MI router
-``ori_ni_mi`` (``Lite`` from the configuration) and ``ori_ni_flit_port`` behind an AXI manager
-agent (AXI4-Lite manager on an MI-Lite), at every SI router ``ori_ni_si`` and
-``ori_ni_flit_port`` in front of a memory-backed subordinate agent (AXI4-Lite on an SI-Lite)
-answering by ``ori_si_resp_map``; ``ori_axi_checker`` on every AXI port (burst legality at the
-SIs only, since the managers send illegal bursts on purpose); ``ori_e2e_ovt_mon`` at each SI's
-flit port counts W packets offered before their AW was taken. Expected outcomes: the
-reference model over DPI (``ori_model_axi_expect``: destination, SLVERR for an illegal burst,
-DECERR for an address outside the map) and ``ori_e2e_scoreboard``'s reference memory. Each
-manager owns a window per SI; a phase writes fresh 256-byte slots of one half and reads the
-other half, so every read is predicted exactly; the memories are compared after each phase.
+``+e2e_test=random|lite|timeout|fence``): the NI agent's shared harness: ``ori_ni_fabric``
+(``ori_network`` and a flit port per endpoint), at every MI router ``ori_ni_mi_node`` behind an
+AXI manager agent (AXI4-Lite manager on an MI-Lite), at every SI router ``ori_ni_si_node`` in
+front of a memory-backed subordinate agent (AXI4-Lite on an SI-Lite) answering by
+``ori_si_resp_map``; the AXI checkers of the node harnesses (burst legality at the SIs only);
+``ori_e2e_ovt_mon`` at each SI's flit port counts W packets offered before their AW was taken.
+The MI limit (1000 ticks of 64 cycles) and the SI subordinate limit (512 ticks) are set in
+``ori_e2e_ctl_if`` and copied to each endpoint's ``ori_ni_ctl_if``. Expected outcomes: the
+reference model over DPI and ``ori_e2e_scoreboard``'s reference memory, as before.
 
 ``e2e_random_edge`` (edge XY), ``e2e_random_hub`` (sensor hub)
   Requirement: items 1 to 9 end to end (AXI4 bursts through the final routers and interfaces),
@@ -719,8 +786,8 @@ other half, so every read is predicted exactly; the memories are compared after 
   order per ID through the agents' matching) against the prediction; each subordinate's memory
   against the reference after each phase; no protocol violation on any AXI port. Figure:
   ``RESULT e2e_w_ahead_of_aw`` (target at least 1).
-  No ``timeout``, ``late_drop`` or ``discard`` event at any MI or SI (limit 1000 ticks of 64
-  cycles).
+  No ``timeout``, ``late_drop``, ``discard``, ``lost_rsp`` or ``sub_timeout`` event at any MI or
+  SI.
   Not checked: latency and throughput figures (other tests measure those); reprogrammed
   address regions; poisoned packets inside the network (SI bench covers poisoned and truncated
   W packets at the SI boundary, ``e2e_timeout_edge`` a subordinate that never answers); reset
@@ -729,9 +796,10 @@ other half, so every read is predicted exactly; the memories are compared after 
 ``e2e_timeout_edge`` (edge XY)
   Requirement: the reliability items (a lost response never hangs the manager), end to end;
   specification "Timeout".
-  Checks: a checked phase of 30 transactions per manager; then, with a tick every 16 cycles and
-  a limit of 20 ticks, a 4-beat read and a 4-beat write from the first AXI4 manager that the
-  first AXI4 subordinate takes and never answers: the MI answers each with SLVERR (4 R beats,
+  Checks: a checked phase of 30 transactions per manager; then, with a tick every 16 cycles, an
+  MI limit of 20 ticks and the SI's subordinate timeout off (so that the MI's timeout answers;
+  the SI's fence has its own test), a 4-beat read and a 4-beat write from the first AXI4
+  manager that the first AXI4 subordinate takes and never answers: the MI answers each with SLVERR (4 R beats,
   RLAST on the last) between 304 and 636 cycles after its address handshake, one ``timeout``
   event at that MI and no ``late_drop``; after three more limits, with the default limit, a
   checked phase of 40 transactions per manager with backpressure and W-before-AW managers, and
@@ -739,6 +807,18 @@ other half, so every read is predicted exactly; the memories are compared after 
   Not checked: a response lost inside the network (poison is not carried on injection; the MI
   bench covers it); the state the unanswered transactions leave at the SI (its write slot and
   read count stay taken, as for any subordinate that never answers).
+
+``e2e_fence_edge`` (edge XY)
+  Requirement: item 8 of the interface redesign end to end (a hung subordinate is isolated by
+  its SI before the MI's timeout); SI specification "Subordinate time-out and fence".
+  Checks: a checked phase of 30 transactions per manager; then, with a tick every 4 cycles, the
+  MI limit at 400 ticks and the SI limit at 200: a 4-beat read that the first AXI4 subordinate
+  takes and never answers is answered SLVERR by its SI (4 beats, RLAST on the last) between 796
+  and 1,040 cycles after its address handshake, one ``sub_timeout`` at that SI, no ``timeout``
+  at the MI; a write and four more requests to that SI while fenced are answered SLVERR within
+  500 cycles each and reach no subordinate; the endpoint is reset (subordinate agent and AXI
+  checker) and ``fence_clear_i`` pulses; a checked phase of 40 transactions per manager to every
+  subordinate follows with no ``sub_timeout`` or ``timeout`` event.
 
 ``e2e_lite_edge`` (edge XY)
   Requirement: AXI4-Lite SIs at routers 12 and 13 of the edge configuration.
@@ -999,160 +1079,264 @@ Verilator's ``get_coverage()`` returns 0. The five edge tests share one build (s
   figure misses its target.
   Not checked: head-flit latency in NoC cycles and the load figures (network bench).
 
+Top level: bring-up and power hooks
+-----------------------------------
+
+Tests of requirements item 14 in the top-level bench above, all register access through the
+fabric's C driver over DPI (driver document, "Counters" and "Quiesce and NI status"; ``CTRL``
+through ``ori_noc_ctrl_set``), in ``ori_top_hooks``. The bench binds ``ori_top_gate_probe``
+into every ``ori_tech_clkgate`` (rising edges of the input and the gated clock, input edges
+with the test enable low) and ``ori_top_rst_probe`` into every ``ori_rst_sync`` (output
+against pin reset on request), with their totals in ``ori_top_hook_probe_pkg``; the bench
+drives ``scan_mode_i``, ``scan_en_i`` and every endpoint's ``qreq_i`` and sees ``qack_o``
+(``ori_top_ctl_if``). The tests of one configuration share the configuration's build.
+
+``top_counters_edge``, ``top_counters_hub``
+  Requirement: item 14, performance counters; register specification, "Performance
+  counters"; the reference placement. Counters cleared; then, one transaction at a time, 6
+  bursts from each manager to each subordinate of the placement (edge: managers at routers 0
+  and 1, subordinates at 15 and 8; hub: managers at 1 and 5, subordinates at 7 and 3), reads
+  and writes with random shapes and strobes. Every packet of every transaction goes into the
+  counter model (``ori_model_cnt_add``: AW or AR on VC2 of ``ori_model_axi_req_flits``, W on
+  VC1 of ``ori_model_axi_w_flits`` with the partial flag from the strobes, B of one flit or R
+  of ``ori_model_axi_r_flits`` on VC0), which routes it. Counters frozen, then read: every
+  router's ``PORT_FLITS`` of every port and every NI's ``NI_INJ_FLITS`` and ``NI_EJ_FLITS``
+  per class equal the model; every port's busy and stall pass ``ori_model_cnt_check`` for
+  the counted window (an upper bound on it: the cycles from the clear to the freeze); every
+  MI's ``MI_RD_COUNT`` and ``MI_WR_COUNT`` equal the transactions it completed, its latency
+  sums and maxima (NoC cycles at the MI) agree with the scoreboard's own latencies at the
+  manager (endpoint cycles) times 1.25, within 2 cycles above and 24 cycles per transaction
+  below (the two crossings). Then under random traffic from every MI: a frozen snapshot of
+  four routers' port and NI counters reads the same twice, grows after the unfreeze, reads zero
+  after a clear while frozen and stays zero, and holds with ``CNT_CTRL.enable`` clear.
+  Not checked: saturation (``cnt_sat_edge_r5``, counter-node bench); busy and stall against
+  exact values (router level, ``router_perf_*``); the snapshot's consistency across all routers
+  under traffic.
+
+``top_quiesce_edge``, ``top_quiesce_hub``
+  Requirement: item 14, quiesce; the corner case "quiesce of an endpoint with bursts in
+  flight"; AXI interface documents, "Quiesce"; register specification, "Quiesce". Each side
+  twice, by the ``qreq_i`` pin (acknowledge on ``qack_o``) and by ``QUIESCE_REQ`` through the
+  driver (acknowledge in ``QUIESCE_ACK``, then on the pin), with random traffic and random
+  backpressure from the other managers all along. MI side (edge router 2, hub router 1): 16-beat
+  bursts to every SI, subordinates 150 to 300 cycles slow, until four are accepted and
+  unanswered; request; two more bursts queued at the manager; the queued bursts are not accepted
+  (fence) while requested and acknowledged; at the acknowledge every burst accepted at the port
+  is answered at the manager; ``NI_STATUS`` shows request and acknowledge; endpoint reset while
+  acknowledged; release, acknowledge falls, the queued bursts and four more complete. SI side
+  (edge router 9, hub router 6; the other managers send to the other SIs): four bursts from
+  two managers accepted by a subordinate that answers after 300 to 500 cycles; request; four
+  requests sent after it (one with the ID of a burst still at the subordinate) and four sent
+  while acknowledged are predicted SLVERR without a subordinate transfer (the scoreboard's
+  transfer count fails on a fenced request that reaches the subordinate); at the acknowledge
+  the subordinate holds nothing; endpoint reset while acknowledged; ``NI_FENCED_CNT`` grows by
+  exactly the requests answered; after the release the bursts written before the quiesce are
+  read back and random traffic to the SI resumes. The scoreboard sees every transaction answered
+  exactly once with the predicted response and data.
+  Not checked: a quiesce that ends in an MI timeout or an SI fence; a manager that withholds W
+  data or ready (keeps the quiesce from completing, by the specification); the AXI4-Lite SI.
+
+``top_gating_edge``, ``top_gating_hub``
+  Requirement: item 14, clock-gate enables on idle routers (and NIs); integration guide,
+  "Clock gating". ``CTRL`` reads 0x3 after reset; one gate per router and NI (probe count);
+  random traffic from every MI with random backpressure and gating on (scoreboard clean, edges
+  suppressed); 3,000 idle cycles: every router's ``GATED_CYCLES`` grows by at least 2,000 and
+  the gates suppress at least 2,000 edges each on average; ``CTRL.clkgate_en`` cleared: no
+  router's ``GATED_CYCLES`` moves and no edge is suppressed through idle and traffic; set
+  again: traffic checked again, gating resumes.
+  Not checked: zero-load latency with gating on at the top (network bench,
+  ``network_gating_edge``); which NI gate suppressed which edge (totals only).
+
+``top_scan_edge``, ``top_scan_hub``
+  Requirement: item 14, scan controls; integration guide, "Scan". Functional mode, idle: edges
+  suppressed (the probes see gating). ``scan_mode_i`` high: idle and random traffic, no edge
+  suppressed, the test enable of every gate high at every edge, no ``GATED_CYCLES`` movement.
+  Every pin reset asserted and then released between clock edges in scan mode: every reset
+  synchronizer (``2 + 4 * endpoints`` of them, probe count) equals its pin at once, low and then
+  high; the same release in functional mode leaves every synchronizer low at that instant (two
+  edges of synchronization). Then bring-up again, ``scan_en_i`` alone high: no edge suppressed;
+  random traffic in functional mode checked by the scoreboard.
+  Not checked: scan shifting (no scan chain is inserted by this repository); the data
+  synchronizers' reset in scan mode beyond their domains' reset synchronizers.
+
 Manager interface (MI)
 ----------------------
 
 Benches ``dv/tb/mi/tb.sv`` (unit, top ``tb``, parameters ``CfgSel``, ``NodeId``, ``Lite``) and
-``dv/tb/mi/tb_net.sv`` (in the network), plusarg
-``+mi_test=random|directed|stream|reset|timeout|region`` (``timeout`` and ``region`` in the unit
-bench). The bench's control interface (``ori_mi_ctl_if``) drives the timeout timebase (a
-one-cycle tick every ``prescale + 1`` cycles, limit in ticks; 1000 ticks of 64 cycles unless a
-test sets another) and the node register port, and counts the MI's event pulses.
-Unit bench: ``ori_ni_mi`` with the AXI manager agent (``dv/agents/axi``, through
-``ori_axi_if`` and ``ori_axi_if_req_adapter``) on its AXI port, ``ori_axi_checker``
-(``dv/common``) on the same port with the burst-legality and WLAST rules off (the tests break
-them on purpose; handshake stability, BID/RID of outstanding IDs, B after the last W beat and
-RLAST placement stay on), and an SI-side emulator on its NI flit port that decodes request and
-W packets and answers with B and R packets, all in the layouts of the AXI network interface
-specification, "Packet layouts", written for the bench (``ori_mi_layout``). Network bench: the
-same MI at router 1 of the edge fabric (``-GNodeId=1``) with its ``ori_ni_flit_port``, ``ori_network`` and an
-emulator behind the flit port of every SI router (8 to 15). Expected values: the destination,
-local SLVERR (illegal burst) or DECERR (miss) of each request from the reference model
-(``ori_model_axi_expect``, model document "AXI network interfaces"); write packet contents from
-what the manager agent sent; B and R responses from what the emulator answered. The scoreboard
-(``ori_mi_scoreboard``) checks request packets (per direction and destination in acceptance
-order, every AXI field, destination node, no bits above the fields, the AW and AR sizes of the
-layout against the model's ``ori_model_axi_req_flits``: AR 63 bits, AW 67 bits), the write
-sequence numbers (per destination each AW carries the previous AW's ``wseq`` plus one modulo 16,
-the first after reset taken as it comes, and its W head the same value), the tag rules (one tag per
-active (direction, ID), no tag shared by two active ones), that a request enters the network
-only after earlier same-ID transactions to other destinations were answered, W packets (per
-destination in AW order, tag of their AW, ``beats_m1 = len``, ``partial`` exactly when some
-strobe is zero, strobe flits, data of enabled bytes, WUSER of the first beat), the responses at
-the AXI port (B and each R beat, RRESP and RDATA, order per ID, RLAST on beat ``len + 1``), that
-at most ``Cfg.mi_outstanding`` network transactions are in flight, and that the MI's
-``proto_err`` and ``decerr`` event pulses count the local SLVERR plus WLAST-mismatch
-transactions and the DECERR transactions (``discard``, ``timeout`` and ``late_drop`` never
-pulse outside the timeout test). A transaction the MI must answer by its timeout is checked
-for SLVERR on the B or on every one of ``len + 1`` R beats, no earlier than ``limit - 1`` tick
-periods after its request packet reached the emulator and, unless it waits behind an earlier
-same-ID transaction, no later than ``limit`` periods and 40 cycles. A test passes only without
-any scoreboard mismatch, agent protocol error or failed assertion.
+``dv/tb/mi/tb_net.sv`` (in the network, parameter ``BgMask`` besides), plusarg ``+mi_test=NAME``
+(``ori_mi_runner`` lists the names). Both benches instantiate the shared harness of the NI
+agent (``dv/agents/ni``): ``ori_ni_mi_node`` (the MI, the AXI adapter from the manager agent,
+``ori_axi_checker`` on its AXI port with the burst-legality and WLAST rules off, since the tests
+break them on purpose, and the injection hold rule of the flit port), ``ori_ni_ctl_if`` (reset,
+the timeout timebase, a one-cycle tick every ``prescale + 1`` cycles with the limit in ticks,
+1000 ticks of 64 cycles unless a test sets another; quiesce request; node register port; every
+``ni_evt_t`` pulse counted) and, in the network bench, ``ori_ni_fabric`` (``ori_network`` and a
+flit port per endpoint). Unit bench: an SI-side emulator (``ori_mi_si_emu``) on the MI's class
+channels through ``ori_ni_if``, standing for every destination, decodes request and W packets and
+answers with B and R packets, all in the layouts of the AXI network interface specification,
+"Packet layouts", written for the bench in ``ori_ni_layout`` (request 71 bits with slot and
+epoch, checked against the model's ``ori_model_axi_req_flits``). Network bench: the MI at router
+1 of the edge fabric with an emulator behind the flit port of every SI router, and a background
+agent (``ori_mi_bg_traffic``: ``ori_ni_source`` and ``ori_ni_sink``) at every other MI router and
+at each router set in ``BgMask``; background packets go only between background endpoints.
+Expected values: the destination, local SLVERR (illegal burst) or DECERR (miss) of each request
+from the reference model (``ori_model_axi_expect``); write packet contents from what the manager
+agent sent; B and R responses from what the emulator sent; response matching from the model's
+MI tracker (``ori_model_axi_mi_*``, model document "AXI network interfaces"): every response
+head that reaches the MI is given to it, and it says whether the MI must drop it (late or
+stale), which older slots of its tag it proves lost (answered SLVERR at once), how many SLVERR
+beats precede a packet with ``last`` after a lost packet, and which epoch a reused slot must
+carry. The scoreboard (``ori_mi_scoreboard``) checks request packets (per direction and
+destination in acceptance order, every AXI field, destination node, no bits above the fields),
+the slot (never one an open transaction holds) and epoch (the model's: unchanged after a normal
+completion, advanced by one after a timeout or a declared loss; either where a response came in
+the cycle of its timeout), the tag rules, that a request enters the network only after earlier
+same-ID transactions to other destinations were answered, W packets (per destination in AW
+order, tag, slot and epoch of their AW, ``beats_m1 = len``, ``partial`` exactly when some strobe
+is zero, strobe flits, data of enabled bytes, WUSER of the first beat), the responses at the AXI
+port (B; R beats: those of the packets the emulator sent, in arrival order with the model's
+padding, then SLVERR up to ``len + 1``; RLAST on beat ``len + 1``; order per ID), at most
+``Cfg.mi_outstanding`` network transactions in flight, and (``ori_mi_runner``) that the
+``proto_err`` and ``decerr`` pulses count the local SLVERR plus WLAST-mismatch transactions and
+the DECERR transactions and, where a test expects no loss, that ``discard``, ``timeout``,
+``late_drop`` and ``lost_rsp`` never pulse. A timeout answer is checked for SLVERR and, in the
+timeout test, for its window after the request packet. A test passes only without any
+scoreboard mismatch, agent protocol error or failed assertion.
 
 ``mi_random_edge``, ``mi_random_hub`` (MI at router 1), ``mi_lite_random_hub`` (AXI4-Lite MI at router 5)
   Requirement: item 8 (address regions and DECERR, VC mapping, outstanding table, same-ID stall),
   the reliability items "uncorrectable payload error poisons the packet, the interface answers
-  SLVERR"; specification "Address decode", "Burst legality", "Outstanding table and tags", "Write
-  path", "Read path", "AXI4-Lite MI".
+  SLVERR"; specification "Address decode", "Burst legality", "Outstanding table and tags",
+  "Response identification", "Write path", "Read path", "AXI4-Lite MI".
   Checks: 3,000 random transactions: about 76 % legal bursts of every length 1..16, type, size and
-  strobe pattern (30 % partial, 30 % narrow) into the low and high 64 KiB of every mapped region,
-  10 % to the unmapped space (DECERR: W consumed, ``len + 1`` R beats), 8 % illegal (one legality
-  rule broken at random, mapped address: SLVERR, nothing enters the network), 6 % writes with
-  WLAST early or late (B SLVERR, W packet completed with zero strobes or cut at ``len + 1``); IDs
-  0..31 (more active IDs than tags), up to 24 transactions offered, W beats before their AW; 70 %
-  valid and ready on every AXI channel and on every flit-port channel; the emulator answers out of
-  order across tags after 0..40 cycles with 10 % error responses, 5 %
-  poisoned R beats, 10 % RRESP changes inside a burst (new R packets), 5 % truncated final R
-  packets (missing beats SLVERR, RLAST in place). The hub runs the two-flit request layout; the
-  AXI4-Lite MI gets single full-width beats of ID 0 and is checked for ``len 0``, full size and
-  INCR in its request packets.
-  Not checked: poisoned B flits and poisoned R heads (discarded, then resolved by the timeout:
-  ``mi_timeout_*``; left out here because the drop mark of that timeout may take a later
-  response of the same tag, which the random scoreboard does not predict); node-register
-  reprogramming of the regions (the register port stays idle); an illegal burst to
-  an unmapped address (the specification does not order the two checks; the model answers SLVERR);
-  AxREADY low during a same-ID stall (only that the request waits before entering the network: the
-  MI may accept it into its request queue first).
+  strobe pattern into the low and high 64 KiB of every mapped region, 10 % unmapped (DECERR), 8 %
+  illegal (SLVERR, nothing enters the network), 6 % writes with WLAST early or late (B SLVERR);
+  IDs 0..31, up to 24 transactions offered, W beats before their AW; 70 % valid and ready on
+  every AXI and flit channel; the emulator answers out of order across tags after 0..40 cycles
+  with 10 % error responses, 5 % poisoned R beats, 10 % RRESP changes inside a burst, 5 %
+  truncated final R packets; every request's slot and epoch against the model.
+  Not checked: poisoned B flits and lost responses (``mi_lost_rsp_*``, ``mi_timeout_*``);
+  node-register reprogramming of the regions; AxREADY low during a same-ID stall.
 
 ``mi_directed_edge``, ``mi_directed_hub`` (MI at router 2), ``mi_lite_directed_hub``
   Requirement: as above, directed.
-  Checks: every legal burst shape (INCR and FIXED of 1..16 beats, WRAP of 2, 4, 8, 16 beats, every
-  size, full and partial strobes) written and read; single-beat writes and reads at ``base - 1``,
-  ``base``, ``limit`` and ``limit + 1`` of every enabled region; 40 illegal bursts; a same-ID
-  write and read to a second destination do not enter the network while the first is unanswered
-  (responses held 300 cycles) and complete in order; a DECERR write and read held back behind an
-  unanswered same-ID transaction; with every response held, exactly ``Cfg.mi_outstanding``
-  requests enter the network (``RESULT mi_edge_outstanding_max``, ``mi_hub_``, ``mi_lite_hub_``,
-  target 16); a 16-beat burst's W beats are all accepted before its AW is presented.
-  Not checked: as above.
+  Checks: every legal burst shape written and read; single-beat accesses at ``base - 1``,
+  ``base``, ``limit`` and ``limit + 1`` of every region; 40 illegal bursts; the same-ID stall
+  toward a second destination; a DECERR held behind an unanswered same-ID transaction; exactly
+  ``Cfg.mi_outstanding`` requests enter the network with every response held (``RESULT
+  mi_edge_outstanding_max``, target 16); a burst's W beats all accepted before its AW.
 
-``mi_stream_edge``
-  Requirement: "Throughput" (no interface limits one manager streaming 16-beat bursts; the packer
-  and unpacker move one flit per cycle) and the requirements' streaming figure.
-  Checks: 64 reads then 64 writes of 16 full-width beats, 8 outstanding, zero-wait emulator, no
-  backpressure. Reads: R beats per cycle at the AXI port from the third burst's first beat to the
-  last beat (``RESULT mi_edge_stream_r_beats_per_cycle``, target 16/17 = 0.941, the bound of one
-  flit per cycle with a head flit per 16-beat R packet; ``RESULT mi_edge_stream_r_util``, target
-  0.90). Writes: W flits per cycle entering the flit port from the first to the last W flit
-  (``RESULT mi_edge_stream_w_flits_per_cycle``, target 1.0). Result when this section was last
-  updated: R 0.942, W 1.000 (passes).
-  Not checked: the endpoint-clock utilization through the clock crossing (``top_perf_edge``).
+``mi_lost_rsp_edge`` (MI at router 0), ``mi_lost_rsp_hub`` (MI at router 2)
+  Requirement: item 1 of the interface redesign (per-transaction response identification, loss
+  detection); specification "Response identification".
+  Checks: for writes (lost B) and reads (lost R), two and three same-ID transactions to one
+  destination outstanding at once (responses held until every request packet is out), with the
+  oldest of two lost, the two oldest of three lost, the middle one of three lost, the oldest of
+  three lost: each lost one answered SLVERR (a B, or ``len + 1`` SLVERR beats with RLAST) within
+  2,500 cycles (the timeout is 64,000 cycles), before the younger ones, in AXI order; every other
+  one gets its own response and data; one ``lost_rsp`` per lost transaction, no ``timeout``,
+  ``late_drop`` or ``discard``; the ``lost_rsp`` count equals the model's declared losses; the
+  next transaction of the ID reuses the slots with the next epoch and completes normally.
+  Not checked: a loss with more than three outstanding (the rule is the same per older slot).
+
+``mi_split_r_edge`` (MI at router 0), ``mi_split_r_hub`` (MI at router 2)
+  Requirement: item 3 of the interface redesign (RLAST from the beat count, SLVERR fill, never
+  another read's beats); specification "Read path".
+  Checks: 16-beat reads split into 3 or 4 R packets by response changes: final packet lost with a
+  younger same-ID read behind it (delivered beats, then SLVERR up to beat 16 with RLAST there,
+  one ``lost_rsp``; the younger read gets its own beats); final packet lost with no younger read
+  (the timeout completes it the same way, one ``timeout``, limit 10 ticks of 4 cycles); middle
+  packet lost, first packet lost, two middle packets of four lost (SLVERR beats of zero data
+  before the packet with ``last`` so that its beats end the burst; one ``poison_rsp`` each).
+  Not checked: a lost non-final packet followed by another non-final packet: by the
+  specification its beats are delivered at the positions of the lost ones (the test's
+  first-packet case expects exactly that; see the known issues).
 
 ``mi_timeout_edge`` (MI at router 0), ``mi_timeout_hub`` (MI at router 2)
   Requirement: the reliability items (a lost or unattributable response never hangs the
   manager; the requirements' corner case "a timeout in the cycle its late response arrives");
-  specification "Timeout", "Write path" (a poisoned B is discarded), "Write sequence numbers".
-  Checks, with a tick every 4 cycles and a limit of 10 ticks: a read (8 beats) and a write
-  whose response never comes are answered SLVERR (8 R beats with RLAST on the last), one
-  ``timeout`` event each, no ``late_drop``; a 12-beat read split by the emulator into several R
-  packets by RRESP changes and a write, both answered 70 cycles after their request: SLVERR by
-  the timeout, one ``late_drop`` event per late response, and the next same-ID transaction gets
-  its own response and data (every packet of the late burst was dropped); a poisoned B: one
-  ``discard`` event, the write answered SLVERR by the timeout; order: a 16-beat read answered at
-  once but taken by the manager at 8 % RREADY, then a same-ID read that is never answered and a
-  same-ID read to the unmapped space: the timed-out read's SLVERR beats follow the last beat of
-  the first (still being delivered when the timeout expired) and the DECERR beats follow them;
-  retire: after a lost response and two more limits, a same-ID read and write get their own
-  responses; window: a same-ID read sent at once after a timeout and answered at once is, on
-  the marked tag, dropped by mistake and answered by its own timeout (two ``timeout``, one
-  ``late_drop``), on another tag answered normally (either is accepted; the tags are printed;
-  on the tag-0-first allocation seen here it was the marked tag); same cycle: for a read and
-  then a write, the emulator offers the response at every offset from 8 cycles before to 4
-  cycles after the cycle of the ``timeout`` event measured for a lost transaction on the same
-  tick phase; each transaction is answered exactly once, with the response (no ``timeout``
-  event) or SLVERR with exactly one ``late_drop``, both outcomes occur, and the next same-ID
-  transaction always gets its own response (no drop mark is left behind or used twice);
-  wseq: 48 writes alternating between two destinations with local DECERR writes among them
-  (the scoreboard checks consecutive ``wseq`` per destination in AW and W heads; local writes
-  take none). At the end: ``timeout`` events equal the transactions answered by the timeout.
-  Result when this section was written: both pass; the response offered in the cycle of the
-  ``timeout`` event (offset 0) was taken as the response, from offset 1 on it was dropped.
-  Not checked: the exact expiry cycle (only the window above; the specification leaves the
-  tick phase of the first count open); the timeout of a transaction whose W packet waits in
-  the MI's W buffer for its beats (the timer runs from issue); prescaler and limit values other
-  than these (the ``ori_cfg`` registers are tested by the register tests); a poisoned R head
-  flit (same discard path as the poisoned B, not sent); whether ``late_drop`` pulses once per
-  late R packet or once per late burst (once per burst was seen and accepted).
+  specification "Timeout", "Response identification" (late responses).
+  Checks, with a tick every 4 cycles and a limit of 10 ticks: a read and a write whose response
+  never comes (SLVERR, one ``timeout`` each, no ``late_drop``); a split read and a write
+  answered 70 cycles after their request (SLVERR by the timeout, ``late_drop``, the next same-ID
+  transaction gets its own response); a poisoned B (``discard``, SLVERR by the timeout); order
+  behind a slowly taken 16-beat read and before a same-ID DECERR; reuse: a transaction times
+  out, a same-ID one takes the slot with the next epoch, the late response of the old epoch
+  arrives while the new one is outstanding and is dropped (one ``late_drop``), the new one gets
+  its own response, for reads and writes; same cycle: the response offered at every offset from
+  8 cycles before to 4 after the measured ``timeout`` event: each transaction answered exactly
+  once (the response, or SLVERR with one ``late_drop``), both outcomes occur, the next same-ID
+  transaction gets its own response. At the end ``timeout`` events equal the transactions
+  answered by the timeout.
+  Not checked: the exact expiry cycle (a window only).
+
+``mi_timeout_off_edge`` (MI at router 0)
+  Requirement: item 5 of the interface redesign (``TIMEOUT_LIMIT`` 0 leaves no state); "Timeout".
+  Checks: with the limit at 0, a lost B, a lost R, a poisoned B and a response of a skewed
+  epoch (stale), each followed by a same-ID transaction: answered SLVERR by loss detection
+  (``lost_rsp``; ``discard`` for the poisoned B, ``late_drop`` for the stale one), never by a
+  timeout; then ``idle_o`` high; then the limit set to 40 ticks of 4 cycles and 200 random
+  transactions answered within 60 cycles: no ``timeout`` or ``late_drop``.
+
+``mi_wlast_edge`` (MI at router 0)
+  Requirement: item 6 of the interface redesign (B never before the last W handshake); "Write
+  path".
+  Checks: 24 writes with WLAST late (1 to 4 extra beats), early and in place, W valid 3 % of the
+  cycles against a zero-latency emulator: each BVALID handshake after the write's last W
+  handshake (a watcher on the AXI port); WLAST mismatches answered SLVERR with a
+  ``proto_err``; a write with a late WLAST whose B is lost: its timeout answer no earlier than
+  nine tick periods after its last W handshake (limit 10 ticks of 4 cycles).
+
+``mi_rready_edge`` (MI at router 0), ``mi_net_rready_edge`` (MI at router 1, background at the
+other MI routers and at router 13)
+  Requirement: item 7 of the interface redesign (separate B and R buffers, reservation, a slow
+  manager never holds VC0); "Response buffers and reservation".
+  Checks: a manager that raises RREADY only after BVALID: 12 reads of 16 beats queued, then a
+  write; its B comes while no R beat has been taken; then every read completes. RREADY held low
+  for 10,000 cycles with 24 reads of 16 beats queued: in the unit bench no cycle with a
+  response flit offered to the MI and not taken; in the network bench background packets
+  (5 % per endpoint and cycle, 1 to 5 flits, every class) between the other endpoints, sharing
+  routers and links with the MI's responses (router 13 to 5 over the link 9 to 5 that carries
+  the responses of the SI at router 9), delivered in every 1,000-cycle window, ``RESULT
+  mi_net_edge_rready_low_bg_lat_max`` (target at most 400 cycles); then every read completes.
+
+``mi_quiesce_edge`` (MI at router 0)
+  Requirement: item 14 (quiesce), the MI's part; "Quiesce".
+  Checks: four rounds of 30 random transactions in flight (emulator latency 20 to 200 cycles),
+  the bench acting as the crossing's fence (no new request; the request raised once every
+  request was accepted): ``quiesce_ack`` never high while a transaction is open, rising within 20
+  cycles of the last completion with ``idle_o`` high, staying high for 100 cycles, falling in the
+  cycle after the request falls; one round with RREADY held low 3,000 cycles (no acknowledge
+  until it rises); ``stat_o`` mirrors request and acknowledge, fenced bits 0; a request sent with
+  the quiesce request high is answered normally (the MI has no fence of its own: the
+  crossing's fence is tested with ``ori_axi_cdc``); then 100 transactions complete.
+  Not checked: SLVERR answers of fenced requests (an SI function: ``si_fence_edge``,
+  ``si_quiesce_edge``).
+
+``mi_stream_edge``
+  Requirement: "Throughput" and the requirements' streaming figure.
+  Checks: 64 reads then 64 writes of 16 full-width beats, 8 outstanding, zero-wait emulator:
+  ``RESULT mi_edge_stream_r_beats_per_cycle`` (target 16/17 = 0.941), ``RESULT
+  mi_edge_stream_r_util`` (target 0.90), ``RESULT mi_edge_stream_w_flits_per_cycle`` (target 1.0).
+  Not checked: the endpoint-clock utilization through the clock crossing (``top_perf_edge``).
 
 ``mi_region_edge`` (MI at router 0)
-  Requirement: address regions programmable from the register block; specification "Address
-  decode" (a write of a destination that is not an SI answers ``err`` and is not applied).
-  Checks: on the first enabled region of the reset map, writes of ``{enable, dest}`` for every
-  router number 0 .. 16: each router that is not an SI and the number past the last router
-  answer ``err`` and the word reads back unchanged; each SI answers without ``err`` and reads
-  back (9 refused, 8 taken on the edge fabric); the reset word restored, then 60 random
+  Requirement: address regions programmable from the register block; "Address decode".
+  Checks: writes of ``{enable, dest}`` for every router number 0 .. 16 on the first region: the
+  non-SI numbers answer ``err`` and read back unchanged, the SIs are taken; then 60 random
   transactions decoded by the model's reset map.
-  Not checked: base and limit writes; a region switched to another SI carrying traffic; reads
-  of unmapped register offsets.
 
 ``mi_reset_edge``
   Requirement: reset under traffic.
-  Checks: four times, random traffic with backpressure is cut by a reset at a random cycle;
-  BVALID, RVALID and the injection valids are low during reset; after the last reset 300
-  transactions complete and pass the scoreboard.
-  Not checked: which in-flight transactions are lost (all are forgotten by the bench).
+  Checks: four resets at random cycles under traffic; BVALID, RVALID and the injection valids low
+  in reset; 300 transactions after the last reset pass the scoreboard.
 
 ``mi_net_random_edge``, ``mi_net_directed_edge``, ``mi_net_stream_edge``, ``mi_net_reset_edge``
-  Requirement: as the unit tests, with the real ``ori_ni_flit_port`` and ``ori_network`` between
-  the MI and the SI-side emulators; per source-destination order of requests and W packets through
-  the network.
-  Checks: as the unit tests (2,000 random transactions), without poisoned flits and truncation
-  (poison is not carried on injection); no error event at any router or flit port; the stream
-  figures at the MI's AXI port (R) and at the SI flit port, ``RESULT mi_net_edge_*``; in the
-  network the W figure counts the W and the AW flits of the W window
-  (``mi_net_edge_stream_w_aw_flits_per_cycle``, target 1.0), since the AW packets, two flits
-  each on the edge fabric, share the MI's injection link (one flit per cycle) with the W
-  packets: W flits alone reached 0.905 per cycle with 64 AW packets in the window.
+  Requirement: as the unit tests, with the real ``ori_ni_flit_port`` and ``ori_network``.
+  Checks: as the unit tests (2,000 random transactions) without poisoned flits and truncation;
+  no error event at any router or flit port; the stream figures ``RESULT mi_net_edge_*``
+  (``mi_net_edge_stream_w_aw_flits_per_cycle`` counts the W and AW flits sharing the MI's
+  injection link, target 1.0).
   Not checked: bit errors in the network (the router and network benches inject them).
 
 AXI agents and protocol checker
