@@ -1,16 +1,13 @@
-// ori_tb_cdc_axi_harness: the clocks, channel interfaces and ori_axi_cdc instance shared by
-// the AXI clock-crossing benches. Endpoint and NoC clocks run at the periods on the ports
-// (picoseconds, even; read every half period, so a bench may change them between phases),
-// each from a random start phase. The five AXI channels map onto ori_tb_cdc_chan_if
-// instances (aw_if, w_if, b_if, ar_if, r_if: source on the manager side for AW, W, AR, on the
-// subordinate side for B, R), which the bench's channel classes drive through hierarchical
-// references. Resets and quiesce pins come from the bench; the AXI bundles on both sides are
-// outputs for the bench's monitors.
-`include "ori_axi_typedef.svh"
-
+// ori_tb_cdc_axi_harness: the clocks, channel interfaces and ori_axi_cdc instance of the AXI
+// clock-crossing benches (edge-compute configuration, the bundles of ori_tb_cdc_axi_pkg).
+// Endpoint and NoC clocks run at the periods on the ports (picoseconds, even; read every half
+// period, so a bench may change them between phases), each from a random start phase. The
+// five AXI channels map onto ori_tb_cdc_chan_if instances (aw_if, w_if, b_if, ar_if, r_if:
+// source on the manager side for AW, W, AR, on the subordinate side for B, R), which the
+// bench's channel classes drive through hierarchical references. Resets and quiesce pins come
+// from the bench; the AXI bundles on both sides are visible to the bench's monitors.
 module ori_tb_cdc_axi_harness #(
-    parameter ori_pkg::cfg_t Cfg         = ori_cfg_pkg::EdgeCfg,
-    parameter bit            EpIsManager = 1'b1
+    parameter bit EpIsManager = 1'b1
 ) (
     // Clock periods in ps
     input  int unsigned ep_period_ps,
@@ -32,13 +29,7 @@ module ori_tb_cdc_axi_harness #(
 );
   localparam int unsigned MinPhasePs = 100;
 
-  `ORI_TYPEDEF_AXI(tb_axi, Cfg.axi_addr_w, Cfg.axi_data_w, Cfg.axi_id_w, Cfg.axi_user_w)
-
-  localparam int unsigned AwW = $bits(tb_axi_aw_chan_t);
-  localparam int unsigned WW = $bits(tb_axi_w_chan_t);
-  localparam int unsigned BW = $bits(tb_axi_b_chan_t);
-  localparam int unsigned ArW = $bits(tb_axi_ar_chan_t);
-  localparam int unsigned RW = $bits(tb_axi_r_chan_t);
+  import ori_tb_cdc_axi_pkg::*;
 
   // The AXI bundles on both sides of the crossing, for monitors
   tb_axi_req_t mgr_req;

@@ -5,8 +5,6 @@
 // its sink stalled (AW, AR, B Cfg.cdc_depth; W at an MI and R at an SI two 16-beat bursts);
 // a reset of the endpoint side (and once of the NoC side) with beats in flight while the
 // other side keeps running: no beat comes out afterwards, and traffic resumes.
-`include "ori_axi_typedef.svh"
-
 module tb #(
     parameter bit          EpIsManager = 1'b1,
     parameter int unsigned EpPeriodPs  = 2500,
@@ -14,21 +12,10 @@ module tb #(
 );
   import ori_tb_cdc_axi_pkg::*;
 
-  localparam ori_pkg::cfg_t Cfg = ori_cfg_pkg::EdgeCfg;
   localparam int unsigned TimeoutNs = 2_000_000;
   localparam int unsigned NumChan = 5;
   localparam int unsigned BurstDepth = 2 * 16;  // two whole 16-beat bursts
   localparam string Name = EpIsManager ? "cdc_axi_mi" : "cdc_axi_si";
-
-  `ORI_TYPEDEF_AXI(tb_axi, Cfg.axi_addr_w, Cfg.axi_data_w, Cfg.axi_id_w, Cfg.axi_user_w)
-
-  localparam int unsigned AwW = $bits(tb_axi_aw_chan_t);
-  localparam int unsigned WW = $bits(tb_axi_w_chan_t);
-  localparam int unsigned BW = $bits(tb_axi_b_chan_t);
-  localparam int unsigned ArW = $bits(tb_axi_ar_chan_t);
-  localparam int unsigned RW = $bits(tb_axi_r_chan_t);
-  localparam tb_axi_w_chan_t WLast = '{last: 1'b1, default: '0};
-  localparam logic [WW-1:0] WLastMask = WW'(WLast);
 
   // Specified depth per channel: AW, W, B, AR, R.
   localparam int unsigned Depths[NumChan] = '{
@@ -53,7 +40,6 @@ module tb #(
   logic unused_qreq;
 
   ori_tb_cdc_axi_harness #(
-      .Cfg        (Cfg),
       .EpIsManager(EpIsManager)
   ) h (
       .ep_period_ps (EpPeriodPs),

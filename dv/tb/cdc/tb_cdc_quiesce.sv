@@ -27,19 +27,15 @@
 // +qmode=rerequest (manager side): the endpoint drops the request, waits for ep_qack_o to
 // fall, sends an AR and requests again at once.
 // Channel beats: in order, once each, no spurious beat (ori_tb_cdc_chan).
-`include "ori_axi_typedef.svh"
-
 module tb #(
     parameter bit EpIsManager = 1'b1
 );
   import ori_tb_cdc_axi_pkg::*;
 
-  localparam ori_pkg::cfg_t Cfg = ori_cfg_pkg::EdgeCfg;
   localparam realtime Skew = 50ps;
   localparam int unsigned TimeoutNs = 20_000_000;
   localparam int unsigned MinPeriodPs = 1000;
   localparam int unsigned MaxPeriodPs = 8000;
-  localparam int unsigned PinFenceEdges = 1;  // fence due from this endpoint edge after the pin
   localparam int unsigned RegFenceEdges = 5;  // fence due from this endpoint edge after the bit
   localparam int unsigned BoundCycles = 8;  // rise and fall bound: this many of each period
   localparam int unsigned StableEdges = 3;  // synchronizer output equals a stable input
@@ -50,16 +46,6 @@ module tb #(
   localparam int unsigned ChW = 1;
   localparam int unsigned ChAr = 2;
   localparam string Name = EpIsManager ? "cdc_quiesce_mi" : "cdc_quiesce_si";
-
-  `ORI_TYPEDEF_AXI(tb_axi, Cfg.axi_addr_w, Cfg.axi_data_w, Cfg.axi_id_w, Cfg.axi_user_w)
-
-  localparam int unsigned AwW = $bits(tb_axi_aw_chan_t);
-  localparam int unsigned WW = $bits(tb_axi_w_chan_t);
-  localparam int unsigned BW = $bits(tb_axi_b_chan_t);
-  localparam int unsigned ArW = $bits(tb_axi_ar_chan_t);
-  localparam int unsigned RW = $bits(tb_axi_r_chan_t);
-  localparam tb_axi_w_chan_t WLast = '{last: 1'b1, default: '0};
-  localparam logic [WW-1:0] WLastMask = WW'(WLast);
 
   int unsigned ep_period_ps;
   int unsigned noc_period_ps;
@@ -119,7 +105,6 @@ module tb #(
   int unsigned num_si_qreq_reset_low;
 
   ori_tb_cdc_axi_harness #(
-      .Cfg        (Cfg),
       .EpIsManager(EpIsManager)
   ) h (
       .ep_period_ps (ep_period_ps),

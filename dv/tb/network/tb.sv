@@ -1,14 +1,12 @@
-// tb: network bench. ori_network of configuration CfgSel (ori_net_cfg_pkg::net_cfg; the same
-// index as the reference model) with one ori_ni_flit_port at every endpoint, each driven by
-// the NI-side agent over an ori_ni_if. The endpoint links are copied into ori_net_mon_if for
-// the credit balance check, and every error event of the routers and NI ejection ports is
-// reported and counted (a fault-free run must have none). Node register ports are idle.
-// Plusargs: +NET_TEST=traffic|saturate|perf|gating selects the test; +NET_MAX_CYCLES=n the global
-// watchdog (default 2,000,000 cycles), after which the test fails; +NET_CLKGATE sets every
-// router's clkgate_en_i (clock gates may switch off; default off), and the bench then prints
-// the cycles each router's clock was gated off.
-`include "ori_typedef.svh"
-
+// tb: network bench. ori_net_harness: ori_network of configuration CfgSel
+// (ori_net_cfg_pkg::net_cfg; the same index as the reference model) with one ori_ni_flit_port
+// at every endpoint, each driven by the NI-side agent over an ori_ni_if. The endpoint links
+// are copied into ori_net_mon_if for the credit balance check, and every error event of the
+// routers and NI ejection ports is reported and counted (a fault-free run must have none).
+// Node register ports are idle. Plusargs: +NET_TEST=traffic|saturate|perf|gating selects the
+// test; +NET_MAX_CYCLES=n the global watchdog (default 2,000,000 cycles), after which the test
+// fails; +NET_CLKGATE sets every router's clkgate_en_i (clock gates may switch off; default
+// off), and the bench then prints the cycles each router's clock was gated off.
 module tb #(
     parameter int unsigned CfgSel = 0
 );
@@ -19,9 +17,6 @@ module tb #(
   localparam cfg_t Cfg = ori_net_cfg_pkg::net_cfg(CfgSel);
   localparam int unsigned NumEp = num_ep(Cfg);
   localparam int unsigned NumRouters = num_routers(Cfg);
-  localparam int unsigned NodeW = node_w(Cfg);
-
-  `ORI_TYPEDEF_NOC(ori, Cfg)
 
   // ------------------------------------------------------------------------------------------
   // Clock and reset: 2 ns period; power-on reset for 10 cycles, plus resets asked for by the
@@ -50,18 +45,11 @@ module tb #(
   // ------------------------------------------------------------------------------------------
   // Network
   // ------------------------------------------------------------------------------------------
-  ori_link_fwd_t [     NumEp-1:0]               ni_to_net_fwd;
-  ori_link_bwd_t [     NumEp-1:0]               net_to_ni_bwd;
-  ori_link_fwd_t [     NumEp-1:0]               net_to_ni_fwd;
-  ori_link_bwd_t [     NumEp-1:0]               ni_to_net_bwd;
-  node_req_t     [NumRouters-1:0]               node_req;
-  node_rsp_t     [NumRouters-1:0]               node_rsp;
-  err_evt_t      [NumRouters-1:0][NumPorts-1:0] net_hdr_err;
-  err_evt_t      [NumRouters-1:0][NumPorts-1:0] net_pl_err;
-  err_evt_t      [     NumEp-1:0]               ni_hdr_err;
-  err_evt_t      [     NumEp-1:0]               ni_pl_err;
-
-  assign node_req = '0;
+  err_evt_t        [NumRouters-1:0][NumPorts-1:0] net_hdr_err;
+  err_evt_t        [NumRouters-1:0][NumPorts-1:0] net_pl_err;
+  err_evt_t        [     NumEp-1:0]               ni_hdr_err;
+  err_evt_t        [     NumEp-1:0]               ni_pl_err;
+  ni_perf_t        [     NumEp-1:0]               ni_perf;  // counted in u_gate
 
   // Router clock gating: off unless +NET_CLKGATE; scan inputs inactive.
   logic                                           clkgate_en;
@@ -82,7 +70,7 @@ module tb #(
     if (r < NumRouters) begin : g_router
       assign u_gate.gated[r] = gated[r];
       assign u_gate.perf[r]  = net_perf[r];
-      always @(posedge u_network.g_router[r].u_router.clk_gated) begin
+      always @(posedge h.u_network.g_router[r].u_router.clk_gated) begin
         u_gate.gclk_edges[r] <= u_gate.gclk_edges[r] + 1;
       end
     end else begin : g_none
@@ -104,106 +92,32 @@ module tb #(
     end
   end
 
-  ori_network #(
-      .Cfg       (Cfg),
-      .hdr_t     (ori_hdr_t),
-      .flit_t    (ori_flit_t),
-      .link_fwd_t(ori_link_fwd_t),
-      .link_bwd_t(ori_link_bwd_t)
-  ) u_network (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .ep_fwd_i    (ni_to_net_fwd),
-      .ep_bwd_o    (net_to_ni_bwd),
-      .ep_fwd_o    (net_to_ni_fwd),
-      .ep_bwd_i    (ni_to_net_bwd),
-      .node_req_i  (node_req),
-      .node_rsp_o  (node_rsp),
-      .hdr_err_o   (net_hdr_err),
-      .pl_err_o    (net_pl_err),
-      .clkgate_en_i({NumRouters{clkgate_en}}),
-      .scan_mode_i ('0),
-      .scan_en_i   ('0),
-      .perf_o      (net_perf),
-      .gated_o     (gated)
+  ori_net_harness #(
+      .CfgSel(CfgSel)
+  ) h (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .mon          (u_mon),
+      .net_inj_i    ('0),
+      .net_fire_o   (),
+      .net_hdr_err_o(net_hdr_err),
+      .net_pl_err_o (net_pl_err),
+      .clkgate_en_i ({NumRouters{clkgate_en}}),
+      .gated_o      (gated),
+      .net_perf_o   (net_perf),
+      .ni_inj_i     ('0),
+      .ni_fire_o    (),
+      .ni_hdr_err_o (ni_hdr_err),
+      .ni_pl_err_o  (ni_pl_err),
+      .ni_perf_o    (ni_perf)
   );
 
-  // ------------------------------------------------------------------------------------------
-  // Endpoints: NI flit port, agent interface and adapter
-  // ------------------------------------------------------------------------------------------
-  virtual ori_ni_if ni_bus[NumEp];
-
   for (genvar e = 0; e < NumEp; e++) begin : gen_ep
-    logic         [NumClasses-1:0] inj_valid;
-    logic         [NumClasses-1:0] inj_ready;
-    ori_ni_flit_t [NumClasses-1:0] inj_flit;
-    logic         [NumClasses-1:0] ej_valid;
-    logic         [NumClasses-1:0] ej_ready;
-    ori_ni_flit_t [NumClasses-1:0] ej_flit;
-    ni_perf_t                      ni_perf;  // counted in u_gate
-    logic                          ni_idle;
-
-    ori_ni_if u_bus (
-        .clk_i (clk),
-        .rst_ni(rst_n)
-    );
-
-    ori_ni_if_adapter #(
-        .NodeW    (NodeW),
-        .DataW    (Cfg.flit_data_w),
-        .ni_flit_t(ori_ni_flit_t)
-    ) u_adapter (
-        .bus        (u_bus),
-        .inj_valid_o(inj_valid),
-        .inj_ready_i(inj_ready),
-        .inj_flit_o (inj_flit),
-        .ej_valid_i (ej_valid),
-        .ej_ready_o (ej_ready),
-        .ej_flit_i  (ej_flit)
-    );
-
-    ori_ni_flit_port #(
-        .Cfg       (Cfg),
-        .NodeId    (ep_router(Cfg, e)),
-        .hdr_t     (ori_hdr_t),
-        .flit_t    (ori_flit_t),
-        .link_fwd_t(ori_link_fwd_t),
-        .link_bwd_t(ori_link_bwd_t),
-        .ni_flit_t (ori_ni_flit_t)
-    ) u_flit_port (
-        .clk_i      (clk),
-        .rst_ni     (rst_n),
-        .inj_valid_i(inj_valid),
-        .inj_ready_o(inj_ready),
-        .inj_flit_i (inj_flit),
-        .ej_valid_o (ej_valid),
-        .ej_ready_i (ej_ready),
-        .ej_flit_o  (ej_flit),
-        .out_fwd_o  (ni_to_net_fwd[e]),
-        .out_bwd_i  (net_to_ni_bwd[e]),
-        .in_fwd_i   (net_to_ni_fwd[e]),
-        .in_bwd_o   (ni_to_net_bwd[e]),
-        .hdr_err_o  (ni_hdr_err[e]),
-        .pl_err_o   (ni_pl_err[e]),
-        .perf_o     (ni_perf),
-        .idle_o     (ni_idle)
-    );
-
-    initial ni_bus[e] = u_bus;
-
-    assign u_gate.ni_perf[e]   = ni_perf;
-    assign u_mon.inj_valid[e]  = ni_to_net_fwd[e].valid;
-    assign u_mon.inj_credit[e] = net_to_ni_bwd[e].credit;
-    assign u_mon.ej_valid[e]   = net_to_ni_fwd[e].valid;
-    assign u_mon.ej_credit[e]  = ni_to_net_bwd[e].credit;
+    assign u_gate.ni_perf[e] = ni_perf[e];
   end
 
   for (genvar e = NumEp; e < ori_pkg::MaxRouters; e++) begin : gen_no_ep
-    assign u_gate.ni_perf[e]   = '0;
-    assign u_mon.inj_valid[e]  = '0;
-    assign u_mon.inj_credit[e] = '0;
-    assign u_mon.ej_valid[e]   = '0;
-    assign u_mon.ej_credit[e]  = '0;
+    assign u_gate.ni_perf[e] = '0;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -270,7 +184,7 @@ module tb #(
     end
     @(posedge clk);
     env = new(CfgSel, Cfg, u_mon);
-    for (int unsigned e = 0; e < NumEp; e++) env.connect(ni_bus[e]);
+    for (int unsigned e = 0; e < NumEp; e++) env.connect(h.ni_bus[e]);
     env.start();
     while (!rst_n) @(posedge clk);
     repeat (5) @(posedge clk);

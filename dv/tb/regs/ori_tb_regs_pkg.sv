@@ -103,6 +103,59 @@ package ori_tb_regs_pkg;
     int unsigned si;
   } ori_tb_cfg_expect_t;
 
+  // The configuration readback expected of a shipped configuration, typed from the
+  // architecture ("Configurations and parameters"): edge-compute 4x4 mesh, routers 0-15, XY or
+  // YX, 64-bit flit payload and AXI data, 3 VCs x 6 flits, MIs at routers 0-7, SIs at 8-15, no
+  // ring; sensor hub: ring of 4 bridged to a 2x2 mesh (8 routers), up-down, 32-bit flits and
+  // AXI data, 3 VCs x 4 flits, MIs at 1, 2, 5, SIs at 3, 6, 7.
+  function automatic ori_tb_cfg_expect_t ori_tb_cfg_expect(bit hub, bit yx);
+    ori_tb_cfg_expect_t exp;
+    if (hub) begin
+      exp = '{
+          topo: 2,
+          routing: 2,
+          routers: 8,
+          mesh_x: 2,
+          mesh_y: 2,
+          flit_w: 32,
+          axi_data_w: 32,
+          vc_depth: 4,
+          ring_size: 4,
+          ep: 6,
+          mi: 3,
+          si: 3
+      };
+    end else begin
+      exp = '{
+          topo: 0,
+          routing: yx ? 1 : 0,
+          routers: 16,
+          mesh_x: 4,
+          mesh_y: 4,
+          flit_w: 64,
+          axi_data_w: 64,
+          vc_depth: 6,
+          ring_size: 0,
+          ep: 16,
+          mi: 8,
+          si: 8
+      };
+    end
+    return exp;
+  endfunction
+
+  // The endpoint kind of router r in the same table: 0 no endpoint, 1 MI, 2 SI.
+  function automatic int unsigned ori_tb_router_kind(bit hub, int unsigned r);
+    if (hub) begin
+      unique case (r)
+        1, 2, 5: return 1;
+        3, 6, 7: return 2;
+        default: return 0;
+      endcase
+    end
+    return (r < 8) ? 1 : 2;
+  endfunction
+
   // One access seen at a node register port.
   typedef struct {
     bit                          write;

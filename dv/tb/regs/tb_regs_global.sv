@@ -184,46 +184,15 @@ module tb;
     ori_apb_agent_pkg::ori_apb_manager   mgr         [NumDut];
     ori_tb_regs_pkg::ori_tb_global_test  test        [NumDut];
     int unsigned                         mismatches;
-    // Architecture, "Configurations and parameters": edge-compute 4x4 mesh, routers 0-15,
-    // XY or YX, 64-bit flit payload and AXI data, 3 VCs x 6 flits, MIs at routers 0-7, SIs at
-    // 8-15, no ring; sensor hub: ring of 4 bridged to a 2x2 mesh (8 routers), up-down, 32-bit
-    // flits and AXI data, 3 VCs x 4 flits, MIs at 1, 2, 5, SIs at 3, 6, 7.
-    exp_edge = '{
-        topo: 0,
-        routing: 0,
-        routers: 16,
-        mesh_x: 4,
-        mesh_y: 4,
-        flit_w: 64,
-        axi_data_w: 64,
-        vc_depth: 6,
-        ring_size: 0,
-        ep: 16,
-        mi: 8,
-        si: 8
-    };
-    exp_edge_yx = exp_edge;
-    exp_edge_yx.routing = 1;
-    exp_hub = '{
-        topo: 2,
-        routing: 2,
-        routers: 8,
-        mesh_x: 2,
-        mesh_y: 2,
-        flit_w: 32,
-        axi_data_w: 32,
-        vc_depth: 4,
-        ring_size: 4,
-        ep: 6,
-        mi: 3,
-        si: 3
-    };
-    mgr[0] = new("apb_edge", u_apb_edge);
-    mgr[1] = new("apb_edge_yx", u_apb_edge_yx);
-    mgr[2] = new("apb_hub", u_apb_hub);
-    test[0] = new("regs_global.edge", mgr[0], u_ctl[0], exp_edge, 32);
-    test[1] = new("regs_global.edge_yx", mgr[1], u_ctl[1], exp_edge_yx, 32);
-    test[2] = new("regs_global.hub", mgr[2], u_ctl[2], exp_hub, 12);
+    exp_edge               = ori_tb_regs_pkg::ori_tb_cfg_expect(1'b0, 1'b0);
+    exp_edge_yx            = ori_tb_regs_pkg::ori_tb_cfg_expect(1'b0, 1'b1);
+    exp_hub                = ori_tb_regs_pkg::ori_tb_cfg_expect(1'b1, 1'b0);
+    mgr[0]                 = new("apb_edge", u_apb_edge);
+    mgr[1]                 = new("apb_edge_yx", u_apb_edge_yx);
+    mgr[2]                 = new("apb_hub", u_apb_hub);
+    test[0]                = new("regs_global.edge", mgr[0], u_ctl[0], exp_edge, 32);
+    test[1]                = new("regs_global.edge_yx", mgr[1], u_ctl[1], exp_edge_yx, 32);
+    test[2]                = new("regs_global.hub", mgr[2], u_ctl[2], exp_hub, 12);
     test[0].report_figures = 1'b1;
     fork
       test[0].run();

@@ -1,4 +1,6 @@
 +incdir+dv/tb/rel
+dv/tb/common/ori_tb_error_count.cpp
+dv/tb/common/ori_tb_util_pkg.sv
 dv/common/ori_tb_flit_pkg.sv
 dv/tb/rel/ori_rel_log_if.sv
 dv/tb/rel/ori_rel_log_pkg.sv

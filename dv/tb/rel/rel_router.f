@@ -1,6 +1,9 @@
 +incdir+dv/tb/rel
+dv/tb/common/ori_tb_error_count.cpp
+dv/tb/common/ori_tb_util_pkg.sv
 dv/common/ori_model_dpi_pkg.sv
 dv/tb/router/ori_router_ctl_if.sv
 dv/tb/rel/ori_rel_inj_if.sv
 dv/tb/rel/ori_rel_router_pkg.sv
+dv/tb/router/ori_router_harness.sv
 dv/tb/rel/tb_rel_router.sv

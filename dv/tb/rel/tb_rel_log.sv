@@ -66,12 +66,7 @@ module tb #(
     $display("tb: rel log cfg%0d r%0d, ports %b, NI %0d, MI %0d", CfgIdx, RouterId, PortEn, HasNi,
              HasMi);
     t.run();
-    if (t.errors == 0) $display("TEST PASSED");
-    else begin
-      $error("%0d errors", t.errors);
-      $display("TEST FAILED");
-    end
-    $finish;
+    ori_tb_util_pkg::ori_tb_finish(t.errors);
   end
 
   initial begin

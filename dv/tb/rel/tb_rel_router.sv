@@ -1,117 +1,43 @@
-// tb: router error-injection bench top. One ori_router (configuration index CfgIdx of
-// ori_cfg_pkg, router RouterId) between link agents on all five ports, with inj_i and
+// tb: router error-injection bench top. One ori_router in ori_router_harness (configuration
+// index CfgIdx of ori_cfg_pkg, router RouterId, link agents on all five ports), its inj_i and
 // inj_fire_o on ori_rel_inj_if, driven by ori_rel_router_test in the place of the error-log
-// node. A watchdog ends a hung run with TEST FAILED.
-`include "ori_typedef.svh"
-
+// node. The harness's watchdog ends a hung run with TEST FAILED.
 module tb #(
     parameter int unsigned CfgIdx    = 0,
     parameter int unsigned RouterId  = 5,
     parameter int unsigned MaxCycles = 400000
 );
-  import ori_tb_flit_pkg::*;
-  import ori_link_agent_pkg::*;
   import ori_rel_router_pkg::*;
 
   localparam ori_pkg::cfg_t Cfg = ori_cfg_pkg::cfg_by_index(CfgIdx);
-  localparam int unsigned NumPorts = ori_pkg::NumPorts;
-  localparam logic [NumPorts-1:0] PortEn = ori_pkg::port_en(Cfg, RouterId);
-
-  `ORI_TYPEDEF_NOC(tb, Cfg)
-
-  localparam int unsigned FlitW = $bits(tb_flit_t);
+  localparam logic [ori_pkg::NumPorts-1:0] PortEn = ori_pkg::port_en(Cfg, RouterId);
 
   logic clk;
-  initial clk = 1'b0;
-  always #1ns clk = ~clk;
 
-  ori_router_ctl_if ctl (.clk_i(clk));
   ori_rel_inj_if inj_if (.clk_i(clk));
-  ori_link_if in_if[NumPorts] (
-      .clk_i (clk),
-      .rst_ni(ctl.rst_n)
-  );
-  ori_link_if out_if[NumPorts] (
-      .clk_i (clk),
-      .rst_ni(ctl.rst_n)
-  );
 
-  tb_link_fwd_t       [NumPorts-1:0] in_fwd;
-  tb_link_bwd_t       [NumPorts-1:0] in_bwd;
-  tb_link_fwd_t       [NumPorts-1:0] out_fwd;
-  tb_link_bwd_t       [NumPorts-1:0] out_bwd;
-
-  virtual ori_link_if                in_vifs [NumPorts];
-  virtual ori_link_if                out_vifs[NumPorts];
-
-  for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    assign in_fwd[p].flit    = tb_flit_t'(in_if[p].flit[FlitW-1:0]);
-    assign in_fwd[p].valid   = in_if[p].valid;
-    assign in_if[p].credit   = in_bwd[p].credit;
-    assign out_if[p].flit    = flit_vec_t'(out_fwd[p].flit);
-    assign out_if[p].valid   = out_fwd[p].valid;
-    assign out_bwd[p].credit = out_if[p].credit;
-    initial begin
-      in_vifs[p]  = in_if[p];
-      out_vifs[p] = out_if[p];
-    end
-  end
-
-  ori_router #(
-      .Cfg       (Cfg),
-      .RouterId  (RouterId),
-      .hdr_t     (tb_hdr_t),
-      .flit_t    (tb_flit_t),
-      .link_fwd_t(tb_link_fwd_t),
-      .link_bwd_t(tb_link_bwd_t)
-  ) dut (
-      .clk_i     (clk),
-      .rst_ni    (ctl.rst_n),
-      .in_fwd_i  (in_fwd),
-      .in_bwd_o  (in_bwd),
-      .out_fwd_o (out_fwd),
-      .out_bwd_i (out_bwd),
-      .node_req_i(ctl.node_req),
-      .node_rsp_o(ctl.node_rsp),
-      .hdr_err_o (ctl.hdr_err),
-      .pl_err_o  (ctl.pl_err),
+  ori_router_harness #(
+      .CfgIdx   (CfgIdx),
+      .RouterId (RouterId),
+      .MaxCycles(MaxCycles)
+  ) h (
+      .clk       (clk),
       .inj_i     (inj_if.inj),
       .inj_fire_o(inj_if.fire)
   );
 
   initial begin
     ori_rel_router_test t;
-    int                 errors;
-    ctl.rst_n    = 1'b0;
-    ctl.node_req = '0;
-    inj_if.inj   = '0;
-    errors       = 0;
-    if (FlitW != tb_cfg(CfgIdx).flit_w) begin
-      $error("flit type %0d bits, flit document gives %0d", FlitW, tb_cfg(CfgIdx).flit_w);
-      errors++;
-    end
+    inj_if.inj = '0;
     #1;
-    t = new(CfgIdx, RouterId, PortEn, ctl, inj_if, in_vifs, out_vifs);
+    t = new(CfgIdx, RouterId, PortEn, h.ctl, inj_if, h.in_vifs, h.out_vifs);
     t.start();
     repeat (5) @(posedge clk);
-    ctl.rst_n <= 1'b1;
+    h.ctl.rst_n <= 1'b1;
     @(posedge clk);
     $display("tb: rel inject router cfg%0d r%0d, ports %b", CfgIdx, RouterId, PortEn);
     t.run();
-    errors += t.errors;
-    if (errors == 0) $display("TEST PASSED");
-    else begin
-      $error("%0d errors", errors);
-      $display("TEST FAILED");
-    end
-    $finish;
-  end
-
-  initial begin
-    repeat (MaxCycles) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", MaxCycles);
-    $display("TEST FAILED");
-    $finish;
+    ori_tb_util_pkg::ori_tb_finish(t.errors);
   end
 
 endmodule
