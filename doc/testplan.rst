@@ -843,9 +843,9 @@ design's ``ORI_TYPEDEF_APB`` structs). Expected values: the bench's own table of
 registers (offsets, fields, reset values, ``ori_tb_regs_pkg``), configuration readback numbers
 typed in the bench from the architecture's configuration table, a timebase model written in
 the bench from the specification, node register contents from node models written from the
-node specifications (``ori_tb_router_node``, ``ori_tb_ni_node``, ``ori_tb_cnt_node``) and, at the top level, reset
-route-table entries from the C++ model (``ori_model_table_entry``) and the reset address map
-of the configuration. Cycles are counted in ``clk_noc``.
+node specifications (``ori_tb_router_node``, ``ori_tb_ni_node``, ``ori_tb_cnt_node``) and, at
+the top level, reset route-table entries from the C++ model (``ori_model_table_entry``) and
+the reset address map of the configuration. Cycles are counted in ``clk_noc``.
 
 ``regs_global``
   Requirement: item 13 (register block on APB4); register specification "Global registers",

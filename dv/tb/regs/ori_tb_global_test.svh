@@ -31,54 +31,54 @@
 // with the acknowledges driven one or two cycles before its access phase.
 class ori_tb_global_test;
 
-  string                            name;
-  ori_apb_manager                   mgr;
-  virtual ori_tb_regs_ctl_if        ctl;
-  ori_tb_cfg_expect_t               exp;
-  int unsigned                      addr_w;
-  int unsigned                      num_random                                                = 400;
-  int unsigned                      errors;
-  int unsigned                      checks;
+  string name;
+  ori_apb_manager mgr;
+  virtual ori_tb_regs_ctl_if ctl;
+  ori_tb_cfg_expect_t exp;
+  int unsigned addr_w;
+  int unsigned num_random = 400;
+  int unsigned errors;
+  int unsigned checks;
   // Shadow of the storage fields
-  bit                        [31:0] ctrl_q;
-  bit                        [31:0] limit_q;
-  bit                        [31:0] prescale_q;
-  bit                        [31:0] irq_en_q;
-  bit                        [31:0] irq_test_q;
-  bit                        [31:0] si_limit_q;
-  bit                        [31:0] cnt_ctrl_q;
-  bit                        [31:0] qreq_q;
-  bit                        [31:0] qack_q;  // quiesce acknowledges driven now
-  int unsigned                      num_ep;
-  int unsigned                      num_qack_reads;
-  int unsigned                      num_qack_lat[3];  // reads matching the input 1, 2 back
-  int unsigned                      num_clear_pulses;
-  bit                        [ 1:0] sum_q;  // summary inputs driven now {timeout, error}
-  bit                        [31:0] chain_addr_q;
-  bit                        [31:0] chain_wdata_q;
-  bit                               chain_regs_known;
-  bit                        [31:0] rdata_first;
+  bit [31:0] ctrl_q;
+  bit [31:0] limit_q;
+  bit [31:0] prescale_q;
+  bit [31:0] irq_en_q;
+  bit [31:0] irq_test_q;
+  bit [31:0] si_limit_q;
+  bit [31:0] cnt_ctrl_q;
+  bit [31:0] qreq_q;
+  bit [31:0] qack_q;  // quiesce acknowledges driven now
+  int unsigned num_ep;
+  int unsigned num_qack_reads;
+  int unsigned num_qack_lat[3];  // reads matching the input 1, 2 back
+  int unsigned num_clear_pulses;
+  bit [1:0] sum_q;  // summary inputs driven now {timeout, error}
+  bit [31:0] chain_addr_q;
+  bit [31:0] chain_wdata_q;
+  bit chain_regs_known;
+  bit [31:0] rdata_first;
   // Timebase model and tick log (ctl.cycle of every cycle with timeout_tick_o high)
-  bit                               report_figures;
-  int unsigned                      release_cycle;
-  int unsigned                      tick_log                                             [$];
-  int unsigned                      num_tick_checks;
+  bit report_figures;
+  int unsigned release_cycle;
+  int unsigned tick_log[$];
+  int unsigned num_tick_checks;
 
   function new(string name_val, ori_apb_manager mgr_val, virtual ori_tb_regs_ctl_if ctl_val,
                ori_tb_cfg_expect_t exp_val, int unsigned addr_w_val);
-    this.name       = name_val;
-    this.mgr        = mgr_val;
-    this.ctl        = ctl_val;
-    this.exp        = exp_val;
-    this.addr_w     = addr_w_val;
-    errors          = 0;
-    checks          = 0;
-    report_figures  = 1'b0;
-    release_cycle   = 0;
-    num_tick_checks = 0;
-    num_ep          = exp_val.ep;
-    num_qack_reads  = 0;
-    num_qack_lat    = '{0, 0, 0};
+    this.name        = name_val;
+    this.mgr         = mgr_val;
+    this.ctl         = ctl_val;
+    this.exp         = exp_val;
+    this.addr_w      = addr_w_val;
+    errors           = 0;
+    checks           = 0;
+    report_figures   = 1'b0;
+    release_cycle    = 0;
+    num_tick_checks  = 0;
+    num_ep           = exp_val.ep;
+    num_qack_reads   = 0;
+    num_qack_lat     = '{0, 0, 0};
     num_clear_pulses = 0;
   endfunction
 
@@ -275,7 +275,7 @@ class ori_tb_global_test;
     bit [31:0] cc;
     bit        clr_exp;
     bit [31:0] qr;
-    bit [31:0] qa_hist[3];  // quiesce acknowledges of this cycle, 1 and 2 cycles back
+    bit [31:0] qa_hist  [3];  // quiesce acknowledges of this cycle, 1 and 2 cycles back
     cnt      = 0;
     pre      = TimeoutPrescaleReset;
     lim      = TimeoutLimitReset;
@@ -309,20 +309,24 @@ class ori_tb_global_test;
              si_lim
              ));
       end
-      if ($isunknown(ctl.cnt_ctrl) || ctl.cnt_ctrl.enable !== cc[CntEnable] ||
-          ctl.cnt_ctrl.freeze !== cc[CntFreeze] || ctl.cnt_ctrl.clear !== clr_exp) begin
+      if ($isunknown(
+              ctl.cnt_ctrl
+          ) || ctl.cnt_ctrl.enable !== cc[CntEnable] || ctl.cnt_ctrl.freeze !== cc[CntFreeze] ||
+              ctl.cnt_ctrl.clear !== clr_exp) begin
         fail($sformatf(
              "cnt_ctrl_o {enable, freeze, clear} %03b in cycle %0d, expected %03b",
              ctl.cnt_ctrl,
              ctl.cycle,
-             {cc[CntEnable], cc[CntFreeze], clr_exp}
+             {
+               cc[CntEnable], cc[CntFreeze], clr_exp
+             }
              ));
       end
       if (ctl.cnt_ctrl.clear === 1'b1) num_clear_pulses++;
       if (32'(ctl.quiesce_req) !== qr || $isunknown(ctl.quiesce_req)) begin
         fail($sformatf(
-             "quiesce_req_o 0x%08h in cycle %0d, QUIESCE_REQ 0x%08h", ctl.quiesce_req, ctl.cycle,
-             qr));
+             "quiesce_req_o 0x%08h in cycle %0d, QUIESCE_REQ 0x%08h", ctl.quiesce_req, ctl.cycle, qr
+             ));
       end
       num_tick_checks++;
       if (ctl.timeout_tick !== tick_exp) begin
@@ -376,10 +380,14 @@ class ori_tb_global_test;
       // CNT_CTRL.clear: a one-cycle pulse in the cycle after the access phase of its write
       clr_exp = (mgr.vif.psel === 1'b1 && mgr.vif.penable === 1'b1 && mgr.vif.pready === 1'b1 &&
                  mgr.vif.pwrite === 1'b1 && !is_outside(addr) && reg_offset(addr) == RegCntCtrl &&
-                 mgr.vif.pstrb[0] === 1'b1 && mgr.vif.pwdata[CntClear] === 1'b1);
+          mgr.vif.pstrb[0] === 1'b1 && mgr.vif.pwdata[CntClear] === 1'b1);
       // A completed read of QUIESCE_ACK: the acknowledges of one or two cycles before
       if (mgr.vif.psel === 1'b1 && mgr.vif.penable === 1'b1 && mgr.vif.pready === 1'b1 &&
-          mgr.vif.pwrite === 1'b0 && !is_outside(addr) && reg_offset(addr) == RegQuiesceAck) begin
+          mgr.vif.pwrite === 1'b0 && !is_outside(
+              addr
+          ) && reg_offset(
+              addr
+          ) == RegQuiesceAck) begin
         num_qack_reads++;
         if (mgr.vif.prdata === (qa_hist[1] & ep_mask())) num_qack_lat[1]++;
         if (mgr.vif.prdata === (qa_hist[2] & ep_mask())) num_qack_lat[2]++;
@@ -594,8 +602,8 @@ class ori_tb_global_test;
       do_write(RegSiTimeoutLimit, val, 4'hF);
       do_write(RegQuiesceReq, ~val, 4'hF);
       @(posedge ctl.clk_i);
-      check_ctrl_ports($sformatf("cycle after SI_TIMEOUT_LIMIT 0x%08h, QUIESCE_REQ 0x%08h", val,
-                                 ~val));
+      check_ctrl_ports($sformatf(
+                       "cycle after SI_TIMEOUT_LIMIT 0x%08h, QUIESCE_REQ 0x%08h", val, ~val));
       do_read(RegSiTimeoutLimit, data, slverr);
       check_eq($sformatf("SI_TIMEOUT_LIMIT after 0x%08h", val), data, si_limit_q);
       do_read(RegQuiesceReq, data, slverr);
@@ -618,8 +626,8 @@ class ori_tb_global_test;
                 ctl.cnt_ctrl.clear, 1'b0);
       checks++;
       if (num_clear_pulses - pulses != 32'(val[CntClear])) begin
-        fail($sformatf("%0d clear pulses after a CNT_CTRL write of 0x%08h",
-                       num_clear_pulses - pulses, val));
+        fail($sformatf(
+             "%0d clear pulses after a CNT_CTRL write of 0x%08h", num_clear_pulses - pulses, val));
       end
       do_read(RegCntCtrl, data, slverr);
       check_eq($sformatf("CNT_CTRL after 0x%08h", val), data, cnt_ctrl_q);
@@ -704,8 +712,12 @@ class ori_tb_global_test;
       do_write(RegIrqTest, {30'($urandom()), 2'(v)}, 4'hF);
       mgr.idle(4);
       check_irq($sformatf(
-                "err_report_en %0b, summary %02b, IRQ_ENABLE %02b, IRQ_TEST %02b", 1'(v >> 6),
-                2'(v >> 4), 2'(v >> 2), 2'(v)));
+                "err_report_en %0b, summary %02b, IRQ_ENABLE %02b, IRQ_TEST %02b",
+                1'(v >> 6),
+                2'(v >> 4),
+                2'(v >> 2),
+                2'(v)
+                ));
       do_read(RegIrqStatus, data, slverr);
       check_eq("IRQ_STATUS", data, 32'(sum_q));
       do_read(RegIrqEnable, data, slverr);
@@ -813,8 +825,11 @@ class ori_tb_global_test;
         if (!is_outside(addr) && reg_offset(addr) == RegChainCmd) data[0] = 1'b0;
         strb = ($urandom_range(3) == 0) ? 4'($urandom()) : 4'hF;
         do_write(addr, data, strb);
-        if (!is_outside(addr) && reg_offset(addr) inside {RegCtrl, RegCntCtrl, RegQuiesceReq,
-                                                             RegSiTimeoutLimit}) begin
+        if (!is_outside(
+                addr
+            ) && reg_offset(
+                addr
+            ) inside {RegCtrl, RegCntCtrl, RegQuiesceReq, RegSiTimeoutLimit}) begin
           @(posedge ctl.clk_i);
           check_ctrl_ports("random phase");
         end

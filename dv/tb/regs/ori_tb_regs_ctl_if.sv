@@ -10,22 +10,22 @@ interface ori_tb_regs_ctl_if (
     input logic clk_i
 );
 
-  logic                                rst_n;
-  logic                                clkgate_en;
-  logic                                err_report_en;
-  logic                                timeout_tick;
-  logic        [ori_pkg::TimeoutW-1:0] timeout_limit;
-  logic        [ori_pkg::TimeoutW-1:0] si_timeout_limit;
-  ori_pkg::cnt_ctrl_t                  cnt_ctrl;
+  logic                                         rst_n;
+  logic                                         clkgate_en;
+  logic                                         err_report_en;
+  logic                                         timeout_tick;
+  logic               [  ori_pkg::TimeoutW-1:0] timeout_limit;
+  logic               [  ori_pkg::TimeoutW-1:0] si_timeout_limit;
+  ori_pkg::cnt_ctrl_t                           cnt_ctrl;
   // Quiesce per endpoint index: requests out, acknowledges driven by the test
-  logic      [ori_pkg::MaxRouters-1:0] quiesce_req;
-  logic      [ori_pkg::MaxRouters-1:0] quiesce_ack;
+  logic               [ori_pkg::MaxRouters-1:0] quiesce_req;
+  logic               [ori_pkg::MaxRouters-1:0] quiesce_ack;
   // Summary inputs and interrupt outputs (register and reliability specifications)
-  logic                                sum_error;
-  logic                                sum_timeout;
-  logic                                irq_error;
-  logic                                irq_timeout;
-  int unsigned                         cycle;
+  logic                                         sum_error;
+  logic                                         sum_timeout;
+  logic                                         irq_error;
+  logic                                         irq_timeout;
+  int unsigned                                  cycle;
 
   initial cycle = 0;
   always @(posedge clk_i) cycle <= cycle + 1;

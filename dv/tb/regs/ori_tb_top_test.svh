@@ -37,9 +37,9 @@ class ori_tb_top_test;
   int unsigned               n;
   bit                        updown;
   int unsigned               kind       [];
-  bit                 [31:0] reset_base [ori_pkg::NumAddrRegions];
-  bit                 [31:0] reset_limit[ori_pkg::NumAddrRegions];
-  bit                 [31:0] reset_ctrl [ori_pkg::NumAddrRegions];
+  bit                 [31:0] reset_base [ori_pkg::NumAddrRegions                       ];
+  bit                 [31:0] reset_limit[ori_pkg::NumAddrRegions                       ];
+  bit                 [31:0] reset_ctrl [ori_pkg::NumAddrRegions                       ];
   ori_tb_cfg_expect_t        exp;
   int unsigned               errors;
   int unsigned               checks;
@@ -288,9 +288,9 @@ class ori_tb_top_test;
   endtask
 
   task step_cnt_map();
-    bit [31:0] rdata;
-    bit [11:0] off;
-    int unsigned knd;
+    bit          [31:0] rdata;
+    bit          [11:0] off;
+    int unsigned        knd;
     for (int unsigned r = 0; r < n; r++) begin
       // Every word of the table; with the AXI ports idle no flit moves, no MI completes and
       // no NI is quiesced or fenced: every register reads 0 except GATED_CYCLES.
@@ -307,8 +307,7 @@ class ori_tb_top_test;
         end
       end
       // Writes of read-only registers: err (and no effect: read 0 again)
-      acc(r, CntPortFlits + 12'(16 * $urandom_range(4)), 1'b1, 32'hFFFF_FFFF, 1'b1, 1'b0, 0,
-          rdata);
+      acc(r, CntPortFlits + 12'(16 * $urandom_range(4)), 1'b1, 32'hFFFF_FFFF, 1'b1, 1'b0, 0, rdata);
       acc(r, CntPortNone, 1'b1, 32'h1, 1'b1, 1'b0, 0, rdata);
       acc(r, CntNiStatus, 1'b1, 32'h7, 1'b1, 1'b0, 0, rdata);
       acc(r, CntNiStatus, 1'b0, 0, 1'b0, 1'b1, 32'h0, rdata);
@@ -338,10 +337,12 @@ class ori_tb_top_test;
     for (int unsigned r = 0; r < n; r++) begin
       read_gated(r, v);
       unique case (cmp)
-        0: check(v == prev[r], $sformatf(
-               "%s: router %0d GATED_CYCLES %0d, before %0d", what, r, v, prev[r]));
-        1: check(v > prev[r], $sformatf(
-               "%s: router %0d GATED_CYCLES %0d, not above %0d", what, r, v, prev[r]));
+        0:
+        check(v == prev[r], $sformatf(
+              "%s: router %0d GATED_CYCLES %0d, before %0d", what, r, v, prev[r]));
+        1:
+        check(v > prev[r], $sformatf(
+              "%s: router %0d GATED_CYCLES %0d, not above %0d", what, r, v, prev[r]));
         default: check(v == 0, $sformatf("%s: router %0d GATED_CYCLES %0d", what, r, v));
       endcase
       prev[r] = v;
@@ -393,23 +394,24 @@ class ori_tb_top_test;
     for (int unsigned r = 0; r < n; r++) begin
       bit [31:0] v;
       read_gated(r, v);
-      check(v < prev[r], $sformatf(
-            "cleared while counting: router %0d GATED_CYCLES %0d, %0d before the clear", r, v,
-            prev[r]));
+      check(
+          v < prev[r], $sformatf(
+          "cleared while counting: router %0d GATED_CYCLES %0d, %0d before the clear", r, v, prev[r]
+          ));
     end
   endtask
 
   // Waits for QUIESCE_ACK to read want (at most max_polls reads).
   task wait_qack(bit [31:0] want, string what);
-    bit [31:0] data;
-    int unsigned polls;
+    bit          [31:0] data;
+    int unsigned        polls;
     polls = 0;
     do begin
       sw.read_reg(RegQuiesceAck, data);
       polls++;
     end while (data != want && polls < 64);
-    check(data == want, $sformatf("%s: QUIESCE_ACK 0x%08h after %0d reads, expected 0x%08h", what,
-                                  data, polls, want));
+    check(data == want, $sformatf(
+          "%s: QUIESCE_ACK 0x%08h after %0d reads, expected 0x%08h", what, data, polls, want));
   endtask
 
   task check_ni_status(bit [31:0] req, string what);

@@ -571,8 +571,8 @@ class ori_rel_log_test;
   endtask
 
   task phase_ni_bits();
-    logic [31:0] d;
-    string       what;
+    logic  [31:0] d;
+    string        what;
     clear(2'b11);
     for (int k = 0; k < int'(ori_rel_log_model::NumNiEvt); k++) begin
       what = $sformatf("NI event bit %0d alone", k);
@@ -621,8 +621,15 @@ class ori_rel_log_test;
       bad.push_back(InjBase + 12'(32 * p + 24));
       bad.push_back(InjBase + 12'(32 * p + 28));
     end
-    ro = '{ErrStatus, ErrCapKind, ErrCapInfo, ErrCapNi, NiCntBase + 12'h18, NiCntBase + 12'h1C,
-           cnt_addr(2, 1)};
+    ro = '{
+        ErrStatus,
+        ErrCapKind,
+        ErrCapInfo,
+        ErrCapNi,
+        NiCntBase + 12'h18,
+        NiCntBase + 12'h1C,
+        cnt_addr(2, 1)
+    };
     foreach (bad[i]) begin
       node_access(1'b0, bad[i], '0, d, err);
       if (!err) fail($sformatf("read of offset %h: no err", bad[i]));
