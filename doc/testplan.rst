@@ -1362,14 +1362,16 @@ induction step). The run took 42 s in total on this machine (``cdc_fifo`` ``ptr`
 other task 1 s or less).
 
 Each harness ``dv/formal/ori_<cell>_fv.sv`` instantiates the cell, leaves every input free and
-states the properties as immediate assertions under ```ifdef FORMAL`` (``read_slang`` takes no
-implication or sequence), against models kept in the harness and written from the common-cell
-and clock-crossing documents: a pointer model, counts of handshakes, tracked words. ``read_slang``
-defines ``SYNTHESIS``, so the cells' own ```ORI_ASSERT`` checks are empty in the proofs; they are
-active in the simulation benches below. The same properties are written as concurrent SVA in
-``dv/formal/ori_<cell>_sva_chk.sv`` and run under Verilator in the ``formal_sva_*`` tests on
-random stimulus (the cells' own assertions run there too); each bench also fails if its
-stimulus did not reach the states that make the properties non-vacuous.
+instantiates ``dv/formal/ori_<cell>_sva_chk.sv``, where the properties are written once,
+against models written from the common-cell and clock-crossing documents: a pointer model,
+counts of handshakes, tracked words. The macros of ``dv/formal/ori_fv_prop.svh`` make each
+property an immediate assertion (or assumption) under ```ifdef FORMAL`` (``read_slang`` takes
+no implication or sequence) and a concurrent assertion in simulation, where the same module
+runs under Verilator in the ``formal_sva_*`` tests on random stimulus (the cells' own
+assertions run there too; the credit-loop assumptions of the formal harness are assertions
+there). ``read_slang`` defines ``SYNTHESIS``, so the cells' own ```ORI_ASSERT`` checks are
+empty in the proofs. Each simulation bench also fails if its stimulus did not reach the
+states that make the properties non-vacuous.
 
 A planted-bug check was run by hand (not part of the target) on copies in the scratch build
 folder, each with one deliberate change, and every proof concerned then failed:

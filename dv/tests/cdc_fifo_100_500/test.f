@@ -1,17 +1,5 @@
 --timescale 1ns/1ps
--Werror-USERFATAL
--f rtl/pkg/pkg.f
--f rtl/tech/tech.f
--f rtl/common/common.f
--f rtl/cdc/cdc.f
-+incdir+dv/tb/cdc
-dv/tb/common/ori_tb_error_count.cpp
-+incdir+dv/tb/common
-dv/tb/common/ori_tb_util_pkg.sv
-dv/tb/common/ori_tb_cell_pkg.sv
-dv/tb/cdc/ori_tb_cdc_fifo_if.sv
-dv/tb/cdc/ori_tb_cdc_fifo_pkg.sv
-dv/tb/cdc/tb_cdc_fifo.sv
+-f dv/tb/cdc/cdc_fifo_tb.f
 -GWrPeriodPs=10000
 -GRdPeriodPs=2000
 -GWrMhz=100

@@ -1,11 +1,5 @@
 --timescale 1ns/1ps
--Werror-USERFATAL
--f rtl/pkg/pkg.f
--f rtl/common/common.f
-+incdir+dv/tb/common
-dv/tb/common/ori_tb_error_count.cpp
-dv/tb/common/ori_tb_util_pkg.sv
-dv/tb/common/ori_tb_cell_pkg.sv
+-f dv/tb/common/cell_tb.f
 dv/tb/common/ori_tb_rr_arb_if.sv
 dv/tb/common/ori_tb_rr_arb_pkg.sv
 dv/tests/rr_arb_random/tb.sv
