@@ -3,7 +3,7 @@
 // The resets are active low and asynchronous; the test asserts and releases them.
 // irq_error and irq_timeout are the fabric's interrupt outputs (driven by the harness).
 // qreq, qack and scan_en are the hooks of the quiesce and scan ports: the harness connects
-// them once the top has qreq_i, qack_o and scan_en_i; until a test drives them, qreq and
+// them to the top's qreq_i, qack_o and scan_en_i; until a test drives them, qreq and
 // scan_en are 0. scan_mode drives the fabric's scan_mode_i (0 until a test sets it).
 interface ori_top_ctl_if (
     input logic clk_noc,
