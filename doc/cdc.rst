@@ -343,12 +343,21 @@ ori_axi_cdc: quiesce implementation
   edge after every request accepted before the fence is valid at the MI, also with a late
   resolving synchronizer on either path.
 * Acknowledge: ``noc_qack_i`` through ``ori_sync`` into the endpoint clock and two more registers;
-  ``ep_qack_o`` is a register of that AND ``fence_q`` AND no R or B FIFO output valid at the
-  endpoint side. The MI raises its acknowledge only after its last B or R write into the
+  ``ep_qack_o`` is a set/clear register: it rises when that delayed acknowledge is high, the
+  fence holds in this and the next cycle and no R or B FIFO output is valid at the endpoint side;
+  it falls only once the fence has lifted and the delayed acknowledge has fallen, so it follows
+  the MI's acknowledge down and a new request never meets the stale acknowledge of the previous
+  one (the endpoint keeps the four-phase order: it raises a new request only after ``ep_qack_o``
+  has fallen). The MI raises its acknowledge only after its last B or R write into the
   crossing, so the two extra registers cover the FIFO's pointer latency in the same way as
   above, and an empty FIFO seen then stays empty.
 * Resets: the endpoint-domain quiesce registers use the endpoint-side reset; the NoC-domain
-  registers the NoC-side reset. Synchronizers only through ``ori_sync``.
+  registers the NoC-side reset. Synchronizers only through ``ori_sync``. The synchronizer of
+  ``noc_qreq_i`` into the endpoint clock resets to 1, so a QUIESCE_REQ bit held across an
+  endpoint reset keeps the fence closed while the synchronizer refills (without a request the
+  fence lifts two endpoint cycles after the reset); likewise, at a subordinate-side crossing,
+  the synchronizer of ``ep_qreq_i`` into the NoC clock resets to 1, so a pin request held across
+  the endpoint reset (which also resets the crossing's NoC side) keeps the SI quiesced.
 * Subordinate-side crossing: ``ep_qreq_i`` through ``ori_sync`` into the NoC clock, ORed with
   ``noc_qreq_i`` (``noc_qreq_o``, combinational from a flop and the register bit), and
   ``noc_qack_i`` through ``ori_sync`` into the endpoint clock (``ep_qack_o``). No fence: the AXI

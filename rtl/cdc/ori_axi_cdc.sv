@@ -158,6 +158,7 @@ module ori_axi_cdc #(
 
     logic                    qreq_noc_in_ep;
     logic                    fence_q;  // endpoint side fenced (reset value: fenced)
+    logic                    fence_d;
     logic                    fenced_q;  // the crossing bit toward the NoC side
     logic signed [WbalW-1:0] wbal_q;
     logic signed [WbalW-1:0] wbal_d;
@@ -168,9 +169,14 @@ module ori_axi_cdc #(
     logic                    qack_in_ep;
     logic        [      1:0] qack_dly_q;  // covers the R and B FIFO pointer latency
     logic                    ep_qack_q;
+    logic                    ep_qack_d;
     logic                    ep_live_q;  // out of reset, for the assertions
 
-    ori_sync u_noc_qreq_sync (
+    // Reset value 1: a QUIESCE_REQ bit held across an endpoint reset keeps the fence closed
+    // while the synchronizer refills, instead of opening it for its two cycles.
+    ori_sync #(
+        .ResetValue(1'b1)
+    ) u_noc_qreq_sync (
         .clk_i (ep_clk_i),
         .rst_ni(ep_side_rst_n),
         .d_i   (noc_qreq_i),
@@ -187,6 +193,22 @@ module ori_axi_cdc #(
       if (!aw_hs && wlast_hs && (wbal_q != WbalMin)) wbal_d = wbal_q - 8'sd1;
     end
 
+    assign fence_d = ep_qreq_i || qreq_noc_in_ep;
+
+    // Four-phase acknowledge toward the endpoint: it rises once the NI has acknowledged, the
+    // fence holds now and in the next cycle and the B and R FIFOs have emptied toward the
+    // manager; it falls only after the request has been dropped and the NI's acknowledge has
+    // fallen (seen through the same delay), so that a new request can never meet the stale
+    // acknowledge of the previous one.
+    always_comb begin : ep_qack_next
+      ep_qack_d = ep_qack_q;
+      if (!ep_qack_q) begin
+        ep_qack_d = qack_dly_q[1] && fence_q && fence_d && !b_mgr_valid && !r_mgr_valid;
+      end else if (!fence_q && !qack_dly_q[1]) begin
+        ep_qack_d = 1'b0;
+      end
+    end
+
     always_ff @(posedge ep_clk_i or negedge ep_side_rst_n) begin : ep_fence_regs
       if (!ep_side_rst_n) begin
         fence_q    <= 1'b1;
@@ -196,11 +218,11 @@ module ori_axi_cdc #(
         ep_qack_q  <= 1'b0;
         ep_live_q  <= 1'b0;
       end else begin
-        fence_q    <= ep_qreq_i || qreq_noc_in_ep;
+        fence_q    <= fence_d;
         fenced_q   <= fence_q;
         wbal_q     <= wbal_d;
         qack_dly_q <= {qack_dly_q[0], qack_in_ep};
-        ep_qack_q  <= qack_dly_q[1] && fence_q && !b_mgr_valid && !r_mgr_valid;
+        ep_qack_q  <= ep_qack_d;
         ep_live_q  <= 1'b1;
       end
     end
@@ -245,11 +267,15 @@ module ori_axi_cdc #(
                 ep_clk_i, ep_live_q)
     `ORI_ASSERT(WbalNotSaturatedWhenFenced,
                 fence_q |-> ((wbal_q != WbalMax) && (wbal_q != WbalMin)), ep_clk_i, ep_live_q)
-    `ORI_ASSERT(QackWithQreq, ep_qack_o |-> fence_q, ep_clk_i, ep_live_q)
+    `ORI_ASSERT(QackRisesFenced, (ep_qack_d && !ep_qack_q) |-> fence_d, ep_clk_i, ep_live_q)
   end else begin : g_sub_quiesce
     logic ep_qreq_in_noc;
 
-    ori_sync u_qreq_sync (
+    // Reset value 1: the crossing's NoC side is reset with the endpoint, and a pin request held
+    // across that reset must not let the SI issue to the subordinate while it is in reset.
+    ori_sync #(
+        .ResetValue(1'b1)
+    ) u_qreq_sync (
         .clk_i (noc_clk_i),
         .rst_ni(noc_side_rst_n),
         .d_i   (ep_qreq_i),
