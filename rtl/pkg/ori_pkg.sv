@@ -456,7 +456,6 @@ package ori_pkg;
   localparam int unsigned AxiCacheW = 4;
   localparam int unsigned AxiProtW = 3;
   localparam int unsigned AxiQosW = 4;
-  localparam int unsigned WseqW = 4;  // write sequence number per (MI, destination)
   localparam int unsigned TimeoutW = 16;  // timeout limit and prescaler fields
   // Every request carries its MI outstanding-table slot and the slot's epoch, and every
   // response returns both (AXI network interface specification, "Packet layouts").
