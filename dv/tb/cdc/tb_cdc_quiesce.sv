@@ -714,7 +714,11 @@ module tb #(
     repeat ($urandom_range(200, 20)) @(posedge ep_clk);
     set_pin(1'b1);
     wait_ep_qack(1'b1, "after the request");
-    foreach (chans[i]) chans[i].src_on = 1'b0;
+    // The endpoint's request sources stop; the network interface keeps answering (B and R),
+    // so that the AR sent below can complete and the second request be acknowledged.
+    aw_chan.src_on = 1'b0;
+    w_chan.src_on  = 1'b0;
+    ar_chan.src_on = 1'b0;
     repeat ($urandom_range(40, 10)) @(posedge ep_clk);
     ar_chan.src_on  = 1'b1;
     ar_chan.src_pct = 100;
