@@ -135,16 +135,24 @@ Clocks and resets
 Integration requirements
 ------------------------
 
-* A manager must accept B and R responses without waiting on any other channel (RREADY and
-  BREADY never depend on BVALID, RVALID or a request of its own): both responses share VC0 and
-  one ejection buffer at the MI, so a dependency between them can deadlock that interface, and a
-  manager that holds RREADY or BREADY low holds VC0 traffic toward it in the network.
-* ``TIMEOUT_LIMIT`` (ticks of ``TIMEOUT_PRESCALE + 1`` NoC cycles; reset 1024 ticks of 64
-  cycles) must exceed the slowest subordinate's response time plus the network round trip, and
-  the worst delay of an AW on VC2, since the SI drains a W packet whose AW has not come within
-  the limit.
-* Reset an endpoint only after its traffic has stopped (quiesce is not built yet: known-issues
-  list); an endpoint reset empties both sides of its clock crossing.
+* ``SI_TIMEOUT_LIMIT`` must be below ``TIMEOUT_LIMIT`` (reset values 512 and 1024 ticks of
+  ``TIMEOUT_PRESCALE + 1`` NoC cycles, 64 at reset), so that an SI answers a hung subordinate's
+  transaction before its MI times it out; the MI's argument against epoch aliasing relies on it
+  (AXI network interface document, "Response identification").
+* ``SI_TIMEOUT_LIMIT`` must exceed the slowest subordinate's response time plus the SI's own
+  queueing (16 writes of 16 beats is about 256 cycles), or a busy subordinate is fenced as hung;
+  ``TIMEOUT_LIMIT`` must exceed that plus the network round trip. With ``SI_TIMEOUT_LIMIT = 0``
+  an SI never drains a W packet whose AW was lost when no later AW of its source proves the
+  loss (subordinate interface document).
+* A manager may make RREADY and BREADY depend on anything: the MI's B and R buffers are
+  separate and every request reserves its response, so no choice of the manager holds VC0 in
+  the network; a manager that never takes its responses only keeps its own interface (and its
+  quiesce) from completing.
+* Reset an endpoint only while its quiesce is acknowledged (``qreq_i`` high, ``qack_o`` high,
+  or the QUIESCE_REQ bit and QUIESCE_ACK): the crossing's FIFOs are then empty, and the reset of
+  both their sides loses nothing. Keep the four-phase order: raise a new request only after
+  ``qack_o`` has fallen. After resetting a fenced subordinate, clear its SI's fence (NI_CTRL)
+  only then, never before.
 
 Bring-up
 --------
@@ -163,8 +171,9 @@ does steps 2 to 4 over a two-function register-access layer.
 Driver
 ------
 
-The C driver in ``sw/`` brings the fabric up (steps 2 to 4 of "Bring-up"); the top-level
-testbench runs the same code over DPI-C. Plain C11 (``gcc -std=c11 -Wall -Wextra -Werror
+The C driver in ``sw/`` brings the fabric up (steps 2 to 4 of "Bring-up") and services it at
+run time (interrupts, error logs, error injection, counters, quiesce, timeouts; the driver
+document has the whole API); the top-level testbench runs the same code over DPI-C. Plain C11 (``gcc -std=c11 -Wall -Wextra -Werror
 -O2``), no dynamic allocation, and every wait on the hardware is a poll loop with a bound.
 
 ======================================  ======================================================
@@ -175,10 +184,14 @@ file                                    content
 ``sw/ori_noc_drv.h``                    API, HAL, node register encodings, error codes
 ``sw/ori_noc_drv.c``                    init, status-chain access, MI regions, table load/verify
 ``sw/ori_noc_topo.c``                   topology from the configuration registers, up-down tables
+``sw/ori_noc_rel.c``                    interrupt service, error logs, injection, counters,
+                                        quiesce, timeouts
 ``sw/dpi/ori_noc_drv_dpi.c``            DPI-C bridge for the SystemVerilog testbench
 ``sw/test/ori_noc_drv_selftest.c``      host self test against a fake register file
 ``sw/test/ori_noc_drv_model_check.c``   computed tables against the C++ reference model
-``sw/sw.mk``                            ``make sw``: library, bridge compile, both tests
+``sw/test/ori_noc_rel_selftest.c``      host self test of the run-time functions
+``sw/test/ori_fake_regs.[ch]``          register-level fake of the HAL (chain window, nodes)
+``sw/sw.mk``                            ``make sw``: library, bridge compile, the tests
 ``dv/common/ori_drv_dpi_pkg.sv``        DPI-C imports and the stepped-way task (``ori_drv_run``)
 ``dv/common/ori_drv_apb_port.svh``      APB port class of the stepped way
 ======================================  ======================================================

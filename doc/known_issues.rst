@@ -7,103 +7,190 @@ weakness found by a test, a review or by reasoning stands here until it is fixed
 Failing tests
 -------------
 
-None. ``dv/tests/known_failing.txt`` lists any test that may fail ``make test`` without failing
-it; it is empty and must always match this section.
+``dv/tests/known_failing.txt`` lists the tests that may fail ``make test`` without failing
+it; it must always match this section.
+
+- ``cdc_quiesce_mi_mixed``: in one of its rounds AWREADY is still low six endpoint cycles
+  after the quiesce request was dropped (ARREADY is already high, so the fence has lifted; the
+  AW FIFO is not ready); the cause is not confirmed (a bound of the bench or the AW FIFO's
+  state after that round's endpoint reset).
+- ``top_err_header_edge``: during the header-error phase the SI at router 8 raises its
+  subordinate timeout (its error log captures ``sub_timeout``) and fences its subordinate, so
+  the following writes toward it are answered SLVERR where the test expects OKAY. The test
+  sets ``TIMEOUT_LIMIT`` and ``TIMEOUT_PRESCALE`` itself and leaves ``SI_TIMEOUT_LIMIT`` at its
+  reset value; whether the SI's timer or the test's setup is at fault is not analysed.
+- ``top_err_single_edge``: the test demands that every armed single-bit injection fires; the
+  last one armed finds no flit on its link and VC before the traffic ends (5 of 6 fired, each
+  counted at the port that corrected it, data intact). The test's own floor, not a design
+  fault.
+- ``top_quiesce_edge``, ``top_quiesce_hub``: the SI side of the test reports the SI's quiesce
+  acknowledged while transfers are still open at its subordinate (two rounds each). The SI
+  raises its acknowledge when no accepted transaction is held for the subordinate and its AW,
+  W and AR queues are empty (subordinate interface document, "Quiesce"); whether a transfer
+  still in the clock crossing toward the subordinate escapes that condition, or the test counts
+  a transfer the SI has already answered, is not analysed. Until it is, quiesce of an SI is not
+  shown safe for an endpoint reset at the top level (it is at unit level, ``si_quiesce_edge``).
+- ``top_counters_edge``: does not finish within the test runner's limit of 900 s (the hub
+  variant, ``top_counters_hub``, passes); whether the edge run is only slow (its directed
+  phases read every counter of 16 routers through the chain) or waits for ever is not analysed.
+- ``top_timeout_edge``, ``top_timeout_hub``: the corner case "a timeout in the cycle its late
+  response arrives" sweeps the subordinate's delay around the MI's limit and finds no delay at
+  which the timeout falls within three NoC cycles of the response's arrival ("the fine sweep did
+  not cross the boundary"); the MI's own cycle-exact check passes at unit level
+  (``mi_timeout_*``). The sweep's step or its measure of arrival may not match the redesigned
+  MI (whose write timer starts at the last W flit); not analysed.
 
 Missed targets
 --------------
 
 None of the figures that ``make test`` measures misses its target (README, "Measured
-results"). Not measured yet: timing at 500 MHz on ASAP7 (no ``make synth``) and the layout of
-the sensor-hub fabric (no ``make pnr``); both are release gates of the requirements.
+results"). Not measured:
+
+- Timing at 500 MHz on ASAP7. ``make synth`` (stock flow through floorplan, timing at the WC
+  and BC corners, per-unit report) exists, but no run has completed: on a machine loaded by
+  parallel builds the edge fabric's synthesis was ended by the out-of-memory killer in Yosys's
+  FSM pass (2.6 GB at the time) after 35 minutes, and a sensor-hub run reached technology
+  mapping after about 30 minutes and was stopped. There is therefore no cell count, area, slack
+  or list of failing paths yet, and no path has been fixed in the RTL on synthesis evidence.
+  The deepest paths by reasoning: the MI's VC0 head lookup (slot multiplexer and compares to
+  ``ej_ready_o``) and its flit-tag-to-timeout-select path (about 17 logic levels); the SI's W
+  head decision (source index, 128-entry side multiplexer, order-FIFO front, the pairing rules,
+  room compare to ``ej_ready_o``) and its R lookup (R ID, 16-entry lookup, R-buffer run compare
+  to ``r_ready``).
+- The layout of the sensor-hub fabric (no ``make pnr``). The plan (integration guide,
+  "Sensor-hub layout") cuts it into partitions at the registered links and the clock
+  crossings, since its flops alone (about 92,000 storage bits) exceed 40,000 cells.
 
 Features not yet built
 ----------------------
 
-- Bring-up and power hooks: per-port performance counters (busy cycles, flits, credit
-  stalls), the per-interface quiesce request and acknowledge, per-router clock gating
-  (``CTRL.clkgate_en`` is stored but drives nothing), scan enable on clock gates
-  (``scan_mode_i`` reaches every reset synchronizer). ``CTRL.err_report_en`` drives nothing
-  either.
-- The C driver has no interrupt service routine and no error-log or error-injection
-  functions yet; tests reach those registers through the status chain directly.
-- ``make coverage`` (90 % lines and branches), ``make mutants``, ``make synth`` and
-  ``make pnr``. Coverage is collected by the top-level environment's covergroups only.
-- Synthesis mapping of ``ori_tech_ram_2p`` to the platform's register-file macro: the flow
-  settings list the macro, but the wrapper is still a behavioural array, which the flow
-  refuses above 4,096 bits (the SI pending-write store of the edge fabric).
+- ``make coverage`` (90 % lines and branches), ``make mutants`` and ``make pnr``. Coverage is
+  collected by the environments' covergroups and printed as ``COVERAGE`` lines.
+- The SDC has no clock-gating constraints of its own: ``ori_tech_clkgate`` maps onto the
+  platform's integrated clock-gate cell under ``SYNTHESIS``, whose liberty description carries
+  the gating checks, but no synthesis or timing run has checked the gated clocks yet.
+- CI time: the generated C++ of the edge-fabric builds stays large (about 90 MB for the edge
+  network bench) because every router is a distinct module (``RouterId`` and the set of
+  present ports are parameters) and Verilator flattens them; Verilator's hierarchical mode
+  stops with an internal error on the type parameters. Making identical routers one module is
+  not done.
 - Second-release features: link-level retry, torus, online route-table reconfiguration, AXI
   QoS regulators, AXI5 poison and data-check parity.
 
 Design weaknesses
 -----------------
 
+Flit, link and router:
+
 - Errors on the link's valid and credit wires and in control state are not covered (left to
   link-level retry in the next release).
 - A good head flit arriving while a VC is receiving a packet can only come from an error of
   three or more bits; it is not handled, and the truncated packet's output VC stays held.
-  SECDED, like any SECDED code, may miscorrect errors of three or more bits.
-- Loss of a response (a B or R packet discarded in the network for an uncorrectable header,
-  or a poisoned response head discarded at the MI) while two or more transactions of the same
-  tag are outstanding: responses are matched to the oldest transaction of their tag, so the
-  next response completes the transaction whose response was lost, and every later one shifts
-  by one until the newest times out. Responses carry no per-transaction sequence number yet
-  (the write sequence number protects the AW-W pairing only). Found by a design review, not by
-  a test.
-- A split R burst that loses one of its packets gets RLAST from the next packet's ``last``
-  bit, not from the beat count against AxLEN (an early RLAST, against AXI4), and losing the
-  final packet merges the next read's beats into the burst.
-- Late responses are matched by tag alone (the responding node is not checked), and all drop
-  marks of a tag retire together; after a retirement a late response can complete whatever
-  transaction holds the tag then.
-- An MI timeout frees the slot of a write whose AW may still be stored at the SI, so the SI's
-  pending-write store, sized to the MI limit, can overflow after a timeout (asserted, not
-  refused); a subordinate slower than ``TIMEOUT_LIMIT`` can do the same.
-- A write's timer runs from its AW issue, so a write whose W data were slow can time out just
-  after its W tail leaves and have its real B dropped.
-- With ``TIMEOUT_LIMIT = 0`` (timeout off) drop marks never retire and a W held at the SI for
-  a lost AW is never drained: that SI's VC1 then blocks.
-- One subordinate that stops answering holds the VC2 (complete AR at the front) or VC1 (W
-  head) front of its SI, and the backpressure reaches shared links toward other destinations.
-- After a timeout the freed tag keeps a drop mark; the next transaction of that ID usually
-  takes the same tag, and if its response comes before the late one it is dropped in its
-  place and that transaction times out in turn. Every case ends in a reported SLVERR, but
-  back-to-back same-ID traffic toward a failing destination can chain timeouts.
-- A write whose AW carried a discard mark and whose own W packet was also lost costs one more
-  transaction (the next W of that source is drained and its AW answered SLVERR). More than
-  seven consecutive lost packets of one source and destination exceed the 4-bit write
-  sequence number's range.
-- The SI drains a W packet whose AW has not arrived within the timeout limit;
-  ``TIMEOUT_LIMIT`` must therefore exceed the worst delay of an AW on VC2 (integration
-  guide). A subordinate that never answers keeps its SI write slot or read count taken.
-- A write whose WLAST is missing at beat ``len + 1`` can receive its B while the MI is still
-  dropping the extra beats, before the last W handshake, if the manager is slow: against the
-  AXI4 rule that B follows the last W beat.
-- B and R share VC0 and one ejection buffer at the MI: a manager that waits for BVALID before
-  raising RREADY (or the reverse) can deadlock its own interface, and a manager that holds
-  RREADY or BREADY low holds VC0 traffic toward it in the network. Managers must accept B and
-  R without depending on other channels (integration guide).
+  SECDED, like any SECDED code, may miscorrect errors of three or more bits; a response header
+  so miscorrected, or a stray packet of a completed slot, can match a reused slot that kept its
+  epoch (after a normal completion the epoch does not advance).
 - A speculative switch grant can waste an output cycle when two heads ask for the same free
   output VC and the two arbiters pick different winners (performance only); a flit whose
-  header is corrected or discarded can win arbitration in its arrival cycle and give it up.
+  header is corrected or discarded can win arbitration in its arrival cycle and give it up,
+  and adds one credit-stall cycle to its port's counter.
 - A route-table write does not re-route head flits already buffered; the driver writes tables
   only while the fabric is idle.
-- At the MI, a request that must wait (same ID toward another destination, or the outstanding
-  limit) holds its direction's issue stage; later requests of that direction wait behind it.
-  Read data of different IDs may interleave at packet boundaries (AXI4 allows it).
-- The status-chain tag is one bit: a late response survives if a second access also times
-  out before it returns. A stop has no time-out of its own. CHAIN_STATUS.err does not tell a
-  node error from a time-out.
-- After an ERR_CLEAR, IRQ_STATUS can stay set for up to N cycles (the summary chain's length).
-- An endpoint reset without quiesce loses what is in that endpoint's clock-crossing FIFOs; a
-  NoC reset during an APB transfer repeats that transfer after the reset.
-- The two-port RAM model returns the old word on a read and write of one address in the same
-  cycle; the platform macro's behaviour in that case is not checked.
+- The busy count of a port includes its credit-stall cycles (router document, "Performance
+  events"), so that stall never exceeds busy when a head waits for a credit on a free VC.
+- Router clock gating is conservative: the gate stays on while an output VC is held, a VC is
+  active or draining, or an injection is armed, even with no flit present. The four-cycle hold
+  after the last activity (the longest credit loop) is by reasoning, not measured.
 - A depth-1 ``ori_fifo`` runs at half throughput (no unit uses depth 1). ``flit_data_w`` is
   limited to 120 bits by the error-event syndrome field. A packet addressed to its own router
   is a route error.
-- With two-flit AW requests a 16-beat write costs 19 flits on the edge injection link, about
-  1.05 beats per endpoint cycle at 400 MHz: the streaming target holds with a small margin.
+
+Manager interface (MI):
+
+- After loss detection, the response that proved the loss waits at the front of VC0 while the
+  MI answers the lost transactions (a few cycles plus one per SLVERR beat): in that error case
+  VC0 does not drain at line rate for those cycles.
+- Epoch aliasing is excluded by argument (AXI network interface document, "Response
+  identification"), not proved: it relies on ``SI_TIMEOUT_LIMIT`` below ``TIMEOUT_LIMIT`` and
+  on fewer than 16 timeouts or losses of one slot while a late response is in flight.
+- Latency time stamps are 20 bits: a transaction over 2^20 NoC cycles is reported modulo that,
+  not saturated.
+- Local reads (DECERR, SLVERR) take R-buffer space beat by beat, so their beats interleave with
+  other IDs' beats at any beat (AXI4 allows it); every network AR reserves one spare R beat.
+- At a request that must wait (same ID toward another destination, or the outstanding limit)
+  the issue stage of its direction waits; later requests of that direction wait behind it.
+- Quiesce never completes while the manager holds RREADY or BREADY low or never sends the W
+  data of an accepted AW (its own interface only). During the fence an AW whose W burst was
+  already accepted is still taken. After any reset the crossing's NoC-side request stays high
+  for a few NoC cycles, so an MI may briefly report quiesce acknowledged; a quiesce started
+  from the register bit needs the endpoint clock running. The crossing's AW-minus-W count
+  saturates at +-127 and is only asserted unsaturated while fenced.
+- The AR request is two flits on the edge fabric (three on the hub), the AW two (three): a
+  16-beat write costs 19 flits on the edge injection link, about 1.05 beats per endpoint cycle
+  at 400 MHz, so the streaming-write target holds with a small margin.
+- ``ori_ni_mi.sv`` is 631 lines, a little over the coding standard's guide of about 600.
+
+Subordinate interface (SI):
+
+- W pairing is ambiguous under loss (subordinate interface document, pairing rule 12): a W
+  packet at the front whose own AW is not stored, while an older AW of its source is, cannot
+  tell a late AW from a lost one; after a grace of 64 cycles it takes it as lost. So one lost W
+  packet whose successor overtook its AW costs two writes (both answered SLVERR exactly once,
+  by a later write's fill or by the MIs' timeouts). A W taken for a poisoned AW's (marker)
+  whose own W was also lost costs one more transaction the same way.
+- A W packet waiting for a lost AW holds the front of its SI's VC1 (and so every W toward that
+  subordinate, back into shared VC1 links) for the 64-cycle grace when a later AW proves the
+  loss, for ``SI_TIMEOUT_LIMIT`` ticks when none does, and for ever with
+  ``SI_TIMEOUT_LIMIT = 0``.
+- After more than 16 lost packets of one source with no W packet of it getting through, an AW
+  is stored without an order entry, and the loss of its W packet is not detected by order (the
+  entry stays until its slot is reused). The epoch compare is modulo 16: eight or more epoch
+  advances of one slot while its stale AW is stored make a newer W look stale.
+- The subordinate timeout measures time without progress in a direction; a subordinate that
+  keeps answering other transactions but starves one is not fenced, and the MI times that one
+  out while the SI's entry stays until the subordinate goes idle. A limit below the SI's own
+  queueing (16 writes of 16 beats, about 256 cycles, plus the subordinate's latency) fences a
+  healthy subordinate: ``SI_TIMEOUT_LIMIT`` must exceed it (integration guide).
+- The fence withdraws AXI valids that were not yet handshaken (it can cut a W burst); this is
+  harmless only because the endpoint must then be reset. Clearing the fence before resetting
+  the endpoint lets a late response complete a later transaction of the same ID. B or R beats
+  whose ID names no entry are dropped without an event.
+- SI-generated R beats and the subordinate's interleave per beat, which fragments R packets;
+  SI-generated read answers go one read at a time with a one-cycle gap; a W head waits one
+  cycle while an AW of its own source is being written to the store.
+
+Register unit, counters and driver:
+
+- The status-chain tag is one bit: a late response survives if a second access also times
+  out before it returns. A stop has no time-out of its own. CHAIN_STATUS.err does not tell a
+  node error from a time-out. After an ERR_CLEAR, IRQ_STATUS can stay set for up to N cycles
+  (the summary chain's length).
+- The counter nodes are large: on the sensor hub the eight chain stops and counter nodes come
+  to about 42,000 generic gates and 6,100 flops (a generic Yosys synthesis), a real load on
+  the layout gate. NI_FENCED_CNT exists only at an SI. QUIESCE_REQ bits from the number of
+  endpoints up are stored but drive nothing. Freeze and clear take effect about three cycles
+  after the CNT_CTRL write.
+- The driver's interrupt service reads every node's ERR_STATUS (N chain accesses per call,
+  plus four per flagged node); an event that arrives between its capture read and its
+  ERR_CLEAR is counted, but its capture or overflow flag is cleared unseen, and the service
+  does not read IRQ_STATUS again after its walk. After arming an injection the driver cannot
+  read INJ_CTRL back (a once-injection may have fired); an absent port armed with zero masks
+  is not detected. Quiesce and injection waits are bounded by counts of register reads, not by
+  time.
+- An endpoint reset without quiesce loses what is in that endpoint's clock-crossing FIFOs; a
+  NoC reset during an APB transfer repeats that transfer after the reset.
+
+Memories:
+
+- The memory macro models (``dv/tech``) have no delays, and three behaviours are assumptions
+  where the liberty files are silent: the output after an edge that is not a read (the models
+  give an unknown word, the wrappers hold the last read word in a register), the write-mask
+  polarity, and the collision check, which assumes both clocks of a register-file macro tied.
+- The fakeram liberty files have one corner (typical), used at both WC and BC, and require
+  50 ps of hold, so hold failures at the macros are likely before clock-tree synthesis. With
+  both corners loaded the flow warns STA-1111 on XOR, XNOR and HA cells (the libraries' timing
+  arcs differ), so some BC arcs may be missing. Whether
+  ``sta_recovery_removal_checks_enabled 0`` takes effect is not checked. ``make elab`` needs
+  ``FLOW_HOME`` (it reads the macros' liberty files as black boxes).
 
 Verification gaps
 -----------------
@@ -113,11 +200,20 @@ Verification gaps
 - Metastability is not modelled; the clock-crossing latency of four read-clock cycles when a
   synchronizer resolves late is by reasoning only. The formal proofs use ideal synchronizers.
 - Not tested: errors of three or more bits; errors on two router ports in the same cycle;
-  route tables other than the reset defaults under random traffic; an endpoint reset with its
-  own transactions in flight (needs quiesce); a poisoned R head at the MI through the
-  network; SI-Lite exclusive writes against an erroring subordinate.
+  route tables other than the reset defaults under random traffic; SI-Lite exclusive writes
+  against an erroring subordinate; scan shifting (no scan chain is inserted here).
+- Corrected (single-bit) errors are counted but, by the reliability specification, never
+  captured, so the first-error capture is checked against the model's syndrome only for
+  uncorrectable errors.
+- The one-increment counters are never driven to 0xFFFFFFFF in a test (2^32 events);
+  saturation is tested on the MI latency sums. The reference model's error prediction is
+  exact for one- and two-bit masks only, and it uses the default hub tables.
+- The timeout corner case at the top level is checked as "within three NoC cycles" of the late
+  response; the exact cycle is checked at unit level (``mi_timeout_*``).
 - The cells' own concurrent assertions are not part of the formal proofs (Yosys reads them
   with ``SYNTHESIS`` defined); the harnesses restate the properties.
-- CI time: ``.ci/run`` took 20 minutes on 8 cores (about 90 CPU-minutes); the edge-fabric
-  top-level and network builds take several minutes each, so two cores need well over the
-  ten-minute aim (within the two-hour limit by that count).
+- CI time: ``.ci/run`` in a fresh clone on this 8-core machine took about 48 minutes wall
+  (lint, elab and formal side by side with the tests; 148 tests, a synthesis run on two cores
+  beside it), far above the ten minutes aimed at; most of it is the C++ compile of the
+  edge-fabric top and network builds (see "Features not yet built"). A 2-core machine needs
+  several times that, still within the two-hour limit by that count.

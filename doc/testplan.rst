@@ -67,8 +67,11 @@ the tests that check it; the sections below give what each test checks and what 
        the driver at the top level: ``top_err_*``, ``top_timeout_*``, ``top_route_parity_hub``
      -
    * - 14 performance counters, quiesce, clock gates, scan
-     - ``cdc_rst_sync`` (scan mode of the reset synchronizer)
-     - the rest is not built (known-issues list)
+     - ``router_perf_*``, ``router_perf_gating_*``, ``network_gating_*``, ``cnt_*``,
+       ``mi_quiesce_edge``, ``si_quiesce_edge``, ``cdc_quiesce_*``, ``cdc_rst_sync``,
+       ``regs_chain_top_*``; at the top level through the driver: ``top_counters_*``,
+       ``top_quiesce_*``, ``top_gating_*``, ``top_scan_*``
+     - counter saturation of the one-increment counters (2^32 events); scan shifting
    * - zero-load latency, load latency, saturation throughput
      - ``network_perf_edge``
      -
