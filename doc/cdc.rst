@@ -355,7 +355,9 @@ ori_axi_cdc: quiesce implementation
   registers the NoC-side reset. Synchronizers only through ``ori_sync``. The synchronizer of
   ``noc_qreq_i`` into the endpoint clock resets to 1, so a QUIESCE_REQ bit held across an
   endpoint reset keeps the fence closed while the synchronizer refills (without a request the
-  fence lifts two endpoint cycles after the reset); likewise, at a subordinate-side crossing,
+  synchronizer's output falls at the second endpoint edge after the side reset's release and
+  ``fence_q`` at the third, which is the fifth edge after the later pin reset rises; AWREADY and
+  ARREADY are high from then on while the FIFOs have room); likewise, at a subordinate-side crossing,
   the synchronizer of ``ep_qreq_i`` into the NoC clock resets to 1, so a pin request held across
   the endpoint reset (which also resets the crossing's NoC side) keeps the SI quiesced.
 * Subordinate-side crossing: ``ep_qreq_i`` through ``ori_sync`` into the NoC clock, ORed with

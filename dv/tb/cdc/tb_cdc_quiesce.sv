@@ -18,7 +18,11 @@
 //    request and ep_qack_o are high (the endpoint may be reset) every channel of the crossing
 //    is empty; ep_qack_o falls only after the interface's acknowledge has fallen (it follows
 //    it down); it rises once the B and R FIFOs have emptied;
-//  - dropping the request lifts the fence (AWREADY and ARREADY high again);
+//  - dropping the request lifts the fence (AWREADY and ARREADY high again): checked after the
+//    later drop, with the crossing drained by the quiesce; for a pin dropped during an endpoint
+//    reset, at the edge the document gives for the lift after the reset (sources still quiet,
+//    the FIFOs emptied by the reset), since the endpoint's traffic resumes after that edge and
+//    may fill the AW FIFO again before the round ends;
 //  - reset: noc_qreq_o is high during every reset, and from an endpoint reset while
 //    acknowledged until the request is dropped after it; the acknowledge returns after it.
 // Subordinate-side crossing (EpIsManager = 0): noc_qreq_o is noc_qreq_i or the synchronized
@@ -39,6 +43,11 @@ module tb #(
   localparam int unsigned RegFenceEdges = 5;  // fence due from this endpoint edge after the bit
   localparam int unsigned BoundCycles = 8;  // rise and fall bound: this many of each period
   localparam int unsigned StableEdges = 3;  // synchronizer output equals a stable input
+  // Endpoint edges from the pin reset's release to the lifted fence with no request: the side
+  // reset rises at the second, the register-bit synchronizer (reset value 1) refills in two more
+  // and the fence register follows at the next (clock-domain crossing document, ori_axi_cdc,
+  // reset sequence and quiesce implementation).
+  localparam int unsigned ResetLiftEdges = 5;
   localparam int unsigned AckWaitCycles = 20_000;
   localparam int unsigned WLeadBursts = 2;
   localparam int unsigned AwLeadBursts = 24;
@@ -92,6 +101,7 @@ module tb #(
   bit qo_prev;
   bit qo_must_hold;  // endpoint reset while acknowledged
   bit check_on;  // the pins are out of reset
+  bit dropped_in_reset;  // the pin request fell during this round's endpoint reset
   // Coverage
   int unsigned num_rounds;
   int unsigned num_rises;
@@ -101,6 +111,7 @@ module tb #(
   int unsigned num_held_ready;  // endpoint edges with a request held off
   int unsigned num_br_wait;  // endpoint edges with ack waiting for B or R
   int unsigned num_ep_resets;
+  int unsigned num_reset_lifts;  // lift checks at the release of a reset the pin fell in
   int unsigned num_si_passed;  // NoC-side handshakes while requested (SI)
   int unsigned num_si_qreq_reset_low;
 
@@ -421,29 +432,30 @@ module tb #(
     if (!$value$plusargs("qmode=%s", qmode)) qmode = "mixed";
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 20;
     if (!$value$plusargs("ep_reset_pct=%d", ep_reset_pct)) ep_reset_pct = 0;
-    errors          = 0;
-    started         = 1'b0;
-    finished        = 1'b0;
-    ep_period_ps    = 2500;
-    noc_period_ps   = 2000;
-    ep_qreq         = 1'b0;
-    noc_qreq_in     = 1'b0;
-    noc_qack        = 1'b0;
-    qo_must_hold    = 1'b0;
-    check_on        = 1'b0;
-    pin_prev        = 1'b0;
-    qack_prev       = 1'b0;
-    qo_prev         = 1'b1;
-    reg_edges       = 0;
-    noc_rst_edges   = 0;
-    reg_low_edges   = RegFenceEdges;
-    req_active_t    = 0;
-    req_rise_t      = 0;
-    noc_qack_rise_t = 0;
-    noc_qack_fall_t = 0;
-    si_noc_live     = 0;
-    si_ep_live      = 0;
-    si_ack_delay    = 0;
+    errors           = 0;
+    started          = 1'b0;
+    finished         = 1'b0;
+    ep_period_ps     = 2500;
+    noc_period_ps    = 2000;
+    ep_qreq          = 1'b0;
+    noc_qreq_in      = 1'b0;
+    noc_qack         = 1'b0;
+    qo_must_hold     = 1'b0;
+    dropped_in_reset = 1'b0;
+    check_on         = 1'b0;
+    pin_prev         = 1'b0;
+    qack_prev        = 1'b0;
+    qo_prev          = 1'b1;
+    reg_edges        = 0;
+    noc_rst_edges    = 0;
+    reg_low_edges    = RegFenceEdges;
+    req_active_t     = 0;
+    req_rise_t       = 0;
+    noc_qack_rise_t  = 0;
+    noc_qack_fall_t  = 0;
+    si_noc_live      = 0;
+    si_ep_live       = 0;
+    si_ack_delay     = 0;
     foreach (si_pin_hist[i]) si_pin_hist[i] = 1'b0;
     foreach (si_qack_hist[i]) si_qack_hist[i] = 1'b0;
     model_reset();
@@ -517,6 +529,10 @@ module tb #(
       end
     end
     $display("INFO %s: %0d endpoint resets while acknowledged", Name, num_ep_resets);
+    if (EpIsManager) begin
+      $display("INFO %s: %0d fence lifts checked at the release of a reset the pin fell in", Name,
+               num_reset_lifts);
+    end
     if (ep_reset_pct > 0 && num_ep_resets == 0) fail("cover: no endpoint reset");
     if (num_acks < num_rounds) fail("fewer acknowledges than rounds");
     foreach (fail_kinds[k]) $display("INFO %s: %0d mismatches: %s", Name, fail_kinds[k], k);
@@ -648,6 +664,7 @@ module tb #(
     end
     wait_ep_qack(1'b1, "after the request");
     repeat ($urandom_range(100)) @(posedge ep_clk);
+    dropped_in_reset = 1'b0;
     if ($urandom_range(99) < ep_reset_pct) ep_reset_while_acknowledged(use_pin, use_reg);
     // Drop, in a random order when both requested.
     if (use_pin && use_reg && $urandom_range(1)) begin
@@ -664,7 +681,9 @@ module tb #(
       set_reg(1'b0);
     end
     qo_must_hold = 1'b0;
-    if (EpIsManager) check_lift();
+    // A pin dropped during the endpoint reset was checked at the reset's release; the drop
+    // above changes nothing then, and the traffic since may have filled a FIFO.
+    if (EpIsManager && !dropped_in_reset) check_lift();
     wait_ep_qack(1'b0, "after the request fell");
   endtask
 
@@ -698,7 +717,16 @@ module tb #(
     #((1 + $urandom_range(ep_period_ps)) * 1ps);
     ep_rst_n = 1'b1;
     if (drop_pin) qo_must_hold = 1'b0;
-    repeat (StableEdges + 3) @(posedge ep_clk);
+    dropped_in_reset = drop_pin;
+    repeat (ResetLiftEdges) @(posedge ep_clk);
+    // The request fell during the reset: the fence is lifted, the FIFOs are empty.
+    if (EpIsManager && drop_pin) begin
+      #(Skew);
+      num_reset_lifts++;
+      if (h.mgr_rsp.ar_ready !== 1'b1) fail("ARREADY low after the reset, the request dropped");
+      if (h.mgr_rsp.aw_ready !== 1'b1) fail("AWREADY low after the reset, the request dropped");
+    end
+    repeat (StableEdges + 3 - ResetLiftEdges) @(posedge ep_clk);
     qack_prev = (ep_qack === 1'b1);
     check_on  = 1'b1;
     resume();
