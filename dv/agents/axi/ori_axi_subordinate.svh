@@ -71,6 +71,19 @@ class ori_axi_subordinate;
     cur_r = null;
   endfunction
 
+  // Zero exactly when everything taken has been answered: the sum of the AWs waiting for beats,
+  // the W beats not yet written with their AW, the write responses due or on the B channel and
+  // the read bursts not ended by their last beat (the one on the R channel included). b_q and
+  // r_q keep a key once used, so their size() counts IDs seen, not responses. Muted
+  // transactions are never answered and are not counted.
+  function int unsigned open_transfers();
+    int unsigned n;
+    n = aw_q.size() + wbeat_q.size() + ((cur_b != null) ? 1 : 0);
+    foreach (b_q[k]) n += b_q[k].size();
+    foreach (r_q[k]) n += r_q[k].size();
+    return n;
+  endfunction
+
   function int unsigned strb_w();
     return data_w / 8;
   endfunction

@@ -17,7 +17,8 @@
 //   2. quiesce requested: requests sent after it, reads and writes, one with the ID of a burst
 //      still at the subordinate, must be answered SLVERR by the SI without reaching the
 //      subordinate (the scoreboard's transfer count), after the earlier ones of their ID; the
-//      acknowledge must come only once the subordinate has answered everything it accepted;
+//      acknowledge must come only once the subordinate has answered everything it accepted,
+//      and no request (none left in the crossing) reaches it while acknowledged;
 //      NI_FENCED_CNT counts the SLVERR answers;
 //   3. the endpoint is reset while acknowledged, the request dropped; traffic to s resumes,
 //      including reads of what was written before the quiesce.
@@ -200,6 +201,7 @@ class ori_top_quiesce_test extends ori_top_base_test;
     int unsigned fenced1;
     int unsigned n_fenced;
     int unsigned aw0;
+    int unsigned sub_hs;
     int unsigned c0;
     bit          ok;
     string       how;
@@ -242,10 +244,16 @@ class ori_top_quiesce_test extends ori_top_base_test;
     if (!ok) begin
       fail($sformatf("SI %0d: no quiesce acknowledge (%s)", s, how));
     end else begin
-      if (env.sub[s].aw_q.size() != 0 || env.sub[s].b_q.size() != 0 ||
-          env.sub[s].r_q.size() != 0) begin
-        fail($sformatf("SI %0d: acknowledged with transfers open at the subordinate", s));
+      if (env.sub[s].open_transfers() != 0) begin
+        fail($sformatf(
+             "SI %0d: acknowledged with %0d transfers open at the subordinate",
+             s,
+             env.sub[s].open_transfers()
+             ));
       end
+      // Nothing reaches the subordinate while acknowledged, in particular no request that was
+      // still in the crossing toward it at the acknowledge.
+      sub_hs = env.mon_si[s].n_aw + env.mon_si[s].n_w + env.mon_si[s].n_ar;
       $display("%0t QUIESCE SI %0d acknowledged; requests while quiesced; endpoint reset", $time,
                s);
       for (int unsigned k = 0; k < 4; k++) begin
@@ -256,6 +264,9 @@ class ori_top_quiesce_test extends ori_top_base_test;
         expect_fenced(m, s, it);
         n_fenced++;
       end
+      repeat (200) @(posedge env.ctl.clk_noc);
+      if (env.mon_si[s].n_aw + env.mon_si[s].n_w + env.mon_si[s].n_ar != sub_hs)
+        fail($sformatf("SI %0d: request handshake at the subordinate while acknowledged", s));
       env.ep_reset(ep, 30);
       repeat (2000) @(posedge env.ctl.clk_noc);
       h.ni_status(cfg.si_router[s], status, fenced1);
