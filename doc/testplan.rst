@@ -603,7 +603,9 @@ assertion of the design occurred; a watchdog fails a hang.
   ``_mixed`` also resets the endpoint in 40 percent of the rounds while acknowledged (pin
   request kept or dropped during the reset, or the register request held): ``noc_qreq_o``
   stays high until the request is dropped after the reset, the acknowledge returns, no beat
-  appears. ``_rerequest``: the endpoint drops the pin request, waits for ``ep_qack_o`` low,
+  appears; a pin request dropped during the reset is checked for AWREADY and ARREADY high at
+  the fifth endpoint edge after the reset's release (the document's lift edge), before the
+  endpoint's sources resume, instead of after the round's drop. ``_rerequest``: the endpoint drops the pin request, waits for ``ep_qack_o`` low,
   sends an AR and requests again at once; the acknowledge must not return before the AR has
   crossed. Subordinate-side crossing (``_si_``): ``noc_qreq_o`` equals the register bit or
   the pin, ``ep_qack_o`` the interface's acknowledge, once the input has been stable for 3
@@ -1388,7 +1390,9 @@ known-issues list.
   requests sent after it (one with the ID of a burst still at the subordinate) and four sent
   while acknowledged are predicted SLVERR without a subordinate transfer (the scoreboard's
   transfer count fails on a fenced request that reaches the subordinate); at the acknowledge
-  the subordinate holds nothing; endpoint reset while acknowledged; ``NI_FENCED_CNT`` grows by
+  the subordinate holds nothing (no AW waiting for beats, W beat, B or R burst taken and not
+  answered), and no AW, W or AR handshake reaches it in the 200 NoC cycles between the
+  acknowledge and the endpoint reset (so nothing was left in the crossing); endpoint reset while acknowledged; ``NI_FENCED_CNT`` grows by
   exactly the requests answered; after the release the bursts written before the quiesce are
   read back and random traffic to the SI resumes. The scoreboard sees every transaction answered
   exactly once with the predicted response and data.
