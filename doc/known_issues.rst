@@ -10,10 +10,6 @@ Failing tests
 ``dv/tests/known_failing.txt`` lists the tests that may fail ``make test`` without failing
 it; it must always match this section.
 
-- ``cdc_quiesce_mi_mixed``: in one of its rounds AWREADY is still low six endpoint cycles
-  after the quiesce request was dropped (ARREADY is already high, so the fence has lifted; the
-  AW FIFO is not ready); the cause is not confirmed (a bound of the bench or the AW FIFO's
-  state after that round's endpoint reset).
 - ``top_err_header_edge``: during the header-error phase the SI at router 8 raises its
   subordinate timeout (its error log captures ``sub_timeout``) and fences its subordinate, so
   the following writes toward it are answered SLVERR where the test expects OKAY. The test
@@ -23,13 +19,6 @@ it; it must always match this section.
   last one armed finds no flit on its link and VC before the traffic ends (5 of 6 fired, each
   counted at the port that corrected it, data intact). The test's own floor, not a design
   fault.
-- ``top_quiesce_edge``, ``top_quiesce_hub``: the SI side of the test reports the SI's quiesce
-  acknowledged while transfers are still open at its subordinate (two rounds each). The SI
-  raises its acknowledge when no accepted transaction is held for the subordinate and its AW,
-  W and AR queues are empty (subordinate interface document, "Quiesce"); whether a transfer
-  still in the clock crossing toward the subordinate escapes that condition, or the test counts
-  a transfer the SI has already answered, is not analysed. Until it is, quiesce of an SI is not
-  shown safe for an endpoint reset at the top level (it is at unit level, ``si_quiesce_edge``).
 - ``top_counters_edge``: does not finish within the test runner's limit of 900 s (the hub
   variant, ``top_counters_hub``, passes); whether the edge run is only slow (its directed
   phases read every counter of 16 routers through the chain) or waits for ever is not analysed.
@@ -154,6 +143,12 @@ Subordinate interface (SI):
   harmless only because the endpoint must then be reset. Clearing the fence before resetting
   the endpoint lets a late response complete a later transaction of the same ID. B or R beats
   whose ID names no entry are dropped without an event.
+- At an SI the crossing's acknowledge pin ``qack_o`` falls during an endpoint reset (its
+  synchronizer resets to zero) and returns about two endpoint cycles after the release, while
+  the register request stays; the crossing document does not state it and no test checks it.
+  While the SI's timeout fence is up, its quiesce may acknowledge with requests still in the
+  crossing toward the subordinate (the fence rules apply: the endpoint must be reset before
+  the fence is cleared); no test quiesces a fenced SI.
 - SI-generated R beats and the subordinate's interleave per beat, which fragments R packets;
   SI-generated read answers go one read at a time with a one-cycle gap; a W head waits one
   cycle while an AW of its own source is being written to the store.
@@ -210,6 +205,11 @@ Verification gaps
   exact for one- and two-bit masks only, and it uses the default hub tables.
 - The timeout corner case at the top level is checked as "within three NoC cycles" of the late
   response; the exact cycle is checked at unit level (``mi_timeout_*``).
+- The top-level quiesce test checks that no request reaches the subordinate during the 200
+  NoC cycles between an SI's acknowledge and the endpoint reset, not over the whole
+  acknowledged period. The crossing bench checks the fence lift at the release of a reset only
+  in rounds where the pin request fell during that reset (3 of 30 rounds of
+  ``cdc_quiesce_mi_mixed``; the bench fails if none does).
 - The cells' own concurrent assertions are not part of the formal proofs (Yosys reads them
   with ``SYNTHESIS`` defined); the harnesses restate the properties.
 - CI time: ``.ci/run`` in a fresh clone on this 8-core machine took about 48 minutes wall

@@ -532,6 +532,8 @@ module tb #(
     if (EpIsManager) begin
       $display("INFO %s: %0d fence lifts checked at the release of a reset the pin fell in", Name,
                num_reset_lifts);
+      if (qmode == "mixed" && ep_reset_pct > 0 && num_reset_lifts == 0)
+        fail("cover: no fence lift checked at the release of a reset the pin fell in");
     end
     if (ep_reset_pct > 0 && num_ep_resets == 0) fail("cover: no endpoint reset");
     if (num_acks < num_rounds) fail("fewer acknowledges than rounds");
