@@ -15,19 +15,29 @@
 //      the clock ratio and the crossings' latency.
 //   2. Freeze, clear and enable under random traffic from every MI: a frozen snapshot reads the
 //      same twice while traffic runs; it grows after the unfreeze; a clear while frozen reads
-//      zero everywhere and stays zero; with enable cleared the counters hold.
+//      zero everywhere and stays zero; with enable cleared the counters hold. The snapshot is
+//      every counter of the present ports and the NI of snap_routers routers spread over the
+//      fabric (+top_cnt_snap=N, default 4); the traffic keeps at most ctl_cap transactions
+//      queued or outstanding per MI (+top_cnt_cap=N, default 2): every snapshot read is a
+//      status-chain access of about 175 NoC cycles, so light traffic keeps every counter of
+//      the snapshot moving while the simulation stays fast.
+// Each phase prints a PROGRESS line (simulation time, NoC cycle, wall-clock time).
 class ori_top_counters_test extends ori_top_base_test;
 
   // Crossing latencies allowed between the manager's and the MI's view of one transaction,
   // in NoC cycles (two clock-domain crossings, each at most four receiving-clock edges plus
   // the phase of the other clock).
   localparam int unsigned CrossSlack = 24;
+  // NoC cycles of traffic between two snapshots of the control phase.
+  localparam int unsigned Gap = 1000;
 
   ori_top_hooks h;
-  int unsigned  n_rd      [MaxPorts];
-  int unsigned  n_wr      [MaxPorts];
-  int unsigned  ep_lat_sum[MaxPorts] [2];
-  int unsigned  ep_lat_max[MaxPorts] [2];
+  int unsigned  snap_routers;
+  int unsigned  ctl_cap;
+  int unsigned  n_rd         [MaxPorts];
+  int unsigned  n_wr         [MaxPorts];
+  int unsigned  ep_lat_sum   [MaxPorts] [2];
+  int unsigned  ep_lat_max   [MaxPorts] [2];
 
   function new(ori_top_cfg cfg, string name = "top_counters");
     super.new(name, cfg);
@@ -35,7 +45,19 @@ class ori_top_counters_test extends ori_top_base_test;
 
   virtual function void configure();
     cfg.sub_interleave = 1'b0;
+    snap_routers       = 4;
+    ctl_cap            = 2;
+    void'($value$plusargs("top_cnt_snap=%d", snap_routers));
+    void'($value$plusargs("top_cnt_cap=%d", ctl_cap));
   endfunction
+
+  // Phase, simulation time and NoC cycle, then the wall-clock time (from the shell, since the
+  // simulator has no wall clock of its own).
+  task progress(string phase);
+    $display("%0t PROGRESS %s: NoC cycle %0d", $time, phase, env.ctl.cycle);
+    $fflush();
+    void'($system("date '+PROGRESS wall %T'"));
+  endtask
 
   function bit is_partial(ori_axi_item it);
     bit [MaxStrbW-1:0] all;
@@ -143,6 +165,7 @@ class ori_top_counters_test extends ori_top_base_test;
       end
     end
     h.cnt_freeze(1'b1);
+    progress("directed: counter reads");
     window  = env.ctl.cycle - w0;
     checked = 0;
     for (int unsigned r = 0; r < cfg.num_routers; r++) begin
@@ -227,20 +250,23 @@ class ori_top_counters_test extends ori_top_base_test;
     h.cnt_freeze(1'b0);
   endtask
 
-  // Flit counters of a few routers (every port and the NI).
+  // Counters of snap_routers routers spread over the fabric (every present port and the NI;
+  // an absent port has no counters that could change).
   task snap(output int unsigned v[$]);
     ori_top_hooks::port_cnt_t pc;
     ori_top_hooks::ni_cnt_t   nc;
     v.delete();
-    for (int unsigned k = 0; k < 4; k++) begin
+    for (int unsigned k = 0; k < snap_routers; k++) begin
       int unsigned r;
-      r = (k * cfg.num_routers) / 4 + 1;
+      r = ((k * cfg.num_routers) / snap_routers + 1) % cfg.num_routers;
       for (int unsigned p = 0; p < ori_pkg::NumPorts; p++) begin
+        if (!cfg.port_en[r][p]) continue;
         h.cnt_port(r, p, pc);
         v.push_back(pc.busy);
         v.push_back(pc.flits);
         v.push_back(pc.stalls);
       end
+      if (cfg.ep_kind[r] == 0) continue;
       h.cnt_ni(r, nc);
       for (int unsigned c = 0; c < 3; c++) begin
         v.push_back(nc.inj[c]);
@@ -255,6 +281,14 @@ class ori_top_counters_test extends ori_top_base_test;
     return 1'b1;
   endfunction
 
+  // Counters of snapshot b above their value in snapshot a.
+  function int unsigned grown(int unsigned a[$], int unsigned b[$]);
+    int unsigned n;
+    n = 0;
+    foreach (a[i]) if (i < b.size() && b[i] > a[i]) n++;
+    return n;
+  endfunction
+
   function int unsigned total(int unsigned v[$]);
     int unsigned n;
     n = 0;
@@ -262,6 +296,10 @@ class ori_top_counters_test extends ori_top_base_test;
     return n;
   endfunction
 
+  // The freeze, clear and enable checks under random traffic from every MI (at most ctl_cap
+  // transactions queued or outstanding per MI). A snapshot takes a status-chain access per
+  // counter, so the traffic runs on through every snapshot; the waits between snapshots
+  // (Gap NoC cycles) add time for the traffic to reach every counter.
   task control_under_traffic();
     ori_top_traffic_vseq vseq;
     int unsigned         a    [$];
@@ -270,34 +308,41 @@ class ori_top_counters_test extends ori_top_base_test;
     env.apply_knobs();
     vseq            = new(env);
     vseq.txn_per_mi = 100000;
+    vseq.cap        = ctl_cap;
     fork
       vseq.run();
     join_none
-    repeat (3000) @(posedge env.ctl.clk_noc);
+    repeat (2 * Gap) @(posedge env.ctl.clk_noc);
+    progress("control: freeze");
     h.cnt_freeze(1'b1);
     snap(a);
-    repeat (2000) @(posedge env.ctl.clk_noc);
+    repeat (Gap) @(posedge env.ctl.clk_noc);
     snap(b);
     if (!same(a, b)) fail("frozen counters changed while traffic ran");
     if (total(a) == 0) fail("frozen snapshot is all zero under traffic");
+    progress("control: unfreeze");
     h.cnt_freeze(1'b0);
-    repeat (2000) @(posedge env.ctl.clk_noc);
+    repeat (Gap) @(posedge env.ctl.clk_noc);
     snap(b);
     foreach (a[i]) if (b[i] < a[i]) fail($sformatf("counter %0d went down after unfreeze", i));
     if (total(b) <= total(a)) fail("counters did not grow after the unfreeze");
+    $display("COUNTERS %0d of %0d snapshot counters grew after the unfreeze", grown(a, b),
+             a.size());
+    progress("control: clear while frozen");
     h.cnt_freeze(1'b1);
     h.cnt_clear();
     snap(a);
     if (total(a) != 0)
       fail($sformatf("after a clear while frozen the counters sum to %0d", total(a)));
-    repeat (2000) @(posedge env.ctl.clk_noc);
+    repeat (Gap) @(posedge env.ctl.clk_noc);
     snap(a);
     if (total(a) != 0) fail("cleared frozen counters counted");
+    progress("control: enable clear");
     h.cnt_freeze(1'b0);
-    repeat (1000) @(posedge env.ctl.clk_noc);
+    repeat (Gap) @(posedge env.ctl.clk_noc);
     h.cnt_enable(1'b0);
     snap(a);
-    repeat (2000) @(posedge env.ctl.clk_noc);
+    repeat (Gap) @(posedge env.ctl.clk_noc);
     snap(b);
     if (!same(a, b)) fail("counters counted with enable clear");
     if (total(a) == 0) fail("no count after the unfreeze");
@@ -305,13 +350,17 @@ class ori_top_counters_test extends ori_top_base_test;
     $display("COUNTERS freeze, clear and enable checked under traffic (%0d counters each)",
              a.size());
     vseq.stop = 1'b1;
+    progress("control: drain");
     drain(400000);
   endtask
 
   virtual task body();
     h = new(env);
+    progress("directed: traffic");
     directed();
+    progress("control: traffic");
     control_under_traffic();
+    progress("end checks");
     errors += h.errors;
   endtask
 
