@@ -1226,16 +1226,23 @@ The tests of one configuration share one build (same ``test.f``): edge XY, edge 
 
 ``top_err_single_edge``, ``top_err_single_hub``
   Requirement: reliability unit "single-bit errors are corrected in place and counted";
-  reliability specification "Error injection", "Error log node". Random traffic (300 per MI
-  on the edge, 800 on the hub, random backpressure, subordinate latency 0 to 60 cycles) with next-flit single-bit header and
-  payload injections every 150 cycles on random links and VCs, armed through the driver.
+  reliability specification "Error injection", "Error log node". Random traffic (600 per MI
+  on the edge, 1,600 on the hub, by the tests' plusargs; random backpressure, subordinate
+  latency 0 to 60 cycles) with next-flit single-bit header and payload injections every 150
+  cycles on random links and VCs, armed through the driver. While fewer than 10 injections
+  are armed when that traffic ends, further rounds of 50 random transactions per MI follow
+  (at most 40). After the drain every injection still armed is chased: writes of the MI-SI
+  pairs whose packets of its VC cross its link by the model's routes (request and W from MI
+  to SI, B back), one at a time, each waited for and followed by a poll of INJ_CTRL, until
+  it fired or four of them completed; a completed transaction whose packet of that VC
+  crossed the link has taken a flit through it, so the injection must have fired.
   Checks: every transaction as predicted with its data intact (no error response accepted);
-  every fired injection counted at the port that corrected it, in its class, and every other
-  counter of every present port zero; no interrupt (corrected errors never capture, by the
-  reliability specification, so the first error is not captured: the requirement's "the
-  first captured with the model's syndrome" is checked for uncorrectable errors in the tests
-  below); at least 10 injections fired (each arming takes the driver seven node writes
-  through the status chain, which bounds the injection rate).
+  every armed injection fired; every fired injection counted at the port that corrected it,
+  in its class, and every other counter of every present port zero; no interrupt (corrected
+  errors never capture, by the reliability specification, so the first error is not
+  captured: the requirement's "the first captured with the model's syndrome" is checked for
+  uncorrectable errors in the tests below); at least 10 injections fired (each arming takes
+  the driver seven node writes through the status chain, which bounds the injection rate).
   Not checked: the syndrome of a corrected error (not captured, hence not readable).
 
 ``top_err_payload_edge``, ``top_err_payload_hub``

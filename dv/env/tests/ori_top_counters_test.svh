@@ -15,12 +15,16 @@
 //      the clock ratio and the crossings' latency.
 //   2. Freeze, clear and enable under random traffic from every MI: a frozen snapshot reads the
 //      same twice while traffic runs; it grows after the unfreeze; a clear while frozen reads
-//      zero everywhere and stays zero; with enable cleared the counters hold. The snapshot is
-//      every counter of the present ports and the NI of snap_routers routers spread over the
-//      fabric (+top_cnt_snap=N, default 4); the traffic keeps at most ctl_cap transactions
-//      queued or outstanding per MI (+top_cnt_cap=N, default 2): every snapshot read is a
-//      status-chain access of about 175 NoC cycles, so light traffic keeps every counter of
-//      the snapshot moving while the simulation stays fast.
+//      zero everywhere and stays zero; with enable cleared the counters hold; every kind of
+//      counter in the snapshot (busy, flits, stall, NI injected, NI ejected) has one that grew
+//      after the unfreeze, so that each kind is seen to move. The snapshot is every counter of
+//      the present ports and the NI of snap_routers routers spread over the fabric
+//      (+top_cnt_snap=N, default 4). Every snapshot read is a status-chain access of about 175
+//      NoC cycles, and a simulated cycle costs more the more transactions the bench handles,
+//      so the traffic is kept light: at most ctl_cap transactions queued or outstanding per
+//      MI (+top_cnt_cap=N, default 4), subordinates ready in ctl_sub_ready percent of the
+//      cycles (+top_cnt_sub_ready=N, default 20; the backing up of their flits is what makes
+//      the ports stall), gap NoC cycles between two snapshots (+top_cnt_gap=N, default 1000).
 // Each phase prints a PROGRESS line (simulation time, NoC cycle, wall-clock time).
 class ori_top_counters_test extends ori_top_base_test;
 
@@ -28,16 +32,19 @@ class ori_top_counters_test extends ori_top_base_test;
   // in NoC cycles (two clock-domain crossings, each at most four receiving-clock edges plus
   // the phase of the other clock).
   localparam int unsigned CrossSlack = 24;
-  // NoC cycles of traffic between two snapshots of the control phase.
-  localparam int unsigned Gap = 1000;
+  // Kinds of the snapshot's counters.
+  localparam int unsigned NumKinds = 5;
 
   ori_top_hooks h;
   int unsigned  snap_routers;
   int unsigned  ctl_cap;
-  int unsigned  n_rd         [MaxPorts];
-  int unsigned  n_wr         [MaxPorts];
-  int unsigned  ep_lat_sum   [MaxPorts] [2];
-  int unsigned  ep_lat_max   [MaxPorts] [2];
+  int unsigned  ctl_sub_ready;
+  int unsigned  gap;
+  int unsigned  snap_kind     [       $];
+  int unsigned  n_rd          [MaxPorts];
+  int unsigned  n_wr          [MaxPorts];
+  int unsigned  ep_lat_sum    [MaxPorts] [2];
+  int unsigned  ep_lat_max    [MaxPorts] [2];
 
   function new(ori_top_cfg cfg, string name = "top_counters");
     super.new(name, cfg);
@@ -46,9 +53,13 @@ class ori_top_counters_test extends ori_top_base_test;
   virtual function void configure();
     cfg.sub_interleave = 1'b0;
     snap_routers       = 4;
-    ctl_cap            = 2;
+    ctl_cap            = 4;
+    ctl_sub_ready      = 20;
+    gap                = 1000;
     void'($value$plusargs("top_cnt_snap=%d", snap_routers));
     void'($value$plusargs("top_cnt_cap=%d", ctl_cap));
+    void'($value$plusargs("top_cnt_sub_ready=%d", ctl_sub_ready));
+    void'($value$plusargs("top_cnt_gap=%d", gap));
   endfunction
 
   // Phase, simulation time and NoC cycle, then the wall-clock time (from the shell, since the
@@ -250,12 +261,24 @@ class ori_top_counters_test extends ori_top_base_test;
     h.cnt_freeze(1'b0);
   endtask
 
+  function string kind_name(int unsigned k);
+    case (k)
+      0:       return "busy";
+      1:       return "flits";
+      2:       return "stall";
+      3:       return "NI injected";
+      default: return "NI ejected";
+    endcase
+  endfunction
+
   // Counters of snap_routers routers spread over the fabric (every present port and the NI;
-  // an absent port has no counters that could change).
+  // an absent port has no counters that could change). snap_kind[i] is the kind of v[i]
+  // (kind_name), the same for every snapshot.
   task snap(output int unsigned v[$]);
     ori_top_hooks::port_cnt_t pc;
     ori_top_hooks::ni_cnt_t   nc;
     v.delete();
+    snap_kind.delete();
     for (int unsigned k = 0; k < snap_routers; k++) begin
       int unsigned r;
       r = ((k * cfg.num_routers) / snap_routers + 1) % cfg.num_routers;
@@ -265,12 +288,17 @@ class ori_top_counters_test extends ori_top_base_test;
         v.push_back(pc.busy);
         v.push_back(pc.flits);
         v.push_back(pc.stalls);
+        snap_kind.push_back(0);
+        snap_kind.push_back(1);
+        snap_kind.push_back(2);
       end
       if (cfg.ep_kind[r] == 0) continue;
       h.cnt_ni(r, nc);
       for (int unsigned c = 0; c < 3; c++) begin
         v.push_back(nc.inj[c]);
         v.push_back(nc.ej[c]);
+        snap_kind.push_back(3);
+        snap_kind.push_back(4);
       end
     end
   endtask
@@ -281,12 +309,25 @@ class ori_top_counters_test extends ori_top_base_test;
     return 1'b1;
   endfunction
 
-  // Counters of snapshot b above their value in snapshot a.
-  function int unsigned grown(int unsigned a[$], int unsigned b[$]);
-    int unsigned n;
-    n = 0;
-    foreach (a[i]) if (i < b.size() && b[i] > a[i]) n++;
-    return n;
+  // Counters of snapshot b above their value in snapshot a, per kind; fails when a kind has
+  // none, since then the freeze, clear and enable checks would not see that kind move.
+  function void check_grown(int unsigned a[$], int unsigned b[$]);
+    int unsigned n   [NumKinds];
+    int unsigned all [NumKinds];
+    string       msg;
+    n   = '{default: 0};
+    all = '{default: 0};
+    foreach (a[i]) begin
+      all[snap_kind[i]]++;
+      if (i < b.size() && b[i] > a[i]) n[snap_kind[i]]++;
+    end
+    msg = "";
+    for (int unsigned k = 0; k < NumKinds; k++) begin
+      msg = $sformatf("%s %s %0d of %0d", msg, kind_name(k), n[k], all[k]);
+      if (n[k] == 0)
+        fail($sformatf("no %s counter of the snapshot grew after the unfreeze", kind_name(k)));
+    end
+    $display("COUNTERS grew after the unfreeze:%s", msg);
   endfunction
 
   function int unsigned total(int unsigned v[$]);
@@ -299,12 +340,13 @@ class ori_top_counters_test extends ori_top_base_test;
   // The freeze, clear and enable checks under random traffic from every MI (at most ctl_cap
   // transactions queued or outstanding per MI). A snapshot takes a status-chain access per
   // counter, so the traffic runs on through every snapshot; the waits between snapshots
-  // (Gap NoC cycles) add time for the traffic to reach every counter.
+  // (gap NoC cycles) add time for the traffic to reach every counter.
   task control_under_traffic();
     ori_top_traffic_vseq vseq;
     int unsigned         a    [$];
     int unsigned         b    [$];
     cfg.set_random_backpressure();
+    cfg.sub_ready_pct = ctl_sub_ready;
     env.apply_knobs();
     vseq            = new(env);
     vseq.txn_per_mi = 100000;
@@ -312,37 +354,36 @@ class ori_top_counters_test extends ori_top_base_test;
     fork
       vseq.run();
     join_none
-    repeat (2 * Gap) @(posedge env.ctl.clk_noc);
+    repeat (2 * gap) @(posedge env.ctl.clk_noc);
     progress("control: freeze");
     h.cnt_freeze(1'b1);
     snap(a);
-    repeat (Gap) @(posedge env.ctl.clk_noc);
+    repeat (gap) @(posedge env.ctl.clk_noc);
     snap(b);
     if (!same(a, b)) fail("frozen counters changed while traffic ran");
     if (total(a) == 0) fail("frozen snapshot is all zero under traffic");
     progress("control: unfreeze");
     h.cnt_freeze(1'b0);
-    repeat (Gap) @(posedge env.ctl.clk_noc);
+    repeat (gap) @(posedge env.ctl.clk_noc);
     snap(b);
     foreach (a[i]) if (b[i] < a[i]) fail($sformatf("counter %0d went down after unfreeze", i));
     if (total(b) <= total(a)) fail("counters did not grow after the unfreeze");
-    $display("COUNTERS %0d of %0d snapshot counters grew after the unfreeze", grown(a, b),
-             a.size());
+    check_grown(a, b);
     progress("control: clear while frozen");
     h.cnt_freeze(1'b1);
     h.cnt_clear();
     snap(a);
     if (total(a) != 0)
       fail($sformatf("after a clear while frozen the counters sum to %0d", total(a)));
-    repeat (Gap) @(posedge env.ctl.clk_noc);
+    repeat (gap) @(posedge env.ctl.clk_noc);
     snap(a);
     if (total(a) != 0) fail("cleared frozen counters counted");
     progress("control: enable clear");
     h.cnt_freeze(1'b0);
-    repeat (Gap) @(posedge env.ctl.clk_noc);
+    repeat (gap) @(posedge env.ctl.clk_noc);
     h.cnt_enable(1'b0);
     snap(a);
-    repeat (Gap) @(posedge env.ctl.clk_noc);
+    repeat (gap) @(posedge env.ctl.clk_noc);
     snap(b);
     if (!same(a, b)) fail("counters counted with enable clear");
     if (total(a) == 0) fail("no count after the unfreeze");
