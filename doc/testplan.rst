@@ -1373,11 +1373,19 @@ known-issues list.
   sums and maxima (NoC cycles at the MI) agree with the scoreboard's own latencies at the
   manager (endpoint cycles) times 1.25, within 2 cycles above and 24 cycles per transaction
   below (the two crossings). Then under random traffic from every MI: a frozen snapshot of
-  four routers' port and NI counters reads the same twice, grows after the unfreeze, reads zero
-  after a clear while frozen and stays zero, and holds with ``CNT_CTRL.enable`` clear.
+  the counters of the present ports and the NI of some routers (four on the hub, one on the
+  edge, by ``+top_cnt_snap`` in the test's plusargs; routers spread over the fabric) reads the
+  same twice, grows after the unfreeze (with at least one counter of every kind grown: busy,
+  flits, stall, NI injected, NI ejected), reads zero after a clear while frozen and stays
+  zero, and holds with ``CNT_CTRL.enable`` clear. Every counter read is a status-chain access
+  of about 175 NoC cycles, and a simulated cycle costs more the more transactions the bench
+  handles, so that traffic is light: at most four transactions queued or outstanding per
+  MI, subordinates ready in 20 % of the cycles (their backing up makes the ports stall),
+  1,000 NoC cycles between two snapshots (500 on the edge). Each phase prints a ``PROGRESS``
+  line with the simulation time, the NoC cycle and the wall-clock time.
   Not checked: saturation (``cnt_sat_edge_r5``, counter-node bench); busy and stall against
   exact values (router level, ``router_perf_*``); the snapshot's consistency across all routers
-  under traffic.
+  under traffic; on the edge, freeze, clear and enable at more than one router.
 
 ``top_quiesce_edge``, ``top_quiesce_hub``
   Requirement: item 14, quiesce; the corner case "quiesce of an endpoint with bursts in
