@@ -1228,16 +1228,23 @@ The tests of one configuration share one build (same ``test.f``): edge XY, edge 
 
 ``top_err_single_edge``, ``top_err_single_hub``
   Requirement: reliability unit "single-bit errors are corrected in place and counted";
-  reliability specification "Error injection", "Error log node". Random traffic (300 per MI
-  on the edge, 800 on the hub, random backpressure, subordinate latency 0 to 60 cycles) with next-flit single-bit header and
-  payload injections every 150 cycles on random links and VCs, armed through the driver.
+  reliability specification "Error injection", "Error log node". Random traffic (600 per MI
+  on the edge, 1,600 on the hub, by the tests' plusargs; random backpressure, subordinate
+  latency 0 to 60 cycles) with next-flit single-bit header and payload injections every 150
+  cycles on random links and VCs, armed through the driver. While fewer than 10 injections
+  are armed when that traffic ends, further rounds of 50 random transactions per MI follow
+  (at most 40). After the drain every injection still armed is chased: writes of the MI-SI
+  pairs whose packets of its VC cross its link by the model's routes (request and W from MI
+  to SI, B back), one at a time, each waited for and followed by a poll of INJ_CTRL, until
+  it fired or four of them completed; a completed transaction whose packet of that VC
+  crossed the link has taken a flit through it, so the injection must have fired.
   Checks: every transaction as predicted with its data intact (no error response accepted);
-  every fired injection counted at the port that corrected it, in its class, and every other
-  counter of every present port zero; no interrupt (corrected errors never capture, by the
-  reliability specification, so the first error is not captured: the requirement's "the
-  first captured with the model's syndrome" is checked for uncorrectable errors in the tests
-  below); at least 10 injections fired (each arming takes the driver seven node writes
-  through the status chain, which bounds the injection rate).
+  every armed injection fired; every fired injection counted at the port that corrected it,
+  in its class, and every other counter of every present port zero; no interrupt (corrected
+  errors never capture, by the reliability specification, so the first error is not
+  captured: the requirement's "the first captured with the model's syndrome" is checked for
+  uncorrectable errors in the tests below); at least 10 injections fired (each arming takes
+  the driver seven node writes through the status chain, which bounds the injection rate).
   Not checked: the syndrome of a corrected error (not captured, hence not readable).
 
 ``top_err_payload_edge``, ``top_err_payload_hub``
@@ -1368,11 +1375,19 @@ known-issues list.
   sums and maxima (NoC cycles at the MI) agree with the scoreboard's own latencies at the
   manager (endpoint cycles) times 1.25, within 2 cycles above and 24 cycles per transaction
   below (the two crossings). Then under random traffic from every MI: a frozen snapshot of
-  four routers' port and NI counters reads the same twice, grows after the unfreeze, reads zero
-  after a clear while frozen and stays zero, and holds with ``CNT_CTRL.enable`` clear.
+  the counters of the present ports and the NI of some routers (four on the hub, one on the
+  edge, by ``+top_cnt_snap`` in the test's plusargs; routers spread over the fabric) reads the
+  same twice, grows after the unfreeze (with at least one counter of every kind grown: busy,
+  flits, stall, NI injected, NI ejected), reads zero after a clear while frozen and stays
+  zero, and holds with ``CNT_CTRL.enable`` clear. Every counter read is a status-chain access
+  of about 175 NoC cycles, and a simulated cycle costs more the more transactions the bench
+  handles, so that traffic is light: at most four transactions queued or outstanding per
+  MI, subordinates ready in 20 % of the cycles (their backing up makes the ports stall),
+  1,000 NoC cycles between two snapshots (500 on the edge). Each phase prints a ``PROGRESS``
+  line with the simulation time, the NoC cycle and the wall-clock time.
   Not checked: saturation (``cnt_sat_edge_r5``, counter-node bench); busy and stall against
   exact values (router level, ``router_perf_*``); the snapshot's consistency across all routers
-  under traffic.
+  under traffic; on the edge, freeze, clear and enable at more than one router.
 
 ``top_quiesce_edge``, ``top_quiesce_hub``
   Requirement: item 14, quiesce; the corner case "quiesce of an endpoint with bursts in
