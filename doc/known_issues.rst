@@ -15,13 +15,6 @@ it; it must always match this section.
   the following writes toward it are answered SLVERR where the test expects OKAY. The test
   sets ``TIMEOUT_LIMIT`` and ``TIMEOUT_PRESCALE`` itself and leaves ``SI_TIMEOUT_LIMIT`` at its
   reset value; whether the SI's timer or the test's setup is at fault is not analysed.
-- ``top_err_single_edge``: the test demands that every armed single-bit injection fires; the
-  last one armed finds no flit on its link and VC before the traffic ends (5 of 6 fired, each
-  counted at the port that corrected it, data intact). The test's own floor, not a design
-  fault.
-- ``top_counters_edge``: does not finish within the test runner's limit of 900 s (the hub
-  variant, ``top_counters_hub``, passes); whether the edge run is only slow (its directed
-  phases read every counter of 16 routers through the chain) or waits for ever is not analysed.
 - ``top_timeout_edge``, ``top_timeout_hub``: the corner case "a timeout in the cycle its late
   response arrives" sweeps the subordinate's delay around the MI's limit and finds no delay at
   which the timeout falls within three NoC cycles of the response's arrival ("the fine sweep did
@@ -210,6 +203,16 @@ Verification gaps
   acknowledged period. The crossing bench checks the fence lift at the release of a reset only
   in rounds where the pin request fell during that reset (3 of 30 rounds of
   ``cdc_quiesce_mi_mixed``; the bench fails if none does).
+- Freeze, clear and enable of the counters are checked at the top level on one router of the
+  edge fabric (18 counters) and four of the sensor hub, under light traffic (at most four
+  transactions per MI, subordinates ready a fifth of the time); the check requires only one
+  counter of each kind to grow after the unfreeze (on the edge's snapshot router some NI
+  classes never move). Exact busy and stall values are checked at router level only.
+- Every status-chain read costs about 175 NoC cycles (five APB transfers at 100 MHz through
+  the crossing); the end-of-test check of every error counter (320 reads on the edge fabric)
+  takes about 100 s of every edge top-level test's run time. Arming one injection costs about
+  2,500 NoC cycles, so the edge single-bit test runs extra rounds of traffic until ten are
+  armed. The counter test prints wall time through ``$system("date")``.
 - The cells' own concurrent assertions are not part of the formal proofs (Yosys reads them
   with ``SYNTHESIS`` defined); the harnesses restate the properties.
 - CI time: ``.ci/run`` in a fresh clone on this 8-core machine took about 48 minutes wall
