@@ -47,11 +47,16 @@ class ori_top_cov;
   int unsigned w_ahead_hits;
   int unsigned to_late_hits;
   // Probe state: AW heads and W heads seen per (SI endpoint, source), MI timeout and VC0 head
-  // cycles per endpoint
+  // cycles per endpoint, with their counts, and the cycle of the last head injected and the
+  // heads injected per (endpoint, VC); cycles count from the end of the NoC reset
   int unsigned aw_heads[int][int];
   int unsigned w_heads[int][int];
   int unsigned last_timeout[int];
   int unsigned last_vc0_head[int];
+  int unsigned n_timeout_pulses[int];
+  int unsigned n_vc0_heads[int];
+  int unsigned last_inj_head[int][int];
+  int unsigned n_inj_heads[int][int];
   bit is_si_ep[int];
 
   covergroup cg_route;
@@ -189,7 +194,8 @@ class ori_top_cov;
 
   // Probe: an MI timeout pulse at endpoint e.
   function void on_timeout(int e, int unsigned cycle);
-    last_timeout[e] = cycle;
+    last_timeout[e]     = cycle;
+    n_timeout_pulses[e] = n_timeout_pulses.exists(e) ? n_timeout_pulses[e] + 1 : 1;
     if (last_vc0_head.exists(e) && cycle - last_vc0_head[e] <= 3) to_late_hits++;
   endfunction
 
@@ -198,6 +204,7 @@ class ori_top_cov;
   function void on_ej_head(int e, int vc, int src, bit typ, int unsigned cycle);
     if (vc == 0) begin
       last_vc0_head[e] = cycle;
+      n_vc0_heads[e]   = n_vc0_heads.exists(e) ? n_vc0_heads[e] + 1 : 1;
       if (last_timeout.exists(e) && cycle - last_timeout[e] <= 3) to_late_hits++;
     end
     if (!is_si_ep.exists(e) || !is_si_ep[e]) return;
@@ -210,6 +217,19 @@ class ori_top_cov;
       if (w_heads[e][src] >= aw_heads[e][src]) w_ahead_hits++;
       w_heads[e][src]++;
     end
+  endfunction
+
+  // Probe: an SI sub_timeout pulse at endpoint e (its subordinate found hung, the SI fences);
+  // printed, as it decides every later answer of that SI.
+  function void on_sub_timeout(int e, int unsigned cycle);
+    $display("%0t PROBE sub_timeout at endpoint %0d in NoC cycle %0d", $time, e, cycle);
+  endfunction
+
+  // Probe: a head flit leaves endpoint e on VC vc.
+  function void on_inj_head(int e, int vc, int unsigned cycle);
+    last_inj_head[e][vc] = cycle;
+    if (!n_inj_heads.exists(e) || !n_inj_heads[e].exists(vc)) n_inj_heads[e][vc] = 0;
+    n_inj_heads[e][vc]++;
   endfunction
 
   static function string class_name(int unsigned c);

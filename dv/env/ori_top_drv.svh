@@ -13,9 +13,10 @@
 //   err_count, ni_evt_count     ori_noc_err_count, ori_noc_ni_evt_count
 //   route_parity_inject         ori_noc_inject_route_parity
 //   route_entry_restore         the entry of the driver's last bring-up written back
-// timeout_setup writes TIMEOUT_PRESCALE and TIMEOUT_LIMIT with the APB agent directly: the
-// driver's ori_noc_timeout_set also writes SI_TIMEOUT_LIMIT, which the register block of
-// this release does not have yet (known-issues list); it becomes the driver call when it does.
+//   timeout_set                 ori_noc_timeout_set: TIMEOUT_LIMIT, TIMEOUT_PRESCALE and
+//                               SI_TIMEOUT_LIMIT, each read back
+// timeout_setup writes TIMEOUT_PRESCALE and TIMEOUT_LIMIT only, with the APB agent directly,
+// and leaves SI_TIMEOUT_LIMIT as it is (its reset value, 512 ticks, unless a test set it).
 class ori_top_drv;
 
   ori_top_apb_port         port;
@@ -94,6 +95,16 @@ class ori_top_drv;
     port.write(TimeoutPrescale, int'(prescale));
     port.write(TimeoutLimit, int'(limit));
     lock.put(1);
+  endtask
+
+  // Every timeout limit through the driver: the MI's limit and the SI's, in ticks of one
+  // tick every prescale + 1 NoC cycles (0: that timeout off).
+  task timeout_set(input int unsigned mi_limit, input int unsigned prescale,
+                   input int unsigned si_limit);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdTimeoutSet, int'(mi_limit), int'(prescale), int'(si_limit), 0, 0, 0, rc, outs);
+    check(rc, $sformatf("timeout_set %0d %0d %0d", mi_limit, prescale, si_limit));
   endtask
 
   // Interrupt service: the records of every node that flags an error or a timeout, each

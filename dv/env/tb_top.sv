@@ -2,8 +2,8 @@
 // (CfgSel 2: ori_noc_hub) fabric. ori_top_harness holds the fabric with the bench's clocks,
 // resets, interrupt lines and ports, instantiated once with the configuration's types. The
 // probes of the coverage are bound into the design here: ori_top_noc_probe into ori_noc
-// (ejection links and NI events), ori_top_vc_occ_mon into every router VC buffer (fill
-// level), ori_top_gate_probe into every clock gate and ori_top_rst_probe into every reset
+// (ejection and injection links, NI events), ori_top_vc_occ_mon into every router VC buffer
+// (fill level), ori_top_gate_probe into every clock gate and ori_top_rst_probe into every reset
 // synchronizer. The test class named by +top_test runs in ori_top_env_pkg; a watchdog
 // (+top_timeout_us, default 3000 us of simulated time) ends a hung run with TEST FAILED.
 module tb #(
@@ -37,10 +37,11 @@ module tb #(
       .Cfg       (Cfg),
       .link_fwd_t(link_fwd_t)
   ) u_top_probe (
-      .clk_i      (clk_noc_i),
-      .rst_ni     (rst_noc_n),
-      .ep_ej_fwd_i(ep_ej_fwd),
-      .ni_evt_i   (ni_evt)
+      .clk_i       (clk_noc_i),
+      .rst_ni      (rst_noc_n),
+      .ep_ej_fwd_i (ep_ej_fwd),
+      .ep_inj_fwd_i(ep_inj_fwd),
+      .ni_evt_i    (ni_evt)
   );
 
   // Probes of the clock-gating and scan tests: every clock gate and reset synchronizer.
