@@ -16,7 +16,25 @@
 //      P3 behind the drained P2 processed); P2 is answered SLVERR (its W packet lost).
 // Both: the error counted once at the receiving port and nowhere else; the transactions of
 // the random traffic untouched.
+// Timeouts, set through the driver: TIMEOUT_LIMIT 1024 ticks of TIMEOUT_PRESCALE + 1 = 8 NoC
+// cycles (8,192 cycles, for R1 of A) and SI_TIMEOUT_LIMIT above the longest time for which B
+// withholds WREADY (FillMax writes FillWait cycles apart, then ArmWait cycles: 5,600 cycles,
+// 700 ticks) and below TIMEOUT_LIMIT, as the integration guide requires of both limits. With
+// the SI's reset limit (512 ticks, 4,096 cycles at this prescale) the subordinate of s2 is
+// hung by the subordinate interface document's rule ("Subordinate time-out and fence") once B
+// has withheld WREADY that long, and its SI answers B's writes SLVERR and fences. After B the
+// SI of s2 must not be fenced and must count no sub_timeout. +top_si_limit=N sets another
+// SI_TIMEOUT_LIMIT (the reset value 512 reproduces the fence).
 class ori_top_err_header_test extends ori_top_base_test;
+
+  localparam int unsigned MiLimit = 1024;  // ticks
+  localparam int unsigned Prescale = 7;  // a tick every 8 NoC cycles
+  localparam int unsigned FillMax = 8;  // B: 16-beat writes sent at most to fill the buffer
+  localparam int unsigned FillWait = 600;  // B: NoC cycles after each of them
+  localparam int unsigned ArmWait = 800;  // B: NoC cycles from the arm to the WREADY release
+  localparam int unsigned StallTicks = (FillMax * FillWait + ArmWait) / (Prescale + 1);
+  localparam int unsigned SiLimit = MiLimit - 64;
+  localparam int unsigned EvtSubTimeout = 7;  // ni_evt_t bit as counted in NI_EVT_CNT
 
   function new(ori_top_cfg cfg, string name);
     super.new(name, cfg);
@@ -68,11 +86,13 @@ class ori_top_err_header_test extends ori_top_base_test;
     int unsigned lvl;
     mr                      = cfg.mi_router[m2];
     env.sub[s2].w_ready_pct = 0;
-    lvl                     = 0;
-    for (int unsigned n = 0; n < 8 && lvl == 0; n++) begin
+    $display("%0t HEADER B: WREADY of SI %0d (router %0d) withheld from NoC cycle %0d", $time, s2,
+             cfg.si_router[s2], env.ctl.cycle);
+    lvl = 0;
+    for (int unsigned n = 0; n < FillMax && lvl == 0; n++) begin
       wr.push_back(incr_to(m2, s2, n % 4, 1'b1, 15, (n / 4) * 128));
       env.send(m2, wr[$]);
-      repeat (600) @(posedge env.ctl.clk_noc);
+      repeat (FillWait) @(posedge env.ctl.clk_noc);
       lvl = env.cov.level(mr, 0, 1);
     end
     if (lvl == 0) fail("B: no previous packet in the input buffer");
@@ -82,11 +102,12 @@ class ori_top_err_header_test extends ori_top_base_test;
     p3 = incr_to(m2, s2, 6, 1'b1, 1);
     env.send(m2, p2);
     env.send(m2, p3);
-    repeat (800) @(posedge env.ctl.clk_noc);
-    $display("%0t HEADER B: previous packet %0d flits in router %0d Local VC1 buffer at arm; %s",
-             $time, lvl, mr, "now ");
+    repeat (ArmWait) @(posedge env.ctl.clk_noc);
+    $display("%0t HEADER B: previous packet %0d flits in router %0d Local VC1 buffer at arm, %s",
+             $time, lvl, mr, $sformatf("after %0d 16-beat writes", wr.size()));
     $display("%0t HEADER B: level now %0d", $time, env.cov.level(mr, 0, 1));
     env.sub[s2].w_ready_pct = 100;
+    $display("%0t HEADER B: WREADY released in NoC cycle %0d", $time, env.ctl.cycle);
     wait_done(p3, 200000);
     wait_done(p2, 200000);
     foreach (wr[i]) wait_done(wr[i], 200000);
@@ -102,6 +123,29 @@ class ori_top_err_header_test extends ori_top_base_test;
     wait_captured(x);
     if (!x.captured) fail("B: the capture read by the interrupt service is not the prediction");
     $display("%0t HEADER B: %s; P2 %s", $time, x.sprint(), p2.sprint());
+    si_not_fenced(s2);
+  endtask
+
+  // The SI of s was never fenced: NI_STATUS.fenced clear, NI_EVT_CNT sub_timeout 0.
+  task si_not_fenced(int unsigned s);
+    ori_top_hooks hooks;
+    int unsigned  st;
+    int unsigned  fenced_cnt;
+    int           v;
+    hooks = new(env);
+    hooks.ni_status(cfg.si_router[s], st, fenced_cnt);
+    env.drv.ni_evt_count(cfg.si_router[s], EvtSubTimeout, v);
+    if ((st & 4) != 0 || v != 0) begin
+      fail($sformatf(
+           "B: SI %0d (router %0d) NI_STATUS 0x%0h, sub_timeout count %0d, %s",
+           s,
+           cfg.si_router[s],
+           st,
+           v,
+           "expected not fenced and 0"
+           ));
+    end
+    errors += hooks.errors;
   endtask
 
   virtual task body();
@@ -110,7 +154,15 @@ class ori_top_err_header_test extends ori_top_base_test;
     int unsigned         s;
     int unsigned         m2;
     int unsigned         s2;
-    env.drv.timeout_setup(1024, 7);
+    int unsigned         si_limit;
+    si_limit = SiLimit;
+    if ($value$plusargs("top_si_limit=%d", si_limit)) begin
+      $display("HEADER SI_TIMEOUT_LIMIT %0d ticks from +top_si_limit", si_limit);
+    end else if (StallTicks >= SiLimit || SiLimit >= MiLimit) begin
+      fail($sformatf(
+           "limits: B stalls %0d ticks, SI limit %0d, MI limit %0d", StallTicks, SiLimit, MiLimit));
+    end
+    env.drv.timeout_set(MiLimit, Prescale, si_limit);
     env.esb.expect_timeouts();
     m                   = 0;
     s                   = axi4_si(cfg.num_routers / 2);
