@@ -85,7 +85,7 @@ the tests that check it; the sections below give what each test checks and what 
      - ``router_errors_*``, ``ni_eject_errors_*``, ``top_err_header_*`` (B)
      -
    * - corner: a timeout in the cycle its late response arrives
-     - ``mi_timeout_edge``, ``mi_timeout_hub``, ``top_timeout_*`` (within 3 cycles)
+     - ``mi_timeout_edge``, ``mi_timeout_hub``, ``top_timeout_*`` (within one cycle)
      -
    * - corner: W overtaking AW across VCs
      - ``si_random_*`` (``si_w_ahead_of_aw``), ``e2e_*`` (``e2e_w_ahead_of_aw``),
@@ -1154,7 +1154,8 @@ no threshold is applied in this release):
      - ``top_w_overtake_*`` (required), also ``top_hub`` and the random tests
    * - ``to_late``: an MI timeout within 3 NoC cycles of a VC0 head arriving at that MI
      - 1
-     - ``top_timeout_*`` (required)
+     - ``top_timeout_*`` (required by the test's stricter check: a timeout within one cycle of
+       its late response's arrival)
 
 The tests of one configuration share one build (same ``test.f``): edge XY, edge YX, hub.
 
@@ -1268,7 +1269,11 @@ The tests of one configuration share one build (same ``test.f``): edge XY, edge 
   until a previous packet's flits sit in the router's Local input VC1 buffer (occupancy
   probe); a double-bit header flip is armed on VC1 at the MI's NI injection port; a single-beat
   write P2 and a 2-beat write P3 follow; WREADY released. Checks: every earlier write and P3
-  OKAY with their data, P2 SLVERR (its W lost), capture as predicted, counted once.
+  OKAY with their data, P2 SLVERR (its W lost), capture as predicted, counted once, and the SI
+  not fenced (NI_STATUS, NI_EVT_CNT sub_timeout 0). TIMEOUT_LIMIT 1024 ticks of 8 NoC cycles
+  and SI_TIMEOUT_LIMIT 960 ticks, above the longest WREADY stall of (B) (700 ticks) and below
+  TIMEOUT_LIMIT, as the integration guide requires (``+top_si_limit=N`` sets another SI
+  limit; the reset value 512 makes the SI take the stalled subordinate for hung).
   Not checked: an uncorrectable header in the middle of a packet at the top level (router and
   NI benches).
 
@@ -1283,17 +1288,28 @@ The tests of one configuration share one build (same ``test.f``): edge XY, edge 
 ``top_timeout_edge``, ``top_timeout_hub``
   Requirement: "a manager-interface timeout answers SLVERR and drops the late response"; the
   timeout interrupt; the corner case "a timeout in the cycle its late response arrives".
-  TIMEOUT_LIMIT 500 ticks of one NoC cycle. (1) The last SI's subordinate answers after 600
-  endpoint cycles (after the limit, before the pending drop is retired): a read and a write of
-  the first MI are answered SLVERR (R with ``len + 1`` beats), the timeout interrupt is taken
-  and serviced (record with the timeout flag at the MI's router), the late responses never
-  reach the manager, NI_EVT_CNT reads 2 timeouts and 2 late drops. (2) Single-beat reads one
-  at a time with the subordinate latency stepped across the boundary (coarse, then one
-  endpoint cycle per read): each ends OKAY with its data or SLVERR on every beat; both occur,
-  and at least one timeout falls within 3 NoC cycles of a VC0 head arriving at the MI
-  (``to_late``).
-  Not checked: that the coincidence is exactly the same cycle (the probe counts within 3
-  cycles; the outcome either way is checked).
+  TIMEOUT_LIMIT 500 ticks of one NoC cycle, SI_TIMEOUT_LIMIT 0 (off), through the driver: with
+  the SI's limit below the MI's, as the integration guide requires, a subordinate slower than
+  the MI's limit is fenced by its SI first and no MI timeout meets a subordinate's response.
+  (1) The last SI's subordinate answers after 600 endpoint cycles (after the limit): a read
+  and a write of the first MI are answered SLVERR (R with ``len + 1`` beats), the timeout
+  interrupt is taken and serviced (record with the timeout flag at the MI's router), the late
+  responses never reach the manager, NI_EVT_CNT reads 2 timeouts and 2 late drops, and the SI
+  is not fenced. (2) Single-beat reads one at a time with the subordinate latency stepped
+  across the boundary (16 endpoint cycles, then one endpoint cycle per read). Per read, from
+  the probes' AR head leaving the MI (``inj``) and R head reaching it (``arr``), against the
+  documented latencies (issue 3 cycles before the link word, the count at the limit one cycle
+  after the limit-th tick, the expiry taken one cycle later: timeout at ``inj + limit - 1``;
+  the head at the front of VC0 one cycle after it arrives): exactly one answer, OKAY with its
+  data or SLVERR; the timeout pulse, when there is one, within one cycle of that expectation;
+  OKAY required when the response arrived more than one cycle before it, the timeout when more
+  than one cycle after; NI_EVT_CNT timeout and late_drop each up by one exactly when the read
+  timed out. Over the sweep: both outcomes, every OKAY read's round trip below every timed-out
+  read's, a timed-out read whose late response arrived within one cycle of its timeout pulse,
+  and an OKAY read whose response arrived within two cycles of its expected timeout
+  (``to_late`` is printed).
+  Not checked: the subordinate's own late response with the SI's limit on (the SI answers
+  first); writes at the boundary (the sweep uses reads).
 
 ``top_w_overtake_edge``, ``top_w_overtake_hub``
   Requirement: the corner case "W overtaking AW across VCs". The last AXI4 SI's subordinate
