@@ -16,25 +16,29 @@
 //      P3 behind the drained P2 processed); P2 is answered SLVERR (its W packet lost).
 // Both: the error counted once at the receiving port and nowhere else; the transactions of
 // the random traffic untouched.
-// Timeouts, set through the driver: TIMEOUT_LIMIT 1024 ticks of TIMEOUT_PRESCALE + 1 = 8 NoC
-// cycles (8,192 cycles, for R1 of A) and SI_TIMEOUT_LIMIT above the longest time for which B
-// withholds WREADY (FillMax writes FillWait cycles apart, then ArmWait cycles: 5,600 cycles,
-// 700 ticks) and below TIMEOUT_LIMIT, as the integration guide requires of both limits. With
-// the SI's reset limit (512 ticks, 4,096 cycles at this prescale) the subordinate of s2 is
-// hung by the subordinate interface document's rule ("Subordinate time-out and fence") once B
-// has withheld WREADY that long, and its SI answers B's writes SLVERR and fences. After B the
-// SI of s2 must not be fenced and must count no sub_timeout. +top_si_limit=N sets another
-// SI_TIMEOUT_LIMIT (the reset value 512 reproduces the fence).
+// Timeouts, set through the driver: TIMEOUT_LIMIT 1024 ticks of TIMEOUT_PRESCALE + 1 = 16 NoC
+// cycles (16,384 cycles, for R1 of A) and SI_TIMEOUT_LIMIT 960 ticks (15,360 cycles), below
+// TIMEOUT_LIMIT and above the time for which B withholds WREADY, as the integration guide
+// requires of both limits. B waits for the interrupt service of A to end first, so that its
+// injection arm is not queued behind it, measures the time WREADY is withheld and fails when
+// it is not below SI_TIMEOUT_LIMIT: the subordinate of s2 makes no write progress in that
+// time, so by the subordinate interface document ("Subordinate time-out and fence") its SI
+// takes it for hung at the limit, answers B's writes SLVERR and fences, and OKAY is no longer
+// the expectation. After B the SI of s2 must not be fenced and must count no sub_timeout.
+// +top_si_limit=N sets another SI_TIMEOUT_LIMIT and skips the stall check; a limit below the
+// stall reproduces the fence.
 class ori_top_err_header_test extends ori_top_base_test;
 
   localparam int unsigned MiLimit = 1024;  // ticks
-  localparam int unsigned Prescale = 7;  // a tick every 8 NoC cycles
+  localparam int unsigned Prescale = 15;  // a tick every 16 NoC cycles
+  localparam int unsigned SiLimit = 960;  // ticks
   localparam int unsigned FillMax = 8;  // B: 16-beat writes sent at most to fill the buffer
   localparam int unsigned FillWait = 600;  // B: NoC cycles after each of them
   localparam int unsigned ArmWait = 800;  // B: NoC cycles from the arm to the WREADY release
-  localparam int unsigned StallTicks = (FillMax * FillWait + ArmWait) / (Prescale + 1);
-  localparam int unsigned SiLimit = MiLimit - 64;
   localparam int unsigned EvtSubTimeout = 7;  // ni_evt_t bit as counted in NI_EVT_CNT
+
+  int unsigned si_limit;  // SI_TIMEOUT_LIMIT as set
+  bit          si_limit_given;  // from +top_si_limit
 
   function new(ori_top_cfg cfg, string name);
     super.new(name, cfg);
@@ -77,17 +81,21 @@ class ori_top_err_header_test extends ori_top_base_test;
   endtask
 
   task case_b(int unsigned m2, int unsigned s2);
-    ori_axi_item wr  [$];
+    ori_axi_item wr          [$];
     ori_axi_item p2;
     ori_axi_item p3;
     ori_top_inj  x;
     int          v;
     int unsigned mr;
     int unsigned lvl;
+    int unsigned w0;
+    int unsigned stall_ticks;
+    env.irq.settle(40000);
     mr                      = cfg.mi_router[m2];
     env.sub[s2].w_ready_pct = 0;
+    w0                      = env.ctl.cycle;
     $display("%0t HEADER B: WREADY of SI %0d (router %0d) withheld from NoC cycle %0d", $time, s2,
-             cfg.si_router[s2], env.ctl.cycle);
+             cfg.si_router[s2], w0);
     lvl = 0;
     for (int unsigned n = 0; n < FillMax && lvl == 0; n++) begin
       wr.push_back(incr_to(m2, s2, n % 4, 1'b1, 15, (n / 4) * 128));
@@ -107,7 +115,15 @@ class ori_top_err_header_test extends ori_top_base_test;
              $time, lvl, mr, $sformatf("after %0d 16-beat writes", wr.size()));
     $display("%0t HEADER B: level now %0d", $time, env.cov.level(mr, 0, 1));
     env.sub[s2].w_ready_pct = 100;
-    $display("%0t HEADER B: WREADY released in NoC cycle %0d", $time, env.ctl.cycle);
+    // Ticks that may end without write progress at s2's SI: every one while WREADY was low.
+    stall_ticks             = (env.ctl.cycle - w0) / (Prescale + 1) + 1;
+    $display("%0t HEADER B: WREADY released in NoC cycle %0d, %0d ticks after it was withheld",
+             $time, env.ctl.cycle, stall_ticks);
+    if (!si_limit_given && stall_ticks >= si_limit) begin
+      fail($sformatf(
+           "B: WREADY withheld for %0d ticks, not below SI_TIMEOUT_LIMIT %0d", stall_ticks, si_limit
+           ));
+    end
     wait_done(p3, 200000);
     wait_done(p2, 200000);
     foreach (wr[i]) wait_done(wr[i], 200000);
@@ -154,14 +170,11 @@ class ori_top_err_header_test extends ori_top_base_test;
     int unsigned         s;
     int unsigned         m2;
     int unsigned         s2;
-    int unsigned         si_limit;
-    si_limit = SiLimit;
-    if ($value$plusargs("top_si_limit=%d", si_limit)) begin
-      $display("HEADER SI_TIMEOUT_LIMIT %0d ticks from +top_si_limit", si_limit);
-    end else if (StallTicks >= SiLimit || SiLimit >= MiLimit) begin
-      fail($sformatf(
-           "limits: B stalls %0d ticks, SI limit %0d, MI limit %0d", StallTicks, SiLimit, MiLimit));
-    end
+    si_limit       = SiLimit;
+    si_limit_given = $value$plusargs("top_si_limit=%d", si_limit);
+    if (si_limit_given) $display("HEADER SI_TIMEOUT_LIMIT %0d ticks from +top_si_limit", si_limit);
+    if (SiLimit >= MiLimit)
+      fail($sformatf("SI limit %0d not below MI limit %0d", SiLimit, MiLimit));
     env.drv.timeout_set(MiLimit, Prescale, si_limit);
     env.esb.expect_timeouts();
     m                   = 0;
