@@ -1270,10 +1270,11 @@ The tests of one configuration share one build (same ``test.f``): edge XY, edge 
   probe); a double-bit header flip is armed on VC1 at the MI's NI injection port; a single-beat
   write P2 and a 2-beat write P3 follow; WREADY released. Checks: every earlier write and P3
   OKAY with their data, P2 SLVERR (its W lost), capture as predicted, counted once, and the SI
-  not fenced (NI_STATUS, NI_EVT_CNT sub_timeout 0). TIMEOUT_LIMIT 1024 ticks of 8 NoC cycles
-  and SI_TIMEOUT_LIMIT 960 ticks, above the longest WREADY stall of (B) (700 ticks) and below
-  TIMEOUT_LIMIT, as the integration guide requires (``+top_si_limit=N`` sets another SI
-  limit; the reset value 512 makes the SI take the stalled subordinate for hung).
+  not fenced (NI_STATUS, NI_EVT_CNT sub_timeout 0). TIMEOUT_LIMIT 1024 ticks of 16 NoC cycles
+  and SI_TIMEOUT_LIMIT 960 ticks, below TIMEOUT_LIMIT and above the WREADY stall of (B), as
+  the integration guide requires; (B) measures its stall and fails when it reaches the SI's
+  limit, where the SI would rightly take the subordinate for hung (``+top_si_limit=N`` sets
+  another SI limit and skips that check).
   Not checked: an uncorrectable header in the middle of a packet at the top level (router and
   NI benches).
 
