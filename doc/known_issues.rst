@@ -8,19 +8,8 @@ Failing tests
 -------------
 
 ``dv/tests/known_failing.txt`` lists the tests that may fail ``make test`` without failing
-it; it must always match this section.
-
-- ``top_err_header_edge``: during the header-error phase the SI at router 8 raises its
-  subordinate timeout (its error log captures ``sub_timeout``) and fences its subordinate, so
-  the following writes toward it are answered SLVERR where the test expects OKAY. The test
-  sets ``TIMEOUT_LIMIT`` and ``TIMEOUT_PRESCALE`` itself and leaves ``SI_TIMEOUT_LIMIT`` at its
-  reset value; whether the SI's timer or the test's setup is at fault is not analysed.
-- ``top_timeout_edge``, ``top_timeout_hub``: the corner case "a timeout in the cycle its late
-  response arrives" sweeps the subordinate's delay around the MI's limit and finds no delay at
-  which the timeout falls within three NoC cycles of the response's arrival ("the fine sweep did
-  not cross the boundary"); the MI's own cycle-exact check passes at unit level
-  (``mi_timeout_*``). The sweep's step or its measure of arrival may not match the redesigned
-  MI (whose write timer starts at the last W flit); not analysed.
+it; it must always match this section. It is empty: every test of ``make test`` is expected
+to pass.
 
 Missed targets
 --------------
@@ -196,8 +185,19 @@ Verification gaps
 - The one-increment counters are never driven to 0xFFFFFFFF in a test (2^32 events);
   saturation is tested on the MI latency sums. The reference model's error prediction is
   exact for one- and two-bit masks only, and it uses the default hub tables.
-- The timeout corner case at the top level is checked as "within three NoC cycles" of the late
-  response; the exact cycle is checked at unit level (``mi_timeout_*``).
+- The timeout corner case at the top level sweeps reads only, with the SI's own timeout off
+  (with limits as the integration guide requires, the SI answers a slow subordinate before
+  the MI times out, so the MI timeout meets a subordinate's response only that way or for
+  lost packets); a write at the boundary (its timer starts at the last W flit) is checked at
+  unit level only (``mi_timeout_*``). The expected expiry cycle is derived from the documented
+  latencies with one cycle of tolerance (the runs met it exactly on both configurations).
+- ``top_err_payload_*``, ``top_err_soak_*`` (prescale 7) and ``top_route_parity_hub`` (prescale
+  3) leave ``SI_TIMEOUT_LIMIT`` at its reset value, so the SI's limit is 4,096 or 2,048 NoC
+  cycles; their margin against a subordinate stall is not analysed. The bench task
+  ``timeout_setup`` that they use writes the registers directly rather than through the
+  driver. The header-error test's WREADY stall depends on the time the driver takes to arm an
+  injection (about 2,000 NoC cycles, 4,400 behind an interrupt service); the test measures it
+  and fails if it reaches the SI's limit.
 - The top-level quiesce test checks that no request reaches the subordinate during the 200
   NoC cycles between an SI's acknowledge and the endpoint reset, not over the whole
   acknowledged period. The crossing bench checks the fence lift at the release of a reset only
