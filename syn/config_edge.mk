@@ -29,6 +29,12 @@ export SDC_FILE             = $(ORI_ROOT)/syn/ori_noc.sdc
 # Synthesis: the slang front end reads the SystemVerilog as written; ABC is not run.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+# Hierarchical synthesis: every unit of more than SYNTH_MINIMUM_KEEP_SIZE NAND2 equivalents
+# (routers, interfaces, crossings, the register unit) keeps its module, so that ABC's
+# technology mapping runs per unit rather than on the whole flattened fabric; smaller modules
+# are flattened into their parents. The timing run reads the hierarchy flattened.
+export SYNTH_HIERARCHICAL      ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
 # No adder mapping: the platform's adder cells are not used.
 export ADDER_MAP_FILE :=
 

@@ -27,19 +27,23 @@ proc emit { line } {
 
 # ---------------------------------------------------------------------------------------------
 # Units: the first rule whose pattern matches the instance name (hierarchy separators "." or
-# "/") names the unit; the index after g_router or g_ep counts the unit instances.
+# "/"; brackets escaped by a backslash where the netlist kept the hierarchy) names the unit;
+# the index after g_router or g_ep counts the unit instances.
 # ---------------------------------------------------------------------------------------------
 set unit_rules {
-  router         {u_network[./]g_router\[([0-9]+)\][./]u_router[./]}
+  router         {u_network[./]g_router\\?\[([0-9]+)\\?\][./]u_router[./]}
   network_links  {u_network[./]}
-  mi             {g_ep\[([0-9]+)\][./]g_mi[./]u_ni_mi[./]}
-  si             {g_ep\[([0-9]+)\][./]g_si[./]u_ni_si[./]}
-  axi_cdc        {g_ep\[([0-9]+)\][./]g_[ms]i[./]u_axi_cdc[./]}
-  ni_flit_port   {g_ep\[([0-9]+)\][./]u_flit_port[./]}
+  mi             {g_ep\\?\[([0-9]+)\\?\][./]u_ep[./]g_mi[./]u_ni_mi[./]}
+  si             {g_ep\\?\[([0-9]+)\\?\][./]u_ep[./]g_si[./]u_ni_si[./]}
+  axi_cdc        {g_ep\\?\[([0-9]+)\\?\][./]u_ep[./]g_[ms]i[./]u_axi_cdc[./]}
+  ni_flit_port   {g_ep\\?\[([0-9]+)\\?\][./]u_ep[./]u_flit_port[./]}
+  ni_glue        {g_ep\\?\[([0-9]+)\\?\][./]u_ep[./]}
   apb_cdc        {u_apb_cdc[./]}
   register_unit  {u_cfg[./]}
-  chain_stop     {g_stop\[([0-9]+)\][./]u_chain_stop[./]}
-  error_log      {g_stop\[([0-9]+)\][./]u_err_log[./]}
+  chain_stop     {g_node\\?\[([0-9]+)\\?\][./]u_node[./]u_chain_stop[./]}
+  error_log      {g_node\\?\[([0-9]+)\\?\][./]u_node[./]u_err_log[./]}
+  counter_node   {g_node\\?\[([0-9]+)\\?\][./]u_node[./]u_cnt_node[./]}
+  node_glue      {g_node\\?\[([0-9]+)\\?\][./]}
   reset_sync     {u_rst_sync_[a-z]+[./]}
   top_glue       {.}
 }
@@ -96,7 +100,7 @@ foreach { u pat } $unit_rules {
   set tot_area [expr { $tot_area + $area($u) }]
 }
 emit [format "%-15s %9s %9d %13.1f" total "" $tot_cells $tot_area]
-foreach u {router mi si axi_cdc register_unit} {
+foreach u {router mi si axi_cdc register_unit chain_stop error_log counter_node} {
   if { ![info exists cells($u)] } { ori_fail "no cells of unit $u" }
 }
 
