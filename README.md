@@ -147,8 +147,24 @@ The zero-load reference of the sweep is 13.34 cycles (packet creation to tail ej
 0.01). The corner-to-corner figure of the first table is the reference paper's head-flit
 measure from ingress to egress interface: 2 cycles per router plus 3.
 
-Timing at 500 MHz on ASAP7 is not measured yet: `make synth` exists but no run has completed
-(known-issues list); the layout of the sensor-hub fabric is not measured (no `make pnr`).
+Synthesis and timing on ASAP7, measured by `make synth` (stock OpenROAD flow, hierarchical
+Yosys synthesis, floorplan, then static timing of the floorplan netlist; before placement, so
+no wire delay and ideal clocks, data pins only):
+
+| figure | sensor hub (`ori_noc_hub`) | target |
+|---|---|---|
+| cells (area) | 676,672 (90,500 um2; synthesis 92,706 um2, 44 % sequential) | layout in partitions of at most 40,000 cells |
+| worst setup slack, clk_noc at WC | +2.9 ps | >= 0 at 2,000 ps |
+| worst setup slack, endpoint clocks at WC | +1,341 ps | >= 0 at 2,500 ps |
+| worst setup slack, clk_cfg at WC | +6,784 ps | >= 0 at 10,000 ps |
+| worst hold slack, all clocks at BC | +28.3 ps | >= 0 |
+| memory macros | none (every array is at most 4,096 bits) | |
+
+Cells per unit on the hub: routers 138,039 (8), MIs 161,473 (3), SIs 156,436 (3), AXI
+crossings 91,898 (6), error logs 62,334 (8), counter nodes 36,883 (8), NI flit ports 14,083
+(6), the rest 15,526. The edge fabric's figures are in the known-issues list until its run
+completes; the layout of the sensor hub is not done (no `make pnr`; partition plan in the
+integration guide).
 
 ## Build and test
 
