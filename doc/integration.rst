@@ -600,28 +600,50 @@ configuration (``SYNTH_DESIGNS = edge hub``), the stock OpenROAD flow with
 ``syn/ori_synth_report.tcl`` inside the flow (``make run``): it loads the floorplan with the SDC
 as it is, and writes ``build/synth/<d>/synth_report.txt``: cells and area per top-level unit
 (routers, MIs, SIs, AXI and APB crossings, NI flit ports, register unit, chain stops, error logs,
+counter nodes,
 reset synchronizers, counted from the instance names of the floorplan netlist, tap cells left
 out, with the synthesis chip area of ``synth_stat.txt`` beside them), the macro instances, the
 worst setup slack per clock at WC and the worst hold slack per clock at BC, and the ten worst
 setup paths at WC with start and end points. Before placement the reset trees are unbuffered,
 so recovery and removal checks are off and only data pins are timed. A missing report, report
-section, clock without a timed path or instance of no unit fails the target. Synthesis is flat
-(the flow's default); the per-unit figures come from the instance names.
+section, clock without a timed path or instance of no unit fails the target. Synthesis is
+hierarchical (``SYNTH_HIERARCHICAL = 1`` in the flow settings): every module above
+``SYNTH_MINIMUM_KEEP_SIZE`` (2,000 NAND2 equivalents) keeps its hierarchy, so that ABC's
+technology mapping runs per unit instead of on the whole flattened fabric (a flat run of the
+hub spent more than 45 minutes in mapping without finishing); smaller modules are flattened
+into their parents, and the timing run reads the netlist flattened. The slang front end gives
+every instance a module of its own, so each unit is still optimized with its own parameters.
 
-What was run: the report script's timing part on the flow's own ``gcd`` design at both
-corners; an edge-fabric run whose synthesis was stopped by the machine's memory limit (the
-Yosys process was killed after 35 minutes, at 2.6 GB, in the FSM pass, while the machine was
-loaded about four times over), and reruns of both configurations that did not finish. No
-figure of either configuration exists yet.
+What was run: ``make synth SYNTH_DESIGNS=hub`` completed (about 57 minutes of synthesis and
+35 of floorplan and report on a machine shared with simulator builds). Figures (README,
+"Measured results"): 676,672 cells, 90,500 um2 (synthesis 92,706 um2, 44 % of it in
+sequential cells), no macro; worst setup slack of clk_noc at WC +2.9 ps, endpoint clocks
++1,341 ps, clk_cfg +6,784 ps; worst hold slack at BC +28.3 ps. The ten worst setup paths all
+run from the AXI4-Lite SI's AR splitter (its order FIFO read pointer) into the read tracker's
+timer counters. These figures are before placement: wire delay and the clock tree are not in
+them, so paths with little slack now are expected to fail after layout. The edge fabric's run
+(``SYNTH_DESIGNS=edge``) is listed in the known-issues list until it completes.
+
+Cells per unit of the hub (report of ``make synth``): routers 138,039 (8, about 17,300 each),
+MIs 161,473 (3, about 53,800 each: address decoder about 12,400, response merge 12,800,
+tag table 8,600), SIs 156,436 (3, about 52,100 each: pending-write store in flops about
+24,500), AXI crossings 91,898 (6, about 15,300 each, about 2,800 flops of FIFO each), error
+logs 62,334 (8), counter nodes 36,883 (8), NI flit ports 14,083 (6), top-level logic 13,369,
+chain stops 1,240, register unit and APB crossing 793.
 
 Layout plan for the sensor hub (the layout gate, ``make pnr``): the gate takes the hub whole if
 its synthesized cell count is at most 40,000, otherwise in partitions of at most 40,000 cells
-each. The hub holds 91,791 storage bits in flops, so it is above 40,000 cells before any logic
-is counted, and goes in partitions: the network (seven routers with their links), and per
-endpoint the NI with its clock crossing and flit port, with the register unit, chain stops and
-error logs in a partition of their own; partitions are cut at the registered link and at the
-clock crossings, whose paths are bounded in the SDC. The partition sizes come from the first
-``make synth`` report of the hub.
+each. At 676,672 cells it goes in partitions, cut at the registered links and at the clock
+crossings, whose paths are bounded in the SDC: the routers two by two (four partitions of
+about 34,600 cells), each crossing with its NI flit port (six of about 17,600, or three of two
+endpoints each), the error logs, counter nodes and chain stops of two router positions
+together (four of about 25,100), the register unit with the top-level logic (one of about
+14,000). An MI (about 53,800) and an SI (about 52,100) are each above the limit on their own,
+so each needs two partitions (MI: request side with decoder and tag table, response side with
+response merge and buffers; SI: pending-write store, and the rest), or a smaller unit: the
+SI's store and the crossings' FIFOs are candidates for the register-file macros, and the MI's
+address decoder is larger than its function needs. That is about 26 partitions; reducing the
+NIs first is the better route, and is not done.
 
 CI run time
 -----------
