@@ -600,9 +600,8 @@ configuration (``SYNTH_DESIGNS = edge hub``), the stock OpenROAD flow with
 ``syn/ori_synth_report.tcl`` inside the flow (``make run``): it loads the floorplan with the SDC
 as it is, and writes ``build/synth/<d>/synth_report.txt``: cells and area per top-level unit
 (routers, MIs, SIs, AXI and APB crossings, NI flit ports, register unit, chain stops, error logs,
-counter nodes,
-reset synchronizers, counted from the instance names of the floorplan netlist, tap cells left
-out, with the synthesis chip area of ``synth_stat.txt`` beside them), the macro instances, the
+counter nodes, reset synchronizers, counted from the instance names of the floorplan netlist,
+tap cells left out, with the synthesis chip area of ``synth_stat.txt`` beside them), the macro instances, the
 worst setup slack per clock at WC and the worst hold slack per clock at BC, and the ten worst
 setup paths at WC with start and end points. Before placement the reset trees are unbuffered,
 so recovery and removal checks are off and only data pins are timed. A missing report, report
