@@ -17,20 +17,16 @@ Missed targets
 None of the figures that ``make test`` measures misses its target (README, "Measured
 results"). Not measured:
 
-- Timing at 500 MHz on ASAP7. ``make synth`` (stock flow through floorplan, timing at the WC
-  and BC corners, per-unit report) exists, but no run has completed: on a machine loaded by
-  parallel builds the edge fabric's synthesis was ended by the out-of-memory killer in Yosys's
-  FSM pass (2.6 GB at the time) after 35 minutes, and a sensor-hub run reached technology
-  mapping after about 30 minutes and was stopped. There is therefore no cell count, area, slack
-  or list of failing paths yet, and no path has been fixed in the RTL on synthesis evidence.
-  The deepest paths by reasoning: the MI's VC0 head lookup (slot multiplexer and compares to
-  ``ej_ready_o``) and its flit-tag-to-timeout-select path (about 17 logic levels); the SI's W
-  head decision (source index, 128-entry side multiplexer, order-FIFO front, the pairing rules,
-  room compare to ``ej_ready_o``) and its R lookup (R ID, 16-entry lookup, R-buffer run compare
-  to ``r_ready``).
-- The layout of the sensor-hub fabric (no ``make pnr``). The plan (integration guide,
-  "Sensor-hub layout") cuts it into partitions at the registered links and the clock
-  crossings, since its flops alone (about 92,000 storage bits) exceed 40,000 cells.
+- Timing at 500 MHz on ASAP7 of the edge fabric (the main configuration): its ``make synth``
+  run had not completed when this list was written (the sensor hub's completed: README,
+  "Measured results"). The hub meets every clock before placement, clk_noc with +2.9 ps at
+  WC only; with wire delay and a clock tree its worst paths (the AXI4-Lite SI's AR splitter
+  into the read tracker's timer counters) are expected to fail after layout.
+- The layout of the sensor-hub fabric (no ``make pnr``). At 676,672 cells (``make synth``) it
+  needs about 26 partitions of at most 40,000 cells, and an MI (about 53,800 cells) or an SI
+  (about 52,100) does not fit one partition on its own (integration guide, "Synthesis and
+  timing"); the NIs' area (the SI's pending-write store and the crossings' FIFOs in flops, the
+  MI's address decoder) is not reduced yet.
 
 Features not yet built
 ----------------------
@@ -39,7 +35,8 @@ Features not yet built
   collected by the environments' covergroups and printed as ``COVERAGE`` lines.
 - The SDC has no clock-gating constraints of its own: ``ori_tech_clkgate`` maps onto the
   platform's integrated clock-gate cell under ``SYNTHESIS``, whose liberty description carries
-  the gating checks, but no synthesis or timing run has checked the gated clocks yet.
+  the gating checks; the hub's timing run (``make synth``) times the gated clocks as ideal
+  clocks before placement, and its report does not list the gating checks separately.
 - CI time: the generated C++ of the edge-fabric builds stays large (about 90 MB for the edge
   network bench) because every router is a distinct module (``RouterId`` and the set of
   present ports are parameters) and Verilator flattens them; Verilator's hierarchical mode
