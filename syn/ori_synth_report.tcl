@@ -12,7 +12,11 @@
 # A missing input, report section, clock without a timed path or unclassified cell fails the
 # script (exit status 1) and no report is written.
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 2_floorplan.odb 2_floorplan.sdc
+# ORI_STAGE names the flow stage whose database is read: 2_floorplan (make synth), or
+# 1_synth to time the synthesized netlist when no floorplan has been made.
+set stage [expr { [info exists ::env(ORI_STAGE)] ? $::env(ORI_STAGE) : "2_floorplan" }]
+if { $stage ni {2_floorplan 1_synth} } { puts "ori_synth_report: unknown stage $stage"; exit 1 }
+load_design $stage.odb $stage.sdc
 
 proc ori_fail { msg } {
   puts "ori_synth_report: $msg"
@@ -87,7 +91,7 @@ foreach inst [$block getInsts] {
   set area($unit) [expr { $area($unit) + $a }]
 }
 
-emit "== units (2_floorplan.odb, without $skipped tap and end cells)"
+emit "== units ($stage.odb, without $skipped tap and end cells)"
 emit [format "%-15s %9s %9s %13s" unit instances cells area_um2]
 set tot_cells 0
 set tot_area 0.0
