@@ -1592,8 +1592,8 @@ scoreboard mismatch, agent protocol error or failed assertion.
   ``proto_err``; a write with a late WLAST whose B is lost: its timeout answer no earlier than
   nine tick periods after its last W handshake (limit 10 ticks of 4 cycles).
 
-``mi_rready_edge`` (MI at router 0), ``mi_net_rready_edge`` (MI at router 1, background at the
-other MI routers and at router 13)
+``mi_rready_edge`` (MI at router 0), ``mi_net_rready_edge`` (MI at router 1, background)
+  Background of ``mi_net_rready_edge``: the other MI routers and router 13.
   Requirement: item 7 of the interface redesign (separate B and R buffers, reservation, a slow
   manager never holds VC0); "Response buffers and reservation".
   Checks: a manager that raises RREADY only after BVALID: 12 reads of 16 beats queued, then a
