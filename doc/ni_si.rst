@@ -147,7 +147,7 @@ VC1 in the same order, and each VC delivers in order; the network may lose a pac
   11  ``S`` invalid, ``H`` a marker                     the W packet is taken as the
                                                         poisoned AW's: pop ``H``, drain the
                                                         W, ``discard``
-  12  ``S`` invalid, ``H`` current, the head has       the W's AW is taken as lost (a later
+  12  ``S`` invalid, ``H`` current, the head has        the W's AW is taken as lost (a later
       been at the front for the grace of 64 cycles      AW of ``s`` is here and its own is
                                                         not): drain the W, ``discard``;
                                                         ``H`` stays
