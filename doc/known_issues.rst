@@ -138,9 +138,9 @@ Register unit, counters and driver:
   out before it returns. A stop has no time-out of its own. CHAIN_STATUS.err does not tell a
   node error from a time-out. After an ERR_CLEAR, IRQ_STATUS can stay set for up to N cycles
   (the summary chain's length).
-- The counter nodes are large: on the sensor hub the eight chain stops and counter nodes come
-  to about 42,000 generic gates and 6,100 flops (a generic Yosys synthesis), a real load on
-  the layout gate. NI_FENCED_CNT exists only at an SI. QUIESCE_REQ bits from the number of
+- The counter nodes and error logs are large: on the sensor hub the eight counter nodes come
+  to 36,883 cells and the eight error logs to 62,334 (``make synth``), a real load on the
+  layout gate. NI_FENCED_CNT exists only at an SI. QUIESCE_REQ bits from the number of
   endpoints up are stored but drive nothing. Freeze and clear take effect about three cycles
   after the CNT_CTRL write.
 - The driver's interrupt service reads every node's ERR_STATUS (N chain accesses per call,
