@@ -235,10 +235,12 @@ module ori_axi_checker #(
       w_bursts <= '0;
       aw_cnt   <= '0;
     end else begin
-      for (int unsigned i = 0; i < NumIds; i++) begin
-        wr_open[i] <= wr_open[i] + CntW'(aw_hs && aw_id == IdW'(i)) -
-            CntW'(b_hs && b_id == IdW'(i));
-      end
+      // Per ID: + 1 for an AW of that ID, - 1 for a B of it, unchanged for both in one cycle.
+      // Only the AW's and the B's counters can change, so only they are written (aw_id and
+      // b_id index every one of the NumIds = 2^IdW counters); the same values as a loop that
+      // writes all NumIds counters every cycle, without the simulation cost of that loop.
+      if (aw_hs && !(b_hs && b_id == aw_id)) wr_open[aw_id] <= wr_open[aw_id] + 1;
+      if (b_hs && !(aw_hs && aw_id == b_id)) wr_open[b_id] <= wr_open[b_id] - 1;
       if (b_hs) wr_b_cnt <= wr_b_cnt + 1;
       if (w_hs && w_last) w_bursts <= w_bursts + 1;
       if (aw_hs) aw_cnt <= aw_cnt + 1;

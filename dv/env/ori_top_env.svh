@@ -113,27 +113,37 @@ class ori_top_env;
   endfunction
 
   // Starts every agent and the scoreboard loop.
+  // The AXI agents and monitors take every rising edge of their port's clock from the port's
+  // clock process (ori_top_port, through ori_top_env_pkg::port_edge and port_edge below), not
+  // from a run() task of their own: a class process waiting on a virtual interface's clock is
+  // woken to re-check its event at every evaluation step of the simulator, i.e. at every edge
+  // of every clock of the bench, while a module process waits for its own clock only. The work
+  // is the same: drive_idle() once here, as run() does at its start, then clock_edge() (the
+  // body of run()'s loop) at every rising edge from the first one after this call, agent
+  // before monitor, as run() would.
   task start();
-    for (int unsigned m = 0; m < cfg.num_mi; m++) begin
-      automatic int unsigned mm = m;
-      fork
-        mgr[mm].run();
-        mon_mi[mm].run();
-      join_none
-    end
-    for (int unsigned s = 0; s < cfg.num_si; s++) begin
-      automatic int unsigned ss = s;
-      fork
-        sub[ss].run();
-        mon_si[ss].run();
-      join_none
-    end
+    for (int unsigned m = 0; m < cfg.num_mi; m++) mgr[m].drive_idle();
+    for (int unsigned s = 0; s < cfg.num_si; s++) sub[s].drive_idle();
+    g_env = this;
     fork
       sb_loop();
       irq.run();
       progress_loop();
     join_none
   endtask
+
+  // One rising edge of the clock of MI (is_mi) or SI port idx (see start()).
+  function void port_edge(bit is_mi, int unsigned idx);
+    if (is_mi) begin
+      if (idx >= cfg.num_mi) return;
+      mgr[idx].clock_edge();
+      mon_mi[idx].clock_edge();
+    end else begin
+      if (idx >= cfg.num_si) return;
+      sub[idx].clock_edge();
+      mon_si[idx].clock_edge();
+    end
+  endfunction
 
   // Forward-progress watchdog (progress_limit set by the test).
   task progress_loop();

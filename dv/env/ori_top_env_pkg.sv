@@ -32,8 +32,12 @@ package ori_top_env_pkg;
 
   typedef class ori_top_cov;
   typedef class ori_top_cfg;
+  typedef class ori_top_env;
   // Coverage collector of the running test, sampled by the probes bound into the design.
   ori_top_cov g_cov;
+  // Environment of the running test, once its agents are started (ori_top_env::start): the
+  // clock process of every port (ori_top_port) advances that port's agents through it.
+  ori_top_env g_env;
   // Interfaces of the bench (ori_top_harness, ori_top_port)
   virtual ori_axi_if g_mi_vif[MaxPorts];
   virtual ori_axi_if g_si_vif[MaxPorts];
@@ -74,6 +78,13 @@ package ori_top_env_pkg;
   `include "tests/ori_top_quiesce_test.svh"
   `include "tests/ori_top_gating_test.svh"
   `include "tests/ori_top_scan_test.svh"
+
+  // One rising edge of the clock of MI (is_mi) or SI port idx, called by that port's clock
+  // process (ori_top_port): the port's agent and monitor take the edge (ori_top_env::port_edge)
+  // once the environment has started them; before that, nothing.
+  function automatic void port_edge(bit is_mi, int unsigned idx);
+    if (g_env != null) g_env.port_edge(is_mi, idx);
+  endfunction
 
   // The test named by +top_test; null for an unknown name. Tests that run on several
   // configurations carry the configuration in their name.

@@ -68,6 +68,17 @@ module ori_top_port #(
     initial ori_top_env_pkg::g_si_vif[Idx] = u_if;
   end
 
+  // Clock process of the port's agent and monitor (ori_top_env::start): at every rising edge
+  // of the endpoint clock, the agent and then the monitor of this port take the edge. A module
+  // process is woken by its own clock only; the same wait in the agents' classes, on the
+  // virtual interface, would be re-checked at every edge of every clock of the bench.
+  initial begin
+    forever begin
+      @(posedge clk_i);
+      ori_top_env_pkg::port_edge(IsMi, Idx);
+    end
+  end
+
   ori_axi_checker #(
       .AddrW      (AddrW),
       .DataW      (DataW),

@@ -227,13 +227,18 @@ class ori_axi_manager;
     drive_idle();
     forever begin
       @(posedge vif.clk_i);
-      if (!vif.rst_ni) begin
-        drive_idle();
-        continue;
-      end
-      step();
+      clock_edge();
     end
   endtask
+
+  // The work of one rising clock edge: idle while in reset, else one step. run() calls it at
+  // every edge; a bench may call it from a process of its own at the same edges instead (after
+  // drive_idle() once), e.g. from a module, whose wait on the clock is cheaper than the wait of
+  // a class process on a virtual interface.
+  function void clock_edge();
+    if (!vif.rst_ni) drive_idle();
+    else step();
+  endfunction
 
   function void drive_idle();
     vif.aw_valid <= 1'b0;

@@ -58,13 +58,17 @@ class ori_axi_monitor;
   task run();
     forever begin
       @(posedge vif.clk_i);
-      if (!vif.rst_ni) begin
-        clear();
-        continue;
-      end
-      step();
+      clock_edge();
     end
   endtask
+
+  // The work of one rising clock edge: cleared while in reset, else one step. run() calls it
+  // at every edge; a bench may call it from a process of its own at the same edges instead,
+  // as for ori_axi_manager::clock_edge.
+  function void clock_edge();
+    if (!vif.rst_ni) clear();
+    else step();
+  endfunction
 
   function void step();
     ori_axi_item it;

@@ -131,14 +131,21 @@ class ori_axi_subordinate;
     drive_idle();
     forever begin
       @(posedge vif.clk_i);
-      if (!vif.rst_ni) begin
-        clear();
-        drive_idle();
-        continue;
-      end
-      step();
+      clock_edge();
     end
   endtask
+
+  // The work of one rising clock edge: cleared and idle while in reset, else one step. run()
+  // calls it at every edge; a bench may call it from a process of its own at the same edges
+  // instead (after drive_idle() once), as for ori_axi_manager::clock_edge.
+  function void clock_edge();
+    if (!vif.rst_ni) begin
+      clear();
+      drive_idle();
+    end else begin
+      step();
+    end
+  endfunction
 
   function void drive_idle();
     vif.aw_ready <= 1'b0;
