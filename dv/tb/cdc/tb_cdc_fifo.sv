@@ -1,15 +1,29 @@
 // tb (cdc_fifo_*): ori_cdc_fifo at Depth 8 and 32, each on its own pair of free-running clocks
-// of periods WrPeriodPs and RdPeriodPs with random start phases, checked by
+// of periods wr_period_ps and rd_period_ps with random start phases, checked by
 // ori_tb_cdc_fifo_checker: no word lost, duplicated or reordered under random stalls on both
 // sides, full throughput without stalls, write-to-read latency, fill to Depth, reset of both
-// sides under traffic and restart. RESULT names start with cdc_fifo_<WrMhz>_<RdMhz>_d<Depth>.
-module tb #(
-    parameter int unsigned WrPeriodPs = 2500,
-    parameter int unsigned RdPeriodPs = 2000,
-    parameter int unsigned WrMhz      = 400,
-    parameter int unsigned RdMhz      = 500
-);
+// sides under traffic and restart. RESULT names start with cdc_fifo_<wr_mhz>_<rd_mhz>_d<Depth>.
+// The clock pair is a run-time choice of the test (+cdc_wr_period_ps, +cdc_rd_period_ps,
+// +cdc_wr_mhz, +cdc_rd_mhz, each required: a run without one fails at time zero), so that every
+// cdc_fifo_* test runs on one simulator build.
+module tb;
   import ori_tb_cdc_fifo_pkg::*;
+
+  // Value of the required plusarg +<name>=<decimal>; a missing one ends the run with an error.
+  function automatic int unsigned clock_arg(string name);
+    int unsigned value;
+    if (!$value$plusargs({name, "=%d"}, value)) begin
+      $fatal(1, "tb_cdc_fifo: plusarg +%s=<value> missing", name);
+    end
+    return value;
+  endfunction
+
+  // Read before any initial block runs, so the clock processes see the test's values at time
+  // zero as they saw the former parameters.
+  int unsigned wr_period_ps = clock_arg("cdc_wr_period_ps");
+  int unsigned rd_period_ps = clock_arg("cdc_rd_period_ps");
+  int unsigned wr_mhz = clock_arg("cdc_wr_mhz");
+  int unsigned rd_mhz = clock_arg("cdc_rd_mhz");
 
   localparam int unsigned NumDepths = 2;
   localparam int unsigned Depths[NumDepths] = '{8, 32};
@@ -37,18 +51,18 @@ module tb #(
     // stretch of one low phase.
     initial begin : gen_wr_clk
       wr_clk = 1'b0;
-      #((MinPhasePs + $urandom_range(WrPeriodPs)) * 1ps);
+      #((MinPhasePs + $urandom_range(wr_period_ps)) * 1ps);
       forever begin
-        #((WrPeriodPs / 2) * 1ps) wr_clk = ~wr_clk;
+        #((wr_period_ps / 2) * 1ps) wr_clk = ~wr_clk;
       end
     end
 
     initial begin : gen_rd_clk
       rd_clk = 1'b0;
-      #((MinPhasePs + $urandom_range(RdPeriodPs)) * 1ps);
+      #((MinPhasePs + $urandom_range(rd_period_ps)) * 1ps);
       forever begin
-        #((RdPeriodPs / 2) * 1ps) rd_clk = 1'b1;
-        #((RdPeriodPs / 2) * 1ps) rd_clk = 1'b0;
+        #((rd_period_ps / 2) * 1ps) rd_clk = 1'b1;
+        #((rd_period_ps / 2) * 1ps) rd_clk = 1'b0;
         if (fifo_if.clk_stretch_ps != 0) begin
           #(fifo_if.clk_stretch_ps * 1ps);
           fifo_if.clk_stretch_ps = 0;
@@ -74,8 +88,14 @@ module tb #(
 
     initial begin : run
       ori_tb_cdc_fifo_checker #(Depth, DataW) fifo_checker;
-      fifo_checker = new(fifo_if, $sformatf("cdc_fifo_%0d_%0d_d%0d", WrMhz, RdMhz, Depth),
-                         WrPeriodPs, RdPeriodPs);
+      fifo_checker = new(
+          fifo_if,
+          $sformatf(
+              "cdc_fifo_%0d_%0d_d%0d", wr_mhz, rd_mhz, Depth
+          ),
+          wr_period_ps,
+          rd_period_ps
+      );
       ori_tb_cell_pkg::ori_tb_cell_runs::run(fifo_checker);
     end
   end

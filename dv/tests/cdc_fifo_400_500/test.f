@@ -1,7 +1,3 @@
 --timescale 1ns/1ps
 -f dv/tb/cdc/cdc_fifo_tb.f
--GWrPeriodPs=2500
--GRdPeriodPs=2000
--GWrMhz=400
--GRdMhz=500
 --top-module tb
