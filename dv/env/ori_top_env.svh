@@ -120,7 +120,14 @@ class ori_top_env;
   // of every clock of the bench, while a module process waits for its own clock only. The work
   // is the same: drive_idle() once here, as run() does at its start, then clock_edge() (the
   // body of run()'s loop) at every rising edge from the first one after this call, agent
-  // before monitor, as run() would.
+  // before monitor, the order in which they were forked before. At one edge the agent and the
+  // monitor of a port touch nothing of each other (the monitor only reads the interface, whose
+  // new values the agent's nonblocking writes set after both ran). The port process resumes
+  // after the environment's and the test's own class processes woken in the same time step,
+  // so the order of the processes (and of their random draws) differs from before only where
+  // an endpoint clock edge falls in one time step with another endpoint's, the NoC's or the
+  // APB clock's edge, which the clocks' random phases make rare; a test whose log changes
+  // with this order is seen by comparing its log before and after on its seed.
   task start();
     for (int unsigned m = 0; m < cfg.num_mi; m++) mgr[m].drive_idle();
     for (int unsigned s = 0; s < cfg.num_si; s++) sub[s].drive_idle();
