@@ -620,8 +620,21 @@ sequential cells), no macro; worst setup slack of clk_noc at WC +2.9 ps, endpoin
 +1,341 ps, clk_cfg +6,784 ps; worst hold slack at BC +28.3 ps. The ten worst setup paths all
 run from the AXI4-Lite SI's AR splitter (its order FIFO read pointer) into the read tracker's
 timer counters. These figures are before placement: wire delay and the clock tree are not in
-them, so paths with little slack now are expected to fail after layout. The edge fabric's run
-(``SYNTH_DESIGNS=edge``) is listed in the known-issues list until it completes.
+them, so paths with little slack now are expected to fail after layout.
+
+The edge fabric's synthesis completed (2 h 38 min of Yosys, 4.6 GB peak, on the shared
+machine); its floorplan had not finished when its netlist was timed with
+``make synth SYNTH_DESIGNS=edge SYNTH_STAGE=1_synth`` (the same report on the synthesized
+netlist; on the hub that reading gives -1.1 ps where the floorplan gives +2.9 ps). Figures:
+2,281,630 cells, 329,502 um2 (44 % sequential), 32 register-file macros (fakeregfile_128x64,
+two per MI R buffer and per SI write store); worst setup slack of clk_noc at WC +174.8 ps,
+endpoint clocks +1,346 ps, clk_cfg +6,784 ps; worst hold slack at BC -1.9 ps on clk_noc at a
+macro's write-data pin (the fakeregfile models ask 50 ps of hold; before clock-tree synthesis
+and hold repair), +30.8 ps elsewhere. The ten worst setup paths end at the NI clock gates'
+enables and hysteresis registers (from the SI crossings' R FIFO read pointers and the
+AXI4-Lite SI's AR splitter) or at the SI write store's order counter. Cells per unit: routers
+667,697 (16, about 41,700 each), MIs 402,739 (8), SIs 417,261 (8), AXI crossings 370,565 (16),
+NI flit ports 167,014 (16), error logs 160,054 (16), counter nodes 82,785 (16).
 
 Cells per unit of the hub (report of ``make synth``): routers 138,039 (8, about 17,300 each),
 MIs 161,473 (3, about 53,800 each: address decoder about 12,400, response merge 12,800,

@@ -17,11 +17,14 @@ Missed targets
 None of the figures that ``make test`` measures misses its target (README, "Measured
 results"). Not measured:
 
-- Timing at 500 MHz on ASAP7 of the edge fabric (the main configuration): its ``make synth``
-  run had not completed when this list was written (the sensor hub's completed: README,
-  "Measured results"). The hub meets every clock before placement, clk_noc with +2.9 ps at
-  WC only; with wire delay and a clock tree its worst paths (the AXI4-Lite SI's AR splitter
-  into the read tracker's timer counters) are expected to fail after layout.
+- Timing after layout. ``make synth`` times both configurations before placement (no wire
+  delay, ideal clocks): every clock meets its period at WC (clk_noc: edge +174.8 ps on the
+  synthesized netlist, its floorplan not finished; hub +2.9 ps on the floorplan, -1.1 ps on
+  the synthesized netlist, in the AXI4-Lite SI's AR splitter into the read tracker's timer
+  counters), so no path failed that could be fixed in the RTL on this evidence; the hub's
+  worst paths are expected to fail once wire delay and the clock tree are in. Hold at BC:
+  -1.9 ps on the edge at a register-file macro's write-data pin before clock-tree synthesis
+  and hold repair.
 - The layout of the sensor-hub fabric (no ``make pnr``). At 676,672 cells (``make synth``) it
   needs about 26 partitions of at most 40,000 cells, and an MI (about 53,800 cells) or an SI
   (about 52,100) does not fit one partition on its own (integration guide, "Synthesis and

@@ -2,12 +2,16 @@
 # configurations; start it in the background).
 #   make synth                 both configurations (SYNTH_DESIGNS = edge hub)
 #   make synth SYNTH_DESIGNS=edge
+#   make synth SYNTH_STAGE=1_synth   time the synthesized netlist, without the floorplan
 # Per configuration the stock OpenROAD flow ($(FLOW_HOME)) with syn/config_<d>.mk takes the
 # design through synthesis and floorplan in build/synth/<d>; syn/ori_synth_report.tcl then
 # loads the floorplan with its SDC, times it at the WC and BC corners and writes
 # build/synth/<d>/synth_report.txt (cells and area per unit, macros, worst slack per clock,
 # the ten worst paths). The target fails when the flow fails or a report section is missing.
 SYNTH_DESIGNS ?= edge hub
+# The flow stage that is timed: 2_floorplan (the default) or 1_synth (synthesis only).
+SYNTH_STAGE ?= 2_floorplan
+SYNTH_FLOW_TARGET := $(if $(filter 1_synth,$(SYNTH_STAGE)),synth,floorplan)
 SYNTH_DIR := $(BUILD)/synth
 # Threads of the OpenROAD steps.
 SYNTH_CORES ?= 4
@@ -28,11 +32,11 @@ synth-tools:
 synth-%: synth-tools
 	@mkdir -p $(SYNTH_DIR)/$*
 	@rm -f $(SYNTH_DIR)/$*/synth_report.txt
-	@echo "synth $*: synthesis and floorplan (log: $(SYNTH_DIR)/$*/flow.log)"
-	@TMPDIR=/tmp $(ORI_FLOW) floorplan > $(SYNTH_DIR)/$*/flow.log 2>&1 \
+	@echo "synth $*: flow to $(SYNTH_FLOW_TARGET) (log: $(SYNTH_DIR)/$*/flow.log)"
+	@TMPDIR=/tmp $(ORI_FLOW) $(SYNTH_FLOW_TARGET) > $(SYNTH_DIR)/$*/flow.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/$*/flow.log; echo "synth $*: flow failed"; exit 1; }
 	@echo "synth $*: timing at WC and BC, report"
-	@ORI_REPORT=$(abspath $(SYNTH_DIR)/$*/synth_report.txt) $(ORI_FLOW) run \
+	@ORI_STAGE=$(SYNTH_STAGE) ORI_REPORT=$(abspath $(SYNTH_DIR)/$*/synth_report.txt) $(ORI_FLOW) run \
 	  RUN_SCRIPT=$(abspath syn/ori_synth_report.tcl) RUN_LOG_NAME_STEM=ori_synth_report \
 	  > $(SYNTH_DIR)/$*/report.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/$*/report.log; echo "synth $*: report failed"; exit 1; }

@@ -148,23 +148,28 @@ The zero-load reference of the sweep is 13.34 cycles (packet creation to tail ej
 measure from ingress to egress interface: 2 cycles per router plus 3.
 
 Synthesis and timing on ASAP7, measured by `make synth` (stock OpenROAD flow, hierarchical
-Yosys synthesis, floorplan, then static timing of the floorplan netlist; before placement, so
-no wire delay and ideal clocks, data pins only):
+Yosys synthesis, then static timing at the WC and BC corners; before placement, so no wire
+delay and ideal clocks, data pins only). The sensor hub was timed on its floorplan; the edge
+fabric on its synthesized netlist (`make synth SYNTH_STAGE=1_synth`), since its
+floorplan run had not finished:
 
-| figure | sensor hub (`ori_noc_hub`) | target |
-|---|---|---|
-| cells (area) | 676,672 (90,500 um2; synthesis 92,706 um2, 44 % sequential) | layout in partitions of at most 40,000 cells |
-| worst setup slack, clk_noc at WC | +2.9 ps | >= 0 at 2,000 ps |
-| worst setup slack, endpoint clocks at WC | +1,341 ps | >= 0 at 2,500 ps |
-| worst setup slack, clk_cfg at WC | +6,784 ps | >= 0 at 10,000 ps |
-| worst hold slack, all clocks at BC | +28.3 ps | >= 0 |
-| memory macros | none (every array is at most 4,096 bits) | |
+| figure | edge fabric (`ori_noc_edge`, XY) | sensor hub (`ori_noc_hub`) | target |
+|---|---|---|---|
+| cells | 2,281,630 | 676,672 | hub: layout in partitions of at most 40,000 cells |
+| area (synthesis) | 329,502 um2, 44 % sequential | 92,706 um2, 44 % sequential | |
+| memory macros | 32 (fakeregfile_128x64: MI R buffers, SI write stores) | none | |
+| worst setup slack, clk_noc at WC | +174.8 ps | +2.9 ps | >= 0 at 2,000 ps |
+| worst setup slack, endpoint clocks at WC | +1,346 ps | +1,341 ps | >= 0 at 2,500 ps |
+| worst setup slack, clk_cfg at WC | +6,784 ps | +6,784 ps | >= 0 at 10,000 ps |
+| worst hold slack at BC | -1.9 ps (clk_noc, a macro's write-data pin; others +30.8) | +28.3 ps | >= 0 |
 
-Cells per unit on the hub: routers 138,039 (8), MIs 161,473 (3), SIs 156,436 (3), AXI
-crossings 91,898 (6), error logs 62,334 (8), counter nodes 36,883 (8), NI flit ports 14,083
-(6), the rest 15,526. The edge fabric's figures are in the known-issues list until its run
-completes; the layout of the sensor hub is not done (no `make pnr`; partition plan in the
-integration guide).
+Cells per unit, edge (hub): routers 667,697 for 16 (138,039 for 8), MIs 402,739 for 8
+(161,473 for 3), SIs 417,261 for 8 (156,436 for 3), AXI crossings 370,565 for 16 (91,898 for
+6), NI flit ports 167,014 (14,083), error logs 160,054 (62,334), counter nodes 82,785
+(36,883), the rest 13,515 (15,526). The worst setup paths of the edge end at the NI clock
+gates' enables (from the SI crossings' R FIFO pointers), those of the hub in the AXI4-Lite
+SI's read-tracker timer. Both are before placement; the layout of the sensor hub is not done
+(no `make pnr`; partition plan in the integration guide).
 
 ## Build and test
 
