@@ -1662,12 +1662,16 @@ Formal
 
 ``make -f dv/formal/formal.mk formal`` runs every ``dv/formal/*.sby`` with SymbiYosys (Yosys
 ``read_slang``; engines ``abc pdr`` or ``smtbmc yices``) and fails unless every task of every
-proof reports PASS: a failed, undecided (UNKNOWN), timed-out (240 s per proof) or errored task,
+proof reports PASS: a failed, undecided (UNKNOWN), timed-out (1,200 s of wall time per
+proof) or errored task,
 a task without a status and a missing tool (``sby``, ``yosys``, ``yosys-abc``,
 ``yosys-smtbmc``, ``yices-smt2``) are failures. Per-task results: ``build/formal/summary.txt``.
 Every proof is unbounded: PDR, or k-induction (a basecase BMC of the stated depth plus the
-induction step). The run took 42 s in total on this machine (``cdc_fifo`` ``ptr`` 37 s, every
-other task 1 s or less).
+induction step). The run took 42 s in total on this machine when idle (``cdc_fifo`` ``ptr``
+37 s, every other task 1 s or less); ``cdc_fifo`` ``ptr`` took 109 s of wall time (70 CPU-s)
+with the machine loaded twelve times over, and a CI run with the tests beside it ended it at
+the former limit of 240 s after 11 s of engine time, so the limit is 1,200 s of wall time.
+SymbiYosys measures it in wall time, so a loaded machine needs the margin.
 
 Each harness ``dv/formal/ori_<cell>_fv.sv`` instantiates the cell, leaves every input free and
 instantiates ``dv/formal/ori_<cell>_sva_chk.sv``, where the properties are written once,

@@ -9,7 +9,7 @@ data
 
 [options]
 mode prove
-timeout 240
+timeout 1200
 multiclock on
 data: depth 20
 

@@ -7,7 +7,7 @@ d8
 
 [options]
 mode prove
-timeout 240
+timeout 1200
 depth 4
 
 [engines]

@@ -7,7 +7,7 @@ d4
 
 [options]
 mode prove
-timeout 240
+timeout 1200
 
 [engines]
 abc pdr

@@ -8,7 +8,7 @@ n5_l3
 
 [options]
 mode prove
-timeout 240
+timeout 1200
 
 [engines]
 abc pdr
