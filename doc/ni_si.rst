@@ -481,10 +481,15 @@ Write tracking and B (``ori_ni_si_btrack``)
 * SI's B answers: the lowest entry that is valid, ``own`` and ``oldest`` is loaded into an
   answer register; in the next cycle its B SLVERR is pushed into the B queue unless a
   subordinate B is pushed in that cycle, and the entry is freed.
-* Timers (``ori_ni_si_timer``): one per entry, cleared at allocation, running while the entry
-  is valid and not ``own``; a sticky flag of write progress at the port (AW, W or B
-  handshake) since the last tick keeps the tick that ends such a period from counting; any
-  expiry raises the fence.
+* Timers (``ori_ni_si_timer``): one per entry, held at zero while the entry is free (from its
+  valid register, so it starts from zero at allocation), running while the entry is valid and
+  not ``own``; a sticky flag of write progress at the port (AW, W or B handshake) in the
+  current tick period keeps the tick that ends the period from counting; any expiry raises the
+  fence. A tick period runs from the cycle of a tick to the cycle before the next, so a
+  handshake in a tick's own cycle counts for the period that tick starts. Timing: the
+  handshake (late in the cycle, after the R or B lookup) reaches only the progress flag, and
+  the allocation handshake no counter; the counters' next state depends on registers and the
+  tick alone.
 
 Read tracking (``ori_ni_si_rtrack``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -307,7 +307,9 @@ module ori_ni_si_rtrack #(
   // ------------------------------------------------------------------------------------------
   // Timers
   // ------------------------------------------------------------------------------------------
-  assign clr = alloc ? free_onehot : '0;
+  // A free entry's count is held at zero, so it starts from zero at its allocation; taken
+  // from the valid register, so the allocation handshake is not on the counters' path.
+  assign clr = ~valid_q;
   assign run = fenced_i ? '0 : (valid_q & ~own_q);
 
   ori_ni_si_timer #(
