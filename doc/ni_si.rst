@@ -514,7 +514,11 @@ R buffer (``ori_ni_si_rbuf``) and response packer (``ori_ni_si_rsp_pack``)
   the edge fabric) and a descriptor queue of four packets.
 * Consecutive beats of one ``{key, slot, epoch, resp}`` form a run; a run closes at RLAST, or
   when a beat of another run arrives: that beat waits one cycle while the open run's
-  descriptor is written. A closed run is one R packet: ``{source, tag, slot, epoch, resp,
+  descriptor is written. Whether the offered beat belongs to the open run comes from the read
+  tracker (``beat_same``): each entry's ``{key, slot, epoch}`` registers are compared with the
+  open run's registered key, and the hit (or the answered entry) selects its result, with
+  RRESP (SLVERR for an answer) compared alone. The R handshake (RREADY) thus waits on the
+  entry lookup and a one-hot select, not on a compare of the selected fields. A closed run is one R packet: ``{source, tag, slot, epoch, resp,
   beats_m1, last = RLAST seen, first = index of its first beat, RUSER of its first beat}``.
 * The packer arbitrates round-robin (``ori_rr_arb``) between the B queue and the R descriptors
   between packets, then sends the R packet whole. The next head follows the tail in the next

@@ -214,6 +214,8 @@ module ori_ni_si #(
   logic                  rbeat_valid;
   logic                  rbeat_ready;
   r_beat_t               rbeat;
+  r_beat_t               rbuf_run;
+  logic                  rbeat_same;
   logic                  desc_valid;
   logic                  desc_ready;
   r_desc_t               desc;
@@ -430,6 +432,8 @@ module ori_ni_si #(
       .beat_valid_o(rbeat_valid),
       .beat_ready_i(rbeat_ready),
       .beat_o      (rbeat),
+      .run_i       (rbuf_run),
+      .beat_same_o (rbeat_same),
       .tick_i      (timeout_tick_i),
       .limit_i     (sub_timeout_limit_i),
       .prog_i      (rd_prog),
@@ -449,6 +453,8 @@ module ori_ni_si #(
       .beat_valid_i(rbeat_valid),
       .beat_ready_o(rbeat_ready),
       .beat_i      (rbeat),
+      .run_o       (rbuf_run),
+      .beat_same_i (rbeat_same),
       .desc_valid_o(desc_valid),
       .desc_ready_i(desc_ready),
       .desc_o      (desc),

@@ -6,8 +6,11 @@
 // later, after the close). A closed run is one R packet: its descriptor {source, tag, slot,
 // epoch, resp, beats_m1, last, first = beat index of its first beat, user of its first beat}
 // goes into the descriptor queue, so the packer sees a packet only when all its beats are in.
-// Handshakes: beat_ready_o = room in both queues and no close pending (combinational from the
-// offered beat); the packer reads desc_o (valid/ready, popped after the tail) and the beat at
+// The open run's key is shown on run_o (registers, in the beat fields); the
+// read tracker tells on beat_same_i whether the offered beat belongs to it, from its entry
+// registers, so that no key compare of the offered beat is on the R handshake path.
+// Handshakes: beat_ready_o = room in both queues and no close pending (combinational from
+// beat_same_i); the packer reads desc_o (valid/ready, popped after the tail) and the beat at
 // beat_data_o (beat_pop_i).
 // Latency: the last beat of a run accepted in t -> descriptor valid in t+1.
 `include "ori_assert.svh"
@@ -24,6 +27,10 @@ module ori_ni_si_rbuf #(
     input  logic                beat_valid_i,
     output logic                beat_ready_o,
     input  r_beat_t             beat_i,
+    // Open run (its key in the fields src, tag, slot, epoch, resp), and whether the offered
+    // beat has that key
+    output r_beat_t             run_o,
+    input  logic                beat_same_i,
     // R packets to the response packer
     output logic                desc_valid_o,
     input  logic                desc_ready_i,
@@ -79,15 +86,25 @@ module ori_ni_si_rbuf #(
           epoch: beat_i.epoch,
           resp: beat_i.resp
       };
-  assign change = run_active_q && (r_key != run_key_q);
+  // beat_same_i equals (r_key == run_key_q) while a run is open (assertion below).
+  assign change = run_active_q && !beat_same_i;
+
+  always_comb begin : run_out_build
+    run_o       = '0;
+    run_o.src   = run_key_q.src;
+    run_o.tag   = run_key_q.tag;
+    run_o.slot  = run_key_q.slot;
+    run_o.epoch = run_key_q.epoch;
+    run_o.resp  = run_key_q.resp;
+  end
 
   assign beat_ready_o = beat_ready && desc_wr_ready && !change;
-  assign r_fire = beat_valid_i && beat_ready_o;
+  assign r_fire       = beat_valid_i && beat_ready_o;
   assign close_change = beat_valid_i && change;
   // A run also closes at 16 beats; a burst is never longer (the read tracker ends it there).
-  assign close_last = r_fire && (beat_i.last || (run_active_q && run_beats_m1_q == FullM1));
+  assign close_last   = r_fire && (beat_i.last || (run_active_q && run_beats_m1_q == FullM1));
 
-  assign desc_push = (close_change && desc_wr_ready) || close_last;
+  assign desc_push    = (close_change && desc_wr_ready) || close_last;
 
   // ------------------------------------------------------------------------------------------
   // Descriptor of the run that closes
@@ -199,6 +216,9 @@ module ori_ni_si_rbuf #(
   `ORI_ASSERT(BeatPopWhenValid, beat_pop_i |-> beat_q_valid, clk_i, rst_ni)
   `ORI_ASSERT(RunInBurst, (r_fire && run_active_q && run_beats_m1_q == FullM1) |-> beat_i.last,
               clk_i, rst_ni)
+  `ORI_ASSERT(BeatSameIsKey,
+              (beat_valid_i && run_active_q) |-> (beat_same_i == (r_key == run_key_q)), clk_i,
+              rst_ni)
   `ORI_ASSERT(CloseOnePerCycle, !(close_change && close_last), clk_i, rst_ni)
 
 endmodule

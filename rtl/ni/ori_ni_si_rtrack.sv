@@ -12,8 +12,10 @@
 // remaining beats (len + 1 minus those received, each with its index) with RRESP SLVERR, zero
 // data and RLAST on the last, one per cycle without a subordinate beat; answer_o pulses with
 // the last one.
-// Timers: one per entry, running while it is valid and not own, paused in tick periods with
-// progress of the subordinate in this direction (prog_i); expire_o raises the fence.
+// beat_same_o: beat_o has the key of the R buffer's open run (run_i, registers), from a compare
+// per entry register selected by the hit or answer index (no compare on the R handshake path).
+// Timers: one per entry, running while valid and not own, paused in tick periods with progress
+// in this direction (prog_i); expire_o raises the fence.
 // Latency: combinational from the R channel to the R buffer input; AR to the AR queue in the
 // cycle it is taken.
 `include "ori_assert.svh"
@@ -45,6 +47,9 @@ module ori_ni_si_rtrack #(
     output logic                    beat_valid_o,
     input  logic                    beat_ready_i,
     output r_beat_t                 beat_o,
+    // Open run of the R buffer, and whether beat_o belongs to it
+    input  r_beat_t                 run_i,
+    output logic                    beat_same_o,
     // Timebase and SI limit
     input  logic                    tick_i,
     input  logic     [TimeoutW-1:0] limit_i,
@@ -113,6 +118,9 @@ module ori_ni_si_rtrack #(
   logic                             ans_load;
   logic                             ans_go;
   logic                             ans_last;
+  logic    [NumEnt-1:0]             ent_in_run;
+  logic                             sub_same;
+  logic                             ans_same;
   logic    [NumEnt-1:0]             freed;
   logic    [NumEnt-1:0]             expired;
   logic    [NumEnt-1:0]             run;
@@ -247,7 +255,23 @@ module ori_ni_si_rtrack #(
   end
 
   assign beat_valid_o = sub_offer || ans_valid_q;
-  assign beat_o = sub_offer ? sub_beat : ans_beat;
+  assign beat_o       = sub_offer ? sub_beat : ans_beat;
+
+  // ------------------------------------------------------------------------------------------
+  // Open run of the R buffer: entry registers against its registered key, ahead of the hit
+  // ------------------------------------------------------------------------------------------
+  always_comb begin : run_match
+    for (int unsigned e = 0; e < NumEnt; e++) begin
+      ent_in_run[e] = (key_q[e] == {run_i.src, run_i.tag}) && (slot_q[e] == run_i.slot) &&
+          (epoch_q[e] == run_i.epoch);
+    end
+  end
+
+  // A subordinate beat has the key of its hit entry and its RRESP; an answer beat the key of
+  // the answered entry and SLVERR.
+  assign sub_same = (|(hit & ent_in_run)) && (axi_rsp_i.r.resp == run_i.resp);
+  assign ans_same = ent_in_run[ans_idx_q] && (run_i.resp == ori_pkg::AxiRespSlverr);
+  assign beat_same_o = sub_offer ? sub_same : ans_same;
 
   // ------------------------------------------------------------------------------------------
   // Table update
@@ -328,6 +352,9 @@ module ori_ni_si_rtrack #(
   assign expire_o = |(expired & valid_q & ~own_q);
   assign held_o   = |(valid_q & ~own_q);
   assign idle_o   = (valid_q == '0) && !ans_valid_q;
+
+  logic unused_run;
+  assign unused_run = ^{run_i.last, run_i.idx, run_i.user, run_i.data};
 
   logic unused_rsp;
   assign unused_rsp = ^{axi_rsp_i.aw_ready, axi_rsp_i.ar_ready, axi_rsp_i.w_ready, axi_rsp_i.b,
