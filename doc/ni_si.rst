@@ -339,7 +339,9 @@ AXI4-Lite SI
 ``Lite = 1``: the SI core works as above and a conversion sits between it and the port. Each
 burst is split into single transfers with the INCR, WRAP or FIXED address sequence; a write
 burst returns one B with the worst response (DECERR over SLVERR over OKAY), a read burst each
-R beat as it comes; order is kept with a FIFO of {source, tag}. An exclusive access (AxLOCK)
+R beat as it comes; order is kept with a FIFO of {source, tag} per direction, whose front entry
+is a register (the response lookup of the trackers starts from a flop, not from the FIFO's read
+multiplexer). An exclusive access (AxLOCK)
 gets OKAY, which tells the manager it failed. Toward the AXI4-Lite subordinate, AxSIZE is the
 full data width and WLAST is 1. Time-out, fence, quiesce and the SI's answers are those of the
 core; while fenced the conversion is held in reset (its queues empty, BREADY and RREADY high).

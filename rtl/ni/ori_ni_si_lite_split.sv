@@ -5,7 +5,10 @@
 // lite_valid_o / lite_ready_i. At most Cfg.si_outstanding transfers are outstanding at the Lite
 // port: a transfer counts from its address handshake until rsp_done_i (its B, or its R beat).
 // An order FIFO of {ID, len} per burst, written as the burst is taken, names the burst that
-// the next responses belong to (AXI4-Lite answers in order); ord_pop_i removes its front.
+// the next responses belong to (AXI4-Lite answers in order); ord_pop_i removes its front. Its
+// front entry is a register (the other entries in an ori_fifo behind it), so that the ID and
+// len of the next response, which the read and write trackers compare against their entries
+// on the response handshake path, come from a flop and not through a read multiplexer.
 // clr_i (the fence) returns it to its reset state: no burst, no transfer counted, order FIFO
 // empty, lite_valid_o low.
 // Latency: a burst taken in t offers its first transfer in t+1, then one per cycle; the next
@@ -52,6 +55,7 @@ module ori_ni_si_lite_split #(
   localparam logic [OutW-1:0] MaxOutCnt = OutW'(MaxOut);
 
   `ORI_ASSERT_INIT(AddrHoldsPage, AddrW > PageW)
+  `ORI_ASSERT_INIT(OrderDepthInRange, OrderDepth >= 2)
 
   typedef struct packed {
     logic [IdW-1:0]    id;
@@ -99,7 +103,6 @@ module ori_ni_si_lite_split #(
   logic                done;
   logic                ord_wr_ready;
   order_t              ord_push;
-  order_t              ord_front;
 
   // A transfer is offered only below the outstanding limit; the count rises only with a
   // handshake, so a valid once raised stays until its handshake.
@@ -163,31 +166,76 @@ module ori_ni_si_lite_split #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Order FIFO
+  // Order FIFO: front register and the queue behind it. Depth, full and empty are those of one
+  // FIFO of OrderDepth entries: the queue holds entries only behind a valid front, and the
+  // FIFO is full when the queue is (wr_ready_o of the queue, a register output, so a full FIFO
+  // takes its next write in the cycle after a read). An entry written into an empty FIFO is
+  // readable in the next cycle.
   // ------------------------------------------------------------------------------------------
-  assign ord_push = '{id: ax_i.id, len: ax_i.len[BeatsW-1:0]};
+  logic                            front_valid_d;
+  logic                            front_valid_q;
+  order_t                          front_d;
+  order_t                          front_q;
+  logic                            front_load;
+  logic                            queue_push;
+  logic                            queue_pop;
+  logic                            queue_valid;
+  order_t                          queue_front;
+  logic   [$clog2(OrderDepth)-1:0] unused_queue_level;
 
-  logic [$clog2(OrderDepth+1)-1:0] order_level;
+  assign ord_push   = '{id: ax_i.id, len: ax_i.len[BeatsW-1:0]};
+
+  // The front leaves (ord_pop_i) and is refilled from the queue, or else takes the new entry
+  // when it is empty or leaves with the queue empty; the new entry goes to the queue otherwise.
+  assign queue_pop  = ord_pop_i && queue_valid;
+  assign queue_push = take && front_valid_q && !(ord_pop_i && !queue_valid);
+  assign front_load = queue_pop || (take && !queue_push);
+
+  always_comb begin : front_next
+    front_valid_d = front_valid_q;
+    front_d       = queue_pop ? queue_front : ord_push;
+    if (clr_i) begin
+      front_valid_d = 1'b0;
+    end else if (front_load) begin
+      front_valid_d = 1'b1;
+    end else if (ord_pop_i) begin
+      front_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : front_ctrl_reg
+    if (!rst_ni) begin
+      front_valid_q <= 1'b0;
+    end else begin
+      front_valid_q <= front_valid_d;
+    end
+  end
+
+  // Front entry (datapath, written when it is loaded).
+  always_ff @(posedge clk_i) begin : front_reg
+    if (front_load) front_q <= front_d;
+  end
 
   ori_fifo #(
-      .Depth (OrderDepth),
+      .Depth (OrderDepth - 1),
       .data_t(order_t)
   ) u_order (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clr_i     (clr_i),
-      .wr_valid_i(take),
+      .wr_valid_i(queue_push),
       .wr_ready_o(ord_wr_ready),
       .wr_data_i (ord_push),
-      .rd_valid_o(ord_valid_o),
-      .rd_ready_i(ord_pop_i),
-      .rd_data_o (ord_front),
-      .level_o   (order_level)
+      .rd_valid_o(queue_valid),
+      .rd_ready_i(queue_pop),
+      .rd_data_o (queue_front),
+      .level_o   (unused_queue_level)
   );
 
-  assign ord_id_o  = ord_front.id;
-  assign idle_o    = !busy_q && (out_q == '0) && (order_level == '0);
-  assign ord_len_o = ord_front.len;
+  assign ord_valid_o = front_valid_q;
+  assign ord_id_o    = front_q.id;
+  assign ord_len_o   = front_q.len;
+  assign idle_o      = !busy_q && (out_q == '0) && !front_valid_q;
 
   localparam int unsigned LenW = ori_pkg::AxiLenW;
 
@@ -203,6 +251,8 @@ module ori_ni_si_lite_split #(
   `ORI_ASSERT(RspHasTransfer, (rsp_done_i && !clr_i) |-> (out_q != '0), clk_i, rst_ni)
   `ORI_ASSERT(OutInRange, out_q <= MaxOutCnt, clk_i, rst_ni)
   `ORI_ASSERT(OrdPopHasEntry, ord_pop_i |-> ord_valid_o, clk_i, rst_ni)
+  `ORI_ASSERT(QueueBehindFront, queue_valid |-> front_valid_q, clk_i, rst_ni)
+  `ORI_ASSERT(QueuePushHasRoom, queue_push |-> ord_wr_ready, clk_i, rst_ni)
   `ORI_ASSERT(LiteValidStable, (lite_valid_o && !lite_ready_i) |=> (lite_valid_o || clr_i), clk_i,
               rst_ni)
   `ORI_ASSERT(LiteAddrStable, (lite_valid_o && !lite_ready_i) |=> (clr_i || ($stable(lite_addr_o)
