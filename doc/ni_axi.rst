@@ -478,7 +478,9 @@ Tag and outstanding tables
   head sequence number (reset). A tag is active while its count is nonzero.
 * Lookup: one comparator per tag on ``(active, direction, ID)``; at most one matches
   (assertion ``IdMatchOneHot``). A hit with the same destination reuses the tag, a hit with
-  another destination is a conflict, no hit takes the lowest free tag. A free tag always
+  another destination is a conflict, no hit takes the lowest free tag. The destination is
+  compared per tag beside the ID, and the match selects that result one-hot (AND-OR), so the
+  hit and conflict do not wait on an encoded tag index and a multiplexer. A free tag always
   exists while a slot is free, since each active tag holds at least one slot.
 * Outstanding table, ``Cfg.mi_outstanding`` slots: valid, epoch and stale (reset); direction,
   tag, sequence, ``len``, local, W error, W done and the time stamp (written at allocation). A

@@ -158,12 +158,16 @@ module ori_ni_mi_tags #(
   for (genvar p = 0; p < NumLookup; p++) begin : g_lookup
     localparam logic LookupDir = (p == 1) ? DirRead : DirWrite;
     logic [NumTags-1:0] id_match;
+    logic [NumTags-1:0] dest_match;
     logic [   TagW-1:0] match_tag;
-    logic               same_dest;
 
+    // The destination compare runs per tag beside the ID compare, and the hit selects it as a
+    // one-hot AND-OR: no encoded tag index and multiplexer on the path to the hit and conflict.
     always_comb begin : id_compare
       for (int unsigned t = 0; t < NumTags; t++) begin
         id_match[t] = tag_active[t] && (tag_q[t].dir == LookupDir) && (tag_q[t].id == lk_id_i[p]);
+        dest_match[t] = (tag_q[t].local_rsp == lk_local_i[p]) &&
+            (lk_local_i[p] || (tag_q[t].dest == lk_dest_i[p]));
       end
     end
 
@@ -173,12 +177,10 @@ module ori_ni_mi_tags #(
       for (int unsigned t = 0; t < NumTags; t++) begin
         if (id_match[t]) match_tag = match_tag | TagW'(t);
       end
-      same_dest = (tag_q[match_tag].local_rsp == lk_local_i[p]) &&
-          (lk_local_i[p] || (tag_q[match_tag].dest == lk_dest_i[p]));
     end
 
-    assign lk_hit_o[p]      = (|id_match) && same_dest;
-    assign lk_conflict_o[p] = (|id_match) && !same_dest;
+    assign lk_hit_o[p]      = |(id_match & dest_match);
+    assign lk_conflict_o[p] = |(id_match & ~dest_match);
     assign lk_tag_o[p]      = (|id_match) ? match_tag : free_tag;
 
     `ORI_ASSERT_ONEHOT0(IdMatchOneHot, id_match, clk_i, rst_ni)
