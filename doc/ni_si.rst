@@ -339,7 +339,9 @@ AXI4-Lite SI
 ``Lite = 1``: the SI core works as above and a conversion sits between it and the port. Each
 burst is split into single transfers with the INCR, WRAP or FIXED address sequence; a write
 burst returns one B with the worst response (DECERR over SLVERR over OKAY), a read burst each
-R beat as it comes; order is kept with a FIFO of {source, tag}. An exclusive access (AxLOCK)
+R beat as it comes; order is kept with a FIFO of {source, tag} per direction, whose front entry
+is a register (the response lookup of the trackers starts from a flop, not from the FIFO's read
+multiplexer). An exclusive access (AxLOCK)
 gets OKAY, which tells the manager it failed. Toward the AXI4-Lite subordinate, AxSIZE is the
 full data width and WLAST is 1. Time-out, fence, quiesce and the SI's answers are those of the
 core; while fenced the conversion is held in reset (its queues empty, BREADY and RREADY high).
@@ -481,10 +483,15 @@ Write tracking and B (``ori_ni_si_btrack``)
 * SI's B answers: the lowest entry that is valid, ``own`` and ``oldest`` is loaded into an
   answer register; in the next cycle its B SLVERR is pushed into the B queue unless a
   subordinate B is pushed in that cycle, and the entry is freed.
-* Timers (``ori_ni_si_timer``): one per entry, cleared at allocation, running while the entry
-  is valid and not ``own``; a sticky flag of write progress at the port (AW, W or B
-  handshake) since the last tick keeps the tick that ends such a period from counting; any
-  expiry raises the fence.
+* Timers (``ori_ni_si_timer``): one per entry, held at zero while the entry is free (from its
+  valid register, so it starts from zero at allocation), running while the entry is valid and
+  not ``own``; a sticky flag of write progress at the port (AW, W or B handshake) in the
+  current tick period keeps the tick that ends the period from counting; any expiry raises the
+  fence. A tick period runs from the cycle of a tick to the cycle before the next, so a
+  handshake in a tick's own cycle counts for the period that tick starts. Timing: the
+  handshake (late in the cycle, after the R or B lookup) reaches only the progress flag, and
+  the allocation handshake no counter; the counters' next state depends on registers and the
+  tick alone.
 
 Read tracking (``ori_ni_si_rtrack``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -509,7 +516,11 @@ R buffer (``ori_ni_si_rbuf``) and response packer (``ori_ni_si_rsp_pack``)
   the edge fabric) and a descriptor queue of four packets.
 * Consecutive beats of one ``{key, slot, epoch, resp}`` form a run; a run closes at RLAST, or
   when a beat of another run arrives: that beat waits one cycle while the open run's
-  descriptor is written. A closed run is one R packet: ``{source, tag, slot, epoch, resp,
+  descriptor is written. Whether the offered beat belongs to the open run comes from the read
+  tracker (``beat_same``): each entry's ``{key, slot, epoch}`` registers are compared with the
+  open run's registered key, and the hit (or the answered entry) selects its result, with
+  RRESP (SLVERR for an answer) compared alone. The R handshake (RREADY) thus waits on the
+  entry lookup and a one-hot select, not on a compare of the selected fields. A closed run is one R packet: ``{source, tag, slot, epoch, resp,
   beats_m1, last = RLAST seen, first = index of its first beat, RUSER of its first beat}``.
 * The packer arbitrates round-robin (``ori_rr_arb``) between the B queue and the R descriptors
   between packets, then sends the R packet whole. The next head follows the tail in the next
