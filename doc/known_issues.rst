@@ -21,8 +21,11 @@ results"). Not measured:
   delay, ideal clocks): every clock meets its period at WC (clk_noc: edge +174.8 ps on the
   synthesized netlist, its floorplan not finished; hub +2.9 ps on the floorplan, -1.1 ps on
   the synthesized netlist, in the AXI4-Lite SI's AR splitter into the read tracker's timer
-  counters), so no path failed that could be fixed in the RTL on this evidence; the hub's
-  worst paths are expected to fail once wire delay and the clock tree are in. Hold at BC:
+  counters), so no path failed that could be fixed in the RTL on this evidence. The hub's
+  worst paths were improved in the RTL all the same (see "Timing" below): its synthesized
+  netlist then has +327.0 ps on clk_noc at WC, measured with the flow's synthesis step and a
+  timing script of the report's settings; ``make synth`` has not been rerun on that RTL, and
+  the edge fabric's figure is from the RTL before those fixes. Hold at BC:
   -1.9 ps on the edge at a register-file macro's write-data pin before clock-tree synthesis
   and hold repair.
 - The layout of the sensor-hub fabric (no ``make pnr``). At 676,672 cells (``make synth``) it
@@ -40,11 +43,6 @@ Features not yet built
   platform's integrated clock-gate cell under ``SYNTHESIS``, whose liberty description carries
   the gating checks; the hub's timing run (``make synth``) times the gated clocks as ideal
   clocks before placement, and its report does not list the gating checks separately.
-- CI time: the generated C++ of the edge-fabric builds stays large (about 90 MB for the edge
-  network bench) because every router is a distinct module (``RouterId`` and the set of
-  present ports are parameters) and Verilator flattens them; Verilator's hierarchical mode
-  stops with an internal error on the type parameters. Making identical routers one module is
-  not done.
 - Second-release features: link-level retry, torus, online route-table reconfiguration, AXI
   QoS regulators, AXI5 poison and data-check parity.
 
@@ -155,6 +153,22 @@ Register unit, counters and driver:
   time.
 - An endpoint reset without quiesce loses what is in that endpoint's clock-crossing FIFOs; a
   NoC reset during an APB transfer repeats that transfer after the reset.
+
+Timing:
+
+- Paths with less than 400 ps of slack before placement on the sensor hub after the RTL
+  fixes of the SI timers, the SI R path, the AXI4-Lite order FIFO and the MI tag lookup (the
+  figures of those fixes come from synthesizing the hub and timing its synthesized netlist;
+  the README's table gives ``make synth``'s): the AXI4 SIs' clock-gate enable (327 ps: the
+  crossing's R FIFO read pointer through the R lookup into the SI control's ``idle_o``), the
+  crossing's R FIFO ``rd_valid`` (378 ps), the MI lookup into its slot table (382 ps), the SI
+  write store into the write tracker's count (394 ps); the MI response path (flit port into
+  the response merge, the tag counts and the timeout unit) is unchanged. Layout adds wire
+  delay and a clock tree of a few hundred ps.
+- The SI timers restart from a one-bit progress flag registered from the port handshake: a
+  handshake in a tick's own cycle counts for the next tick period, so an expiry can come one
+  NoC cycle later than before, still within the documented limit plus one tick period to
+  within that cycle.
 
 Memories:
 

@@ -168,7 +168,11 @@ Cells per unit, edge (hub): routers 667,697 for 16 (138,039 for 8), MIs 402,739 
 6), NI flit ports 167,014 (14,083), error logs 160,054 (62,334), counter nodes 82,785
 (36,883), the rest 13,515 (15,526). The worst setup paths of the edge end at the NI clock
 gates' enables (from the SI crossings' R FIFO pointers), those of the hub in the AXI4-Lite
-SI's read-tracker timer. Both are before placement; the layout of the sensor hub is not done
+SI's read-tracker timer. The hub's figures were measured before the RTL fixes of the SI
+timers, the SI R path, the AXI4-Lite order FIFO and the MI tag lookup; after them its
+synthesized netlist has +327.0 ps on clk_noc at WC (measured with the flow's synthesis step
+and a timing script of the same settings, not yet by `make synth`; known-issues list). Both
+are before placement; the layout of the sensor hub is not done
 (no `make pnr`; partition plan in the integration guide).
 
 ## Build and test
