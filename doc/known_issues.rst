@@ -229,8 +229,18 @@ Verification gaps
   armed. The counter test prints wall time through ``$system("date")``.
 - The cells' own concurrent assertions are not part of the formal proofs (Yosys reads them
   with ``SYNTHESIS`` defined); the harnesses restate the properties.
-- CI time: ``.ci/run`` in a fresh clone on this 8-core machine took about 48 minutes wall
-  (lint, elab and formal side by side with the tests; 148 tests, a synthesis run on two cores
-  beside it), far above the ten minutes aimed at; most of it is the C++ compile of the
-  edge-fabric top and network builds (see "Features not yet built"). A 2-core machine needs
-  several times that, still within the two-hour limit by that count.
+- CI time: the aim of about ten minutes is missed. ``.ci/run`` prints wall and CPU time per
+  target; in a fresh clone on this 8-core machine (other work beside it) lint took 191 s
+  wall (250 CPU-s), elab 195 s (262 CPU-s) and formal 191 s (102 CPU-s), side by side with
+  ``make test``, which takes about 40 minutes of the earlier full runs' 44 to 48 (about 190
+  CPU-minutes in all). Two attempts at the source did not pay and were not kept: the routers
+  as one shared module body with constant straps (Verilator 5.052 still generates code per
+  instance; builds 3 to 11 % slower) and the endpoints and status nodes likewise (13 % less
+  C++ on the edge top, 2 to 16 % more simulation CPU); Verilator's hierarchical mode fails
+  with ``--timing``. Kept: a lighter top-level bench (11 to 13 % less CPU per top-level test),
+  one build for the six clock-crossing FIFO tests, and the counter test's run from 946 s to
+  about 325 s. A profile of the top-level tests gives 22 to 30 % to copying sampled values of
+  the concurrent assertions and about 20 % to the AXI interface members' triggers; most of
+  their time comes from the endpoint clocks' distinct random phases (with one shared phase
+  ``top_hub`` takes 9.5 instead of 25 CPU-s), which would change what the tests exercise and
+  is not done.
