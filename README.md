@@ -89,7 +89,7 @@ status chain and clock crossing are the team's own specification (doc/).
   simulation models of the macros (one top-level test runs on them).
 - syn/: SDC for the three clocks with each crossing constraint and its reason,
   OpenROAD-flow-scripts settings for ASAP7, and `make synth` (synthesis, floorplan, timing at
-  both corners, a per-unit report); no run has completed yet (known-issues list).
+  both corners, a per-unit report; figures below).
 
 Not built yet, and every other open item: [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -194,13 +194,17 @@ make lint test elab formal
 `.ci/run` installs the Python packages (NumPy, PeakRDL) and runs the same command, the four
 targets side by side; the HDL tools (Verilator, slang, Verible, Yosys, SymbiYosys) and the
 OpenROAD flow's ASAP7 platform (whose macro and cell liberty files `make elab` reads) come with
-the machine. In a fresh clone it took about 48 minutes on an 8-core machine (148 tests, most of
-the time in the edge-fabric top-level and network builds), well above the ten minutes aimed at
-(known-issues list). `make test` counts the tests listed in `dv/tests/known_failing.txt` (each
-also in the known-issues list) as failed without failing the target.
+the machine. It prints each target's wall and CPU time and status at the end. In a fresh clone
+on an 8-core machine the whole run takes about 45 minutes (lint, elab and formal about 3
+minutes each beside the tests; most of the time is the C++ compile of the edge-fabric
+top-level and network builds and the top-level tests' simulation), well above the ten minutes
+aimed at (known-issues list). `make test` counts the tests listed in
+`dv/tests/known_failing.txt` (each also in the known-issues list; the list is empty now) as
+failed without failing the target.
 
 `make synth` (outside CI, in the background) runs the stock OpenROAD flow through floorplan on
-both configurations and reports cells, area, macros and slack per unit and clock.
+both configurations (`SYNTH_STAGE=1_synth`: through synthesis only) and reports cells, area,
+macros and slack per unit and clock.
 
 ## Repository
 
