@@ -660,6 +660,16 @@ NIs first is the better route, and is not done.
 CI run time
 -----------
 
+``.ci/run`` runs lint, test, elab and formal as four makes side by side and prints each one's
+wall time, CPU time (user and system of it and every process it waited for) and status. The
+figures of the latest runs and the attempts to shorten them are in the known-issues list
+("Verification gaps", CI time). Two findings from those attempts: Verilator 5.052 generates
+code per instance even for one module body shared by all routers or all endpoints (the
+strap-input restructuring was measured and not kept), and the top-level tests spend most of
+their time in the simulator's evaluation at the distinct edges of the endpoint clocks, whose
+phases are random per endpoint. The measurements below are earlier ones, kept for the
+reasoning they record.
+
 Measured on this machine (8 cores shared with other work; load average between 25 and 37
 during most measurements, so wall times are inflated several times and CPU times are the
 figures to compare), ``JOBS=4``, ``VERILATOR_JOBS=2``:
