@@ -694,7 +694,7 @@ figures to compare), ``JOBS=4``, ``VERILATOR_JOBS=2``:
   configuration.
 * Whole ``make test``, ``make formal`` and the CI total: not measured; a run of the suite before
   the changes was stopped after 81 minutes with 27 of 88 tests done, and the run after them was
-  ended with its session.
+  stopped before it finished.
 
 The changes: run-once code at ``-O0`` and split model functions (``dv/run_test.sh``); tests
 ordered so that each distinct simulator is built once, heaviest first, with the tests that
