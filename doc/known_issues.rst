@@ -230,10 +230,10 @@ Verification gaps
 - The cells' own concurrent assertions are not part of the formal proofs (Yosys reads them
   with ``SYNTHESIS`` defined); the harnesses restate the properties.
 - CI time: the aim of about ten minutes is missed. ``.ci/run`` prints wall and CPU time per
-  target; in a fresh clone on this 8-core machine (other work beside it) lint took 191 s
-  wall (250 CPU-s), elab 195 s (262 CPU-s) and formal 191 s (102 CPU-s), side by side with
-  ``make test``, which takes about 40 minutes of the earlier full runs' 44 to 48 (about 190
-  CPU-minutes in all). Two attempts at the source did not pay and were not kept: the routers
+  target; in a fresh clone on this 8-core machine with an empty HOME the whole run took
+  32 min 17 s wall (148 tests passed): test 1,934 s wall (14,511 CPU-s), lint 157 s (238
+  CPU-s), elab 161 s (240 CPU-s), formal 153 s (100 CPU-s), the four side by side; about 251
+  CPU-minutes in all, so a 2-core machine needs about two hours, at the limit. Two attempts at the source did not pay and were not kept: the routers
   as one shared module body with constant straps (Verilator 5.052 still generates code per
   instance; builds 3 to 11 % slower) and the endpoints and status nodes likewise (13 % less
   C++ on the edge top, 2 to 16 % more simulation CPU); Verilator's hierarchical mode fails
