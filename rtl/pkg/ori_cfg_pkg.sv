@@ -53,6 +53,7 @@ package ori_cfg_pkg;
       si_outstanding: 16,
       cdc_depth: 8,
       mi_rbuf_beats: 128,
+      link_retry: 1'b0,
       ep: edge_ep(),
       addr_map: edge_addr_map()
   };
@@ -76,6 +77,7 @@ package ori_cfg_pkg;
       si_outstanding: 16,
       cdc_depth: 8,
       mi_rbuf_beats: 128,
+      link_retry: 1'b0,
       ep: edge_ep(),
       addr_map: edge_addr_map()
   };
@@ -121,6 +123,7 @@ package ori_cfg_pkg;
       si_outstanding: 16,
       cdc_depth: 8,
       mi_rbuf_beats: 32,
+      link_retry: 1'b0,
       ep: hub_ep(),
       addr_map: hub_addr_map()
   };

@@ -99,6 +99,7 @@ package ori_pkg;
     int unsigned                       si_outstanding;
     int unsigned                       cdc_depth;       // CDC FIFO entries, power of two
     int unsigned                       mi_rbuf_beats;   // MI R buffer, beats (reserved per AR)
+    bit                                link_retry;      // link layer with retry on every link
     ep_e [MaxRouters-1:0]              ep;              // endpoint kind per router
     addr_region_t [NumAddrRegions-1:0] addr_map;        // reset-default MI regions
   } cfg_t;
@@ -416,6 +417,51 @@ package ori_pkg;
     logic [MaxNodeW-1:0] src;       // as received (or rebuilt), zero-extended
     logic [MaxNodeW-1:0] dst;
   } err_evt_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Link layer with retry (link document; architecture, "Link layer with retry"). The widths
+  // of the link-layer fields are the link document's; the event and injection structs carry
+  // them zero-extended to these fixed maxima, as the error events carry syndromes.
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned MaxLinkSeqW = 8;
+  localparam int unsigned LinkInjMaskW = 32;
+
+  typedef enum logic [2:0] {
+    LinkErrNone = 3'd0,
+    LinkErrCtrl = 3'd1,  // receiver: check of the forward control word {valid, sequence} failed
+    LinkErrSeq  = 3'd2,  // receiver: a flit with a sequence number other than the expected one
+    LinkErrHdr  = 3'd3,  // receiver: uncorrectable header, flit not accepted
+    LinkErrPl   = 3'd4,  // receiver: uncorrectable payload, flit not accepted
+    LinkErrBwd  = 3'd5,  // sender: check of the backward word {credits, ACK, NACK} failed
+    LinkErrFail = 3'd6   // sender: the replay limit was reached; the link is reported failed
+  } link_err_e;
+
+  // One link-layer error event of a port, at most one per cycle and side.
+  typedef struct packed {
+    link_err_e              kind;     // LinkErrNone: no event this cycle
+    logic [MaxLinkSeqW-1:0] exp_seq;  // receiver: expected sequence number; sender: replay start
+    logic [MaxLinkSeqW-1:0] rcv_seq;  // receiver: sequence number as received
+  } link_evt_t;
+
+  // Link-layer counter events of a sending port, one cycle each.
+  typedef struct packed {
+    logic retry;   // a replay started (a NACK was accepted)
+    logic replay;  // a flit was sent again from the replay buffer
+    logic failed;  // level: the link is reported failed (until the port is reset)
+  } link_perf_t;
+
+  // Error injection on a link's control wires (reliability document, "Error injection"): while
+  // fwd_arm is set the sender flips the masked bits of the forward control word {valid,
+  // sequence, check} of its next link word carrying a flit, and pulses its fire output; while
+  // bwd_arm is set the receiver flips the masked bits of its next backward word {credits, ACK,
+  // NACK, check}. Bit positions are the link document's. The error-log node disarms after a
+  // fire, or keeps the arm set for an every-cycle injection.
+  typedef struct packed {
+    logic                    fwd_arm;
+    logic [LinkInjMaskW-1:0] fwd_mask;
+    logic                    bwd_arm;
+    logic [LinkInjMaskW-1:0] bwd_mask;
+  } link_inj_t;
 
   // ------------------------------------------------------------------------------------------
   // Elaboration checks shared by every top: a configuration that the RTL cannot build fails
