@@ -140,15 +140,43 @@ An AXI4 subordinate port facing a manager.
 Address decode
 ~~~~~~~~~~~~~~
 
-16 regions ``{base, limit, dest, enable}``, reset to ``Cfg.addr_map``; a request whose address
-lies in ``[base, limit]`` of an enabled region goes to ``dest``; the lowest matching index wins.
+16 regions ``{base, limit, dest, enable}`` at 4 KiB granularity, reset to ``Cfg.addr_map``.
+``base`` and ``limit`` are page numbers: ``PageW = AddrW - 12`` bits (20 on the shipped 32-bit
+addresses), ``limit`` inclusive, in ``Cfg.addr_map`` as in the node registers. A request whose
+page ``addr[AddrW-1:12]`` lies in ``[base, limit]`` of an enabled region goes to ``dest``; the
+lowest matching index wins. Only the start address of a burst is decoded: an AXI4 burst never
+crosses a 4 KiB boundary (an INCR burst that would is answered SLVERR, see below; WRAP and FIXED
+bursts stay inside their aligned container), so every beat of a legal burst lies in the page,
+and the region, of its start address. A region of ``n`` pages covers ``n * 4 KiB`` bytes, from
+byte ``base * 4096`` to byte ``limit * 4096 + 4095``; ``base > limit`` matches nothing.
 A miss is answered locally with DECERR: its W beats are consumed, a read gets ``len + 1`` beats
 with RLAST on the last, each with RRESP DECERR; the local response comes only after all earlier
 transactions of the same AXI ID and direction have completed (the local responder counts as a
-destination of its own in the same-ID rule below). Node registers: region ``i`` at
-``0x000 + 16 * i``: ``+0`` base, ``+4`` limit, ``+8`` ``{enable[31], dest[4:0]}``; 32-bit
-addresses; the driver reprograms regions only while the MI is quiet. A write of a destination
-that is not an SI answers ``err`` and is not applied.
+destination of its own in the same-ID rule below).
+
+Node registers: region ``i`` at ``0x000 + 16 * i``:
+
+======  ===================  ==================================================================
+offset  field                meaning
+======  ===================  ==================================================================
+``+0``  ``base[PageW-1:0]``  first page of the region; bits 31 to ``PageW`` read 0, writes to
+                             them are ignored
+``+4``  ``limit[PageW-1:0]`` last page of the region (inclusive); bits above as for ``base``
+``+8``  ``enable[31]``,      region enable and destination router; the other bits read 0
+        ``dest[4:0]``
+======  ===================  ==================================================================
+
+The driver reprograms regions only while the MI is quiet. A write of a destination that is not
+an SI answers ``err`` and is not applied.
+
+The driver's region functions take and return byte addresses: ``ori_noc_set_region`` requires
+``base`` aligned to 4 KiB and ``limit`` the last byte of a page (``limit & 0xFFF == 0xFFF``),
+answers ``ORI_NOC_EINVAL`` without a node access otherwise, and writes ``base >> 12`` and
+``limit >> 12``; ``ori_noc_get_region`` returns ``base = page << 12`` and
+``limit = (page << 12) | 0xFFF``. The shipped reset maps (configuration package), in pages: on the edge fabric region ``i`` (0 to 7) is pages
+``[i * 0x10000, i * 0x10000 + 0xFFFF]`` (256 MiB at ``i * 256 MiB``) to router ``8 + i``; on
+the sensor hub regions 0, 1 and 2 are pages ``[0x00000, 0x0FFFF]``, ``[0x10000, 0x1FFFF]`` and
+``[0x20000, 0x2FFFF]`` to routers 6, 7 and 3; the other regions are disabled and zero.
 
 Burst legality
 ~~~~~~~~~~~~~~
@@ -440,9 +468,9 @@ Request path
 
 * AXI queue: an ``ori_fifo`` of two entries per direction; AxREADY is its not-full flag, a
   register. AxREGION is dropped. With ``Lite = 1`` the entry is written with ID 0, AxLEN 0,
-  AxSIZE ``log2(StrbW)`` and INCR. The region compare (per region ``base <= addr <= limit``
-  and ``enable``) and the burst check run on the request as it enters the queue; the entry
-  stores the 16-bit match vector, the illegal flag and the time stamp (the cycle counter of
+  AxSIZE ``log2(StrbW)`` and INCR. The region compare (per region
+  ``base <= addr[AddrW-1:12] <= limit`` on ``PageW``-bit page numbers, and ``enable``) and the
+  burst check run on the request as it enters the queue; the entry stores the 16-bit match vector, the illegal flag and the time stamp (the cycle counter of
   ``ori_ni_mi_perf`` in the handshake cycle) with the request. The driver reprograms regions
   only while the MI is quiet, so a stored vector is never stale.
 * Decode stage: a priority select of the queue front's match vector gives the lowest matching
