@@ -470,8 +470,9 @@ Request path
   register. AxREGION is dropped. With ``Lite = 1`` the entry is written with ID 0, AxLEN 0,
   AxSIZE ``log2(StrbW)`` and INCR. The region compare (per region
   ``base <= addr[AddrW-1:12] <= limit`` on ``PageW``-bit page numbers, and ``enable``) and the
-  burst check run on the request as it enters the queue; the entry stores the 16-bit match vector, the illegal flag and the time stamp (the cycle counter of
-  ``ori_ni_mi_perf`` in the handshake cycle) with the request. The driver reprograms regions
+  burst check run on the request as it enters the queue; the entry stores the 16-bit match
+  vector, the illegal flag and the time stamp (the cycle counter of ``ori_ni_mi_perf`` in the
+  handshake cycle) with the request. The driver reprograms regions
   only while the MI is quiet, so a stored vector is never stale.
 * Decode stage: a priority select of the queue front's match vector gives the lowest matching
   region and its destination, registered with the request as ``{request, dest, local, resp}``.

@@ -234,8 +234,8 @@ int ori_noc_get_region(ori_noc_t *noc, uint32_t mi_router, uint32_t region, uint
     rc = ori_noc_node_read(noc, mi_router, off + ORI_NOC_MI_REG_CTRL, &v_ctrl);
   }
   if (rc != ORI_NOC_OK) return rc;
-  if (base != NULL) *base = v_base;
-  if (limit != NULL) *limit = v_limit;
+  if (base != NULL) *base = v_base << ORI_NOC_MI_PAGE_SHIFT;
+  if (limit != NULL) *limit = (v_limit << ORI_NOC_MI_PAGE_SHIFT) | ORI_NOC_MI_PAGE_MASK;
   if (dest != NULL) *dest = v_ctrl & ORI_NOC_MI_CTRL_DEST_MASK;
   if (enable != NULL) *enable = (v_ctrl & ORI_NOC_MI_CTRL_ENABLE) != 0;
   return ORI_NOC_OK;
@@ -257,11 +257,20 @@ int ori_noc_set_region(ori_noc_t *noc, uint32_t mi_router, uint32_t region, uint
   if (!region_args_ok(noc, mi_router, region) || dest >= noc->fabric.num_routers) {
     return ORI_NOC_EINVAL;
   }
+  /* Regions have 4 KiB granularity: base starts a page, limit ends one. */
+  if ((base & ORI_NOC_MI_PAGE_MASK) != 0u ||
+      (limit & ORI_NOC_MI_PAGE_MASK) != ORI_NOC_MI_PAGE_MASK) {
+    return ORI_NOC_EINVAL;
+  }
   /* Disable first, so no request decodes against a half-written base and limit. */
   rc = ori_noc_node_write(noc, mi_router, off + ORI_NOC_MI_REG_CTRL, dest);
-  if (rc == ORI_NOC_OK) rc = ori_noc_node_write(noc, mi_router, off + ORI_NOC_MI_REG_BASE, base);
   if (rc == ORI_NOC_OK) {
-    rc = ori_noc_node_write(noc, mi_router, off + ORI_NOC_MI_REG_LIMIT, limit);
+    rc = ori_noc_node_write(noc, mi_router, off + ORI_NOC_MI_REG_BASE,
+                            base >> ORI_NOC_MI_PAGE_SHIFT);
+  }
+  if (rc == ORI_NOC_OK) {
+    rc = ori_noc_node_write(noc, mi_router, off + ORI_NOC_MI_REG_LIMIT,
+                            limit >> ORI_NOC_MI_PAGE_SHIFT);
   }
   if (rc == ORI_NOC_OK) rc = ori_noc_node_write(noc, mi_router, off + ORI_NOC_MI_REG_CTRL, ctrl);
   if (rc == ORI_NOC_OK) {

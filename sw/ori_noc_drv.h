@@ -88,9 +88,11 @@ typedef enum {
   ORI_NOC_EP_SI_AXI4_LITE = 4
 } ori_noc_ep_e;
 
-/* MI address region node registers: region i at 16 * i; +0 base, +4 limit (inclusive),
- * +8 {enable[31], dest[4:0]}. */
+/* MI address region node registers: region i at 16 * i; +0 base, +4 limit (inclusive), both
+ * 4 KiB page numbers (address bits 31:12), +8 {enable[31], dest[4:0]}. */
 #define ORI_NOC_MI_REGION_STRIDE 16u
+#define ORI_NOC_MI_PAGE_SHIFT 12u
+#define ORI_NOC_MI_PAGE_MASK 0xFFFu
 #define ORI_NOC_MI_REG_BASE 0x0u
 #define ORI_NOC_MI_REG_LIMIT 0x4u
 #define ORI_NOC_MI_REG_CTRL 0x8u
@@ -188,12 +190,14 @@ int ori_noc_node_read(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t *
 int ori_noc_node_write(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t value);
 
 /* Program MI address region `region` of the MI at router mi_router: base and limit (inclusive)
- * byte addresses, destination router, enable. The region is disabled first, then base, limit
- * and {enable, dest} are written, then all three are read back (ORI_NOC_EVERIFY on a
- * difference). Call only while the MI is quiet. */
+ * byte addresses at 4 KiB granularity (base 4 KiB aligned, limit the last byte of a page, else
+ * ORI_NOC_EINVAL with no access), destination router, enable. The region is disabled first,
+ * then the base and limit page numbers and {enable, dest} are written, then all three are read
+ * back (ORI_NOC_EVERIFY on a difference). Call only while the MI is quiet. */
 int ori_noc_set_region(ori_noc_t *noc, uint32_t mi_router, uint32_t region, uint32_t base,
                        uint32_t limit, uint32_t dest, int enable);
-/* Read one region back; any output pointer may be null. */
+/* Read one region back as byte addresses (base: first byte of its first page, limit: last byte
+ * of its last page); any output pointer may be null. */
 int ori_noc_get_region(ori_noc_t *noc, uint32_t mi_router, uint32_t region, uint32_t *base,
                        uint32_t *limit, uint32_t *dest, int *enable);
 

@@ -1,10 +1,13 @@
 // ori_ni_mi_decode: address decoder of the manager interface. 16 regions {base, limit, dest,
-// enable}, reset to Cfg.addr_map; an address in [base, limit] of an enabled region maps to its
-// dest, and the lowest matching index wins. The lookup is split in two for timing, with a
+// enable} at 4 KiB granularity (base and limit are page numbers), reset to Cfg.addr_map; an
+// address whose page addr[AddrW-1:12] lies in [base, limit] of an enabled region maps to its
+// dest, and the lowest matching index wins. A legal AXI4 burst never crosses a 4 KiB page, so
+// the start address decides for every beat. The lookup is split in two for timing, with a
 // register between them in the caller: per direction a compare port (addr_i to the match
 // vector of the enabled regions holding it) and a select port (the stored match vector to hit
 // and dest, a priority select and a multiplexer).
-// Node registers: region i at 0x000 + 16 * i: +0 base, +4 limit, +8 {enable[31], dest[4:0]}.
+// Node registers: region i at 0x000 + 16 * i: +0 base page, +4 limit page (PageW bits, the
+// bits above read 0), +8 {enable[31], dest[4:0]}.
 // An access answers with ack one cycle after req; an unmapped address, a misaligned address or
 // a dest that is not a subordinate interface sets err and a write then changes nothing. The
 // driver reprograms regions only while the MI is quiet, so a stored match vector never sees a
@@ -16,6 +19,7 @@ module ori_ni_mi_decode #(
     localparam int unsigned   NumLookup  = 2,
     localparam int unsigned   NumRegions = ori_pkg::NumAddrRegions,
     localparam int unsigned   AddrW      = Cfg.axi_addr_w,
+    localparam int unsigned   PageW      = AddrW - ori_pkg::RegionPageOffW,
     localparam int unsigned   NodeW      = ori_pkg::node_w(Cfg)
 ) (
     input  logic                                               clk_i,
@@ -43,6 +47,7 @@ module ori_ni_mi_decode #(
   localparam logic [1:0] RegCtrl = 2'd2;
 
   `ORI_ASSERT_INIT(AddrFitsRegister, AddrW <= DataW)
+  `ORI_ASSERT_INIT(AddrAbovePage, AddrW > ori_pkg::RegionPageOffW)
   `ORI_ASSERT_INIT(NodeFitsField, NodeW <= MaxNodeW)
 
   // Destinations a region may name: the routers with a subordinate interface (constant table).
@@ -56,26 +61,30 @@ module ori_ni_mi_decode #(
   localparam logic [ori_pkg::MaxRouters-1:0] DestIsSi = si_table();
 
   for (genvar i = 0; i < NumRegions; i++) begin : g_reset_check
-    `ORI_ASSERT_INIT(ResetBaseFits, (Cfg.addr_map[i].base >> AddrW) == 0)
-    `ORI_ASSERT_INIT(ResetLimitFits, (Cfg.addr_map[i].limit >> AddrW) == 0)
+    `ORI_ASSERT_INIT(ResetBaseFits, (Cfg.addr_map[i].base >> PageW) == 0)
+    `ORI_ASSERT_INIT(ResetLimitFits, (Cfg.addr_map[i].limit >> PageW) == 0)
     `ORI_ASSERT_INIT(ResetDestIsSi, !Cfg.addr_map[i].enable || DestIsSi[Cfg.addr_map[i].dest])
   end
 
-  logic [NumRegions-1:0][   AddrW-1:0] base_q;
-  logic [NumRegions-1:0][   AddrW-1:0] limit_q;
+  logic [NumRegions-1:0][   PageW-1:0] base_q;
+  logic [NumRegions-1:0][   PageW-1:0] limit_q;
   logic [NumRegions-1:0][MaxNodeW-1:0] dest_q;
   logic [NumRegions-1:0]               enable_q;
 
   // ------------------------------------------------------------------------------------------
-  // Lookup: per region two comparators (compare port); the lowest matching index selects the
-  // destination (select port: a prefix-OR priority and a one-hot multiplexer).
+  // Lookup: per region two PageW-bit comparators on the page number (compare port); the
+  // lowest matching index selects the destination (select port: a prefix-OR priority and a
+  // one-hot multiplexer).
   // ------------------------------------------------------------------------------------------
   for (genvar p = 0; p < NumLookup; p++) begin : g_lookup
+    logic [     PageW-1:0] page;
     logic [NumRegions-1:0] first;
+
+    assign page = addr_i[p][AddrW-1:ori_pkg::RegionPageOffW];
 
     always_comb begin : region_match
       for (int unsigned i = 0; i < NumRegions; i++) begin
-        match_o[p][i] = enable_q[i] && (addr_i[p] >= base_q[i]) && (addr_i[p] <= limit_q[i]);
+        match_o[p][i] = enable_q[i] && (page >= base_q[i]) && (page <= limit_q[i]);
       end
     end
 
@@ -127,15 +136,15 @@ module ori_ni_mi_decode #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : region_regs
     if (!rst_ni) begin
       for (int unsigned i = 0; i < NumRegions; i++) begin
-        base_q[i]   <= AddrW'(Cfg.addr_map[i].base);
-        limit_q[i]  <= AddrW'(Cfg.addr_map[i].limit);
+        base_q[i]   <= PageW'(Cfg.addr_map[i].base);
+        limit_q[i]  <= PageW'(Cfg.addr_map[i].limit);
         dest_q[i]   <= Cfg.addr_map[i].dest;
         enable_q[i] <= Cfg.addr_map[i].enable;
       end
     end else if (acc_wr) begin
       unique case (acc_reg)
-        RegBase:  base_q[acc_region] <= node_req_i.wdata[AddrW-1:0];
-        RegLimit: limit_q[acc_region] <= node_req_i.wdata[AddrW-1:0];
+        RegBase:  base_q[acc_region] <= node_req_i.wdata[PageW-1:0];
+        RegLimit: limit_q[acc_region] <= node_req_i.wdata[PageW-1:0];
         RegCtrl: begin
           enable_q[acc_region] <= node_req_i.wdata[EnableBit];
           dest_q[acc_region]   <= node_req_i.wdata[MaxNodeW-1:0];

@@ -9,14 +9,15 @@ package ori_cfg_pkg;
 
   import ori_pkg::*;
 
-  // Region i of the edge fabric maps 256 MiB at i * 256 MiB to the SI at router 8 + i; the
-  // upper half of the 32-bit space is unmapped at reset and answers DECERR.
+  // Region i of the edge fabric maps 256 MiB at i * 256 MiB (pages i * 0x10000 to
+  // i * 0x10000 + 0xFFFF) to the SI at router 8 + i; the upper half of the 32-bit space is
+  // unmapped at reset and answers DECERR. Base and limit are 4 KiB page numbers.
   function automatic addr_region_t [NumAddrRegions-1:0] edge_addr_map();
     addr_region_t [NumAddrRegions-1:0] map;
     map = '0;
     for (int unsigned i = 0; i < 8; i++) begin
-      map[i].base   = CfgAddrW'(i) << 28;
-      map[i].limit  = (CfgAddrW'(i) << 28) | CfgAddrW'(32'h0FFF_FFFF);
+      map[i].base   = CfgAddrW'(i) << 16;
+      map[i].limit  = (CfgAddrW'(i) << 16) | CfgAddrW'(20'h0_FFFF);
       map[i].dest   = MaxNodeW'(8 + i);
       map[i].enable = 1'b1;
     end
@@ -82,13 +83,14 @@ package ori_cfg_pkg;
       addr_map: edge_addr_map()
   };
 
-  // Sensor hub: regions 0-2 map 256 MiB each to the SIs at routers 6, 7 and 3.
+  // Sensor hub: regions 0-2 map 256 MiB each (the first three blocks of 0x10000 pages of
+  // 4 KiB) to the SIs at routers 6, 7 and 3. Base and limit are page numbers.
   function automatic addr_region_t [NumAddrRegions-1:0] hub_addr_map();
     addr_region_t [NumAddrRegions-1:0] map;
     map    = '0;
-    map[0] = '{base: 64'h0000_0000, limit: 64'h0FFF_FFFF, dest: 5'd6, enable: 1'b1};
-    map[1] = '{base: 64'h1000_0000, limit: 64'h1FFF_FFFF, dest: 5'd7, enable: 1'b1};
-    map[2] = '{base: 64'h2000_0000, limit: 64'h2FFF_FFFF, dest: 5'd3, enable: 1'b1};
+    map[0] = '{base: 64'h0_0000, limit: 64'h0_FFFF, dest: 5'd6, enable: 1'b1};
+    map[1] = '{base: 64'h1_0000, limit: 64'h1_FFFF, dest: 5'd7, enable: 1'b1};
+    map[2] = '{base: 64'h2_0000, limit: 64'h2_FFFF, dest: 5'd3, enable: 1'b1};
     return map;
   endfunction
 

@@ -68,11 +68,14 @@ package ori_pkg;
   } ep_e;
 
   // ------------------------------------------------------------------------------------------
-  // Reset-default address region of the MI address decoder.
+  // Reset-default address region of the MI address decoder, at 4 KiB granularity: base and
+  // limit are page numbers (address bits [AddrW-1:RegionPageOffW]), limit inclusive.
   // ------------------------------------------------------------------------------------------
+  localparam int unsigned RegionPageOffW = 12;  // byte offset bits within a region page
+
   typedef struct packed {
-    logic [CfgAddrW-1:0] base;
-    logic [CfgAddrW-1:0] limit;   // inclusive
+    logic [CfgAddrW-1:0] base;    // first page
+    logic [CfgAddrW-1:0] limit;   // last page, inclusive
     logic [MaxNodeW-1:0] dest;
     logic                enable;
   } addr_region_t;
