@@ -1,5 +1,6 @@
 // ori_ni_mi_rbuf: response buffer FIFO of the manager interface, Depth entries of data_t, in an
-// ori_tech_ram_2p when Depth * $bits(data_t) exceeds 4,096 bits, else in flops (ori_fifo).
+// ori_tech_ram_2p where its rule puts the array into register-file macros
+// (ori_tech_pkg::ram_2p_macro_fits, the same in every build), else in flops (ori_fifo).
 // RAM variant: the RAM holds the entries behind a two-entry output queue (ori_fifo). An entry
 // written while the RAM holds nothing and no read is in flight goes straight into the output
 // queue when it has room (zero-load latency of a two-entry queue); otherwise it is written into
@@ -30,8 +31,7 @@ module ori_ni_mi_rbuf #(
 );
 
   localparam int unsigned Width = $bits(data_t);
-  localparam int unsigned FlopMaxBits = 4096;
-  localparam bit UseRam = (Depth * Width) > FlopMaxBits;
+  localparam bit UseRam = ori_tech_pkg::ram_2p_macro_fits(Width, Depth, 1);
 
   `ORI_ASSERT_INIT(DepthInRange, Depth >= 4)
 

@@ -1,9 +1,10 @@
 // ori_ni_si_wstore: pending-write store of the subordinate interface. One entry per {source MI,
 // slot}: an MI holds at most one transaction per slot, so the store never overflows. Entries
-// hold the AW request (an ori_tech_ram_2p above 4,096 bits, flops with a registered read
-// otherwise) and, in flops, {valid, epoch, len}. Per source an order FIFO of mi_outstanding
-// entries {marker, slot, epoch} records the arrival order of its AWs (a marker for a poisoned
-// AW); a front whose store entry no longer holds its epoch is stale and is popped at once.
+// hold the AW request (an ori_tech_ram_2p: register-file macros where the wrapper's rule puts
+// them, else flops; a registered read either way) and, in flops, {valid, epoch, len}. Per
+// source an order FIFO of mi_outstanding entries {marker, slot, epoch} records the arrival
+// order of its AWs (a marker for a poisoned AW); a front whose store entry no longer holds its
+// epoch is stale and is popped at once.
 // Push: push_i (the tail of an AW on VC2) is never refused; it is registered (write stage) and
 // written in the next cycle; an AW for a valid entry replaces it (retire_o). A push from a node
 // that is no MI, or with a slot out of range, is dropped (push_drop_o). A full order FIFO takes
@@ -74,7 +75,6 @@ module ori_ni_si_wstore #(
   localparam int unsigned ReqW = $bits(req_t);
   localparam int unsigned Words = NumSrc * SlotsPow2;
   localparam int unsigned AddrW = SrcIdxW + SlotIdxW;
-  localparam bit UseRam = (NumSrc * Slots * ReqW) > 4096;
   localparam logic [OrdPtrW-1:0] OrdLast = OrdPtrW'(OrdDepth - 1);
   localparam logic [OrdCntW-1:0] OrdFull = OrdCntW'(OrdDepth);
 
@@ -285,37 +285,19 @@ module ori_ni_si_wstore #(
   assign wr_addr = {ws_idx_q, ws_slot};
   assign rd_addr = {q_idx, c_slot};
 
-  if (UseRam) begin : g_ram
-    ori_tech_ram_2p #(
-        .Width(ReqW),
-        .Depth(Words)
-    ) u_ram (
-        .clk_i    (clk_i),
-        .wr_en_i  (ws_store),
-        .wr_addr_i(wr_addr),
-        .wr_data_i(ws_req_q),
-        .rd_en_i  (consume_i),
-        .rd_addr_i(rd_addr),
-        .rd_data_o(rd_data)
-    );
-  end else begin : g_flops
-    req_t mem_q   [Words];
-    req_t rdata_q;
-
-    always_ff @(posedge clk_i) begin : mem_reg
-      if (ws_store) begin
-        mem_q[wr_addr] <= ws_req_q;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin : rdata_reg
-      if (consume_i) begin
-        rdata_q <= mem_q[rd_addr];
-      end
-    end
-
-    assign rd_data = rdata_q;
-  end
+  // The wrapper chooses register-file macros or flops (both read one cycle after rd_en_i).
+  ori_tech_ram_2p #(
+      .Width(ReqW),
+      .Depth(Words)
+  ) u_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (ws_store),
+      .wr_addr_i(wr_addr),
+      .wr_data_i(ws_req_q),
+      .rd_en_i  (consume_i),
+      .rd_addr_i(rd_addr),
+      .rd_data_o(rd_data)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Output: the consumed AW in the cycle after the consume

@@ -4,9 +4,10 @@
 // wdata_i at addr_i at the edge; we_i = 0 reads addr_i, and rdata_o shows the word from the
 // next cycle on (latency one cycle). rdata_o holds the last read word through idle and write
 // cycles.
-// Implementation: an array of up to MaxFlopBits bits is built from flops. A larger one, under
-// SYNTHESIS (and in simulation under ORI_MACRO_MODELS, with the macro models), is tiled from
-// the platform's one-port SRAM macros (ori_tech_ram_1p_tiles); elsewhere it is flops.
+// Implementation: under SYNTHESIS (and in simulation under ORI_MACRO_MODELS, with the macro
+// models) an array of at least 1,024 bits whose tiling from the platform's one-port SRAM macros
+// has less liberty area than its bits in flops is tiled (ori_tech_ram_1p_tiles; the rule is
+// ori_tech_pkg::ram_1p_macro_fits); every other array, and every array elsewhere, is flops.
 // No reset: the contents and rdata_o are undefined until written and read; callers never use
 // a word they have not written.
 `include "ori_assert.svh"
@@ -30,7 +31,6 @@ module ori_tech_ram_1p #(
 );
 
   localparam int unsigned LaneW = Width / Lanes;
-  localparam int unsigned MaxFlopBits = 4096;
   localparam logic [AddrW-1:0] LastAddr = AddrW'(Depth - 1);
 `ifdef SYNTHESIS
   localparam bit MacroView = 1'b1;
@@ -39,7 +39,7 @@ module ori_tech_ram_1p #(
 `else
   localparam bit MacroView = 1'b0;
 `endif
-  localparam bit UseMacro = MacroView && ((Width * Depth) > MaxFlopBits);
+  localparam bit UseMacro = MacroView && ori_tech_pkg::ram_1p_macro_fits(Width, Depth, Lanes);
 
   `ORI_ASSERT_INIT(WidthInRange, Width >= 1)
   `ORI_ASSERT_INIT(DepthInRange, Depth >= 2)

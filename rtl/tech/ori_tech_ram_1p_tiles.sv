@@ -26,76 +26,10 @@ module ori_tech_ram_1p_tiles #(
     output logic [Width-1:0] rdata_o
 );
 
-  // SRAM kinds used: words, bits, area in 1/1000 square micrometre (the liberty cell areas).
-  localparam int unsigned NumKinds = 4;
-
-  function automatic int unsigned kind_depth(int unsigned kind);
-    case (kind)
-      0:       return 64;
-      1:       return 128;
-      2:       return 256;
-      default: return 2048;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_width(int unsigned kind);
-    case (kind)
-      0:       return 28;
-      1:       return 64;
-      2:       return 32;
-      default: return 39;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_area(int unsigned kind);
-    case (kind)
-      0:       return 75247;
-      1:       return 343985;
-      2:       return 343985;
-      default: return 3353857;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_count(int unsigned kind);
-    return ((Depth + kind_depth(kind) - 1) / kind_depth(kind)) * Lanes *
-        ((Width / Lanes + kind_width(kind) - 1) / kind_width(kind));
-  endfunction
-
-  // Least total area; on a tie, fewer macros.
-  function automatic int unsigned pick_kind();
-    int unsigned best;
-    best = 0;
-    for (int unsigned k = 1; k < NumKinds; k++) begin
-      if ((kind_count(
-              k
-          ) * kind_area(
-              k
-          ) < kind_count(
-              best
-          ) * kind_area(
-              best
-          )) || ((kind_count(
-              k
-          ) * kind_area(
-              k
-          ) == kind_count(
-              best
-          ) * kind_area(
-              best
-          )) && (kind_count(
-              k
-          ) < kind_count(
-              best
-          )))) begin
-        best = k;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Kind = pick_kind();
-  localparam int unsigned MacroD = kind_depth(Kind);
-  localparam int unsigned MacroW = kind_width(Kind);
+  // Kind, shape and count of the tiling: ori_tech_pkg (least total macro area).
+  localparam int unsigned Kind = ori_tech_pkg::sram_kind(Width, Depth, Lanes);
+  localparam int unsigned MacroD = ori_tech_pkg::sram_depth(Kind);
+  localparam int unsigned MacroW = ori_tech_pkg::sram_width(Kind);
   localparam int unsigned MacroAw = $clog2(MacroD);
   localparam int unsigned LaneW = Width / Lanes;
   localparam int unsigned Cols = (LaneW + MacroW - 1) / MacroW;

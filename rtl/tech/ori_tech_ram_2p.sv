@@ -5,9 +5,10 @@
 // one cycle); it holds the last read word while rd_en_i is low.
 // Read and write of the same address in one cycle: the flop array returns the old word, the
 // macro gives an undefined word, so callers do not read a word in the cycle it is written.
-// Implementation: an array of up to MaxFlopBits bits is built from flops. A larger one, under
-// SYNTHESIS (and in simulation under ORI_MACRO_MODELS, with the macro models), is tiled from
-// the platform's register-file macros (ori_tech_ram_2p_tiles); elsewhere it is flops.
+// Implementation: under SYNTHESIS (and in simulation under ORI_MACRO_MODELS, with the macro
+// models) an array of at least 1,024 bits whose tiling from the platform's register-file macros
+// has less liberty area than its bits in flops is tiled (ori_tech_ram_2p_tiles; the rule is
+// ori_tech_pkg::ram_2p_macro_fits); every other array, and every array elsewhere, is flops.
 // No reset: the contents and rd_data_o are undefined until written and read.
 `include "ori_assert.svh"
 
@@ -31,7 +32,6 @@ module ori_tech_ram_2p #(
 );
 
   localparam int unsigned LaneW = Width / Lanes;
-  localparam int unsigned MaxFlopBits = 4096;
   localparam logic [AddrW-1:0] LastAddr = AddrW'(Depth - 1);
 `ifdef SYNTHESIS
   localparam bit MacroView = 1'b1;
@@ -40,7 +40,7 @@ module ori_tech_ram_2p #(
 `else
   localparam bit MacroView = 1'b0;
 `endif
-  localparam bit UseMacro = MacroView && ((Width * Depth) > MaxFlopBits);
+  localparam bit UseMacro = MacroView && ori_tech_pkg::ram_2p_macro_fits(Width, Depth, Lanes);
 
   `ORI_ASSERT_INIT(WidthInRange, Width >= 1)
   `ORI_ASSERT_INIT(DepthInRange, Depth >= 2)

@@ -27,73 +27,10 @@ module ori_tech_ram_2p_tiles #(
     output logic [Width-1:0] rd_data_o
 );
 
-  // Register-file kinds of the platform: words, bits, area in 1/1000 square micrometre (the
-  // liberty cell areas).
-  localparam int unsigned NumKinds = 3;
-
-  function automatic int unsigned kind_depth(int unsigned kind);
-    case (kind)
-      0:       return 32;
-      1:       return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_width(int unsigned kind);
-    case (kind)
-      0:       return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_area(int unsigned kind);
-    case (kind)
-      0:       return 82413;
-      1:       return 229324;
-      default: return 275188;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_count(int unsigned kind);
-    return ((Depth + kind_depth(kind) - 1) / kind_depth(kind)) * Lanes *
-        ((Width / Lanes + kind_width(kind) - 1) / kind_width(kind));
-  endfunction
-
-  // Least total area; on a tie, fewer macros.
-  function automatic int unsigned pick_kind();
-    int unsigned best;
-    best = 0;
-    for (int unsigned k = 1; k < NumKinds; k++) begin
-      if ((kind_count(
-              k
-          ) * kind_area(
-              k
-          ) < kind_count(
-              best
-          ) * kind_area(
-              best
-          )) || ((kind_count(
-              k
-          ) * kind_area(
-              k
-          ) == kind_count(
-              best
-          ) * kind_area(
-              best
-          )) && (kind_count(
-              k
-          ) < kind_count(
-              best
-          )))) begin
-        best = k;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Kind = pick_kind();
-  localparam int unsigned MacroD = kind_depth(Kind);
-  localparam int unsigned MacroW = kind_width(Kind);
+  // Kind, shape and count of the tiling: ori_tech_pkg (least total macro area).
+  localparam int unsigned Kind = ori_tech_pkg::regfile_kind(Width, Depth, Lanes);
+  localparam int unsigned MacroD = ori_tech_pkg::regfile_depth(Kind);
+  localparam int unsigned MacroW = ori_tech_pkg::regfile_width(Kind);
   localparam int unsigned MacroAw = $clog2(MacroD);
   localparam int unsigned LaneW = Width / Lanes;
   localparam int unsigned Cols = (LaneW + MacroW - 1) / MacroW;

@@ -1,3 +1,4 @@
+rtl/tech/ori_tech_pkg.sv
 rtl/tech/ori_tech_clkgate.sv
 rtl/tech/ori_tech_sync.sv
 rtl/tech/ori_tech_ram_1p_tiles.sv
