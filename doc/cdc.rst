@@ -56,8 +56,6 @@ ori_axi_cdc
      parameter ori_pkg::cfg_t Cfg         = ori_cfg_pkg::EdgeCfg,
      parameter bit            EpIsManager = 1'b1,  // 1: MI, 0: SI
      parameter bit            Lite        = 1'b0,  // AXI4-Lite endpoint: every W beat ends a burst
-     parameter int unsigned   WDepth      = EpIsManager ? 32 : Cfg.cdc_depth,
-     parameter int unsigned   RDepth      = EpIsManager ? Cfg.cdc_depth : 32,
      parameter type           aw_chan_t   = logic,  // `ORI_TYPEDEF_AXI channel types
      parameter type           w_chan_t    = logic,
      parameter type           b_chan_t    = logic,
@@ -94,13 +92,15 @@ role because a port's direction cannot depend on a parameter. At an MI (``EpIsMa
 the endpoint's AXI manager drives ``axi_mgr_req_i`` in ``ep_clk_i`` and the MI takes
 ``axi_sub_req_o`` in ``noc_clk_i``. At an SI (``EpIsManager = 0``) the SI drives
 ``axi_mgr_req_i`` in ``noc_clk_i`` and the endpoint's AXI subordinate takes ``axi_sub_req_o``
-in ``ep_clk_i``. ``WDepth`` and ``RDepth`` default to the depths below (32 is two bursts of
-``ori_pkg::MaxBurstBeats``); AW, AR and B are ``Cfg.cdc_depth`` deep.
+in ``ep_clk_i``.
 
 The five AXI channels of one interface, each through an ``ori_cdc_fifo``: AW, W and AR from the
-manager side to the subordinate side, B and R back. Depths: AW, AR and B ``Cfg.cdc_depth``
-(8); W at an MI and R at an SI hold two whole bursts (32 entries); the other direction's W or R
-``Cfg.cdc_depth``.
+manager side to the subordinate side, B and R back, each ``Cfg.cdc_depth`` deep (8 on both
+shipped configurations). The crossing holds no whole burst: the burst-deep buffers of each
+direction are the network interface's store-and-forward buffers in the NoC domain, two bursts
+each (the MI's W buffer, the SI's R buffer; architecture, sections 3 and 6), so that no burst is
+buffered twice. Eight entries cover the FIFO's pointer loop (``ori_cdc_fifo`` below), so each
+channel still passes one beat per cycle of the slower clock.
 
 Reset: the interface's endpoint reset and the NoC reset are each synchronized into both domains
 (``ori_rst_sync``); each side of the FIFOs is reset when either reset is asserted, asserted
@@ -239,8 +239,8 @@ ori_cdc_fifo: implementation
 ori_axi_cdc: implementation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-* Five ``ori_cdc_fifo`` instances: ``u_aw_fifo``, ``u_w_fifo`` (``WDepth``) and ``u_ar_fifo``
-  written on the manager side; ``u_b_fifo`` and ``u_r_fifo`` (``RDepth``) written on the
+* Five ``ori_cdc_fifo`` instances of ``Cfg.cdc_depth`` entries: ``u_aw_fifo``, ``u_w_fifo`` and
+  ``u_ar_fifo`` written on the manager side; ``u_b_fifo`` and ``u_r_fifo`` written on the
   subordinate side. Each channel's valid, ready and payload map one to one onto a FIFO's write
   or read port; the only logic added is the quiesce gate of AWREADY, WREADY and ARREADY of a
   manager-side crossing (below), an AND of registers. So each AXI output is a FIFO register or an

@@ -98,8 +98,8 @@ VC1 in the same order, and each VC delivers in order; the network may lose a pac
 * Store: one entry per ``{source MI, slot}``: ``num_mi x mi_outstanding`` entries (an
   elaboration-time table maps the node ID of each MI to a dense index; 8 x 16 on the edge
   fabric, 3 x 16 on the hub). Since an MI holds at most one transaction per slot, the store can
-  never overflow. An entry holds the AW request (in ``ori_tech_ram_2p`` where the store exceeds
-  4,096 bits) and, in flops, ``{valid, epoch, len}``.
+  never overflow. An entry holds the AW request (in ``ori_tech_ram_2p``: register-file macros
+  on both shipped configurations) and, in flops, ``{valid, epoch, len}``.
 * Order: per source an order FIFO of ``mi_outstanding`` entries records the arrival order of
   that source's AWs as ``{slot, epoch}``, or a *marker* for an AW whose head was poisoned (its
   slot is unknown; it takes its place in the order). An order entry is *current* while the
@@ -411,10 +411,13 @@ Pending-write store (``ori_ni_si_wstore``)
   flops ``{valid, epoch, len[3:0]}``, order FIFO of the source. So the store's state changes
   one cycle after the tail and the W unpacker waits (rule 1) while the stage holds an AW of its
   head's source; no RAM word is read in the cycle it is written.
-* Array: ``num_mi * 2^clog2(mi_outstanding)`` words of ``req_t``; an ``ori_tech_ram_2p`` when
-  that exceeds 4,096 bits (edge fabric: 128 x 71 = 9,088 bits, one write port for the AWs, one
-  read port for pairs and fills), flops with a registered read otherwise (hub: 48 x 71 = 3,408
-  bits).
+* Array: ``num_mi * 2^clog2(mi_outstanding)`` words of ``req_t`` in an ``ori_tech_ram_2p``
+  (one write port for the AWs, one read port for pairs and fills, read one cycle after the
+  consume). The wrapper tiles it from register-file macros wherever its rule says so (at least
+  1,024 bits and less liberty area than flops): on the edge fabric 128 x 71 = 9,088 bits (two
+  ``fakeregfile_128x64``), on the hub 48 x 71 = 3,408 bits (four ``fakeregfile_32x46``, two
+  banks of two columns); in simulation without the macro models it is flops with the same
+  registered read.
 * Side flops ``{valid, epoch, len}`` per word (9 bits, 1,152 flops on the edge fabric); order
   FIFOs in flops, ``mi_outstanding`` entries of ``{marker, slot, epoch}`` per source, pointers
   and counts per source (1,152 flops of entries on the edge fabric). Every source's order front
@@ -512,8 +515,16 @@ Read tracking (``ori_ni_si_rtrack``)
 R buffer (``ori_ni_si_rbuf``) and response packer (``ori_ni_si_rsp_pack``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Beat queue of 32 beats (two whole 16-beat bursts, RDATA only; ``ori_fifo``, 2,048 bits on
-  the edge fabric) and a descriptor queue of four packets.
+* Beat queue of 32 beats (two whole 16-beat bursts, RDATA only) and a descriptor queue of four
+  packets. The beat queue is the store-and-forward buffer of the read direction; the
+  crossing's R FIFO in front of it is ``Cfg.cdc_depth`` deep. RDATA is an ``ori_tech_ram_2p``
+  (register-file macros on both shipped configurations: 32 x 64 bits on the edge fabric, 32 x
+  32 on the hub) with pointers and level in flops. The packer pops each beat with the flit
+  before its first one (the head flit, or the last flit of the previous beat); the pop is the
+  RAM read, and its output register holds the beat while its flits are sent, so the packet
+  still leaves at one flit per cycle and its head flit in the cycle after the descriptor. A
+  popped beat was written at an earlier edge (its descriptor follows its last beat), so no word
+  is read in the cycle it is written (assertion).
 * Consecutive beats of one ``{key, slot, epoch, resp}`` form a run; a run closes at RLAST, or
   when a beat of another run arrives: that beat waits one cycle while the open run's
   descriptor is written. Whether the offered beat belongs to the open run comes from the read

@@ -3,9 +3,8 @@
 // subordinate side, B and R back. EpIsManager = 1 (MI): the endpoint is the AXI manager and
 // the MI the subordinate; EpIsManager = 0 (SI): the SI is the manager and the endpoint the
 // subordinate. The parameter only chooses which clock and reset drive each side.
-// Depths: AW, AR and B Cfg.cdc_depth; W (WDepth) and R (RDepth) two whole bursts in the
-// direction toward the network interface's store-and-forward buffer (W at an MI, R at an SI),
-// Cfg.cdc_depth in the other.
+// Depths: Cfg.cdc_depth on every channel. The burst-deep store-and-forward buffers are the
+// network interface's own, in the NoC domain (the MI's W buffer, the SI's R buffer).
 // Handshakes: every channel is a plain AXI valid/ready pair; valid and ready outputs are
 // registers of the FIFOs. Latency per channel: three to four cycles of the receiving clock
 // from the handshake to valid; one beat per cycle of the slower clock.
@@ -22,8 +21,6 @@ module ori_axi_cdc #(
     parameter ori_pkg::cfg_t Cfg = ori_cfg_pkg::EdgeCfg,
     parameter bit EpIsManager = 1'b1,
     parameter bit Lite = 1'b0,  // AXI4-Lite endpoint: every W beat is last
-    parameter int unsigned WDepth = EpIsManager ? 2 * ori_pkg::MaxBurstBeats : Cfg.cdc_depth,
-    parameter int unsigned RDepth = EpIsManager ? Cfg.cdc_depth : 2 * ori_pkg::MaxBurstBeats,
     parameter type aw_chan_t = logic,
     parameter type w_chan_t = logic,
     parameter type b_chan_t = logic,
@@ -318,7 +315,7 @@ module ori_axi_cdc #(
   );
 
   ori_cdc_fifo #(
-      .Depth (WDepth),
+      .Depth (ChanDepth),
       .data_t(w_chan_t)
   ) u_w_fifo (
       .wr_clk_i  (mgr_clk),
@@ -372,7 +369,7 @@ module ori_axi_cdc #(
   );
 
   ori_cdc_fifo #(
-      .Depth (RDepth),
+      .Depth (ChanDepth),
       .data_t(r_chan_t)
   ) u_r_fifo (
       .wr_clk_i  (sub_clk),

@@ -3,13 +3,13 @@
 // of the W buffer to those AWs in order.
 // Network write: once the burst is complete in the W buffer (store-and-forward), sends on VC1
 // the head flit {tag, slot, epoch, beats_m1, partial, user}, the strobe flits when partial, then
-// len + 1 beats of DataW / FlitW flits each, one flit per cycle. Each beat is taken from the
-// buffer into a beat register with the flit before its first one, so the buffer has room for
-// the next burst's last beat while this burst's last beat is sent. A burst whose WLAST comes
-// early is completed with zero beats (strobes zero); the beats of a burst whose WLAST is
-// missing at beat len + 1 are dropped up to WLAST. Either case marks the transaction's slot
-// (its B becomes SLVERR) and pulses proto_err_o. wdone_o names the slot once its beats are all
-// taken: with the tail flit, or when the dropped extra beats reach WLAST.
+// len + 1 beats of DataW / FlitW flits each, one flit per cycle. Each beat is popped from the
+// buffer with the flit before its first one and read then (the buffer's registered read), so
+// the buffer has room for the next burst's last beat while this burst's last beat is sent. A
+// burst whose WLAST comes early is completed with zero beats (strobes zero); the beats of a
+// burst whose WLAST is missing at beat len + 1 are dropped up to WLAST. Either case marks the
+// transaction's slot (its B becomes SLVERR) and pulses proto_err_o. wdone_o names the slot
+// once its beats are all taken: with the tail flit, or when the dropped extra beats reach WLAST.
 // Local write (DECERR or SLVERR): the beats are consumed up to WLAST and the local response
 // {tag, resp} is pushed with the last of them, so the B follows the last W beat.
 // Handshakes: ord_valid_i/ord_ready_o (registered not-full flag); inj_valid_o/inj_ready_i;
@@ -47,7 +47,7 @@ module ori_ni_mi_w_pack #(
     input  logic     [   RespW-1:0] ord_resp_i,       // response of a local write
     // W buffer
     input  logic                    wb_head_valid_i,
-    input  logic     [   DataW-1:0] wb_head_data_i,
+    input  logic     [   DataW-1:0] wb_pop_data_i,    // data of the beat popped last cycle
     input  logic     [   UserW-1:0] wb_head_user_i,
     input  logic                    wb_head_last_i,
     output logic                    wb_pop_o,
@@ -156,7 +156,7 @@ module ori_ni_mi_w_pack #(
   logic                  seg_done_d;
   logic   [    LenW-1:0] local_cnt_q;  // index of the next beat of a local write, saturating
   logic   [    LenW-1:0] local_cnt_d;
-  logic   [   DataW-1:0] beat_data_q;  // the beat being sent, zero after an early WLAST
+  logic                  beat_zero_q;  // the beat being sent is zero (after an early WLAST)
 
   logic                  flit_go;
   logic                  last_strb;
@@ -197,7 +197,7 @@ module ori_ni_mi_w_pack #(
       StBeat: begin
         inj_valid_o        = 1'b1;
         inj_flit_o.tail    = tail;
-        inj_flit_o.payload = beat_data_q[part_q*FlitW+:FlitW];
+        inj_flit_o.payload = beat_zero_q ? '0 : wb_pop_data_i[part_q*FlitW+:FlitW];
       end
       default: ;
     endcase
@@ -219,8 +219,11 @@ module ori_ni_mi_w_pack #(
     fetch_pop = fetch && ((state_q == StIdle) || !seg_done_q);
   end
 
-  always_ff @(posedge clk_i) begin : beat_data_reg
-    if (fetch) beat_data_q <= fetch_pop ? wb_head_data_i : '0;
+  // The fetched beat is read by the buffer at its pop; a beat after the burst's WLAST is zero.
+  // Only pops in StDrop and StLocal read the buffer outside a fetch, and no beat flit follows
+  // them before the next fetch.
+  always_ff @(posedge clk_i) begin : beat_zero_reg
+    if (fetch) beat_zero_q <= !fetch_pop;
   end
 
   always_comb begin : consume

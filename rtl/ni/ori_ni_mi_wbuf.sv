@@ -1,5 +1,6 @@
-// ori_ni_mi_wbuf: W buffer of the manager interface, Depth beats (at least one 16-beat burst)
-// behind the clock crossing's W FIFO. W beats are taken from the AXI port whether or not their
+// ori_ni_mi_wbuf: W buffer of the manager interface, the store-and-forward buffer of the write
+// direction: Depth beats (two 16-beat bursts by default, at least one) behind the clock
+// crossing's W FIFO. W beats are taken from the AXI port whether or not their
 // AW has arrived; w_ready_o is the registered not-full flag.
 // A segment is the run of beats up to and including a WLAST (every beat on AXI4-Lite). Each
 // stored beat carries its index in its segment (saturating at MaxBurstBeats) and whether every
@@ -11,14 +12,18 @@
 //               ends early and its missing beats are sent with strobes 0
 //   mismatch_o  WLAST is not on beat len_i (early or missing)
 // strb_flit_o is strobe flit strb_idx_i of the burst: the strobes of FlitW / StrbW beats, zero
-// for beats past len_i or past the segment's WLAST. Read ports are combinational from the
-// pointers; the head beat leaves on pop_i.
+// for beats past len_i or past the segment's WLAST. The flag and strobe read ports are
+// combinational from the pointers; the head beat leaves on pop_i.
+// Storage: WDATA in an ori_tech_ram_2p (register-file macros where the wrapper's rule puts
+// them), read at the pop: pop_data_o is the data of the beat popped in the previous cycle, held
+// until the next pop. Strobes, WUSER, WLAST and the segment state, which the packer reads
+// ahead of the head, are flops beside it.
 `include "ori_assert.svh"
 
 module ori_ni_mi_wbuf #(
     parameter  ori_pkg::cfg_t Cfg      = ori_cfg_pkg::EdgeCfg,
     parameter  bit            Lite     = 1'b0,
-    parameter  int unsigned   Depth    = ori_pkg::MaxBurstBeats,
+    parameter  int unsigned   Depth    = 2 * ori_pkg::MaxBurstBeats,
     localparam int unsigned   DataW    = Cfg.axi_data_w,
     localparam int unsigned   StrbW    = Cfg.axi_data_w / 8,
     localparam int unsigned   UserW    = Cfg.axi_user_w,
@@ -37,10 +42,10 @@ module ori_ni_mi_wbuf #(
     input  logic [   UserW-1:0] w_user_i,
     // Head beat
     output logic                head_valid_o,
-    output logic [   DataW-1:0] head_data_o,
     output logic [   UserW-1:0] head_user_o,
     output logic                head_last_o,
     input  logic                pop_i,
+    output logic [   DataW-1:0] pop_data_o,    // data of the beat popped in the previous cycle
     // Burst at the front
     input  logic [  BeatsW-1:0] len_i,
     output logic                complete_o,
@@ -63,7 +68,6 @@ module ori_ni_mi_wbuf #(
   `ORI_ASSERT_INIT(StrbFitsFlit,
                    (FlitW % StrbW == 0) && ((BeatsPerStrbFlit & (BeatsPerStrbFlit - 1)) == 0))
 
-  logic [ Depth-1:0][DataW-1:0] data_q;
   logic [ Depth-1:0][StrbW-1:0] strb_q;
   logic [ Depth-1:0][UserW-1:0] user_q;
   logic [ Depth-1:0]            last_q;
@@ -140,7 +144,6 @@ module ori_ni_mi_wbuf #(
   // The flags are read only for entries below the level, so they need no reset either.
   always_ff @(posedge clk_i) begin : storage
     if (push) begin
-      data_q[wr_ptr_q]    <= w_data_i;
       strb_q[wr_ptr_q]    <= w_strb_i;
       user_q[wr_ptr_q]    <= w_user_i;
       last_q[wr_ptr_q]    <= in_last;
@@ -149,12 +152,26 @@ module ori_ni_mi_wbuf #(
     end
   end
 
+  // WDATA array: written at the push, read at the pop. A popped entry was written at an
+  // earlier edge (the buffer is not empty), and a push and a pop never name one entry.
+  ori_tech_ram_2p #(
+      .Width(DataW),
+      .Depth(Depth)
+  ) u_data (
+      .clk_i    (clk_i),
+      .wr_en_i  (push),
+      .wr_addr_i(wr_ptr_q),
+      .wr_data_i(w_data_i),
+      .rd_en_i  (pop_i),
+      .rd_addr_i(rd_ptr_q),
+      .rd_data_o(pop_data_o)
+  );
+
   // ------------------------------------------------------------------------------------------
   // Head beat
   // ------------------------------------------------------------------------------------------
   assign head_valid_o = (level_q != '0);
   assign empty_o      = (level_q == '0);
-  assign head_data_o  = data_q[rd_ptr_q];
   assign head_user_o  = user_q[rd_ptr_q];
   assign head_last_o  = last_q[rd_ptr_q];
 
@@ -201,6 +218,7 @@ module ori_ni_mi_wbuf #(
   `ORI_ASSERT(NoPopWhenEmpty, pop_i |-> head_valid_o, clk_i, rst_ni)
   `ORI_ASSERT(LevelInRange, level_q <= LevelW'(Depth), clk_i, rst_ni)
   `ORI_ASSERT(LastsInRange, lasts_q <= level_q, clk_i, rst_ni)
+  `ORI_ASSERT(NoReadOfWrittenWord, (push && pop_i) |-> (wr_ptr_q != rd_ptr_q), clk_i, rst_ni)
   `ORI_ASSUME(WValidHeld, (w_valid_i && !w_ready_o) |=> w_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -1,5 +1,5 @@
 // ori_ni_mi_wpath: write-data path of the manager interface: the W buffer (ori_ni_mi_wbuf,
-// one burst, written whether or not the AW has arrived) and the W packer (ori_ni_mi_w_pack:
+// two bursts, written whether or not the AW has arrived) and the W packer (ori_ni_mi_w_pack:
 // W order queue written at AW issue, VC1 packets in AW order, store-and-forward, WLAST
 // mismatch handling, W done of each network write, the local B of a local write after its
 // last beat).
@@ -66,7 +66,7 @@ module ori_ni_mi_wpath #(
   localparam int unsigned StrbIdxW = ori_pkg::clog2_min1(ori_pkg::MaxBurstBeats * StrbW / FlitW);
 
   logic                wb_head_valid;
-  logic [   DataW-1:0] wb_head_data;
+  logic [   DataW-1:0] wb_pop_data;
   logic [   UserW-1:0] wb_head_user;
   logic                wb_head_last;
   logic                wb_pop;
@@ -92,10 +92,10 @@ module ori_ni_mi_wpath #(
       .w_last_i    (w_last_i),
       .w_user_i    (w_user_i),
       .head_valid_o(wb_head_valid),
-      .head_data_o (wb_head_data),
       .head_user_o (wb_head_user),
       .head_last_o (wb_head_last),
       .pop_i       (wb_pop),
+      .pop_data_o  (wb_pop_data),
       .len_i       (wb_len),
       .complete_o  (wb_complete),
       .partial_o   (wb_partial),
@@ -121,7 +121,7 @@ module ori_ni_mi_wpath #(
       .ord_local_i    (ord_local_i),
       .ord_resp_i     (ord_resp_i),
       .wb_head_valid_i(wb_head_valid),
-      .wb_head_data_i (wb_head_data),
+      .wb_pop_data_i  (wb_pop_data),
       .wb_head_user_i (wb_head_user),
       .wb_head_last_i (wb_head_last),
       .wb_pop_o       (wb_pop),

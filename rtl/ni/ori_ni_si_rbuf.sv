@@ -10,8 +10,10 @@
 // read tracker tells on beat_same_i whether the offered beat belongs to it, from its entry
 // registers, so that no key compare of the offered beat is on the R handshake path.
 // Handshakes: beat_ready_o = room in both queues and no close pending (combinational from
-// beat_same_i); the packer reads desc_o (valid/ready, popped after the tail) and the beat at
-// beat_data_o (beat_pop_i).
+// beat_same_i); the packer reads desc_o (valid/ready, popped after the tail) and pops each beat
+// before its first flit (beat_pop_i): the beat queue is an ori_tech_ram_2p (register-file
+// macros where the wrapper's rule puts them) read at the pop, and beat_data_o is the data of
+// the beat popped in the previous cycle, held until the next pop.
 // Latency: the last beat of a run accepted in t -> descriptor valid in t+1.
 `include "ori_assert.svh"
 
@@ -170,24 +172,52 @@ module ori_ni_si_rbuf #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Queues
+  // Beat queue: RDATA in a two-port RAM, pointers and level in flops. A popped entry was
+  // written at an earlier edge (the queue is not empty), and a write and a pop never name one
+  // entry (the write needs a free entry, the pop a stored one).
   // ------------------------------------------------------------------------------------------
-  logic [$clog2(BeatDepth+1)-1:0] beat_queue_level;
+  localparam int unsigned BeatPtrW = $clog2(BeatDepth);
+  localparam int unsigned BeatLevelW = $clog2(BeatDepth + 1);
 
-  ori_fifo #(
-      .Depth (BeatDepth),
-      .data_t(logic [DataW-1:0])
+  logic [  BeatPtrW-1:0] beat_wr_ptr_q;
+  logic [  BeatPtrW-1:0] beat_rd_ptr_q;
+  logic [BeatLevelW-1:0] beat_queue_level;
+  logic [BeatLevelW-1:0] beat_level_d;
+
+  `ORI_ASSERT_INIT(BeatDepthPow2, (BeatDepth & (BeatDepth - 1)) == 0)
+
+  assign beat_ready   = (beat_queue_level != BeatLevelW'(BeatDepth));
+  assign beat_q_valid = (beat_queue_level != '0);
+
+  always_comb begin : beat_level_next
+    beat_level_d = beat_queue_level;
+    if (r_fire && !beat_pop_i) beat_level_d = beat_queue_level + BeatLevelW'(1);
+    if (!r_fire && beat_pop_i) beat_level_d = beat_queue_level - BeatLevelW'(1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : beat_ptr_regs
+    if (!rst_ni) begin
+      beat_wr_ptr_q    <= '0;
+      beat_rd_ptr_q    <= '0;
+      beat_queue_level <= '0;
+    end else begin
+      if (r_fire) beat_wr_ptr_q <= beat_wr_ptr_q + BeatPtrW'(1);
+      if (beat_pop_i) beat_rd_ptr_q <= beat_rd_ptr_q + BeatPtrW'(1);
+      beat_queue_level <= beat_level_d;
+    end
+  end
+
+  ori_tech_ram_2p #(
+      .Width(DataW),
+      .Depth(BeatDepth)
   ) u_beat_queue (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clr_i     (1'b0),
-      .wr_valid_i(r_fire),
-      .wr_ready_o(beat_ready),
-      .wr_data_i (beat_i.data),
-      .rd_valid_o(beat_q_valid),
-      .rd_ready_i(beat_pop_i),
-      .rd_data_o (beat_data_o),
-      .level_o   (beat_queue_level)
+      .clk_i    (clk_i),
+      .wr_en_i  (r_fire),
+      .wr_addr_i(beat_wr_ptr_q),
+      .wr_data_i(beat_i.data),
+      .rd_en_i  (beat_pop_i),
+      .rd_addr_i(beat_rd_ptr_q),
+      .rd_data_o(beat_data_o)
   );
 
   logic [$clog2(DescDepth+1)-1:0] unused_desc_queue_level;
@@ -214,6 +244,8 @@ module ori_ni_si_rbuf #(
   // Assertions
   // ------------------------------------------------------------------------------------------
   `ORI_ASSERT(BeatPopWhenValid, beat_pop_i |-> beat_q_valid, clk_i, rst_ni)
+  `ORI_ASSERT(NoReadOfWrittenWord, (r_fire && beat_pop_i) |-> (beat_wr_ptr_q != beat_rd_ptr_q),
+              clk_i, rst_ni)
   `ORI_ASSERT(RunInBurst, (r_fire && run_active_q && run_beats_m1_q == FullM1) |-> beat_i.last,
               clk_i, rst_ni)
   `ORI_ASSERT(BeatSameIsKey,

@@ -4,8 +4,10 @@
 // first), one flit per cycle, since the flit port needs a class's packet as consecutive flits.
 // The head of the next packet can follow the tail in the next cycle, so the VC streams with
 // no bubble. Destination (node) = the source of the ID.
-// Handshakes: inj valid/ready; b_ready_o pops the B queue with its flit; beat_pop_o pops the
-// R beat with the last flit of the beat; desc_ready_o pops the descriptor with the tail.
+// Handshakes: inj valid/ready; b_ready_o pops the B queue with its flit; beat_pop_o pops each
+// R beat with the flit before its first one (the head flit, or the last flit of the previous
+// beat), and beat_data_i, the R buffer's registered read, holds it while its flits are sent;
+// desc_ready_o pops the descriptor with the tail.
 // Latency: combinational from the B queue or descriptor front to inj_flit_o.
 `include "ori_assert.svh"
 
@@ -26,7 +28,7 @@ module ori_ni_si_rsp_pack #(
     input  logic                 desc_valid_i,
     output logic                 desc_ready_o,
     input  r_desc_t              desc_i,
-    input  logic     [DataW-1:0] beat_data_i,
+    input  logic     [DataW-1:0] beat_data_i,   // data of the beat popped last
     output logic                 beat_pop_o,
     // VC0 injection
     output logic                 inj_valid_o,
@@ -164,9 +166,10 @@ module ori_ni_si_rsp_pack #(
     end
   end
 
-  assign fire         = inj_valid_o && inj_ready_i;
-  assign b_ready_o    = (state_q == StIdle) && arb_gnt[ReqB] && inj_ready_i;
-  assign beat_pop_o   = (state_q == StRData) && fire && (part_q == LastPart);
+  assign fire = inj_valid_o && inj_ready_i;
+  assign b_ready_o = (state_q == StIdle) && arb_gnt[ReqB] && inj_ready_i;
+  assign beat_pop_o   = ((state_q == StIdle) && fire && arb_gnt[ReqR]) ||
+      ((state_q == StRData) && fire && (part_q == LastPart) && !tail);
   assign desc_ready_o = (state_q == StRData) && fire && tail;
 
   // ------------------------------------------------------------------------------------------
