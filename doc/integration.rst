@@ -105,9 +105,15 @@ own behind one ``ori_tech_clkgate``. A gate is on while anything arrives for its
 or credit on a link, an AXI valid from the crossing, a node register access, an armed
 injection, a quiesce or fence change), while the unit holds state, and for a few cycles after
 the last of these; it is always on while ``CTRL.clkgate_en`` is 0 and whenever ``scan_mode_i``
-or ``scan_en_i`` is 1 (the gate's test enable). The enable comes from registers of the
-neighbours, so the gate opens for the very edge that captures the first arriving flit: a
-wake-up costs no cycle. The clock crossings, the register unit and the status nodes run on the
+or ``scan_en_i`` is 1 (the gate's test enable). Every term of a gate enable is a short path
+from registers: the arrivals are flop outputs of the link, the crossing, the status node and
+the error log, the quiesce request and acknowledge are synchronizer and acknowledge registers,
+and the hold-on is a count register of the gate. The unit's own idle or busy terms, which are
+deep in the NI or the router, only load that count (its D input, a full cycle): a unit leaves
+idle only through an arrival, which loads the count, so the count is nonzero whenever the unit
+holds state (assertion ``BusyCovered`` in ``ori_ni_gate`` and ``ori_router``) and the gate
+opens and closes in the same cycles as with the idle terms in the enable. The arrivals open
+the gate for the very edge that captures the first arriving flit: a wake-up costs no cycle. The clock crossings, the register unit and the status nodes run on the
 ungated NoC clock; each router's ``GATED_CYCLES`` counter counts the cycles its gate
 suppressed. The implementation flow replaces ``ori_tech_clkgate`` by the platform's
 integrated clock-gate cell; clock-tree synthesis balances the gated clocks with the ungated

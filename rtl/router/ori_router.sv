@@ -285,34 +285,43 @@ module ori_router #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Clock-gate enable (router document, "Clock gating"). active: a flit or credit arrives on a
-  // present port, or a register holds work (input ports, stage 2, link registers, held output
-  // VCs, the node response), or a node access or an error injection is pending. The arriving
-  // terms are flop outputs of the neighbours; the gate's latch is transparent while clk_i is
-  // low, so a flit arriving in a cycle opens the edge that ends it.
+  // Clock-gate enable (router document, "Clock gating"). The enable is a short function of flop
+  // outputs: an arrival (a flit or credit on a present port's link wires, a node access, an
+  // armed error injection: registers of the neighbours, the status node and the error log),
+  // the hysteresis count, or clkgate_en_i = 0. The count is loaded in every cycle with an
+  // arrival or with work held in a register (input ports, stage 2, link registers, held output
+  // VCs, the node response); those busy terms, deep in the router, only reach its D input. They
+  // need no faster path: the router holds work only after an arrival, which loads the count, so
+  // whenever it is busy the count is nonzero (assertion BusyCovered). The gate's latch is
+  // transparent while clk_i is low, so a flit arriving in a cycle opens the edge that ends it:
+  // a wake-up costs no cycle.
   // ------------------------------------------------------------------------------------------
   localparam int unsigned HoldW = 4;
 
+  `ORI_ASSERT_INIT(GateHoldCoversBusy, GateHoldCycles >= 1)
+
   logic [NumPorts-1:0] port_arrive;
   logic [NumPorts-1:0] port_busy;
-  logic                active;
+  logic                arrive;
+  logic                busy;
   logic [   HoldW-1:0] hold_q;
   logic [   HoldW-1:0] hold_d;
   logic                hold_on;
 
   always_comb begin : activity
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      port_arrive[p] = PortEn[p] && ((|in_fwd_i[p].valid) || (|out_bwd_i[p].credit));
-      port_busy[p] = in_busy[p] || out_fwd[p] || (|out_fwd_o[p].valid) || out_held[p] ||
-          (PortEn[p] && inj_i[p].arm);
+      port_arrive[p] = PortEn[p] && ((|in_fwd_i[p].valid) || (|out_bwd_i[p].credit) ||
+                                     inj_i[p].arm);
+      port_busy[p] = in_busy[p] || out_fwd[p] || (|out_fwd_o[p].valid) || out_held[p];
     end
-    active = (|port_arrive) || (|port_busy) || node_req_i.req || node_rsp_o.ack;
+    arrive = (|port_arrive) || node_req_i.req;
+    busy   = (|port_busy) || node_rsp_o.ack;
   end
 
   // Hysteresis: loaded in every active cycle, counts down on the (still running) gated clock.
   always_comb begin : hold_next
     hold_d = hold_q;
-    if (active) begin
+    if (arrive || busy) begin
       hold_d = HoldW'(GateHoldCycles);
     end else if (hold_q != '0) begin
       hold_d = hold_q - 1'b1;
@@ -328,8 +337,11 @@ module ori_router #(
   end
 
   assign hold_on = (hold_q != '0);
-  assign gate_en = !clkgate_en_i || active || hold_on;
+  assign gate_en = !clkgate_en_i || arrive || hold_on;
   assign gated_o = !(gate_en || test_en);
+
+  // Work held in a register always finds the clock enabled without the busy terms.
+  `ORI_ASSERT(BusyCovered, busy |-> (hold_on || arrive), clk_i, rst_ni)
 
   // ------------------------------------------------------------------------------------------
   // Assertions
