@@ -261,8 +261,9 @@ Write path
 * AW goes on VC2 in order of acceptance; W bursts go on VC1 in AW order, as AXI4 requires.
   W beats may arrive at the AXI port before their AW; they are buffered and attributed to AWs
   in order.
-* The W buffer holds at least one whole burst (16 beats) behind the clock crossing's W FIFO
-  (which holds another), so two bursts are buffered.
+* The W buffer, the store-and-forward buffer of the write direction, holds two whole bursts
+  (32 beats) behind the clock crossing's W FIFO, which is ``Cfg.cdc_depth`` deep and holds no
+  whole burst (architecture, sections 3 and 6).
 * A burst whose WLAST comes before beat ``len + 1`` is completed with WSTRB 0 beats; one whose
   WLAST is missing at beat ``len + 1`` has its extra beats consumed up to WLAST and dropped.
   Either case is logged as a protocol error and the B is SLVERR.
@@ -312,8 +313,9 @@ does with RREADY and BREADY, and a slow manager never holds VC0 in the network:
 
 * B buffer: ``Cfg.mi_outstanding`` entries. An AW (network or local) issues only with a B entry
   reserved; the reservation is returned at the B handshake on the AXI port.
-* R buffer: ``Cfg.mi_rbuf_beats`` beats; in flops up to 4,096 bits, above in an
-  ``ori_tech_ram_2p``. A network AR issues only with its ``len + 1`` beats reserved (and one
+* R buffer: ``Cfg.mi_rbuf_beats`` beats, in register-file macros through ``ori_tech_ram_2p``
+  wherever the wrapper's rule puts them there (at least 1,024 bits and less liberty area than
+  flops: both shipped configurations), else in flops. A network AR issues only with its ``len + 1`` beats reserved (and one
   more beat free, for a local beat that takes space in the same cycle); each R handshake on the
   AXI port returns one beat. Every read delivers exactly ``len + 1`` beats (above), and the
   beats of a timeout or loss answer replace the network beats it stands for, so the
@@ -335,8 +337,9 @@ returned its reservation. The requirement's figure (at least 90 % read data util
 400 MHz endpoint clock) is measured by ``top_perf_edge``: 100.0 % read and 100.0 % write data
 utilization with the reservation on and ``mi_rbuf_beats`` = 128 (run on the top level with the
 subordinate interface of the same packet layouts and quiesce tied off). 128 beats of 76 bits (ID, data, resp,
-last, user) are 9,728 bits: the edge R buffer is an ``ori_tech_ram_2p``. On the sensor hub,
-which has no streaming target, ``mi_rbuf_beats`` = 32 (two bursts; 1,408 bits in flops).
+last, user) are 9,728 bits (two ``fakeregfile_128x64``). On the sensor hub, which has no
+streaming target, ``mi_rbuf_beats`` = 32 (two bursts; 32 x 44 = 1,408 bits, one
+``fakeregfile_32x46``).
 
 Timeout
 ~~~~~~~
@@ -420,8 +423,8 @@ Throughput
 
 No interface may limit one manager streaming 16-beat bursts with 8 outstanding: the packer and
 unpacker move one flit per NoC cycle, the address decode and tag lookup are pipelined, the W
-buffer holds one whole burst behind the crossing's two, and the R buffer holds the reservations
-of 8 bursts.
+buffer holds two whole bursts behind the crossing's ``Cfg.cdc_depth`` beats, and the R buffer
+holds the reservations of 8 bursts.
 
 MI microarchitecture
 --------------------
@@ -436,17 +439,19 @@ Modules
 =========================  =====================================================================
 module                     function
 =========================  =====================================================================
-``ori_ni_mi``              top: issue stage, reservation check, wiring
+``ori_ni_mi``              top: wiring of the units below, AXI4-Lite response mapping
 ``ori_ni_mi_req_front``    AXI4-Lite field mapping, per direction a two-entry AXI queue with
                            the region match vector, burst check and handshake time stamp, the
                            registered decode stage
 ``ori_ni_mi_decode``       16 address regions: compare ports, select ports, node registers
 ``ori_ni_mi_check``        burst legality, combinational
+``ori_ni_mi_issue``        issue stage: lookup inputs, issue check, round robin, response
+                           reservation (``ori_ni_mi_resv``), issue events
 ``ori_ni_mi_tags``         tag table and outstanding table (order within tag, epoch, stamp)
 ``ori_ni_mi_timeout``      per-slot tick counts and expiry; selection of the slot to answer
                            (timeout or declared loss); delivered-beat counts
 ``ori_ni_mi_req_pack``     request queue and VC2 serializer
-``ori_ni_mi_wbuf``         W buffer of 16 beats with segment bookkeeping
+``ori_ni_mi_wbuf``         W buffer of 32 beats (two bursts) with segment bookkeeping
 ``ori_ni_mi_wpath``        write-data path: W buffer and W packer
 ``ori_ni_mi_w_pack``       W order queue and VC1 packer, WLAST mismatch handling, W done
 ``ori_ni_mi_rsp_path``     response side: local responder and response merge, local-beat gate
@@ -527,8 +532,12 @@ Tag and outstanding tables
 Write path
 ~~~~~~~~~~
 
-* W buffer: 16 entries in flops (data, strobes, WUSER, last), written whenever WVALID is high
-  and the buffer is not full, before or after the AW. A segment is the run of beats up to and
+* W buffer: 32 entries (two bursts) of data, strobes, WUSER and last, written whenever WVALID
+  is high and the buffer is not full, before or after the AW. WDATA is an ``ori_tech_ram_2p``
+  (register-file macros on both shipped configurations: 32 x 32 bits on the hub, 32 x 64 on the
+  edge fabric), read with the pop: its registered read output is the packer's beat register
+  (below). Strobes, WUSER, last and the segment state stay in flops beside it, since the packer
+  reads them ahead of the head (completeness, strobe flits, head-flit WUSER). A segment is the run of beats up to and
   including a WLAST (every beat with ``Lite = 1``). Each entry also holds its index within its
   segment (saturating at 16) and whether every strobe of the segment up to and including it is
   set; a counter holds the number of stored WLAST beats.
@@ -548,10 +557,11 @@ Write path
   Without WLAST at beat ``len + 1`` the packer drops the following beats up to WLAST. A mismatch
   sets the W error bit of the transaction's slot at the head flit and pulses ``proto_err``; its
   B is then answered SLVERR.
-* Beat register: each beat is taken from the W buffer into a register with the flit before its
-  first flit (the head flit, the last strobe flit, or the last flit of the previous beat), and
-  its flits are sent from the register, so the next burst's head flit follows the tail in the
-  next cycle.
+* Beat register: each beat is popped from the W buffer with the flit before its first flit
+  (the head flit, the last strobe flit, or the last flit of the previous beat); the pop is the
+  read of the buffer's RAM, whose output register holds the beat while its flits are sent
+  (a one-bit register marks a zero beat after an early WLAST), so the next burst's head flit
+  follows the tail in the next cycle, as with a beat register of flops.
 * W done: the packer signals ``wdone`` with the slot when the burst's W beats have all been
   taken from the buffer: at the tail flit if the burst's WLAST was taken by then, else when the
   dropped extra beats reach WLAST. ``wdone`` sets the slot's W done bit and arms its timer.

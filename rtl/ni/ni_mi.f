@@ -4,6 +4,7 @@ rtl/ni/ori_ni_mi_req_front.sv
 rtl/ni/ori_ni_mi_timeout.sv
 rtl/ni/ori_ni_mi_tags.sv
 rtl/ni/ori_ni_mi_resv.sv
+rtl/ni/ori_ni_mi_issue.sv
 rtl/ni/ori_ni_mi_req_pack.sv
 rtl/ni/ori_ni_mi_wbuf.sv
 rtl/ni/ori_ni_mi_w_pack.sv

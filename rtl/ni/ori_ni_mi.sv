@@ -6,7 +6,7 @@
 // outstanding limit, same-ID destination rule, response reservation; one request per cycle
 // over both directions, round-robin), then the request packer on VC2 (slot and epoch in every
 // request), or the local responder for DECERR and SLVERR.
-// Write data: W buffer of one burst, W packer on VC1 in AW order (store-and-forward).
+// Write data: W buffer of two bursts, W packer on VC1 in AW order (store-and-forward).
 // Responses: VC0 unpacker matching each response to its slot and epoch, merged with local
 // responses into the B buffer and the R buffer, both reserved at issue, so VC0 drains at line
 // rate. Timeout unit: an expired or lost network transaction is answered SLVERR by the local
@@ -150,7 +150,8 @@ module ori_ni_mi #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Issue stage: tag lookup for both directions in parallel, then one grant per cycle.
+  // Issue stage: tag lookup for both directions in parallel, response reservation, then one
+  // grant per cycle.
   // ------------------------------------------------------------------------------------------
   logic [  NumDir-1:0][   IdW-1:0] lk_id;
   logic [  NumDir-1:0][ NodeW-1:0] lk_dest;
@@ -161,9 +162,6 @@ module ori_ni_mi #(
   logic                            slot_avail;
   logic [   SlotW-1:0]             free_slot;
   logic [  EpochW-1:0]             free_epoch;
-  logic [  NumDir-1:0]             path_ready;
-  logic [  NumDir-1:0]             resv_ok;
-  logic [  NumDir-1:0]             can_issue;
   logic                            issue_dir;
   logic                            issue_valid;
   dec_t                            sel;
@@ -172,9 +170,14 @@ module ori_ni_mi #(
   logic                            req_ready;
   logic                            ord_ready;
   logic                            lar_ready;
-  logic                            aw_resv_ok;
-  logic                            ar_resv_ok;
-  logic                            tok_ok;
+  logic                            local_ok;
+  logic                            local_beat;
+  logic                            resv_idle;
+  logic                            b_done;
+  logic                            r_done;
+  logic                            r_last_done;
+  logic                            issue_proto;
+  logic                            issue_decerr;
 
   logic                            werr_set;
   logic [   SlotW-1:0]             werr_slot;
@@ -217,42 +220,39 @@ module ori_ni_mi #(
   logic                            timeout;
   logic                            lost;
 
-  always_comb begin : lookup_input
-    for (int unsigned d = 0; d < NumDir; d++) begin
-      lk_id[d]    = dec_q[d].ax.id;
-      lk_dest[d]  = dec_q[d].dest;
-      lk_local[d] = dec_q[d].local_rsp;
-    end
-  end
-
-  // Every AW reserves a B entry; a network AR its beats and a read token, a local AR a token.
-  always_comb begin : issue_check
-    path_ready[DirW] = ord_ready && (dec_q[DirW].local_rsp || req_ready);
-    path_ready[DirR] = dec_q[DirR].local_rsp ? lar_ready : req_ready;
-    resv_ok[DirW]    = aw_resv_ok;
-    resv_ok[DirR]    = dec_q[DirR].local_rsp ? tok_ok : ar_resv_ok;
-    for (int unsigned d = 0; d < NumDir; d++) begin
-      can_issue[d] = dec_valid_q[d] && slot_avail && !lk_conflict[d] && path_ready[d] && resv_ok[d];
-    end
-  end
-
-  ori_rr_arb #(
-      .NumReq   (NumDir),
-      .NumLevels(1)
-  ) u_issue_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (can_issue),
-      .prio_i     ('0),
-      .update_i   (issue_valid),
-      .gnt_o      (issue),
-      .gnt_idx_o  (issue_dir),
-      .gnt_valid_o(issue_valid)
+  ori_ni_mi_issue #(
+      .Cfg  (Cfg),
+      .dec_t(dec_t)
+  ) u_issue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dec_valid_i   (dec_valid_q),
+      .dec_i         (dec_q),
+      .lk_id_o       (lk_id),
+      .lk_dest_o     (lk_dest),
+      .lk_local_o    (lk_local),
+      .lk_hit_i      (lk_hit),
+      .lk_conflict_i (lk_conflict),
+      .lk_tag_i      (lk_tag),
+      .slot_avail_i  (slot_avail),
+      .req_ready_i   (req_ready),
+      .ord_ready_i   (ord_ready),
+      .lar_ready_i   (lar_ready),
+      .local_ok_o    (local_ok),
+      .local_beat_i  (local_beat),
+      .b_done_i      (b_done),
+      .r_done_i      (r_done),
+      .r_last_done_i (r_last_done),
+      .resv_idle_o   (resv_idle),
+      .issue_o       (issue),
+      .issue_valid_o (issue_valid),
+      .issue_dir_o   (issue_dir),
+      .sel_o         (sel),
+      .sel_tag_o     (sel_tag),
+      .sel_hit_o     (sel_hit),
+      .issue_proto_o (issue_proto),
+      .issue_decerr_o(issue_decerr)
   );
-
-  assign sel     = dec_q[issue_dir];
-  assign sel_tag = lk_tag[issue_dir];
-  assign sel_hit = lk_hit[issue_dir];
 
   ori_ni_mi_tags #(
       .Cfg   (Cfg),
@@ -319,39 +319,11 @@ module ori_ni_mi #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Response reservation
+  // AXI response handshakes (response reservation and performance outputs)
   // ------------------------------------------------------------------------------------------
-  logic b_done;
-  logic r_done;
-  logic r_last_done;
-  logic local_ok;
-  logic local_beat;
-  logic resv_idle;
-
   assign b_done      = axi_rsp_o.b_valid && axi_req_i.b_ready;
   assign r_done      = axi_rsp_o.r_valid && axi_req_i.r_ready;
   assign r_last_done = r_done && axi_rsp_o.r.last;
-
-  ori_ni_mi_resv #(
-      .Cfg(Cfg)
-  ) u_resv (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ar_len_i     (dec_q[DirR].ax.len),
-      .aw_ok_o      (aw_resv_ok),
-      .ar_ok_o      (ar_resv_ok),
-      .tok_ok_o     (tok_ok),
-      .issue_i      (issue_valid),
-      .issue_read_i (issue_dir == 1'(DirR)),
-      .issue_net_i  (!sel.local_rsp),
-      .issue_len_i  (sel.ax.len),
-      .local_ok_o   (local_ok),
-      .local_beat_i (local_beat),
-      .b_done_i     (b_done),
-      .r_done_i     (r_done),
-      .r_last_done_i(r_last_done),
-      .idle_o       (resv_idle)
-  );
 
   // ------------------------------------------------------------------------------------------
   // Request packer (VC2)
@@ -555,12 +527,7 @@ module ori_ni_mi #(
   // ------------------------------------------------------------------------------------------
   // Events
   // ------------------------------------------------------------------------------------------
-  logic issue_proto;
-  logic issue_decerr;
   logic events_idle;
-
-  assign issue_proto  = issue_valid && sel.local_rsp && (sel.resp == ori_pkg::AxiRespSlverr);
-  assign issue_decerr = issue_valid && sel.local_rsp && (sel.resp == ori_pkg::AxiRespDecerr);
 
   ori_ni_mi_events u_events (
       .clk_i         (clk_i),
@@ -620,9 +587,6 @@ module ori_ni_mi #(
   `ORI_ASSERT(ReqPushWhenReady, req_valid |-> req_ready, clk_i, rst_ni)
   `ORI_ASSERT(OrdPushWhenReady, ord_valid |-> ord_ready, clk_i, rst_ni)
   `ORI_ASSERT(LarPushWhenReady, lar_valid |-> lar_ready, clk_i, rst_ni)
-  `ORI_ASSERT(IssueNoConflict, issue_valid |-> !lk_conflict[issue_dir], clk_i, rst_ni)
-  `ORI_ASSERT(IssueReserved, issue_valid |-> resv_ok[issue_dir], clk_i, rst_ni)
-  `ORI_ASSERT_ONEHOT0(IssueOneHot, issue, clk_i, rst_ni)
   `ORI_ASSERT(BRespHeld, (axi_rsp_o.b_valid && !axi_req_i.b_ready) |=> axi_rsp_o.b_valid, clk_i,
               rst_ni)
   `ORI_ASSERT(RRespHeld, (axi_rsp_o.r_valid && !axi_req_i.r_ready) |=> axi_rsp_o.r_valid, clk_i,
