@@ -6,6 +6,7 @@ Oriole-NoC documentation
 
    architecture
    flit_link
+   link
    common_cells
    router
    network
