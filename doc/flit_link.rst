@@ -72,14 +72,22 @@ Link
 
 Per direction between an output port and the input port it faces:
 
-* forward ``link_fwd_t`` = ``{flit, valid[VCs-1:0]}``: ``valid`` is one-hot or zero; the bit set
-  names the VC buffer the flit goes to and the credit it consumed;
-* backward ``link_bwd_t`` = ``{credit[VCs-1:0]}``: one credit per VC per cycle, any combination.
+* forward ``link_fwd_t`` = ``{lnk, flit, valid[VCs-1:0]}``: ``valid`` is one-hot or zero; the
+  bit set names the VC buffer the flit goes to and the credit it consumed;
+* backward ``link_bwd_t`` = ``{lnk, credit[VCs-1:0]}``: one credit per VC per cycle, any
+  combination.
+
+``lnk`` is the link layer's field (link document, "Link words"): with ``Cfg.link_retry = 0`` it
+is one bit, driven 0 and read by nothing, and everything in this section holds as written. With
+``Cfg.link_retry = 1`` the forward ``lnk`` carries ``{chk, gen, seq}`` (the forward control
+codeword is ``{lnk, valid}``), the backward ``lnk`` is the whole backward codeword with
+cumulative credit counts, acknowledgement and NACK, and ``credit`` is driven 0 and not read.
 
 The sender's output register is the link register: ``valid`` and ``flit`` are flop outputs, and
 the receiver uses the flit in the cycle it arrives. Credits are flop outputs of the receiver and
-are usable by the sender in the cycle they arrive (zero bubble). The valid and credit wires are
-not protected in this release (see the known-issues list).
+are usable by the sender in the cycle they arrive (zero bubble). Without the link layer the
+valid and credit wires are not protected (see the known-issues list); with it they are covered
+by check bits and retry (link document).
 
 The header's ``vc`` field must agree with the one-hot ``valid``; credit accounting uses
 ``valid`` only, so a corrupt header never disturbs it.
@@ -101,6 +109,11 @@ link register, arrival and grant at the receiver, credit register) is 3 cycles, 
 buffer depths (6 and 4), so one VC streams one flit per cycle. Toward an NI ejection port,
 whose buffer has no bypass, the loop is 4 cycles, equal to the hub's NI buffer depth of 4, so
 one flit per cycle still streams there, with no margin.
+
+With ``Cfg.link_retry = 1`` returned credits are usable one cycle after their backward word
+arrives (link document, "Cumulative credits"): the loop is 4 cycles between routers, within
+both buffer depths, and 5 toward an NI ejection port, above the hub's NI buffer depth of 4,
+where one VC then streams 4 flits in 5 cycles (the edge fabric's depth of 6 covers it).
 
 A packet must not be addressed to its own router: at the local input that is a route back to
 the input port, which is a route error (router specification, "Route computation").

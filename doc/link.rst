@@ -171,8 +171,9 @@ Sender
 
 State: replay buffer of ``LinkReplayDepth`` = 4 entries in flops (flit and one-hot VC), entry
 index = sequence number modulo 4; pointers (sequence numbers) ``ack`` (oldest unacknowledged),
-``snd`` (next to send), ``wr`` (next to write), reset 0, with ``ack <= snd <= wr`` modulo 8
-and ``wr - ack <= 4``; ``sgen`` (sender generation, reset 0); per VC the last good cumulative
+``snd`` (next to send), ``hi`` (one past the highest number ever sent: an entry below it that
+is sent again is a replay), ``wr`` (next to write), reset 0, with ``ack <= snd <= hi <= wr``
+modulo 8 and ``wr - ack <= 4``; ``sgen`` (sender generation, reset 0); per VC the last good cumulative
 count ``cum_q[v]`` (reset 0) and the credit counter (reset to the receiver's depth); the replay
 count ``rcnt`` (replays since the last progress), the count ``bcnt`` of bad backward words in
 a row, the failed flag.
@@ -197,8 +198,8 @@ corrupts the replays too; such a link ends failed (section "Link failure").
 
 Backward word arriving in cycle t, checked in t, acted on at the end of t:
 
-* Bad (nonzero syndrome, or ``seq - ack > wr - ack``, a number the sender never wrote): ignored,
-  event ``LinkErrBwd`` in t (``exp_seq`` = ``ack``, ``rcv_seq`` = the word's ``seq``),
+* Bad (nonzero syndrome, or ``seq - ack > hi - ack``, a number the sender has not sent):
+  ignored, event ``LinkErrBwd`` in t (``exp_seq`` = ``ack``, ``rcv_seq`` = the word's ``seq``),
   ``bcnt <= bcnt + 1``.
 * Good: credits: per VC ``inc[v] = cum[v] - cum_q[v]`` (modulo 2^link_cred_w) is added to the
   credit counter at the end of t, ``cum_q[v] <= cum[v]``; the count is usable from t+1.
@@ -254,8 +255,10 @@ one carried, so no credit is lost and none is made up. Between two good words at
 receiver's depth of credits falls due (the sender cannot have more flits outstanding), so a
 difference of link_cred_w bits is never ambiguous. Credits returned in cycle t (due at the
 receiver) are in the backward word in t+1 and usable by the sender in t+2: the credit loop is 4
-cycles with retry (3 without), within the minimum buffer depth of 4 that the configuration check
-requires, so one VC still streams one flit per cycle.
+cycles with retry (3 without) between routers, within the minimum buffer depth of 4 that the
+configuration check requires, so one VC still streams one flit per cycle. Toward an NI ejection
+port (no bypass) the loop is 5 cycles: above the sensor hub's NI buffer depth of 4, where one
+VC streams 4 flits in 5 cycles; the edge fabric's depth of 6 covers it.
 
 Replay depth
 ------------
@@ -273,7 +276,9 @@ Link failure
 backward words in a row (a stuck or broken backward path, which shows no NACK at all). When
 either reaches ``LinkRetryLimit`` (8), in the cycle of the backward word that makes it so, the sender reports ``LinkErrFail`` on
 ``link_tx_evt_o`` (``exp_seq`` = ``ack``, ``rcv_seq`` = the word's ``seq``), and from the
-next cycle ``link_perf_o.failed`` stays 1 until reset; the event is reported once. Both
+next cycle ``link_perf_o.failed`` stays 1 until reset; the event is reported once. In the cycle
+of ``LinkErrFail`` no ``LinkErrBwd`` is reported even when that word is bad (one event per
+cycle). Both
 counts saturate at the limit. Traffic on a
 failed link goes on unchanged: the sender keeps serving NACKs and sending, so a link with a
 burst of errors that recovers delivers every flit in order, and a dead link holds its flits

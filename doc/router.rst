@@ -43,11 +43,20 @@ Parameters and ports
      // Performance events, per output port, and the gated-cycle flag (section "Performance
      // events"), for the counter node on the ungated clock
      output ori_pkg::port_perf_t [NumPorts-1:0]        perf_o,
-     output logic                                     gated_o
+     output logic                                     gated_o,
+     // Link layer (link document): receiver events per input port, sender events and
+     // counters per output port, control-word injection (fwd_mask at output port p, bwd_mask
+     // at the backward word of input port p) and its fire flags; all zero without the layer
+     output ori_pkg::link_evt_t  [NumPorts-1:0]        link_rx_evt_o,
+     output ori_pkg::link_evt_t  [NumPorts-1:0]        link_tx_evt_o,
+     output ori_pkg::link_perf_t [NumPorts-1:0]        link_perf_o,
+     input  ori_pkg::link_inj_t  [NumPorts-1:0]        link_inj_i,
+     output logic               [NumPorts-1:0]        link_inj_fwd_fire_o,
+     output logic               [NumPorts-1:0]        link_inj_bwd_fire_o
    );
 
-``clk_i`` is the ungated NoC clock. ``inj_i``, ``clkgate_en_i``, ``scan_mode_i`` and
-``scan_en_i`` default to zero where an instance leaves them unconnected (no injection, clock
+``clk_i`` is the ungated NoC clock. ``inj_i``, ``link_inj_i``, ``clkgate_en_i``,
+``scan_mode_i`` and ``scan_en_i`` default to zero where an instance leaves them unconnected (no injection, clock
 gate always on).
 
 Ports are ``ori_pkg::port_e``: Local 0, North 1 (+y), East 2 (+x), South 3, West 4. A port is
@@ -154,6 +163,12 @@ Credits and flow control
   never lost.
 * A VC buffer never overflows: an arriving flit always finds space, because the sender held a
   credit; an assertion checks it.
+* With ``Cfg.link_retry = 1`` (link document) each output port's credit counters sit in its
+  ``ori_link_sender`` and are incremented by the difference of the cumulative counts of a good
+  backward word, usable from the next cycle (credit loop 4 cycles, 5 toward an NI ejection
+  port); ``credit_avail`` also requires room in the replay buffer. Each input port's
+  ``ori_link_receiver`` counts the credits that fall due into cumulative counts, sent in every
+  backward word; the per-VC owed count is not needed.
 
 Errors (team specification)
 ---------------------------
@@ -209,6 +224,17 @@ Route events carry syndrome zero. A route event is registered and reported on ``
 its port in the first cycle, at least one cycle after the head was removed, in which that port
 has no arrival event; a further route-error removal on that port waits while a registered route
 event is still unreported, so no event is lost.
+
+Link layer (``Cfg.link_retry = 1``, link document, section "Receiver"): before the arrival
+state machine sees a flit, the port's ``ori_link_receiver`` checks the forward control word and
+the sequence number and detects an uncorrectable payload on the word as received; a flit with
+an uncorrectable header (or a ``vc`` field that disagrees with its valid bit), an uncorrectable
+payload, a bad control check or an unexpected sequence number is not accepted: it is not
+written, wins no grant, returns no credit, changes no arrival state and raises no
+``hdr_err_o``/``pl_err_o`` event; the link event reports it and the sender replays it. The
+arrival state machine's drain and rebuild and the payload check's poison then act only on
+errors that arise after the link check (in a buffer or a stage register). Single-bit errors of
+accepted flits are corrected and reported as above.
 
 A head flit requests the switch only while its output VC is free (it is then allocated in the
 same cycle, speculatively). A flit that bypasses an empty buffer requests on the link's valid
@@ -281,7 +307,11 @@ functional enable is ``en = !clkgate_en_i || active || hold``:
     or a route event waits to be reported;
   - a node register access is pending (``node_req_i.req``, or the response register holds the
     one-cycle ``ack``);
-  - an error injection is armed on any output port (``inj_i[p].arm``).
+  - an error injection is armed on any output port (``inj_i[p].arm``);
+  - with the link layer, a port's receiver or sender is busy (link document, "Module ports":
+    dropping, a credit due, a changed forward control field, replay-buffer entries held, or a
+    backward word that differs from the last good one); these terms join the input unit's
+    busy flag of the port.
 
 * ``hold`` keeps the clock on for ``GateHoldCycles = 4`` cycles after the last cycle with
   ``active`` (a counter loaded in every active cycle). Four cycles is the longest credit loop
@@ -500,6 +530,18 @@ registers (``vc_q`` and the log node's ``inj_t``), so the log node clears ``arm`
 the same cycle. ``valid`` and the credit counters are not touched. Absent ports drive
 ``inj_fire_o`` zero and ignore ``inj_i``.
 
+With ``Cfg.link_retry = 1`` the credit counters and the link register are those of
+``ori_link_sender`` (``Lookahead`` 2, link document): the crossbar output and ``vc_q`` are its
+new flit; the flit entering the link register is the new flit or, while a replay or a backlog
+is pending, the replay buffer's entry, and ``inj_fire_o`` is decoded from that flit's VC
+(``enter_valid_o``), so the flit injection also hits replayed flits. ``fwd_o`` (the ``flit``
+performance event) still counts first sendings only; replays are ``link_perf_o.replay``.
+
+``ori_router_input`` with ``Cfg.link_retry = 1``: ``ori_link_receiver`` takes the link word,
+``hdr_bad_o`` of ``ori_link_rx`` and the credits due (``pop``, ``disc``), and returns
+``acc_o`` to ``ori_link_rx`` (``lnk_acc_i``), which gates its valid before the arrival state
+machine; ``ori_credit_return`` is not instantiated.
+
 Stage-1 critical path
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -519,7 +561,11 @@ outputs as well.
    ports with two priority levels.
 #. ``used`` = won AND ``front_ok`` AND (non-speculative OR VC grant). ``front_ok`` of a
    bypassing flit is the only place where the header check (``ori_link_rx``: SECDED syndrome
-   and the arrival FSM) joins the path, at the last AND.
+   and the arrival FSM) joins the path, at the last AND. With the link layer the receiver's
+   acceptance (control-word check bits, sequence compare, payload syndrome and column match)
+   joins ``front_ok`` at the same place; it runs in parallel with steps 1 to 4. Its
+   ``credit_avail`` is ``count != 0`` AND replay-buffer room, both register decodes, with no
+   path from the backward link wires.
 #. ``used`` fans out to register inputs only: stage-1 valid and VC, crossbar select, credit
    counters, buffer pointers and level, departure state, VC busy flags, arbiter masks and the
    credit-return register. The stage-1 data register is loaded with the input-stage choice,

@@ -21,7 +21,8 @@ module ori_link_tx #(
   localparam int unsigned NumVc = $bits(fwd_i.valid);
   localparam int unsigned FlitW = $bits(fwd_i.flit);
 
-  `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == FlitW + NumVc)
+  // The link-layer field (one constant bit without the link layer) is driven 0.
+  `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == FlitW + NumVc + $bits(fwd_i.lnk))
 
   logic [NumVc-1:0] valid_q;
   logic [FlitW-1:0] flit_q;
@@ -45,6 +46,9 @@ module ori_link_tx #(
     fwd_o.flit  = flit_q;
     fwd_o.valid = valid_q;
   end
+
+  logic unused_lnk;
+  assign unused_lnk = ^fwd_i.lnk;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -10,6 +10,10 @@
 // injection and the source on ejection; poison is ignored on injection.
 // Flit as it travels: {hdr_chk, hdr, pl_chk, payload}. The header codeword is
 // {hdr_chk, hdr} and the payload codeword {pl_chk, payload}, data in the low bits.
+// Link words (link document, "Link words"): link_fwd_t.lnk = {chk, gen, seq}, so the forward
+// control codeword is {lnk, valid}; link_bwd_t.lnk is the backward codeword. With
+// cfg.link_retry = 0 each lnk field is one bit, driven 0 and read by nothing; with
+// cfg.link_retry = 1 link_bwd_t.credit is driven 0 and read by nothing.
 `ifndef ORI_TYPEDEF_SVH
 `define ORI_TYPEDEF_SVH
 
@@ -29,10 +33,12 @@
     logic [(cfg).flit_data_w-1:0]           payload;                                     \
   } prefix``_flit_t;                                                                     \
   typedef struct packed {                                                                \
+    logic [ori_pkg::link_fwd_lnk_w(cfg)-1:0] lnk;                                        \
     prefix``_flit_t                         flit;                                        \
     logic [ori_pkg::num_vc(cfg)-1:0]        valid;                                       \
   } prefix``_link_fwd_t;                                                                 \
   typedef struct packed {                                                                \
+    logic [ori_pkg::link_bwd_lnk_w(cfg)-1:0] lnk;                                        \
     logic [ori_pkg::num_vc(cfg)-1:0]        credit;                                      \
   } prefix``_link_bwd_t;                                                                 \
   typedef struct packed {                                                                \

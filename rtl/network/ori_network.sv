@@ -10,7 +10,8 @@
 // the clock-gating and scan controls per router, and each router's performance events and
 // gated-cycle flag come out per router (router document, "Performance events", "Clock
 // gating"). inj_i, clkgate_en_i and the scan inputs default to zero (no injection, every clock
-// gate on) where an instance leaves them unconnected.
+// gate on) where an instance leaves them unconnected. The link layer's events, counters and
+// injection (link document) pass through per router and port; link_inj_i defaults to zero.
 `include "ori_assert.svh"
 
 module ori_network #(
@@ -45,7 +46,15 @@ module ori_network #(
     input logic [NumRouters-1:0] scan_en_i = '0,
     // Performance events per router and output port, gated-cycle flag per router
     output ori_pkg::port_perf_t [NumRouters-1:0][NumPorts-1:0] perf_o,
-    output logic [NumRouters-1:0] gated_o
+    output logic [NumRouters-1:0] gated_o,
+    // Link layer per router and port: receiver events (input ports), sender events and
+    // counters (output ports), injection and its fire flags
+    output ori_pkg::link_evt_t [NumRouters-1:0][NumPorts-1:0] link_rx_evt_o,
+    output ori_pkg::link_evt_t [NumRouters-1:0][NumPorts-1:0] link_tx_evt_o,
+    output ori_pkg::link_perf_t [NumRouters-1:0][NumPorts-1:0] link_perf_o,
+    input ori_pkg::link_inj_t [NumRouters-1:0][NumPorts-1:0] link_inj_i = '0,
+    output logic [NumRouters-1:0][NumPorts-1:0] link_inj_fwd_fire_o,
+    output logic [NumRouters-1:0][NumPorts-1:0] link_inj_bwd_fire_o
 );
 
   // Endpoint index of a router with an endpoint: the number of endpoints at lower routers.
@@ -65,9 +74,8 @@ module ori_network #(
   `ORI_ASSERT_INIT(HasEndpoint, NumEp >= 1)
   `ORI_ASSERT_INIT(HdrTypeWidth, $bits(hdr_t) == ori_pkg::hdr_w(Cfg))
   `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
-  `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::flit_w(Cfg) + ori_pkg::num_vc(
-                   Cfg))
-  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::num_vc(Cfg))
+  `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::link_fwd_w(Cfg))
+  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::link_bwd_w(Cfg))
 
   // ------------------------------------------------------------------------------------------
   // Router port signals, indexed [router][ori_pkg::port_e]
@@ -118,23 +126,29 @@ module ori_network #(
         .link_fwd_t(link_fwd_t),
         .link_bwd_t(link_bwd_t)
     ) u_router (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .in_fwd_i    (rtr_in_fwd[r]),
-        .in_bwd_o    (rtr_in_bwd[r]),
-        .out_fwd_o   (rtr_out_fwd[r]),
-        .out_bwd_i   (rtr_out_bwd[r]),
-        .node_req_i  (node_req_i[r]),
-        .node_rsp_o  (node_rsp_o[r]),
-        .hdr_err_o   (hdr_err_o[r]),
-        .pl_err_o    (pl_err_o[r]),
-        .inj_i       (inj_i[r]),
-        .inj_fire_o  (inj_fire_o[r]),
-        .clkgate_en_i(clkgate_en_i[r]),
-        .scan_mode_i (scan_mode_i[r]),
-        .scan_en_i   (scan_en_i[r]),
-        .perf_o      (perf_o[r]),
-        .gated_o     (gated_o[r])
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .in_fwd_i           (rtr_in_fwd[r]),
+        .in_bwd_o           (rtr_in_bwd[r]),
+        .out_fwd_o          (rtr_out_fwd[r]),
+        .out_bwd_i          (rtr_out_bwd[r]),
+        .node_req_i         (node_req_i[r]),
+        .node_rsp_o         (node_rsp_o[r]),
+        .hdr_err_o          (hdr_err_o[r]),
+        .pl_err_o           (pl_err_o[r]),
+        .inj_i              (inj_i[r]),
+        .inj_fire_o         (inj_fire_o[r]),
+        .clkgate_en_i       (clkgate_en_i[r]),
+        .scan_mode_i        (scan_mode_i[r]),
+        .scan_en_i          (scan_en_i[r]),
+        .perf_o             (perf_o[r]),
+        .gated_o            (gated_o[r]),
+        .link_rx_evt_o      (link_rx_evt_o[r]),
+        .link_tx_evt_o      (link_tx_evt_o[r]),
+        .link_perf_o        (link_perf_o[r]),
+        .link_inj_i         (link_inj_i[r]),
+        .link_inj_fwd_fire_o(link_inj_fwd_fire_o[r]),
+        .link_inj_bwd_fire_o(link_inj_bwd_fire_o[r])
     );
   end
 

@@ -13,6 +13,11 @@
 // flit may bypass the buffer or take part in allocation in its arrival cycle.
 // Handshake: none; the sender's credit guarantees buffer space, so a valid flit is always
 // either accepted or discarded in the cycle it arrives.
+// Link layer (Cfg.link_retry, link document, "Receiver"): hdr_bad_o (uncorrectable header or
+// a vc field that disagrees with the valid bit, on the word as received) goes to the link
+// receiver, and only a flit it accepts (lnk_acc_i) enters the state machine; a rejected flit
+// is neither accepted nor discarded here and raises no event. Without the link layer
+// lnk_acc_i is ignored.
 `include "ori_assert.svh"
 
 module ori_link_rx #(
@@ -28,6 +33,9 @@ module ori_link_rx #(
     input  logic                          rst_ni,
     // Arriving link word: flit and one-hot0 VC valid
     input  link_fwd_t                     in_fwd_i,
+    // Link layer: header verdict out, the receiver's acceptance in (late)
+    output logic                          hdr_bad_o,
+    input  logic                          lnk_acc_i,
     // Accepted flit: header corrected or rebuilt, payload as received
     output logic              [NumVc-1:0] acc_valid_o,
     output flit_t                         acc_flit_o,
@@ -61,7 +69,7 @@ module ori_link_rx #(
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
   `ORI_ASSERT_INIT(HdrTypeWidth, $bits(hdr_t) == HdrW)
   `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
-  `ORI_ASSERT_INIT(LinkTypeWidth, $bits(link_fwd_t) == ori_pkg::flit_w(Cfg) + NumVc)
+  `ORI_ASSERT_INIT(LinkTypeWidth, $bits(link_fwd_t) == ori_pkg::link_fwd_w(Cfg))
   `ORI_ASSERT_INIT(EvtVcFits, NumVc <= (1 << EvtVcW))
   `ORI_ASSERT_INIT(EvtSyndFits, HdrChkW <= ori_pkg::MaxSyndW)
   `ORI_ASSERT_INIT(EvtNodeFits, NodeW <= ori_pkg::MaxNodeW)
@@ -71,6 +79,7 @@ module ori_link_rx #(
   // ------------------------------------------------------------------------------------------
   // Header check on the bits as received
   // ------------------------------------------------------------------------------------------
+  logic [  NumVc-1:0] raw_valid;
   logic [  NumVc-1:0] in_valid;
   logic [ HdrCwW-1:0] hdr_cw_in;
   logic [ HdrCwW-1:0] hdr_cw_corr;
@@ -80,7 +89,16 @@ module ori_link_rx #(
   logic               hdr_double;
   hdr_t               hdr_corr;
 
-  assign in_valid  = in_fwd_i.valid;
+  // raw_valid is the word as received (it names the VC the header must agree with);
+  // in_valid is the valid of a flit that the link layer accepted, or raw_valid without it.
+  assign raw_valid = in_fwd_i.valid;
+  if (Cfg.link_retry) begin : g_lnk_gate
+    assign in_valid = raw_valid & {NumVc{lnk_acc_i}};
+  end else begin : g_no_lnk_gate
+    assign in_valid = raw_valid;
+    logic unused_lnk_acc;
+    assign unused_lnk_acc = lnk_acc_i;
+  end
   assign hdr_cw_in = {in_fwd_i.flit.hdr_chk, in_fwd_i.flit.hdr};
 
   ori_secded_dec #(
@@ -96,6 +114,10 @@ module ori_link_rx #(
 
   assign hdr_corr = hdr_t'(hdr_data_corr);
 
+  // The link-layer field is the link receiver's (ori_link_receiver), checked beside this one.
+  logic unused_lnk;
+  assign unused_lnk = ^in_fwd_i.lnk;
+
   // The poison bit plays no part in the arrival decision; it travels in the codeword.
   logic unused_hdr_poison;
   assign unused_hdr_poison = hdr_corr.poison;
@@ -103,7 +125,7 @@ module ori_link_rx #(
   // VC index of the one-hot valid; the header's vc field must agree with it.
   logic [VcW-1:0] vc_idx;
 
-  assign vc_idx = VcW'(ori_pkg::onehot_to_idx(ori_pkg::OnehotFnW'(in_valid)));
+  assign vc_idx = VcW'(ori_pkg::onehot_to_idx(ori_pkg::OnehotFnW'(raw_valid)));
 
   // Classification shared by all VCs. A header is good when it is correctable and names the
   // VC it arrived on; a single-bit error is corrected first, so the corrected fields decide.
@@ -114,6 +136,7 @@ module ori_link_rx #(
   assign hdr_vc_ok = (hdr_corr.vc == vc_idx);
   assign hdr_good  = !hdr_double && hdr_vc_ok;
   assign dst_ok    = !CheckDst || (hdr_corr.dst == NodeW'(NodeId));
+  assign hdr_bad_o = !hdr_good;
 
   // ------------------------------------------------------------------------------------------
   // Per-VC arrival state machine
@@ -313,6 +336,11 @@ module ori_link_rx #(
   // ------------------------------------------------------------------------------------------
   `ORI_ASSERT_KNOWN(InValidKnown, in_valid, clk_i, rst_ni)
   `ORI_ASSERT_ONEHOT0(InValidOnehot, in_valid, clk_i, rst_ni)
+  // With the link layer a damaged valid is the receiver's to reject; without it the sender's
+  // register guarantees one-hot0.
+  if (!Cfg.link_retry) begin : g_raw_valid_assert
+    `ORI_ASSERT_ONEHOT0(RawValidOnehot, raw_valid, clk_i, rst_ni)
+  end
   `ORI_ASSERT_ONEHOT0(AccValidOnehot, acc_valid_o, clk_i, rst_ni)
   `ORI_ASSERT_ONEHOT0(DiscOnehot, disc_o, clk_i, rst_ni)
   // Every arriving flit is either accepted or discarded, never both.

@@ -12,6 +12,9 @@
 // per-VC owed count and is sent in a later cycle, so no credit is lost.
 // Error events: hdr_err_o (header side, from ori_link_rx) and pl_err_o (payload side) are
 // combinational in the arrival cycle.
+// Link layer (Cfg.link_retry, link document): ori_link_receiver accepts or rejects each flit
+// beside the header check (a rejected flit is neither buffered nor reported here) and returns
+// cumulative credits on in_bwd_o; lnk_busy_o is its clock-gate activity.
 `include "ori_assert.svh"
 
 module ori_ni_eject #(
@@ -24,18 +27,23 @@ module ori_ni_eject #(
     parameter  type           ni_flit_t  = logic,
     localparam int unsigned   NumClasses = ori_pkg::NumClasses
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // Ejection to the unpacker, indexed by ori_pkg::msg_class_e
-    output logic              [NumClasses-1:0] ej_valid_o,
-    input  logic              [NumClasses-1:0] ej_ready_i,
-    output ni_flit_t          [NumClasses-1:0] ej_flit_o,   // node = source
+    output logic               [NumClasses-1:0] ej_valid_o,
+    input  logic               [NumClasses-1:0] ej_ready_i,
+    output ni_flit_t           [NumClasses-1:0] ej_flit_o,        // node = source
     // Link from the router's Local output
-    input  link_fwd_t                          in_fwd_i,
-    output link_bwd_t                          in_bwd_o,
+    input  link_fwd_t                           in_fwd_i,
+    output link_bwd_t                           in_bwd_o,
     // Error events
-    output ori_pkg::err_evt_t                  hdr_err_o,
-    output ori_pkg::err_evt_t                  pl_err_o
+    output ori_pkg::err_evt_t                   hdr_err_o,
+    output ori_pkg::err_evt_t                   pl_err_o,
+    // Link layer: receiver events, injection on the backward word, activity
+    output ori_pkg::link_evt_t                  link_rx_evt_o,
+    input  ori_pkg::link_inj_t                  link_inj_i,
+    output logic                                link_inj_fire_o,
+    output logic                                lnk_busy_o
 );
 
   localparam int unsigned NumVc = ori_pkg::num_vc(Cfg);
@@ -50,7 +58,7 @@ module ori_ni_eject #(
 
   `ORI_ASSERT_INIT(VcIsClass, NumVc == NumClasses)
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + DataW)
-  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
+  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::link_bwd_w(Cfg))
   `ORI_ASSERT_INIT(EvtSyndFits, PlChkW <= ori_pkg::MaxSyndW)
   `ORI_ASSERT_INIT(EvtVcFits, VcW <= EvtVcW)
   `ORI_ASSERT_INIT(VcFitsFn, NumVc <= ori_pkg::OnehotFnW)
@@ -62,6 +70,8 @@ module ori_ni_eject #(
   flit_t             acc_flit;
   logic              acc_clean;
   logic  [NumVc-1:0] disc;
+  logic              hdr_bad;
+  logic              lnk_acc;
 
   ori_link_rx #(
       .Cfg       (Cfg),
@@ -74,6 +84,8 @@ module ori_ni_eject #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_fwd_i   (in_fwd_i),
+      .hdr_bad_o  (hdr_bad),
+      .lnk_acc_i  (lnk_acc),
       .acc_valid_o(acc_valid),
       .acc_flit_o (acc_flit),
       .acc_clean_o(acc_clean),
@@ -182,22 +194,54 @@ module ori_ni_eject #(
   // Credit return register with owed count (ori_credit_return). Credits in flight, buffered
   // flits and owed credits together never exceed the buffer depth, which bounds the count.
   // ------------------------------------------------------------------------------------------
-  logic [NumVc-1:0] credit;
+  // With the link layer the receiver counts them into cumulative counts instead.
+  if (Cfg.link_retry) begin : g_lnk
+    ori_link_receiver #(
+        .Cfg       (Cfg),
+        .Depth     (BufDepth),
+        .flit_t    (flit_t),
+        .link_fwd_t(link_fwd_t),
+        .link_bwd_t(link_bwd_t)
+    ) u_link_receiver (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .in_fwd_i       (in_fwd_i),
+        .hdr_bad_i      (hdr_bad),
+        .acc_o          (lnk_acc),
+        .leave_i        (pop),
+        .disc_i         (disc),
+        .in_bwd_o       (in_bwd_o),
+        .link_inj_i     (link_inj_i),
+        .link_inj_fire_o(link_inj_fire_o),
+        .evt_o          (link_rx_evt_o),
+        .busy_o         (lnk_busy_o)
+    );
+  end else begin : g_no_lnk
+    logic [NumVc-1:0] credit;
 
-  ori_credit_return #(
-      .NumVc(NumVc),
-      .Depth(BufDepth)
-  ) u_credit_return (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .leave_i (pop),
-      .disc_i  (disc),
-      .credit_o(credit)
-  );
+    ori_credit_return #(
+        .NumVc(NumVc),
+        .Depth(BufDepth)
+    ) u_credit_return (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .leave_i (pop),
+        .disc_i  (disc),
+        .credit_o(credit)
+    );
 
-  always_comb begin : credit_out
-    in_bwd_o        = '0;
-    in_bwd_o.credit = credit;
+    always_comb begin : credit_out
+      in_bwd_o        = '0;
+      in_bwd_o.credit = credit;
+    end
+
+    assign lnk_acc         = 1'b1;
+    assign lnk_busy_o      = 1'b0;
+    assign link_rx_evt_o   = '0;
+    assign link_inj_fire_o = 1'b0;
+
+    logic unused_lnk;
+    assign unused_lnk = hdr_bad ^ (^link_inj_i) ^ (^in_fwd_i.lnk);
   end
 
   // ------------------------------------------------------------------------------------------

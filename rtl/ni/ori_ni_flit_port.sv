@@ -14,6 +14,9 @@
 // perf_o: per class, a flit on the injection link register (inj) and a flit taken by the
 // unpacker (ej). idle_o: nothing queued, buffered, in the link register or due back as a credit,
 // and nothing offered or arriving, so no register changes at the next edge (NI clock gate).
+// Link layer (Cfg.link_retry, link document): sender on the injection side, receiver on the
+// ejection side; link_* are zero without it and link_inj_i defaults to zero. perf_o.inj
+// counts first sendings only; replays are link_perf_o.replay.
 `include "ori_assert.svh"
 
 module ori_ni_flit_port #(
@@ -26,42 +29,50 @@ module ori_ni_flit_port #(
     parameter  type           ni_flit_t  = logic,
     localparam int unsigned   NumClasses = ori_pkg::NumClasses
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Injection from the packer, indexed by ori_pkg::msg_class_e
-    input  logic              [NumClasses-1:0] inj_valid_i,
-    output logic              [NumClasses-1:0] inj_ready_o,
-    input  ni_flit_t          [NumClasses-1:0] inj_flit_i,   // node = destination
+    input  logic                [NumClasses-1:0] inj_valid_i,
+    output logic                [NumClasses-1:0] inj_ready_o,
+    input  ni_flit_t            [NumClasses-1:0] inj_flit_i,           // node = destination
     // Ejection to the unpacker
-    output logic              [NumClasses-1:0] ej_valid_o,
-    input  logic              [NumClasses-1:0] ej_ready_i,
-    output ni_flit_t          [NumClasses-1:0] ej_flit_o,    // node = source
+    output logic                [NumClasses-1:0] ej_valid_o,
+    input  logic                [NumClasses-1:0] ej_ready_i,
+    output ni_flit_t            [NumClasses-1:0] ej_flit_o,            // node = source
     // Link to the router's Local input and from its Local output
-    output link_fwd_t                          out_fwd_o,
-    input  link_bwd_t                          out_bwd_i,
-    input  link_fwd_t                          in_fwd_i,
-    output link_bwd_t                          in_bwd_o,
+    output link_fwd_t                            out_fwd_o,
+    input  link_bwd_t                            out_bwd_i,
+    input  link_fwd_t                            in_fwd_i,
+    output link_bwd_t                            in_bwd_o,
     // Error events of the ejection port
-    output ori_pkg::err_evt_t                  hdr_err_o,
-    output ori_pkg::err_evt_t                  pl_err_o,
+    output ori_pkg::err_evt_t                    hdr_err_o,
+    output ori_pkg::err_evt_t                    pl_err_o,
     // Error injection on the injection link register (reliability specification)
-    input  ori_pkg::inj_t                      inj_i = '0,
-    output logic                               inj_fire_o,
+    input  ori_pkg::inj_t                        inj_i = '0,
+    output logic                                 inj_fire_o,
     // Performance events (counter node) and idle flag (NI clock gate)
-    output ori_pkg::ni_perf_t                  perf_o,
-    output logic                               idle_o
+    output ori_pkg::ni_perf_t                    perf_o,
+    output logic                                 idle_o,
+    // Link layer: receiver events (ejection), sender events and counters (injection),
+    // injection (fwd_mask on the injection link, bwd_mask on the ejection backward word)
+    output ori_pkg::link_evt_t                   link_rx_evt_o,
+    output ori_pkg::link_evt_t                   link_tx_evt_o,
+    output ori_pkg::link_perf_t                  link_perf_o,
+    input  ori_pkg::link_inj_t                   link_inj_i = '0,
+    output logic                                 link_inj_fwd_fire_o,
+    output logic                                 link_inj_bwd_fire_o
 );
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
   `ORI_ASSERT_INIT(HdrTypeWidth, $bits(hdr_t) == ori_pkg::hdr_w(Cfg))
   `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
-  `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::flit_w(Cfg) + ori_pkg::num_vc(
-                   Cfg))
-  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::num_vc(Cfg))
+  `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::link_fwd_w(Cfg))
+  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::link_bwd_w(Cfg))
   `ORI_ASSERT_INIT(NodeIdInRange, NodeId < ori_pkg::num_routers(Cfg))
 
   logic inj_idle;
   logic ej_idle;
+  logic ej_lnk_busy;
 
   ori_ni_inject #(
       .Cfg       (Cfg),
@@ -72,16 +83,20 @@ module ori_ni_flit_port #(
       .link_bwd_t(link_bwd_t),
       .ni_flit_t (ni_flit_t)
   ) u_inject (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .inj_valid_i(inj_valid_i),
-      .inj_ready_o(inj_ready_o),
-      .inj_flit_i (inj_flit_i),
-      .out_fwd_o  (out_fwd_o),
-      .out_bwd_i  (out_bwd_i),
-      .inj_i      (inj_i),
-      .inj_fire_o (inj_fire_o),
-      .idle_o     (inj_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .inj_valid_i    (inj_valid_i),
+      .inj_ready_o    (inj_ready_o),
+      .inj_flit_i     (inj_flit_i),
+      .out_fwd_o      (out_fwd_o),
+      .out_bwd_i      (out_bwd_i),
+      .inj_i          (inj_i),
+      .inj_fire_o     (inj_fire_o),
+      .link_tx_evt_o  (link_tx_evt_o),
+      .link_perf_o    (link_perf_o),
+      .link_inj_i     (link_inj_i),
+      .link_inj_fire_o(link_inj_fwd_fire_o),
+      .idle_o         (inj_idle)
   );
 
   ori_ni_eject #(
@@ -93,15 +108,19 @@ module ori_ni_flit_port #(
       .link_bwd_t(link_bwd_t),
       .ni_flit_t (ni_flit_t)
   ) u_eject (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .ej_valid_o(ej_valid_o),
-      .ej_ready_i(ej_ready_i),
-      .ej_flit_o (ej_flit_o),
-      .in_fwd_i  (in_fwd_i),
-      .in_bwd_o  (in_bwd_o),
-      .hdr_err_o (hdr_err_o),
-      .pl_err_o  (pl_err_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ej_valid_o     (ej_valid_o),
+      .ej_ready_i     (ej_ready_i),
+      .ej_flit_o      (ej_flit_o),
+      .in_fwd_i       (in_fwd_i),
+      .in_bwd_o       (in_bwd_o),
+      .hdr_err_o      (hdr_err_o),
+      .pl_err_o       (pl_err_o),
+      .link_rx_evt_o  (link_rx_evt_o),
+      .link_inj_i     (link_inj_i),
+      .link_inj_fire_o(link_inj_bwd_fire_o),
+      .lnk_busy_o     (ej_lnk_busy)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -111,12 +130,13 @@ module ori_ni_flit_port #(
   // ------------------------------------------------------------------------------------------
   always_comb begin : perf_events
     perf_o     = '0;
-    perf_o.inj = out_fwd_o.valid;
+    perf_o.inj = out_fwd_o.valid & {ori_pkg::num_vc(Cfg) {!link_perf_o.replay}};
     perf_o.ej  = ej_valid_o & ej_ready_i;
   end
 
-  assign ej_idle = (ej_valid_o == '0) && (in_bwd_o.credit == '0) && (in_fwd_i.valid == '0);
-  assign idle_o  = inj_idle && ej_idle;
+  assign ej_idle = (ej_valid_o == '0) && (in_bwd_o.credit == '0) && (in_fwd_i.valid == '0) &&
+      !ej_lnk_busy;
+  assign idle_o = inj_idle && ej_idle;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -16,6 +16,8 @@
 // ignored; valid and credits are never touched.
 // idle_o: class queues empty, link register empty, no inj_valid_i and no credit arriving (for
 // the NI clock gate: no register of this side changes at the next edge).
+// Link layer (Cfg.link_retry, link document): ori_link_sender (Lookahead 1) holds the credit
+// counters, the replay buffer and the link register; its busy flag joins idle_o.
 `include "ori_assert.svh"
 
 module ori_ni_inject #(
@@ -28,20 +30,25 @@ module ori_ni_inject #(
     parameter  type           ni_flit_t  = logic,
     localparam int unsigned   NumClasses = ori_pkg::NumClasses
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Injection from the packer, indexed by ori_pkg::msg_class_e
-    input  logic          [NumClasses-1:0] inj_valid_i,
-    output logic          [NumClasses-1:0] inj_ready_o,
-    input  ni_flit_t      [NumClasses-1:0] inj_flit_i,   // node = destination
+    input  logic                [NumClasses-1:0] inj_valid_i,
+    output logic                [NumClasses-1:0] inj_ready_o,
+    input  ni_flit_t            [NumClasses-1:0] inj_flit_i,       // node = destination
     // Link to the router's Local input
-    output link_fwd_t                      out_fwd_o,
-    input  link_bwd_t                      out_bwd_i,
+    output link_fwd_t                            out_fwd_o,
+    input  link_bwd_t                            out_bwd_i,
     // Error injection on the link register
-    input  ori_pkg::inj_t                  inj_i,
-    output logic                           inj_fire_o,
+    input  ori_pkg::inj_t                        inj_i,
+    output logic                                 inj_fire_o,
+    // Link layer: sender events and counters, injection on the control word
+    output ori_pkg::link_evt_t                   link_tx_evt_o,
+    output ori_pkg::link_perf_t                  link_perf_o,
+    input  ori_pkg::link_inj_t                   link_inj_i,
+    output logic                                 link_inj_fire_o,
     // Nothing queued, nothing in the link register, nothing offered or arriving this cycle
-    output logic                           idle_o
+    output logic                                 idle_o
 );
 
   localparam int unsigned NumVc = ori_pkg::num_vc(Cfg);
@@ -58,7 +65,7 @@ module ori_ni_inject #(
 
   `ORI_ASSERT_INIT(VcIsClass, NumVc == NumClasses)
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + DataW)
-  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
+  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::link_bwd_w(Cfg))
   `ORI_ASSERT_INIT(VcIdxFits, ArbIdxW <= VcW)
   `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
   `ORI_ASSERT_INIT(HdrMaskFits, HdrCwW <= ori_pkg::InjHdrMaskW)
@@ -108,24 +115,28 @@ module ori_ni_inject #(
   logic [ArbIdxW-1:0] gnt_idx;
   logic               gnt_valid;
 
-  for (genvar v = 0; v < NumVc; v++) begin : g_credit
-    logic               credit_full;
-    logic [CreditW-1:0] credit_count;
+  // Without the link layer: one counter per VC, a returned credit usable on arrival. With it
+  // the sender's counters (below) drive credit_avail.
+  if (!Cfg.link_retry) begin : g_credit_plain
+    for (genvar v = 0; v < NumVc; v++) begin : g_credit
+      logic               credit_full;
+      logic [CreditW-1:0] credit_count;
 
-    ori_credit_counter #(
-        .Depth(Cfg.vc_depth)
-    ) u_credit (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .consume_i(gnt[v]),
-        .return_i (out_bwd_i.credit[v]),
-        .avail_o  (credit_avail[v]),
-        .full_o   (credit_full),
-        .count_o  (credit_count)
-    );
+      ori_credit_counter #(
+          .Depth(Cfg.vc_depth)
+      ) u_credit (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .consume_i(gnt[v]),
+          .return_i (out_bwd_i.credit[v]),
+          .avail_o  (credit_avail[v]),
+          .full_o   (credit_full),
+          .count_o  (credit_count)
+      );
 
-    logic unused_credit;
-    assign unused_credit = credit_full ^ (^credit_count);
+      logic unused_credit;
+      assign unused_credit = credit_full ^ (^credit_count);
+    end
   end
 
   assign arb_req = front_valid & credit_avail;
@@ -194,24 +205,32 @@ module ori_ni_inject #(
   // ------------------------------------------------------------------------------------------
   // Error injection: the armed VC's granted flit, after encoding.
   // ------------------------------------------------------------------------------------------
-  logic [ NumVc-1:0] inj_vc_sel;
-  logic [HdrCwW-1:0] hdr_cw_inj;
-  logic [ PlCwW-1:0] pl_cw_inj;
+  // enter_vc: the VC of the flit entering the link register (the grant, or with the link
+  // layer the sender's choice, which may be a replayed flit).
+  logic  [NumVc-1:0] inj_vc_sel;
+  logic  [NumVc-1:0] enter_vc;
+  flit_t             inj_flip;
+  flit_t             enc_flit;
 
   always_comb begin : inj_select
     for (int unsigned v = 0; v < NumVc; v++) begin
       inj_vc_sel[v] = (inj_i.vc == $bits(inj_i.vc)'(v));
     end
-    inj_fire_o = inj_i.arm && ((gnt & inj_vc_sel) != '0);
+    inj_fire_o = inj_i.arm && ((enter_vc & inj_vc_sel) != '0);
   end
 
   always_comb begin : inj_apply
-    hdr_cw_inj = hdr_cw;
-    pl_cw_inj  = pl_cw;
+    inj_flip = '0;
     if (inj_fire_o) begin
-      hdr_cw_inj = hdr_cw ^ inj_i.hdr_mask[HdrCwW-1:0];
-      pl_cw_inj  = pl_cw ^ inj_i.pl_mask[PlCwW-1:0];
+      {inj_flip.hdr_chk, inj_flip.hdr}    = inj_i.hdr_mask[HdrCwW-1:0];
+      {inj_flip.pl_chk, inj_flip.payload} = inj_i.pl_mask[PlCwW-1:0];
     end
+  end
+
+  always_comb begin : enc_flit_build
+    enc_flit                            = '0;
+    {enc_flit.hdr_chk, enc_flit.hdr}    = hdr_cw;
+    {enc_flit.pl_chk, enc_flit.payload} = pl_cw;
   end
 
   // Mask bits beyond the configuration's codeword widths are ignored.
@@ -226,31 +245,68 @@ module ori_ni_inject #(
 
   // ------------------------------------------------------------------------------------------
   // Link register (ori_link_tx): valid is control state (reset), the flit is datapath (loaded
-  // with a grant, no reset).
+  // with a grant, no reset). With the link layer: ori_link_sender.
   // ------------------------------------------------------------------------------------------
-  link_fwd_t link_d;
+  logic lnk_busy;
 
-  always_comb begin : link_next
-    link_d                                    = '0;
-    {link_d.flit.hdr_chk, link_d.flit.hdr}    = hdr_cw_inj;
-    {link_d.flit.pl_chk, link_d.flit.payload} = pl_cw_inj;
-    link_d.valid                              = gnt;
+  if (Cfg.link_retry) begin : g_lnk
+    ori_link_sender #(
+        .Cfg       (Cfg),
+        .Depth     (Cfg.vc_depth),
+        .Lookahead (1),
+        .flit_t    (flit_t),
+        .link_fwd_t(link_fwd_t),
+        .link_bwd_t(link_bwd_t)
+    ) u_link_sender (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .consume_i      (gnt),
+        .credit_avail_o (credit_avail),
+        .nxt_valid_i    (gnt),
+        .nxt_flit_i     (enc_flit),
+        .flit_flip_i    (inj_flip),
+        .enter_valid_o  (enter_vc),
+        .link_inj_i     (link_inj_i),
+        .link_inj_fire_o(link_inj_fire_o),
+        .out_fwd_o      (out_fwd_o),
+        .out_bwd_i      (out_bwd_i),
+        .evt_o          (link_tx_evt_o),
+        .perf_o         (link_perf_o),
+        .busy_o         (lnk_busy)
+    );
+  end else begin : g_no_lnk
+    link_fwd_t link_d;
+
+    always_comb begin : link_next
+      link_d       = '0;
+      link_d.flit  = enc_flit ^ inj_flip;
+      link_d.valid = gnt;
+    end
+
+    ori_link_tx #(
+        .link_fwd_t(link_fwd_t)
+    ) u_link_tx (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .fwd_i (link_d),
+        .fwd_o (out_fwd_o)
+    );
+
+    assign enter_vc        = gnt;
+    assign lnk_busy        = 1'b0;
+    assign link_tx_evt_o   = '0;
+    assign link_perf_o     = '0;
+    assign link_inj_fire_o = 1'b0;
+
+    logic unused_lnk;
+    assign unused_lnk = (^link_inj_i) ^ (^out_bwd_i.lnk);
   end
-
-  ori_link_tx #(
-      .link_fwd_t(link_fwd_t)
-  ) u_link_tx (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .fwd_i (link_d),
-      .fwd_o (out_fwd_o)
-  );
 
   // ------------------------------------------------------------------------------------------
   // Idle: register decodes and the arriving wires only.
   // ------------------------------------------------------------------------------------------
   assign idle_o = (front_valid == '0) && (out_fwd_o.valid == '0) && (inj_valid_i == '0) &&
-      (out_bwd_i.credit == '0);
+      (out_bwd_i.credit == '0) && !lnk_busy;
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -263,9 +319,11 @@ module ori_ni_inject #(
   `ORI_ASSERT(GntHasCredit, (gnt & ~credit_avail) == '0, clk_i, rst_ni)
   `ORI_ASSERT(GntHasFlit, (gnt & ~front_valid) == '0, clk_i, rst_ni)
   `ORI_ASSERT(GntValidAgrees, gnt_valid == (|gnt), clk_i, rst_ni)
-  `ORI_ASSERT(FireWithGrant, inj_fire_o |-> gnt_valid, clk_i, rst_ni)
+  `ORI_ASSERT(FireWithFlit, inj_fire_o |-> (enter_vc != '0), clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(InjValidKnown, inj_valid_i, clk_i, rst_ni)
-  `ORI_ASSERT_KNOWN(CreditKnown, out_bwd_i.credit, clk_i, rst_ni)
+  if (!Cfg.link_retry) begin : g_credit_known
+    `ORI_ASSERT_KNOWN(CreditKnown, out_bwd_i.credit, clk_i, rst_ni)
+  end
   // Packet contiguity per class: the flits of a class leave as head ... tail, with no flit of
   // another packet of that class in between. in_pkt_q[c] (checks only, removed by synthesis)
   // is set while a packet of class c has left its head but not yet its tail.

@@ -450,6 +450,57 @@ package ori_pkg;
     logic failed;  // level: the link is reported failed (until the port is reset)
   } link_perf_t;
 
+  // Link-layer constants and codeword widths (link document, "Configuration" and "Link
+  // words"). The sequence space (2^LinkSeqW) is twice the replay depth, so a sequence number
+  // on the link is never ambiguous; the replay index is the sequence number modulo the depth.
+  localparam int unsigned LinkReplayDepth = 4;
+  localparam int unsigned LinkSeqW = 3;
+  localparam int unsigned LinkRetryLimit = 8;
+
+  // Width of one cumulative credit count: holds every receiver depth of the configuration.
+  function automatic int unsigned link_cred_w(input cfg_t cfg);
+    int unsigned depth;
+    depth = (cfg.vc_depth > cfg.ni_depth) ? cfg.vc_depth : cfg.ni_depth;
+    return $clog2(depth + 1);
+  endfunction
+
+  // Forward control codeword {chk, gen, seq, valid}.
+  function automatic int unsigned link_fwd_data_w(input cfg_t cfg);
+    return num_vc(cfg) + LinkSeqW + 1;
+  endfunction
+
+  function automatic int unsigned link_fwd_cw_w(input cfg_t cfg);
+    return link_fwd_data_w(cfg) + secded_chk_w(link_fwd_data_w(cfg));
+  endfunction
+
+  // Backward codeword {chk, gen, nack, seq, cum[NumVc-1:0]}.
+  function automatic int unsigned link_bwd_data_w(input cfg_t cfg);
+    return num_vc(cfg) * link_cred_w(cfg) + LinkSeqW + 2;
+  endfunction
+
+  function automatic int unsigned link_bwd_cw_w(input cfg_t cfg);
+    return link_bwd_data_w(cfg) + secded_chk_w(link_bwd_data_w(cfg));
+  endfunction
+
+  // Link-layer fields of the link types: the forward codeword without its valid bits, the
+  // whole backward codeword; one constant-zero bit each when the link layer is off.
+  function automatic int unsigned link_fwd_lnk_w(input cfg_t cfg);
+    return cfg.link_retry ? (link_fwd_cw_w(cfg) - num_vc(cfg)) : 1;
+  endfunction
+
+  function automatic int unsigned link_bwd_lnk_w(input cfg_t cfg);
+    return cfg.link_retry ? link_bwd_cw_w(cfg) : 1;
+  endfunction
+
+  // Widths of the link types {lnk, flit, valid} and {lnk, credit}.
+  function automatic int unsigned link_fwd_w(input cfg_t cfg);
+    return link_fwd_lnk_w(cfg) + flit_w(cfg) + num_vc(cfg);
+  endfunction
+
+  function automatic int unsigned link_bwd_w(input cfg_t cfg);
+    return link_bwd_lnk_w(cfg) + num_vc(cfg);
+  endfunction
+
   // Error injection on a link's control wires (reliability document, "Error injection"): while
   // fwd_arm is set the sender flips the masked bits of the forward control word {valid,
   // sequence, check} of its next link word carrying a flit, and pulses its fire output; while
@@ -472,7 +523,7 @@ package ori_pkg;
     ok = 1'b1;
     ok &= (num_routers(cfg) >= 2) && (num_routers(cfg) <= MaxRouters);
     ok &= (cfg.vc_per_class == MaxVcPerClass);
-    ok &= (cfg.vc_depth >= 4);  // covers the 3-cycle credit loop
+    ok &= (cfg.vc_depth >= 4);  // covers the credit loop (3 cycles, 4 with the link layer)
     ok &= (cfg.ni_depth >= 4);
     ok &= (cfg.flit_data_w >= 16) && (cfg.flit_data_w <= 120);  // syndrome fits MaxSyndW
     ok &= (cfg.topo != TopoMesh) || (cfg.routing == RouteXy) || (cfg.routing == RouteYx);
@@ -484,6 +535,10 @@ package ori_pkg;
     ok &= (cfg.mi_outstanding >= 1) && (cfg.mi_outstanding <= 16);
     ok &= (cfg.mi_rbuf_beats >= 16);  // one whole burst (MaxBurstBeats, below)
     ok &= (cfg.si_outstanding >= 1) && (cfg.si_outstanding <= 16);
+    // Link layer: both codewords fit the injection masks and the event fields.
+    ok &= !cfg.link_retry || (link_fwd_cw_w(cfg) <= LinkInjMaskW);
+    ok &= !cfg.link_retry || (link_bwd_cw_w(cfg) <= LinkInjMaskW);
+    ok &= (LinkSeqW <= MaxLinkSeqW) && ((1 << LinkSeqW) >= 2 * LinkReplayDepth);
     return ok;
   endfunction
 

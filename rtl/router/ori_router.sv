@@ -6,18 +6,18 @@
 // (ori_router_sw_alloc) in the same cycle; the winner of each input port goes into its stage-1
 // register and its credit is consumed at the output (ori_router_output).
 // Stage 2: payload check and correction of each stage-1 register, crossbar, output link
-// register. Zero load: a flit on in_fwd_i in cycle t is on out_fwd_o in cycle t+1 and at the
-// next router in t+2.
-// Links: credit flow control per VC; in_bwd_o and out_fwd_o are register outputs; out_bwd_i
-// credits are usable on arrival. Node registers: route table (up-down), one-cycle ack. Absent
-// ports (ori_pkg::port_en) have no logic; their outputs are zero, their inputs are ignored.
-// Error injection per output port (reliability document): inj_i[p] flips codeword bits of a
-// flit of the armed VC entering out_fwd_o[p]; inj_fire_o[p] marks that cycle.
+// register. Zero load: a flit on in_fwd_i in t is on out_fwd_o in t+1, at the next router t+2.
+// Links: per-VC credits; in_bwd_o, out_fwd_o are registers; out_bwd_i credits usable on
+// arrival. Node registers: route table, one-cycle ack. Absent ports (ori_pkg::port_en): no
+// logic, outputs zero, inputs ignored.
+// Error injection (reliability document): inj_i[p] flips codeword bits of an armed-VC flit
+// entering out_fwd_o[p], inj_fire_o[p] marks that cycle.
 // Clock gate (router document, "Clock gating"): every register runs on the output of one
 // ori_tech_clkgate, enabled while anything arrives or is held, for GateHoldCycles after, and
 // always while clkgate_en_i is 0 or in scan; the wake-up is combinational from the link
 // wires, so it costs no cycle. perf_o and gated_o go to the counter node (ungated clock).
-// inj_i, clkgate_en_i and the scan inputs default to zero (clock always on) when unconnected.
+// Link layer (Cfg.link_retry, link document): a receiver per input, a sender per output port.
+// inj_i, link_inj_i, clkgate_en_i and the scan inputs default to zero when unconnected.
 `include "ori_assert.svh"
 
 module ori_router #(
@@ -54,7 +54,15 @@ module ori_router #(
     input logic scan_en_i = 1'b0,
     // Performance events per output port, and the gated-cycle flag, for the counter node
     output ori_pkg::port_perf_t [ori_pkg::NumPorts-1:0] perf_o,
-    output logic gated_o  // this cycle's edge is off
+    output logic gated_o,  // this cycle's edge is off
+    // Link layer: receiver events per input port, sender events and counters per output port,
+    // injection (fwd_mask at output port p, bwd_mask at the backward word of input port p)
+    output ori_pkg::link_evt_t [ori_pkg::NumPorts-1:0] link_rx_evt_o,
+    output ori_pkg::link_evt_t [ori_pkg::NumPorts-1:0] link_tx_evt_o,
+    output ori_pkg::link_perf_t [ori_pkg::NumPorts-1:0] link_perf_o,
+    input ori_pkg::link_inj_t [ori_pkg::NumPorts-1:0] link_inj_i = '0,
+    output logic [ori_pkg::NumPorts-1:0] link_inj_fwd_fire_o,
+    output logic [ori_pkg::NumPorts-1:0] link_inj_bwd_fire_o
 );
 
   localparam int unsigned NumPorts = ori_pkg::NumPorts;
@@ -69,8 +77,8 @@ module ori_router #(
   `ORI_ASSERT_INIT(RouterIdInRange, RouterId < NumRouters)
   `ORI_ASSERT_INIT(HdrTypeWidth, $bits(hdr_t) == ori_pkg::hdr_w(Cfg))
   `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
-  `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::flit_w(Cfg) + NumVc)
-  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
+  `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::link_fwd_w(Cfg))
+  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::link_bwd_w(Cfg))
   `ORI_ASSERT_INIT(TwoPortsOrMore, $countones(PortEn) >= 2)
   `ORI_ASSERT_INIT(GateHoldInRange, GateHoldCycles <= 15)
 
@@ -128,8 +136,14 @@ module ori_router #(
   logic  [NumPorts-1:0][   NumVc-1:0]               vc_free;  // [out][vc]
   flit_t [NumPorts-1:0]                             st2_flit;  // [in]
   logic  [NumPorts-1:0][NumPorts-1:0]               in_stall;  // [in][out]
-  logic  [NumPorts-1:0]                             in_busy;  // [in]
+  logic  [NumPorts-1:0]                             in_busy;  // [in] unit and link layer
+  logic  [NumPorts-1:0]                             in_unit_busy;  // [in]
+  logic  [NumPorts-1:0]                             out_lnk_busy;  // [out] link sender
   logic  [NumPorts-1:0]                             out_fwd;  // [out] stage 2 holds a flit
+
+  // The link layer's activity of a port joins its input unit's busy flag (both ends of the
+  // port's links), which the clock-gate enable reads.
+  assign in_busy = in_unit_busy | out_lnk_busy;
 
   // ------------------------------------------------------------------------------------------
   // Input ports
@@ -165,22 +179,28 @@ module ori_router #(
           .st2_flit_o    (st2_flit[p]),
           .hdr_err_o     (hdr_err_o[p]),
           .pl_err_o      (pl_err_o[p]),
-          .stall_o       (in_stall[p]),
-          .busy_o        (in_busy[p])
+
+          .link_rx_evt_o  (link_rx_evt_o[p]),
+          .link_inj_i     (link_inj_i[p]),
+          .link_inj_fire_o(link_inj_bwd_fire_o[p]),
+          .stall_o        (in_stall[p]),
+          .busy_o         (in_unit_busy[p])
       );
     end else begin : g_absent
-      assign in_bwd_o[p]   = '0;
-      assign in_stall[p]   = '0;
-      assign in_busy[p]    = 1'b0;
-      assign va_req[p]     = '0;
-      assign sa_req[p]     = '0;
-      assign sa_nonspec[p] = '0;
-      assign req_port[p]   = '0;
-      assign front_ok[p]   = '0;
-      assign front_tail[p] = '0;
-      assign st2_flit[p]   = '0;
-      assign hdr_err_o[p]  = '0;
-      assign pl_err_o[p]   = '0;
+      assign in_bwd_o[p]            = '0;
+      assign in_stall[p]            = '0;
+      assign in_unit_busy[p]        = 1'b0;
+      assign link_rx_evt_o[p]       = '0;
+      assign link_inj_bwd_fire_o[p] = 1'b0;
+      assign va_req[p]              = '0;
+      assign sa_req[p]              = '0;
+      assign sa_nonspec[p]          = '0;
+      assign req_port[p]            = '0;
+      assign front_ok[p]            = '0;
+      assign front_tail[p]          = '0;
+      assign st2_flit[p]            = '0;
+      assign hdr_err_o[p]           = '0;
+      assign pl_err_o[p]            = '0;
 
       logic unused_in;
       assign unused_in = ^{in_fwd_i[p], va_gnt[p], sa_sel[p], sa_gnt[p]};
@@ -249,16 +269,26 @@ module ori_router #(
           .out_bwd_i     (out_bwd_i[p]),
           .inj_i         (inj_i[p]),
           .inj_fire_o    (inj_fire_o[p]),
-          .fwd_o         (out_fwd[p])
+
+          .link_tx_evt_o  (link_tx_evt_o[p]),
+          .link_perf_o    (link_perf_o[p]),
+          .link_inj_i     (link_inj_i[p]),
+          .link_inj_fire_o(link_inj_fwd_fire_o[p]),
+          .link_busy_o    (out_lnk_busy[p]),
+          .fwd_o          (out_fwd[p])
       );
     end else begin : g_absent
-      assign out_fwd_o[p]    = '0;
-      assign out_fwd[p]      = 1'b0;
-      assign credit_avail[p] = '0;
-      assign inj_fire_o[p]   = 1'b0;
+      assign out_fwd_o[p]           = '0;
+      assign out_fwd[p]             = 1'b0;
+      assign credit_avail[p]        = '0;
+      assign inj_fire_o[p]          = 1'b0;
+      assign link_tx_evt_o[p]       = '0;
+      assign link_perf_o[p]         = '0;
+      assign link_inj_fwd_fire_o[p] = 1'b0;
+      assign out_lnk_busy[p]        = 1'b0;
 
       logic unused_out;
-      assign unused_out = ^{out_bwd_i[p], out_sel[p], out_consume[p], inj_i[p]};
+      assign unused_out = ^{out_bwd_i[p], out_sel[p], out_consume[p], inj_i[p], link_inj_i[p]};
     end
   end
 
@@ -356,7 +386,10 @@ module ori_router #(
       `ORI_ASSERT(NoGrantFromAbsent, (sa_gnt[p] == '0) && (va_gnt[p] == '0), clk_i, rst_ni)
       `ORI_ASSERT(NoPerfOnAbsent, perf_o[p] == '0, clk_i, rst_ni)
     end else begin : g_present_assert
-      `ORI_ASSERT_ONEHOT0(InValidOnehot, in_fwd_i[p].valid, clk_i, rst_ni)
+      // With the link layer a damaged valid is the receiver's to detect and reject.
+      if (!Cfg.link_retry) begin : g_valid_assert
+        `ORI_ASSERT_ONEHOT0(InValidOnehot, in_fwd_i[p].valid, clk_i, rst_ni)
+      end
       `ORI_ASSERT(FlitIsBusy, perf_o[p].flit |-> perf_o[p].busy, clk_i, rst_ni)
       `ORI_ASSERT(StallIsBusy, perf_o[p].stall |-> perf_o[p].busy, clk_i, rst_ni)
     end

@@ -11,11 +11,13 @@
 // Stage-1 register: the used switch grant's flit and VC. Stage 2: ori_router_pl_check.
 // Credits: one credit per flit that leaves or is discarded, registered on in_bwd_o
 // (ori_credit_return); a second credit of a VC in the same cycle is owed and sent later.
-// Header-side events: the link checker's have priority; a route event waits in a register for
-// a cycle without one.
+// Header-side events: the link checker's first; a route event waits for a cycle without one.
 // Hooks: stall_o (credit stall per output port) and busy_o (state that needs the clock), both
 // combinational from registers and the existing request terms, for the counter node and the
 // clock gate of ori_router.
+// Link layer (Cfg.link_retry, link document): ori_link_receiver checks the control word,
+// sequence and payload beside route computation; its late acceptance gates the arrival state
+// machine, hence the buffer write and front_ok; it returns cumulative credits on in_bwd_o.
 `include "ori_assert.svh"
 
 module ori_router_input #(
@@ -58,6 +60,10 @@ module ori_router_input #(
     // Error events of this port
     output ori_pkg::err_evt_t hdr_err_o,
     output ori_pkg::err_evt_t pl_err_o,
+    // Link layer: receiver events, injection on the backward word
+    output ori_pkg::link_evt_t link_rx_evt_o,
+    input ori_pkg::link_inj_t link_inj_i,
+    output logic link_inj_fire_o,
     // Performance and clock gating
     output logic [NumPorts-1:0] stall_o,  // a front flit routed to the port waits for a credit
     output logic busy_o  // state that needs the clock (buffer, stage 1, VC state, credit, event)
@@ -69,7 +75,7 @@ module ori_router_input #(
   localparam int unsigned MaxNodeW = ori_pkg::MaxNodeW;
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
-  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
+  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::link_bwd_w(Cfg))
   `ORI_ASSERT_INIT(EvtVcFits, NumVc <= (1 << EvtVcW))
 
   // Departure state of one VC.
@@ -87,6 +93,8 @@ module ori_router_input #(
   logic                          acc_clean;
   logic              [NumVc-1:0] arr_disc;
   ori_pkg::err_evt_t             arr_evt;
+  logic                          arr_hdr_bad;
+  logic                          lnk_acc;
 
   ori_link_rx #(
       .Cfg       (Cfg),
@@ -99,6 +107,8 @@ module ori_router_input #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_fwd_i   (in_fwd_i),
+      .hdr_bad_o  (arr_hdr_bad),
+      .lnk_acc_i  (lnk_acc),
       .acc_valid_o(acc_valid),
       .acc_flit_o (acc_flit),
       .acc_clean_o(acc_clean),
@@ -309,22 +319,57 @@ module ori_router_input #(
   // Credit return: at most two credits of a VC fall due in a cycle (one from the departure
   // side, one from a discard at arrival); one is sent, the other is owed.
   // ------------------------------------------------------------------------------------------
+  // With the link layer, the receiver counts them into cumulative counts instead.
   logic [NumVc-1:0] credit;
+  logic             lnk_busy;
 
-  ori_credit_return #(
-      .NumVc(NumVc),
-      .Depth(Depth)
-  ) u_credit_return (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .leave_i (pop),
-      .disc_i  (arr_disc),
-      .credit_o(credit)
-  );
+  if (Cfg.link_retry) begin : g_lnk
+    ori_link_receiver #(
+        .Cfg       (Cfg),
+        .Depth     (Depth),
+        .flit_t    (flit_t),
+        .link_fwd_t(link_fwd_t),
+        .link_bwd_t(link_bwd_t)
+    ) u_link_receiver (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .in_fwd_i       (in_fwd_i),
+        .hdr_bad_i      (arr_hdr_bad),
+        .acc_o          (lnk_acc),
+        .leave_i        (pop),
+        .disc_i         (arr_disc),
+        .in_bwd_o       (in_bwd_o),
+        .link_inj_i     (link_inj_i),
+        .link_inj_fire_o(link_inj_fire_o),
+        .evt_o          (link_rx_evt_o),
+        .busy_o         (lnk_busy)
+    );
 
-  always_comb begin : credit_out
-    in_bwd_o        = '0;
-    in_bwd_o.credit = credit;
+    assign credit = '0;
+  end else begin : g_no_lnk
+    ori_credit_return #(
+        .NumVc(NumVc),
+        .Depth(Depth)
+    ) u_credit_return (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .leave_i (pop),
+        .disc_i  (arr_disc),
+        .credit_o(credit)
+    );
+
+    always_comb begin : credit_out
+      in_bwd_o        = '0;
+      in_bwd_o.credit = credit;
+    end
+
+    assign lnk_acc         = 1'b1;
+    assign lnk_busy        = 1'b0;
+    assign link_rx_evt_o   = '0;
+    assign link_inj_fire_o = 1'b0;
+
+    logic unused_lnk;
+    assign unused_lnk = arr_hdr_bad ^ (^link_inj_i) ^ (^in_fwd_i.lnk);
   end
 
   // ------------------------------------------------------------------------------------------
@@ -422,7 +467,8 @@ module ori_router_input #(
   // State that needs the clock (router document, "Clock gating"): a stored flit, a valid
   // stage-1 register, a VC out of DepIdle, a credit in the return register (a nonzero owed
   // count always comes with it, since the register sends while anything is owed) or a held
-  // route event. Register decodes only.
+  // route event; with the link layer also the receiver's activity (its busy_o). Register
+  // decodes only, apart from the receiver's compare of the arriving control field.
   // ------------------------------------------------------------------------------------------
   logic [NumVc-1:0] vc_busy;
 
@@ -432,7 +478,7 @@ module ori_router_input #(
     end
   end
 
-  assign busy_o = (|vc_busy) || st1_valid_q || rt_evt_pend;
+  assign busy_o = (|vc_busy) || st1_valid_q || rt_evt_pend || lnk_busy;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

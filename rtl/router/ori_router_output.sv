@@ -14,6 +14,9 @@
 // flipped (mask bits beyond the codeword widths are ignored) and inj_fire_o is set in that
 // cycle, combinationally from registers (vc_q and inj_i), for the log node to clear arm.
 // fwd_o (= |vc_q, a register decode): a flit enters the link register at the end of the cycle.
+// Link layer (Cfg.link_retry, link document, "Sender"): ori_link_sender (Lookahead 2) holds the
+// credit counters, replay buffer and link register; credit_avail_o adds replay-buffer room and
+// the flit injection applies to the flit entering the link register, new or replayed.
 `include "ori_assert.svh"
 
 module ori_router_output #(
@@ -26,22 +29,28 @@ module ori_router_output #(
     localparam int unsigned    NumVc      = ori_pkg::num_vc(Cfg)
 ) (
     // Clock and reset
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // Switch allocation of this output port (stage 1)
-    input  logic          [NumPorts-1:0] sel_i,           // used grant, one-hot0 over inputs
-    input  logic          [   NumVc-1:0] consume_i,       // output VC of the grant
-    output logic          [   NumVc-1:0] credit_avail_o,  // a credit for each output VC
+    input  logic                [NumPorts-1:0] sel_i,            // used grant, one-hot0 over inputs
+    input  logic                [   NumVc-1:0] consume_i,        // output VC of the grant
+    output logic                [   NumVc-1:0] credit_avail_o,   // a credit for each output VC
     // Checked stage-1 flits of all input ports (stage 2)
-    input  flit_t         [NumPorts-1:0] st2_flit_i,
+    input  flit_t               [NumPorts-1:0] st2_flit_i,
     // Output link
-    output link_fwd_t                    out_fwd_o,
-    input  link_bwd_t                    out_bwd_i,
+    output link_fwd_t                          out_fwd_o,
+    input  link_bwd_t                          out_bwd_i,
     // Error injection on the output link register
-    input  ori_pkg::inj_t                inj_i,
-    output logic                         inj_fire_o,
+    input  ori_pkg::inj_t                      inj_i,
+    output logic                               inj_fire_o,
+    // Link layer: sender events and counters, injection on the control word
+    output ori_pkg::link_evt_t                 link_tx_evt_o,
+    output ori_pkg::link_perf_t                link_perf_o,
+    input  ori_pkg::link_inj_t                 link_inj_i,
+    output logic                               link_inj_fire_o,
+    output logic                               link_busy_o,
     // Stage 2 holds a flit: it enters the link register at the end of this cycle
-    output logic                         fwd_o
+    output logic                               fwd_o
 );
 
   localparam int unsigned Depth = (OutPort == ori_pkg::PortLocal) ? Cfg.ni_depth : Cfg.vc_depth;
@@ -50,34 +59,11 @@ module ori_router_output #(
   localparam int unsigned PlCwW = ori_pkg::pl_chk_w(Cfg) + Cfg.flit_data_w;
 
   `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
-  `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::flit_w(Cfg) + NumVc)
-  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == NumVc)
+  `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::link_fwd_w(Cfg))
+  `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::link_bwd_w(Cfg))
   `ORI_ASSERT_INIT(HdrMaskFits, HdrCwW <= ori_pkg::InjHdrMaskW)
   `ORI_ASSERT_INIT(PlMaskFits, PlCwW <= ori_pkg::InjPlMaskW)
   `ORI_ASSERT_INIT(InjVcFits, NumVc <= (1 << $bits(inj_i.vc)))
-
-  // ------------------------------------------------------------------------------------------
-  // Credit counters
-  // ------------------------------------------------------------------------------------------
-  logic [NumVc-1:0]             credit_ret;
-  logic [NumVc-1:0]             credit_full;
-  logic [NumVc-1:0][CountW-1:0] credit_count;
-
-  assign credit_ret = out_bwd_i.credit;
-
-  for (genvar v = 0; v < NumVc; v++) begin : g_credit
-    ori_credit_counter #(
-        .Depth(Depth)
-    ) u_credit (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .consume_i(consume_i[v]),
-        .return_i (credit_ret[v]),
-        .avail_o  (credit_avail_o[v]),
-        .full_o   (credit_full[v]),
-        .count_o  (credit_count[v])
-    );
-  end
 
   // ------------------------------------------------------------------------------------------
   // Crossbar select register (end of stage 1)
@@ -101,8 +87,7 @@ module ori_router_output #(
   // ------------------------------------------------------------------------------------------
   // Crossbar and output link register (stage 2)
   // ------------------------------------------------------------------------------------------
-  flit_t     xbar_flit;
-  link_fwd_t link_d;
+  flit_t xbar_flit;
 
   ori_onehot_mux #(
       .NumIn (NumPorts),
@@ -115,25 +100,24 @@ module ori_router_output #(
       .data_o(xbar_flit)
   );
 
-  // Error injection: the armed VC's flit entering the link register this cycle (vc_q is the
-  // one-hot VC of that flit).
+  // Error injection: the armed VC's flit entering the link register this cycle (enter_vc is
+  // the one-hot VC of that flit: vc_q, or with the link layer the sender's choice).
   logic  [NumVc-1:0] inj_vc_sel;
-  flit_t             inj_flit;
+  logic  [NumVc-1:0] enter_vc;
+  flit_t             inj_flip;
 
   always_comb begin : inj_select
     for (int unsigned v = 0; v < NumVc; v++) begin
       inj_vc_sel[v] = (inj_i.vc == $bits(inj_i.vc)'(v));
     end
-    inj_fire_o = inj_i.arm && ((vc_q & inj_vc_sel) != '0);
+    inj_fire_o = inj_i.arm && ((enter_vc & inj_vc_sel) != '0);
   end
 
-  always_comb begin : inj_apply
-    inj_flit = xbar_flit;
+  always_comb begin : inj_mask
+    inj_flip = '0;
     if (inj_fire_o) begin
-      {inj_flit.hdr_chk, inj_flit.hdr} = {xbar_flit.hdr_chk, xbar_flit.hdr} ^
-          inj_i.hdr_mask[HdrCwW-1:0];
-      {inj_flit.pl_chk, inj_flit.payload} = {xbar_flit.pl_chk, xbar_flit.payload} ^
-          inj_i.pl_mask[PlCwW-1:0];
+      {inj_flip.hdr_chk, inj_flip.hdr}    = inj_i.hdr_mask[HdrCwW-1:0];
+      {inj_flip.pl_chk, inj_flip.payload} = inj_i.pl_mask[PlCwW-1:0];
     end
   end
 
@@ -147,22 +131,86 @@ module ori_router_output #(
     assign unused_pl_mask = ^inj_i.pl_mask[ori_pkg::InjPlMaskW-1:PlCwW];
   end
 
-  // The flit register loads when a VC bit is set, which is exactly when sel_q is nonzero
-  // (both register the same used grant).
-  always_comb begin : link_next
-    link_d       = '0;
-    link_d.flit  = inj_flit;
-    link_d.valid = vc_q;
-  end
+  // ------------------------------------------------------------------------------------------
+  // Credits and output link register
+  // ------------------------------------------------------------------------------------------
+  if (Cfg.link_retry) begin : g_lnk
+    ori_link_sender #(
+        .Cfg       (Cfg),
+        .Depth     (Depth),
+        .Lookahead (2),
+        .flit_t    (flit_t),
+        .link_fwd_t(link_fwd_t),
+        .link_bwd_t(link_bwd_t)
+    ) u_link_sender (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .consume_i      (consume_i),
+        .credit_avail_o (credit_avail_o),
+        .nxt_valid_i    (vc_q),
+        .nxt_flit_i     (xbar_flit),
+        .flit_flip_i    (inj_flip),
+        .enter_valid_o  (enter_vc),
+        .link_inj_i     (link_inj_i),
+        .link_inj_fire_o(link_inj_fire_o),
+        .out_fwd_o      (out_fwd_o),
+        .out_bwd_i      (out_bwd_i),
+        .evt_o          (link_tx_evt_o),
+        .perf_o         (link_perf_o),
+        .busy_o         (link_busy_o)
+    );
+  end else begin : g_no_lnk
+    logic [NumVc-1:0]             credit_ret;
+    logic [NumVc-1:0]             credit_full;
+    logic [NumVc-1:0][CountW-1:0] credit_count;
 
-  ori_link_tx #(
-      .link_fwd_t(link_fwd_t)
-  ) u_link_tx (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .fwd_i (link_d),
-      .fwd_o (out_fwd_o)
-  );
+    assign credit_ret = out_bwd_i.credit;
+
+    for (genvar v = 0; v < NumVc; v++) begin : g_credit
+      ori_credit_counter #(
+          .Depth(Depth)
+      ) u_credit (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .consume_i(consume_i[v]),
+          .return_i (credit_ret[v]),
+          .avail_o  (credit_avail_o[v]),
+          .full_o   (credit_full[v]),
+          .count_o  (credit_count[v])
+      );
+
+      `ORI_ASSERT(CreditInRange, credit_count[v] <= CountW'(Depth), clk_i, rst_ni)
+      `ORI_ASSERT(ReturnOnlyOwed, credit_ret[v] |-> !credit_full[v], clk_i, rst_ni)
+    end
+
+    // The flit register loads when a VC bit is set, which is exactly when sel_q is nonzero
+    // (both register the same used grant).
+    link_fwd_t link_d;
+
+    always_comb begin : link_next
+      link_d       = '0;
+      link_d.flit  = xbar_flit ^ inj_flip;
+      link_d.valid = vc_q;
+    end
+
+    ori_link_tx #(
+        .link_fwd_t(link_fwd_t)
+    ) u_link_tx (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .fwd_i (link_d),
+        .fwd_o (out_fwd_o)
+    );
+
+    assign enter_vc        = vc_q;
+    assign link_tx_evt_o   = '0;
+    assign link_perf_o     = '0;
+    assign link_inj_fire_o = 1'b0;
+    assign link_busy_o     = 1'b0;
+
+    logic unused_lnk;
+    assign unused_lnk = (^link_inj_i) ^ (^out_bwd_i.lnk);
+  end
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -171,12 +219,10 @@ module ori_router_output #(
   `ORI_ASSERT_ONEHOT0(ConsumeOnehot, consume_i, clk_i, rst_ni)
   `ORI_ASSERT(SelWithVc, (|sel_i) == (|consume_i), clk_i, rst_ni)
   `ORI_ASSERT(SelQWithVcQ, (|sel_q) == (|vc_q), clk_i, rst_ni)
-  `ORI_ASSERT(FireWithFlit, inj_fire_o |-> (vc_q != '0), clk_i, rst_ni)
+  `ORI_ASSERT(FireWithFlit, inj_fire_o |-> (enter_vc != '0), clk_i, rst_ni)
   for (genvar v = 0; v < NumVc; v++) begin : g_credit_assert
     // A stage-1 register is loaded only with a credit of its output VC.
     `ORI_ASSERT(ConsumeWithCredit, consume_i[v] |-> credit_avail_o[v], clk_i, rst_ni)
-    `ORI_ASSERT(CreditInRange, credit_count[v] <= CountW'(Depth), clk_i, rst_ni)
-    `ORI_ASSERT(ReturnOnlyOwed, credit_ret[v] |-> !credit_full[v], clk_i, rst_ni)
   end
 
 endmodule

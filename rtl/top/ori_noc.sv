@@ -162,6 +162,23 @@ module ori_noc #(
   ori_pkg::mi_perf_t   [              NumEp-1:0]               mi_perf;
   ori_pkg::ni_stat_t   [              NumEp-1:0]               ni_stat;
   logic                [              NumEp-1:0]               ni_fence_clear;
+  // Link layer (link document): injection tied to zero and events not yet read; they reach
+  // the status nodes when those take them.
+  ori_pkg::link_evt_t  [         NumRouters-1:0][NumPorts-1:0] router_link_rx_evt;
+  ori_pkg::link_evt_t  [         NumRouters-1:0][NumPorts-1:0] router_link_tx_evt;
+  ori_pkg::link_perf_t [         NumRouters-1:0][NumPorts-1:0] router_link_perf;
+  logic                [         NumRouters-1:0][NumPorts-1:0] router_link_fwd_fire;
+  logic                [         NumRouters-1:0][NumPorts-1:0] router_link_bwd_fire;
+  ori_pkg::link_evt_t  [              NumEp-1:0]               ni_link_rx_evt;
+  ori_pkg::link_evt_t  [              NumEp-1:0]               ni_link_tx_evt;
+  ori_pkg::link_perf_t [              NumEp-1:0]               ni_link_perf;
+  logic                [              NumEp-1:0]               ni_link_fwd_fire;
+  logic                [              NumEp-1:0]               ni_link_bwd_fire;
+  logic                                                        unused_link;
+
+  assign unused_link = ^{router_link_rx_evt, router_link_tx_evt, router_link_perf,
+                         router_link_fwd_fire, router_link_bwd_fire, ni_link_rx_evt,
+                         ni_link_tx_evt, ni_link_perf, ni_link_fwd_fire, ni_link_bwd_fire};
 
   // ------------------------------------------------------------------------------------------
   // Reset synchronizers of the NoC and configuration domains. The endpoint domains have no
@@ -345,7 +362,14 @@ module ori_noc #(
       .scan_mode_i ({NumRouters{scan_mode_i}}),
       .scan_en_i   ({NumRouters{scan_en_i}}),
       .perf_o      (router_perf),
-      .gated_o     (router_gated)
+      .gated_o     (router_gated),
+
+      .link_rx_evt_o      (router_link_rx_evt),
+      .link_tx_evt_o      (router_link_tx_evt),
+      .link_perf_o        (router_link_perf),
+      .link_inj_i         ('0),
+      .link_inj_fwd_fire_o(router_link_fwd_fire),
+      .link_inj_bwd_fire_o(router_link_bwd_fire)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -424,7 +448,14 @@ module ori_noc #(
         .fence_clear_i      (ni_fence_clear[e]),
         .clkgate_en_i       (clkgate_en),
         .scan_mode_i        (scan_mode_i),
-        .scan_en_i          (scan_en_i)
+        .scan_en_i          (scan_en_i),
+
+        .link_rx_evt_o      (ni_link_rx_evt[e]),
+        .link_tx_evt_o      (ni_link_tx_evt[e]),
+        .link_perf_o        (ni_link_perf[e]),
+        .link_inj_i         ('0),
+        .link_inj_fwd_fire_o(ni_link_fwd_fire[e]),
+        .link_inj_bwd_fire_o(ni_link_bwd_fire[e])
     );
   end
 

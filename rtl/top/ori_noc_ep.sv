@@ -74,7 +74,15 @@ module ori_noc_ep #(
     // Clock gating and scan
     input  logic                                       clkgate_en_i,
     input  logic                                       scan_mode_i,
-    input  logic                                       scan_en_i
+    input  logic                                       scan_en_i,
+
+    // Link layer of the flit port (link document), passed through
+    output ori_pkg::link_evt_t  link_rx_evt_o,
+    output ori_pkg::link_evt_t  link_tx_evt_o,
+    output ori_pkg::link_perf_t link_perf_o,
+    input  ori_pkg::link_inj_t  link_inj_i,
+    output logic                link_inj_fwd_fire_o,
+    output logic                link_inj_bwd_fire_o
 );
 
   localparam int unsigned NumClasses = ori_pkg::NumClasses;
@@ -303,7 +311,14 @@ module ori_noc_ep #(
       .inj_i      (inj_i),
       .inj_fire_o (inj_fire_o),
       .perf_o     (ni_perf_o),
-      .idle_o     (port_idle)
+      .idle_o     (port_idle),
+
+      .link_rx_evt_o      (link_rx_evt_o),
+      .link_tx_evt_o      (link_tx_evt_o),
+      .link_perf_o        (link_perf_o),
+      .link_inj_i         (link_inj_i),
+      .link_inj_fwd_fire_o(link_inj_fwd_fire_o),
+      .link_inj_bwd_fire_o(link_inj_bwd_fire_o)
   );
 
 endmodule
