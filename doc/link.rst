@@ -371,8 +371,26 @@ Router output port (``ori_router_output``), stage 2: the crossbar output is the 
 (``ori_ni_inject``) offers its arbitration winner; the NI ejection port (``ori_ni_eject``) runs
 the receiver beside its header check.
 
-Zero-load timing is unchanged: two cycles per router, 17 cycles head-flit latency corner to
-corner on the edge-compute network bench (the figure ``network_perf_edge`` measures).
+Zero-load timing is unchanged: two cycles per router, and the link layer adds no cycle on the
+error-free path. The test ``network_perf_edge`` (run by ``make test``) measured, on the
+edge-compute network bench:
+
+==================================================  ====================  ====================
+figure (target)                                     ``link_retry = 0``    ``link_retry = 1``
+==================================================  ====================  ====================
+zero-load head-flit latency corner to corner (18)   17 cycles             17 cycles
+average latency at offered load 0.1                 14.20 cycles          14.20 cycles
+saturation throughput (>= 0.30 flits/node/cycle)    0.597                 0.595
+==================================================  ====================  ====================
+
+The ``link_retry = 1`` column comes from a run on a local copy of the sources with the field
+set in the edge configuration (no shipped configuration has it set). In that run every packet
+was delivered and checked (73,464 packets, no scoreboard failure), but the test's verdict was
+FAILED: its bench checks flow control by counting credits on the ``credit`` wires, which the
+link layer drives 0 (96 such failures); the same holds for ``network_traffic_edge_xy``. The
+benches that drive a link directly (router, NI flit port) do not speak the link layer and fail
+with it on as well. These are the reasons why the shipped configurations keep
+``link_retry = 0`` (known-issues list).
 
 Events and counters of a port: ``link_rx_evt_o`` (receiver of input port p / NI ejection),
 ``link_tx_evt_o`` and ``link_perf_o`` (sender of output port p / NI injection),

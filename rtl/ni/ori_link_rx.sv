@@ -340,6 +340,12 @@ module ori_link_rx #(
   // register guarantees one-hot0.
   if (!Cfg.link_retry) begin : g_raw_valid_assert
     `ORI_ASSERT_ONEHOT0(RawValidOnehot, raw_valid, clk_i, rst_ni)
+  end else begin : g_reject_assert
+    // A flit the link layer rejects is neither accepted nor discarded: no buffer write, no
+    // credit, no event, no arrival state change.
+    `ORI_ASSERT(RejectUntouched,
+                !lnk_acc_i |-> ((acc_valid_o == '0) && (disc_o == '0) && (state_d == state_q)),
+                clk_i, rst_ni)
   end
   `ORI_ASSERT_ONEHOT0(AccValidOnehot, acc_valid_o, clk_i, rst_ni)
   `ORI_ASSERT_ONEHOT0(DiscOnehot, disc_o, clk_i, rst_ni)
