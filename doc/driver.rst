@@ -10,13 +10,44 @@ specification ("Error log node", "Summary chain and interrupts", "Error injectio
 register specification (global registers, "Performance counters"). Plain C11, no dynamic
 allocation; every wait on the hardware is a poll loop with a bound; every function returns
 ``ORI_NOC_OK`` (0) or a negative ``ori_noc_err_e`` code. Global registers are reached through
-the HAL at the offsets of the generated ``sw/ori_regs.h``; node registers through
-``ori_noc_node_read`` / ``ori_noc_node_write`` (status chain), at the offsets below.
+the HAL at the offsets of the generated ``sw/ori_regs.h``; node registers through the node
+register window (register document, "Node register window"), at the offsets below.
 
 Error codes added to those of the integration guide: ``ORI_NOC_ENOTREADY`` (-13), a bounded
 wait ended before the hardware reached the state (quiesce acknowledge, injection fired);
 ``ORI_NOC_ESATURATED`` (-14), a counter read saturated, so a value derived from it (an average)
-is not valid.
+is not valid; ``ORI_NOC_ENOLINK`` (-15), the fabric has no link layer (``CFG_EP.link_retry``
+reads 0), so the link-log functions have no registers to reach.
+
+Node register access
+--------------------
+
+This section replaces the status-chain protocol of the integration guide's "Driver" section
+(``CHAIN_ADDR``, ``CHAIN_WDATA``, ``CHAIN_CMD``, ``CHAIN_STATUS``, ``CHAIN_RDATA`` and
+``CHAIN_CLEAR`` no longer exist; ``VERSION`` reads 2.0 and ``ori_noc_init`` requires major 2).
+The HAL stays the two functions ``ori_hal_read32`` and ``ori_hal_write32``; it reports no
+bus error, so the driver learns of a failed node access from ``NODE_ERR``.
+
+* A node register is one HAL access at ``ORI_NOC_NODE_ADDR(node, offset)`` = ``0x20000 +
+  0x1000 * node + offset`` (the offset of ``NODE`` in the generated ``ori_regs_t``): the
+  transfer waits in hardware until the chain answers, so no poll loop is needed.
+* ``ori_noc_node_read`` / ``ori_noc_node_write`` (node below the router count, offset at most
+  0xFFF and 4-byte aligned, else ``ORI_NOC_EINVAL`` with no access) make that one access and
+  then read ``NODE_ERR``: two HAL accesses in all. When ``NODE_ERR`` is nonzero they read
+  ``NODE_ERR_ADDR``, write the ``NODE_ERR`` value back (write-1-to-clear), store node, offset,
+  ``NODE_ERR`` and ``NODE_ERR_ADDR`` in the context's diagnostics (``fail_node``,
+  ``fail_offset``, ``fail_status``, ``fail_addr``) and return ``ORI_NOC_ETIMEOUT`` when the
+  timeout flag is set, ``ORI_NOC_ECHAIN`` otherwise; a failed read gives ``*value`` 0.
+* ``ori_noc_node_read_raw`` / ``ori_noc_node_write_raw`` make the one access only (argument
+  checks as above; a failed read returns 0), and ``ori_noc_node_check`` reads ``NODE_ERR``
+  once and, when it is nonzero, handles it as above: a sequence of accesses costs one HAL
+  access each plus one check. The run-time functions below use the raw accesses and one
+  check per function call (the interrupt service: one per visited node), so a failure
+  anywhere in the sequence fails the call; the read values of that call are then not used.
+* ``ori_noc_init`` reads ``NODE_ERR`` and clears a stale nonzero value
+  (``noc->stale_node_errs`` counts them). ``ORI_NOC_EBUSY`` and ``ORI_NOC_EOVERRUN`` are no
+  longer returned (kept in the enumeration for their numbers); ``poll_limit`` bounds only the
+  poll loops of quiesce and injection waits, in reads of the register polled.
 
 Node register offsets
 ---------------------
@@ -24,9 +55,9 @@ Node register offsets
 =========================  ==========================================================
 constant                   node offset
 =========================  ==========================================================
-``ORI_NOC_ERR_STATUS``     0x200 ``[0]`` captured, ``[1]`` overflow, ``[2]`` saturated,
-                           ``[3]`` timeout
-``ORI_NOC_ERR_CLEAR``      0x204 ``[0]`` capture and flags, ``[1]`` counters
+``ORI_NOC_ERR_STATUS``     0x200, write-1-to-clear ``[0]`` captured, ``[1]`` overflow,
+                           ``[2]`` counter overflow, ``[3]`` timeout; ``[4]`` link (RO)
+``ORI_NOC_ERR_CLEAR``      0x204 ``[1]`` counters
 ``ORI_NOC_ERR_CAP_*``      0x208 kind/port/VC, 0x20C syndrome/SrcID/DestID, 0x210 NI bits
 ``ORI_NOC_ERR_CNT_BASE``   0x220 + 32 * log port + 4 * kind (kind = ``err_type_e`` - 1)
 ``ORI_NOC_NI_EVT_CNT``     0x2E0 + 4 * ``ni_evt_t`` bit (0 discard .. 7 sub_timeout)
@@ -34,6 +65,16 @@ constant                   node offset
 counter node               0x800 + 16 * port busy/flits/stall, 0x850 gated, 0x860 / 0x870
                            NI injected / ejected per class, 0x880 - 0x894 MI, 0x8A0
                            NI_STATUS, 0x8A4 NI_FENCED_CNT, 0x8A8 NI_CTRL
+``ORI_NOC_LINK_STATUS``    0xC00, write-1-to-clear ``[0]`` captured, ``[1]`` overflow,
+                           ``[2]`` counter overflow, ``[3]`` link failed
+``ORI_NOC_LINK_FAILED``    0xC04 ``[5:0]`` failed level per log port
+``ORI_NOC_LINK_CAP``       0xC08 kind ``[2:0]``, port ``[6:4]``, expected ``[23:16]``,
+                           received ``[31:24]``
+``ORI_NOC_LINK_CLEAR``     0xC0C ``[0]`` link counters
+``ORI_NOC_LINK_CNT_BASE``  0xC40 + 32 * log port + 4 * kind (0 ctrl, 1 seq, 2 hdr, 3 pl,
+                           4 bwd, 5 retry, 6 replay)
+``ORI_NOC_LINK_INJ_BASE``  0xD00 + 16 * port: CTRL ``{bwd_every, bwd_arm, fwd_every,
+                           fwd_arm}``, FWD mask, BWD mask
 =========================  ==========================================================
 
 Interrupt service and error logs
@@ -45,27 +86,47 @@ Interrupt service and error logs
                            uint32_t max_recs, ori_noc_irq_result_t *res);
 
 1. Read ``IRQ_STATUS``. With neither bit set (and without ``ORI_NOC_LOG_ALL_NODES``) return
-   at once: no chain access.
-2. For every node 0 .. N-1 read ``ERR_STATUS``. A node is flagged when it has a capture,
-   overflow or timeout flag (with ``ORI_NOC_LOG_COUNTERS`` or ``ORI_NOC_LOG_ALL_NODES`` also a
-   saturated counter).
-3. For a flagged node, while the caller's array has room: read the capture registers (only when
-   a capture is held; they read zero otherwise), with ``ORI_NOC_LOG_COUNTERS`` every error and
-   NI event counter (44 reads), then write ``ERR_CLEAR`` (capture and flags; with
-   ``ORI_NOC_LOG_CLEAR_COUNTERS`` also the counters; nothing with ``ORI_NOC_LOG_NO_CLEAR``), and
-   store a record. A flagged node found when the array is full is counted in ``res->pending``
-   and left uncleared, so the interrupt stays raised and the next call takes it.
+   at once: one register read, no node access.
+2. Read ``ERR_GROUP`` (with ``ORI_NOC_LOG_ALL_NODES``: take every node as flagged). For each
+   flagged node, in ascending order, read ``ERR_STATUS``; a value of zero (the node was
+   cleared since the group read) is skipped.
+3. For a node with a nonzero ``ERR_STATUS``, while the caller's array has room: read the
+   capture registers (only when ``captured`` is set; they read zero otherwise), with
+   ``ORI_NOC_LOG_COUNTERS`` every error and NI event counter (44 reads); when ``link`` is set,
+   read ``LINK_STATUS``, ``LINK_FAILED``, ``LINK_CAP`` (when its ``captured`` is set) and,
+   with ``ORI_NOC_LOG_COUNTERS``, the link counters of the six log ports (42 reads). Then,
+   unless ``ORI_NOC_LOG_NO_CLEAR``: write the ``LINK_STATUS`` value read back to
+   ``LINK_STATUS`` (when link was set), then the ``ERR_STATUS`` value read back to
+   ``ERR_STATUS`` (bits 0 - 3), so exactly the bits read are cleared and an event that came
+   after the read stays pending; with ``ORI_NOC_LOG_CLEAR_COUNTERS`` also write
+   ``ERR_CLEAR[1]`` (and ``LINK_CLEAR[0]`` when link was set). One ``NODE_ERR`` check ends
+   the visit; on a failure the service returns its code and the node's record is not kept.
+   A flagged node found when the array is full is counted in ``res->pending`` and left
+   uncleared, so the interrupt stays raised and the next call takes it.
+4. Read ``IRQ_STATUS`` again (``res->irq_status_after``). While it still has a bit set, no
+   node was left pending and fewer than ``ORI_NOC_IRQ_PASSES`` (4) walks were made, go back
+   to step 2: events that arrived during the walk are taken in the same call. A node write
+   is complete when its transfer ends, and the summary chain is never slower than the
+   status chain, so this read sees every clear of the walk (register document,
+   "Interrupts").
 
 ``ori_noc_err_rec_t`` holds the node, the raw ``ERR_STATUS`` and capture words, their decoded
-fields (captured, overflow, saturated, timeout, kind, log port, VC, syndrome, SrcID, DestID,
-NI bits) and, when read, ``cnt[port][kind]`` and ``ni_cnt[k]``. ``ori_noc_irq_result_t`` gives
-the ``IRQ_STATUS`` read at entry, the records written, the nodes left pending and the status
-reads made. ``IRQ_ENABLE`` and ``IRQ_TEST`` are not touched by the service.
+fields (captured, overflow, counter overflow, timeout, link, kind, log port, VC, syndrome,
+SrcID, DestID, NI bits), when read ``cnt[port][kind]`` and ``ni_cnt[k]``, and the link log
+(``ori_noc_link_rec_t``: raw ``LINK_STATUS``, ``LINK_FAILED`` and ``LINK_CAP``, decoded
+captured, overflow, counter overflow, failed, kind, port, expected and received sequence
+numbers, and when read ``cnt[port][kind]``). ``ori_noc_irq_result_t`` gives the
+``IRQ_STATUS`` read at entry and after the last walk, the ``ERR_GROUP`` of the first walk,
+the records written, the nodes left pending, the ``ERR_STATUS`` reads made and the walks
+made. ``IRQ_ENABLE`` and ``IRQ_TEST`` are not touched by the service.
 
 Other functions: ``ori_noc_irq_status``, ``ori_noc_irq_enable``, ``ori_noc_irq_test``
-(interrupt registers; enable and test are written and read back), ``ori_noc_ctrl_set`` /
-``_get`` (``CTRL``: clock-gate enable, error-report enable), ``ori_noc_errlog_read`` (one node,
-same flags), ``ori_noc_errlog_clear``, ``ori_noc_err_count``, ``ori_noc_ni_evt_count``.
+(interrupt registers; enable and test are written and read back), ``ori_noc_err_group``
+(``ERR_GROUP``), ``ori_noc_ctrl_set`` / ``_get`` (``CTRL``: clock-gate enable, error-report
+enable), ``ori_noc_errlog_read`` (one node, same flags and clearing rule as a service visit),
+``ori_noc_errlog_clear`` (``what``: ``ORI_NOC_ERR_CLEAR_FLAGS`` writes 0xF to
+``ERR_STATUS``, clearing every flag whether read or not; ``ORI_NOC_ERR_CLEAR_COUNTERS``
+writes ``ERR_CLEAR[1]``), ``ori_noc_err_count``, ``ori_noc_ni_evt_count``.
 
 Error injection
 ---------------
@@ -83,6 +144,31 @@ zero), then writes ``INJ_CTRL`` ``{vc, every, arm}``. ``ori_noc_inject_disarm`` 
 ``arm`` reads 0 (a once-injection fired), at most ``polls`` reads (0: ``poll_limit``).
 ``ori_noc_inject_route_parity(noc, router, dst, phase)`` reads the route-table entry and writes
 it back unchanged with inverted parity (``ORI_NOC_ENOTABLE`` on a dimension-order fabric).
+
+Link layer
+----------
+
+Every function here returns ``ORI_NOC_ENOLINK`` without an access when ``CFG_EP.link_retry``
+reads 0, and ``ORI_NOC_EINVAL`` for a log port beyond 5.
+
+* ``ori_noc_link_inject_arm(noc, router, &inj)`` with ``ori_noc_link_inj_t`` ``{port,
+  fwd_mode, fwd_mask, bwd_mode, bwd_mask}`` (mode ``ORI_NOC_LINK_INJ_OFF`` 0, ``_ONCE`` 1,
+  ``_EVERY`` 2): writes ``LINK_INJ_CTRL`` 0, both masks, reads the masks back
+  (``ORI_NOC_EVERIFY`` on a difference: an absent port reads zero), then writes
+  ``LINK_INJ_CTRL`` with each side armed (``_ONCE``) or armed with its every bit
+  (``_EVERY``). ``fwd_mask`` flips bits of the forward control word at output port ``port``,
+  ``bwd_mask`` bits of the backward word that input port ``port`` sends (bit positions: link
+  document). ``ori_noc_link_inject_disarm`` writes ``LINK_INJ_CTRL`` 0;
+  ``ori_noc_link_inject_ctrl`` reads it; ``ori_noc_link_inject_wait_fired`` polls it until
+  both arm bits read 0 (once-injections fired), at most ``polls`` reads (0: ``poll_limit``),
+  ``ORI_NOC_ENOTREADY`` at the bound.
+* ``ori_noc_link_log_read(noc, router, flags, &rec)``: ``LINK_STATUS``, ``LINK_FAILED``,
+  ``LINK_CAP`` and, with ``ORI_NOC_LOG_COUNTERS``, the counters, into ``ori_noc_link_rec_t``;
+  unless ``ORI_NOC_LOG_NO_CLEAR`` it writes the ``LINK_STATUS`` value back (write-1-to-
+  clear) and with ``ORI_NOC_LOG_CLEAR_COUNTERS`` writes ``LINK_CLEAR[0]``.
+* ``ori_noc_link_count(noc, router, port, kind, &count)`` reads one link counter (kind 0 ..
+  6); ``ori_noc_link_port_counts(noc, router, port, &c)`` reads the seven of a port into
+  ``ori_noc_link_cnt_t`` ``{ctrl, seq, hdr, pl, bwd, retry, replay}``.
 
 Counters
 --------
@@ -133,15 +219,19 @@ need no register access. The commands 0 to 7 and their direct tasks are unchange
 Limits
 ------
 
-* An event that arrives at a node between the service's capture read and its ``ERR_CLEAR``
-  is counted but its capture or overflow flag is cleared unseen; the counters keep it. The
-  summary of a node that is cleared falls at most N NoC cycles later, and the service does not
-  re-read ``IRQ_STATUS`` after its walk: the caller calls it again while the interrupt line is
-  raised.
-* The service reads every node's ``ERR_STATUS`` (no per-node summary register exists), so a
-  call costs N chain accesses plus 4 per flagged node (48 with the counters).
+* A node access that fails is known only from ``NODE_ERR``: the HAL reports no PSLVERR. A
+  function that makes several raw accesses checks once at its end, so it cannot tell which
+  of them failed (``NODE_ERR_ADDR`` names the first).
+* An event that arrives at a node after the service read ``ERR_STATUS`` stays pending: the
+  service clears only the bits it read. An event that arrives while a capture is held only
+  sets overflow (its details are lost), as the specification says.
+* After ``ORI_NOC_IRQ_PASSES`` walks with ``IRQ_STATUS`` still set (an event source faster
+  than the walk, a saturated counter that sets its overflow flag at every event) the service
+  returns with ``res->irq_status_after`` nonzero; the caller calls it again while the
+  interrupt line is raised.
 * ``ori_noc_inject_arm`` cannot verify ``INJ_CTRL`` after arming (a once-injection may fire
-  before the read); an injection at an absent port with all-zero masks is not detected.
+  before the read); an injection at an absent port with all-zero masks is not detected. The
+  same holds for the link injection.
 * The quiesce wait bounds are counts of ``QUIESCE_ACK`` reads, not time: the caller chooses a
   bound that covers the MI timeout when transactions may time out.
 

@@ -20,13 +20,18 @@ keeps ``0x200 - 0x3FF`` and passes ``0x000 - 0x1FF`` on to the MI):
 ==============  ===============  ====  =================================================
 offset          name             type  fields
 ==============  ===============  ====  =================================================
-0x200           ERR_STATUS       RO    ``[0]`` first error captured, ``[1]`` overflow (an
-                                       error arrived while one was captured), ``[2]`` a
-                                       counter saturated, ``[3]`` timeout seen (an MI
-                                       ``timeout`` or an SI ``sub_timeout``)
-0x204           ERR_CLEAR        WO    ``[0]`` write 1: clear the capture, overflow and
-                                       timeout flag, ``[1]`` write 1: clear every counter
-                                       of this node
+0x200           ERR_STATUS       W1C   ``[0]`` captured (a first error is held in the
+                                       ERR_CAP registers), ``[1]`` overflow (an error
+                                       that would have captured arrived while one was
+                                       held, or beside the captured one), ``[2]``
+                                       counter overflow (an event brought a counter of
+                                       this node to 0xFFFF or found it there), ``[3]``
+                                       timeout seen (an MI ``timeout`` or an SI
+                                       ``sub_timeout``); ``[4]`` link (RO: LINK_STATUS
+                                       of this position is nonzero, "Link-layer log"
+                                       below). A write of 1 clears bits 0 - 3
+0x204           ERR_CLEAR        WO    ``[1]`` write 1: zero every error and NI event
+                                       counter of this node; ``[0]`` has no effect
 0x208           ERR_CAP_KIND     RO    ``[2:0]`` ``err_type_e`` of the captured event,
                                        ``[6:4]`` port (0..4 router ports, 5 NI), ``[9:8]``
                                        VC
@@ -42,9 +47,18 @@ offset          name             type  fields
 0x300 - 0x3BF   INJ_*            RW    error injection (below)
 ==============  ===============  ====  =================================================
 
+* ``W1C``: write-1-to-clear. A write of ERR_STATUS clears exactly the bits written as 1 and
+  leaves the others, so the interrupt service writes back the value it read: an event that
+  set a bit after that read keeps its bit and its interrupt pending.
 * The first event (of any kind except a corrected one, which is only counted) is captured
-  until cleared; an event while captured sets overflow. Corrected events never capture.
-* Counters count every event and saturate at 0xFFFF (status bit 2 set).
+  until ERR_STATUS.captured is cleared; an event while captured sets overflow. Corrected
+  events never capture. Clearing captured releases the capture (the ERR_CAP registers read
+  zero) and leaves overflow as it is; clearing overflow leaves the capture. An event in the
+  cycle of the clear is captured afresh.
+* Counters count every event and saturate at 0xFFFF. Every event that brings a counter to
+  0xFFFF or arrives while it holds 0xFFFF sets ERR_STATUS.counter overflow, so after a
+  write-1-to-clear the flag is set again by the next event of a saturated counter until the
+  counters are cleared (ERR_CLEAR[1]). Clearing the counters leaves the flag as it is.
 * NI events: ``proto_err``, ``decerr``, ``poison_rsp``, ``discard``, ``timeout``,
   ``late_drop``, ``lost_rsp``, ``sub_timeout``, counted at ``0x2E0 + 4*k`` (k = bit position
   from the least significant: discard 0, poison_rsp 1, decerr 2, proto_err 3, late_drop 4,
@@ -53,22 +67,95 @@ offset          name             type  fields
   not faults) captures as kind 7. ``lost_rsp`` (MI: a response proved lost by a younger one
   of its tag, answered SLVERR) and ``sub_timeout`` (SI: its subordinate did not answer in
   time, answered SLVERR and fenced) are defined by the AXI interface documents.
-* The node's error flag (capture valid, or overflow) and timeout flag (an NI ``timeout`` or
-  ``sub_timeout`` event seen since the last clear, bit 3 of ERR_STATUS, cleared with the
-  capture by ERR_CLEAR bit 0) go on the summary chain; an SI subordinate timeout thus raises
-  the timeout interrupt as an MI timeout does.
+* The node's error flag (captured, overflow, counter overflow or link) and timeout flag
+  (ERR_STATUS.timeout) go on the summary chain; an SI subordinate timeout thus raises the
+  timeout interrupt as an MI timeout does. The node's group bit (ERR_GROUP) is set while
+  ERR_STATUS is nonzero.
 * Overflow is set only by an event that would have captured; corrected events and the
-  ``decerr`` and ``proto_err`` pulses never set it. The saturation bit sets when a counter
-  reaches 0xFFFF. Mask bits beyond the configuration's codeword widths are not stored and read
-  zero. ``inj_fire_o`` pulses in the cycle the flipped flit enters the output link register, so
-  a flit right behind it is not flipped when ``every`` is clear. Unmapped offsets in
-  ``0x200 - 0x3FF`` answer ``err``.
+  ``decerr`` and ``proto_err`` pulses never set it. Mask bits beyond the configuration's
+  codeword widths are not stored and read zero. ``inj_fire_o`` pulses in the cycle the
+  flipped flit enters the output link register, so a flit right behind it is not flipped
+  when ``every`` is clear. Unmapped offsets in ``0x200 - 0x3FF`` answer ``err``.
+
+Link-layer log (ori_link_log)
+-----------------------------
+
+One per router position, beside its status-chain stop, at node offsets ``0xC00 - 0xFFF``,
+built only when the configuration has the link layer (``cfg_t.link_retry``; the team's
+architecture, section "Link layer with retry"; link document). Without it the stop answers
+``err`` for the whole range and ERR_STATUS.link reads 0. It takes, per log port ``p`` (the
+numbering of the error log: 0..4 router ports, 5 the NI flit port), the receiver events of
+input port ``p`` (``ori_pkg::link_evt_t``: ``LinkErrCtrl``, ``LinkErrSeq``, ``LinkErrHdr``,
+``LinkErrPl``; at the NI its ejection side), the sender events of output port ``p``
+(``LinkErrBwd``, ``LinkErrFail``; at the NI its injection side) and the sender's counter
+events (``ori_pkg::link_perf_t``: ``retry``, ``replay``, ``failed``). Events are registered
+on entry. Registers of absent ports (a router port the topology leaves out, the NI port
+where there is no endpoint) are not built: they read zero, their writes are accepted and have
+no effect, their injection outputs are zero.
+
+==============  ================  ====  ================================================
+offset          name              type  fields
+==============  ================  ====  ================================================
+0xC00           LINK_STATUS       W1C   ``[0]`` captured (a first link error is held in
+                                        LINK_CAP), ``[1]`` overflow (a link error
+                                        arrived while one was held, or beside the
+                                        captured one), ``[2]`` counter overflow (an
+                                        event brought a link counter to 0xFFFF or found
+                                        it there), ``[3]`` link failed (a
+                                        ``LinkErrFail`` event, or a port's ``failed``
+                                        level rose); a write of 1 clears a bit
+0xC04           LINK_FAILED       RO    ``[5:0]`` bit ``p``: the ``failed`` level of log
+                                        port ``p``'s sender (registered)
+0xC08           LINK_CAP          RO    ``[2:0]`` ``link_err_e`` of the captured event,
+                                        ``[6:4]`` log port, ``[23:16]`` expected sequence
+                                        number (sender events: the replay start),
+                                        ``[31:24]`` received sequence number; zero while
+                                        nothing is captured
+0xC0C           LINK_CLEAR        WO    ``[0]`` write 1: zero every link counter of this
+                                        node; reads 0
+0xC40 + 32p     LINK_CNT          RO    counters of log port ``p``, 16 bits each,
++ 4k                                    saturating: k = 0 control-check errors, 1
+                                        sequence errors, 2 uncorrectable headers, 3
+                                        uncorrectable payloads (receiver of input port
+                                        ``p``), 4 backward-word check errors, 5 retries
+                                        (replays started), 6 replayed flits (sender of
+                                        output port ``p``)
+0xD00 + 16p     LINK_INJ_CTRL     RW    ``[0]`` fwd_arm, ``[1]`` fwd_every, ``[2]``
+                                        bwd_arm, ``[3]`` bwd_every (reset 0)
+0xD04 + 16p     LINK_INJ_FWD      RW    forward control-word bits to flip at output port
+                                        ``p`` (reset 0)
+0xD08 + 16p     LINK_INJ_BWD      RW    backward-word bits to flip at the backward word
+                                        that input port ``p`` sends (reset 0)
+==============  ================  ====  ================================================
+
+* Capture and overflow as in the error log: candidates of a cycle in the order port 0
+  receiver, port 0 sender, port 1 receiver, .. port 5 sender; every event with a kind other
+  than ``LinkErrNone`` is a candidate; the first is captured when nothing is held, every
+  other candidate of the cycle and every candidate while one is held sets overflow.
+* Counters count every event of their kind in its cycle: the receiver's four kinds, the
+  sender's ``LinkErrBwd``, one per ``retry`` pulse and one per ``replay`` pulse; they
+  saturate at 0xFFFF and set counter overflow as the error log's do. A ``LinkErrFail``
+  event is captured and sets link failed; it has no counter.
+* Injection (``ori_pkg::link_inj_t`` to the router's ``link_inj_i[p]`` or the NI flit
+  port's): while ``fwd_arm`` is set the sender of output port ``p`` flips the masked bits of
+  the forward control word of its next link word carrying a flit and pulses its forward
+  fire; while ``bwd_arm`` is set the receiver of input port ``p`` flips the masked bits of
+  its next backward word and pulses its backward fire. A fire clears its arm at the end of
+  that cycle unless its ``every`` bit is set; a write of LINK_INJ_CTRL in the same cycle
+  wins. The mask bit positions are the link document's; all 32 bits of each mask are
+  stored.
+* Any LINK_STATUS bit set raises the node's error flag and ERR_STATUS.link, so a link error
+  or a link failure raises the error interrupt and the node's ERR_GROUP bit.
+* Unmapped offsets in ``0xC00 - 0xFFF`` (``0xC10 - 0xC3F``, word 7 of each counter block,
+  word 3 of each injection block, ``0xD60 - 0xFFF``, the blocks of ports beyond 5), a
+  misaligned offset and a write to a read-only register answer ``err``.
 
 Summary chain and interrupts
 ----------------------------
 
 A registered OR chain beside the status chain: each log ORs its error and timeout flags into
-the incoming summary and registers it; the last stop's output reaches ``ori_cfg``. Global
+the incoming summary, and sets the group bit of its own router index while its ERR_STATUS is
+nonzero, and registers the word; the last stop's output reaches ``ori_cfg``. Global
 registers (register document):
 
 =======  =================  ====  =======================================================
@@ -79,15 +166,18 @@ offset   name               type  fields
 0x044    IRQ_ENABLE         RW    ``[0]`` error, ``[1]`` timeout (reset 0)
 0x048    IRQ_TEST           RW    ``[0]`` force the error interrupt, ``[1]`` force the
                                   timeout interrupt (reset 0)
+0x05C    ERR_GROUP          RO    bit ``r``: ERR_STATUS of router position ``r`` is
+                                  nonzero
 =======  =================  ====  =======================================================
 
 ``irq_error_o = (IRQ_STATUS[0] & IRQ_ENABLE[0] & CTRL.err_report_en) | IRQ_TEST[0]`` and
 ``irq_timeout_o = (IRQ_STATUS[1] & IRQ_ENABLE[1]) | IRQ_TEST[1]``; both are register outputs
 in the NoC clock domain (level interrupts). ``CTRL.err_report_en`` (reset 1, register
 document) gates only the error interrupt: while it is clear the nodes still count, capture
-and flag every event, and IRQ_STATUS still reads the summary. The driver's
-service routine reads IRQ_STATUS, walks the nodes' ERR_STATUS through the chain, reads the
-captures and clears them.
+and flag every event, and IRQ_STATUS still reads the summary. The driver's service routine
+reads IRQ_STATUS and ERR_GROUP, reads ERR_STATUS (and the capture and link-log registers)
+of the flagged nodes only, writes each ERR_STATUS value back to clear exactly the bits it
+read, and reads IRQ_STATUS again after its walk (driver document).
 
 Error injection
 ---------------

@@ -19,6 +19,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/ori_regs.sv" -match "*s_apb_penable
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/ori_regs.sv" -match "*s_apb_pprot*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/ori_regs.sv" -match "*s_apb_paddr*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/ori_regs.sv" -match "*is_valid_rw*"
+// The generated decode of the node window (the top half of the 18-bit block address) compares
+// against the block's last address, which every address meets.
+lint_off -rule CMPCONST -file "*rtl/regs/ori_regs.sv" -match "*18'h20000 + 18'h1ffff*"
 // The generated package's block size constant; ori_cfg uses the address width constant.
 lint_off -rule UNUSEDPARAM -file "*rtl/regs/ori_regs_pkg.sv" -match "*ORI_REGS_SIZE*"
 

@@ -25,7 +25,7 @@ extern "C" {
 #define ORI_REGS__VERSION__MAJOR_bm 0xffff0000
 #define ORI_REGS__VERSION__MAJOR_bp 16
 #define ORI_REGS__VERSION__MAJOR_bw 16
-#define ORI_REGS__VERSION__MAJOR_reset 0x1
+#define ORI_REGS__VERSION__MAJOR_reset 0x2
 
 // reg - ori_regs::CFG_TOPO
 #define ORI_REGS__CFG_TOPO__TOPO_bm 0x3
@@ -68,6 +68,9 @@ extern "C" {
 #define ORI_REGS__CFG_EP__SIS_bm 0xff0000
 #define ORI_REGS__CFG_EP__SIS_bp 16
 #define ORI_REGS__CFG_EP__SIS_bw 8
+#define ORI_REGS__CFG_EP__LINK_RETRY_bm 0x1000000
+#define ORI_REGS__CFG_EP__LINK_RETRY_bp 24
+#define ORI_REGS__CFG_EP__LINK_RETRY_bw 1
 
 // reg - ori_regs::CTRL
 #define ORI_REGS__CTRL__CLKGATE_EN_bm 0x1
@@ -91,56 +94,34 @@ extern "C" {
 #define ORI_REGS__TIMEOUT_PRESCALE__PRESCALE_bw 16
 #define ORI_REGS__TIMEOUT_PRESCALE__PRESCALE_reset 0x3f
 
-// reg - ori_regs::CHAIN_ADDR
-#define ORI_REGS__CHAIN_ADDR__OFFSET_bm 0xfff
-#define ORI_REGS__CHAIN_ADDR__OFFSET_bp 0
-#define ORI_REGS__CHAIN_ADDR__OFFSET_bw 12
-#define ORI_REGS__CHAIN_ADDR__OFFSET_reset 0x0
-#define ORI_REGS__CHAIN_ADDR__NODE_bm 0x1f0000
-#define ORI_REGS__CHAIN_ADDR__NODE_bp 16
-#define ORI_REGS__CHAIN_ADDR__NODE_bw 5
-#define ORI_REGS__CHAIN_ADDR__NODE_reset 0x0
+// reg - ori_regs::NODE_ERR
+#define ORI_REGS__NODE_ERR__NODE_ERR_bm 0x1
+#define ORI_REGS__NODE_ERR__NODE_ERR_bp 0
+#define ORI_REGS__NODE_ERR__NODE_ERR_bw 1
+#define ORI_REGS__NODE_ERR__NODE_ERR_reset 0x0
+#define ORI_REGS__NODE_ERR__TIMEOUT_bm 0x2
+#define ORI_REGS__NODE_ERR__TIMEOUT_bp 1
+#define ORI_REGS__NODE_ERR__TIMEOUT_bw 1
+#define ORI_REGS__NODE_ERR__TIMEOUT_reset 0x0
+#define ORI_REGS__NODE_ERR__UNANSWERED_bm 0x4
+#define ORI_REGS__NODE_ERR__UNANSWERED_bp 2
+#define ORI_REGS__NODE_ERR__UNANSWERED_bw 1
+#define ORI_REGS__NODE_ERR__UNANSWERED_reset 0x0
+#define ORI_REGS__NODE_ERR__STROBE_bm 0x8
+#define ORI_REGS__NODE_ERR__STROBE_bp 3
+#define ORI_REGS__NODE_ERR__STROBE_bw 1
+#define ORI_REGS__NODE_ERR__STROBE_reset 0x0
 
-// reg - ori_regs::CHAIN_WDATA
-#define ORI_REGS__CHAIN_WDATA__WDATA_bm 0xffffffff
-#define ORI_REGS__CHAIN_WDATA__WDATA_bp 0
-#define ORI_REGS__CHAIN_WDATA__WDATA_bw 32
-#define ORI_REGS__CHAIN_WDATA__WDATA_reset 0x0
-
-// reg - ori_regs::CHAIN_CMD
-#define ORI_REGS__CHAIN_CMD__GO_bm 0x1
-#define ORI_REGS__CHAIN_CMD__GO_bp 0
-#define ORI_REGS__CHAIN_CMD__GO_bw 1
-#define ORI_REGS__CHAIN_CMD__GO_reset 0x0
-#define ORI_REGS__CHAIN_CMD__WRITE_bm 0x2
-#define ORI_REGS__CHAIN_CMD__WRITE_bp 1
-#define ORI_REGS__CHAIN_CMD__WRITE_bw 1
-#define ORI_REGS__CHAIN_CMD__WRITE_reset 0x0
-
-// reg - ori_regs::CHAIN_STATUS
-#define ORI_REGS__CHAIN_STATUS__BUSY_bm 0x1
-#define ORI_REGS__CHAIN_STATUS__BUSY_bp 0
-#define ORI_REGS__CHAIN_STATUS__BUSY_bw 1
-#define ORI_REGS__CHAIN_STATUS__DONE_bm 0x2
-#define ORI_REGS__CHAIN_STATUS__DONE_bp 1
-#define ORI_REGS__CHAIN_STATUS__DONE_bw 1
-#define ORI_REGS__CHAIN_STATUS__ERR_bm 0x4
-#define ORI_REGS__CHAIN_STATUS__ERR_bp 2
-#define ORI_REGS__CHAIN_STATUS__ERR_bw 1
-#define ORI_REGS__CHAIN_STATUS__OVERRUN_bm 0x8
-#define ORI_REGS__CHAIN_STATUS__OVERRUN_bp 3
-#define ORI_REGS__CHAIN_STATUS__OVERRUN_bw 1
-
-// reg - ori_regs::CHAIN_RDATA
-#define ORI_REGS__CHAIN_RDATA__RDATA_bm 0xffffffff
-#define ORI_REGS__CHAIN_RDATA__RDATA_bp 0
-#define ORI_REGS__CHAIN_RDATA__RDATA_bw 32
-
-// reg - ori_regs::CHAIN_CLEAR
-#define ORI_REGS__CHAIN_CLEAR__OVERRUN_bm 0x8
-#define ORI_REGS__CHAIN_CLEAR__OVERRUN_bp 3
-#define ORI_REGS__CHAIN_CLEAR__OVERRUN_bw 1
-#define ORI_REGS__CHAIN_CLEAR__OVERRUN_reset 0x0
+// reg - ori_regs::NODE_ERR_ADDR
+#define ORI_REGS__NODE_ERR_ADDR__OFFSET_bm 0xfff
+#define ORI_REGS__NODE_ERR_ADDR__OFFSET_bp 0
+#define ORI_REGS__NODE_ERR_ADDR__OFFSET_bw 12
+#define ORI_REGS__NODE_ERR_ADDR__NODE_bm 0x1f0000
+#define ORI_REGS__NODE_ERR_ADDR__NODE_bp 16
+#define ORI_REGS__NODE_ERR_ADDR__NODE_bw 5
+#define ORI_REGS__NODE_ERR_ADDR__WRITE_bm 0x80000000
+#define ORI_REGS__NODE_ERR_ADDR__WRITE_bp 31
+#define ORI_REGS__NODE_ERR_ADDR__WRITE_bw 1
 
 // reg - ori_regs::IRQ_STATUS
 #define ORI_REGS__IRQ_STATUS__ERROR_bm 0x1
@@ -201,6 +182,16 @@ extern "C" {
 #define ORI_REGS__QUIESCE_ACK__ACK_bp 0
 #define ORI_REGS__QUIESCE_ACK__ACK_bw 32
 
+// reg - ori_regs::ERR_GROUP
+#define ORI_REGS__ERR_GROUP__NODES_bm 0xffffffff
+#define ORI_REGS__ERR_GROUP__NODES_bp 0
+#define ORI_REGS__ERR_GROUP__NODES_bw 32
+
+// mem - ori_regs::NODE
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t mem[32768];
+} ori_regs__NODE_t;
+
 // addrmap - ori_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -211,13 +202,9 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t CTRL;
     uint32_t TIMEOUT_LIMIT;
     uint32_t TIMEOUT_PRESCALE;
-    uint32_t CHAIN_ADDR;
-    uint32_t CHAIN_WDATA;
-    uint32_t CHAIN_CMD;
-    uint32_t CHAIN_STATUS;
-    uint32_t CHAIN_RDATA;
-    uint32_t CHAIN_CLEAR;
-    uint8_t RESERVED_38_3f[0x8];
+    uint32_t NODE_ERR;
+    uint32_t NODE_ERR_ADDR;
+    uint8_t RESERVED_28_3f[0x18];
     uint32_t IRQ_STATUS;
     uint32_t IRQ_ENABLE;
     uint32_t IRQ_TEST;
@@ -225,10 +212,13 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t CNT_CTRL;
     uint32_t QUIESCE_REQ;
     uint32_t QUIESCE_ACK;
+    uint32_t ERR_GROUP;
+    uint8_t RESERVED_60_1ffff[0x1ffa0];
+    ori_regs__NODE_t NODE;
 } ori_regs_t;
 
 
-static_assert(sizeof(ori_regs_t) == 0x5c, "Packing error");
+static_assert(sizeof(ori_regs_t) == 0x40000, "Packing error");
 
 #ifdef __cplusplus
 }

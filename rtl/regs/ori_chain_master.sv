@@ -1,16 +1,16 @@
-// ori_chain_master: master of the status chain, driven by the CHAIN_* global registers.
-// A go pulse while idle sends one request word {tag, node, addr, write, data} on chain_o and
-// sets busy. The access ends when its response word (valid, rsp, same tag, node, addr and
-// write) arrives on chain_i; with err when its own request word returns unanswered (no stop
-// took it); or with err after TimeoutCycles = 64 + 4 * NumStops cycles without either.
+// ori_chain_master: master of the status chain, behind the node register window of ori_cfg.
+// A req pulse sends one request word {tag, node, addr, write, data} on chain_o; the master is
+// busy until its response word (valid, rsp, same tag, node, addr and write) arrives on
+// chain_i; with err when its own request word returns unanswered (no stop took it); or with
+// err after TimeoutCycles = 64 + 4 * NumStops cycles without either. The caller (the register
+// block's external interface) starts an access only while none is in flight.
 // The tag flips when an access ends by time-out, so the late response of that access differs
-// from every later request until the next time-out. A go while busy is ignored and sets the
-// sticky overrun flag (overrun_clr_i clears it; a set in the same cycle wins). Every other
-// word that returns on chain_i is dropped.
-// Latency: chain_o is a register, the request word leaves the cycle after go; busy rises the
-// cycle after go and falls the cycle after the ending word arrives (a word in the cycle the
-// time-out expires ends the access as that word says). done, err and rdata change in that
-// same cycle; rdata only on a read response.
+// from every later request until the next time-out. Every other word that returns on chain_i
+// is dropped.
+// Latency: chain_o is a register, the request word leaves the cycle after req; ack_o is a
+// one-cycle pulse from a flop in the cycle after the ending word arrives (or after the
+// time-out's last cycle); err_o, timeout_o, unanswered_o and rdata_o are valid with ack_o
+// (rdata_o zero on a write and on every error).
 `include "ori_assert.svh"
 
 module ori_chain_master #(
@@ -18,19 +18,21 @@ module ori_chain_master #(
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
-    // CHAIN_CMD, CHAIN_ADDR, CHAIN_WDATA and CHAIN_CLEAR register fields
-    input  logic                                     go_i,           // one-cycle pulse
-    input  logic                                     write_i,        // with go_i: 1 write, 0 read
+    // Access request, one at a time (fields valid with req_i)
+    input  logic                                     req_i,         // one-cycle pulse
+    input  logic                                     write_i,       // 1 write, 0 read
     input  logic            [ ori_pkg::MaxNodeW-1:0] node_i,
     input  logic            [ori_pkg::NodeAddrW-1:0] addr_i,
     input  logic            [ori_pkg::NodeDataW-1:0] wdata_i,
-    input  logic                                     overrun_clr_i,  // one-cycle pulse
-    // CHAIN_STATUS and CHAIN_RDATA register fields
-    output logic                                     busy_o,
-    output logic                                     done_o,
-    output logic                                     err_o,
-    output logic                                     overrun_o,
+    // Access completion: one-cycle ack with its error kind and read data
+    output logic                                     ack_o,
+    output logic                                     err_o,         // any of the kinds below
+    output logic                                     node_err_o,    // a stop or node said err
+    output logic                                     timeout_o,     // no answer in time
+    output logic                                     unanswered_o,  // no stop took the request
     output logic            [ori_pkg::NodeDataW-1:0] rdata_o,
+    // Access in flight (from req_i until ack_o)
+    output logic                                     busy_o,
     // Status chain: to the first stop, from the last
     output ori_pkg::chain_t                          chain_o,
     input  ori_pkg::chain_t                          chain_i
@@ -44,17 +46,16 @@ module ori_chain_master #(
 
   logic                                     busy_q;
   logic                                     busy_d;
-  logic                                     done_q;
-  logic                                     done_d;
-  logic                                     err_q;
-  logic                                     err_d;
-  logic                                     overrun_q;
-  logic                                     overrun_d;
+  logic                                     ack_q;
+  logic                                     node_err_q;
+  logic                                     timeout_q;
+  logic                                     unanswered_q;
   logic                                     tag_q;
   logic                                     tag_d;
   logic            [            TimerW-1:0] timer_q;
   logic            [            TimerW-1:0] timer_d;
   logic            [ori_pkg::NodeDataW-1:0] rdata_q;
+  logic            [ori_pkg::NodeDataW-1:0] rdata_d;
   // Outstanding access: the request word as sent, compared with the returning words.
   ori_pkg::chain_t                          req_word;
   logic                                     req_valid_q;
@@ -70,7 +71,7 @@ module ori_chain_master #(
   // ------------------------------------------------------------------------------------------
   // Start, completion and time-out
   // ------------------------------------------------------------------------------------------
-  assign start = go_i && !busy_q;
+  assign start = req_i;
 
   // A word of the outstanding access: the stop keeps tag, node, addr and write of the request
   // in its response, so a late response of an earlier access to another register, or of an
@@ -97,27 +98,12 @@ module ori_chain_master #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Status next state
+  // Busy, tag, timer and completion next state
   // ------------------------------------------------------------------------------------------
-  always_comb begin : status_next
+  always_comb begin : busy_next
     busy_d = busy_q;
-    done_d = done_q;
-    err_d  = err_q;
-    if (start) begin
-      busy_d = 1'b1;
-      done_d = 1'b0;
-      err_d  = 1'b0;
-    end else if (finish) begin
-      busy_d = 1'b0;
-      done_d = 1'b1;
-      err_d  = timeout || unanswered || chain_i.err;
-    end
-  end
-
-  always_comb begin : overrun_next
-    overrun_d = overrun_q;
-    if (overrun_clr_i) overrun_d = 1'b0;
-    if (go_i && busy_q) overrun_d = 1'b1;
+    if (start) busy_d = 1'b1;
+    else if (finish) busy_d = 1'b0;
   end
 
   // Only a time-out leaves a response on its way (the stop may still answer), so only a
@@ -133,40 +119,47 @@ module ori_chain_master #(
     else if (busy_q && (timer_q != '0)) timer_d = timer_q - TimerW'(1);
   end
 
+  // Read data of a good read response; zero for a write and for every error.
+  always_comb begin : rdata_next
+    rdata_d = '0;
+    if (rsp_match && !chain_i.err && !req_q.write) rdata_d = chain_i.data;
+  end
+
   // ------------------------------------------------------------------------------------------
   // Registers
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctrl_reg
     if (!rst_ni) begin
-      busy_q      <= 1'b0;
-      done_q      <= 1'b0;
-      err_q       <= 1'b0;
-      overrun_q   <= 1'b0;
-      tag_q       <= 1'b0;
-      timer_q     <= '0;
-      req_valid_q <= 1'b0;
+      busy_q       <= 1'b0;
+      ack_q        <= 1'b0;
+      node_err_q   <= 1'b0;
+      timeout_q    <= 1'b0;
+      unanswered_q <= 1'b0;
+      tag_q        <= 1'b0;
+      timer_q      <= '0;
+      req_valid_q  <= 1'b0;
     end else begin
-      busy_q      <= busy_d;
-      done_q      <= done_d;
-      err_q       <= err_d;
-      overrun_q   <= overrun_d;
-      tag_q       <= tag_d;
-      timer_q     <= timer_d;
-      req_valid_q <= start;
+      busy_q       <= busy_d;
+      ack_q        <= finish;
+      node_err_q   <= rsp_match && chain_i.err;
+      timeout_q    <= timeout;
+      unanswered_q <= unanswered;
+      tag_q        <= tag_d;
+      timer_q      <= timer_d;
+      req_valid_q  <= start;
     end
   end
 
-  // Datapath: the request word is loaded on start, the read data on a read response.
+  // Datapath: the request word is loaded on start, the read data at the end of an access.
   always_ff @(posedge clk_i) begin : req_reg
     if (start) req_q <= req_word;
   end
 
-  // CHAIN_RDATA reads zero until the first read completes.
   always_ff @(posedge clk_i or negedge rst_ni) begin : rdata_reg
     if (!rst_ni) begin
       rdata_q <= '0;
-    end else if (rsp_match && !req_q.write) begin
-      rdata_q <= chain_i.data;
+    end else if (finish) begin
+      rdata_q <= rdata_d;
     end
   end
 
@@ -178,18 +171,23 @@ module ori_chain_master #(
     chain_o.valid = req_valid_q;
   end
 
-  assign busy_o    = busy_q;
-  assign done_o    = done_q;
-  assign err_o     = err_q;
-  assign overrun_o = overrun_q;
-  assign rdata_o   = rdata_q;
+  assign busy_o       = busy_q;
+  assign ack_o        = ack_q;
+  assign node_err_o   = node_err_q;
+  assign timeout_o    = timeout_q;
+  assign unanswered_o = unanswered_q;
+  assign err_o        = node_err_q || timeout_q || unanswered_q;
+  assign rdata_o      = rdata_q;
 
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
   `ORI_ASSERT(RequestWhileBusy, chain_o.valid |-> busy_q, clk_i, rst_ni)
   `ORI_ASSERT(RequestIsRequest, chain_o.valid |-> !chain_o.rsp, clk_i, rst_ni)
-  `ORI_ASSERT(StartOnlyWhenIdle, start |=> busy_q && !done_q, clk_i, rst_ni)
+  `ORI_ASSERT(StartOnlyWhenIdle, start |-> !busy_q, clk_i, rst_ni)
+  `ORI_ASSERT(AckEndsBusy, ack_q |-> !busy_q, clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(OneErrKind, {node_err_q, timeout_q, unanswered_q}, clk_i, rst_ni)
+  `ORI_ASSERT(ErrOnlyWithAck, err_o |-> ack_q, clk_i, rst_ni)
   `ORI_ASSERT(BusyEnds, busy_q |-> ##[0:TimeoutCycles] !busy_q, clk_i, rst_ni)
   `ORI_ASSERT(TagOnlyOnTimeout, !timeout |=> $stable(tag_q), clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(ChainValidKnown, chain_i.valid, clk_i, rst_ni)

@@ -5,15 +5,16 @@
 //   sw/ori_regs.h                                   PeakRDL cheader
 // Configuration readback fields are hardware-written inputs that ori_cfg ties to constants
 // of its Cfg parameter. TIMEOUT_LIMIT and TIMEOUT_PRESCALE feed the timeout timebase in
-// ori_cfg. CHAIN_STATUS and CHAIN_RDATA are driven by ori_chain_master, which also holds the
-// sticky overrun flag; CHAIN_CMD and CHAIN_CLEAR fields are one-cycle pulses.
+// ori_cfg. NODE is an external block: ori_cfg turns each access into one status-chain access
+// of ori_chain_master and sets the NODE_ERR flags of a failed one. ERR_GROUP reads the
+// summary chain's node bits.
 // CTRL.err_report_en gates the error interrupt in ori_cfg; SI_TIMEOUT_LIMIT, CNT_CTRL and
 // QUIESCE_REQ leave ori_cfg from their field flops; QUIESCE_ACK reads the NIs' acknowledges,
 // registered in ori_cfg. CNT_CTRL.clear is a one-cycle pulse.
 
 addrmap ori_regs {
   name = "Oriole-NoC global registers";
-  desc = "Identification, configuration readback, control and the status-chain window.";
+  desc = "Identification, configuration readback, control and the node register window.";
 
   default regwidth = 32;
   default accesswidth = 32;
@@ -38,7 +39,7 @@ addrmap ori_regs {
       sw = r;
       hw = na;
       desc = "Major version.";
-    } major[31:16] = 16'd1;
+    } major[31:16] = 16'd2;
   } VERSION @ 0x004;
 
   reg {
@@ -111,6 +112,11 @@ addrmap ori_regs {
       hw = w;
       desc = "Number of subordinate interfaces (SIs).";
     } sis[23:16];
+    field {
+      sw = r;
+      hw = w;
+      desc = "Link layer with retry on every link (configuration link_retry).";
+    } link_retry[24:24];
   } CFG_EP @ 0x010;
 
   reg {
@@ -147,97 +153,72 @@ addrmap ori_regs {
   } TIMEOUT_PRESCALE @ 0x01C;
 
   reg {
-    name = "Status-chain address";
+    name = "Node access errors";
+    desc = "Sticky flags of node window accesses answered with PSLVERR; write 1 to clear.";
     field {
       sw = rw;
       hw = r;
+      onwrite = woclr;
+      hwset;
+      desc = "A node or its chain stop answered err (unmapped or misaligned offset, absent node,
+              write to a read-only register).";
+    } node_err[0:0] = 1'b0;
+    field {
+      sw = rw;
+      hw = r;
+      onwrite = woclr;
+      hwset;
+      desc = "No answer within the status-chain time-out.";
+    } timeout[1:1] = 1'b0;
+    field {
+      sw = rw;
+      hw = r;
+      onwrite = woclr;
+      hwset;
+      desc = "The request returned unanswered (node index beyond the stops, or the stop still
+              open with an earlier access).";
+    } unanswered[2:2] = 1'b0;
+    field {
+      sw = rw;
+      hw = r;
+      onwrite = woclr;
+      hwset;
+      desc = "A node write with a byte strobe clear; answered err without a chain access.";
+    } strobe[3:3] = 1'b0;
+  } NODE_ERR @ 0x020;
+
+  reg {
+    name = "First failed node access";
+    desc = "Address of the first node window access that failed while NODE_ERR read zero.";
+    field {
+      sw = r;
+      hw = w;
       desc = "Node register byte offset.";
-    } offset[11:0] = 12'd0;
+    } offset[11:0];
     field {
-      sw = rw;
-      hw = r;
+      sw = r;
+      hw = w;
       desc = "Node: router index.";
-    } node[20:16] = 5'd0;
-  } CHAIN_ADDR @ 0x020;
-
-  reg {
-    name = "Status-chain write data";
-    field {
-      sw = rw;
-      hw = r;
-      desc = "Write data of the next chain write.";
-    } wdata[31:0] = 32'd0;
-  } CHAIN_WDATA @ 0x024;
-
-  reg {
-    name = "Status-chain command";
-    field {
-      sw = w;
-      hw = r;
-      singlepulse;
-      desc = "Write 1: start an access. Ignored while busy, and then sets CHAIN_STATUS.overrun.";
-    } go[0:0] = 1'b0;
-    field {
-      sw = w;
-      hw = r;
-      singlepulse;
-      desc = "1 write, 0 read; taken with go.";
-    } write[1:1] = 1'b0;
-  } CHAIN_CMD @ 0x028;
-
-  reg {
-    name = "Status-chain status";
+    } node[20:16];
     field {
       sw = r;
       hw = w;
-      desc = "An access is in progress.";
-    } busy[0:0];
-    field {
-      sw = r;
-      hw = w;
-      desc = "The last access completed; cleared by the next go.";
-    } done[1:1];
-    field {
-      sw = r;
-      hw = w;
-      desc = "The last access failed: the node answered err, or no answer within the time-out.";
-    } err[2:2];
-    field {
-      sw = r;
-      hw = w;
-      desc = "A go arrived while busy (sticky; cleared through CHAIN_CLEAR).";
-    } overrun[3:3];
-  } CHAIN_STATUS @ 0x02C;
+      desc = "1 write, 0 read.";
+    } write[31:31];
+  } NODE_ERR_ADDR @ 0x024;
 
-  reg {
-    name = "Status-chain read data";
-    field {
-      sw = r;
-      hw = w;
-      desc = "Read data of the last completed read.";
-    } rdata[31:0];
-  } CHAIN_RDATA @ 0x030;
-
-  reg {
-    name = "Status-chain clear";
-    field {
-      sw = w;
-      hw = r;
-      singlepulse;
-      desc = "Write 1 to clear CHAIN_STATUS.overrun.";
-    } overrun[3:3] = 1'b0;
-  } CHAIN_CLEAR @ 0x034;
   reg {
     name = "Interrupt status";
     field {
       sw = r;
       hw = w;
-      desc = "Error summary of every error-log node (capture or overflow held).";
+      desc = "Error summary: some node has an error flag of ERR_STATUS set (capture, overflow,
+              counter overflow, link).";
     } error[0:0];
     field {
       sw = r;
       hw = w;
-      desc = "Timeout summary of every error-log node (an MI timeout seen).";
+      desc = "Timeout summary: some node has ERR_STATUS.timeout set (an MI or SI timeout).";
     } timeout[1:1];
   } IRQ_STATUS @ 0x040;
 
@@ -315,4 +296,22 @@ addrmap ori_regs {
       desc = "Quiesce acknowledge per endpoint index: drained and fenced.";
     } ack[31:0];
   } QUIESCE_ACK @ 0x058;
+
+  reg {
+    name = "Error group status";
+    field {
+      sw = r;
+      hw = w;
+      desc = "Bit r: ERR_STATUS of the status node of router r is nonzero (summary chain).";
+    } nodes[31:0];
+  } ERR_GROUP @ 0x05C;
+
+  external mem {
+    name = "Node register window";
+    desc = "Byte 0x1000 * r + offset: node register offset of router r; one APB transfer is one
+            status-chain access, PREADY low until the chain answers, PSLVERR on err.";
+    mementries = 32768;
+    memwidth = 32;
+    sw = rw;
+  } NODE @ 0x20000;
 };

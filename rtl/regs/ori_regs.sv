@@ -10,7 +10,7 @@ module ori_regs (
         input wire s_apb_penable,
         input wire s_apb_pwrite,
         input wire [2:0] s_apb_pprot,
-        input wire [6:0] s_apb_paddr,
+        input wire [17:0] s_apb_paddr,
         input wire [31:0] s_apb_pwdata,
         input wire [3:0] s_apb_pstrb,
         output logic s_apb_pready,
@@ -26,7 +26,7 @@ module ori_regs (
     //--------------------------------------------------------------------------
     logic cpuif_req;
     logic cpuif_req_is_wr;
-    logic [6:0] cpuif_addr;
+    logic [17:0] cpuif_addr;
     logic [31:0] cpuif_wr_data;
     logic [31:0] cpuif_wr_biten;
     logic cpuif_req_stall_wr;
@@ -55,7 +55,7 @@ module ori_regs (
                     is_active <= '1;
                     cpuif_req <= '1;
                     cpuif_req_is_wr <= s_apb_pwrite;
-                    cpuif_addr <= {s_apb_paddr[6:2], 2'b0};
+                    cpuif_addr <= {s_apb_paddr[17:2], 2'b0};
                     cpuif_wr_data <= s_apb_pwdata;
                     for(int i=0; i<4; i++) begin
                         cpuif_wr_biten[i*8 +: 8] <= {8{s_apb_pstrb[i]}};
@@ -76,10 +76,12 @@ module ori_regs (
     assign s_apb_pslverr = cpuif_rd_err | cpuif_wr_err;
 
     logic cpuif_req_masked;
+    logic external_pending;
 
     // Read & write latencies are balanced. Stalls not required
-    assign cpuif_req_stall_rd = '0;
-    assign cpuif_req_stall_wr = '0;
+    // except if external
+    assign cpuif_req_stall_rd = external_pending;
+    assign cpuif_req_stall_wr = external_pending;
     assign cpuif_req_masked = cpuif_req
                             & !(!cpuif_req_is_wr & cpuif_req_stall_rd)
                             & !(cpuif_req_is_wr & cpuif_req_stall_wr);
@@ -96,12 +98,8 @@ module ori_regs (
         logic CTRL;
         logic TIMEOUT_LIMIT;
         logic TIMEOUT_PRESCALE;
-        logic CHAIN_ADDR;
-        logic CHAIN_WDATA;
-        logic CHAIN_CMD;
-        logic CHAIN_STATUS;
-        logic CHAIN_RDATA;
-        logic CHAIN_CLEAR;
+        logic NODE_ERR;
+        logic NODE_ERR_ADDR;
         logic IRQ_STATUS;
         logic IRQ_ENABLE;
         logic IRQ_TEST;
@@ -109,10 +107,14 @@ module ori_regs (
         logic CNT_CTRL;
         logic QUIESCE_REQ;
         logic QUIESCE_ACK;
+        logic ERR_GROUP;
+        logic NODE;
     } decoded_reg_strb_t;
     decoded_reg_strb_t decoded_reg_strb;
     logic decoded_err;
-    logic [6:0] decoded_addr;
+    logic decoded_req_is_external;
+
+    logic [17:0] decoded_addr;
     logic decoded_req;
     logic decoded_req_is_wr;
     logic [31:0] decoded_wr_data;
@@ -121,51 +123,67 @@ module ori_regs (
     always_comb begin
         automatic logic is_valid_addr;
         automatic logic is_valid_rw;
+        automatic logic is_external;
+        is_external = '0;
         is_valid_addr = '0;
         is_valid_rw = '1; // No valid RW check
-        decoded_reg_strb.ID = cpuif_req_masked & (cpuif_addr == 7'h0) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h0);
-        decoded_reg_strb.VERSION = cpuif_req_masked & (cpuif_addr == 7'h4) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h4);
-        decoded_reg_strb.CFG_TOPO = cpuif_req_masked & (cpuif_addr == 7'h8) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h8);
-        decoded_reg_strb.CFG_WIDTH = cpuif_req_masked & (cpuif_addr == 7'hc) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'hc);
-        decoded_reg_strb.CFG_EP = cpuif_req_masked & (cpuif_addr == 7'h10) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h10);
-        decoded_reg_strb.CTRL = cpuif_req_masked & (cpuif_addr == 7'h14);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h14);
-        decoded_reg_strb.TIMEOUT_LIMIT = cpuif_req_masked & (cpuif_addr == 7'h18);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h18);
-        decoded_reg_strb.TIMEOUT_PRESCALE = cpuif_req_masked & (cpuif_addr == 7'h1c);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h1c);
-        decoded_reg_strb.CHAIN_ADDR = cpuif_req_masked & (cpuif_addr == 7'h20);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h20);
-        decoded_reg_strb.CHAIN_WDATA = cpuif_req_masked & (cpuif_addr == 7'h24);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h24);
-        decoded_reg_strb.CHAIN_CMD = cpuif_req_masked & (cpuif_addr == 7'h28) & cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h28);
-        decoded_reg_strb.CHAIN_STATUS = cpuif_req_masked & (cpuif_addr == 7'h2c) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h2c);
-        decoded_reg_strb.CHAIN_RDATA = cpuif_req_masked & (cpuif_addr == 7'h30) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h30);
-        decoded_reg_strb.CHAIN_CLEAR = cpuif_req_masked & (cpuif_addr == 7'h34) & cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h34);
-        decoded_reg_strb.IRQ_STATUS = cpuif_req_masked & (cpuif_addr == 7'h40) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h40);
-        decoded_reg_strb.IRQ_ENABLE = cpuif_req_masked & (cpuif_addr == 7'h44);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h44);
-        decoded_reg_strb.IRQ_TEST = cpuif_req_masked & (cpuif_addr == 7'h48);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h48);
-        decoded_reg_strb.SI_TIMEOUT_LIMIT = cpuif_req_masked & (cpuif_addr == 7'h4c);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h4c);
-        decoded_reg_strb.CNT_CTRL = cpuif_req_masked & (cpuif_addr == 7'h50);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h50);
-        decoded_reg_strb.QUIESCE_REQ = cpuif_req_masked & (cpuif_addr == 7'h54);
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h54);
-        decoded_reg_strb.QUIESCE_ACK = cpuif_req_masked & (cpuif_addr == 7'h58) & !cpuif_req_is_wr;
-        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 7'h58);
+        decoded_reg_strb.ID = cpuif_req_masked & (cpuif_addr == 18'h0) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h0);
+        decoded_reg_strb.VERSION = cpuif_req_masked & (cpuif_addr == 18'h4) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h4);
+        decoded_reg_strb.CFG_TOPO = cpuif_req_masked & (cpuif_addr == 18'h8) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h8);
+        decoded_reg_strb.CFG_WIDTH = cpuif_req_masked & (cpuif_addr == 18'hc) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'hc);
+        decoded_reg_strb.CFG_EP = cpuif_req_masked & (cpuif_addr == 18'h10) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h10);
+        decoded_reg_strb.CTRL = cpuif_req_masked & (cpuif_addr == 18'h14);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h14);
+        decoded_reg_strb.TIMEOUT_LIMIT = cpuif_req_masked & (cpuif_addr == 18'h18);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h18);
+        decoded_reg_strb.TIMEOUT_PRESCALE = cpuif_req_masked & (cpuif_addr == 18'h1c);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h1c);
+        decoded_reg_strb.NODE_ERR = cpuif_req_masked & (cpuif_addr == 18'h20);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h20);
+        decoded_reg_strb.NODE_ERR_ADDR = cpuif_req_masked & (cpuif_addr == 18'h24) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h24);
+        decoded_reg_strb.IRQ_STATUS = cpuif_req_masked & (cpuif_addr == 18'h40) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h40);
+        decoded_reg_strb.IRQ_ENABLE = cpuif_req_masked & (cpuif_addr == 18'h44);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h44);
+        decoded_reg_strb.IRQ_TEST = cpuif_req_masked & (cpuif_addr == 18'h48);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h48);
+        decoded_reg_strb.SI_TIMEOUT_LIMIT = cpuif_req_masked & (cpuif_addr == 18'h4c);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h4c);
+        decoded_reg_strb.CNT_CTRL = cpuif_req_masked & (cpuif_addr == 18'h50);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h50);
+        decoded_reg_strb.QUIESCE_REQ = cpuif_req_masked & (cpuif_addr == 18'h54);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h54);
+        decoded_reg_strb.QUIESCE_ACK = cpuif_req_masked & (cpuif_addr == 18'h58) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h58);
+        decoded_reg_strb.ERR_GROUP = cpuif_req_masked & (cpuif_addr == 18'h5c) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 18'h5c);
+        decoded_reg_strb.NODE = cpuif_req_masked & (cpuif_addr >= 18'h20000) & (cpuif_addr <= 18'h20000 + 18'h1ffff);
+        is_external |= cpuif_req_masked & (cpuif_addr >= 18'h20000) & (cpuif_addr <= 18'h20000 + 18'h1ffff);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr >= 18'h20000) & (cpuif_addr <= 18'h20000 + 18'h1ffff);
         decoded_err = ~is_valid_addr & decoded_req;
+        decoded_req_is_external = is_external;
+    end
+    logic external_wr_ack;
+    logic external_rd_ack;
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            external_pending <= '0;
+        end else begin
+            if(decoded_req_is_external & ~external_wr_ack & ~external_rd_ack) external_pending <= '1;
+            else if(external_wr_ack | external_rd_ack) external_pending <= '0;
+            `ifndef SYNTHESIS
+                assert_bad_ext_wr_ack: assert(!external_wr_ack || (external_pending | decoded_req_is_external))
+                    else $error("An external wr_ack strobe was asserted when no external request was active");
+                assert_bad_ext_rd_ack: assert(!external_rd_ack || (external_pending | decoded_req_is_external))
+                    else $error("An external rd_ack strobe was asserted when no external request was active");
+            `endif
+        end
     end
 
     // Pass down signals to next stage
@@ -203,36 +221,22 @@ module ori_regs (
         } TIMEOUT_PRESCALE;
         struct {
             struct {
-                logic [11:0] next;
+                logic next;
                 logic load_next;
-            } offset;
-            struct {
-                logic [4:0] next;
-                logic load_next;
-            } node;
-        } CHAIN_ADDR;
-        struct {
-            struct {
-                logic [31:0] next;
-                logic load_next;
-            } wdata;
-        } CHAIN_WDATA;
-        struct {
+            } node_err;
             struct {
                 logic next;
                 logic load_next;
-            } go;
+            } timeout;
             struct {
                 logic next;
                 logic load_next;
-            } write;
-        } CHAIN_CMD;
-        struct {
+            } unanswered;
             struct {
                 logic next;
                 logic load_next;
-            } overrun;
-        } CHAIN_CLEAR;
+            } strobe;
+        } NODE_ERR;
         struct {
             struct {
                 logic next;
@@ -303,30 +307,18 @@ module ori_regs (
         } TIMEOUT_PRESCALE;
         struct {
             struct {
-                logic [11:0] value;
-            } offset;
-            struct {
-                logic [4:0] value;
-            } node;
-        } CHAIN_ADDR;
-        struct {
-            struct {
-                logic [31:0] value;
-            } wdata;
-        } CHAIN_WDATA;
-        struct {
+                logic value;
+            } node_err;
             struct {
                 logic value;
-            } go;
+            } timeout;
             struct {
                 logic value;
-            } write;
-        } CHAIN_CMD;
-        struct {
+            } unanswered;
             struct {
                 logic value;
-            } overrun;
-        } CHAIN_CLEAR;
+            } strobe;
+        } NODE_ERR;
         struct {
             struct {
                 logic value;
@@ -459,153 +451,110 @@ module ori_regs (
         end
     end
     assign hwif_out.TIMEOUT_PRESCALE.prescale.value = field_storage.TIMEOUT_PRESCALE.prescale.value;
-    // Field: ori_regs.CHAIN_ADDR.offset
-    always_comb begin
-        automatic logic [11:0] next_c;
-        automatic logic load_next_c;
-        next_c = field_storage.CHAIN_ADDR.offset.value;
-        load_next_c = '0;
-        if(decoded_reg_strb.CHAIN_ADDR && decoded_req_is_wr) begin // SW write
-            next_c = (field_storage.CHAIN_ADDR.offset.value & ~decoded_wr_biten[11:0]) | (decoded_wr_data[11:0] & decoded_wr_biten[11:0]);
-            load_next_c = '1;
-        end
-        field_combo.CHAIN_ADDR.offset.next = next_c;
-        field_combo.CHAIN_ADDR.offset.load_next = load_next_c;
-    end
-    always_ff @(posedge clk or negedge arst_n) begin
-        if(~arst_n) begin
-            field_storage.CHAIN_ADDR.offset.value <= 12'h0;
-        end else begin
-            if(field_combo.CHAIN_ADDR.offset.load_next) begin
-                field_storage.CHAIN_ADDR.offset.value <= field_combo.CHAIN_ADDR.offset.next;
-            end
-        end
-    end
-    assign hwif_out.CHAIN_ADDR.offset.value = field_storage.CHAIN_ADDR.offset.value;
-    // Field: ori_regs.CHAIN_ADDR.node
-    always_comb begin
-        automatic logic [4:0] next_c;
-        automatic logic load_next_c;
-        next_c = field_storage.CHAIN_ADDR.node.value;
-        load_next_c = '0;
-        if(decoded_reg_strb.CHAIN_ADDR && decoded_req_is_wr) begin // SW write
-            next_c = (field_storage.CHAIN_ADDR.node.value & ~decoded_wr_biten[20:16]) | (decoded_wr_data[20:16] & decoded_wr_biten[20:16]);
-            load_next_c = '1;
-        end
-        field_combo.CHAIN_ADDR.node.next = next_c;
-        field_combo.CHAIN_ADDR.node.load_next = load_next_c;
-    end
-    always_ff @(posedge clk or negedge arst_n) begin
-        if(~arst_n) begin
-            field_storage.CHAIN_ADDR.node.value <= 5'h0;
-        end else begin
-            if(field_combo.CHAIN_ADDR.node.load_next) begin
-                field_storage.CHAIN_ADDR.node.value <= field_combo.CHAIN_ADDR.node.next;
-            end
-        end
-    end
-    assign hwif_out.CHAIN_ADDR.node.value = field_storage.CHAIN_ADDR.node.value;
-    // Field: ori_regs.CHAIN_WDATA.wdata
-    always_comb begin
-        automatic logic [31:0] next_c;
-        automatic logic load_next_c;
-        next_c = field_storage.CHAIN_WDATA.wdata.value;
-        load_next_c = '0;
-        if(decoded_reg_strb.CHAIN_WDATA && decoded_req_is_wr) begin // SW write
-            next_c = (field_storage.CHAIN_WDATA.wdata.value & ~decoded_wr_biten[31:0]) | (decoded_wr_data[31:0] & decoded_wr_biten[31:0]);
-            load_next_c = '1;
-        end
-        field_combo.CHAIN_WDATA.wdata.next = next_c;
-        field_combo.CHAIN_WDATA.wdata.load_next = load_next_c;
-    end
-    always_ff @(posedge clk or negedge arst_n) begin
-        if(~arst_n) begin
-            field_storage.CHAIN_WDATA.wdata.value <= 32'h0;
-        end else begin
-            if(field_combo.CHAIN_WDATA.wdata.load_next) begin
-                field_storage.CHAIN_WDATA.wdata.value <= field_combo.CHAIN_WDATA.wdata.next;
-            end
-        end
-    end
-    assign hwif_out.CHAIN_WDATA.wdata.value = field_storage.CHAIN_WDATA.wdata.value;
-    // Field: ori_regs.CHAIN_CMD.go
+    // Field: ori_regs.NODE_ERR.node_err
     always_comb begin
         automatic logic [0:0] next_c;
         automatic logic load_next_c;
-        next_c = field_storage.CHAIN_CMD.go.value;
+        next_c = field_storage.NODE_ERR.node_err.value;
         load_next_c = '0;
-        if(decoded_reg_strb.CHAIN_CMD && decoded_req_is_wr) begin // SW write
-            next_c = (field_storage.CHAIN_CMD.go.value & ~decoded_wr_biten[0:0]) | (decoded_wr_data[0:0] & decoded_wr_biten[0:0]);
+        if(decoded_reg_strb.NODE_ERR && decoded_req_is_wr) begin // SW write 1 clear
+            next_c = field_storage.NODE_ERR.node_err.value & ~(decoded_wr_data[0:0] & decoded_wr_biten[0:0]);
             load_next_c = '1;
-        end else begin // singlepulse clears back to 0
-            next_c = '0;
+        end else if(hwif_in.NODE_ERR.node_err.hwset) begin // HW Set
+            next_c = '1;
             load_next_c = '1;
         end
-        field_combo.CHAIN_CMD.go.next = next_c;
-        field_combo.CHAIN_CMD.go.load_next = load_next_c;
+        field_combo.NODE_ERR.node_err.next = next_c;
+        field_combo.NODE_ERR.node_err.load_next = load_next_c;
     end
     always_ff @(posedge clk or negedge arst_n) begin
         if(~arst_n) begin
-            field_storage.CHAIN_CMD.go.value <= 1'h0;
+            field_storage.NODE_ERR.node_err.value <= 1'h0;
         end else begin
-            if(field_combo.CHAIN_CMD.go.load_next) begin
-                field_storage.CHAIN_CMD.go.value <= field_combo.CHAIN_CMD.go.next;
+            if(field_combo.NODE_ERR.node_err.load_next) begin
+                field_storage.NODE_ERR.node_err.value <= field_combo.NODE_ERR.node_err.next;
             end
         end
     end
-    assign hwif_out.CHAIN_CMD.go.value = field_storage.CHAIN_CMD.go.value;
-    // Field: ori_regs.CHAIN_CMD.write
+    assign hwif_out.NODE_ERR.node_err.value = field_storage.NODE_ERR.node_err.value;
+    // Field: ori_regs.NODE_ERR.timeout
     always_comb begin
         automatic logic [0:0] next_c;
         automatic logic load_next_c;
-        next_c = field_storage.CHAIN_CMD.write.value;
+        next_c = field_storage.NODE_ERR.timeout.value;
         load_next_c = '0;
-        if(decoded_reg_strb.CHAIN_CMD && decoded_req_is_wr) begin // SW write
-            next_c = (field_storage.CHAIN_CMD.write.value & ~decoded_wr_biten[1:1]) | (decoded_wr_data[1:1] & decoded_wr_biten[1:1]);
+        if(decoded_reg_strb.NODE_ERR && decoded_req_is_wr) begin // SW write 1 clear
+            next_c = field_storage.NODE_ERR.timeout.value & ~(decoded_wr_data[1:1] & decoded_wr_biten[1:1]);
             load_next_c = '1;
-        end else begin // singlepulse clears back to 0
-            next_c = '0;
+        end else if(hwif_in.NODE_ERR.timeout.hwset) begin // HW Set
+            next_c = '1;
             load_next_c = '1;
         end
-        field_combo.CHAIN_CMD.write.next = next_c;
-        field_combo.CHAIN_CMD.write.load_next = load_next_c;
+        field_combo.NODE_ERR.timeout.next = next_c;
+        field_combo.NODE_ERR.timeout.load_next = load_next_c;
     end
     always_ff @(posedge clk or negedge arst_n) begin
         if(~arst_n) begin
-            field_storage.CHAIN_CMD.write.value <= 1'h0;
+            field_storage.NODE_ERR.timeout.value <= 1'h0;
         end else begin
-            if(field_combo.CHAIN_CMD.write.load_next) begin
-                field_storage.CHAIN_CMD.write.value <= field_combo.CHAIN_CMD.write.next;
+            if(field_combo.NODE_ERR.timeout.load_next) begin
+                field_storage.NODE_ERR.timeout.value <= field_combo.NODE_ERR.timeout.next;
             end
         end
     end
-    assign hwif_out.CHAIN_CMD.write.value = field_storage.CHAIN_CMD.write.value;
-    // Field: ori_regs.CHAIN_CLEAR.overrun
+    assign hwif_out.NODE_ERR.timeout.value = field_storage.NODE_ERR.timeout.value;
+    // Field: ori_regs.NODE_ERR.unanswered
     always_comb begin
         automatic logic [0:0] next_c;
         automatic logic load_next_c;
-        next_c = field_storage.CHAIN_CLEAR.overrun.value;
+        next_c = field_storage.NODE_ERR.unanswered.value;
         load_next_c = '0;
-        if(decoded_reg_strb.CHAIN_CLEAR && decoded_req_is_wr) begin // SW write
-            next_c = (field_storage.CHAIN_CLEAR.overrun.value & ~decoded_wr_biten[3:3]) | (decoded_wr_data[3:3] & decoded_wr_biten[3:3]);
+        if(decoded_reg_strb.NODE_ERR && decoded_req_is_wr) begin // SW write 1 clear
+            next_c = field_storage.NODE_ERR.unanswered.value & ~(decoded_wr_data[2:2] & decoded_wr_biten[2:2]);
             load_next_c = '1;
-        end else begin // singlepulse clears back to 0
-            next_c = '0;
+        end else if(hwif_in.NODE_ERR.unanswered.hwset) begin // HW Set
+            next_c = '1;
             load_next_c = '1;
         end
-        field_combo.CHAIN_CLEAR.overrun.next = next_c;
-        field_combo.CHAIN_CLEAR.overrun.load_next = load_next_c;
+        field_combo.NODE_ERR.unanswered.next = next_c;
+        field_combo.NODE_ERR.unanswered.load_next = load_next_c;
     end
     always_ff @(posedge clk or negedge arst_n) begin
         if(~arst_n) begin
-            field_storage.CHAIN_CLEAR.overrun.value <= 1'h0;
+            field_storage.NODE_ERR.unanswered.value <= 1'h0;
         end else begin
-            if(field_combo.CHAIN_CLEAR.overrun.load_next) begin
-                field_storage.CHAIN_CLEAR.overrun.value <= field_combo.CHAIN_CLEAR.overrun.next;
+            if(field_combo.NODE_ERR.unanswered.load_next) begin
+                field_storage.NODE_ERR.unanswered.value <= field_combo.NODE_ERR.unanswered.next;
             end
         end
     end
-    assign hwif_out.CHAIN_CLEAR.overrun.value = field_storage.CHAIN_CLEAR.overrun.value;
+    assign hwif_out.NODE_ERR.unanswered.value = field_storage.NODE_ERR.unanswered.value;
+    // Field: ori_regs.NODE_ERR.strobe
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.NODE_ERR.strobe.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.NODE_ERR && decoded_req_is_wr) begin // SW write 1 clear
+            next_c = field_storage.NODE_ERR.strobe.value & ~(decoded_wr_data[3:3] & decoded_wr_biten[3:3]);
+            load_next_c = '1;
+        end else if(hwif_in.NODE_ERR.strobe.hwset) begin // HW Set
+            next_c = '1;
+            load_next_c = '1;
+        end
+        field_combo.NODE_ERR.strobe.next = next_c;
+        field_combo.NODE_ERR.strobe.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.NODE_ERR.strobe.value <= 1'h0;
+        end else begin
+            if(field_combo.NODE_ERR.strobe.load_next) begin
+                field_storage.NODE_ERR.strobe.value <= field_combo.NODE_ERR.strobe.next;
+            end
+        end
+    end
+    assign hwif_out.NODE_ERR.strobe.value = field_storage.NODE_ERR.strobe.value;
     // Field: ori_regs.IRQ_ENABLE.error
     always_comb begin
         automatic logic [0:0] next_c;
@@ -816,20 +765,52 @@ module ori_regs (
         end
     end
     assign hwif_out.QUIESCE_REQ.req.value = field_storage.QUIESCE_REQ.req.value;
+    // External region: ori_regs.NODE
+    assign hwif_out.NODE.req = decoded_reg_strb.NODE;
+    assign hwif_out.NODE.addr = decoded_addr[16:0];
+    assign hwif_out.NODE.req_is_wr = decoded_req_is_wr;
+    assign hwif_out.NODE.wr_data = decoded_wr_data;
+    assign hwif_out.NODE.wr_biten = decoded_wr_biten;
 
     //--------------------------------------------------------------------------
     // Write response
     //--------------------------------------------------------------------------
-    assign cpuif_wr_ack = decoded_req & decoded_req_is_wr;
+    always_comb begin
+        automatic logic wr_ack;
+        wr_ack = '0;
+        wr_ack |= hwif_in.NODE.wr_ack;
+        external_wr_ack = wr_ack;
+    end
+    assign cpuif_wr_ack = external_wr_ack | (decoded_req & decoded_req_is_wr & ~decoded_req_is_external);
     // Writes are always granted with no error response
     assign cpuif_wr_err = decoded_err;
 
     //--------------------------------------------------------------------------
     // Readback
     //--------------------------------------------------------------------------
+    logic readback_external_rd_ack_c;
+    always_comb begin
+        automatic logic rd_ack;
+        rd_ack = '0;
+        rd_ack |= hwif_in.NODE.rd_ack;
+        readback_external_rd_ack_c = rd_ack;
+    end
 
-    logic [6:0] rd_mux_addr;
-    assign rd_mux_addr = decoded_addr;
+    logic readback_external_rd_ack;
+
+    assign readback_external_rd_ack = readback_external_rd_ack_c;
+
+    logic [17:0] rd_mux_addr;
+    logic [17:0] pending_rd_addr;
+    // Hold read mux address to guarantee it is stable throughout any external accesses
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            pending_rd_addr <= '0;
+        end else begin
+            if(decoded_req) pending_rd_addr <= decoded_addr;
+        end
+    end
+    assign rd_mux_addr = decoded_req ? decoded_addr : pending_rd_addr;
 
     logic readback_err;
     logic readback_done;
@@ -837,88 +818,91 @@ module ori_regs (
     always_comb begin
         automatic logic [31:0] readback_data_var;
         readback_data_var = '0;
-        if(rd_mux_addr == 7'h0) begin
+        if(rd_mux_addr == 18'h0) begin
             readback_data_var[31:0] = 32'h4f52494e;
         end
-        if(rd_mux_addr == 7'h4) begin
+        if(rd_mux_addr == 18'h4) begin
             readback_data_var[15:0] = 16'h0;
-            readback_data_var[31:16] = 16'h1;
+            readback_data_var[31:16] = 16'h2;
         end
-        if(rd_mux_addr == 7'h8) begin
+        if(rd_mux_addr == 18'h8) begin
             readback_data_var[1:0] = hwif_in.CFG_TOPO.topo.next;
             readback_data_var[3:2] = hwif_in.CFG_TOPO.routing.next;
             readback_data_var[15:8] = hwif_in.CFG_TOPO.routers.next;
             readback_data_var[23:16] = hwif_in.CFG_TOPO.mesh_x.next;
             readback_data_var[31:24] = hwif_in.CFG_TOPO.mesh_y.next;
         end
-        if(rd_mux_addr == 7'hc) begin
+        if(rd_mux_addr == 18'hc) begin
             readback_data_var[7:0] = hwif_in.CFG_WIDTH.flit_data_w.next;
             readback_data_var[15:8] = hwif_in.CFG_WIDTH.axi_data_w.next;
             readback_data_var[23:16] = hwif_in.CFG_WIDTH.vc_depth.next;
             readback_data_var[31:24] = hwif_in.CFG_WIDTH.ring_size.next;
         end
-        if(rd_mux_addr == 7'h10) begin
+        if(rd_mux_addr == 18'h10) begin
             readback_data_var[7:0] = hwif_in.CFG_EP.endpoints.next;
             readback_data_var[15:8] = hwif_in.CFG_EP.mis.next;
             readback_data_var[23:16] = hwif_in.CFG_EP.sis.next;
+            readback_data_var[24] = hwif_in.CFG_EP.link_retry.next;
         end
-        if(rd_mux_addr == 7'h14) begin
+        if(rd_mux_addr == 18'h14) begin
             readback_data_var[0] = field_storage.CTRL.clkgate_en.value;
             readback_data_var[1] = field_storage.CTRL.err_report_en.value;
         end
-        if(rd_mux_addr == 7'h18) begin
+        if(rd_mux_addr == 18'h18) begin
             readback_data_var[15:0] = field_storage.TIMEOUT_LIMIT.limit.value;
         end
-        if(rd_mux_addr == 7'h1c) begin
+        if(rd_mux_addr == 18'h1c) begin
             readback_data_var[15:0] = field_storage.TIMEOUT_PRESCALE.prescale.value;
         end
-        if(rd_mux_addr == 7'h20) begin
-            readback_data_var[11:0] = field_storage.CHAIN_ADDR.offset.value;
-            readback_data_var[20:16] = field_storage.CHAIN_ADDR.node.value;
+        if(rd_mux_addr == 18'h20) begin
+            readback_data_var[0] = field_storage.NODE_ERR.node_err.value;
+            readback_data_var[1] = field_storage.NODE_ERR.timeout.value;
+            readback_data_var[2] = field_storage.NODE_ERR.unanswered.value;
+            readback_data_var[3] = field_storage.NODE_ERR.strobe.value;
         end
-        if(rd_mux_addr == 7'h24) begin
-            readback_data_var[31:0] = field_storage.CHAIN_WDATA.wdata.value;
+        if(rd_mux_addr == 18'h24) begin
+            readback_data_var[11:0] = hwif_in.NODE_ERR_ADDR.offset.next;
+            readback_data_var[20:16] = hwif_in.NODE_ERR_ADDR.node.next;
+            readback_data_var[31] = hwif_in.NODE_ERR_ADDR.write.next;
         end
-        if(rd_mux_addr == 7'h2c) begin
-            readback_data_var[0] = hwif_in.CHAIN_STATUS.busy.next;
-            readback_data_var[1] = hwif_in.CHAIN_STATUS.done.next;
-            readback_data_var[2] = hwif_in.CHAIN_STATUS.err.next;
-            readback_data_var[3] = hwif_in.CHAIN_STATUS.overrun.next;
-        end
-        if(rd_mux_addr == 7'h30) begin
-            readback_data_var[31:0] = hwif_in.CHAIN_RDATA.rdata.next;
-        end
-        if(rd_mux_addr == 7'h40) begin
+        if(rd_mux_addr == 18'h40) begin
             readback_data_var[0] = hwif_in.IRQ_STATUS.error.next;
             readback_data_var[1] = hwif_in.IRQ_STATUS.timeout.next;
         end
-        if(rd_mux_addr == 7'h44) begin
+        if(rd_mux_addr == 18'h44) begin
             readback_data_var[0] = field_storage.IRQ_ENABLE.error.value;
             readback_data_var[1] = field_storage.IRQ_ENABLE.timeout.value;
         end
-        if(rd_mux_addr == 7'h48) begin
+        if(rd_mux_addr == 18'h48) begin
             readback_data_var[0] = field_storage.IRQ_TEST.error.value;
             readback_data_var[1] = field_storage.IRQ_TEST.timeout.value;
         end
-        if(rd_mux_addr == 7'h4c) begin
+        if(rd_mux_addr == 18'h4c) begin
             readback_data_var[15:0] = field_storage.SI_TIMEOUT_LIMIT.limit.value;
         end
-        if(rd_mux_addr == 7'h50) begin
+        if(rd_mux_addr == 18'h50) begin
             readback_data_var[0] = field_storage.CNT_CTRL.enable.value;
             readback_data_var[1] = field_storage.CNT_CTRL.freeze.value;
         end
-        if(rd_mux_addr == 7'h54) begin
+        if(rd_mux_addr == 18'h54) begin
             readback_data_var[31:0] = field_storage.QUIESCE_REQ.req.value;
         end
-        if(rd_mux_addr == 7'h58) begin
+        if(rd_mux_addr == 18'h58) begin
             readback_data_var[31:0] = hwif_in.QUIESCE_ACK.ack.next;
         end
+        if(rd_mux_addr == 18'h5c) begin
+            readback_data_var[31:0] = hwif_in.ERR_GROUP.nodes.next;
+        end
+        if((rd_mux_addr >= 18'h20000) && (rd_mux_addr <= 18'h20000 + 18'h1ffff)) begin
+            readback_data_var = hwif_in.NODE.rd_data;
+        end
         readback_data = readback_data_var;
-        readback_done = decoded_req & ~decoded_req_is_wr;
+        readback_done = decoded_req & ~decoded_req_is_wr & ~decoded_req_is_external;
         readback_err = decoded_err;
     end
 
-    assign cpuif_rd_ack = readback_done;
+    assign external_rd_ack = readback_external_rd_ack;
+    assign cpuif_rd_ack = readback_done | readback_external_rd_ack;
     assign cpuif_rd_data = readback_data;
     assign cpuif_rd_err = readback_err;
 endmodule

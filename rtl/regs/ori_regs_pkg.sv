@@ -5,8 +5,8 @@
 package ori_regs_pkg;
 
     localparam ORI_REGS_DATA_WIDTH = 32;
-    localparam ORI_REGS_MIN_ADDR_WIDTH = 7;
-    localparam ORI_REGS_SIZE = 'h5c;
+    localparam ORI_REGS_MIN_ADDR_WIDTH = 18;
+    localparam ORI_REGS_SIZE = 'h40000;
 
     typedef struct {
         logic [1:0] next;
@@ -72,41 +72,56 @@ package ori_regs_pkg;
     } ori_regs__CFG_EP__sis__in_t;
 
     typedef struct {
+        logic next;
+    } ori_regs__CFG_EP__link_retry__in_t;
+
+    typedef struct {
         ori_regs__CFG_EP__endpoints__in_t endpoints;
         ori_regs__CFG_EP__mis__in_t mis;
         ori_regs__CFG_EP__sis__in_t sis;
+        ori_regs__CFG_EP__link_retry__in_t link_retry;
     } ori_regs__CFG_EP__in_t;
 
     typedef struct {
-        logic next;
-    } ori_regs__CHAIN_STATUS__busy__in_t;
+        logic hwset;
+    } ori_regs__NODE_ERR__node_err__in_t;
+
+    typedef struct {
+        logic hwset;
+    } ori_regs__NODE_ERR__timeout__in_t;
+
+    typedef struct {
+        logic hwset;
+    } ori_regs__NODE_ERR__unanswered__in_t;
+
+    typedef struct {
+        logic hwset;
+    } ori_regs__NODE_ERR__strobe__in_t;
+
+    typedef struct {
+        ori_regs__NODE_ERR__node_err__in_t node_err;
+        ori_regs__NODE_ERR__timeout__in_t timeout;
+        ori_regs__NODE_ERR__unanswered__in_t unanswered;
+        ori_regs__NODE_ERR__strobe__in_t strobe;
+    } ori_regs__NODE_ERR__in_t;
+
+    typedef struct {
+        logic [11:0] next;
+    } ori_regs__NODE_ERR_ADDR__offset__in_t;
+
+    typedef struct {
+        logic [4:0] next;
+    } ori_regs__NODE_ERR_ADDR__node__in_t;
 
     typedef struct {
         logic next;
-    } ori_regs__CHAIN_STATUS__done__in_t;
+    } ori_regs__NODE_ERR_ADDR__write__in_t;
 
     typedef struct {
-        logic next;
-    } ori_regs__CHAIN_STATUS__err__in_t;
-
-    typedef struct {
-        logic next;
-    } ori_regs__CHAIN_STATUS__overrun__in_t;
-
-    typedef struct {
-        ori_regs__CHAIN_STATUS__busy__in_t busy;
-        ori_regs__CHAIN_STATUS__done__in_t done;
-        ori_regs__CHAIN_STATUS__err__in_t err;
-        ori_regs__CHAIN_STATUS__overrun__in_t overrun;
-    } ori_regs__CHAIN_STATUS__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-    } ori_regs__CHAIN_RDATA__rdata__in_t;
-
-    typedef struct {
-        ori_regs__CHAIN_RDATA__rdata__in_t rdata;
-    } ori_regs__CHAIN_RDATA__in_t;
+        ori_regs__NODE_ERR_ADDR__offset__in_t offset;
+        ori_regs__NODE_ERR_ADDR__node__in_t node;
+        ori_regs__NODE_ERR_ADDR__write__in_t write;
+    } ori_regs__NODE_ERR_ADDR__in_t;
 
     typedef struct {
         logic next;
@@ -130,13 +145,29 @@ package ori_regs_pkg;
     } ori_regs__QUIESCE_ACK__in_t;
 
     typedef struct {
+        logic [31:0] next;
+    } ori_regs__ERR_GROUP__nodes__in_t;
+
+    typedef struct {
+        ori_regs__ERR_GROUP__nodes__in_t nodes;
+    } ori_regs__ERR_GROUP__in_t;
+
+    typedef struct {
+        logic rd_ack;
+        logic [31:0] rd_data;
+        logic wr_ack;
+    } ori_regs__NODE__external__in_t;
+
+    typedef struct {
         ori_regs__CFG_TOPO__in_t CFG_TOPO;
         ori_regs__CFG_WIDTH__in_t CFG_WIDTH;
         ori_regs__CFG_EP__in_t CFG_EP;
-        ori_regs__CHAIN_STATUS__in_t CHAIN_STATUS;
-        ori_regs__CHAIN_RDATA__in_t CHAIN_RDATA;
+        ori_regs__NODE_ERR__in_t NODE_ERR;
+        ori_regs__NODE_ERR_ADDR__in_t NODE_ERR_ADDR;
         ori_regs__IRQ_STATUS__in_t IRQ_STATUS;
         ori_regs__QUIESCE_ACK__in_t QUIESCE_ACK;
+        ori_regs__ERR_GROUP__in_t ERR_GROUP;
+        ori_regs__NODE__external__in_t NODE;
     } ori_regs__in_t;
 
     typedef struct {
@@ -169,46 +200,27 @@ package ori_regs_pkg;
     } ori_regs__TIMEOUT_PRESCALE__out_t;
 
     typedef struct {
-        logic [11:0] value;
-    } ori_regs__CHAIN_ADDR__offset__out_t;
-
-    typedef struct {
-        logic [4:0] value;
-    } ori_regs__CHAIN_ADDR__node__out_t;
-
-    typedef struct {
-        ori_regs__CHAIN_ADDR__offset__out_t offset;
-        ori_regs__CHAIN_ADDR__node__out_t node;
-    } ori_regs__CHAIN_ADDR__out_t;
-
-    typedef struct {
-        logic [31:0] value;
-    } ori_regs__CHAIN_WDATA__wdata__out_t;
-
-    typedef struct {
-        ori_regs__CHAIN_WDATA__wdata__out_t wdata;
-    } ori_regs__CHAIN_WDATA__out_t;
+        logic value;
+    } ori_regs__NODE_ERR__node_err__out_t;
 
     typedef struct {
         logic value;
-    } ori_regs__CHAIN_CMD__go__out_t;
+    } ori_regs__NODE_ERR__timeout__out_t;
 
     typedef struct {
         logic value;
-    } ori_regs__CHAIN_CMD__write__out_t;
-
-    typedef struct {
-        ori_regs__CHAIN_CMD__go__out_t go;
-        ori_regs__CHAIN_CMD__write__out_t write;
-    } ori_regs__CHAIN_CMD__out_t;
+    } ori_regs__NODE_ERR__unanswered__out_t;
 
     typedef struct {
         logic value;
-    } ori_regs__CHAIN_CLEAR__overrun__out_t;
+    } ori_regs__NODE_ERR__strobe__out_t;
 
     typedef struct {
-        ori_regs__CHAIN_CLEAR__overrun__out_t overrun;
-    } ori_regs__CHAIN_CLEAR__out_t;
+        ori_regs__NODE_ERR__node_err__out_t node_err;
+        ori_regs__NODE_ERR__timeout__out_t timeout;
+        ori_regs__NODE_ERR__unanswered__out_t unanswered;
+        ori_regs__NODE_ERR__strobe__out_t strobe;
+    } ori_regs__NODE_ERR__out_t;
 
     typedef struct {
         logic value;
@@ -271,17 +283,23 @@ package ori_regs_pkg;
     } ori_regs__QUIESCE_REQ__out_t;
 
     typedef struct {
+        logic req;
+        logic [16:0] addr;
+        logic req_is_wr;
+        logic [31:0] wr_data;
+        logic [31:0] wr_biten;
+    } ori_regs__NODE__external__out_t;
+
+    typedef struct {
         ori_regs__CTRL__out_t CTRL;
         ori_regs__TIMEOUT_LIMIT__out_t TIMEOUT_LIMIT;
         ori_regs__TIMEOUT_PRESCALE__out_t TIMEOUT_PRESCALE;
-        ori_regs__CHAIN_ADDR__out_t CHAIN_ADDR;
-        ori_regs__CHAIN_WDATA__out_t CHAIN_WDATA;
-        ori_regs__CHAIN_CMD__out_t CHAIN_CMD;
-        ori_regs__CHAIN_CLEAR__out_t CHAIN_CLEAR;
+        ori_regs__NODE_ERR__out_t NODE_ERR;
         ori_regs__IRQ_ENABLE__out_t IRQ_ENABLE;
         ori_regs__IRQ_TEST__out_t IRQ_TEST;
         ori_regs__SI_TIMEOUT_LIMIT__out_t SI_TIMEOUT_LIMIT;
         ori_regs__CNT_CTRL__out_t CNT_CTRL;
         ori_regs__QUIESCE_REQ__out_t QUIESCE_REQ;
+        ori_regs__NODE__external__out_t NODE;
     } ori_regs__out_t;
 endpackage

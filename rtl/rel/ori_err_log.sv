@@ -4,7 +4,9 @@
 // port NumPorts) and the NI's ni_evt_t pulses, registered on entry; counted by
 // ori_err_log_cnt, captured by ori_err_log_cap. Injection registers: ori_err_log_inj, driving
 // inj_t per router output port and the NI injection port; fire pulses are used in their cycle.
-// Summary chain: summary_o is a register of summary_i OR {timeout flag, error flag}.
+// ERR_STATUS: bits 0 .. 3 write-1-to-clear, bit 4 the link log's flag (link_flag_i).
+// Summary chain: summary_o is a register of summary_i OR {group bit RouterId, timeout flag,
+// error flag}; the group bit is set while ERR_STATUS is nonzero.
 // Node register port (offsets 0x000 - 0x3FF of the stop): a req pulse at 0x200 - 0x3FF is
 // answered here one cycle later (ack, err, rdata from a register); 0x000 - 0x1FF is passed
 // on to the MI's node register port in the same cycle and the MI's response returned as it
@@ -34,6 +36,8 @@ module ori_err_log #(
     // Summary chain: from the previous node (zero at the first), to the next (or ori_cfg)
     input  ori_rel_pkg::sum_t                 summary_i,
     output ori_rel_pkg::sum_t                 summary_o,
+    // The link log of this position has a LINK_STATUS bit set (zero without a link log)
+    input  logic                              link_flag_i,
     // Error injection: router output ports, NI injection port
     output ori_pkg::inj_t      [NumPorts-1:0] rtr_inj_o,
     input  logic               [NumPorts-1:0] rtr_inj_fire_i,
@@ -66,6 +70,7 @@ module ori_err_log #(
   `ORI_ASSERT_INIT(LogPortNiLast, LogPortNi == NumPorts)
   `ORI_ASSERT_INIT(BlockFieldsFit, BlockLsb + BlockW == 10 && WordLsb + WordW == BlockLsb)
   `ORI_ASSERT_INIT(CntKindsFitBlock, NumKinds <= (1 << WordW) && NumNiEvt <= (1 << WordW))
+  `ORI_ASSERT_INIT(GroupFitsSummary, RouterId < ori_pkg::MaxRouters)
 
   // ------------------------------------------------------------------------------------------
   // Event entry registers: the kind is control state (reset to ErrNone); the event's other
@@ -186,30 +191,39 @@ module ori_err_log #(
         (acc_block < ori_rel_pkg::BlockInj0 + BlockW'(NumLogPorts)) &&
         (acc_word < ori_rel_pkg::WordInjPl0 + WordW'(ori_rel_pkg::NumInjPlWords));
     acc_mapped = hit_status || hit_clear || hit_cap || hit_cnt || hit_ni_cnt || hit_inj;
-    acc_writable = hit_clear || hit_inj;
+    acc_writable = hit_status || hit_clear || hit_inj;
   end
 
   logic acc_local;
   logic acc_ok;
   logic acc_wr;
   logic clr_cap;
+  logic clr_ovf;
+  logic clr_cnt_ovf;
+  logic clr_timeout;
   logic clr_cnt;
   logic inj_wr;
+  logic status_wr;
 
   // An access answered here: the log range, and the MI range without an MI.
-  assign acc_local = node_req_i.req && !(acc_mi && HasMi);
-  assign acc_ok    = acc_mapped && (!node_req_i.write || acc_writable);
-  assign acc_wr    = node_req_i.req && node_req_i.write && acc_ok;
-  assign clr_cap   = acc_wr && hit_clear && node_req_i.wdata[ori_rel_pkg::ClearCapBit];
-  assign clr_cnt   = acc_wr && hit_clear && node_req_i.wdata[ori_rel_pkg::ClearCntBit];
-  assign inj_wr    = acc_wr && hit_inj;
+  assign acc_local   = node_req_i.req && !(acc_mi && HasMi);
+  assign acc_ok      = acc_mapped && (!node_req_i.write || acc_writable);
+  assign acc_wr      = node_req_i.req && node_req_i.write && acc_ok;
+  // ERR_STATUS is write-1-to-clear: each written 1 clears its bit, the others stay.
+  assign status_wr   = acc_wr && hit_status;
+  assign clr_cap     = status_wr && node_req_i.wdata[ori_rel_pkg::StatusCapBit];
+  assign clr_ovf     = status_wr && node_req_i.wdata[ori_rel_pkg::StatusOverflowBit];
+  assign clr_cnt_ovf = status_wr && node_req_i.wdata[ori_rel_pkg::StatusCntOvfBit];
+  assign clr_timeout = status_wr && node_req_i.wdata[ori_rel_pkg::StatusTimeoutBit];
+  assign clr_cnt     = acc_wr && hit_clear && node_req_i.wdata[ori_rel_pkg::ClearCntBit];
+  assign inj_wr      = acc_wr && hit_inj;
 
   // ------------------------------------------------------------------------------------------
   // Counters, capture, injection
   // ------------------------------------------------------------------------------------------
   logic              [NumLogPorts-1:0][NumKinds-1:0][CntW-1:0] cnt;
   logic              [   NumNiEvt-1:0][    CntW-1:0]           ni_cnt;
-  logic                                                        cnt_sat;
+  logic                                                        cnt_ovf;
   logic                                                        cap_valid;
   logic                                                        cap_overflow;
   logic                                                        cap_timeout;
@@ -222,25 +236,28 @@ module ori_err_log #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clr_i     (clr_cnt),
+      .ovf_clr_i (clr_cnt_ovf),
       .hdr_kind_i(hdr_kind),
       .pl_kind_i (pl_kind),
       .ni_evt_i  (ni_evt_q),
       .cnt_o     (cnt),
       .ni_cnt_o  (ni_cnt),
-      .sat_o     (cnt_sat)
+      .ovf_o     (cnt_ovf)
   );
 
   ori_err_log_cap u_cap (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_cap),
-      .hdr_evt_i  (hdr_evt_q),
-      .pl_evt_i   (pl_evt_q),
-      .ni_evt_i   (ni_evt_q),
-      .cap_valid_o(cap_valid),
-      .overflow_o (cap_overflow),
-      .timeout_o  (cap_timeout),
-      .cap_o      (cap)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clr_cap_i    (clr_cap),
+      .clr_ovf_i    (clr_ovf),
+      .clr_timeout_i(clr_timeout),
+      .hdr_evt_i    (hdr_evt_q),
+      .pl_evt_i     (pl_evt_q),
+      .ni_evt_i     (ni_evt_q),
+      .cap_valid_o  (cap_valid),
+      .overflow_o   (cap_overflow),
+      .timeout_o    (cap_timeout),
+      .cap_o        (cap)
   );
 
   ori_pkg::inj_t [NumLogPorts-1:0] inj;
@@ -279,8 +296,9 @@ module ori_err_log #(
     status_rdata                                 = '0;
     status_rdata[ori_rel_pkg::StatusCapBit]      = cap_valid;
     status_rdata[ori_rel_pkg::StatusOverflowBit] = cap_overflow;
-    status_rdata[ori_rel_pkg::StatusSatBit]      = cnt_sat;
+    status_rdata[ori_rel_pkg::StatusCntOvfBit]   = cnt_ovf;
     status_rdata[ori_rel_pkg::StatusTimeoutBit]  = cap_timeout;
+    status_rdata[ori_rel_pkg::StatusLinkBit]     = link_flag_i;
   end
 
   always_comb begin : cap_read
@@ -388,15 +406,22 @@ module ori_err_log #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Summary chain: one register per node, the OR of the incoming word and this node's flags.
+  // Summary chain: one register per node, the OR of the incoming word and this node's flags;
+  // the group bit of this router index is set while ERR_STATUS is nonzero.
   // ------------------------------------------------------------------------------------------
+  localparam logic [ori_pkg::MaxRouters-1:0] GroupBit = ori_pkg::MaxRouters'(1) << RouterId;
+
   ori_rel_pkg::sum_t summary_q;
   ori_rel_pkg::sum_t summary_d;
+  logic              err_flag;
+
+  assign err_flag = cap_valid || cap_overflow || cnt_ovf || link_flag_i;
 
   always_comb begin : summary_next
     summary_d         = summary_i;
-    summary_d.error   = summary_i.error || cap_valid || cap_overflow;
+    summary_d.error   = summary_i.error || err_flag;
     summary_d.timeout = summary_i.timeout || cap_timeout;
+    summary_d.group   = summary_i.group | ((err_flag || cap_timeout) ? GroupBit : '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : summary_reg

@@ -7,9 +7,10 @@
 // NI flit port) its header-side event, then its payload-side event; last the NI's pulses, one
 // candidate (captured as kind 7, port NI, with the capturing ni_evt_t bits).
 // With no capture held, the first candidate is captured; every other candidate of that cycle,
-// and every candidate while a capture is held, sets overflow. clr_i (ERR_CLEAR[0]) clears the
-// capture, overflow and the timeout flag; the candidates of the clear cycle are applied after
-// the clear, so none is lost. The timeout flag is set by an NI timeout or sub_timeout pulse.
+// and every candidate while a capture is held, sets overflow. The three clears (write-1-to-
+// clear bits of ERR_STATUS) act on their own flag each; the candidates of the clear cycle are
+// applied after the clears, so none is lost. The timeout flag is set by an NI timeout or
+// sub_timeout pulse.
 // Latency: an event in cycle t is in the outputs from cycle t+1. No handshake.
 `include "ori_assert.svh"
 
@@ -19,8 +20,10 @@ module ori_err_log_cap #(
     // Clock and reset
     input  logic                                clk_i,
     input  logic                                rst_ni,
-    // Clear the capture, overflow and timeout flag (ERR_CLEAR[0] write)
-    input  logic                                clr_i,
+    // Write-1-to-clear of ERR_STATUS: capture, overflow, timeout flag
+    input  logic                                clr_cap_i,
+    input  logic                                clr_ovf_i,
+    input  logic                                clr_timeout_i,
     // Registered events of the log ports (ErrNone at absent ports), and the NI's pulses
     input  ori_pkg::err_evt_t [NumLogPorts-1:0] hdr_evt_i,
     input  ori_pkg::err_evt_t [NumLogPorts-1:0] pl_evt_i,
@@ -127,7 +130,7 @@ module ori_err_log_cap #(
   logic timeout_d;
   logic cap_load;
 
-  assign cap_valid_kept = cap_valid_q && !clr_i;
+  assign cap_valid_kept = cap_valid_q && !clr_cap_i;
   assign cap_load       = any_cand && !cap_valid_kept;
 
   always_comb begin : cap_valid_next
@@ -135,11 +138,11 @@ module ori_err_log_cap #(
   end
 
   always_comb begin : overflow_next
-    overflow_d = (overflow_q && !clr_i) || (cap_valid_kept && any_cand) || many_cand;
+    overflow_d = (overflow_q && !clr_ovf_i) || (cap_valid_kept && any_cand) || many_cand;
   end
 
   always_comb begin : timeout_next
-    timeout_d = (timeout_q && !clr_i) || ni_evt_i.timeout || ni_evt_i.sub_timeout;
+    timeout_d = (timeout_q && !clr_timeout_i) || ni_evt_i.timeout || ni_evt_i.sub_timeout;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : flag_reg
@@ -174,7 +177,8 @@ module ori_err_log_cap #(
   // ------------------------------------------------------------------------------------------
   `ORI_ASSERT_ONEHOT0(FirstOnehot, first, clk_i, rst_ni)
   `ORI_ASSERT(FirstWithCand, any_cand == (first != '0), clk_i, rst_ni)
-  `ORI_ASSERT(OverflowWithCapture, overflow_q |-> cap_valid_q, clk_i, rst_ni)
+  `ORI_ASSERT(OverflowOnlyByCand, !overflow_q ##1 overflow_q |-> $past(any_cand), clk_i, rst_ni)
+  `ORI_ASSERT(CaptureOnlyByCand, !cap_valid_q ##1 cap_valid_q |-> $past(any_cand), clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(NiEvtKnown, ni_evt_i, clk_i, rst_ni)
 
 endmodule

@@ -6,8 +6,10 @@
 // Every counter counts all its events of a cycle in that cycle and saturates at 0xFFFF.
 // clr_i zeroes every counter; the events of the clear cycle count from zero, so none is lost.
 // Counters of absent ports are not built and read zero.
-// Latency: an event in cycle t is in cnt_o from cycle t+1. sat_o: some counter is at 0xFFFF,
-// combinational from the counter registers. No handshake.
+// Counter overflow flag ovf_o: set by every event that brings a counter to 0xFFFF or finds it
+// there (ERR_STATUS counter overflow), cleared by ovf_clr_i (its write-1-to-clear); an event
+// in the clear cycle sets it again. Clearing the counters leaves it.
+// Latency: an event in cycle t is in cnt_o and ovf_o from cycle t+1. No handshake.
 `include "ori_assert.svh"
 
 module ori_err_log_cnt #(
@@ -21,8 +23,9 @@ module ori_err_log_cnt #(
     // Clock and reset
     input  logic                                                         clk_i,
     input  logic                                                         rst_ni,
-    // Clear every counter (ERR_CLEAR[1] write)
+    // Clear every counter (ERR_CLEAR[1] write); clear the overflow flag (ERR_STATUS[2] W1C)
     input  logic                                                         clr_i,
+    input  logic                                                         ovf_clr_i,
     // Registered events of the log ports, and the NI's registered event pulses
     input  ori_pkg::err_type_e [NumLogPorts-1:0]                         hdr_kind_i,
     input  ori_pkg::err_type_e [NumLogPorts-1:0]                         pl_kind_i,
@@ -30,7 +33,7 @@ module ori_err_log_cnt #(
     // Counter values
     output logic               [NumLogPorts-1:0][NumKinds-1:0][CntW-1:0] cnt_o,
     output logic               [   NumNiEvt-1:0][    CntW-1:0]           ni_cnt_o,
-    output logic                                                         sat_o
+    output logic                                                         ovf_o
 );
 
   localparam int unsigned IncW = 2;  // at most two events per counter and cycle
@@ -38,16 +41,23 @@ module ori_err_log_cnt #(
 
   `ORI_ASSERT_INIT(KindsFitType, NumKinds + 1 <= (1 << $bits(ori_pkg::err_type_e)))
 
-  // Saturating add: the 17-bit sum's carry selects the all-ones value.
-  function automatic logic [CntW-1:0] sat_add(input logic [CntW-1:0] cnt,
-                                              input logic [IncW-1:0] inc);
-    logic [CntW:0] sum;
-    sum = {1'b0, cnt} + (CntW + 1)'(inc);
+  // The 17-bit sum of a count and its increment.
+  function automatic logic [CntW:0] cnt_sum(input logic [CntW-1:0] cnt, input logic [IncW-1:0] inc);
+    return {1'b0, cnt} + (CntW + 1)'(inc);
+  endfunction
+
+  // Saturation: the sum's carry selects the all-ones value.
+  function automatic logic [CntW-1:0] sat_value(input logic [CntW:0] sum);
     return sum[CntW] ? CntMax : sum[CntW-1:0];
   endfunction
 
-  logic [NumLogPorts-1:0][NumKinds-1:0] port_sat;
-  logic [   NumNiEvt-1:0]               ni_sat;
+  // An event that reaches or passes the all-ones value.
+  function automatic logic sum_full(input logic [CntW:0] sum);
+    return sum[CntW] || (sum[CntW-1:0] == CntMax);
+  endfunction
+
+  logic [NumLogPorts-1:0][NumKinds-1:0] port_full;
+  logic [   NumNiEvt-1:0]               ni_full;
 
   // ------------------------------------------------------------------------------------------
   // Error counters per log port and kind
@@ -56,6 +66,7 @@ module ori_err_log_cnt #(
     if (PortEn[p]) begin : g_present
       for (genvar k = 0; k < NumKinds; k++) begin : g_kind
         logic [IncW-1:0] inc;
+        logic [  CntW:0] sum;
         logic [CntW-1:0] cnt_q;
         logic [CntW-1:0] cnt_d;
         logic            cnt_en;
@@ -63,8 +74,10 @@ module ori_err_log_cnt #(
         always_comb begin : cnt_next
           inc = IncW'(hdr_kind_i[p] == ori_rel_pkg::cnt_kind(k)) +
               IncW'(pl_kind_i[p] == ori_rel_pkg::cnt_kind(k));
+          sum = cnt_sum(cnt_q, inc);
           cnt_en = clr_i || (inc != '0);
-          cnt_d = clr_i ? CntW'(inc) : sat_add(cnt_q, inc);
+          cnt_d = clr_i ? CntW'(inc) : sat_value(sum);
+          port_full[p][k] = !clr_i && (inc != '0) && sum_full(sum);
         end
 
         always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
@@ -75,12 +88,11 @@ module ori_err_log_cnt #(
           end
         end
 
-        assign cnt_o[p][k]    = cnt_q;
-        assign port_sat[p][k] = (cnt_q == CntMax);
+        assign cnt_o[p][k] = cnt_q;
       end
     end else begin : g_absent
-      assign cnt_o[p]    = '0;
-      assign port_sat[p] = '0;
+      assign cnt_o[p]     = '0;
+      assign port_full[p] = '0;
 
       logic unused_kind;
       assign unused_kind = ^{hdr_kind_i[p], pl_kind_i[p]};
@@ -95,13 +107,16 @@ module ori_err_log_cnt #(
     assign ni_evt_bits = ni_evt_i;
 
     for (genvar k = 0; k < NumNiEvt; k++) begin : g_evt
+      logic [  CntW:0] sum;
       logic [CntW-1:0] cnt_q;
       logic [CntW-1:0] cnt_d;
       logic            cnt_en;
 
       always_comb begin : cnt_next
-        cnt_en = clr_i || ni_evt_bits[k];
-        cnt_d  = clr_i ? CntW'(ni_evt_bits[k]) : sat_add(cnt_q, IncW'(ni_evt_bits[k]));
+        sum        = cnt_sum(cnt_q, IncW'(ni_evt_bits[k]));
+        cnt_en     = clr_i || ni_evt_bits[k];
+        cnt_d      = clr_i ? CntW'(ni_evt_bits[k]) : sat_value(sum);
+        ni_full[k] = !clr_i && ni_evt_bits[k] && sum_full(sum);
       end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
@@ -113,17 +128,30 @@ module ori_err_log_cnt #(
       end
 
       assign ni_cnt_o[k] = cnt_q;
-      assign ni_sat[k]   = (cnt_q == CntMax);
     end
   end else begin : g_no_ni
     assign ni_cnt_o = '0;
-    assign ni_sat   = '0;
+    assign ni_full  = '0;
 
     logic unused_ni_evt;
     assign unused_ni_evt = ^ni_evt_i;
   end
 
-  assign sat_o = (|port_sat) || (|ni_sat);
+  // Counter overflow flag: an event of this cycle wins over its clear.
+  logic ovf_q;
+  logic ovf_d;
+
+  assign ovf_d = (ovf_q && !ovf_clr_i) || (|port_full) || (|ni_full);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ovf_reg
+    if (!rst_ni) begin
+      ovf_q <= 1'b0;
+    end else begin
+      ovf_q <= ovf_d;
+    end
+  end
+
+  assign ovf_o = ovf_q;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

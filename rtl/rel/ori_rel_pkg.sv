@@ -55,13 +55,13 @@ package ori_rel_pkg;
   localparam logic [WordW-1:0] WordInjPl0 = 3'd2;  // INJ_PL_MASK0 .. INJ_PL_MASK3
   localparam int unsigned NumInjPlWords = ori_pkg::InjPlMaskW / ori_pkg::NodeDataW;
 
-  // ERR_STATUS bits
+  // ERR_STATUS bits: 0 .. 3 write-1-to-clear, 4 read-only (the link log's status)
   localparam int unsigned StatusCapBit = 0;
   localparam int unsigned StatusOverflowBit = 1;
-  localparam int unsigned StatusSatBit = 2;
+  localparam int unsigned StatusCntOvfBit = 2;
   localparam int unsigned StatusTimeoutBit = 3;
-  // ERR_CLEAR bits
-  localparam int unsigned ClearCapBit = 0;
+  localparam int unsigned StatusLinkBit = 4;
+  // ERR_CLEAR bit (bit 0 has no effect)
   localparam int unsigned ClearCntBit = 1;
   // ERR_CAP_KIND fields
   localparam int unsigned CapKindLsb = 0;
@@ -126,11 +126,13 @@ package ori_rel_pkg;
   localparam int unsigned NiCtrlFenceClearBit = 0;
 
   // ------------------------------------------------------------------------------------------
-  // Summary chain word: bit 0 error, bit 1 timeout, as IRQ_STATUS.
+  // Summary chain word: bit 0 error, bit 1 timeout, as IRQ_STATUS; group bit r set while
+  // ERR_STATUS of router position r is nonzero (ERR_GROUP).
   // ------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic timeout;
-    logic error;
+    logic [ori_pkg::MaxRouters-1:0] group;
+    logic                           timeout;
+    logic                           error;
   } sum_t;
 
 endpackage

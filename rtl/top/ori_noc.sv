@@ -221,6 +221,7 @@ module ori_noc #(
       .si_timeout_limit_o(si_timeout_limit),
       .sum_error_i       (err_sum[NumRouters].error),
       .sum_timeout_i     (err_sum[NumRouters].timeout),
+      .sum_group_i       (err_sum[NumRouters].group),
       .irq_error_o       (irq_error_o),
       .irq_timeout_o     (irq_timeout_o)
   );

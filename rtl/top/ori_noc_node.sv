@@ -99,6 +99,7 @@ module ori_noc_node #(
       .ni_evt_i      (ni_evt_i),
       .summary_i     (summary_i),
       .summary_o     (summary_o),
+      .link_flag_i   (1'b0),
       .rtr_inj_o     (rtr_inj_o),
       .rtr_inj_fire_i(rtr_inj_fire_i),
       .ni_inj_o      (ni_inj_o),
