@@ -44,6 +44,10 @@ bus error, so the driver learns of a failed node access from ``NODE_ERR``.
   access each plus one check. The run-time functions below use the raw accesses and one
   check per function call (the interrupt service: one per visited node), so a failure
   anywhere in the sequence fails the call; the read values of that call are then not used.
+  ``ori_noc_updown_load`` and ``ori_noc_updown_verify`` make raw accesses with one check per
+  router; the region functions and the single-register functions (``ori_noc_err_count``,
+  ``ori_noc_route_entry_read``, injection control reads and writes) use the checked
+  accesses.
 * ``ori_noc_init`` reads ``NODE_ERR`` and clears a stale nonzero value
   (``noc->stale_node_errs`` counts them). ``ORI_NOC_EBUSY`` and ``ORI_NOC_EOVERRUN`` are no
   longer returned (kept in the enumeration for their numbers); ``poll_limit`` bounds only the
@@ -214,7 +218,11 @@ sums, averages) are read with ``ori_drv_out(i)``. The masks of the next injectio
 the last service or error-log read: ``ori_drv_num_recs()`` and ``ori_drv_rec(idx, field)``
 (fields ``OriDrvRec*``, counters at ``OriDrvRecCnt + 6 * port + kind`` and ``OriDrvRecNiCnt +
 k``; up to 32 records). ``ori_drv_ep_index(router)`` and ``ori_drv_codeword_width(which)``
-need no register access. The commands 0 to 7 and their direct tasks are unchanged.
+need no register access. The commands 0 to 7 and their direct tasks are unchanged. The
+bridge is the bench's (``sw/dpi``); the functions added with the node register window
+(``ori_noc_node_read_raw``, ``_write_raw``, ``ori_noc_node_check``, ``ori_noc_err_group``
+and the link-layer functions) and the renamed record fields (``cnt_overflow``,
+``has_link``, ``link``) are not in it yet.
 
 Limits
 ------
@@ -226,9 +234,8 @@ Limits
   service clears only the bits it read. An event that arrives while a capture is held only
   sets overflow (its details are lost), as the specification says.
 * After ``ORI_NOC_IRQ_PASSES`` walks with ``IRQ_STATUS`` still set (an event source faster
-  than the walk, a saturated counter that sets its overflow flag at every event) the service
-  returns with ``res->irq_status_after`` nonzero; the caller calls it again while the
-  interrupt line is raised.
+  than the walk) the service returns with ``res->irq_status_after`` nonzero; the caller calls
+  it again while the interrupt line is raised.
 * ``ori_noc_inject_arm`` cannot verify ``INJ_CTRL`` after arming (a once-injection may fire
   before the read); an injection at an absent port with all-zero masks is not detected. The
   same holds for the link injection.
@@ -238,13 +245,13 @@ Limits
 What was run
 ------------
 
-``make sw``: ``ori_noc_rel_selftest`` (every function of this document against the
-register-level fake of ``sw/test/ori_fake_regs.c``, which models the global registers, the
-chain window and the error-log and counter nodes from the specifications: decoded records,
-capture and overflow rules, NI events, the record limit and pending nodes, bounded waits,
-injection mask widths and absent ports, route parity, counter control, absent parts reading 0,
-averages and saturation, quiesce masks and endpoint indices, timeouts, argument checks, no
-chain protocol violation) gave 256 passed, 0 failed; the bring-up self test, now on the same
-fake, 205 passed, 0 failed; the model comparison 280 passed, 0 failed. The DPI bridge was
-compiled as C11 and as C++ (``make sw``); its new commands have not been run in a simulation
-yet, and the driver has not run against the RTL of the error-log or counter nodes.
+With the node register window: the driver sources (``ori_noc_drv.c``, ``ori_noc_rel.c``,
+``ori_noc_topo.c``) were compiled with ``gcc -std=c11 -Wall -Wextra -Werror -O2`` and as C++
+(``g++ -std=c++17 -x c++ -Wall -Wextra -Werror``), without warnings. Nothing else was run:
+``make sw`` does not build, because its host self tests and their register-level fake
+(``sw/test``) and the DPI bridge (``sw/dpi``) still use the indirect window and the old record
+fields, and the driver has not run against the RTL of the node window, the error-log node's
+write-1-to-clear or the link-layer log. The figures of the earlier driver (``make sw``:
+``ori_noc_rel_selftest`` 256 passed, 0 failed; the bring-up self test 205 passed, 0 failed;
+the model comparison 280 passed, 0 failed) were measured on the indirect window and do not
+apply to this driver.

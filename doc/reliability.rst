@@ -25,7 +25,7 @@ offset          name             type  fields
                                        that would have captured arrived while one was
                                        held, or beside the captured one), ``[2]``
                                        counter overflow (an event brought a counter of
-                                       this node to 0xFFFF or found it there), ``[3]``
+                                       this node to 0xFFFF: it saturated), ``[3]``
                                        timeout seen (an MI ``timeout`` or an SI
                                        ``sub_timeout``); ``[4]`` link (RO: LINK_STATUS
                                        of this position is nonzero, "Link-layer log"
@@ -55,10 +55,11 @@ offset          name             type  fields
   events never capture. Clearing captured releases the capture (the ERR_CAP registers read
   zero) and leaves overflow as it is; clearing overflow leaves the capture. An event in the
   cycle of the clear is captured afresh.
-* Counters count every event and saturate at 0xFFFF. Every event that brings a counter to
-  0xFFFF or arrives while it holds 0xFFFF sets ERR_STATUS.counter overflow, so after a
-  write-1-to-clear the flag is set again by the next event of a saturated counter until the
-  counters are cleared (ERR_CLEAR[1]). Clearing the counters leaves the flag as it is.
+* Counters count every event and saturate at 0xFFFF. The event that brings a counter to
+  0xFFFF sets ERR_STATUS.counter overflow; later events of that counter are not counted and
+  do not set the flag again, so a saturated counter raises the interrupt once and reads
+  0xFFFF until the counters are cleared (ERR_CLEAR[1]). Clearing the counters leaves the flag
+  as it is.
 * NI events: ``proto_err``, ``decerr``, ``poison_rsp``, ``discard``, ``timeout``,
   ``late_drop``, ``lost_rsp``, ``sub_timeout``, counted at ``0x2E0 + 4*k`` (k = bit position
   from the least significant: discard 0, poison_rsp 1, decerr 2, proto_err 3, late_drop 4,
@@ -100,8 +101,8 @@ offset          name              type  fields
                                         LINK_CAP), ``[1]`` overflow (a link error
                                         arrived while one was held, or beside the
                                         captured one), ``[2]`` counter overflow (an
-                                        event brought a link counter to 0xFFFF or found
-                                        it there), ``[3]`` link failed (a
+                                        event brought a link counter to 0xFFFF), ``[3]``
+                                        link failed (a
                                         ``LinkErrFail`` event, or a port's ``failed``
                                         level rose); a write of 1 clears a bit
 0xC04           LINK_FAILED       RO    ``[5:0]`` bit ``p``: the ``failed`` level of log
@@ -204,13 +205,15 @@ chosen VC as it enters the output link register (after encoding at the NI; after
 and the crossbar at a router), and the unit pulses ``inj_fire_o`` for each flit it flipped, so
 the node clears ``arm`` when ``every`` is clear. Masks touch flits only, never the valid or
 credit wires; bits beyond the configuration's codeword widths are ignored. The route-table
-parity injection of the router specification stays as it is.
+parity injection of the router specification stays as it is. With the link layer, the valid,
+sequence and backward (credit, ACK, NACK) words are reached by the link-layer log's
+injection registers ("Link-layer log" above).
 
 Microarchitecture
 -----------------
 
-This section describes the RTL of the error log node in ``rtl/rel`` (file list
-``rtl/rel/rel.f``) and the injection hooks in the router and the NI flit port. It adds no
+This section describes the RTL of the error log node and the link-layer log in ``rtl/rel``
+(file list ``rtl/rel/rel.f``) and the injection hooks in the router and the NI flit port. It adds no
 behaviour to the specification above; where the specification leaves a choice open, the
 choice made is named here.
 
@@ -224,9 +227,12 @@ file                     content
                          record), ``sum_t`` (summary chain word), ``inj_ctrl_t``
 ``ori_err_log.sv``       node top: event entry registers, node register decode and read
                          mux, response register, MI pass-through, summary register
-``ori_err_log_cnt.sv``   error counters and NI event counters, saturation flag
+``ori_err_log_cnt.sv``   error counters and NI event counters, counter overflow flag
 ``ori_err_log_cap.sv``   first-error capture, overflow and timeout flags
 ``ori_err_log_inj.sv``   injection registers and their ``inj_t`` outputs
+``ori_link_log.sv``      link-layer log: entry registers, counters, capture, LINK_STATUS,
+                         decode, read mux, response register
+``ori_link_log_inj.sv``  link control-wire injection registers, ``link_inj_t`` outputs
 ``ori_cnt_*.sv``         the performance-counter node (register document, "Counter node")
 =======================  ====================================================================
 
@@ -241,10 +247,11 @@ Block diagram
    ni_evt_i ---------------------------+    (kind reset,      +--> ori_err_log_cap (capture,
                                              fields enabled)         overflow, timeout flag)
                                                                           |
-   summary_i --> OR {timeout flag, capture or overflow} --> summary_q --> summary_o
+   link_flag_i (link log) --+
+   summary_i --> OR {group bit r, timeout flag, error flag} --> summary_q --> summary_o
 
    node_req_i --> decode (offset[9:5] block, offset[4:2] word) --+--> read mux --> rsp_q --+
-             |                                                    +--> ERR_CLEAR pulses     |
+             |                                                    +--> W1C and ERR_CLEAR    |
              |                                                    +--> ori_err_log_inj      |
              +--> offset < 0x200 (HasMi): mi_req_o --> MI --> mi_rsp_i --+                  |
                                                                          v                  v
@@ -279,8 +286,11 @@ Event entry and counters
 * ``ERR_CLEAR[1]`` zeroes every counter; the events of the clear cycle count from zero, so no
   event is lost by a clear. A counter register is enabled only in a cycle with an event or a
   clear.
-* ``ERR_STATUS[2]`` is the OR over all counters of ``count == 0xFFFF``, combinational from the
-  counter registers; it falls when the counters are cleared.
+* Counter overflow (``ERR_STATUS[2]``): one flop of the node, set in the cycle after a counter
+  below 0xFFFF counts an event whose 17-bit sum is 0xFFFF or more, not in a clear cycle of
+  the counters; its write-1-to-clear loses to a set in the same cycle. The
+  compare uses the sum the counter computes anyway, so the flag adds one OR tree over the
+  counters and no path through the counters' registers.
 
 Capture
 ~~~~~~~
@@ -295,8 +305,9 @@ Capture
 * ``ori_pkg::lowest_onehot`` picks the first candidate and an ``ori_onehot_mux`` selects its
   record; there is no search over cycles. With no capture held the record is loaded; overflow
   is set by every other candidate of the cycle and by every candidate while a capture is held.
-* ``ERR_CLEAR[0]`` clears the capture, overflow and the timeout flag (``ERR_STATUS[3]``); the
-  candidates of the clear cycle are applied after the clear, so the first of them is captured.
+* A write of ERR_STATUS with bit 0, 1 or 3 set clears the capture, overflow or the timeout
+  flag, each on its own; the candidates of the clear cycle are applied after the clears, so
+  the first of them is captured and an event of that cycle sets its flag again.
 * The capture record is a datapath register without reset; the ERR_CAP registers read zero
   while no capture is held.
 
@@ -314,7 +325,8 @@ Node registers
   unused words of the counter blocks, 0x318 - 0x31F of each injection block, 0x3C0 - 0x3FF;
   the NI event block 0x2E0 - 0x2FF has no gap, its eight words are the eight counters), for
   a write to a read-only register and for an offset from 0x400 up (which the stop never
-  sends). A read of ERR_CLEAR returns zero.
+  sends). ERR_STATUS is writable (write-1-to-clear of bits 0 - 3; bit 4 and the others ignore
+  the write). A read of ERR_CLEAR returns zero.
 * 0x000 - 0x1FF: with ``HasMi`` the request is passed to ``mi_req_o`` in the same cycle (the
   ``req`` pulse gated by the range, the other fields unchanged) and a pending flag selects
   ``mi_rsp_i`` onto ``node_rsp_o`` until the MI's ack; the access takes the MI's latency.
@@ -326,11 +338,17 @@ Node registers
 Summary chain
 ~~~~~~~~~~~~~
 
-``summary_o`` is a reset register of ``summary_i`` ORed with ``{timeout flag, capture valid
-or overflow}`` (``ori_rel_pkg::sum_t``, bit 0 error, bit 1 timeout, as IRQ_STATUS). With the
-nodes chained 0 .. N-1 a flag reaches ``ori_cfg`` at most N cycles after it is set, and a
-clear is seen there at most N cycles after the clear; the driver's status read through the
-APB crossing takes longer than that.
+``summary_o`` is a reset register of ``summary_i`` ORed with ``{group bit RouterId, timeout
+flag, error flag}`` (``ori_rel_pkg::sum_t``: bit 0 error, bit 1 timeout, as IRQ_STATUS, and
+``group[MaxRouters-1:0]`` for ERR_GROUP). The error flag is capture valid, overflow, counter
+overflow or ``link_flag_i``; the group bit is the error flag or the timeout flag, that is
+ERR_STATUS nonzero. Group bits of router indices above a node are zero at its input and
+constant zero in its register (synthesis removes those flops), so node ``r`` carries ``r + 1``
+live group bits. With the nodes chained 0 .. N-1 a flag of node ``r`` reaches ``ori_cfg``
+``N - r`` cycles after the cycle its flag register changes; the response word of the node
+access that changed it reaches the chain master in the same cycle, and ``pready`` follows one
+cycle later, so a register read that starts after that ``pready`` sees the new summary (the
+guarantee of the register document, "Interrupts").
 
 Injection registers and fire
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -358,7 +376,47 @@ Assertions
 ~~~~~~~~~~
 
 One-hot0 register block decode; the capture's first-candidate select one-hot0 and present
-exactly when a candidate is; overflow only with a capture; a fire pulse only while armed
-(node) and only with a flit in the link register (router, NI); the MI's ack only while an
-access is passed to it, and no request while it is pending; known values on the request
-valid, the NI events and the registered event kinds.
+exactly when a candidate is; overflow and capture valid rise only with a candidate; a fire
+pulse only while armed (node) and only with a flit in the link register (router, NI); the
+MI's ack only while an access is passed to it, and no request while it is pending; known
+values on the request valid, the NI events and the registered event kinds. Link-layer log:
+one-hot0 decode and first-candidate select, the first present exactly with a candidate, an
+ack exactly one cycle after each ``req``, each fire pulse only while its side is armed.
+
+Link-layer log (ori_link_log)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Presence: ``ori_noc_node`` builds it and sets its stop's ``HasLink`` only when
+  ``Cfg.link_retry`` is set (an elaboration check in the module requires it); otherwise the
+  injection outputs are zero, ``link_flag_i`` of the error log is zero and every link input
+  is left unread. Per log port, the port's registers exist when the port does (the router
+  ports of ``ori_pkg::port_en``, the NI port with ``HasNi``); an absent port has no entry
+  register, counter or injection register.
+* Entry: per present port the receiver and sender kinds (reset to ``LinkErrNone``), the
+  ``link_perf_t`` bits (reset) and, for the ``failed`` rising edge, the registered level once
+  more (reset); the sequence numbers of each side in a datapath register loaded with an
+  event. An event at an input in cycle ``t`` is in the counters and flags from ``t + 2``.
+* Counters: per present port seven 16-bit registers, each enabled only by its event or a
+  clear (``LINK_CLEAR[0]``); an event adds one (at most one event per side and cycle); a
+  counter at 0xFFFF is not enabled by an event. The counter-overflow flag is set by an event
+  at a counter holding 0xFFFE (the one that saturates it), as the error log's.
+* Capture: candidates ``2p`` (receiver) and ``2p + 1`` (sender) of each port;
+  ``ori_pkg::lowest_onehot`` and an ``ori_onehot_mux`` select the first record ``{kind, port,
+  exp_seq, rcv_seq}``; capture valid, overflow, counter overflow and failed are reset flops,
+  each with its write-1-to-clear and the set of the same cycle winning. The record is a
+  datapath register loaded when a candidate finds no capture held.
+* ``flag_o`` is the OR of the four flags, from flops; the error log uses it in its ERR_STATUS
+  read and in its summary register, so a link flag reaches the summary one register later,
+  as its own flags do.
+* Node registers: decode from the request fields held by the stop, a one-hot0 AND-OR read
+  multiplexer, the response register ``rsp_q``; every access is answered one cycle after
+  ``req``. The injection registers (``ori_link_log_inj``) follow ``ori_err_log_inj``: per
+  present port ``LINK_INJ_CTRL`` and two 32-bit masks, reset to zero, the fire pulses used in
+  their cycle, a register write winning over a fire.
+* Timing: every path starts at a register of the log or its stop: entry registers to the
+  counters (a 16-bit increment and its enable) and to the capture select (a 12-input
+  priority select and the one-hot multiplexer); the stop's request register through the
+  decode and the 42-counter read multiplexer to ``rsp_q``. The inputs only load registers.
+* Area: nothing of it is built on a configuration without the link layer (every shipped
+  configuration today); with it, per present port 112 counter flops, 68 injection flops and
+  about 30 entry flops, plus the 26-bit capture record.

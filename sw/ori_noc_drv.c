@@ -1,13 +1,11 @@
-/* ori_noc_drv.c: identification, configuration readback, status-chain access, MI address
+/* ori_noc_drv.c: identification, configuration readback, node register access, MI address
  * regions and up-down table load and verify (register specification; integration guide,
- * "Bring-up" and "Driver").
+ * "Bring-up" and "Driver"; driver document, "Node register access").
  *
- * Ordering the status-chain protocol relies on: CHAIN_ADDR and CHAIN_WDATA are written only
- * while CHAIN_STATUS.busy is low, then CHAIN_CMD.go starts the access. The register block
- * applies go one cycle after the APB access phase and raises busy one cycle later, while the
- * next APB transfer needs the clock-crossing handshake first; the first CHAIN_STATUS read
- * after the CHAIN_CMD write therefore already sees busy (or done of this access), never the
- * done of the previous one.
+ * A node register is one access of the node register window: the register block holds the
+ * APB transfer until the status chain answers, and serves one transfer at a time, so a node
+ * write is complete when the HAL call returns and no ordering needs the driver's help. The
+ * HAL reports no bus error: a failed access (PSLVERR) is seen in the sticky NODE_ERR flags.
  */
 #include "ori_noc_drv.h"
 
@@ -21,12 +19,21 @@
 #define REG_CFG_TOPO ((uint32_t)offsetof(ori_regs_t, CFG_TOPO))
 #define REG_CFG_WIDTH ((uint32_t)offsetof(ori_regs_t, CFG_WIDTH))
 #define REG_CFG_EP ((uint32_t)offsetof(ori_regs_t, CFG_EP))
-#define REG_CHAIN_ADDR ((uint32_t)offsetof(ori_regs_t, CHAIN_ADDR))
-#define REG_CHAIN_WDATA ((uint32_t)offsetof(ori_regs_t, CHAIN_WDATA))
-#define REG_CHAIN_CMD ((uint32_t)offsetof(ori_regs_t, CHAIN_CMD))
-#define REG_CHAIN_STATUS ((uint32_t)offsetof(ori_regs_t, CHAIN_STATUS))
-#define REG_CHAIN_RDATA ((uint32_t)offsetof(ori_regs_t, CHAIN_RDATA))
-#define REG_CHAIN_CLEAR ((uint32_t)offsetof(ori_regs_t, CHAIN_CLEAR))
+#define REG_NODE_ERR ((uint32_t)offsetof(ori_regs_t, NODE_ERR))
+#define REG_NODE_ERR_ADDR ((uint32_t)offsetof(ori_regs_t, NODE_ERR_ADDR))
+
+/* The window constants of ori_noc_drv.h are the generated map's (static_assert from the
+ * assert.h that ori_regs.h includes; also a C++ keyword, for the Verilator build). */
+static_assert(offsetof(ori_regs_t, NODE) == ORI_NOC_NODE_WINDOW_BASE,
+              "node register window base");
+static_assert(sizeof(((ori_regs_t *)0)->NODE) ==
+                  ORI_NOC_MAX_ROUTERS * ORI_NOC_NODE_WINDOW_STRIDE,
+              "node register window size");
+static_assert(ORI_REGS__NODE_ERR__NODE_ERR_bm == ORI_NOC_NODE_ERR_NODE &&
+                  ORI_REGS__NODE_ERR__TIMEOUT_bm == ORI_NOC_NODE_ERR_TIMEOUT &&
+                  ORI_REGS__NODE_ERR__UNANSWERED_bm == ORI_NOC_NODE_ERR_UNANSWERED &&
+                  ORI_REGS__NODE_ERR__STROBE_bm == ORI_NOC_NODE_ERR_STROBE,
+              "NODE_ERR bits");
 
 #define FIELD(reg, name, value) (((value) & ORI_REGS__##reg##__##name##_bm) >> \
                                  ORI_REGS__##reg##__##name##_bp)
@@ -47,13 +54,9 @@ static int fail(ori_noc_t *noc, int err, uint32_t node, uint32_t offset, uint32_
   noc->fail_node = node;
   noc->fail_offset = offset;
   noc->fail_status = status;
+  noc->fail_addr = 0;
   noc->fail_rdata = rdata;
   return err;
-}
-
-static void clear_overrun(const ori_noc_t *noc)
-{
-  wr(noc, REG_CHAIN_CLEAR, ORI_REGS__CHAIN_CLEAR__OVERRUN_bm);
 }
 
 const char *ori_noc_strerror(int err)
@@ -65,8 +68,8 @@ const char *ori_noc_strerror(int err)
     case ORI_NOC_EVERSION: return "unsupported major version";
     case ORI_NOC_ECONFIG: return "configuration registers inconsistent";
     case ORI_NOC_EBUSY: return "status chain stays busy";
-    case ORI_NOC_ETIMEOUT: return "status-chain access did not complete";
-    case ORI_NOC_ECHAIN: return "node answered err or the chain timed out";
+    case ORI_NOC_ETIMEOUT: return "node access got no answer within the chain time-out";
+    case ORI_NOC_ECHAIN: return "node access answered with an error";
     case ORI_NOC_EOVERRUN: return "status-chain overrun during the access";
     case ORI_NOC_EVERIFY: return "read-back mismatch";
     case ORI_NOC_EPARITY: return "route-table parity error";
@@ -74,6 +77,7 @@ const char *ori_noc_strerror(int err)
     case ORI_NOC_ESTATE: return "driver not initialized";
     case ORI_NOC_ENOTREADY: return "hardware did not reach the state within the poll bound";
     case ORI_NOC_ESATURATED: return "counter saturated";
+    case ORI_NOC_ENOLINK: return "fabric has no link layer";
     default: return "unknown error";
   }
 }
@@ -92,8 +96,9 @@ int ori_noc_init(ori_noc_t *noc, void *hal_ctx)
   noc->fail_node = 0;
   noc->fail_offset = 0;
   noc->fail_status = 0;
+  noc->fail_addr = 0;
   noc->fail_rdata = 0;
-  noc->stale_overruns = 0;
+  noc->stale_node_errs = 0;
 
   noc->id = rd(noc, REG_ID);
   if (noc->id != ORI_NOC_ID_VALUE) return fail(noc, ORI_NOC_EID, 0, REG_ID, 0, noc->id);
@@ -118,6 +123,7 @@ int ori_noc_init(ori_noc_t *noc, void *hal_ctx)
   f->num_ep = FIELD(CFG_EP, ENDPOINTS, ep);
   f->num_mi = FIELD(CFG_EP, MIS, ep);
   f->num_si = FIELD(CFG_EP, SIS, ep);
+  f->link_retry = FIELD(CFG_EP, LINK_RETRY, ep);
 
   /* The readback must describe a fabric the router specification allows. */
   if (f->topo > ORI_NOC_TOPO_HYBRID || f->routing > ORI_NOC_ROUTE_UPDOWN ||
@@ -128,80 +134,79 @@ int ori_noc_init(ori_noc_t *noc, void *hal_ctx)
     return fail(noc, ORI_NOC_ECONFIG, 0, REG_CFG_TOPO, 0, topo);
   }
 
-  if (FIELD(CHAIN_STATUS, OVERRUN, rd(noc, REG_CHAIN_STATUS)) != 0) {
-    clear_overrun(noc);
-    noc->stale_overruns++;
+  {
+    const uint32_t stale = rd(noc, REG_NODE_ERR) & ORI_NOC_NODE_ERR_MASK;
+    if (stale != 0) {
+      wr(noc, REG_NODE_ERR, stale);
+      noc->stale_node_errs++;
+    }
   }
   noc->initialized = 1;
   return ORI_NOC_OK;
 }
 
-/* One status-chain access. Every loop is bounded by poll_limit status reads. */
-static int chain_access(ori_noc_t *noc, uint32_t node, uint32_t offset, int write,
-                        uint32_t wdata, uint32_t *rdata)
+static int node_args(const ori_noc_t *noc, uint32_t node, uint32_t offset)
 {
-  uint32_t status;
-  uint32_t polls;
-  uint32_t cmd;
-
   if (noc == NULL) return ORI_NOC_EINVAL;
   if (!noc->initialized) return ORI_NOC_ESTATE;
   if (node >= noc->fabric.num_routers || offset > ORI_NOC_NODE_OFFSET_MAX ||
       (offset & 3u) != 0) {
     return ORI_NOC_EINVAL;
   }
-
-  /* Wait for an earlier access (for example one that another agent started) to end: a go
-   * while busy would be ignored and set overrun. */
-  polls = 0;
-  status = rd(noc, REG_CHAIN_STATUS);
-  while (FIELD(CHAIN_STATUS, BUSY, status) != 0) {
-    if (++polls >= noc->poll_limit) return fail(noc, ORI_NOC_EBUSY, node, offset, status, 0);
-    status = rd(noc, REG_CHAIN_STATUS);
-  }
-  if (FIELD(CHAIN_STATUS, OVERRUN, status) != 0) {
-    clear_overrun(noc);
-    noc->stale_overruns++;
-  }
-
-  wr(noc, REG_CHAIN_ADDR,
-     ((offset << ORI_REGS__CHAIN_ADDR__OFFSET_bp) & ORI_REGS__CHAIN_ADDR__OFFSET_bm) |
-         ((node << ORI_REGS__CHAIN_ADDR__NODE_bp) & ORI_REGS__CHAIN_ADDR__NODE_bm));
-  cmd = ORI_REGS__CHAIN_CMD__GO_bm;
-  if (write) {
-    wr(noc, REG_CHAIN_WDATA, wdata);
-    cmd |= ORI_REGS__CHAIN_CMD__WRITE_bm;
-  }
-  wr(noc, REG_CHAIN_CMD, cmd);
-
-  /* Completion: busy low and done high. */
-  polls = 0;
-  for (;;) {
-    status = rd(noc, REG_CHAIN_STATUS);
-    if (FIELD(CHAIN_STATUS, BUSY, status) == 0 && FIELD(CHAIN_STATUS, DONE, status) != 0) break;
-    if (++polls >= noc->poll_limit) return fail(noc, ORI_NOC_ETIMEOUT, node, offset, status, 0);
-  }
-  if (FIELD(CHAIN_STATUS, OVERRUN, status) != 0) {
-    /* Another go arrived while this access was busy: the result may not be this access's. */
-    clear_overrun(noc);
-    return fail(noc, ORI_NOC_EOVERRUN, node, offset, status, 0);
-  }
-  if (FIELD(CHAIN_STATUS, ERR, status) != 0) {
-    return fail(noc, ORI_NOC_ECHAIN, node, offset, status, 0);
-  }
-  if (!write && rdata != NULL) *rdata = rd(noc, REG_CHAIN_RDATA);
   return ORI_NOC_OK;
+}
+
+int ori_noc_node_read_raw(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t *value)
+{
+  const int rc = node_args(noc, node, offset);
+  if (rc != ORI_NOC_OK) return rc;
+  if (value == NULL) return ORI_NOC_EINVAL;
+  *value = rd(noc, ORI_NOC_NODE_ADDR(node, offset));
+  return ORI_NOC_OK;
+}
+
+int ori_noc_node_write_raw(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t value)
+{
+  const int rc = node_args(noc, node, offset);
+  if (rc != ORI_NOC_OK) return rc;
+  wr(noc, ORI_NOC_NODE_ADDR(node, offset), value);
+  return ORI_NOC_OK;
+}
+
+int ori_noc_node_check(ori_noc_t *noc)
+{
+  uint32_t err;
+  uint32_t addr;
+  if (noc == NULL) return ORI_NOC_EINVAL;
+  if (!noc->initialized) return ORI_NOC_ESTATE;
+  err = rd(noc, REG_NODE_ERR) & ORI_NOC_NODE_ERR_MASK;
+  if (err == 0) return ORI_NOC_OK;
+  addr = rd(noc, REG_NODE_ERR_ADDR);
+  /* Write-1-to-clear exactly the flags read. */
+  wr(noc, REG_NODE_ERR, err);
+  noc->fail_node = FIELD(NODE_ERR_ADDR, NODE, addr);
+  noc->fail_offset = FIELD(NODE_ERR_ADDR, OFFSET, addr);
+  noc->fail_status = err;
+  noc->fail_addr = addr;
+  noc->fail_rdata = 0;
+  return (err & ORI_NOC_NODE_ERR_TIMEOUT) ? ORI_NOC_ETIMEOUT : ORI_NOC_ECHAIN;
 }
 
 int ori_noc_node_read(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t *value)
 {
+  int rc;
   if (value == NULL) return ORI_NOC_EINVAL;
-  return chain_access(noc, node, offset, 0, 0, value);
+  rc = ori_noc_node_read_raw(noc, node, offset, value);
+  if (rc == ORI_NOC_OK) rc = ori_noc_node_check(noc);
+  if (rc != ORI_NOC_OK) *value = 0;
+  return rc;
 }
 
 int ori_noc_node_write(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t value)
 {
-  return chain_access(noc, node, offset, 1, value, NULL);
+  const int rc = ori_noc_node_write_raw(noc, node, offset, value);
+  if (rc != ORI_NOC_OK) return rc;
+  return ori_noc_node_check(noc);
 }
 
 /* ------------------------------------------------------------------------------------------ */
@@ -343,13 +348,16 @@ int ori_noc_updown_load(ori_noc_t *noc, const ori_noc_updown_t *tbl)
   if (!noc->initialized) return ORI_NOC_ESTATE;
   if (noc->fabric.routing != ORI_NOC_ROUTE_UPDOWN) return ORI_NOC_ENOTABLE;
   if (!table_ok(noc, tbl)) return ORI_NOC_EINVAL;
+  /* Raw writes, one NODE_ERR check per router: one window transfer per entry. */
   for (r = 0; r < tbl->num_routers; r++) {
-    for (d = 0; d < tbl->num_routers; d++) {
-      for (ph = 0; ph < ORI_NOC_NUM_PHASES; ph++) {
-        const int rc = ori_noc_route_entry_write(noc, r, d, ph, tbl->entry[r][d][ph], 0);
-        if (rc != ORI_NOC_OK) return rc;
+    int rc = ORI_NOC_OK;
+    for (d = 0; rc == ORI_NOC_OK && d < tbl->num_routers; d++) {
+      for (ph = 0; rc == ORI_NOC_OK && ph < ORI_NOC_NUM_PHASES; ph++) {
+        rc = ori_noc_node_write_raw(noc, r, route_offset(d, ph), tbl->entry[r][d][ph]);
       }
     }
+    if (rc == ORI_NOC_OK) rc = ori_noc_node_check(noc);
+    if (rc != ORI_NOC_OK) return rc;
   }
   return ORI_NOC_OK;
 }
@@ -363,12 +371,20 @@ int ori_noc_updown_verify(ori_noc_t *noc, const ori_noc_updown_t *tbl)
   if (!noc->initialized) return ORI_NOC_ESTATE;
   if (noc->fabric.routing != ORI_NOC_ROUTE_UPDOWN) return ORI_NOC_ENOTABLE;
   if (!table_ok(noc, tbl)) return ORI_NOC_EINVAL;
+  /* Raw reads of a router's entries, one NODE_ERR check, then the compares. */
   for (r = 0; r < tbl->num_routers; r++) {
+    uint32_t raws[ORI_NOC_MAX_ROUTERS][ORI_NOC_NUM_PHASES];
+    int rc = ORI_NOC_OK;
+    for (d = 0; rc == ORI_NOC_OK && d < tbl->num_routers; d++) {
+      for (ph = 0; rc == ORI_NOC_OK && ph < ORI_NOC_NUM_PHASES; ph++) {
+        rc = ori_noc_node_read_raw(noc, r, route_offset(d, ph), &raws[d][ph]);
+      }
+    }
+    if (rc == ORI_NOC_OK) rc = ori_noc_node_check(noc);
+    if (rc != ORI_NOC_OK) return rc;
     for (d = 0; d < tbl->num_routers; d++) {
       for (ph = 0; ph < ORI_NOC_NUM_PHASES; ph++) {
-        uint32_t raw = 0;
-        const int rc = ori_noc_route_entry_read(noc, r, d, ph, &raw);
-        if (rc != ORI_NOC_OK) return rc;
+        const uint32_t raw = raws[d][ph];
         if ((raw & ORI_NOC_ROUTE_RD_PARITY_ERR) != 0) {
           return fail(noc, ORI_NOC_EPARITY, r, route_offset(d, ph), 0, raw);
         }

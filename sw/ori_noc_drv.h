@@ -1,8 +1,9 @@
 /* ori_noc_drv.h: bring-up driver of the Oriole-NoC fabric.
  *
  * The driver reads the identification and configuration registers, reaches the node registers
- * (MI address regions, up-down route tables) through the status-chain window of the global
- * register block, and computes, loads and verifies the up-down tables of ring and hybrid
+ * (MI address regions, up-down route tables) through the node register window of the register
+ * block (one APB transfer per node register), and computes, loads and verifies the up-down
+ * tables of ring and hybrid
  * fabrics. Register names and offsets are those of ori_regs.h (generated from the SystemRDL
  * source); node register layouts are those of the router and AXI network interface
  * specifications. Integration guide, section "Driver", describes the API.
@@ -37,18 +38,32 @@ void ori_hal_write32(void *ctx, uint32_t offset, uint32_t value);
  * specifications, "Node registers" and "Address decode").
  * ------------------------------------------------------------------------------------------- */
 #define ORI_NOC_ID_VALUE 0x4F52494Eu /* ASCII "ORIN" */
-#define ORI_NOC_VERSION_MAJOR 1u     /* major version this driver supports */
+#define ORI_NOC_VERSION_MAJOR 2u     /* major version this driver supports */
 
-#define ORI_NOC_MAX_ROUTERS 32u /* node field of CHAIN_ADDR is 5 bits */
+#define ORI_NOC_MAX_ROUTERS 32u /* node field of the node window address is 5 bits */
 #define ORI_NOC_NUM_PORTS 5u
 #define ORI_NOC_NUM_PHASES 2u
 #define ORI_NOC_NUM_REGIONS 16u
-#define ORI_NOC_NODE_OFFSET_MAX 0xFFFu /* CHAIN_ADDR.offset is 12 bits */
+#define ORI_NOC_NODE_OFFSET_MAX 0xFFFu /* node register offsets are 12 bits */
 
-/* Default bound of every poll loop, in CHAIN_STATUS reads. One APB read through the clock
- * crossing takes several NoC cycles, and the chain master ends every access (answer or
- * time-out) within 64 + 4 * 32 NoC cycles, so this bound is never reached by a working
- * register block. ori_noc_t.poll_limit may be changed after ori_noc_init. */
+/* Node register window (register specification, "Node register window"): node register
+ * `offset` of router `node` is the register at this byte offset of the register block. One
+ * access is one status-chain access; the transfer waits until the chain answers. The driver
+ * checks at compile time that the generated header places NODE here. */
+#define ORI_NOC_NODE_WINDOW_BASE 0x20000u
+#define ORI_NOC_NODE_WINDOW_STRIDE 0x1000u
+#define ORI_NOC_NODE_ADDR(node, offset) \
+  (ORI_NOC_NODE_WINDOW_BASE + ORI_NOC_NODE_WINDOW_STRIDE * (uint32_t)(node) + (uint32_t)(offset))
+
+/* NODE_ERR bits (write-1-to-clear) and NODE_ERR_ADDR fields. */
+#define ORI_NOC_NODE_ERR_NODE 0x1u       /* a node or its stop answered err */
+#define ORI_NOC_NODE_ERR_TIMEOUT 0x2u    /* no answer within the chain time-out */
+#define ORI_NOC_NODE_ERR_UNANSWERED 0x4u /* no stop took the request */
+#define ORI_NOC_NODE_ERR_STROBE 0x8u     /* a write with a byte strobe clear */
+#define ORI_NOC_NODE_ERR_MASK 0xFu
+
+/* Default bound of the poll loops of quiesce and injection waits, in reads of the polled
+ * register. ori_noc_t.poll_limit may be changed after ori_noc_init. */
 #ifndef ORI_NOC_POLL_LIMIT
 #define ORI_NOC_POLL_LIMIT 1000u
 #endif
@@ -116,19 +131,21 @@ typedef enum {
   ORI_NOC_EID = -2,       /* ID register is not "ORIN" */
   ORI_NOC_EVERSION = -3,  /* VERSION major differs from ORI_NOC_VERSION_MAJOR */
   ORI_NOC_ECONFIG = -4,   /* configuration registers inconsistent or beyond the limits */
-  ORI_NOC_EBUSY = -5,     /* CHAIN_STATUS.busy did not fall before an access could start */
-  ORI_NOC_ETIMEOUT = -6,  /* an access did not complete within poll_limit status reads */
-  ORI_NOC_ECHAIN = -7,    /* CHAIN_STATUS.err: the node answered err, or no answer came
-                             within the chain master's time-out */
-  ORI_NOC_EOVERRUN = -8,  /* CHAIN_STATUS.overrun set during the access (cleared) */
+  ORI_NOC_EBUSY = -5,     /* no longer returned (the indirect chain window is gone) */
+  ORI_NOC_ETIMEOUT = -6,  /* NODE_ERR.timeout: a node access got no answer within the
+                             chain master's time-out */
+  ORI_NOC_ECHAIN = -7,    /* NODE_ERR node_err, unanswered or strobe: a node access was
+                             answered with PSLVERR */
+  ORI_NOC_EOVERRUN = -8,  /* no longer returned (the indirect chain window is gone) */
   ORI_NOC_EVERIFY = -9,   /* a read-back differs from what was written */
   ORI_NOC_EPARITY = -10,  /* a route-table entry reads back with its parity-error bit set */
   ORI_NOC_ENOTABLE = -11, /* the fabric has no up-down tables (dimension-order mesh) */
   ORI_NOC_ESTATE = -12,   /* the context was not initialized by ori_noc_init */
   ORI_NOC_ENOTREADY = -13, /* a bounded wait ended before the hardware reached the state
                               (quiesce acknowledge, injection fire) */
-  ORI_NOC_ESATURATED = -14 /* a counter read saturated (all ones): the derived value is not
+  ORI_NOC_ESATURATED = -14, /* a counter read saturated (all ones): the derived value is not
                               valid */
+  ORI_NOC_ENOLINK = -15    /* the fabric has no link layer (CFG_EP.link_retry reads 0) */
 } ori_noc_err_e;
 
 /* Fabric description, read from CFG_TOPO, CFG_WIDTH and CFG_EP. */
@@ -145,6 +162,7 @@ typedef struct {
   uint32_t num_ep;
   uint32_t num_mi;
   uint32_t num_si;
+  uint32_t link_retry; /* link layer with retry on every link */
 } ori_noc_fabric_t;
 
 /* Driver context. Filled by ori_noc_init; the caller owns the storage. */
@@ -153,14 +171,15 @@ typedef struct {
   uint32_t id;
   uint32_t version;
   ori_noc_fabric_t fabric;
-  uint32_t poll_limit; /* bound of every poll loop, in CHAIN_STATUS reads */
+  uint32_t poll_limit; /* bound of the quiesce and injection poll loops, in reads */
   int initialized;
   /* Diagnostics of the last failed access or read-back (valid when a call failed). */
   uint32_t fail_node;
   uint32_t fail_offset;
-  uint32_t fail_status; /* CHAIN_STATUS at the failure, 0 for a read-back mismatch */
+  uint32_t fail_status; /* NODE_ERR at a failed node access, 0 for a read-back mismatch */
+  uint32_t fail_addr;   /* NODE_ERR_ADDR at a failed node access (the first failure) */
   uint32_t fail_rdata;  /* read-back value of a mismatch */
-  uint32_t stale_overruns; /* overrun flags found set before an access, and cleared */
+  uint32_t stale_node_errs; /* nonzero NODE_ERR values found by ori_noc_init, and cleared */
 } ori_noc_t;
 
 /* Up-down tables of a whole fabric: entry[router][dst][phase] = {valid[3], port[2:0]}, and
@@ -178,14 +197,23 @@ typedef struct {
  * ------------------------------------------------------------------------------------------- */
 
 /* Check ID and VERSION, read the configuration registers into noc->fabric. Clears a stale
- * CHAIN_STATUS.overrun. */
+ * nonzero NODE_ERR (counted in noc->stale_node_errs). */
 int ori_noc_init(ori_noc_t *noc, void *hal_ctx);
 
-/* One status-chain access: node = router index, offset = node register byte offset
- * (0x000-0x1FF MI, 0x200-0x3FF error log, 0x400-0x7FF router, 0x800-0xBFF counter node),
- * 4-byte aligned. */
+/* One node register access through the window, then a NODE_ERR check (two HAL accesses):
+ * node = router index, offset = node register byte offset (0x000-0x1FF MI, 0x200-0x3FF error
+ * log, 0x400-0x7FF router, 0x800-0xBFF counter node, 0xC00-0xFFF link log), 4-byte aligned.
+ * On a failure NODE_ERR is cleared, the diagnostics are set, ORI_NOC_ETIMEOUT or
+ * ORI_NOC_ECHAIN is returned and a read gives 0. */
 int ori_noc_node_read(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t *value);
 int ori_noc_node_write(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t value);
+/* The one window access only (same argument checks; no NODE_ERR check; a failed read returns
+ * 0). A sequence of raw accesses ends with one ori_noc_node_check. */
+int ori_noc_node_read_raw(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t *value);
+int ori_noc_node_write_raw(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t value);
+/* Read NODE_ERR; when nonzero read NODE_ERR_ADDR, clear NODE_ERR, fill the diagnostics and
+ * return ORI_NOC_ETIMEOUT (timeout flag set) or ORI_NOC_ECHAIN. */
+int ori_noc_node_check(ori_noc_t *noc);
 
 /* Program MI address region `region` of the MI at router mi_router: base and limit (inclusive)
  * byte addresses, destination router, enable. The region is disabled first, then base, limit
@@ -254,13 +282,16 @@ const char *ori_noc_strerror(int err);
 #define ORI_NOC_INJ_HDR_MASK 0x4u
 #define ORI_NOC_INJ_PL_MASK0 0x8u
 
-/* ERR_STATUS bits, ERR_CLEAR bits, INJ_CTRL fields. */
+/* ERR_STATUS bits (0..3 write-1-to-clear, 4 read-only), ERR_CLEAR bit, INJ_CTRL fields. */
 #define ORI_NOC_ERR_STATUS_CAPTURED 0x1u
 #define ORI_NOC_ERR_STATUS_OVERFLOW 0x2u
-#define ORI_NOC_ERR_STATUS_SATURATED 0x4u
+#define ORI_NOC_ERR_STATUS_CNT_OVERFLOW 0x4u /* a counter reached 0xFFFF or was there */
 #define ORI_NOC_ERR_STATUS_TIMEOUT 0x8u
-#define ORI_NOC_ERR_CLEAR_CAPTURE 0x1u  /* capture, overflow and timeout flag */
-#define ORI_NOC_ERR_CLEAR_COUNTERS 0x2u /* every error and NI event counter of the node */
+#define ORI_NOC_ERR_STATUS_LINK 0x10u        /* LINK_STATUS of the position is nonzero */
+#define ORI_NOC_ERR_STATUS_W1C 0xFu          /* the bits a write of 1 clears */
+#define ORI_NOC_ERR_CLEAR_COUNTERS 0x2u      /* ERR_CLEAR: every error and NI event counter */
+/* ori_noc_errlog_clear `what`: every ERR_STATUS flag (0xF written), and the counters. */
+#define ORI_NOC_ERR_CLEAR_FLAGS 0x1u
 #define ORI_NOC_INJ_CTRL_ARM 0x1u
 #define ORI_NOC_INJ_CTRL_EVERY 0x2u
 #define ORI_NOC_INJ_CTRL_VC_BP 2u
@@ -324,6 +355,71 @@ typedef enum {
 #define ORI_NOC_NI_CTRL_FENCE_CLEAR 0x1u
 #define ORI_NOC_CNT_SATURATED 0xFFFFFFFFu
 
+/* Link-layer log registers (reliability specification, "Link-layer log"), node offsets;
+ * present only when CFG_EP.link_retry is set. */
+#define ORI_NOC_LINK_STATUS 0xC00u
+#define ORI_NOC_LINK_FAILED 0xC04u
+#define ORI_NOC_LINK_CAP 0xC08u
+#define ORI_NOC_LINK_CLEAR 0xC0Cu
+#define ORI_NOC_LINK_CNT_BASE 0xC40u /* + 32 * port + 4 * kind */
+#define ORI_NOC_LINK_CNT_PORT_STRIDE 32u
+#define ORI_NOC_LINK_INJ_BASE 0xD00u /* + 16 * port: CTRL, FWD, BWD */
+#define ORI_NOC_LINK_INJ_PORT_STRIDE 16u
+#define ORI_NOC_LINK_INJ_CTRL 0x0u
+#define ORI_NOC_LINK_INJ_FWD 0x4u
+#define ORI_NOC_LINK_INJ_BWD 0x8u
+/* LINK_STATUS bits (write-1-to-clear), LINK_CLEAR bit, LINK_INJ_CTRL bits, LINK_CAP fields. */
+#define ORI_NOC_LINK_STATUS_CAPTURED 0x1u
+#define ORI_NOC_LINK_STATUS_OVERFLOW 0x2u
+#define ORI_NOC_LINK_STATUS_CNT_OVERFLOW 0x4u
+#define ORI_NOC_LINK_STATUS_FAILED 0x8u
+#define ORI_NOC_LINK_STATUS_W1C 0xFu
+#define ORI_NOC_LINK_CLEAR_COUNTERS 0x1u
+#define ORI_NOC_LINK_INJ_FWD_ARM 0x1u
+#define ORI_NOC_LINK_INJ_FWD_EVERY 0x2u
+#define ORI_NOC_LINK_INJ_BWD_ARM 0x4u
+#define ORI_NOC_LINK_INJ_BWD_EVERY 0x8u
+#define ORI_NOC_LINK_CNT_KINDS 7u
+
+/* Link counter kinds (LINK_CNT word k). */
+typedef enum {
+  ORI_NOC_LINK_CNT_CTRL = 0,   /* receiver: control-word check failed */
+  ORI_NOC_LINK_CNT_SEQ = 1,    /* receiver: sequence error */
+  ORI_NOC_LINK_CNT_HDR = 2,    /* receiver: uncorrectable header */
+  ORI_NOC_LINK_CNT_PL = 3,     /* receiver: uncorrectable payload */
+  ORI_NOC_LINK_CNT_BWD = 4,    /* sender: backward-word check failed */
+  ORI_NOC_LINK_CNT_RETRY = 5,  /* sender: replays started */
+  ORI_NOC_LINK_CNT_REPLAY = 6  /* sender: flits sent again */
+} ori_noc_link_cnt_e;
+
+/* link_err_e of LINK_CAP.kind. */
+typedef enum {
+  ORI_NOC_LINK_ERR_NONE = 0,
+  ORI_NOC_LINK_ERR_CTRL = 1,
+  ORI_NOC_LINK_ERR_SEQ = 2,
+  ORI_NOC_LINK_ERR_HDR = 3,
+  ORI_NOC_LINK_ERR_PL = 4,
+  ORI_NOC_LINK_ERR_BWD = 5,
+  ORI_NOC_LINK_ERR_FAIL = 6
+} ori_noc_link_err_e;
+
+/* One position's link-layer log. */
+typedef struct {
+  uint32_t status; /* LINK_STATUS as read, before the clear */
+  uint32_t failed_raw; /* LINK_FAILED */
+  uint32_t cap_raw;    /* LINK_CAP (0 when nothing was captured) */
+  uint8_t captured;
+  uint8_t overflow;
+  uint8_t cnt_overflow;
+  uint8_t failed;   /* LINK_STATUS.failed */
+  uint8_t kind;     /* ori_noc_link_err_e */
+  uint8_t port;     /* log port 0..5 */
+  uint8_t exp_seq;  /* expected sequence number (sender events: replay start) */
+  uint8_t rcv_seq;  /* received sequence number */
+  uint8_t has_counts;
+  uint16_t cnt[ORI_NOC_LOG_PORTS][ORI_NOC_LINK_CNT_KINDS];
+} ori_noc_link_rec_t;
+
 /* IRQ_STATUS / IRQ_ENABLE / IRQ_TEST bits, CTRL bits, CNT_CTRL bits. */
 #define ORI_NOC_IRQ_ERROR 0x1u
 #define ORI_NOC_IRQ_TIMEOUT 0x2u
@@ -341,10 +437,11 @@ typedef struct {
   uint32_t cap_kind_raw;
   uint32_t cap_info_raw;
   uint32_t cap_ni_raw;
-  uint8_t captured;  /* ERR_STATUS[0] */
-  uint8_t overflow;  /* ERR_STATUS[1] */
-  uint8_t saturated; /* ERR_STATUS[2] */
-  uint8_t timeout;   /* ERR_STATUS[3] */
+  uint8_t captured;     /* ERR_STATUS[0] */
+  uint8_t overflow;     /* ERR_STATUS[1] */
+  uint8_t cnt_overflow; /* ERR_STATUS[2] */
+  uint8_t timeout;      /* ERR_STATUS[3] */
+  uint8_t has_link;     /* ERR_STATUS[4] was set and the link log was read into link */
   uint8_t kind;      /* ori_noc_err_type_e */
   uint8_t port;      /* log port 0..5 */
   uint8_t vc;
@@ -355,39 +452,49 @@ typedef struct {
   uint8_t has_counts;  /* cnt and ni_cnt were read (ORI_NOC_LOG_COUNTERS) */
   uint16_t cnt[ORI_NOC_LOG_PORTS][ORI_NOC_ERR_KINDS]; /* ERR_CNT[port][kind] */
   uint16_t ni_cnt[ORI_NOC_NI_EVT_KINDS];              /* NI_EVT_CNT[k] */
+  ori_noc_link_rec_t link; /* valid when has_link is set */
 } ori_noc_err_rec_t;
 
 /* Flags of ori_noc_irq_service and ori_noc_errlog_read. */
 #define ORI_NOC_LOG_COUNTERS 0x1u       /* also read every counter of the node */
 #define ORI_NOC_LOG_CLEAR_COUNTERS 0x2u /* also clear the counters (ERR_CLEAR[1]) */
-#define ORI_NOC_LOG_ALL_NODES 0x4u      /* service: visit every node, even when IRQ_STATUS is 0;
-                                          a record is made for every node whose ERR_STATUS is
-                                          nonzero */
+#define ORI_NOC_LOG_ALL_NODES 0x4u      /* service: visit every node, even when IRQ_STATUS is 0
+                                          and whatever ERR_GROUP says; a record is made for
+                                          every node whose ERR_STATUS is nonzero */
 #define ORI_NOC_LOG_NO_CLEAR 0x8u       /* errlog_read / service: read only, clear nothing */
+
+/* Walks of one service call at most (each: ERR_GROUP, the flagged nodes, IRQ_STATUS). */
+#define ORI_NOC_IRQ_PASSES 4u
 
 /* Result of one service call. */
 typedef struct {
-  uint32_t irq_status; /* IRQ_STATUS read at entry */
-  uint32_t num_recs;   /* records written to the caller's array */
-  uint32_t pending;    /* flagged nodes left untouched (uncleared) for lack of room: call
-                          again */
-  uint32_t nodes_read; /* ERR_STATUS reads made */
+  uint32_t irq_status;       /* IRQ_STATUS read at entry */
+  uint32_t irq_status_after; /* IRQ_STATUS read after the last walk (0 when none was made) */
+  uint32_t group;            /* ERR_GROUP read by the first walk */
+  uint32_t num_recs;         /* records written to the caller's array */
+  uint32_t pending;          /* flagged nodes left untouched (uncleared) for lack of room:
+                                call again */
+  uint32_t nodes_read;       /* ERR_STATUS reads made */
+  uint32_t passes;           /* walks made */
 } ori_noc_irq_result_t;
 
-/* Interrupt service: read IRQ_STATUS; when it flags an error or a timeout (or with
- * ORI_NOC_LOG_ALL_NODES), read ERR_STATUS of every node 0 .. N-1; for each node with a capture,
- * overflow or timeout flag (with ORI_NOC_LOG_COUNTERS also a saturated counter) read the
- * capture (and the counters), then clear it with ERR_CLEAR (capture and flags; with
- * ORI_NOC_LOG_CLEAR_COUNTERS also the counters), and store a record in recs[0 .. max_recs-1].
- * A flagged node found when the array is full is counted in res->pending and not cleared, so
- * the interrupt stays raised and the next call takes it. IRQ_ENABLE and IRQ_TEST are not
- * touched. The summary falls at most N NoC cycles after the last clear; an error that arrives
- * during the walk keeps it raised. recs may be null only with max_recs 0. */
+/* Interrupt service (driver document, "Interrupt service and error logs"): read IRQ_STATUS;
+ * when it flags an error or a timeout (or with ORI_NOC_LOG_ALL_NODES) read ERR_GROUP and
+ * visit only the flagged nodes: read ERR_STATUS, the capture (when held), with
+ * ORI_NOC_LOG_COUNTERS the counters, the link log when ERR_STATUS.link is set; then write the
+ * LINK_STATUS and ERR_STATUS values read back (write-1-to-clear: exactly the bits read), with
+ * ORI_NOC_LOG_CLEAR_COUNTERS also ERR_CLEAR[1] (and LINK_CLEAR), and store a record in
+ * recs[0 .. max_recs-1]. Then read IRQ_STATUS again and walk again while it is set, at most
+ * ORI_NOC_IRQ_PASSES walks. A flagged node found when the array is full is counted in
+ * res->pending and not cleared, so the interrupt stays raised and the next call takes it.
+ * IRQ_ENABLE and IRQ_TEST are not touched. recs may be null only with max_recs 0. */
 int ori_noc_irq_service(ori_noc_t *noc, uint32_t flags, ori_noc_err_rec_t *recs,
                         uint32_t max_recs, ori_noc_irq_result_t *res);
 
-/* IRQ_STATUS, IRQ_ENABLE (mask of ORI_NOC_IRQ_*), IRQ_TEST (forces the interrupt lines). */
+/* IRQ_STATUS, IRQ_ENABLE (mask of ORI_NOC_IRQ_*), IRQ_TEST (forces the interrupt lines),
+ * ERR_GROUP (bit r: ERR_STATUS of router r is nonzero). */
 int ori_noc_irq_status(ori_noc_t *noc, uint32_t *status);
+int ori_noc_err_group(ori_noc_t *noc, uint32_t *group);
 int ori_noc_irq_enable(ori_noc_t *noc, uint32_t mask);
 int ori_noc_irq_test(ori_noc_t *noc, uint32_t mask);
 
@@ -395,10 +502,12 @@ int ori_noc_irq_test(ori_noc_t *noc, uint32_t mask);
 int ori_noc_ctrl_set(ori_noc_t *noc, uint32_t ctrl);
 int ori_noc_ctrl_get(ori_noc_t *noc, uint32_t *ctrl);
 
-/* Read one node's error log into rec (flags: ORI_NOC_LOG_COUNTERS); then, unless
- * ORI_NOC_LOG_NO_CLEAR, clear its capture (and with ORI_NOC_LOG_CLEAR_COUNTERS its counters). */
+/* Read one node's error log into rec (flags: ORI_NOC_LOG_COUNTERS), as a service visit; then,
+ * unless ORI_NOC_LOG_NO_CLEAR, clear exactly the ERR_STATUS (and LINK_STATUS) bits read (and
+ * with ORI_NOC_LOG_CLEAR_COUNTERS the counters). */
 int ori_noc_errlog_read(ori_noc_t *noc, uint32_t node, uint32_t flags, ori_noc_err_rec_t *rec);
-/* Write ERR_CLEAR of one node: what = ORI_NOC_ERR_CLEAR_CAPTURE | ORI_NOC_ERR_CLEAR_COUNTERS. */
+/* Clear one node: what = ORI_NOC_ERR_CLEAR_FLAGS (write 0xF to ERR_STATUS, every flag, read
+ * or not) | ORI_NOC_ERR_CLEAR_COUNTERS (ERR_CLEAR[1]). */
 int ori_noc_errlog_clear(ori_noc_t *noc, uint32_t node, uint32_t what);
 /* One error counter (log port 0..5, kind 0..5 = err_type_e - 1) and one NI event counter. */
 int ori_noc_err_count(ori_noc_t *noc, uint32_t node, uint32_t port, uint32_t kind,
@@ -436,6 +545,52 @@ int ori_noc_inject_wait_fired(ori_noc_t *noc, uint32_t router, uint32_t port, ui
 /* Route-table parity flip: read entry (dst, phase) of router and write it back unchanged with
  * inverted parity. ORI_NOC_ENOTABLE on a dimension-order fabric. */
 int ori_noc_inject_route_parity(ori_noc_t *noc, uint32_t router, uint32_t dst, uint32_t phase);
+
+/* Link layer (driver document, "Link layer"). Every function returns ORI_NOC_ENOLINK when
+ * CFG_EP.link_retry reads 0, ORI_NOC_EINVAL for a log port beyond 5. */
+#define ORI_NOC_LINK_INJ_OFF 0u
+#define ORI_NOC_LINK_INJ_ONCE 1u
+#define ORI_NOC_LINK_INJ_EVERY 2u
+
+typedef struct {
+  uint32_t port;     /* log port 0..5: router output/input port p, 5 the NI flit port */
+  uint32_t fwd_mode; /* ORI_NOC_LINK_INJ_*: forward control word at output port `port` */
+  uint32_t fwd_mask;
+  uint32_t bwd_mode; /* ORI_NOC_LINK_INJ_*: backward word sent by input port `port` */
+  uint32_t bwd_mask;
+} ori_noc_link_inj_t;
+
+typedef struct {
+  uint32_t ctrl;
+  uint32_t seq;
+  uint32_t hdr;
+  uint32_t pl;
+  uint32_t bwd;
+  uint32_t retry;
+  uint32_t replay;
+} ori_noc_link_cnt_t;
+
+/* Arm: LINK_INJ_CTRL 0, both masks, read-back of the masks (ORI_NOC_EVERIFY), then
+ * LINK_INJ_CTRL with each side's arm (and every bit). */
+int ori_noc_link_inject_arm(ori_noc_t *noc, uint32_t router, const ori_noc_link_inj_t *inj);
+/* LINK_INJ_CTRL 0 (masks kept). */
+int ori_noc_link_inject_disarm(ori_noc_t *noc, uint32_t router, uint32_t port);
+/* LINK_INJ_CTRL as read (a once-injection's arm clears itself when it fired). */
+int ori_noc_link_inject_ctrl(ori_noc_t *noc, uint32_t router, uint32_t port, uint32_t *ctrl);
+/* Poll LINK_INJ_CTRL until both arm bits read 0, at most polls reads (0: noc->poll_limit);
+ * ORI_NOC_ENOTREADY when still armed; *ctrl (may be null) gets the last value. */
+int ori_noc_link_inject_wait_fired(ori_noc_t *noc, uint32_t router, uint32_t port,
+                                   uint32_t polls, uint32_t *ctrl);
+/* Read the link log of router into rec (flags: ORI_NOC_LOG_COUNTERS); unless
+ * ORI_NOC_LOG_NO_CLEAR write the LINK_STATUS value back (clears exactly the bits read), with
+ * ORI_NOC_LOG_CLEAR_COUNTERS also LINK_CLEAR[0]. */
+int ori_noc_link_log_read(ori_noc_t *noc, uint32_t router, uint32_t flags,
+                          ori_noc_link_rec_t *rec);
+/* One link counter (kind ori_noc_link_cnt_e), and the seven of a port. */
+int ori_noc_link_count(ori_noc_t *noc, uint32_t router, uint32_t port, uint32_t kind,
+                       uint32_t *count);
+int ori_noc_link_port_counts(ori_noc_t *noc, uint32_t router, uint32_t port,
+                             ori_noc_link_cnt_t *c);
 
 /* Counters (CNT_CTRL and the counter node). enable and freeze are read-modify-write of their
  * CNT_CTRL bit; clear writes the clear pulse with the other bits unchanged. */

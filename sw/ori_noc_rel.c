@@ -3,9 +3,11 @@
  * interrupts", "Error injection"; register specification, global registers and the counter
  * node). The C driver document describes the API.
  *
- * Every node register is reached through the status-chain window (ori_noc_node_read and
- * ori_noc_node_write of ori_noc_drv.c); global registers through the HAL. Every wait is a poll
- * loop bounded by a caller's count or by noc->poll_limit.
+ * Every node register is one access of the node register window (the raw accesses of
+ * ori_noc_drv.c); a function that makes several ends them with one NODE_ERR check
+ * (ori_noc_node_check), the interrupt service once per visited node, and uses none of the
+ * values read when that check fails. Global registers are reached through the HAL. Every
+ * wait is a poll loop bounded by a caller's count or by noc->poll_limit.
  */
 #include <stddef.h>
 #include <string.h>
@@ -24,6 +26,7 @@
 #define REG_CNT_CTRL ((uint32_t)offsetof(ori_regs_t, CNT_CTRL))
 #define REG_QUIESCE_REQ ((uint32_t)offsetof(ori_regs_t, QUIESCE_REQ))
 #define REG_QUIESCE_ACK ((uint32_t)offsetof(ori_regs_t, QUIESCE_ACK))
+#define REG_ERR_GROUP ((uint32_t)offsetof(ori_regs_t, ERR_GROUP))
 
 #define LIMIT16 0xFFFFu
 #define IRQ_MASK (ORI_NOC_IRQ_ERROR | ORI_NOC_IRQ_TIMEOUT)
@@ -66,6 +69,24 @@ static uint32_t bound(const ori_noc_t *noc, uint32_t polls)
   return polls != 0 ? polls : noc->poll_limit;
 }
 
+/* Raw node accesses of a sequence that ends with ori_noc_node_check. The arguments are
+ * checked by the callers, so a raw access cannot fail here; its return code is kept. */
+static int nrd(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t *value)
+{
+  return ori_noc_node_read_raw(noc, node, offset, value);
+}
+
+static int nwr(ori_noc_t *noc, uint32_t node, uint32_t offset, uint32_t value)
+{
+  return ori_noc_node_write_raw(noc, node, offset, value);
+}
+
+/* End of a raw sequence: the first error of the sequence, else the NODE_ERR check. */
+static int ncheck(ori_noc_t *noc, int rc)
+{
+  return rc != ORI_NOC_OK ? rc : ori_noc_node_check(noc);
+}
+
 /* ------------------------------------------------------------------------------------------ */
 /* Interrupts, CTRL                                                                            */
 /* ------------------------------------------------------------------------------------------ */
@@ -94,6 +115,15 @@ int ori_noc_irq_test(ori_noc_t *noc, uint32_t mask)
   return wr_verify(noc, REG_IRQ_TEST, mask, IRQ_MASK);
 }
 
+int ori_noc_err_group(ori_noc_t *noc, uint32_t *group)
+{
+  const int rc = ready(noc);
+  if (rc != ORI_NOC_OK) return rc;
+  if (group == NULL) return ORI_NOC_EINVAL;
+  *group = rd(noc, REG_ERR_GROUP);
+  return ORI_NOC_OK;
+}
+
 int ori_noc_ctrl_set(ori_noc_t *noc, uint32_t ctrl)
 {
   const int rc = ready(noc);
@@ -119,30 +149,94 @@ static int node_ok(const ori_noc_t *noc, uint32_t node)
   return node < noc->fabric.num_routers;
 }
 
-/* Read the capture (when one is held) and, with ORI_NOC_LOG_COUNTERS, every counter. */
+static int link_port_ok(const ori_noc_t *noc, uint32_t router, uint32_t port)
+{
+  return node_ok(noc, router) && port < ORI_NOC_LOG_PORTS;
+}
+
+static int link_ready(ori_noc_t *noc)
+{
+  const int rc = ready(noc);
+  if (rc != ORI_NOC_OK) return rc;
+  return noc->fabric.link_retry ? ORI_NOC_OK : ORI_NOC_ENOLINK;
+}
+
+static uint32_t link_cnt_off(uint32_t port, uint32_t kind)
+{
+  return ORI_NOC_LINK_CNT_BASE + ORI_NOC_LINK_CNT_PORT_STRIDE * port + 4u * kind;
+}
+
+/* Raw reads of a link log: LINK_STATUS, LINK_FAILED, LINK_CAP (when captured) and, with
+ * ORI_NOC_LOG_COUNTERS, every link counter. The caller checks NODE_ERR. */
+static int read_link(ori_noc_t *noc, uint32_t node, uint32_t flags, ori_noc_link_rec_t *rec)
+{
+  int rc;
+  uint32_t p;
+  uint32_t k;
+  uint32_t v = 0;
+
+  memset(rec, 0, sizeof(*rec));
+  rc = nrd(noc, node, ORI_NOC_LINK_STATUS, &rec->status);
+  if (rc == ORI_NOC_OK) rc = nrd(noc, node, ORI_NOC_LINK_FAILED, &rec->failed_raw);
+  if (rc == ORI_NOC_OK && (rec->status & ORI_NOC_LINK_STATUS_CAPTURED) != 0) {
+    rc = nrd(noc, node, ORI_NOC_LINK_CAP, &rec->cap_raw);
+  }
+  if (rc != ORI_NOC_OK) return rc;
+  rec->captured = (rec->status & ORI_NOC_LINK_STATUS_CAPTURED) != 0;
+  rec->overflow = (rec->status & ORI_NOC_LINK_STATUS_OVERFLOW) != 0;
+  rec->cnt_overflow = (rec->status & ORI_NOC_LINK_STATUS_CNT_OVERFLOW) != 0;
+  rec->failed = (rec->status & ORI_NOC_LINK_STATUS_FAILED) != 0;
+  rec->kind = (uint8_t)(rec->cap_raw & 0x7u);
+  rec->port = (uint8_t)((rec->cap_raw >> 4) & 0x7u);
+  rec->exp_seq = (uint8_t)((rec->cap_raw >> 16) & 0xFFu);
+  rec->rcv_seq = (uint8_t)((rec->cap_raw >> 24) & 0xFFu);
+  if ((flags & ORI_NOC_LOG_COUNTERS) == 0) return ORI_NOC_OK;
+  for (p = 0; p < ORI_NOC_LOG_PORTS; p++) {
+    for (k = 0; k < ORI_NOC_LINK_CNT_KINDS; k++) {
+      rc = nrd(noc, node, link_cnt_off(p, k), &v);
+      if (rc != ORI_NOC_OK) return rc;
+      rec->cnt[p][k] = (uint16_t)v;
+    }
+  }
+  rec->has_counts = 1;
+  return ORI_NOC_OK;
+}
+
+/* Clear exactly the LINK_STATUS bits read (and the counters). The caller checks NODE_ERR. */
+static int clear_link(ori_noc_t *noc, uint32_t node, uint32_t flags, uint32_t status)
+{
+  int rc = ORI_NOC_OK;
+  if ((status & ORI_NOC_LINK_STATUS_W1C) != 0) {
+    rc = nwr(noc, node, ORI_NOC_LINK_STATUS, status & ORI_NOC_LINK_STATUS_W1C);
+  }
+  if (rc == ORI_NOC_OK && (flags & ORI_NOC_LOG_CLEAR_COUNTERS) != 0) {
+    rc = nwr(noc, node, ORI_NOC_LINK_CLEAR, ORI_NOC_LINK_CLEAR_COUNTERS);
+  }
+  return rc;
+}
+
+/* Raw reads of one node's log for the ERR_STATUS value `status` already read: the capture
+ * (when one is held), with ORI_NOC_LOG_COUNTERS every counter, and the link log when
+ * ERR_STATUS.link is set. The caller checks NODE_ERR. */
 static int read_log(ori_noc_t *noc, uint32_t node, uint32_t status, uint32_t flags,
                     ori_noc_err_rec_t *rec)
 {
   int rc = ORI_NOC_OK;
   uint32_t p;
   uint32_t k;
-  uint32_t v;
+  uint32_t v = 0;
 
   memset(rec, 0, sizeof(*rec));
   rec->node = node;
   rec->status = status;
   rec->captured = (status & ORI_NOC_ERR_STATUS_CAPTURED) != 0;
   rec->overflow = (status & ORI_NOC_ERR_STATUS_OVERFLOW) != 0;
-  rec->saturated = (status & ORI_NOC_ERR_STATUS_SATURATED) != 0;
+  rec->cnt_overflow = (status & ORI_NOC_ERR_STATUS_CNT_OVERFLOW) != 0;
   rec->timeout = (status & ORI_NOC_ERR_STATUS_TIMEOUT) != 0;
   if (rec->captured) {
-    rc = ori_noc_node_read(noc, node, ORI_NOC_ERR_CAP_KIND, &rec->cap_kind_raw);
-    if (rc == ORI_NOC_OK) {
-      rc = ori_noc_node_read(noc, node, ORI_NOC_ERR_CAP_INFO, &rec->cap_info_raw);
-    }
-    if (rc == ORI_NOC_OK) {
-      rc = ori_noc_node_read(noc, node, ORI_NOC_ERR_CAP_NI, &rec->cap_ni_raw);
-    }
+    rc = nrd(noc, node, ORI_NOC_ERR_CAP_KIND, &rec->cap_kind_raw);
+    if (rc == ORI_NOC_OK) rc = nrd(noc, node, ORI_NOC_ERR_CAP_INFO, &rec->cap_info_raw);
+    if (rc == ORI_NOC_OK) rc = nrd(noc, node, ORI_NOC_ERR_CAP_NI, &rec->cap_ni_raw);
     if (rc != ORI_NOC_OK) return rc;
     rec->kind = (uint8_t)(rec->cap_kind_raw & 0x7u);
     rec->port = (uint8_t)((rec->cap_kind_raw >> 4) & 0x7u);
@@ -152,52 +246,80 @@ static int read_log(ori_noc_t *noc, uint32_t node, uint32_t status, uint32_t fla
     rec->dst = (uint8_t)((rec->cap_info_raw >> 24) & 0x1Fu);
     rec->ni_evt = (uint8_t)(rec->cap_ni_raw & 0xFFu);
   }
-  if ((flags & ORI_NOC_LOG_COUNTERS) == 0) return ORI_NOC_OK;
-  for (p = 0; p < ORI_NOC_LOG_PORTS; p++) {
-    for (k = 0; k < ORI_NOC_ERR_KINDS; k++) {
-      rc = ori_noc_err_count(noc, node, p, k, &v);
-      if (rc != ORI_NOC_OK) return rc;
-      rec->cnt[p][k] = (uint16_t)v;
+  if ((flags & ORI_NOC_LOG_COUNTERS) != 0) {
+    for (p = 0; p < ORI_NOC_LOG_PORTS; p++) {
+      for (k = 0; k < ORI_NOC_ERR_KINDS; k++) {
+        rc = nrd(noc, node,
+                 ORI_NOC_ERR_CNT_BASE + ORI_NOC_ERR_CNT_PORT_STRIDE * p + 4u * k, &v);
+        if (rc != ORI_NOC_OK) return rc;
+        rec->cnt[p][k] = (uint16_t)v;
+      }
     }
+    for (k = 0; k < ORI_NOC_NI_EVT_KINDS; k++) {
+      rc = nrd(noc, node, ORI_NOC_NI_EVT_CNT_BASE + 4u * k, &v);
+      if (rc != ORI_NOC_OK) return rc;
+      rec->ni_cnt[k] = (uint16_t)v;
+    }
+    rec->has_counts = 1;
   }
-  for (k = 0; k < ORI_NOC_NI_EVT_KINDS; k++) {
-    rc = ori_noc_ni_evt_count(noc, node, k, &v);
-    if (rc != ORI_NOC_OK) return rc;
-    rec->ni_cnt[k] = (uint16_t)v;
+  if ((status & ORI_NOC_ERR_STATUS_LINK) != 0 && noc->fabric.link_retry) {
+    rc = read_link(noc, node, flags, &rec->link);
+    if (rc == ORI_NOC_OK) rec->has_link = 1;
   }
-  rec->has_counts = 1;
-  return ORI_NOC_OK;
+  return rc;
 }
 
-static uint32_t clear_bits(uint32_t flags)
+/* Clear what a read of one node's log found: the link log first (ERR_STATUS.link mirrors
+ * it), then exactly the ERR_STATUS bits read, then the counters when asked. The caller checks
+ * NODE_ERR. */
+static int clear_log(ori_noc_t *noc, const ori_noc_err_rec_t *rec, uint32_t flags)
 {
-  return ORI_NOC_ERR_CLEAR_CAPTURE |
-         ((flags & ORI_NOC_LOG_CLEAR_COUNTERS) ? ORI_NOC_ERR_CLEAR_COUNTERS : 0u);
+  int rc = ORI_NOC_OK;
+  const uint32_t node = rec->node;
+  if (rec->has_link) rc = clear_link(noc, node, flags, rec->link.status);
+  if (rc == ORI_NOC_OK && (rec->status & ORI_NOC_ERR_STATUS_W1C) != 0) {
+    rc = nwr(noc, node, ORI_NOC_ERR_STATUS, rec->status & ORI_NOC_ERR_STATUS_W1C);
+  }
+  if (rc == ORI_NOC_OK && (flags & ORI_NOC_LOG_CLEAR_COUNTERS) != 0) {
+    rc = nwr(noc, node, ORI_NOC_ERR_CLEAR, ORI_NOC_ERR_CLEAR_COUNTERS);
+  }
+  return rc;
+}
+
+/* One node: ERR_STATUS, the log, the clear (unless ORI_NOC_LOG_NO_CLEAR), one check. A node
+ * whose ERR_STATUS reads zero gets a record with status 0 and no further access. */
+static int visit_node(ori_noc_t *noc, uint32_t node, uint32_t flags, ori_noc_err_rec_t *rec)
+{
+  uint32_t status = 0;
+  int rc = nrd(noc, node, ORI_NOC_ERR_STATUS, &status);
+  if (rc == ORI_NOC_OK) rc = read_log(noc, node, status, flags, rec);
+  if (rc == ORI_NOC_OK && (flags & ORI_NOC_LOG_NO_CLEAR) == 0) rc = clear_log(noc, rec, flags);
+  return ncheck(noc, rc);
 }
 
 int ori_noc_errlog_clear(ori_noc_t *noc, uint32_t node, uint32_t what)
 {
-  const int rc = ready(noc);
+  int rc = ready(noc);
   if (rc != ORI_NOC_OK) return rc;
   if (!node_ok(noc, node) || what == 0 ||
-      (what & ~(ORI_NOC_ERR_CLEAR_CAPTURE | ORI_NOC_ERR_CLEAR_COUNTERS)) != 0) {
+      (what & ~(ORI_NOC_ERR_CLEAR_FLAGS | ORI_NOC_ERR_CLEAR_COUNTERS)) != 0) {
     return ORI_NOC_EINVAL;
   }
-  return ori_noc_node_write(noc, node, ORI_NOC_ERR_CLEAR, what);
+  if ((what & ORI_NOC_ERR_CLEAR_FLAGS) != 0) {
+    rc = nwr(noc, node, ORI_NOC_ERR_STATUS, ORI_NOC_ERR_STATUS_W1C);
+  }
+  if (rc == ORI_NOC_OK && (what & ORI_NOC_ERR_CLEAR_COUNTERS) != 0) {
+    rc = nwr(noc, node, ORI_NOC_ERR_CLEAR, ORI_NOC_ERR_CLEAR_COUNTERS);
+  }
+  return ncheck(noc, rc);
 }
 
 int ori_noc_errlog_read(ori_noc_t *noc, uint32_t node, uint32_t flags, ori_noc_err_rec_t *rec)
 {
-  uint32_t status = 0;
-  int rc = ready(noc);
+  const int rc = ready(noc);
   if (rc != ORI_NOC_OK) return rc;
   if (rec == NULL || !node_ok(noc, node)) return ORI_NOC_EINVAL;
-  rc = ori_noc_node_read(noc, node, ORI_NOC_ERR_STATUS, &status);
-  if (rc == ORI_NOC_OK) rc = read_log(noc, node, status, flags, rec);
-  if (rc == ORI_NOC_OK && (flags & ORI_NOC_LOG_NO_CLEAR) == 0) {
-    rc = ori_noc_errlog_clear(noc, node, clear_bits(flags));
-  }
-  return rc;
+  return visit_node(noc, node, flags, rec);
 }
 
 int ori_noc_err_count(ori_noc_t *noc, uint32_t node, uint32_t port, uint32_t kind,
@@ -225,11 +347,10 @@ int ori_noc_ni_evt_count(ori_noc_t *noc, uint32_t node, uint32_t evt, uint32_t *
 int ori_noc_irq_service(ori_noc_t *noc, uint32_t flags, ori_noc_err_rec_t *recs,
                         uint32_t max_recs, ori_noc_irq_result_t *res)
 {
-  const uint32_t flag_mask =
-      ORI_NOC_ERR_STATUS_CAPTURED | ORI_NOC_ERR_STATUS_OVERFLOW | ORI_NOC_ERR_STATUS_TIMEOUT |
-      ((flags & (ORI_NOC_LOG_COUNTERS | ORI_NOC_LOG_ALL_NODES)) ? ORI_NOC_ERR_STATUS_SATURATED
-                                                               : 0u);
-  uint32_t node;
+  const uint32_t all_nodes =
+      noc != NULL && noc->fabric.num_routers < 32u ? (1u << noc->fabric.num_routers) - 1u
+                                                    : 0xFFFFFFFFu;
+  uint32_t pass;
   int rc = ready(noc);
   if (rc != ORI_NOC_OK) return rc;
   if (res == NULL || (recs == NULL && max_recs != 0)) return ORI_NOC_EINVAL;
@@ -237,22 +358,39 @@ int ori_noc_irq_service(ori_noc_t *noc, uint32_t flags, ori_noc_err_rec_t *recs,
   res->irq_status = rd(noc, REG_IRQ_STATUS) & IRQ_MASK;
   if (res->irq_status == 0 && (flags & ORI_NOC_LOG_ALL_NODES) == 0) return ORI_NOC_OK;
 
-  for (node = 0; node < noc->fabric.num_routers; node++) {
-    uint32_t status = 0;
-    rc = ori_noc_node_read(noc, node, ORI_NOC_ERR_STATUS, &status);
-    if (rc != ORI_NOC_OK) return rc;
-    res->nodes_read++;
-    if ((status & flag_mask) == 0) continue;
-    if (res->num_recs >= max_recs) {
-      res->pending++;
-      continue;
+  for (pass = 0; pass < ORI_NOC_IRQ_PASSES; pass++) {
+    const uint32_t group = (flags & ORI_NOC_LOG_ALL_NODES) != 0
+                               ? all_nodes
+                               : rd(noc, REG_ERR_GROUP) & all_nodes;
+    uint32_t node;
+    if (pass == 0) res->group = group;
+    res->passes++;
+    for (node = 0; node < noc->fabric.num_routers; node++) {
+      ori_noc_err_rec_t tmp;
+      ori_noc_err_rec_t *rec;
+      uint32_t status = 0;
+      if ((group & (1u << node)) == 0) continue;
+      if (res->num_recs >= max_recs) {
+        /* No room: read the status only, so the node is counted pending and left as it is. */
+        rc = ncheck(noc, nrd(noc, node, ORI_NOC_ERR_STATUS, &status));
+        if (rc != ORI_NOC_OK) return rc;
+        res->nodes_read++;
+        if (status != 0) res->pending++;
+        continue;
+      }
+      rec = &recs[res->num_recs];
+      rc = visit_node(noc, node, flags, &tmp);
+      if (rc != ORI_NOC_OK) return rc;
+      res->nodes_read++;
+      if (tmp.status == 0) continue;
+      *rec = tmp;
+      res->num_recs++;
     }
-    rc = read_log(noc, node, status, flags, &recs[res->num_recs]);
-    if (rc == ORI_NOC_OK && (flags & ORI_NOC_LOG_NO_CLEAR) == 0) {
-      rc = ori_noc_node_write(noc, node, ORI_NOC_ERR_CLEAR, clear_bits(flags));
+    res->irq_status_after = rd(noc, REG_IRQ_STATUS) & IRQ_MASK;
+    if (res->irq_status_after == 0 || res->pending != 0 || (flags & ORI_NOC_LOG_NO_CLEAR) != 0 ||
+        (flags & ORI_NOC_LOG_ALL_NODES) != 0) {
+      break;
     }
-    if (rc != ORI_NOC_OK) return rc;
-    res->num_recs++;
   }
   return ORI_NOC_OK;
 }
@@ -318,9 +456,10 @@ int ori_noc_inject_arm(ori_noc_t *noc, uint32_t router, const ori_noc_inj_t *inj
   uint32_t hdr_w = 0;
   uint32_t pl_w = 0;
   uint32_t w;
-  uint32_t back = 0;
+  uint32_t back[1u + ORI_NOC_INJ_PL_WORDS];
   int rc = ready(noc);
   if (rc != ORI_NOC_OK) return rc;
+  memset(back, 0, sizeof(back));
   if (inj == NULL || !node_ok(noc, router) || inj->port >= ORI_NOC_LOG_PORTS || inj->vc > 3u ||
       inj->every > 1u) {
     return ORI_NOC_EINVAL;
@@ -331,37 +470,34 @@ int ori_noc_inject_arm(ori_noc_t *noc, uint32_t router, const ori_noc_inj_t *inj
     return ORI_NOC_EINVAL;
   }
   /* Disarmed while the masks change, so no flit sees half-written masks. */
-  rc = ori_noc_node_write(noc, router, inj_off(inj->port, ORI_NOC_INJ_CTRL), 0);
+  rc = nwr(noc, router, inj_off(inj->port, ORI_NOC_INJ_CTRL), 0);
   if (rc == ORI_NOC_OK) {
-    rc = ori_noc_node_write(noc, router, inj_off(inj->port, ORI_NOC_INJ_HDR_MASK), inj->hdr_mask);
+    rc = nwr(noc, router, inj_off(inj->port, ORI_NOC_INJ_HDR_MASK), inj->hdr_mask);
   }
   for (w = 0; rc == ORI_NOC_OK && w < ORI_NOC_INJ_PL_WORDS; w++) {
-    rc = ori_noc_node_write(noc, router, inj_off(inj->port, ORI_NOC_INJ_PL_MASK0 + 4u * w),
-                            inj->pl_mask[w]);
+    rc = nwr(noc, router, inj_off(inj->port, ORI_NOC_INJ_PL_MASK0 + 4u * w), inj->pl_mask[w]);
   }
-  /* Read-back of the masks before arming (an absent port reads zero). */
+  /* Read-back of the masks before arming (an absent port reads zero); compared only after
+   * the NODE_ERR check, so a failed read is reported as such. */
   if (rc == ORI_NOC_OK) {
-    rc = ori_noc_node_read(noc, router, inj_off(inj->port, ORI_NOC_INJ_HDR_MASK), &back);
-    if (rc == ORI_NOC_OK && back != inj->hdr_mask) {
-      noc->fail_node = router;
-      noc->fail_offset = inj_off(inj->port, ORI_NOC_INJ_HDR_MASK);
-      noc->fail_status = 0;
-      noc->fail_rdata = back;
-      return ORI_NOC_EVERIFY;
-    }
+    rc = nrd(noc, router, inj_off(inj->port, ORI_NOC_INJ_HDR_MASK), &back[0]);
   }
   for (w = 0; rc == ORI_NOC_OK && w < ORI_NOC_INJ_PL_WORDS; w++) {
-    const uint32_t off = inj_off(inj->port, ORI_NOC_INJ_PL_MASK0 + 4u * w);
-    rc = ori_noc_node_read(noc, router, off, &back);
-    if (rc == ORI_NOC_OK && back != inj->pl_mask[w]) {
-      noc->fail_node = router;
-      noc->fail_offset = off;
-      noc->fail_status = 0;
-      noc->fail_rdata = back;
-      return ORI_NOC_EVERIFY;
-    }
+    rc = nrd(noc, router, inj_off(inj->port, ORI_NOC_INJ_PL_MASK0 + 4u * w), &back[1u + w]);
   }
+  rc = ncheck(noc, rc);
   if (rc != ORI_NOC_OK) return rc;
+  for (w = 0; w <= ORI_NOC_INJ_PL_WORDS; w++) {
+    const uint32_t want = w == 0 ? inj->hdr_mask : inj->pl_mask[w - 1u];
+    if (back[w] != want) {
+      noc->fail_node = router;
+      noc->fail_offset = inj_off(inj->port, ORI_NOC_INJ_HDR_MASK + 4u * w);
+      noc->fail_status = 0;
+      noc->fail_addr = 0;
+      noc->fail_rdata = back[w];
+      return ORI_NOC_EVERIFY;
+    }
+  }
   return ori_noc_node_write(noc, router, inj_off(inj->port, ORI_NOC_INJ_CTRL),
                             ORI_NOC_INJ_CTRL_ARM | (inj->every ? ORI_NOC_INJ_CTRL_EVERY : 0u) |
                                 (inj->vc << ORI_NOC_INJ_CTRL_VC_BP));
@@ -407,6 +543,138 @@ int ori_noc_inject_route_parity(ori_noc_t *noc, uint32_t router, uint32_t dst, u
   int rc = ori_noc_route_entry_read(noc, router, dst, phase, &raw);
   if (rc != ORI_NOC_OK) return rc;
   return ori_noc_route_entry_write(noc, router, dst, phase, raw & ORI_NOC_ROUTE_ENTRY_MASK, 1);
+}
+
+/* ------------------------------------------------------------------------------------------ */
+/* Link layer                                                                                  */
+/* ------------------------------------------------------------------------------------------ */
+static uint32_t link_inj_off(uint32_t port, uint32_t reg)
+{
+  return ORI_NOC_LINK_INJ_BASE + ORI_NOC_LINK_INJ_PORT_STRIDE * port + reg;
+}
+
+static uint32_t link_mode_bits(uint32_t mode, uint32_t arm, uint32_t every)
+{
+  if (mode == ORI_NOC_LINK_INJ_ONCE) return arm;
+  if (mode == ORI_NOC_LINK_INJ_EVERY) return arm | every;
+  return 0;
+}
+
+int ori_noc_link_inject_arm(ori_noc_t *noc, uint32_t router, const ori_noc_link_inj_t *inj)
+{
+  uint32_t fwd = 0;
+  uint32_t bwd = 0;
+  uint32_t ctrl;
+  int rc = link_ready(noc);
+  if (rc != ORI_NOC_OK) return rc;
+  if (inj == NULL || !link_port_ok(noc, router, inj->port) ||
+      inj->fwd_mode > ORI_NOC_LINK_INJ_EVERY || inj->bwd_mode > ORI_NOC_LINK_INJ_EVERY) {
+    return ORI_NOC_EINVAL;
+  }
+  /* Disarmed while the masks change. */
+  rc = nwr(noc, router, link_inj_off(inj->port, ORI_NOC_LINK_INJ_CTRL), 0);
+  if (rc == ORI_NOC_OK) {
+    rc = nwr(noc, router, link_inj_off(inj->port, ORI_NOC_LINK_INJ_FWD), inj->fwd_mask);
+  }
+  if (rc == ORI_NOC_OK) {
+    rc = nwr(noc, router, link_inj_off(inj->port, ORI_NOC_LINK_INJ_BWD), inj->bwd_mask);
+  }
+  if (rc == ORI_NOC_OK) rc = nrd(noc, router, link_inj_off(inj->port, ORI_NOC_LINK_INJ_FWD), &fwd);
+  if (rc == ORI_NOC_OK) rc = nrd(noc, router, link_inj_off(inj->port, ORI_NOC_LINK_INJ_BWD), &bwd);
+  rc = ncheck(noc, rc);
+  if (rc != ORI_NOC_OK) return rc;
+  if (fwd != inj->fwd_mask || bwd != inj->bwd_mask) {
+    noc->fail_node = router;
+    noc->fail_offset = link_inj_off(inj->port, fwd != inj->fwd_mask ? ORI_NOC_LINK_INJ_FWD
+                                                                    : ORI_NOC_LINK_INJ_BWD);
+    noc->fail_status = 0;
+    noc->fail_addr = 0;
+    noc->fail_rdata = fwd != inj->fwd_mask ? fwd : bwd;
+    return ORI_NOC_EVERIFY;
+  }
+  ctrl = link_mode_bits(inj->fwd_mode, ORI_NOC_LINK_INJ_FWD_ARM, ORI_NOC_LINK_INJ_FWD_EVERY) |
+         link_mode_bits(inj->bwd_mode, ORI_NOC_LINK_INJ_BWD_ARM, ORI_NOC_LINK_INJ_BWD_EVERY);
+  return ori_noc_node_write(noc, router, link_inj_off(inj->port, ORI_NOC_LINK_INJ_CTRL), ctrl);
+}
+
+int ori_noc_link_inject_disarm(ori_noc_t *noc, uint32_t router, uint32_t port)
+{
+  const int rc = link_ready(noc);
+  if (rc != ORI_NOC_OK) return rc;
+  if (!link_port_ok(noc, router, port)) return ORI_NOC_EINVAL;
+  return ori_noc_node_write(noc, router, link_inj_off(port, ORI_NOC_LINK_INJ_CTRL), 0);
+}
+
+int ori_noc_link_inject_ctrl(ori_noc_t *noc, uint32_t router, uint32_t port, uint32_t *ctrl)
+{
+  const int rc = link_ready(noc);
+  if (rc != ORI_NOC_OK) return rc;
+  if (ctrl == NULL || !link_port_ok(noc, router, port)) return ORI_NOC_EINVAL;
+  return ori_noc_node_read(noc, router, link_inj_off(port, ORI_NOC_LINK_INJ_CTRL), ctrl);
+}
+
+int ori_noc_link_inject_wait_fired(ori_noc_t *noc, uint32_t router, uint32_t port,
+                                   uint32_t polls, uint32_t *ctrl)
+{
+  const uint32_t arms = ORI_NOC_LINK_INJ_FWD_ARM | ORI_NOC_LINK_INJ_BWD_ARM;
+  uint32_t v = 0;
+  uint32_t i;
+  uint32_t n;
+  int rc = link_ready(noc);
+  if (rc != ORI_NOC_OK) return rc;
+  n = bound(noc, polls);
+  for (i = 0; i < n; i++) {
+    rc = ori_noc_link_inject_ctrl(noc, router, port, &v);
+    if (rc != ORI_NOC_OK) return rc;
+    if ((v & arms) == 0) break;
+  }
+  if (ctrl != NULL) *ctrl = v;
+  return (v & arms) ? ORI_NOC_ENOTREADY : ORI_NOC_OK;
+}
+
+int ori_noc_link_log_read(ori_noc_t *noc, uint32_t router, uint32_t flags,
+                          ori_noc_link_rec_t *rec)
+{
+  int rc = link_ready(noc);
+  if (rc != ORI_NOC_OK) return rc;
+  if (rec == NULL || !node_ok(noc, router)) return ORI_NOC_EINVAL;
+  rc = read_link(noc, router, flags, rec);
+  if (rc == ORI_NOC_OK && (flags & ORI_NOC_LOG_NO_CLEAR) == 0) {
+    rc = clear_link(noc, router, flags, rec->status);
+  }
+  return ncheck(noc, rc);
+}
+
+int ori_noc_link_count(ori_noc_t *noc, uint32_t router, uint32_t port, uint32_t kind,
+                       uint32_t *count)
+{
+  const int rc = link_ready(noc);
+  if (rc != ORI_NOC_OK) return rc;
+  if (count == NULL || !link_port_ok(noc, router, port) || kind >= ORI_NOC_LINK_CNT_KINDS) {
+    return ORI_NOC_EINVAL;
+  }
+  return ori_noc_node_read(noc, router, link_cnt_off(port, kind), count);
+}
+
+int ori_noc_link_port_counts(ori_noc_t *noc, uint32_t router, uint32_t port,
+                             ori_noc_link_cnt_t *c)
+{
+  uint32_t *dst[ORI_NOC_LINK_CNT_KINDS];
+  uint32_t k;
+  int rc = link_ready(noc);
+  if (rc != ORI_NOC_OK) return rc;
+  if (c == NULL || !link_port_ok(noc, router, port)) return ORI_NOC_EINVAL;
+  dst[ORI_NOC_LINK_CNT_CTRL] = &c->ctrl;
+  dst[ORI_NOC_LINK_CNT_SEQ] = &c->seq;
+  dst[ORI_NOC_LINK_CNT_HDR] = &c->hdr;
+  dst[ORI_NOC_LINK_CNT_PL] = &c->pl;
+  dst[ORI_NOC_LINK_CNT_BWD] = &c->bwd;
+  dst[ORI_NOC_LINK_CNT_RETRY] = &c->retry;
+  dst[ORI_NOC_LINK_CNT_REPLAY] = &c->replay;
+  for (k = 0; rc == ORI_NOC_OK && k < ORI_NOC_LINK_CNT_KINDS; k++) {
+    rc = nrd(noc, router, link_cnt_off(port, k), dst[k]);
+  }
+  return ncheck(noc, rc);
 }
 
 /* ------------------------------------------------------------------------------------------ */
@@ -458,14 +726,10 @@ int ori_noc_cnt_port(ori_noc_t *noc, uint32_t router, uint32_t port, ori_noc_por
   int rc = ready(noc);
   if (rc != ORI_NOC_OK) return rc;
   if (c == NULL || !node_ok(noc, router) || port >= ORI_NOC_NUM_PORTS) return ORI_NOC_EINVAL;
-  rc = ori_noc_node_read(noc, router, base + ORI_NOC_CNT_PORT_BUSY, &c->busy);
-  if (rc == ORI_NOC_OK) {
-    rc = ori_noc_node_read(noc, router, base + ORI_NOC_CNT_PORT_FLITS, &c->flits);
-  }
-  if (rc == ORI_NOC_OK) {
-    rc = ori_noc_node_read(noc, router, base + ORI_NOC_CNT_PORT_STALL, &c->stalls);
-  }
-  return rc;
+  rc = nrd(noc, router, base + ORI_NOC_CNT_PORT_BUSY, &c->busy);
+  if (rc == ORI_NOC_OK) rc = nrd(noc, router, base + ORI_NOC_CNT_PORT_FLITS, &c->flits);
+  if (rc == ORI_NOC_OK) rc = nrd(noc, router, base + ORI_NOC_CNT_PORT_STALL, &c->stalls);
+  return ncheck(noc, rc);
 }
 
 int ori_noc_cnt_gated(ori_noc_t *noc, uint32_t router, uint32_t *cycles)
@@ -483,12 +747,10 @@ int ori_noc_cnt_ni(ori_noc_t *noc, uint32_t router, ori_noc_ni_cnt_t *c)
   if (rc != ORI_NOC_OK) return rc;
   if (c == NULL || !node_ok(noc, router)) return ORI_NOC_EINVAL;
   for (k = 0; rc == ORI_NOC_OK && k < ORI_NOC_NUM_CLASSES; k++) {
-    rc = ori_noc_node_read(noc, router, ORI_NOC_CNT_NI_INJ + 4u * k, &c->inj[k]);
-    if (rc == ORI_NOC_OK) {
-      rc = ori_noc_node_read(noc, router, ORI_NOC_CNT_NI_EJ + 4u * k, &c->ej[k]);
-    }
+    rc = nrd(noc, router, ORI_NOC_CNT_NI_INJ + 4u * k, &c->inj[k]);
+    if (rc == ORI_NOC_OK) rc = nrd(noc, router, ORI_NOC_CNT_NI_EJ + 4u * k, &c->ej[k]);
   }
-  return rc;
+  return ncheck(noc, rc);
 }
 
 int ori_noc_cnt_mi(ori_noc_t *noc, uint32_t router, ori_noc_mi_cnt_t *c)
@@ -506,9 +768,9 @@ int ori_noc_cnt_mi(ori_noc_t *noc, uint32_t router, ori_noc_mi_cnt_t *c)
   dst[5] = &c->wr_lat_max;
   /* MI_RD_COUNT .. MI_WR_LAT_MAX are consecutive words from 0x880. */
   for (i = 0; rc == ORI_NOC_OK && i < 6u; i++) {
-    rc = ori_noc_node_read(noc, router, ORI_NOC_CNT_MI_RD_COUNT + 4u * i, dst[i]);
+    rc = nrd(noc, router, ORI_NOC_CNT_MI_RD_COUNT + 4u * i, dst[i]);
   }
-  return rc;
+  return ncheck(noc, rc);
 }
 
 int ori_noc_mi_avg_latency(const ori_noc_mi_cnt_t *c, uint32_t *rd_avg, uint32_t *wr_avg)
@@ -622,13 +884,14 @@ int ori_noc_ni_status(ori_noc_t *noc, uint32_t router, uint32_t *status, uint32_
   int rc = ready(noc);
   if (rc != ORI_NOC_OK) return rc;
   if (!node_ok(noc, router)) return ORI_NOC_EINVAL;
-  if (status != NULL) {
-    rc = ori_noc_node_read(noc, router, ORI_NOC_NI_STATUS, &v);
-    if (rc != ORI_NOC_OK) return rc;
-    *status = v;
+  if (status != NULL) rc = nrd(noc, router, ORI_NOC_NI_STATUS, &v);
+  if (rc == ORI_NOC_OK && fenced_cnt != NULL) {
+    rc = nrd(noc, router, ORI_NOC_NI_FENCED_CNT, fenced_cnt);
   }
-  if (fenced_cnt != NULL) rc = ori_noc_node_read(noc, router, ORI_NOC_NI_FENCED_CNT, fenced_cnt);
-  return rc;
+  rc = ncheck(noc, rc);
+  if (rc != ORI_NOC_OK) return rc;
+  if (status != NULL) *status = v;
+  return ORI_NOC_OK;
 }
 
 int ori_noc_si_fence_clear(ori_noc_t *noc, uint32_t router)

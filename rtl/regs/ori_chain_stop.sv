@@ -1,8 +1,8 @@
-// ori_chain_stop: one stop of the status chain, for router index StopId, with three node
+// ori_chain_stop: one stop of the status chain, for router index StopId, with four node
 // register ports: the NI of that router (offsets 0x000 - 0x3FF), the router itself (0x400 -
-// 0x7FF) and the counter node (0x800 - 0xBFF). HasNi, HasRouter and HasCnt say which exist;
-// an access to an absent node, or to an offset from 0xC00 up, is answered with err and
-// reaches no node.
+// 0x7FF), the counter node (0x800 - 0xBFF) and the link-layer log (0xC00 - 0xFFF). HasNi,
+// HasRouter, HasCnt and HasLink say which exist; an access to an absent node is answered
+// with err and reaches no node.
 // A request word for StopId is taken off the chain (not forwarded) while the stop is idle;
 // its node req pulse leaves a register in the cycle after the word arrives, and the response
 // word {valid, rsp 1, err, tag, node, addr and write of the request, read data (zero for a
@@ -19,7 +19,8 @@ module ori_chain_stop #(
     parameter int unsigned StopId    = 0,
     parameter bit          HasRouter = 1'b1,
     parameter bit          HasNi     = 1'b1,
-    parameter bit          HasCnt    = 1'b0
+    parameter bit          HasCnt    = 1'b0,
+    parameter bit          HasLink   = 1'b0
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -34,24 +35,29 @@ module ori_chain_stop #(
     input  ori_pkg::node_rsp_t ni_rsp_i,
     // Node register port of the counter node (offsets 0x800 - 0xBFF)
     output ori_pkg::node_req_t cnt_req_o,
-    input  ori_pkg::node_rsp_t cnt_rsp_i
+    input  ori_pkg::node_rsp_t cnt_rsp_i,
+    // Node register port of the link-layer log (offsets 0xC00 - 0xFFF)
+    output ori_pkg::node_req_t link_req_o,
+    input  ori_pkg::node_rsp_t link_rsp_i
 );
 
   localparam int unsigned MaxNodeW = ori_pkg::MaxNodeW;
   localparam int unsigned NodeAddrW = ori_pkg::NodeAddrW;
   localparam int unsigned NodeDataW = ori_pkg::NodeDataW;
   // The two top offset bits select the node: 0x000 - 0x3FF NI, 0x400 - 0x7FF router,
-  // 0x800 - 0xBFF counter node; 0xC00 - 0xFFF has none.
+  // 0x800 - 0xBFF counter node, 0xC00 - 0xFFF link-layer log.
   localparam int unsigned SpaceW = 2;
-  localparam int unsigned NumNodes = 3;
+  localparam int unsigned NumNodes = 4;
   localparam int unsigned NodeNi = 0;
   localparam int unsigned NodeRouter = 1;
   localparam int unsigned NodeCnt = 2;
-  localparam logic [NumNodes-1:0] NodeEn = {HasCnt, HasRouter, HasNi};
+  localparam int unsigned NodeLink = 3;
+  localparam logic [NumNodes-1:0] NodeEn = {HasLink, HasCnt, HasRouter, HasNi};
   localparam logic [MaxNodeW-1:0] StopNode = MaxNodeW'(StopId);
 
   `ORI_ASSERT_INIT(StopIdInRange, StopId < ori_pkg::MaxRouters)
   `ORI_ASSERT_INIT(OffsetFitsNodeAddr, NodeAddrW == 12)
+  `ORI_ASSERT_INIT(SpaceSelectsNodes, NumNodes == (1 << SpaceW))
 
   // Open access: a node req was sent, its ack is awaited (pend, pend_sel the node), or the
   // response waits for a free chain_o slot (hold).
@@ -122,13 +128,17 @@ module ori_chain_stop #(
     router_req_o.req = req_q[NodeRouter];
     cnt_req_o        = node_req;
     cnt_req_o.req    = req_q[NodeCnt];
+    link_req_o       = node_req;
+    link_req_o.req   = req_q[NodeLink];
   end
 
   // Only the port that the open access went to is listened to: an AND-OR behind the one-hot
   // node select. Ports of absent nodes are masked by NodeEn (they are never selected).
+  // The four response ports are combined by the same AND-OR.
   assign node_rsp[NodeNi]     = ni_rsp_i;
   assign node_rsp[NodeRouter] = router_rsp_i;
   assign node_rsp[NodeCnt]    = cnt_rsp_i;
+  assign node_rsp[NodeLink]   = link_rsp_i;
 
   always_comb begin : node_rsp_select
     node_err   = 1'b0;

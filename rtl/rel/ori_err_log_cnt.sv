@@ -6,9 +6,10 @@
 // Every counter counts all its events of a cycle in that cycle and saturates at 0xFFFF.
 // clr_i zeroes every counter; the events of the clear cycle count from zero, so none is lost.
 // Counters of absent ports are not built and read zero.
-// Counter overflow flag ovf_o: set by every event that brings a counter to 0xFFFF or finds it
-// there (ERR_STATUS counter overflow), cleared by ovf_clr_i (its write-1-to-clear); an event
-// in the clear cycle sets it again. Clearing the counters leaves it.
+// Counter overflow flag ovf_o: set by the event that brings a counter to 0xFFFF (ERR_STATUS
+// counter overflow; events at a counter already at 0xFFFF do not set it again, so a saturated
+// counter raises it once), cleared by ovf_clr_i (its write-1-to-clear); a set in the clear
+// cycle wins. Clearing the counters leaves it.
 // Latency: an event in cycle t is in cnt_o and ovf_o from cycle t+1. No handshake.
 `include "ori_assert.svh"
 
@@ -51,9 +52,9 @@ module ori_err_log_cnt #(
     return sum[CntW] ? CntMax : sum[CntW-1:0];
   endfunction
 
-  // An event that reaches or passes the all-ones value.
-  function automatic logic sum_full(input logic [CntW:0] sum);
-    return sum[CntW] || (sum[CntW-1:0] == CntMax);
+  // An event that brings a counter below the all-ones value to it (or past it).
+  function automatic logic sum_full(input logic [CntW-1:0] cnt, input logic [CntW:0] sum);
+    return (cnt != CntMax) && (sum[CntW] || (sum[CntW-1:0] == CntMax));
   endfunction
 
   logic [NumLogPorts-1:0][NumKinds-1:0] port_full;
@@ -77,7 +78,7 @@ module ori_err_log_cnt #(
           sum = cnt_sum(cnt_q, inc);
           cnt_en = clr_i || (inc != '0);
           cnt_d = clr_i ? CntW'(inc) : sat_value(sum);
-          port_full[p][k] = !clr_i && (inc != '0) && sum_full(sum);
+          port_full[p][k] = !clr_i && sum_full(cnt_q, sum);
         end
 
         always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
@@ -116,7 +117,7 @@ module ori_err_log_cnt #(
         sum        = cnt_sum(cnt_q, IncW'(ni_evt_bits[k]));
         cnt_en     = clr_i || ni_evt_bits[k];
         cnt_d      = clr_i ? CntW'(ni_evt_bits[k]) : sat_value(sum);
-        ni_full[k] = !clr_i && ni_evt_bits[k] && sum_full(sum);
+        ni_full[k] = !clr_i && sum_full(cnt_q, sum);
       end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg

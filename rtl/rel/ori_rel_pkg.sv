@@ -126,6 +126,64 @@ package ori_rel_pkg;
   localparam int unsigned NiCtrlFenceClearBit = 0;
 
   // ------------------------------------------------------------------------------------------
+  // Link-layer log (chain offsets 0xC00 - 0xFFF, reliability document, "Link-layer log"):
+  // blocks of 32 bytes (offset[9:5]) and words (offset[4:2]), as the error log; injection
+  // registers in blocks of 16 bytes per port (offset[9:4]) and words (offset[3:2]).
+  // ------------------------------------------------------------------------------------------
+  localparam logic [1:0] LinkSpace = 2'b11;  // offset[11:10] of the link log
+  localparam logic [BlockW-1:0] LinkBlockCtrl = 5'h00;  // 0xC00 - 0xC1F
+  localparam logic [WordW-1:0] LinkWordStatus = 3'd0;  // 0xC00 LINK_STATUS
+  localparam logic [WordW-1:0] LinkWordFailed = 3'd1;  // 0xC04 LINK_FAILED
+  localparam logic [WordW-1:0] LinkWordCap = 3'd2;  // 0xC08 LINK_CAP
+  localparam logic [WordW-1:0] LinkWordClear = 3'd3;  // 0xC0C LINK_CLEAR
+  localparam logic [BlockW-1:0] LinkBlockCnt0 = 5'h02;  // 0xC40 + 32p LINK_CNT
+  localparam int unsigned LinkInjBlockW = 6;  // offset[9:4]
+  localparam int unsigned LinkInjWordW = 2;  // offset[3:2]
+  localparam int unsigned LinkInjBlockLsb = 4;
+  localparam logic [LinkInjBlockW-1:0] LinkBlockInj0 = 6'h30;  // 0xD00 + 16p
+  localparam logic [LinkInjWordW-1:0] LinkWordInjCtrl = 2'd0;  // LINK_INJ_CTRL
+  localparam logic [LinkInjWordW-1:0] LinkWordInjFwd = 2'd1;  // LINK_INJ_FWD
+  localparam logic [LinkInjWordW-1:0] LinkWordInjBwd = 2'd2;  // LINK_INJ_BWD
+
+  // Link counters per log port, word k of the port's block.
+  localparam int unsigned NumLinkCnt = 7;
+  localparam int unsigned LinkCntCtrl = 0;  // receiver: control-word check failed
+  localparam int unsigned LinkCntSeq = 1;  // receiver: sequence error
+  localparam int unsigned LinkCntHdr = 2;  // receiver: uncorrectable header
+  localparam int unsigned LinkCntPl = 3;  // receiver: uncorrectable payload
+  localparam int unsigned LinkCntBwd = 4;  // sender: backward-word check failed
+  localparam int unsigned LinkCntRetry = 5;  // sender: replay started
+  localparam int unsigned LinkCntReplay = 6;  // sender: flit sent again
+
+  // LINK_STATUS bits (write-1-to-clear) and the LINK_CLEAR bit
+  localparam int unsigned LinkStatusCapBit = 0;
+  localparam int unsigned LinkStatusOverflowBit = 1;
+  localparam int unsigned LinkStatusCntOvfBit = 2;
+  localparam int unsigned LinkStatusFailedBit = 3;
+  localparam int unsigned LinkClearCntBit = 0;
+  // LINK_CAP fields
+  localparam int unsigned LinkCapKindLsb = 0;
+  localparam int unsigned LinkCapPortLsb = 4;
+  localparam int unsigned LinkCapExpLsb = 16;
+  localparam int unsigned LinkCapRcvLsb = 24;
+
+  // LINK_INJ_CTRL, as the register's low bits.
+  typedef struct packed {
+    logic bwd_every;
+    logic bwd_arm;
+    logic fwd_every;
+    logic fwd_arm;
+  } link_inj_ctrl_t;
+
+  // Link capture record (LINK_CAP)
+  typedef struct packed {
+    ori_pkg::link_err_e              kind;
+    logic [LogPortW-1:0]             port;
+    logic [ori_pkg::MaxLinkSeqW-1:0] exp_seq;
+    logic [ori_pkg::MaxLinkSeqW-1:0] rcv_seq;
+  } link_cap_t;
+
+  // ------------------------------------------------------------------------------------------
   // Summary chain word: bit 0 error, bit 1 timeout, as IRQ_STATUS; group bit r set while
   // ERR_STATUS of router position r is nonzero (ERR_GROUP).
   // ------------------------------------------------------------------------------------------

@@ -152,6 +152,11 @@ module ori_noc #(
   logic                [         NumRouters-1:0][NumPorts-1:0] router_inj_fire;
   ori_pkg::port_perf_t [         NumRouters-1:0][NumPorts-1:0] router_perf;
   logic                [         NumRouters-1:0]               router_gated;
+  // Link-layer injection controls of the status nodes, per router and port, and of the NI
+  // flit port at each router position; connected to the link layer with its wiring (the
+  // status nodes' link-layer inputs keep their zero defaults until then)
+  ori_pkg::link_inj_t  [         NumRouters-1:0][NumPorts-1:0] router_link_inj;
+  ori_pkg::link_inj_t  [         NumRouters-1:0]               node_ni_link_inj;
   // Endpoint events, injection, counters and state, per endpoint
   ori_pkg::err_evt_t   [              NumEp-1:0]               ni_hdr_err;
   ori_pkg::err_evt_t   [              NumEp-1:0]               ni_pl_err;
@@ -289,7 +294,9 @@ module ori_noc #(
         .ni_stat_i       (node_ni_stat),
         .ni_fence_clear_o(node_fence_clear),
         .mi_req_o        (node_mi_req),
-        .mi_rsp_i        (node_mi_rsp)
+        .mi_rsp_i        (node_mi_rsp),
+        .rtr_link_inj_o  (router_link_inj[r]),
+        .ni_link_inj_o   (node_ni_link_inj[r])
     );
 
     if (RouterHasNi) begin : g_ni
@@ -319,6 +326,9 @@ module ori_noc #(
       assign unused_no_ni = ^{node_ni_inj, node_fence_clear, node_mi_req};
     end
   end
+
+  logic unused_link_inj;
+  assign unused_link_inj = ^{router_link_inj, node_ni_link_inj};
 
   // ------------------------------------------------------------------------------------------
   // Network
