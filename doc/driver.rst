@@ -115,8 +115,9 @@ Interrupt service and error logs
    "Interrupts").
 
 ``ori_noc_err_rec_t`` holds the node, the raw ``ERR_STATUS`` and capture words, their decoded
-fields (captured, overflow, counter overflow, timeout, link, kind, log port, VC, syndrome,
-SrcID, DestID, NI bits), when read ``cnt[port][kind]`` and ``ni_cnt[k]``, and the link log
+fields (``captured``, ``overflow``, ``cnt_overflow``, ``timeout``, kind, log port, VC,
+syndrome, SrcID, DestID, NI bits), when read ``cnt[port][kind]`` and ``ni_cnt[k]``, and, with
+``has_link`` set (ERR_STATUS.link was set and the link log was read), the link log
 (``ori_noc_link_rec_t``: raw ``LINK_STATUS``, ``LINK_FAILED`` and ``LINK_CAP``, decoded
 captured, overflow, counter overflow, failed, kind, port, expected and received sequence
 numbers, and when read ``cnt[port][kind]``). ``ori_noc_irq_result_t`` gives the

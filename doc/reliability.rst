@@ -24,8 +24,8 @@ offset          name             type  fields
                                        ERR_CAP registers), ``[1]`` overflow (an error
                                        that would have captured arrived while one was
                                        held, or beside the captured one), ``[2]``
-                                       counter overflow (an event brought a counter of
-                                       this node to 0xFFFF: it saturated), ``[3]``
+                                       counter overflow (a counter of this node
+                                       saturated at 0xFFFF), ``[3]``
                                        timeout seen (an MI ``timeout`` or an SI
                                        ``sub_timeout``); ``[4]`` link (RO: LINK_STATUS
                                        of this position is nonzero, "Link-layer log"
@@ -55,11 +55,12 @@ offset          name             type  fields
   events never capture. Clearing captured releases the capture (the ERR_CAP registers read
   zero) and leaves overflow as it is; clearing overflow leaves the capture. An event in the
   cycle of the clear is captured afresh.
-* Counters count every event and saturate at 0xFFFF. The event that brings a counter to
-  0xFFFF sets ERR_STATUS.counter overflow; later events of that counter are not counted and
-  do not set the flag again, so a saturated counter raises the interrupt once and reads
-  0xFFFF until the counters are cleared (ERR_CLEAR[1]). Clearing the counters leaves the flag
-  as it is.
+* Counters count every event and saturate at 0xFFFF. ERR_STATUS.counter overflow is set
+  when the node goes from no counter at 0xFFFF to some counter at 0xFFFF; a saturated
+  counter reads 0xFFFF until the counters are cleared (ERR_CLEAR[1]), so saturation raises
+  the flag and the interrupt once, and a counter that saturates while another of the node is
+  still at 0xFFFF does not set it again (the counters show it). Clearing the counters leaves
+  the flag as it is and re-arms it.
 * NI events: ``proto_err``, ``decerr``, ``poison_rsp``, ``discard``, ``timeout``,
   ``late_drop``, ``lost_rsp``, ``sub_timeout``, counted at ``0x2E0 + 4*k`` (k = bit position
   from the least significant: discard 0, poison_rsp 1, decerr 2, proto_err 3, late_drop 4,
@@ -100,8 +101,8 @@ offset          name              type  fields
 0xC00           LINK_STATUS       W1C   ``[0]`` captured (a first link error is held in
                                         LINK_CAP), ``[1]`` overflow (a link error
                                         arrived while one was held, or beside the
-                                        captured one), ``[2]`` counter overflow (an
-                                        event brought a link counter to 0xFFFF), ``[3]``
+                                        captured one), ``[2]`` counter overflow (a
+                                        link counter saturated at 0xFFFF), ``[3]``
                                         link failed (a
                                         ``LinkErrFail`` event, or a port's ``failed``
                                         level rose); a write of 1 clears a bit
@@ -286,11 +287,11 @@ Event entry and counters
 * ``ERR_CLEAR[1]`` zeroes every counter; the events of the clear cycle count from zero, so no
   event is lost by a clear. A counter register is enabled only in a cycle with an event or a
   clear.
-* Counter overflow (``ERR_STATUS[2]``): one flop of the node, set in the cycle after a counter
-  below 0xFFFF counts an event whose 17-bit sum is 0xFFFF or more, not in a clear cycle of
-  the counters; its write-1-to-clear loses to a set in the same cycle. The
-  compare uses the sum the counter computes anyway, so the flag adds one OR tree over the
-  counters and no path through the counters' registers.
+* Counter overflow (``ERR_STATUS[2]``): the OR over the counters of ``count == 0xFFFF`` (the
+  earlier saturation status), registered once more; the flag is set when the OR is high and
+  its registered copy low, so it follows a saturation by one cycle more than the counter; its
+  write-1-to-clear loses to a set in the same cycle. A per-counter edge detection would add a
+  second 16-bit compare per counter; this costs two flops.
 
 Capture
 ~~~~~~~
@@ -398,8 +399,8 @@ Link-layer log (ori_link_log)
   event. An event at an input in cycle ``t`` is in the counters and flags from ``t + 2``.
 * Counters: per present port seven 16-bit registers, each enabled only by its event or a
   clear (``LINK_CLEAR[0]``); an event adds one (at most one event per side and cycle); a
-  counter at 0xFFFF is not enabled by an event. The counter-overflow flag is set by an event
-  at a counter holding 0xFFFE (the one that saturates it), as the error log's.
+  counter at 0xFFFF is not enabled by an event. The counter-overflow flag follows the OR of
+  the counters' saturation as the error log's does.
 * Capture: candidates ``2p`` (receiver) and ``2p + 1`` (sender) of each port;
   ``ori_pkg::lowest_onehot`` and an ``ori_onehot_mux`` select the first record ``{kind, port,
   exp_seq, rcv_seq}``; capture valid, overflow, counter overflow and failed are reset flops,

@@ -6,11 +6,12 @@
 // Every counter counts all its events of a cycle in that cycle and saturates at 0xFFFF.
 // clr_i zeroes every counter; the events of the clear cycle count from zero, so none is lost.
 // Counters of absent ports are not built and read zero.
-// Counter overflow flag ovf_o: set by the event that brings a counter to 0xFFFF (ERR_STATUS
-// counter overflow; events at a counter already at 0xFFFF do not set it again, so a saturated
-// counter raises it once), cleared by ovf_clr_i (its write-1-to-clear); a set in the clear
-// cycle wins. Clearing the counters leaves it.
-// Latency: an event in cycle t is in cnt_o and ovf_o from cycle t+1. No handshake.
+// Counter overflow flag ovf_o (ERR_STATUS counter overflow): set when the node goes from no
+// counter at 0xFFFF to some counter at 0xFFFF, so saturation raises it once until the counters
+// are cleared (clr_i, which re-arms it); cleared by ovf_clr_i (its write-1-to-clear), a set in
+// the clear cycle winning. Clearing the counters leaves the flag.
+// Latency: an event in cycle t is in cnt_o from cycle t+1, in ovf_o from cycle t+2. No
+// handshake.
 `include "ori_assert.svh"
 
 module ori_err_log_cnt #(
@@ -42,23 +43,16 @@ module ori_err_log_cnt #(
 
   `ORI_ASSERT_INIT(KindsFitType, NumKinds + 1 <= (1 << $bits(ori_pkg::err_type_e)))
 
-  // The 17-bit sum of a count and its increment.
-  function automatic logic [CntW:0] cnt_sum(input logic [CntW-1:0] cnt, input logic [IncW-1:0] inc);
-    return {1'b0, cnt} + (CntW + 1)'(inc);
-  endfunction
-
-  // Saturation: the sum's carry selects the all-ones value.
-  function automatic logic [CntW-1:0] sat_value(input logic [CntW:0] sum);
+  // Saturating add: the 17-bit sum's carry selects the all-ones value.
+  function automatic logic [CntW-1:0] sat_add(input logic [CntW-1:0] cnt,
+                                              input logic [IncW-1:0] inc);
+    logic [CntW:0] sum;
+    sum = {1'b0, cnt} + (CntW + 1)'(inc);
     return sum[CntW] ? CntMax : sum[CntW-1:0];
   endfunction
 
-  // An event that brings a counter below the all-ones value to it (or past it).
-  function automatic logic sum_full(input logic [CntW-1:0] cnt, input logic [CntW:0] sum);
-    return (cnt != CntMax) && (sum[CntW] || (sum[CntW-1:0] == CntMax));
-  endfunction
-
-  logic [NumLogPorts-1:0][NumKinds-1:0] port_full;
-  logic [   NumNiEvt-1:0]               ni_full;
+  logic [NumLogPorts-1:0][NumKinds-1:0] port_sat;
+  logic [   NumNiEvt-1:0]               ni_sat;
 
   // ------------------------------------------------------------------------------------------
   // Error counters per log port and kind
@@ -67,7 +61,6 @@ module ori_err_log_cnt #(
     if (PortEn[p]) begin : g_present
       for (genvar k = 0; k < NumKinds; k++) begin : g_kind
         logic [IncW-1:0] inc;
-        logic [  CntW:0] sum;
         logic [CntW-1:0] cnt_q;
         logic [CntW-1:0] cnt_d;
         logic            cnt_en;
@@ -75,10 +68,8 @@ module ori_err_log_cnt #(
         always_comb begin : cnt_next
           inc = IncW'(hdr_kind_i[p] == ori_rel_pkg::cnt_kind(k)) +
               IncW'(pl_kind_i[p] == ori_rel_pkg::cnt_kind(k));
-          sum = cnt_sum(cnt_q, inc);
           cnt_en = clr_i || (inc != '0);
-          cnt_d = clr_i ? CntW'(inc) : sat_value(sum);
-          port_full[p][k] = !clr_i && sum_full(cnt_q, sum);
+          cnt_d = clr_i ? CntW'(inc) : sat_add(cnt_q, inc);
         end
 
         always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
@@ -89,11 +80,12 @@ module ori_err_log_cnt #(
           end
         end
 
-        assign cnt_o[p][k] = cnt_q;
+        assign cnt_o[p][k]    = cnt_q;
+        assign port_sat[p][k] = (cnt_q == CntMax);
       end
     end else begin : g_absent
-      assign cnt_o[p]     = '0;
-      assign port_full[p] = '0;
+      assign cnt_o[p]    = '0;
+      assign port_sat[p] = '0;
 
       logic unused_kind;
       assign unused_kind = ^{hdr_kind_i[p], pl_kind_i[p]};
@@ -108,16 +100,13 @@ module ori_err_log_cnt #(
     assign ni_evt_bits = ni_evt_i;
 
     for (genvar k = 0; k < NumNiEvt; k++) begin : g_evt
-      logic [  CntW:0] sum;
       logic [CntW-1:0] cnt_q;
       logic [CntW-1:0] cnt_d;
       logic            cnt_en;
 
       always_comb begin : cnt_next
-        sum        = cnt_sum(cnt_q, IncW'(ni_evt_bits[k]));
-        cnt_en     = clr_i || ni_evt_bits[k];
-        cnt_d      = clr_i ? CntW'(ni_evt_bits[k]) : sat_value(sum);
-        ni_full[k] = !clr_i && sum_full(cnt_q, sum);
+        cnt_en = clr_i || ni_evt_bits[k];
+        cnt_d  = clr_i ? CntW'(ni_evt_bits[k]) : sat_add(cnt_q, IncW'(ni_evt_bits[k]));
       end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
@@ -129,26 +118,34 @@ module ori_err_log_cnt #(
       end
 
       assign ni_cnt_o[k] = cnt_q;
+      assign ni_sat[k]   = (cnt_q == CntMax);
     end
   end else begin : g_no_ni
     assign ni_cnt_o = '0;
-    assign ni_full  = '0;
+    assign ni_sat   = '0;
 
     logic unused_ni_evt;
     assign unused_ni_evt = ^ni_evt_i;
   end
 
-  // Counter overflow flag: an event of this cycle wins over its clear.
+  // Counter overflow flag: set when some counter is at 0xFFFF and none was in the cycle
+  // before (a registered copy of the OR); a set wins over the clear of the same cycle. The OR
+  // of the counters' all-ones compares is the only logic over all counters.
+  logic sat_any;
+  logic sat_any_q;
   logic ovf_q;
   logic ovf_d;
 
-  assign ovf_d = (ovf_q && !ovf_clr_i) || (|port_full) || (|ni_full);
+  assign sat_any = (|port_sat) || (|ni_sat);
+  assign ovf_d   = (ovf_q && !ovf_clr_i) || (sat_any && !sat_any_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ovf_reg
     if (!rst_ni) begin
-      ovf_q <= 1'b0;
+      sat_any_q <= 1'b0;
+      ovf_q     <= 1'b0;
     end else begin
-      ovf_q <= ovf_d;
+      sat_any_q <= sat_any;
+      ovf_q     <= ovf_d;
     end
   end
 

@@ -224,7 +224,7 @@ module ori_link_log #(
   // clear zeroes the counter and the event of its cycle counts from zero.
   // ------------------------------------------------------------------------------------------
   logic [NumLogPorts-1:0][NumCnt-1:0][CntW-1:0] cnt;
-  logic [NumLogPorts-1:0][NumCnt-1:0]           cnt_full;
+  logic [NumLogPorts-1:0][NumCnt-1:0]           cnt_sat;
 
   for (genvar p = 0; p < NumLogPorts; p++) begin : g_cnt_port
     if (LogPortEn[p]) begin : g_present
@@ -249,10 +249,9 @@ module ori_link_log #(
 
         // Saturating increment: a counter at the all-ones value keeps it.
         always_comb begin : cnt_next
-          at_max         = (cnt_q == CntMax);
-          cnt_en         = clr_cnt || (inc[k] && !at_max);
-          cnt_d          = clr_cnt ? CntW'(inc[k]) : cnt_q + CntW'(1);
-          cnt_full[p][k] = !clr_cnt && inc[k] && (cnt_q == CntMax - CntW'(1));
+          at_max = (cnt_q == CntMax);
+          cnt_en = clr_cnt || (inc[k] && !at_max);
+          cnt_d  = clr_cnt ? CntW'(inc[k]) : cnt_q + CntW'(1);
         end
 
         always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
@@ -263,11 +262,12 @@ module ori_link_log #(
           end
         end
 
-        assign cnt[p][k] = cnt_q;
+        assign cnt[p][k]     = cnt_q;
+        assign cnt_sat[p][k] = at_max;
       end
     end else begin : g_absent
-      assign cnt[p]      = '0;
-      assign cnt_full[p] = '0;
+      assign cnt[p]     = '0;
+      assign cnt_sat[p] = '0;
     end
   end
 
@@ -320,9 +320,13 @@ module ori_link_log #(
   logic                   cnt_ovf_q;
   logic                   failed_q;
   logic                   fail_evt;
+  logic                   sat_any;
+  logic                   sat_any_q;
   ori_rel_pkg::link_cap_t cap_q;
 
   assign cap_valid_kept = cap_valid_q && !clr_cap;
+  // Counter overflow: some counter at 0xFFFF and none in the cycle before, as the error log.
+  assign sat_any        = (cnt_sat != '0);
 
   always_comb begin : fail_events
     fail_evt = 1'b0;
@@ -337,10 +341,12 @@ module ori_link_log #(
       overflow_q  <= 1'b0;
       cnt_ovf_q   <= 1'b0;
       failed_q    <= 1'b0;
+      sat_any_q   <= 1'b0;
     end else begin
       cap_valid_q <= cap_valid_kept || any_cand;
       overflow_q  <= (overflow_q && !clr_ovf) || (cap_valid_kept && any_cand) || many_cand;
-      cnt_ovf_q   <= (cnt_ovf_q && !clr_cnt_ovf) || (cnt_full != '0);
+      cnt_ovf_q   <= (cnt_ovf_q && !clr_cnt_ovf) || (sat_any && !sat_any_q);
+      sat_any_q   <= sat_any;
       failed_q    <= (failed_q && !clr_failed) || fail_evt;
     end
   end
