@@ -248,11 +248,15 @@ What was run
 
 With the node register window: the driver sources (``ori_noc_drv.c``, ``ori_noc_rel.c``,
 ``ori_noc_topo.c``) were compiled with ``gcc -std=c11 -Wall -Wextra -Werror -O2`` and as C++
-(``g++ -std=c++17 -x c++ -Wall -Wextra -Werror``), without warnings. Nothing else was run:
-``make sw`` does not build, because its host self tests and their register-level fake
+(``g++ -std=c++17 -x c++ -Wall -Wextra -Werror``), without warnings, and the model comparison
+(``make build/sw/ori_noc_drv_model_check``, then running it) gave 280 passed, 0 failed.
+``make sw`` as a whole does not build: its host self tests and their register-level fake
 (``sw/test``) and the DPI bridge (``sw/dpi``) still use the indirect window and the old record
-fields, and the driver has not run against the RTL of the node window, the error-log node's
-write-1-to-clear or the link-layer log. The figures of the earlier driver (``make sw``:
-``ori_noc_rel_selftest`` 256 passed, 0 failed; the bring-up self test 205 passed, 0 failed;
-the model comparison 280 passed, 0 failed) were measured on the indirect window and do not
-apply to this driver.
+fields. The top-level test ``top_hub`` (bring-up, table load and verify, regions, traffic,
+end-of-test checks, all through this driver over DPI) passed on the node register window
+with the bridge's one renamed record field (``saturated`` to ``cnt_overflow``) changed in
+the working tree for that run only; that change is the bench's to make and is not part of
+this driver. No test has run the interrupt service against the RTL's write-1-to-clear, the
+group status or the link-layer log yet. The figures of the earlier driver (``make sw``:
+``ori_noc_rel_selftest`` 256 passed, 0 failed; the bring-up self test 205 passed, 0 failed)
+were measured on the indirect window and do not apply to this driver.

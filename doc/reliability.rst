@@ -393,6 +393,18 @@ Link-layer log (ori_link_log)
   is left unread. Per log port, the port's registers exist when the port does (the router
   ports of ``ori_pkg::port_en``, the NI port with ``HasNi``); an absent port has no entry
   register, counter or injection register.
+* Ports of ``ori_noc_node`` (the status node, beside the error log's): inputs
+  ``rtr_link_rx_evt_i``, ``rtr_link_tx_evt_i``, ``rtr_link_perf_i``,
+  ``rtr_link_inj_fwd_fire_i``, ``rtr_link_inj_bwd_fire_i`` (``[NumPorts]``, from the router's
+  ``link_rx_evt_o``, ``link_tx_evt_o``, ``link_perf_o``, ``link_inj_fwd_fire_o``,
+  ``link_inj_bwd_fire_o``) and ``ni_link_rx_evt_i``, ``ni_link_tx_evt_i``,
+  ``ni_link_perf_i``, ``ni_link_inj_fwd_fire_i``, ``ni_link_inj_bwd_fire_i`` (from the NI flit
+  port's signals of the same names), each with a default of zero, so a status node whose
+  link wires are left open is legal; outputs ``rtr_link_inj_o`` (``[NumPorts]``, to the
+  router's ``link_inj_i``) and ``ni_link_inj_o`` (to the NI flit port's ``link_inj_i``),
+  zero without the link layer. ``ori_noc`` gives the two outputs named signals
+  (``router_link_inj``, ``node_ni_link_inj``) and leaves the inputs at their defaults until
+  the link layer's wiring connects both sides.
 * Entry: per present port the receiver and sender kinds (reset to ``LinkErrNone``), the
   ``link_perf_t`` bits (reset) and, for the ``failed`` rising edge, the registered level once
   more (reset); the sequence numbers of each side in a datapath register loaded with an
