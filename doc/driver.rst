@@ -252,8 +252,8 @@ With the node register window: the driver sources (``ori_noc_drv.c``, ``ori_noc_
 (``make build/sw/ori_noc_drv_model_check``, then running it) gave 280 passed, 0 failed.
 ``make sw`` as a whole does not build: its host self tests and their register-level fake
 (``sw/test``) and the DPI bridge (``sw/dpi``) still use the indirect window and the old record
-fields. The top-level test ``top_hub`` (bring-up, table load and verify, regions, traffic,
-end-of-test checks, all through this driver over DPI) passed on the node register window
+fields. The top-level test ``top_hub`` (its bring-up, table load and verify and region
+programming run through this driver over DPI, then traffic) passed on the node register window
 with the bridge's one renamed record field (``saturated`` to ``cnt_overflow``) changed in
 the working tree for that run only; that change is the bench's to make and is not part of
 this driver. No test has run the interrupt service against the RTL's write-1-to-clear, the
