@@ -20,13 +20,18 @@ keeps ``0x200 - 0x3FF`` and passes ``0x000 - 0x1FF`` on to the MI):
 ==============  ===============  ====  =================================================
 offset          name             type  fields
 ==============  ===============  ====  =================================================
-0x200           ERR_STATUS       RO    ``[0]`` first error captured, ``[1]`` overflow (an
-                                       error arrived while one was captured), ``[2]`` a
-                                       counter saturated, ``[3]`` timeout seen (an MI
-                                       ``timeout`` or an SI ``sub_timeout``)
-0x204           ERR_CLEAR        WO    ``[0]`` write 1: clear the capture, overflow and
-                                       timeout flag, ``[1]`` write 1: clear every counter
-                                       of this node
+0x200           ERR_STATUS       W1C   ``[0]`` captured (a first error is held in the
+                                       ERR_CAP registers), ``[1]`` overflow (an error
+                                       that would have captured arrived while one was
+                                       held, or beside the captured one), ``[2]``
+                                       counter overflow (a counter of this node
+                                       saturated at 0xFFFF), ``[3]``
+                                       timeout seen (an MI ``timeout`` or an SI
+                                       ``sub_timeout``); ``[4]`` link (RO: LINK_STATUS
+                                       of this position is nonzero, "Link-layer log"
+                                       below). A write of 1 clears bits 0 - 3
+0x204           ERR_CLEAR        WO    ``[1]`` write 1: zero every error and NI event
+                                       counter of this node; ``[0]`` has no effect
 0x208           ERR_CAP_KIND     RO    ``[2:0]`` ``err_type_e`` of the captured event,
                                        ``[6:4]`` port (0..4 router ports, 5 NI), ``[9:8]``
                                        VC
@@ -42,9 +47,20 @@ offset          name             type  fields
 0x300 - 0x3BF   INJ_*            RW    error injection (below)
 ==============  ===============  ====  =================================================
 
+* ``W1C``: write-1-to-clear. A write of ERR_STATUS clears exactly the bits written as 1 and
+  leaves the others, so the interrupt service writes back the value it read: an event that
+  set a bit after that read keeps its bit and its interrupt pending.
 * The first event (of any kind except a corrected one, which is only counted) is captured
-  until cleared; an event while captured sets overflow. Corrected events never capture.
-* Counters count every event and saturate at 0xFFFF (status bit 2 set).
+  until ERR_STATUS.captured is cleared; an event while captured sets overflow. Corrected
+  events never capture. Clearing captured releases the capture (the ERR_CAP registers read
+  zero) and leaves overflow as it is; clearing overflow leaves the capture. An event in the
+  cycle of the clear is captured afresh.
+* Counters count every event and saturate at 0xFFFF. ERR_STATUS.counter overflow is set
+  when the node goes from no counter at 0xFFFF to some counter at 0xFFFF; a saturated
+  counter reads 0xFFFF until the counters are cleared (ERR_CLEAR[1]), so saturation raises
+  the flag and the interrupt once, and a counter that saturates while another of the node is
+  still at 0xFFFF does not set it again (the counters show it). Clearing the counters leaves
+  the flag as it is and re-arms it.
 * NI events: ``proto_err``, ``decerr``, ``poison_rsp``, ``discard``, ``timeout``,
   ``late_drop``, ``lost_rsp``, ``sub_timeout``, counted at ``0x2E0 + 4*k`` (k = bit position
   from the least significant: discard 0, poison_rsp 1, decerr 2, proto_err 3, late_drop 4,
@@ -53,22 +69,95 @@ offset          name             type  fields
   not faults) captures as kind 7. ``lost_rsp`` (MI: a response proved lost by a younger one
   of its tag, answered SLVERR) and ``sub_timeout`` (SI: its subordinate did not answer in
   time, answered SLVERR and fenced) are defined by the AXI interface documents.
-* The node's error flag (capture valid, or overflow) and timeout flag (an NI ``timeout`` or
-  ``sub_timeout`` event seen since the last clear, bit 3 of ERR_STATUS, cleared with the
-  capture by ERR_CLEAR bit 0) go on the summary chain; an SI subordinate timeout thus raises
-  the timeout interrupt as an MI timeout does.
+* The node's error flag (captured, overflow, counter overflow or link) and timeout flag
+  (ERR_STATUS.timeout) go on the summary chain; an SI subordinate timeout thus raises the
+  timeout interrupt as an MI timeout does. The node's group bit (ERR_GROUP) is set while
+  ERR_STATUS is nonzero.
 * Overflow is set only by an event that would have captured; corrected events and the
-  ``decerr`` and ``proto_err`` pulses never set it. The saturation bit sets when a counter
-  reaches 0xFFFF. Mask bits beyond the configuration's codeword widths are not stored and read
-  zero. ``inj_fire_o`` pulses in the cycle the flipped flit enters the output link register, so
-  a flit right behind it is not flipped when ``every`` is clear. Unmapped offsets in
-  ``0x200 - 0x3FF`` answer ``err``.
+  ``decerr`` and ``proto_err`` pulses never set it. Mask bits beyond the configuration's
+  codeword widths are not stored and read zero. ``inj_fire_o`` pulses in the cycle the
+  flipped flit enters the output link register, so a flit right behind it is not flipped
+  when ``every`` is clear. Unmapped offsets in ``0x200 - 0x3FF`` answer ``err``.
+
+Link-layer log (ori_link_log)
+-----------------------------
+
+One per router position, beside its status-chain stop, at node offsets ``0xC00 - 0xFFF``,
+built only when the configuration has the link layer (``cfg_t.link_retry``; the team's
+architecture, section "Link layer with retry"; link document). Without it the stop answers
+``err`` for the whole range and ERR_STATUS.link reads 0. It takes, per log port ``p`` (the
+numbering of the error log: 0..4 router ports, 5 the NI flit port), the receiver events of
+input port ``p`` (``ori_pkg::link_evt_t``: ``LinkErrCtrl``, ``LinkErrSeq``, ``LinkErrHdr``,
+``LinkErrPl``; at the NI its ejection side), the sender events of output port ``p``
+(``LinkErrBwd``, ``LinkErrFail``; at the NI its injection side) and the sender's counter
+events (``ori_pkg::link_perf_t``: ``retry``, ``replay``, ``failed``). Events are registered
+on entry. Registers of absent ports (a router port the topology leaves out, the NI port
+where there is no endpoint) are not built: they read zero, their writes are accepted and have
+no effect, their injection outputs are zero.
+
+==============  ================  ====  ================================================
+offset          name              type  fields
+==============  ================  ====  ================================================
+0xC00           LINK_STATUS       W1C   ``[0]`` captured (a first link error is held in
+                                        LINK_CAP), ``[1]`` overflow (a link error
+                                        arrived while one was held, or beside the
+                                        captured one), ``[2]`` counter overflow (a
+                                        link counter saturated at 0xFFFF), ``[3]``
+                                        link failed (a
+                                        ``LinkErrFail`` event, or a port's ``failed``
+                                        level rose); a write of 1 clears a bit
+0xC04           LINK_FAILED       RO    ``[5:0]`` bit ``p``: the ``failed`` level of log
+                                        port ``p``'s sender (registered)
+0xC08           LINK_CAP          RO    ``[2:0]`` ``link_err_e`` of the captured event,
+                                        ``[6:4]`` log port, ``[23:16]`` expected sequence
+                                        number (sender events: the replay start),
+                                        ``[31:24]`` received sequence number; zero while
+                                        nothing is captured
+0xC0C           LINK_CLEAR        WO    ``[0]`` write 1: zero every link counter of this
+                                        node; reads 0
+0xC40 + 32p     LINK_CNT          RO    counters of log port ``p``, 16 bits each,
++ 4k                                    saturating: k = 0 control-check errors, 1
+                                        sequence errors, 2 uncorrectable headers, 3
+                                        uncorrectable payloads (receiver of input port
+                                        ``p``), 4 backward-word check errors, 5 retries
+                                        (replays started), 6 replayed flits (sender of
+                                        output port ``p``)
+0xD00 + 16p     LINK_INJ_CTRL     RW    ``[0]`` fwd_arm, ``[1]`` fwd_every, ``[2]``
+                                        bwd_arm, ``[3]`` bwd_every (reset 0)
+0xD04 + 16p     LINK_INJ_FWD      RW    forward control-word bits to flip at output port
+                                        ``p`` (reset 0)
+0xD08 + 16p     LINK_INJ_BWD      RW    backward-word bits to flip at the backward word
+                                        that input port ``p`` sends (reset 0)
+==============  ================  ====  ================================================
+
+* Capture and overflow as in the error log: candidates of a cycle in the order port 0
+  receiver, port 0 sender, port 1 receiver, .. port 5 sender; every event with a kind other
+  than ``LinkErrNone`` is a candidate; the first is captured when nothing is held, every
+  other candidate of the cycle and every candidate while one is held sets overflow.
+* Counters count every event of their kind in its cycle: the receiver's four kinds, the
+  sender's ``LinkErrBwd``, one per ``retry`` pulse and one per ``replay`` pulse; they
+  saturate at 0xFFFF and set counter overflow as the error log's do. A ``LinkErrFail``
+  event is captured and sets link failed; it has no counter.
+* Injection (``ori_pkg::link_inj_t`` to the router's ``link_inj_i[p]`` or the NI flit
+  port's): while ``fwd_arm`` is set the sender of output port ``p`` flips the masked bits of
+  the forward control word of its next link word carrying a flit and pulses its forward
+  fire; while ``bwd_arm`` is set the receiver of input port ``p`` flips the masked bits of
+  its next backward word and pulses its backward fire. A fire clears its arm at the end of
+  that cycle unless its ``every`` bit is set; a write of LINK_INJ_CTRL in the same cycle
+  wins. The mask bit positions are the link document's; all 32 bits of each mask are
+  stored.
+* Any LINK_STATUS bit set raises the node's error flag and ERR_STATUS.link, so a link error
+  or a link failure raises the error interrupt and the node's ERR_GROUP bit.
+* Unmapped offsets in ``0xC00 - 0xFFF`` (``0xC10 - 0xC3F``, word 7 of each counter block,
+  word 3 of each injection block, ``0xD60 - 0xFFF``, the blocks of ports beyond 5), a
+  misaligned offset and a write to a read-only register answer ``err``.
 
 Summary chain and interrupts
 ----------------------------
 
 A registered OR chain beside the status chain: each log ORs its error and timeout flags into
-the incoming summary and registers it; the last stop's output reaches ``ori_cfg``. Global
+the incoming summary, and sets the group bit of its own router index while its ERR_STATUS is
+nonzero, and registers the word; the last stop's output reaches ``ori_cfg``. Global
 registers (register document):
 
 =======  =================  ====  =======================================================
@@ -79,15 +168,18 @@ offset   name               type  fields
 0x044    IRQ_ENABLE         RW    ``[0]`` error, ``[1]`` timeout (reset 0)
 0x048    IRQ_TEST           RW    ``[0]`` force the error interrupt, ``[1]`` force the
                                   timeout interrupt (reset 0)
+0x05C    ERR_GROUP          RO    bit ``r``: ERR_STATUS of router position ``r`` is
+                                  nonzero
 =======  =================  ====  =======================================================
 
 ``irq_error_o = (IRQ_STATUS[0] & IRQ_ENABLE[0] & CTRL.err_report_en) | IRQ_TEST[0]`` and
 ``irq_timeout_o = (IRQ_STATUS[1] & IRQ_ENABLE[1]) | IRQ_TEST[1]``; both are register outputs
 in the NoC clock domain (level interrupts). ``CTRL.err_report_en`` (reset 1, register
 document) gates only the error interrupt: while it is clear the nodes still count, capture
-and flag every event, and IRQ_STATUS still reads the summary. The driver's
-service routine reads IRQ_STATUS, walks the nodes' ERR_STATUS through the chain, reads the
-captures and clears them.
+and flag every event, and IRQ_STATUS still reads the summary. The driver's service routine
+reads IRQ_STATUS and ERR_GROUP, reads ERR_STATUS (and the capture and link-log registers)
+of the flagged nodes only, writes each ERR_STATUS value back to clear exactly the bits it
+read, and reads IRQ_STATUS again after its walk (driver document).
 
 Error injection
 ---------------
@@ -114,13 +206,15 @@ chosen VC as it enters the output link register (after encoding at the NI; after
 and the crossbar at a router), and the unit pulses ``inj_fire_o`` for each flit it flipped, so
 the node clears ``arm`` when ``every`` is clear. Masks touch flits only, never the valid or
 credit wires; bits beyond the configuration's codeword widths are ignored. The route-table
-parity injection of the router specification stays as it is.
+parity injection of the router specification stays as it is. With the link layer, the valid,
+sequence and backward (credit, ACK, NACK) words are reached by the link-layer log's
+injection registers ("Link-layer log" above).
 
 Microarchitecture
 -----------------
 
-This section describes the RTL of the error log node in ``rtl/rel`` (file list
-``rtl/rel/rel.f``) and the injection hooks in the router and the NI flit port. It adds no
+This section describes the RTL of the error log node and the link-layer log in ``rtl/rel``
+(file list ``rtl/rel/rel.f``) and the injection hooks in the router and the NI flit port. It adds no
 behaviour to the specification above; where the specification leaves a choice open, the
 choice made is named here.
 
@@ -134,9 +228,12 @@ file                     content
                          record), ``sum_t`` (summary chain word), ``inj_ctrl_t``
 ``ori_err_log.sv``       node top: event entry registers, node register decode and read
                          mux, response register, MI pass-through, summary register
-``ori_err_log_cnt.sv``   error counters and NI event counters, saturation flag
+``ori_err_log_cnt.sv``   error counters and NI event counters, counter overflow flag
 ``ori_err_log_cap.sv``   first-error capture, overflow and timeout flags
 ``ori_err_log_inj.sv``   injection registers and their ``inj_t`` outputs
+``ori_link_log.sv``      link-layer log: entry registers, counters, capture, LINK_STATUS,
+                         decode, read mux, response register
+``ori_link_log_inj.sv``  link control-wire injection registers, ``link_inj_t`` outputs
 ``ori_cnt_*.sv``         the performance-counter node (register document, "Counter node")
 =======================  ====================================================================
 
@@ -151,10 +248,11 @@ Block diagram
    ni_evt_i ---------------------------+    (kind reset,      +--> ori_err_log_cap (capture,
                                              fields enabled)         overflow, timeout flag)
                                                                           |
-   summary_i --> OR {timeout flag, capture or overflow} --> summary_q --> summary_o
+   link_flag_i (link log) --+
+   summary_i --> OR {group bit r, timeout flag, error flag} --> summary_q --> summary_o
 
    node_req_i --> decode (offset[9:5] block, offset[4:2] word) --+--> read mux --> rsp_q --+
-             |                                                    +--> ERR_CLEAR pulses     |
+             |                                                    +--> W1C and ERR_CLEAR    |
              |                                                    +--> ori_err_log_inj      |
              +--> offset < 0x200 (HasMi): mi_req_o --> MI --> mi_rsp_i --+                  |
                                                                          v                  v
@@ -189,8 +287,11 @@ Event entry and counters
 * ``ERR_CLEAR[1]`` zeroes every counter; the events of the clear cycle count from zero, so no
   event is lost by a clear. A counter register is enabled only in a cycle with an event or a
   clear.
-* ``ERR_STATUS[2]`` is the OR over all counters of ``count == 0xFFFF``, combinational from the
-  counter registers; it falls when the counters are cleared.
+* Counter overflow (``ERR_STATUS[2]``): the OR over the counters of ``count == 0xFFFF`` (the
+  earlier saturation status), registered once more; the flag is set when the OR is high and
+  its registered copy low, so it follows a saturation by one cycle more than the counter; its
+  write-1-to-clear loses to a set in the same cycle. A per-counter edge detection would add a
+  second 16-bit compare per counter; this costs two flops.
 
 Capture
 ~~~~~~~
@@ -205,8 +306,9 @@ Capture
 * ``ori_pkg::lowest_onehot`` picks the first candidate and an ``ori_onehot_mux`` selects its
   record; there is no search over cycles. With no capture held the record is loaded; overflow
   is set by every other candidate of the cycle and by every candidate while a capture is held.
-* ``ERR_CLEAR[0]`` clears the capture, overflow and the timeout flag (``ERR_STATUS[3]``); the
-  candidates of the clear cycle are applied after the clear, so the first of them is captured.
+* A write of ERR_STATUS with bit 0, 1 or 3 set clears the capture, overflow or the timeout
+  flag, each on its own; the candidates of the clear cycle are applied after the clears, so
+  the first of them is captured and an event of that cycle sets its flag again.
 * The capture record is a datapath register without reset; the ERR_CAP registers read zero
   while no capture is held.
 
@@ -224,7 +326,8 @@ Node registers
   unused words of the counter blocks, 0x318 - 0x31F of each injection block, 0x3C0 - 0x3FF;
   the NI event block 0x2E0 - 0x2FF has no gap, its eight words are the eight counters), for
   a write to a read-only register and for an offset from 0x400 up (which the stop never
-  sends). A read of ERR_CLEAR returns zero.
+  sends). ERR_STATUS is writable (write-1-to-clear of bits 0 - 3; bit 4 and the others ignore
+  the write). A read of ERR_CLEAR returns zero.
 * 0x000 - 0x1FF: with ``HasMi`` the request is passed to ``mi_req_o`` in the same cycle (the
   ``req`` pulse gated by the range, the other fields unchanged) and a pending flag selects
   ``mi_rsp_i`` onto ``node_rsp_o`` until the MI's ack; the access takes the MI's latency.
@@ -236,11 +339,17 @@ Node registers
 Summary chain
 ~~~~~~~~~~~~~
 
-``summary_o`` is a reset register of ``summary_i`` ORed with ``{timeout flag, capture valid
-or overflow}`` (``ori_rel_pkg::sum_t``, bit 0 error, bit 1 timeout, as IRQ_STATUS). With the
-nodes chained 0 .. N-1 a flag reaches ``ori_cfg`` at most N cycles after it is set, and a
-clear is seen there at most N cycles after the clear; the driver's status read through the
-APB crossing takes longer than that.
+``summary_o`` is a reset register of ``summary_i`` ORed with ``{group bit RouterId, timeout
+flag, error flag}`` (``ori_rel_pkg::sum_t``: bit 0 error, bit 1 timeout, as IRQ_STATUS, and
+``group[MaxRouters-1:0]`` for ERR_GROUP). The error flag is capture valid, overflow, counter
+overflow or ``link_flag_i``; the group bit is the error flag or the timeout flag, that is
+ERR_STATUS nonzero. Group bits of router indices above a node are zero at its input and
+constant zero in its register (synthesis removes those flops), so node ``r`` carries ``r + 1``
+live group bits. With the nodes chained 0 .. N-1 a flag of node ``r`` reaches ``ori_cfg``
+``N - r`` cycles after the cycle its flag register changes; the response word of the node
+access that changed it reaches the chain master in the same cycle, and ``pready`` follows one
+cycle later, so a register read that starts after that ``pready`` sees the new summary (the
+guarantee of the register document, "Interrupts").
 
 Injection registers and fire
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -268,7 +377,59 @@ Assertions
 ~~~~~~~~~~
 
 One-hot0 register block decode; the capture's first-candidate select one-hot0 and present
-exactly when a candidate is; overflow only with a capture; a fire pulse only while armed
-(node) and only with a flit in the link register (router, NI); the MI's ack only while an
-access is passed to it, and no request while it is pending; known values on the request
-valid, the NI events and the registered event kinds.
+exactly when a candidate is; overflow and capture valid rise only with a candidate; a fire
+pulse only while armed (node) and only with a flit in the link register (router, NI); the
+MI's ack only while an access is passed to it, and no request while it is pending; known
+values on the request valid, the NI events and the registered event kinds. Link-layer log:
+one-hot0 decode and first-candidate select, the first present exactly with a candidate, an
+ack exactly one cycle after each ``req``, each fire pulse only while its side is armed.
+
+Link-layer log (ori_link_log)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Presence: ``ori_noc_node`` builds it and sets its stop's ``HasLink`` only when
+  ``Cfg.link_retry`` is set (an elaboration check in the module requires it); otherwise the
+  injection outputs are zero, ``link_flag_i`` of the error log is zero and every link input
+  is left unread. Per log port, the port's registers exist when the port does (the router
+  ports of ``ori_pkg::port_en``, the NI port with ``HasNi``); an absent port has no entry
+  register, counter or injection register.
+* Ports of ``ori_noc_node`` (the status node, beside the error log's): inputs
+  ``rtr_link_rx_evt_i``, ``rtr_link_tx_evt_i``, ``rtr_link_perf_i``,
+  ``rtr_link_inj_fwd_fire_i``, ``rtr_link_inj_bwd_fire_i`` (``[NumPorts]``, from the router's
+  ``link_rx_evt_o``, ``link_tx_evt_o``, ``link_perf_o``, ``link_inj_fwd_fire_o``,
+  ``link_inj_bwd_fire_o``) and ``ni_link_rx_evt_i``, ``ni_link_tx_evt_i``,
+  ``ni_link_perf_i``, ``ni_link_inj_fwd_fire_i``, ``ni_link_inj_bwd_fire_i`` (from the NI flit
+  port's signals of the same names), each with a default of zero, so a status node whose
+  link wires are left open is legal; outputs ``rtr_link_inj_o`` (``[NumPorts]``, to the
+  router's ``link_inj_i``) and ``ni_link_inj_o`` (to the NI flit port's ``link_inj_i``),
+  zero without the link layer. ``ori_noc`` gives the two outputs named signals
+  (``router_link_inj``, ``node_ni_link_inj``) and leaves the inputs at their defaults until
+  the link layer's wiring connects both sides.
+* Entry: per present port the receiver and sender kinds (reset to ``LinkErrNone``), the
+  ``link_perf_t`` bits (reset) and, for the ``failed`` rising edge, the registered level once
+  more (reset); the sequence numbers of each side in a datapath register loaded with an
+  event. An event at an input in cycle ``t`` is in the counters and flags from ``t + 2``.
+* Counters: per present port seven 16-bit registers, each enabled only by its event or a
+  clear (``LINK_CLEAR[0]``); an event adds one (at most one event per side and cycle); a
+  counter at 0xFFFF is not enabled by an event. The counter-overflow flag follows the OR of
+  the counters' saturation as the error log's does.
+* Capture: candidates ``2p`` (receiver) and ``2p + 1`` (sender) of each port;
+  ``ori_pkg::lowest_onehot`` and an ``ori_onehot_mux`` select the first record ``{kind, port,
+  exp_seq, rcv_seq}``; capture valid, overflow, counter overflow and failed are reset flops,
+  each with its write-1-to-clear and the set of the same cycle winning. The record is a
+  datapath register loaded when a candidate finds no capture held.
+* ``flag_o`` is the OR of the four flags, from flops; the error log uses it in its ERR_STATUS
+  read and in its summary register, so a link flag reaches the summary one register later,
+  as its own flags do.
+* Node registers: decode from the request fields held by the stop, a one-hot0 AND-OR read
+  multiplexer, the response register ``rsp_q``; every access is answered one cycle after
+  ``req``. The injection registers (``ori_link_log_inj``) follow ``ori_err_log_inj``: per
+  present port ``LINK_INJ_CTRL`` and two 32-bit masks, reset to zero, the fire pulses used in
+  their cycle, a register write winning over a fire.
+* Timing: every path starts at a register of the log or its stop: entry registers to the
+  counters (a 16-bit increment and its enable) and to the capture select (a 12-input
+  priority select and the one-hot multiplexer); the stop's request register through the
+  decode and the 42-counter read multiplexer to ``rsp_q``. The inputs only load registers.
+* Area: nothing of it is built on a configuration without the link layer (every shipped
+  configuration today); with it, per present port 112 counter flops, 68 injection flops and
+  about 30 entry flops, plus the 26-bit capture record.

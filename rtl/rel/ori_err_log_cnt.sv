@@ -6,8 +6,12 @@
 // Every counter counts all its events of a cycle in that cycle and saturates at 0xFFFF.
 // clr_i zeroes every counter; the events of the clear cycle count from zero, so none is lost.
 // Counters of absent ports are not built and read zero.
-// Latency: an event in cycle t is in cnt_o from cycle t+1. sat_o: some counter is at 0xFFFF,
-// combinational from the counter registers. No handshake.
+// Counter overflow flag ovf_o (ERR_STATUS counter overflow): set when the node goes from no
+// counter at 0xFFFF to some counter at 0xFFFF, so saturation raises it once until the counters
+// are cleared (clr_i, which re-arms it); cleared by ovf_clr_i (its write-1-to-clear), a set in
+// the clear cycle winning. Clearing the counters leaves the flag.
+// Latency: an event in cycle t is in cnt_o from cycle t+1, in ovf_o from cycle t+2. No
+// handshake.
 `include "ori_assert.svh"
 
 module ori_err_log_cnt #(
@@ -21,8 +25,9 @@ module ori_err_log_cnt #(
     // Clock and reset
     input  logic                                                         clk_i,
     input  logic                                                         rst_ni,
-    // Clear every counter (ERR_CLEAR[1] write)
+    // Clear every counter (ERR_CLEAR[1] write); clear the overflow flag (ERR_STATUS[2] W1C)
     input  logic                                                         clr_i,
+    input  logic                                                         ovf_clr_i,
     // Registered events of the log ports, and the NI's registered event pulses
     input  ori_pkg::err_type_e [NumLogPorts-1:0]                         hdr_kind_i,
     input  ori_pkg::err_type_e [NumLogPorts-1:0]                         pl_kind_i,
@@ -30,7 +35,7 @@ module ori_err_log_cnt #(
     // Counter values
     output logic               [NumLogPorts-1:0][NumKinds-1:0][CntW-1:0] cnt_o,
     output logic               [   NumNiEvt-1:0][    CntW-1:0]           ni_cnt_o,
-    output logic                                                         sat_o
+    output logic                                                         ovf_o
 );
 
   localparam int unsigned IncW = 2;  // at most two events per counter and cycle
@@ -123,7 +128,28 @@ module ori_err_log_cnt #(
     assign unused_ni_evt = ^ni_evt_i;
   end
 
-  assign sat_o = (|port_sat) || (|ni_sat);
+  // Counter overflow flag: set when some counter is at 0xFFFF and none was in the cycle
+  // before (a registered copy of the OR); a set wins over the clear of the same cycle. The OR
+  // of the counters' all-ones compares is the only logic over all counters.
+  logic sat_any;
+  logic sat_any_q;
+  logic ovf_q;
+  logic ovf_d;
+
+  assign sat_any = (|port_sat) || (|ni_sat);
+  assign ovf_d   = (ovf_q && !ovf_clr_i) || (sat_any && !sat_any_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ovf_reg
+    if (!rst_ni) begin
+      sat_any_q <= 1'b0;
+      ovf_q     <= 1'b0;
+    end else begin
+      sat_any_q <= sat_any;
+      ovf_q     <= ovf_d;
+    end
+  end
+
+  assign ovf_o = ovf_q;
 
   // ------------------------------------------------------------------------------------------
   // Assertions
