@@ -152,11 +152,14 @@ module ori_noc #(
   logic                [         NumRouters-1:0][NumPorts-1:0] router_inj_fire;
   ori_pkg::port_perf_t [         NumRouters-1:0][NumPorts-1:0] router_perf;
   logic                [         NumRouters-1:0]               router_gated;
-  // Link-layer injection controls of the status nodes, per router and port, and of the NI
-  // flit port at each router position; connected to the link layer with its wiring (the
-  // status nodes' link-layer inputs keep their zero defaults until then)
+  // Link layer (link document): receiver and sender events, sender counter events and the
+  // control-wire injection of every router port, between the routers and their status nodes
+  ori_pkg::link_evt_t  [         NumRouters-1:0][NumPorts-1:0] router_link_rx_evt;
+  ori_pkg::link_evt_t  [         NumRouters-1:0][NumPorts-1:0] router_link_tx_evt;
+  ori_pkg::link_perf_t [         NumRouters-1:0][NumPorts-1:0] router_link_perf;
   ori_pkg::link_inj_t  [         NumRouters-1:0][NumPorts-1:0] router_link_inj;
-  ori_pkg::link_inj_t  [         NumRouters-1:0]               node_ni_link_inj;
+  logic                [         NumRouters-1:0][NumPorts-1:0] router_link_fwd_fire;
+  logic                [         NumRouters-1:0][NumPorts-1:0] router_link_bwd_fire;
   // Endpoint events, injection, counters and state, per endpoint
   ori_pkg::err_evt_t   [              NumEp-1:0]               ni_hdr_err;
   ori_pkg::err_evt_t   [              NumEp-1:0]               ni_pl_err;
@@ -167,23 +170,13 @@ module ori_noc #(
   ori_pkg::mi_perf_t   [              NumEp-1:0]               mi_perf;
   ori_pkg::ni_stat_t   [              NumEp-1:0]               ni_stat;
   logic                [              NumEp-1:0]               ni_fence_clear;
-  // Link layer (link document): injection tied to zero and events not yet read; they reach
-  // the status nodes when those take them.
-  ori_pkg::link_evt_t  [         NumRouters-1:0][NumPorts-1:0] router_link_rx_evt;
-  ori_pkg::link_evt_t  [         NumRouters-1:0][NumPorts-1:0] router_link_tx_evt;
-  ori_pkg::link_perf_t [         NumRouters-1:0][NumPorts-1:0] router_link_perf;
-  logic                [         NumRouters-1:0][NumPorts-1:0] router_link_fwd_fire;
-  logic                [         NumRouters-1:0][NumPorts-1:0] router_link_bwd_fire;
+  // The same for the NI flit port of each endpoint
   ori_pkg::link_evt_t  [              NumEp-1:0]               ni_link_rx_evt;
   ori_pkg::link_evt_t  [              NumEp-1:0]               ni_link_tx_evt;
   ori_pkg::link_perf_t [              NumEp-1:0]               ni_link_perf;
+  ori_pkg::link_inj_t  [              NumEp-1:0]               ni_link_inj;
   logic                [              NumEp-1:0]               ni_link_fwd_fire;
   logic                [              NumEp-1:0]               ni_link_bwd_fire;
-  logic                                                        unused_link;
-
-  assign unused_link = ^{router_link_rx_evt, router_link_tx_evt, router_link_perf,
-                         router_link_fwd_fire, router_link_bwd_fire, ni_link_rx_evt,
-                         ni_link_tx_evt, ni_link_perf, ni_link_fwd_fire, ni_link_bwd_fire};
 
   // ------------------------------------------------------------------------------------------
   // Reset synchronizers of the NoC and configuration domains. The endpoint domains have no
@@ -270,82 +263,106 @@ module ori_noc #(
     localparam bit RouterHasNi = (Cfg.ep[r] != ori_pkg::EpNone);
     localparam int unsigned Ep = ep_index(r);
 
-    ori_pkg::err_evt_t  node_ni_hdr_err;
-    ori_pkg::err_evt_t  node_ni_pl_err;
-    ori_pkg::ni_evt_t   node_ni_evt;
-    ori_pkg::inj_t      node_ni_inj;
-    logic               node_ni_inj_fire;
-    ori_pkg::ni_perf_t  node_ni_perf;
-    ori_pkg::mi_perf_t  node_mi_perf;
-    ori_pkg::ni_stat_t  node_ni_stat;
-    logic               node_fence_clear;
-    ori_pkg::node_req_t node_mi_req;
-    ori_pkg::node_rsp_t node_mi_rsp;
+    ori_pkg::err_evt_t   node_ni_hdr_err;
+    ori_pkg::err_evt_t   node_ni_pl_err;
+    ori_pkg::ni_evt_t    node_ni_evt;
+    ori_pkg::inj_t       node_ni_inj;
+    logic                node_ni_inj_fire;
+    ori_pkg::ni_perf_t   node_ni_perf;
+    ori_pkg::mi_perf_t   node_mi_perf;
+    ori_pkg::ni_stat_t   node_ni_stat;
+    logic                node_fence_clear;
+    ori_pkg::node_req_t  node_mi_req;
+    ori_pkg::node_rsp_t  node_mi_rsp;
+    ori_pkg::link_evt_t  node_ni_link_rx_evt;
+    ori_pkg::link_evt_t  node_ni_link_tx_evt;
+    ori_pkg::link_perf_t node_ni_link_perf;
+    ori_pkg::link_inj_t  node_ni_link_inj;
+    logic                node_ni_link_fwd_fire;
+    logic                node_ni_link_bwd_fire;
 
     ori_noc_node #(
         .Cfg     (Cfg),
         .RouterId(r)
     ) u_node (
-        .clk_i           (clk_noc_i),
-        .rst_ni          (rst_noc_n),
-        .chain_i         (chain[r]),
-        .chain_o         (chain[r+1]),
-        .summary_i       (err_sum[r]),
-        .summary_o       (err_sum[r+1]),
-        .cnt_ctrl_i      (cnt_ctrl),
-        .rtr_req_o       (router_node_req[r]),
-        .rtr_rsp_i       (router_node_rsp[r]),
-        .rtr_hdr_err_i   (router_hdr_err[r]),
-        .rtr_pl_err_i    (router_pl_err[r]),
-        .rtr_inj_o       (router_inj[r]),
-        .rtr_inj_fire_i  (router_inj_fire[r]),
-        .rtr_perf_i      (router_perf[r]),
-        .rtr_gated_i     (router_gated[r]),
-        .ni_hdr_err_i    (node_ni_hdr_err),
-        .ni_pl_err_i     (node_ni_pl_err),
-        .ni_evt_i        (node_ni_evt),
-        .ni_inj_o        (node_ni_inj),
-        .ni_inj_fire_i   (node_ni_inj_fire),
-        .ni_perf_i       (node_ni_perf),
-        .mi_perf_i       (node_mi_perf),
-        .ni_stat_i       (node_ni_stat),
-        .ni_fence_clear_o(node_fence_clear),
-        .mi_req_o        (node_mi_req),
-        .mi_rsp_i        (node_mi_rsp),
-        .rtr_link_inj_o  (router_link_inj[r]),
-        .ni_link_inj_o   (node_ni_link_inj[r])
+        .clk_i                  (clk_noc_i),
+        .rst_ni                 (rst_noc_n),
+        .chain_i                (chain[r]),
+        .chain_o                (chain[r+1]),
+        .summary_i              (err_sum[r]),
+        .summary_o              (err_sum[r+1]),
+        .cnt_ctrl_i             (cnt_ctrl),
+        .rtr_req_o              (router_node_req[r]),
+        .rtr_rsp_i              (router_node_rsp[r]),
+        .rtr_hdr_err_i          (router_hdr_err[r]),
+        .rtr_pl_err_i           (router_pl_err[r]),
+        .rtr_inj_o              (router_inj[r]),
+        .rtr_inj_fire_i         (router_inj_fire[r]),
+        .rtr_perf_i             (router_perf[r]),
+        .rtr_gated_i            (router_gated[r]),
+        .ni_hdr_err_i           (node_ni_hdr_err),
+        .ni_pl_err_i            (node_ni_pl_err),
+        .ni_evt_i               (node_ni_evt),
+        .ni_inj_o               (node_ni_inj),
+        .ni_inj_fire_i          (node_ni_inj_fire),
+        .ni_perf_i              (node_ni_perf),
+        .mi_perf_i              (node_mi_perf),
+        .ni_stat_i              (node_ni_stat),
+        .ni_fence_clear_o       (node_fence_clear),
+        .mi_req_o               (node_mi_req),
+        .mi_rsp_i               (node_mi_rsp),
+        .rtr_link_rx_evt_i      (router_link_rx_evt[r]),
+        .rtr_link_tx_evt_i      (router_link_tx_evt[r]),
+        .rtr_link_perf_i        (router_link_perf[r]),
+        .rtr_link_inj_o         (router_link_inj[r]),
+        .rtr_link_inj_fwd_fire_i(router_link_fwd_fire[r]),
+        .rtr_link_inj_bwd_fire_i(router_link_bwd_fire[r]),
+        .ni_link_rx_evt_i       (node_ni_link_rx_evt),
+        .ni_link_tx_evt_i       (node_ni_link_tx_evt),
+        .ni_link_perf_i         (node_ni_link_perf),
+        .ni_link_inj_o          (node_ni_link_inj),
+        .ni_link_inj_fwd_fire_i (node_ni_link_fwd_fire),
+        .ni_link_inj_bwd_fire_i (node_ni_link_bwd_fire)
     );
 
     if (RouterHasNi) begin : g_ni
-      assign node_ni_hdr_err    = ni_hdr_err[Ep];
-      assign node_ni_pl_err     = ni_pl_err[Ep];
-      assign node_ni_evt        = ni_evt[Ep];
-      assign ni_inj[Ep]         = node_ni_inj;
-      assign node_ni_inj_fire   = ni_inj_fire[Ep];
-      assign node_ni_perf       = ni_perf[Ep];
-      assign node_mi_perf       = mi_perf[Ep];
-      assign node_ni_stat       = ni_stat[Ep];
-      assign ni_fence_clear[Ep] = node_fence_clear;
-      assign mi_node_req[Ep]    = node_mi_req;
-      assign node_mi_rsp        = mi_node_rsp[Ep];
+      assign node_ni_hdr_err       = ni_hdr_err[Ep];
+      assign node_ni_pl_err        = ni_pl_err[Ep];
+      assign node_ni_evt           = ni_evt[Ep];
+      assign ni_inj[Ep]            = node_ni_inj;
+      assign node_ni_inj_fire      = ni_inj_fire[Ep];
+      assign node_ni_perf          = ni_perf[Ep];
+      assign node_mi_perf          = mi_perf[Ep];
+      assign node_ni_stat          = ni_stat[Ep];
+      assign ni_fence_clear[Ep]    = node_fence_clear;
+      assign mi_node_req[Ep]       = node_mi_req;
+      assign node_mi_rsp           = mi_node_rsp[Ep];
+      assign node_ni_link_rx_evt   = ni_link_rx_evt[Ep];
+      assign node_ni_link_tx_evt   = ni_link_tx_evt[Ep];
+      assign node_ni_link_perf     = ni_link_perf[Ep];
+      assign ni_link_inj[Ep]       = node_ni_link_inj;
+      assign node_ni_link_fwd_fire = ni_link_fwd_fire[Ep];
+      assign node_ni_link_bwd_fire = ni_link_bwd_fire[Ep];
     end else begin : g_no_ni
       // The error-log node answers err itself for offsets 0x000 - 0x1FF without an MI, and
       // the counter node reads zero for an absent NI.
-      assign node_ni_hdr_err  = '0;
-      assign node_ni_pl_err   = '0;
-      assign node_ni_evt      = '0;
-      assign node_ni_inj_fire = 1'b0;
-      assign node_ni_perf     = '0;
-      assign node_mi_perf     = '0;
-      assign node_ni_stat     = '0;
-      assign node_mi_rsp      = '0;
+      assign node_ni_hdr_err       = '0;
+      assign node_ni_pl_err        = '0;
+      assign node_ni_evt           = '0;
+      assign node_ni_inj_fire      = 1'b0;
+      assign node_ni_perf          = '0;
+      assign node_mi_perf          = '0;
+      assign node_ni_stat          = '0;
+      assign node_mi_rsp           = '0;
+      assign node_ni_link_rx_evt   = '0;
+      assign node_ni_link_tx_evt   = '0;
+      assign node_ni_link_perf     = '0;
+      assign node_ni_link_fwd_fire = 1'b0;
+      assign node_ni_link_bwd_fire = 1'b0;
       logic unused_no_ni;
-      assign unused_no_ni = ^{node_ni_inj, node_fence_clear, node_mi_req};
+      assign unused_no_ni = ^{node_ni_inj, node_fence_clear, node_mi_req, node_ni_link_inj};
     end
   end
-
-  logic unused_link_inj;
-  assign unused_link_inj = ^{router_link_inj, node_ni_link_inj};
 
   // ------------------------------------------------------------------------------------------
   // Network
@@ -378,7 +395,7 @@ module ori_noc #(
       .link_rx_evt_o      (router_link_rx_evt),
       .link_tx_evt_o      (router_link_tx_evt),
       .link_perf_o        (router_link_perf),
-      .link_inj_i         ('0),
+      .link_inj_i         (router_link_inj),
       .link_inj_fwd_fire_o(router_link_fwd_fire),
       .link_inj_bwd_fire_o(router_link_bwd_fire)
   );
@@ -464,7 +481,7 @@ module ori_noc #(
         .link_rx_evt_o      (ni_link_rx_evt[e]),
         .link_tx_evt_o      (ni_link_tx_evt[e]),
         .link_perf_o        (ni_link_perf[e]),
-        .link_inj_i         ('0),
+        .link_inj_i         (ni_link_inj[e]),
         .link_inj_fwd_fire_o(ni_link_fwd_fire[e]),
         .link_inj_bwd_fire_o(ni_link_bwd_fire[e])
     );
