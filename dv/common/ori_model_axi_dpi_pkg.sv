@@ -12,7 +12,8 @@ package ori_model_axi_dpi_pkg;
 
   // Restores the reset address map of the configuration.
   import "DPI-C" function int ori_model_axi_reset_map(input int cfg);
-  // Reprograms region idx (0..15), as the driver does through the node registers.
+  // Reprograms region idx (0..15), as the driver does through the node registers: base and
+  // limit are byte addresses, of which the pages (bits 12 and up) are stored.
   import "DPI-C" function int ori_model_axi_set_region(
     input int     cfg,
     input int     idx,
@@ -21,7 +22,8 @@ package ori_model_axi_dpi_pkg;
     input int     dest,
     input int     enable
   );
-  // One field of region idx: 0 base, 1 limit (inclusive), 2 dest, 3 enable.
+  // One field of region idx: 0 first byte, 1 last byte (inclusive), 2 dest, 3 enable, 4 base
+  // page, 5 limit page (inclusive; the node register values).
   import "DPI-C" function longint ori_model_axi_region(
     input int cfg,
     input int idx,

@@ -86,4 +86,16 @@ package ori_model_rel_dpi_pkg;
   );
   import "DPI-C" function int ori_model_codeword_w(input int k);
 
+  // One cycle of an error-log counter (16 bits, saturating; the node's counter-overflow
+  // flag): value and flag before the cycle, inc events (0..2), a counter clear and a flag
+  // clear in the cycle. Returns the value after the cycle in [15:0], the flag in [16] and in
+  // [17] whether this cycle's events set the flag; -1 for an argument out of range.
+  import "DPI-C" function int ori_model_err_cnt_step(
+    input int value,
+    input int flag,
+    input int inc,
+    input int clear_cnt,
+    input int clear_flag
+  );
+
 endpackage

@@ -9,26 +9,28 @@ namespace axi {
 
 namespace {
 
-// Edge-compute fabric: region i (0..7) maps 256 MiB at i * 256 MiB to the SI at router 8 + i;
-// regions 8..15 are disabled, so the upper half of the 32-bit space misses.
+// Edge-compute fabric: region i (0..7) maps 256 MiB at i * 256 MiB (pages i * 0x10000 to
+// i * 0x10000 + 0xFFFF) to the SI at router 8 + i; regions 8..15 are disabled and zero, so the
+// upper half of the 32-bit space misses.
 std::array<Region, kNumRegions> edge_map() {
   std::array<Region, kNumRegions> map{};
   for (int i = 0; i < 8; ++i) {
-    map[i].base = static_cast<uint64_t>(i) << 28;
-    map[i].limit = (static_cast<uint64_t>(i) << 28) | 0x0FFFFFFFull;
+    map[i].base = static_cast<uint64_t>(i) << 16;
+    map[i].limit = (static_cast<uint64_t>(i) << 16) | 0xFFFFull;
     map[i].dest = 8 + i;
     map[i].enable = true;
   }
   return map;
 }
 
-// Sensor hub: regions 0..2 map 256 MiB each to the SIs at routers 6, 7 and 3.
+// Sensor hub: regions 0..2 map 256 MiB each (pages 0x00000 - 0x0FFFF, 0x10000 - 0x1FFFF,
+// 0x20000 - 0x2FFFF) to the SIs at routers 6, 7 and 3.
 std::array<Region, kNumRegions> hub_map() {
   std::array<Region, kNumRegions> map{};
   const int dest[3] = {6, 7, 3};
   for (int i = 0; i < 3; ++i) {
-    map[i].base = static_cast<uint64_t>(i) << 28;
-    map[i].limit = (static_cast<uint64_t>(i) << 28) | 0x0FFFFFFFull;
+    map[i].base = static_cast<uint64_t>(i) << 16;
+    map[i].limit = (static_cast<uint64_t>(i) << 16) | 0xFFFFull;
     map[i].dest = dest[i];
     map[i].enable = true;
   }
@@ -60,9 +62,10 @@ const AxiConfig* axi_config(int index) {
 }
 
 int AddrMap::match(uint64_t addr) const {
+  const uint64_t page = addr >> kPageShift;
   for (int i = 0; i < kNumRegions; ++i) {
     const Region& r = region[i];
-    if (r.enable && r.base <= addr && addr <= r.limit) return i;
+    if (r.enable && r.base <= page && page <= r.limit) return i;
   }
   return -1;
 }

@@ -8,6 +8,8 @@
 //
 // Written from the AXI network interface specification and the architecture, never from the
 // RTL. Configuration indices as in ori_model.h; index 3 (test ring) has no AXI interfaces.
+// Regions are at 4 KiB granularity: base and limit are page numbers (address bits 12 and up),
+// and only the start address of a burst is decoded.
 #ifndef ORI_MODEL_AXI_H
 #define ORI_MODEL_AXI_H
 
@@ -19,6 +21,7 @@ namespace ori {
 namespace axi {
 
 constexpr int kNumRegions = 16;
+constexpr int kPageShift = 12;  // 4 KiB pages
 constexpr int kTagW = 4;
 constexpr int kRespW = 2;
 constexpr int kSlotW = 4;   // MI outstanding-table index in every packet
@@ -33,15 +36,15 @@ constexpr int kExpectSlverr = -2;  // illegal burst, answered SLVERR locally
 constexpr int kExpectDecerr = -3;  // address decode miss, answered DECERR locally
 
 struct Region {
-  uint64_t base = 0;
-  uint64_t limit = 0;  // inclusive
+  uint64_t base = 0;   // first page
+  uint64_t limit = 0;  // last page, inclusive; base > limit matches nothing
   int dest = 0;
   bool enable = false;
 };
 
 struct AxiConfig {
   int index;
-  int addr_w;
+  int addr_w;  // page numbers have addr_w - 12 bits
   int data_w;
   int flit_w;
   int user_w;
@@ -55,7 +58,7 @@ const AxiConfig* axi_config(int index);
 struct AddrMap {
   std::array<Region, kNumRegions> region;
   void reset(const AxiConfig& cfg) { region = cfg.reset_map; }
-  // Index of the lowest enabled region with base <= addr <= limit, -1 on a miss.
+  // Index of the lowest enabled region with base <= addr >> 12 <= limit, -1 on a miss.
   int match(uint64_t addr) const;
 };
 

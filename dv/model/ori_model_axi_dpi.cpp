@@ -38,26 +38,34 @@ int ori_model_axi_reset_map(int cfg) {
   return 0;
 }
 
+// Region idx from byte addresses, as the driver's ori_noc_set_region takes them: the pages of
+// base and limit (address bits 12 and up, within the configuration's page width) are stored.
 int ori_model_axi_set_region(int cfg, int idx, int64_t base, int64_t limit, int dest,
                              int enable) {
-  if (cfg_of(cfg) == nullptr || !region_ok(idx)) return -1;
+  const ori::axi::AxiConfig* c = cfg_of(cfg);
+  if (c == nullptr || !region_ok(idx)) return -1;
+  const uint64_t page_mask = (1ull << (c->addr_w - ori::axi::kPageShift)) - 1;
   ori::axi::Region& r = ori::axi::dpi_map(cfg).region[idx];
-  r.base = static_cast<uint64_t>(base);
-  r.limit = static_cast<uint64_t>(limit);
+  r.base = (static_cast<uint64_t>(base) >> ori::axi::kPageShift) & page_mask;
+  r.limit = (static_cast<uint64_t>(limit) >> ori::axi::kPageShift) & page_mask;
   r.dest = dest;
   r.enable = enable != 0;
   return 0;
 }
 
-// field: 0 base, 1 limit, 2 dest, 3 enable.
+// field: 0 first byte (base page * 4096), 1 last byte (limit page * 4096 + 4095), 2 dest,
+// 3 enable, 4 base page, 5 limit page (the node register values).
 int64_t ori_model_axi_region(int cfg, int idx, int field) {
   if (cfg_of(cfg) == nullptr || !region_ok(idx)) return -1;
   const ori::axi::Region& r = ori::axi::dpi_map(cfg).region[idx];
+  const int sh = ori::axi::kPageShift;
   switch (field) {
-    case 0: return static_cast<int64_t>(r.base);
-    case 1: return static_cast<int64_t>(r.limit);
+    case 0: return static_cast<int64_t>(r.base << sh);
+    case 1: return static_cast<int64_t>((r.limit << sh) | ((1ull << sh) - 1));
     case 2: return r.dest;
     case 3: return r.enable ? 1 : 0;
+    case 4: return static_cast<int64_t>(r.base);
+    case 5: return static_cast<int64_t>(r.limit);
     default: return -1;
   }
 }

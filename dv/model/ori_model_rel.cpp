@@ -271,4 +271,15 @@ bool err_site(int cfg, int router, int port, int* rx_router, int* rx_log_port) {
   return true;
 }
 
+bool err_cnt_step(ErrCounter& c, int inc, bool clear_cnt, bool clear_flag) {
+  if (clear_cnt) c.value = 0;
+  if (clear_flag) c.overflow = false;
+  if (inc <= 0) return false;
+  const uint32_t sum = c.value + static_cast<uint32_t>(inc);
+  c.value = sum >= kErrCntMax ? kErrCntMax : sum;
+  if (sum < kErrCntMax) return false;
+  c.overflow = true;
+  return true;
+}
+
 }  // namespace ori

@@ -68,6 +68,26 @@ int count_check(const CountModel& m, int router, int port, long long window, boo
                 long long busy, long long flits, long long stall);
 
 // ---------------------------------------------------------------------------------------------
+// Error-log counters (reliability specification, "Error log node")
+// ---------------------------------------------------------------------------------------------
+// Every error and NI event counter of an error-log node is 16 bits and saturates at 0xFFFF.
+// The node's counter-overflow flag (ERR_STATUS bit 2, write-1-to-clear) is set by every event
+// that brings a counter to 0xFFFF or arrives while it holds 0xFFFF, so after a clear of the
+// flag the next event of a saturated counter sets it again. ERR_CLEAR bit 1 zeroes the
+// counters and leaves the flag; the events of the cycle of a counter clear count from zero,
+// and a flag cleared in the cycle of such an event is set again (the event comes after the
+// clear).
+constexpr uint32_t kErrCntMax = 0xFFFF;
+struct ErrCounter {
+  uint32_t value = 0;
+  bool overflow = false;  // the node's flag, as this counter alone sets it
+};
+// One cycle of a counter: inc events (0, 1 or 2: the header and payload side of a port),
+// clear_cnt (ERR_CLEAR bit 1 in this cycle), clear_flag (a write of 1 to ERR_STATUS bit 2 in
+// this cycle). Returns true when the events of this cycle set the overflow flag.
+bool err_cnt_step(ErrCounter& c, int inc, bool clear_cnt, bool clear_flag);
+
+// ---------------------------------------------------------------------------------------------
 // SECDED code (flit and link specification, "SECDED code") and error capture (c)
 // ---------------------------------------------------------------------------------------------
 int secded_chk_w(int k);

@@ -134,4 +134,17 @@ int ori_model_codeword_w(int k) {
   return k + ori::secded_chk_w(k);
 }
 
+// One cycle of an error-log counter (ori::err_cnt_step): value (16 bits) and flag (the
+// counter-overflow flag as this counter sets it) before the cycle; returns the value after it
+// in bits 15:0, the flag after it in bit 16 and, in bit 17, whether this cycle's events set
+// the flag. -1 for an argument out of range.
+int ori_model_err_cnt_step(int value, int flag, int inc, int clear_cnt, int clear_flag) {
+  if (value < 0 || value > static_cast<int>(ori::kErrCntMax) || inc < 0 || inc > 2) return -1;
+  ori::ErrCounter c;
+  c.value = static_cast<uint32_t>(value);
+  c.overflow = flag != 0;
+  const bool set = ori::err_cnt_step(c, inc, clear_cnt != 0, clear_flag != 0);
+  return static_cast<int>(c.value) | (c.overflow ? (1 << 16) : 0) | (set ? (1 << 17) : 0);
+}
+
 }  // extern "C"

@@ -232,6 +232,37 @@ void test_capture() {
   check(!ori::err_site(2, 4, 5, &rx, &lp), "hub router 4 has no NI");
 }
 
+// Error-log counters: 16 bits, saturating, the counter-overflow flag set by the event that
+// reaches 0xFFFF and by every event at 0xFFFF, cleared only by its write-1-to-clear, kept by
+// a counter clear, set again by an event in the cycle of either clear.
+void test_err_counter() {
+  ori::ErrCounter c;
+  check(!ori::err_cnt_step(c, 1, false, false) && c.value == 1 && !c.overflow, "one event");
+  c.value = 0xFFFD;
+  check(!ori::err_cnt_step(c, 1, false, false) && c.value == 0xFFFE && !c.overflow,
+        "0xFFFD + 1: no flag");
+  check(ori::err_cnt_step(c, 1, false, false) && c.value == 0xFFFF && c.overflow,
+        "0xFFFE + 1 reaches 0xFFFF: flag");
+  check(!ori::err_cnt_step(c, 0, false, true) && c.value == 0xFFFF && !c.overflow,
+        "flag cleared, value kept");
+  check(ori::err_cnt_step(c, 1, false, false) && c.value == 0xFFFF && c.overflow,
+        "event at 0xFFFF: flag again, no wrap");
+  check(ori::err_cnt_step(c, 2, false, true) && c.value == 0xFFFF && c.overflow,
+        "event in the cycle of the flag clear sets it again");
+  check(!ori::err_cnt_step(c, 0, true, false) && c.value == 0 && c.overflow,
+        "counter clear keeps the flag");
+  c.value = 0xFFFD;
+  c.overflow = false;
+  check(ori::err_cnt_step(c, 2, false, false) && c.value == 0xFFFF && c.overflow,
+        "two events from 0xFFFD reach 0xFFFF");
+  c.value = 0xFFFC;
+  c.overflow = false;
+  check(!ori::err_cnt_step(c, 2, false, false) && c.value == 0xFFFE && !c.overflow,
+        "two events from 0xFFFC stay below");
+  c.value = 0x1234;
+  check(!ori::err_cnt_step(c, 2, true, false) && c.value == 2, "events of a clear cycle count");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -239,6 +270,7 @@ int main(int argc, char** argv) {
   test_secded();
   test_numpy(argc > 1 ? argv[1] : nullptr);
   test_capture();
+  test_err_counter();
   std::printf("%d passed, %d failed\n", g_pass, g_fail);
   return g_fail == 0 ? 0 : 1;
 }

@@ -6,6 +6,7 @@
 #include <string>
 
 #include "ori_model.h"
+#include "ori_model_axi.h"
 
 extern "C" {
 int ori_model_num_routers(int cfg);
@@ -16,6 +17,12 @@ int ori_model_table_entry(int cfg, int router, int dst, int phase);
 int ori_model_in_phase(int cfg, int router, int port);
 int ori_model_check_tables(int cfg);
 int ori_model_latency_budget(int cfg, int src, int dst);
+int ori_model_axi_reset_map(int cfg);
+int ori_model_axi_set_region(int cfg, int idx, int64_t base, int64_t limit, int dest,
+                             int enable);
+int64_t ori_model_axi_region(int cfg, int idx, int field);
+int ori_model_axi_match(int cfg, int64_t addr);
+int ori_model_axi_expect(int cfg, int64_t addr, int len, int size, int burst, int lite);
 }
 
 namespace {
@@ -314,6 +321,59 @@ void test_every_pair() {
   expect_eq("bad endpoint-pair paths", bad, 0);
 }
 
+// Address decode at 4 KiB granularity (AXI network interface specification, "Address
+// decode"): base and limit are page numbers, limit inclusive, lowest index wins, the start
+// address of a burst decides; the reset maps in pages; byte addresses at the DPI.
+void test_page_decode() {
+  ori::axi::AddrMap m;
+  const ori::axi::AxiConfig* edge = ori::axi::axi_config(0);
+  const ori::axi::AxiConfig* hub = ori::axi::axi_config(2);
+  expect_true("axi configs", edge != nullptr && hub != nullptr);
+  if (edge == nullptr || hub == nullptr) return;
+  m.reset(*edge);
+  expect_eq("edge region 1 base page", static_cast<long>(m.region[1].base), 0x10000);
+  expect_eq("edge region 1 limit page", static_cast<long>(m.region[1].limit), 0x1FFFF);
+  expect_eq("edge 0x1FFFFFFF", m.match(0x1FFFFFFFull), 1);
+  expect_eq("edge 0x80000000 misses", m.match(0x80000000ull), -1);
+  m.reset(*hub);
+  expect_eq("hub region 2 base page", static_cast<long>(m.region[2].base), 0x20000);
+  expect_eq("hub region 2 dest", m.region[2].dest, 3);
+  expect_eq("hub 0x30000000 misses", m.match(0x30000000ull), -1);
+  // One page region 5 at page 0x40001, a three-page region 4 at 0x40000 - 0x40002 under it.
+  m.region[4] = {0x40000, 0x40002, 9, true};
+  m.region[5] = {0x40001, 0x40001, 10, true};
+  expect_eq("first byte of the first page", m.match(0x40000000ull), 4);
+  expect_eq("last byte of the last page", m.match(0x40002FFFull), 4);
+  expect_eq("first byte after the limit", m.match(0x40003000ull), -1);
+  expect_eq("byte before the base", m.match(0x3FFFFFFFull), -1);
+  expect_eq("lowest index wins", m.match(0x40001800ull), 4);
+  m.region[4].enable = false;
+  expect_eq("disabled region skipped", m.match(0x40001800ull), 5);
+  expect_eq("one-page region, next page", m.match(0x40002000ull), -1);
+  m.region[5] = {0x40002, 0x40001, 10, true};
+  expect_eq("base above limit matches nothing", m.match(0x40001000ull), -1);
+  // A 16-beat INCR of 8 bytes that starts 128 bytes before the end of a page stays in it; one
+  // that starts 120 bytes before it crosses and is SLVERR whatever the decode.
+  m.region[6] = {0x50000, 0x50000, 11, true};
+  expect_eq("burst in the last page", ori::axi::expect(*edge, m, 0x50000F80ull, 15, 3, 1, false),
+            11);
+  expect_eq("burst crossing out of the page",
+            ori::axi::expect(*edge, m, 0x50000F88ull, 15, 3, 1, false), ori::axi::kExpectSlverr);
+  expect_eq("burst in the page after the limit",
+            ori::axi::expect(*edge, m, 0x50001000ull, 15, 3, 1, false), ori::axi::kExpectDecerr);
+  // DPI: bytes in, pages stored; fields 0/1 bytes, 4/5 pages.
+  ori_model_axi_reset_map(0);
+  expect_eq("dpi set", ori_model_axi_set_region(0, 9, 0x92345000ll, 0x92346FFFll, 12, 1), 0);
+  expect_eq("dpi base page", static_cast<long>(ori_model_axi_region(0, 9, 4)), 0x92345);
+  expect_eq("dpi limit page", static_cast<long>(ori_model_axi_region(0, 9, 5)), 0x92346);
+  expect_eq("dpi first byte", static_cast<long>(ori_model_axi_region(0, 9, 0)), 0x92345000L);
+  expect_eq("dpi last byte", static_cast<long>(ori_model_axi_region(0, 9, 1)), 0x92346FFFL);
+  expect_eq("dpi match last byte", ori_model_axi_match(0, 0x92346FFFll), 9);
+  expect_eq("dpi miss after the limit", ori_model_axi_match(0, 0x92347000ll), -2);
+  expect_eq("dpi expect", ori_model_axi_expect(0, 0x92346F80ll, 15, 3, 1, 0), 12);
+  ori_model_axi_reset_map(0);
+}
+
 }  // namespace
 
 int main() {
@@ -324,6 +384,7 @@ int main() {
   test_ring6_tables();
   test_illegal_tables();
   test_every_pair();
+  test_page_decode();
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;
 }

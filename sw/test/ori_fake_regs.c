@@ -13,6 +13,7 @@
 #define OFF_QUIESCE_REQ OFF(QUIESCE_REQ)
 #define OFF_QUIESCE_ACK OFF(QUIESCE_ACK)
 
+#define FAKE_PAGE_MASK 0xFFFFFu /* 32-bit addresses: 20-bit page numbers */
 #define NI_EVT_DECERR 0x04u
 #define NI_EVT_PROTO_ERR 0x08u
 #define NI_EVT_TIMEOUT 0x20u
@@ -202,6 +203,9 @@ static int access_mi_router(fake_t *f, uint32_t node, uint32_t offset, int write
       if (reg == 2u && f->first_ctrl_write_enable < 0) {
         f->first_ctrl_write_enable = (wdata & ORI_NOC_MI_CTRL_ENABLE) != 0;
       }
+      /* Base and limit are page numbers of PageW = 20 bits; the bits above read 0 (AXI
+       * network interface specification, "Address decode"). */
+      if (reg < 2u) wdata &= FAKE_PAGE_MASK;
       if (reg == 1u) wdata &= ~f->limit_stuck_low;
       if (reg == 2u) wdata &= ORI_NOC_MI_CTRL_ENABLE | ORI_NOC_MI_CTRL_DEST_MASK;
       f->region[node][region][reg] = wdata;

@@ -163,17 +163,17 @@ static void test_chain(void)
 
   fake_init(f, 1);
   ori_noc_init(n, f);
-  CHECK_EQ(ori_noc_node_write(n, 2, 0x24, 0xCAFE0000u), ORI_NOC_OK, "chain write");
-  CHECK_EQ(f->region[2][2][1], 0xCAFE0000u, "chain write reached the node");
+  CHECK_EQ(ori_noc_node_write(n, 2, 0x24, 0x000CAFEu), ORI_NOC_OK, "chain write");
+  CHECK_EQ(f->region[2][2][1], 0x000CAFEu, "chain write reached the node");
   CHECK_EQ(f->chain_addr, (2u << 16) | 0x24u, "CHAIN_ADDR {node, offset}");
   CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_OK, "chain read");
-  CHECK_EQ(v, 0xCAFE0000u, "chain read data");
+  CHECK_EQ(v, 0x000CAFEu, "chain read data");
   CHECK_EQ(f->chain_reads, 1, "CHAIN_RDATA read once per read");
   CHECK_EQ(f->chain_writes, 1, "one write command per write");
 
   f->latency = 0;
   CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_OK, "chain read, no busy poll");
-  CHECK_EQ(v, 0xCAFE0000u, "chain read data, no busy poll");
+  CHECK_EQ(v, 0x000CAFEu, "chain read data, no busy poll");
   f->latency = 50;
   CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_OK, "chain read, 50 busy polls");
   f->latency = 3;
@@ -231,8 +231,8 @@ static void test_regions(void)
   CHECK_EQ(ori_noc_set_region(n, 5, 4, 0x40000000u, 0x4FFFFFFFu, 7, 1), ORI_NOC_OK,
            "set region");
   CHECK_EQ(f->first_ctrl_write_enable, 0, "region disabled before base and limit change");
-  CHECK_EQ(f->region[5][4][0], 0x40000000u, "region base stored");
-  CHECK_EQ(f->region[5][4][1], 0x4FFFFFFFu, "region limit stored");
+  CHECK_EQ(f->region[5][4][0], 0x40000u, "region base stored as its page");
+  CHECK_EQ(f->region[5][4][1], 0x4FFFFu, "region limit stored as its page");
   CHECK_EQ(f->region[5][4][2], ORI_NOC_MI_CTRL_ENABLE | 7u, "region {enable, dest} stored");
   CHECK_EQ(ori_noc_get_region(n, 5, 4, &base, &limit, &dest, &enable), ORI_NOC_OK,
            "get region");
@@ -249,12 +249,12 @@ static void test_regions(void)
   CHECK_EQ(ori_noc_set_region(n, 5, 16, 0, 1, 3, 1), ORI_NOC_EINVAL, "region 16");
   CHECK_EQ(ori_noc_set_region(n, 5, 0, 0, 1, 8, 1), ORI_NOC_EINVAL, "dest beyond routers");
   CHECK_EQ(ori_noc_set_region(n, 8, 0, 0, 1, 3, 1), ORI_NOC_EINVAL, "router beyond count");
-  CHECK_EQ(ori_noc_set_region(n, 6, 0, 0, 1, 3, 1), ORI_NOC_ECHAIN, "region of an SI");
+  CHECK_EQ(ori_noc_set_region(n, 6, 0, 0, 0xFFFu, 3, 1), ORI_NOC_ECHAIN, "region of an SI");
   f->limit_stuck_low = 0x1u;
   CHECK_EQ(ori_noc_set_region(n, 2, 0, 0x0u, 0x0FFFFFFFu, 6, 1), ORI_NOC_EVERIFY,
            "limit bit stuck: read-back mismatch");
   CHECK_EQ(n->fail_offset, 0x4u, "mismatching register recorded");
-  CHECK_EQ(n->fail_rdata, 0x0FFFFFFEu, "mismatching value recorded");
+  CHECK_EQ(n->fail_rdata, 0x0FFFEFFFu, "mismatching value recorded (as bytes)");
   CHECK_EQ(f->violations, 0, "regions: no chain protocol violation");
   CHECK_EQ(f->bad_register, 0, "regions: mapped registers only");
 }

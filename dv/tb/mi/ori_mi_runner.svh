@@ -4,7 +4,7 @@
 // test clears check_counts); with quiet_events no discard, timeout, late_drop or lost_rsp
 // event may occur. Returns the number of failed checks (test, bench and these).
 // Tests: random, directed, stream, reset, timeout, region, lost_rsp, split_r, timeout_off,
-// wlast, rready, quiesce.
+// wlast, rready, quiesce, pages.
 class ori_mi_runner;
 
   ori_mi_env            env;
@@ -28,6 +28,7 @@ class ori_mi_runner;
     ori_mi_wlast_test       t_wlast;
     ori_mi_rready_test      t_rready;
     ori_mi_quiesce_test     t_quiesce;
+    ori_mi_page_test        t_pages;
     case (name)
       "random": begin
         t_random = new(env, ctl);
@@ -76,6 +77,10 @@ class ori_mi_runner;
       "quiesce": begin
         t_quiesce = new(env, ctl);
         return t_quiesce;
+      end
+      "pages": begin
+        t_pages = new(env, ctl);
+        return t_pages;
       end
       default: return null;
     endcase

@@ -45,6 +45,7 @@ package ori_mi_tb_pkg;
   `include "ori_mi_reset_test.svh"
   `include "ori_mi_timeout_test.svh"
   `include "ori_mi_region_test.svh"
+  `include "ori_mi_page_test.svh"
   `include "ori_mi_lost_rsp_test.svh"
   `include "ori_mi_split_r_test.svh"
   `include "ori_mi_timeout_off_test.svh"
