@@ -217,13 +217,22 @@ build that imports them lists ``dv/model/ori_model_axi.cpp`` and
 ``dv/model/ori_model_axi_dpi.cpp`` as sources. Configuration indices are those above; index 3
 (test ring) has no AXI interfaces and every function returns -1 for it.
 
-**Address map.** 16 regions ``{base, limit, dest, enable}``, ``limit`` inclusive. Reset map of
-the edge fabric (indices 0 and 1): region ``i`` (0..7) maps ``[i * 2^28, i * 2^28 + 2^28 - 1]``
-to router ``8 + i``, regions 8..15 disabled, so ``0x8000_0000`` and above misses. Sensor hub
-(index 2): regions 0, 1 and 2 map the first three 256 MiB blocks to routers 6, 7 and 3, the
-rest disabled. The lowest enabled region with ``base <= addr <= limit`` wins. Each index has
-one programmable map, at its reset values until a test changes it, as the driver reprograms the
-node registers.
+**Address map.** 16 regions ``{base, limit, dest, enable}`` at 4 KiB granularity (AXI network
+interface specification, "Address decode"): ``base`` and ``limit`` are page numbers (address
+bits 12 and up, ``AddrW - 12`` bits), ``limit`` inclusive, and ``base > limit`` matches
+nothing. Reset map of the edge fabric (indices 0 and 1): region ``i`` (0..7) maps pages
+``[i * 0x10000, i * 0x10000 + 0xFFFF]`` (256 MiB at ``i * 256 MiB``) to router ``8 + i``,
+regions 8..15 disabled, so ``0x8000_0000`` and above misses. Sensor hub (index 2): regions 0,
+1 and 2 map pages ``0x00000 - 0x0FFFF``, ``0x10000 - 0x1FFFF`` and ``0x20000 - 0x2FFFF`` to
+routers 6, 7 and 3, the rest disabled. Only the start address of a burst is decoded: the
+lowest enabled region with ``base <= addr >> 12 <= limit`` wins (a legal burst never leaves
+the page of its start address). Each index has one programmable map, at its reset values
+until a test changes it, as the driver reprograms the node registers. The DPI functions take
+and return byte ranges, as the driver's region functions do: ``ori_model_axi_set_region``
+stores the pages of its byte ``base`` and ``limit`` (within the page width), and
+``ori_model_axi_region`` gives the first byte (field 0, ``base * 4096``) and the last byte
+(field 1, ``limit * 4096 + 4095``) of a region, and its page numbers as the node registers
+hold them (fields 4 and 5).
 
 **Legality** (AXI4; AXI4-Lite requests are single full-width INCR beats and always legal):
 ``AxLEN <= 15``; ``AxBURST`` is FIXED, INCR or WRAP (the reserved value 3 is illegal); a WRAP
@@ -245,7 +254,7 @@ flits (1 on the edge fabric, 2 on the hub); W ``1 + beats * DataW / FlitW`` plus
    import "DPI-C" function int ori_model_axi_reset_map(input int cfg);
    import "DPI-C" function int ori_model_axi_set_region(input int cfg, input int idx,
        input longint base, input longint limit, input int dest, input int enable);
-   // field: 0 base, 1 limit, 2 dest, 3 enable
+   // field: 0 first byte, 1 last byte, 2 dest, 3 enable, 4 base page, 5 limit page
    import "DPI-C" function longint ori_model_axi_region(input int cfg, input int idx,
                                                         input int field);
    // index of the matching region, -2 on a miss
@@ -261,7 +270,14 @@ flits (1 on the edge fabric, 2 on the hub); W ``1 + beats * DataW / FlitW`` plus
                                                      input int partial);
    import "DPI-C" function int ori_model_axi_r_flits(input int cfg, input int beats);
 
-The AXI part has no self test of its own yet; the MI tests exercise it against the design.
+Self test of the address decode (in ``ori_model_selftest``, ``make model``): the reset maps in
+pages, the first byte of the first page and the last byte of the last page of a region, the
+byte before the base and after the limit, the lowest index winning, a disabled region, a
+single-page region, ``base > limit``, a 16-beat INCR that starts in the last page (in the
+region), one that would cross into the next page (SLVERR) and one in the page after the limit
+(DECERR), and the byte and page fields of the DPI functions. The rest of the AXI part has no
+self test of its own; the MI tests exercise it against the design (``mi_pages_*`` the page
+decode).
 
 Counters and error capture
 --------------------------
@@ -286,6 +302,18 @@ and stall 0; otherwise ``flits <= busy <= window`` and ``stall <= busy``; with `
 sent one at a time into an idle fabric, flits back to back) ``busy = flits`` and ``stall = 0``,
 since a lone packet streams one flit per cycle and the credit loop is shorter than every
 buffer. ``ori_model_cnt_check`` returns the first rule a measurement breaks.
+
+**Error-log counters.** Every error and NI event counter of an error-log node is 16 bits and
+saturates at ``0xFFFF`` (reliability specification, "Error log node"). The node's
+counter-overflow flag (ERR_STATUS bit 2, write-1-to-clear) is set by every event that brings a
+counter to ``0xFFFF`` or arrives while it holds ``0xFFFF``: after a clear of the flag the next
+event of a saturated counter sets it again. ERR_CLEAR bit 1 zeroes the counters and keeps the
+flag; the events of the cycle of a counter clear count from zero, and a flag cleared in the
+cycle of such an event is set again (the event counts after the clear). ``err_cnt_step`` (C++)
+and ``ori_model_err_cnt_step`` (DPI) take one cycle of one counter: its value and flag, the
+events of the cycle (0, 1 or 2: the header and payload side of a port) and the two clears;
+they return the new value, the flag and whether the cycle's events set it. The error-log
+bench's node model (``dv/tb/rel``) takes every counter step from it.
 
 **SECDED.** ``secded_column`` builds the parity-check matrix from the specification text; the
 syndrome of an injected mask is the XOR of the columns of its bits (the flit was a codeword
@@ -329,6 +357,9 @@ router's Local input for the NI injection port):
    import "DPI-C" function int ori_model_secded_syndrome(input int k, input int m0,
        input int m1, input int m2, input int m3);
    import "DPI-C" function int ori_model_secded_decode(input int k, input int syndrome);
+   // [15:0] value, [16] flag after the cycle, [17] the cycle's events set the flag; -1 bad args
+   import "DPI-C" function int ori_model_err_cnt_step(input int value, input int flag,
+       input int inc, input int clear_cnt, input int clear_flag);
 
 Self test ``ori_model_rel_selftest`` (``make model``): hand-worked routes and their counts
 (edge XY and YX corner to corner, the hub's 1 to 3 through router 0 and 5 to 6 through 4,
@@ -338,5 +369,9 @@ uncorrectable for 11, 13, 32 and 64 data bits, every column equal to the NumPy m
 ``secded_ref.py`` (``make model`` writes its columns to ``build/model/secded_cols.txt``; a
 missing Python or NumPy fails the target), hand-worked capture cases (corrected, discarded,
 rebuilt, poisoned, both codewords, the hub's weight-5 column) and the check sites of the edge
-and hub links. Result when this section was written: 110 passed, 0 failed (routing self test
-142 passed, 0 failed).
+and hub links, and the error-counter step (one event, 0xFFFD + 1 below, 0xFFFE + 1 reaching
+0xFFFF with the flag, the flag cleared with the value kept, an event at 0xFFFF setting it again
+without a wrap, an event in the cycle of the flag's clear, a counter clear keeping the flag, two
+events from 0xFFFD and from 0xFFFC, the events of a clear cycle counted). Result of ``make
+model`` with these sections: 120 passed, 0 failed (routing and address-decode self test 169
+passed, 0 failed).

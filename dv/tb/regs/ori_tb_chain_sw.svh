@@ -1,17 +1,23 @@
-// ori_tb_chain_sw: status-chain accesses as software makes them, through the global registers
-// over an APB manager (register specification, "Global registers"):
-//   start(node, addr, write, wdata)  CHAIN_ADDR, CHAIN_WDATA (writes only), CHAIN_CMD go
-//   wait_idle(status)                polls CHAIN_STATUS until busy is low
-//   access(...)                      start, wait_idle, CHAIN_RDATA for a read
-// An APB error on any of these registers, a CHAIN_STATUS that stays busy for poll_limit
-// reads, or an access that ends without done is counted in errors and reported.
+// ori_tb_chain_sw: status-chain accesses as software makes them, through the node register
+// window of the register block over an APB manager (register specification, "Node register
+// window"): one APB transfer at 0x20000 + 0x1000 * node + offset is one chain access.
+//   access(node, addr, write, wdata, rdata, err, status)  the transfer; err is its PSLVERR;
+//                       status is NODE_ERR read right after it (write 1 to clear, so every
+//                       access starts from zero); after a failure NODE_ERR_ADDR must name this
+//                       access ({write, node, offset}) and NODE_ERR reads zero after the clear
+//   access_raw(...)     the transfer only (no NODE_ERR read), for timed steps
+//   wait_cycles, last_cycle  PREADY-low cycles of the last window transfer and the cycle of
+//                       its completing edge (ori_apb_manager's last_wait and last_cycle)
+// An APB error on a global register, a NODE_ERR_ADDR that does not name the failed access or
+// a NODE_ERR that stays set after its clear is counted in errors and reported.
 class ori_tb_chain_sw;
 
   string          name;
   ori_apb_manager mgr;
-  int unsigned    poll_limit  = 1000;
   int unsigned    errors;
   int unsigned    num_access;
+  int unsigned    wait_cycles;
+  int unsigned    last_cycle;
 
   function new(string name_val, ori_apb_manager mgr_val);
     this.name  = name_val;
@@ -37,35 +43,49 @@ class ori_tb_chain_sw;
     if (slverr) fail($sformatf("PSLVERR on a read of offset 0x%03h", offset));
   endtask
 
-  task start(int unsigned node, bit [11:0] addr, bit write, bit [31:0] wdata);
-    write_reg(RegChainAddr, chain_addr_value(node, addr));
-    if (write) write_reg(RegChainWdata, wdata);
-    write_reg(RegChainCmd, {30'h0, write, 1'b1});
-  endtask
-
-  task wait_idle(output bit [31:0] status);
-    int unsigned polls;
-    polls = 0;
-    do begin
-      read_reg(RegChainStatus, status);
-      polls++;
-    end while (status[StatusBusy] && polls < poll_limit);
-    if (status[StatusBusy]) fail($sformatf("CHAIN_STATUS busy after %0d reads", polls));
+  // The window transfer alone: err is PSLVERR.
+  task access_raw(input int unsigned node, input bit [11:0] addr, input bit write,
+                  input bit [31:0] wdata, output bit [31:0] rdata, output bit err);
+    rdata = '0;
+    if (write) mgr.write(window_addr(node, addr), wdata, err);
+    else mgr.read(window_addr(node, addr), rdata, err);
+    wait_cycles = mgr.last_wait;
+    last_cycle  = mgr.last_cycle;
+    num_access++;
   endtask
 
   task access (input int unsigned node, input bit [11:0] addr, input bit write,
                input bit [31:0] wdata, output bit [31:0] rdata, output bit err,
                output bit [31:0] status);
-    start(node, addr, write, wdata);
-    wait_idle(status);
-    if (!status[StatusDone]) begin
-      fail($sformatf(
-           "access node %0d offset 0x%03h ended without done (status 0x%08h)", node, addr, status));
+    bit          [31:0] ea;
+    bit          [31:0] again;
+    int unsigned        w;
+    int unsigned        c;
+    access_raw(node, addr, write, wdata, rdata, err);
+    w = wait_cycles;
+    c = last_cycle;
+    read_reg(RegNodeErr, status);
+    if (status != 0) begin
+      read_reg(RegNodeErrAddr, ea);
+      // The offset as the node saw it: paddr[1:0] select nothing.
+      if (ea != node_err_addr_value(node, addr & 12'hFFC, write)) begin
+        fail($sformatf(
+             "NODE_ERR_ADDR 0x%08h after a failed %s of node %0d offset 0x%03h, expected 0x%08h",
+             ea,
+             write ? "write" : "read",
+             node,
+             addr,
+             node_err_addr_value(
+                 node, addr & 12'hFFC, write
+             )
+             ));
+      end
+      write_reg(RegNodeErr, status);
+      read_reg(RegNodeErr, again);
+      if (again != 0) fail($sformatf("NODE_ERR 0x%08h after writing back 0x%08h", again, status));
     end
-    err   = status[StatusErr];
-    rdata = '0;
-    if (!write) read_reg(RegChainRdata, rdata);
-    num_access++;
+    wait_cycles = w;
+    last_cycle  = c;
   endtask
 
 endclass

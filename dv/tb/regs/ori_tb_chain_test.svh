@@ -1,22 +1,24 @@
 // ori_tb_chain_test: ori_cfg with a chain of n ori_chain_stop instances and node models
-// (register specification, "Status chain"), driven over APB through CHAIN_*. Every access is
-// checked end to end: the request word on the master's output, which node model sees it and
-// in which cycle, the response word on the master's input (fields and cycle), and
-// CHAIN_STATUS and CHAIN_RDATA. Expected outcome of (node, offset): node >= n: no stop takes
-// it, the request word returns unanswered and the access ends at once with err; offset >=
-// 0xC00 or an absent node: err from the stop; otherwise the answer of the node of the offset
-// (0x000 - 0x3FF NI, 0x400 - 0x7FF router, 0x800 - 0xBFF counter node). The access tag of
-// every request word is checked: it flips after an access that ended by time-out and at no
-// other time (the first request after reset sets the reference), and every response word
-// carries the tag of its request. Steps: every stop and node kind, absent nodes, busy-cycle
-// counts against the specification (RESULT lines), done and err clearing, overrun while a
-// mute node holds the access, back-to-back accesses, a random phase with random APB idle
-// cycles and node latencies, a node that never answers (time-out, a later access to the open
-// stop returns unanswered, its late response dropped), late responses against a new access to
-// another register of the same stop (the master's address compare), a read that times out on
-// a slow node followed at once by a retry of the same register (the tag), a late response
-// that meets a forwarded word (the stop's hold register), and reset with an access open and
-// with a word on the chain.
+// (register specification, "Status chain", "Node register window"), driven over APB through
+// the node register window: one transfer at 0x20000 + 0x1000 * node + offset is one chain
+// access. Every access is checked end to end: the request word on the master's output, which
+// node model sees it and in which cycle, the response word on the master's input (fields and
+// cycle), the transfer's PSLVERR, PRDATA and PREADY cycle, NODE_ERR (the flag of the failure,
+// none after a good access) and NODE_ERR_ADDR. Expected outcome of (node, offset): node >= n:
+// no stop takes it, the request word returns unanswered and the access ends at once with
+// PSLVERR (NODE_ERR.unanswered); offset >= 0xC00 or an absent node: err from the stop
+// (NODE_ERR.node_err); otherwise the answer of the node of the offset (0x000 - 0x3FF NI,
+// 0x400 - 0x7FF router, 0x800 - 0xBFF counter node). The access tag of every request word is
+// checked: it flips after an access that ended by time-out and at no other time (the first
+// request after reset sets the reference), and every response word carries the tag of its
+// request. Steps: every stop and node kind, absent nodes, chain busy and PREADY wait counts
+// against the specification (RESULT lines), failures and NODE_ERR, back-to-back accesses, a
+// random phase with random APB idle cycles and node latencies, a node that never answers
+// (time-out, a later access to the open stop returns unanswered, its late response dropped),
+// late responses against a new access to another register of the same stop (the master's
+// address compare), a read that times out on a slow node followed at once by a retry of the
+// same register (the tag), a late response that meets a forwarded word (the stop's hold
+// register), and reset with an access open and with a word on the chain.
 class ori_tb_chain_test;
 
   string name;
@@ -35,7 +37,6 @@ class ori_tb_chain_test;
   int unsigned num_random = 300;
   int unsigned errors;
   int unsigned checks;
-  bit overrun_exp;
   // Words seen on every link (all_q[k] for link k) while record_all is set
   ori_tb_chain_obs_t all_q[][$];
   bit record_all;
@@ -50,6 +51,14 @@ class ori_tb_chain_test;
   bit tag_manual;  // the monitor leaves the tag check to the step (step_tag_retry)
   int unsigned num_tag_checks;
   int unsigned num_timeouts;
+
+  // Register specification, "Latency" and "Node register window": the window access starts
+  // in the first access-phase cycle, the request word leaves in the next one, the master is
+  // busy from then to the cycle its ending word arrives, and PREADY comes one cycle after the
+  // last busy cycle. So PREADY is high WindowEnd cycles after the ending word is on the
+  // master's input, and a transfer has busy + WindowWaitExtra PREADY-low cycles.
+  localparam int WindowEnd = 1;
+  localparam int WindowWaitExtra = 1;
 
   localparam int unsigned KindNode = 0;
   localparam int unsigned KindStopErr = 1;
@@ -73,7 +82,6 @@ class ori_tb_chain_test;
     all_q              = new[n_val + 1];
     errors             = 0;
     checks             = 0;
-    overrun_exp        = 1'b0;
     record_all         = 1'b0;
     stray_ok           = 1'b0;
     cnt_kind           = '{0, 0, 0};
@@ -195,14 +203,19 @@ class ori_tb_chain_test;
     repeat (cycles) @(posedge ctl.clk_i);
   endtask
 
-  // One access with every check. Returns the read data and err seen by software.
-  task do_access(input int unsigned node, input bit [11:0] addr, input bit write,
+  // One access with every check. Returns the read data and err seen by software. paddr[1:0]
+  // select nothing (register specification, "Node register window"): the transfer is made at
+  // addr, and the chain access is expected at addr with those bits zero, so no misaligned
+  // offset reaches a node through the window.
+  task do_access(input int unsigned node, input bit [11:0] addr_in, input bit write,
                  input bit [31:0] wdata, output bit [31:0] rdata, output bit err);
+    bit [11:0] addr;
     int unsigned                prev_sizes   [];
     int unsigned                post_sizes   [];
     int unsigned                kind;
     int unsigned                s;
     bit                  [31:0] status;
+    int unsigned                end_cycle;
     ori_tb_node_access_t        acc;
     ori_tb_node_model           m;
     ori_pkg::chain_t            w;
@@ -211,20 +224,18 @@ class ori_tb_chain_test;
     int unsigned                delay;
     int unsigned                expect_cycle;
     string                      what;
-    what = $sformatf("%s node %0d offset 0x%03h", write ? "write" : "read", node, addr);
+    addr = addr_in & 12'hFFC;
+    what = $sformatf("%s node %0d offset 0x%03h", write ? "write" : "read", node, addr_in);
     kind = kind_of(node, addr);
     cnt_kind[kind]++;
     log_sizes(prev_sizes);
     clear_obs();
     record_all = 1'b1;
-    sw.access(node, addr, write, wdata, rdata, err, status);
-    // The response word may arrive in the cycle CHAIN_STATUS shows it; wait for the monitor.
+    sw.access(node, addr_in, write, wdata, rdata, err, status);
+    end_cycle = sw.last_cycle;
     @(posedge ctl.clk_i);
     record_all = 1'b0;
     log_sizes(post_sizes);
-    check(!status[StatusBusy] && status[StatusDone] && status[StatusOverrun] == overrun_exp,
-          $sformatf("%s: CHAIN_STATUS 0x%08h", what, status));
-    check(status[31:4] == '0, $sformatf("%s: CHAIN_STATUS reserved bits 0x%08h", what, status));
     // Request word on the master's output
     check(all_q[0].size() == 1, $sformatf(
           "%s: %0d words on the master's output", what, all_q[0].size()));
@@ -278,6 +289,14 @@ class ori_tb_chain_test;
         if (all_q[n][i].cycle == expect_cycle && all_q[n][i].word != w) delay = 1;
       end
     end
+    // PREADY comes WindowEnd cycles after the ending word reaches the master (register
+    // specification, "Latency").
+    check(end_cycle == back[0].cycle + delay + WindowEnd, $sformatf(
+          "%s: PREADY at the edge of cycle %0d, ending word at the master in %0d",
+          what,
+          end_cycle,
+          back[0].cycle
+          ));
     unique case (kind)
       KindNode: begin
         m      = model_of(node, addr);
@@ -325,10 +344,14 @@ class ori_tb_chain_test;
               back[0].cycle,
               acc.ack_cycle
               ));
-        check(err == acc.err, $sformatf("%s: err %0b, node answered %0b", what, err, acc.err));
+        check(err == acc.err, $sformatf("%s: PSLVERR %0b, node answered %0b", what, err, acc.err));
+        check(status == (acc.err ? NodeErrNode : 32'h0), $sformatf(
+              "%s: NODE_ERR 0x%08h, node answered err %0b", what, status, acc.err));
+        // A failed read returns zero.
         if (!write) begin
-          check(rdata == acc.rdata, $sformatf(
-                "%s: CHAIN_RDATA 0x%08h, node answered 0x%08h", what, rdata, acc.rdata));
+          check(rdata == (acc.err ? 32'h0 : acc.rdata), $sformatf(
+                "%s: PRDATA 0x%08h, node answered 0x%08h err %0b", what, rdata, acc.rdata, acc.err
+                ));
         end
       end
       KindStopErr: begin
@@ -352,8 +375,9 @@ class ori_tb_chain_test;
               back[0].cycle,
               s
               ));
-        check(err, $sformatf("%s: no err", what));
-        if (!write) check(rdata == 0, $sformatf("%s: CHAIN_RDATA 0x%08h", what, rdata));
+        check(err, $sformatf("%s: no PSLVERR", what));
+        check(status == NodeErrNode, $sformatf("%s: NODE_ERR 0x%08h", what, status));
+        if (!write) check(rdata == 0, $sformatf("%s: PRDATA 0x%08h", what, rdata));
       end
       default: begin
         check(same_sizes(post_sizes, prev_sizes), $sformatf(
@@ -362,70 +386,79 @@ class ori_tb_chain_test;
               $sformatf("%s: the word on the master's input is not the unanswered request", what));
         check(back[0].cycle == s + n, $sformatf(
               "%s: unanswered request back in cycle %0d, left in %0d", what, back[0].cycle, s));
-        check(err, $sformatf("%s: no err for the unanswered request", what));
+        check(err, $sformatf("%s: no PSLVERR for the unanswered request", what));
+        check(status == NodeErrUnanswered, $sformatf(
+              "%s: NODE_ERR 0x%08h for the unanswered request", what, status));
+        if (!write) check(rdata == 0, $sformatf("%s: PRDATA 0x%08h", what, rdata));
       end
     endcase
   endtask
 
-  // Busy cycles of one access, counted from the request word on the master's output to the
-  // first cycle a CHAIN_STATUS read shows busy low. Back-to-back reads see every second cycle;
-  // the access runs twice with the reads shifted by one cycle, which gives the exact count.
-  // times_out: the access ends by time-out (the tag flips after each run). rel: a mute node
-  // released after the first run, so that its stop is closed again for the second run (an
-  // access to an open stop returns unanswered at once).
+  // Busy cycles of one access (register specification, "Latency": counted as the chain
+  // master's busy from the request word on its output to the cycle after the ending word
+  // returns, or to the end of the time-out), and the transfer's PREADY-low cycles, both exact
+  // from one run: busy = the ending word's cycle + 1 - the request word's cycle; a time-out
+  // (no ending word) from the PREADY cycle. times_out: the access ends by time-out (the tag
+  // flips). rel: a mute node released after the run, so that its stop closes again.
   task measure_busy(input int unsigned node, input bit [11:0] addr, input bit write,
                     input bit [31:0] wdata, input bit times_out, input ori_tb_node_model rel,
-                    output int lo, output int hi);
-    bit          [31:0] status;
+                    output int busy, output int waits);
+    bit          [31:0] rdata;
+    bit          [31:0] st;
+    bit                 err;
     int unsigned        s;
-    int                 last_busy;
-    int                 first_idle;
-    int unsigned        polls;
-    lo           = -1000000;
-    hi           = 1000000;
+    int                 e;
     mgr.idle_min = 0;
     mgr.idle_max = 0;
-    for (int unsigned ph = 0; ph < 2; ph++) begin
-      sw.write_reg(RegChainAddr, chain_addr_value(node, addr));
-      if (write) sw.write_reg(RegChainWdata, wdata);
-      clear_obs();
-      record_all = 1'b1;
-      sw.write_reg(RegChainCmd, {30'h0, write, 1'b1});
-      mgr.idle(ph);
-      polls = 0;
-      do begin
-        sw.read_reg(RegChainStatus, status);
-        polls++;
-        if (status[StatusBusy]) last_busy = int'(mgr.last_cycle);
-      end while (status[StatusBusy] && polls < 1000);
-      first_idle = int'(mgr.last_cycle);
-      record_all = 1'b0;
-      if (all_q[0].size() != 1) begin
-        fail($sformatf("busy count: %0d request words", all_q[0].size()));
-        return;
-      end
-      s = all_q[0][0].cycle;
-      if (polls == 1) last_busy = int'(s) - 1;
-      if (first_idle <= int'(s)) begin
-        fail($sformatf(
-             "busy count: CHAIN_STATUS idle in cycle %0d, request word in %0d", first_idle, s));
-      end
-      if (last_busy + 1 - int'(s) > lo) lo = last_busy + 1 - int'(s);
-      if (first_idle - int'(s) < hi) hi = first_idle - int'(s);
-      if (times_out) note_timeout();
-      if (rel != null && ph == 0) rel.release_ack();
-      drain(4 * n);
+    busy         = -1;
+    waits        = -1;
+    clear_obs();
+    record_all = 1'b1;
+    sw.access_raw(node, addr, write, wdata, rdata, err);
+    @(posedge ctl.clk_i);
+    record_all = 1'b0;
+    if (all_q[0].size() != 1) begin
+      fail($sformatf("busy count: %0d request words", all_q[0].size()));
+      return;
     end
+    s = all_q[0][0].cycle;
+    e = -1;
+    foreach (all_q[n][i]) begin
+      if (e < 0 && all_q[n][i].word.node == all_q[0][0].word.node &&
+          all_q[n][i].word.addr == addr && all_q[n][i].word.tag == all_q[0][0].word.tag) begin
+        e = int'(all_q[n][i].cycle);
+      end
+    end
+    waits = int'(sw.wait_cycles);
+    if (e >= 0 && !times_out) busy = e + 1 - int'(s);
+    else busy = int'(sw.last_cycle) - WindowEnd + 1 - int'(s);
+    if (times_out) note_timeout();
+    clear_node_err(st);
+    check(times_out ? (st == NodeErrTimeout) : (err == (st != 0)), $sformatf(
+          "busy count: NODE_ERR 0x%08h after PSLVERR %0b", st, err));
+    if (rel != null) rel.release_ack();
+    drain(4 * n);
   endtask
 
   task check_busy(string figure, int unsigned node, bit [11:0] addr, bit write, int unsigned want,
                   bit times_out = 1'b0, ori_tb_node_model rel = null);
-    int lo;
-    int hi;
-    measure_busy(node, addr, write, $urandom(), times_out, rel, lo, hi);
-    check(lo == hi, $sformatf("%s: busy count not resolved: %0d to %0d", figure, lo, hi));
-    check(lo == int'(want), $sformatf("%s: busy %0d cycles, specification %0d", figure, lo, want));
-    $display("RESULT %s %0d cycles target == %0d", figure, lo, want);
+    int busy;
+    int waits;
+    measure_busy(node, addr, write, $urandom(), times_out, rel, busy, waits);
+    check(busy == int'(want), $sformatf("%s: busy %0d cycles, specification %0d", figure, busy, want
+          ));
+    check(waits == int'(want) + WindowWaitExtra, $sformatf(
+          "%s: %0d PREADY-low cycles, specification %0d", figure, waits, want + WindowWaitExtra));
+    $display("RESULT %s %0d cycles target == %0d", figure, busy, want);
+    $display("RESULT %s_pready_wait %0d cycles target == %0d", figure, waits,
+             want + WindowWaitExtra);
+  endtask
+
+  // Reads NODE_ERR and writes it back (write 1 to clear), after an access made without the
+  // checks of ori_tb_chain_sw::access; returns what was read.
+  task clear_node_err(output bit [31:0] status);
+    sw.read_reg(RegNodeErr, status);
+    if (status != 0) sw.write_reg(RegNodeErr, status);
   endtask
 
   function bit [11:0] rand_router_entry();
@@ -455,11 +488,11 @@ class ori_tb_chain_test;
 
   task reset_dut();
     ctl.rst_n <= 1'b0;
+    mgr.drive_idle();
     repeat (4) @(posedge ctl.clk_i);
     ctl.rst_n <= 1'b1;
     mgr.wait_reset();
-    overrun_exp = 1'b0;
-    tag_known   = 1'b0;
+    tag_known = 1'b0;
   endtask
 
   task step_every_stop();
@@ -541,72 +574,67 @@ class ori_tb_chain_test;
     check_busy($sformatf("chain_busy_no_stop_n%0d", n), n, RouterBase, 1'b0, n + 1);
   endtask
 
-  // Done and err after an unanswered request; the next go clears both. A mute node holds an
-  // access busy for the whole time-out, so that gos while busy can be made: overrun, no
-  // request word, the access in progress kept; overrun sticky until CHAIN_CLEAR bit 3.
-  task step_done_err_overrun();
+  // Failures and NODE_ERR (register specification, "Node register window"): an unanswered
+  // request answers PSLVERR at once; a mute node holds the access for the whole time-out, then
+  // PSLVERR with NODE_ERR.timeout and the late answer, released afterwards, is dropped by the
+  // idle master and changes nothing; a write with a byte strobe clear answers PSLVERR with
+  // NODE_ERR.strobe and makes no chain access; a good access after each failure reads
+  // NODE_ERR zero. NODE_ERR_ADDR names every failed access (ori_tb_chain_sw).
+  task step_done_err();
     bit          [31:0] status;
     bit          [31:0] rdata;
     bit                 err;
     int unsigned        k;
     bit          [11:0] a;
+    int unsigned        sizes0 [];
+    int unsigned        sizes1 [];
     k = n - 1;
     while (!has_router[k]) k--;
     a                    = RouterBase + 12'h01C;
     rtr[k].never_addr[a] = 1'b1;
     do_access(n, RouterBase, 1'b0, 32'h0, rdata, err);
-    check(err, "an unanswered request ended without err");
-    sw.start(k, a, 1'b0, 32'h0);
-    sw.read_reg(RegChainStatus, status);
-    check(status == 32'h1, $sformatf(
-          "CHAIN_STATUS 0x%08h right after a go, expected busy only", status));
-    // The request word of this access leaves now; record only what follows.
-    repeat (2) @(posedge ctl.clk_i);
-    // A go while busy: overrun, the access in progress is kept.
+    check(err, "an unanswered request ended without PSLVERR");
     clear_obs();
     record_all = 1'b1;
-    sw.start(0, RouterBase, 1'b1, 32'h5);
-    sw.read_reg(RegChainStatus, status);
-    check(status == 32'h9, $sformatf("CHAIN_STATUS 0x%08h after a go while busy", status));
-    sw.wait_idle(status);
+    sw.access(k, a, 1'b0, 32'h0, rdata, err, status);
     record_all = 1'b0;
     note_timeout();
-    check(status == 32'hE, $sformatf("CHAIN_STATUS 0x%08h at the end of the time-out", status));
-    check(all_q[0].size() == 0, "a go while busy sent a request word");
+    check(err && status == NodeErrTimeout && rdata == 0, $sformatf(
+          "mute node: PSLVERR %0b NODE_ERR 0x%08h PRDATA 0x%08h", err, status, rdata));
+    check(sw.wait_cycles >= timeout, $sformatf(
+          "mute node: %0d PREADY-low cycles, the time-out is %0d", sw.wait_cycles, timeout));
+    check(all_q[0].size() == 1, $sformatf(
+          "mute node: %0d request words during the access", all_q[0].size()));
     // The mute node answers now: its late answer returns to the idle master and is dropped.
     rtr[k].release_ack();
     drain(2 * n + 4);
-    sw.read_reg(RegChainStatus, status);
-    check(status == 32'hE, $sformatf("CHAIN_STATUS 0x%08h after the late answer", status));
-    overrun_exp = 1'b1;
-    // Sticky across accesses; CHAIN_CLEAR without bit 3 keeps it, with bit 3 clears it.
+    sw.read_reg(RegNodeErr, status);
+    check(status == 32'h0, $sformatf("NODE_ERR 0x%08h after the late answer", status));
     do_access(0, RouterBase, 1'b0, 32'h0, rdata, err);
-    sw.write_reg(RegChainClear, 32'hFFFF_FFF7);
-    sw.read_reg(RegChainStatus, status);
-    check(status[StatusOverrun], "overrun cleared by CHAIN_CLEAR without bit 3");
-    sw.write_reg(RegChainClear, ClearOverrun);
-    sw.read_reg(RegChainStatus, status);
-    check(!status[StatusOverrun] && status[StatusDone], $sformatf(
-          "CHAIN_STATUS 0x%08h after CHAIN_CLEAR overrun", status));
-    overrun_exp = 1'b0;
-    // Several gos during one access; CHAIN_RDATA keeps the last completed read across a write.
-    sw.start(k, a, 1'b0, 32'h0);
-    repeat (3) sw.write_reg(RegChainCmd, 32'h3);
-    sw.wait_idle(status);
-    note_timeout();
-    check(status == 32'hE, $sformatf("CHAIN_STATUS 0x%08h after three gos while busy", status));
-    rtr[k].release_ack();
-    drain(2 * n + 4);
-    rtr[k].never_addr.delete(a);
-    sw.write_reg(RegChainClear, ClearOverrun);
-    do_access(0, RouterBase, 1'b0, 32'h0, rdata, err);
-    begin
-      bit [31:0] rdata2;
-      do_access(0, RouterBase + 4, 1'b1, 32'h3, rdata2, err);
-      sw.read_reg(RegChainRdata, rdata2);
-      check(rdata2 == rdata, $sformatf(
-            "CHAIN_RDATA 0x%08h after a write, last read 0x%08h", rdata2, rdata));
+    // A write with a byte strobe clear: no request word, no node access.
+    for (int unsigned st = 0; st < 15; st++) begin
+      log_sizes(sizes0);
+      clear_obs();
+      record_all = 1'b1;
+      mgr.write_strb(window_addr(0, RouterBase + 12'h004), $urandom(), 4'(st), err);
+      drain(2 * n + 4);
+      record_all = 1'b0;
+      log_sizes(sizes1);
+      check(err, $sformatf("window write with pstrb %04b: no PSLVERR", 4'(st)));
+      check(all_q[0].size() == 0 && same_sizes(sizes0, sizes1), $sformatf(
+            "window write with pstrb %04b: a chain access was made", 4'(st)));
+      sw.read_reg(RegNodeErr, status);
+      check(status == NodeErrStrobe, $sformatf(
+            "window write with pstrb %04b: NODE_ERR 0x%08h", 4'(st), status));
+      sw.read_reg(RegNodeErrAddr, rdata);
+      check(rdata == node_err_addr_value(0, RouterBase + 12'h004, 1'b1), $sformatf(
+            "window write with pstrb %04b: NODE_ERR_ADDR 0x%08h", 4'(st), rdata));
+      sw.write_reg(RegNodeErr, NodeErrStrobe);
     end
+    rtr[k].never_addr.delete(a);
+    // A write answers PRDATA zero; a read after it returns the node's data.
+    do_access(0, RouterBase + 4, 1'b1, 32'h3, rdata, err);
+    do_access(0, RouterBase + 4, 1'b0, 32'h0, rdata, err);
   endtask
 
   task rand_target(output int unsigned node, output bit [11:0] addr);
@@ -667,7 +695,17 @@ class ori_tb_chain_test;
     a                    = RouterBase + 12'h004;
     rtr[k].never_addr[a] = 1'b1;
     check_busy($sformatf("chain_busy_mute_node_n%0d", n), k, a, 1'b0, timeout, 1'b1, rtr[k]);
-    check(rtr[k].is_open(), "mute node: the second run did not leave the stop open");
+    // Once more, the node left mute: its stop stays open.
+    begin
+      bit [31:0] st;
+      clear_obs();
+      sw.access_raw(k, a, 1'b0, 32'h0, rdata, err);
+      note_timeout();
+      clear_node_err(st);
+      check(err && st == NodeErrTimeout, $sformatf(
+            "mute node, second access: PSLVERR %0b NODE_ERR 0x%08h", err, st));
+    end
+    check(rtr[k].is_open(), "mute node: the second access did not leave the stop open");
     // The stop is open: an access to another register there returns unanswered at once.
     check_busy($sformatf("chain_busy_open_stop_n%0d", n), k, RouterBase + 12'h008, 1'b0, n + 1);
     clear_obs();
@@ -675,7 +713,8 @@ class ori_tb_chain_test;
     sw.access(k, RouterBase + 12'h008, 1'b0, 32'h0, rdata, err, status);
     @(posedge ctl.clk_i);
     record_all = 1'b0;
-    check(status == 32'h6, $sformatf("access to an open stop: CHAIN_STATUS 0x%08h", status));
+    check(err && status == NodeErrUnanswered, $sformatf(
+          "access to an open stop: PSLVERR %0b NODE_ERR 0x%08h", err, status));
     check(all_q[n].size() == 1 && !all_q[n][0].word.rsp,
           "access to an open stop: the request did not come back unanswered");
     // Release the answer: it returns to an idle master and changes nothing.
@@ -689,8 +728,8 @@ class ori_tb_chain_test;
     if (all_q[n].size() == 1) begin
       check(all_q[n][0].word.tag != tag_exp, "the late answer carries the current access tag");
     end
-    sw.read_reg(RegChainStatus, status);
-    check(status == 32'h6, $sformatf("CHAIN_STATUS 0x%08h after a late answer", status));
+    sw.read_reg(RegNodeErr, status);
+    check(status == 32'h0, $sformatf("NODE_ERR 0x%08h after a late answer", status));
     rtr[k].never_addr.delete(a);
     do_access(k, a, 1'b0, 32'h0, rdata, err);
   endtask
@@ -717,8 +756,8 @@ class ori_tb_chain_test;
       nb                 = rtr[k].log_q.size();
       sw.access(k, a, 1'b0, 32'h0, rdata, err, status);
       note_timeout();
-      check(status == 32'h6, $sformatf(
-            "late answer (d %0d): CHAIN_STATUS 0x%08h for the slow node", d, status));
+      check(err && status == NodeErrTimeout, $sformatf(
+            "late answer (d %0d): PSLVERR %0b NODE_ERR 0x%08h for the slow node", d, err, status));
       clear_obs();
       record_all = 1'b1;
       sw.access(k, b, 1'b0, 32'h0, rdata, err, status);
@@ -734,8 +773,8 @@ class ori_tb_chain_test;
         cnt_served_late++;
         check(rtr[k].log_q.size() == nb + 2 && rtr[k].log_q[$].addr == b, $sformatf(
               "late answer (d %0d): the stop, closed again, did not take the request", d));
-        check(!err && rdata == rtr[k].log_q[$].rdata && status == 32'h2, $sformatf(
-              "late answer (d %0d): status 0x%08h rdata 0x%08h, node answered 0x%08h",
+        check(!err && rdata == rtr[k].log_q[$].rdata && status == 32'h0, $sformatf(
+              "late answer (d %0d): NODE_ERR 0x%08h rdata 0x%08h, node answered 0x%08h",
               d,
               status,
               rdata,
@@ -745,9 +784,10 @@ class ori_tb_chain_test;
         cnt_forwarded_late++;
         check(rtr[k].log_q.size() == nb + 1, $sformatf(
               "late answer (d %0d): the open stop took a request", d));
-        check(err && status == 32'h6, $sformatf(
-              "late answer (d %0d): status 0x%08h for a request the open stop forwarded", d, status
-              ));
+        check(
+            err && status == NodeErrUnanswered, $sformatf(
+            "late answer (d %0d): NODE_ERR 0x%08h for a request the open stop forwarded", d, status
+            ));
         check(all_q[n].size() > 0 && !all_q[n][0].word.rsp && all_q[n][0].word.addr == b, $sformatf(
               "late answer (d %0d): the forwarded request did not return first", d));
       end
@@ -762,8 +802,8 @@ class ori_tb_chain_test;
   endtask
 
   // The access tag: a read of register a at stop k on a slow node, followed at once by a
-  // retry of the same register (CHAIN_CMD go as soon as CHAIN_STATUS shows the first access
-  // ended). Every read of a returns new data (fresh_addr), so the late response and the retry's
+  // retry of the same register (the next window transfer, without idle cycles, right after
+  // the first one's PREADY). Every read of a returns new data (fresh_addr), so the late response and the retry's
   // response differ. The node's latency for the first read sweeps across the time-out; from
   // the cycle r_a that the first response reaches the master's input (request in cycle s):
   //   0 in time: r_a <= s + 64 + 4 * N - 1, the first read completes with its data
@@ -798,19 +838,20 @@ class ori_tb_chain_test;
       int unsigned                outcome;
       int                         i_late;
       int                         i_own;
-      bit                  [31:0] status1;
+      bit                         err1;
+      bit                         err2;
+      bit                  [31:0] rdata1;
+      bit                  [31:0] flags;
       string                      what;
       what                = $sformatf("tag retry (latency %0d)", timeout - n - 4 + d);
       rtr[k].slow_next[a] = timeout - n - 4 + d;
       nb                  = rtr[k].log_q.size();
       clear_obs();
       record_all = 1'b1;
-      sw.start(k, a, 1'b0, 32'h0);
-      sw.wait_idle(status1);
-      sw.write_reg(RegChainCmd, 32'h1);  // the retry: CHAIN_ADDR unchanged
-      sw.wait_idle(status);
-      sw.read_reg(RegChainRdata, rdata);
+      sw.access_raw(k, a, 1'b0, 32'h0, rdata1, err1);
+      sw.access_raw(k, a, 1'b0, 32'h0, rdata, err2);  // the retry
       drain(timeout + 2 * n);
+      clear_node_err(flags);
       record_all = 1'b0;
       if (all_q[0].size() != 2 || all_q[k].size() < 2 || rtr[k].log_q.size() <= nb) begin
         fail($sformatf(
@@ -859,18 +900,23 @@ class ori_tb_chain_test;
       num_tag_checks += 2;
       tag_known = 1'b1;
       tag_exp   = req1.tag;
+      check(
+          flags == ((outcome != 0 ? NodeErrTimeout : 32'h0) |
+                      (outcome == 3 ? NodeErrUnanswered : 32'h0)),
+          $sformatf("%s: NODE_ERR 0x%08h after both accesses (outcome %0d)", what, flags, outcome));
       if (outcome == 0) begin
-        check(status1 == 32'h2, $sformatf("%s: in time, CHAIN_STATUS 0x%08h", what, status1));
+        check(!err1 && rdata1 == acc1.rdata, $sformatf(
+              "%s: in time, PSLVERR %0b PRDATA 0x%08h", what, err1, rdata1));
         check(req2.tag == req1.tag, $sformatf("%s: tag changed after an access in time", what));
       end else begin
         note_timeout();
-        check(status1 == 32'h6, $sformatf("%s: late, CHAIN_STATUS 0x%08h", what, status1));
+        check(err1 && rdata1 == 0, $sformatf(
+              "%s: late, PSLVERR %0b PRDATA 0x%08h", what, err1, rdata1));
         check(req2.tag != req1.tag, $sformatf("%s: the retry kept the tag of a time-out", what));
       end
       if (outcome == 3) begin
         check(rtr[k].log_q.size() == nb + 1, $sformatf("%s: the open stop took the retry", what));
-        check(status == 32'h6, $sformatf(
-              "%s: retry at the open stop, CHAIN_STATUS 0x%08h", what, status));
+        check(err2, $sformatf("%s: retry at the open stop without PSLVERR", what));
         continue;
       end
       // Outcomes 0, 1, 2: the stop takes the retry and the retry completes with its own data.
@@ -888,9 +934,9 @@ class ori_tb_chain_test;
         end
       end
       check(i_own >= 0, $sformatf("%s: no response of the retry on the master's input", what));
-      check(status == 32'h2, $sformatf("%s: retry CHAIN_STATUS 0x%08h", what, status));
+      check(!err2, $sformatf("%s: retry answered PSLVERR", what));
       check(rdata == acc2.rdata, $sformatf(
-            "%s: retry CHAIN_RDATA 0x%08h, retry answered 0x%08h, late response 0x%08h",
+            "%s: retry PRDATA 0x%08h, retry answered 0x%08h, late response 0x%08h",
             what,
             rdata,
             acc2.rdata,
@@ -936,7 +982,8 @@ class ori_tb_chain_test;
       bit [31:0] status;
       sw.access(k, a, 1'b0, 32'h0, rdata, err, status);  // no word passes meanwhile
       note_timeout();
-      check(status == 32'h6, $sformatf("hold: CHAIN_STATUS 0x%08h for the waiting node", status));
+      check(err && status == NodeErrTimeout, $sformatf(
+            "hold: PSLVERR %0b NODE_ERR 0x%08h for the waiting node", err, status));
     end
     check(rtr[k].is_open(), "hold: the node answered before a word passed");
     stray_ok = 1'b1;
@@ -964,29 +1011,47 @@ class ori_tb_chain_test;
     do_access(k, a, 1'b0, 32'h0, rdata, err);
   endtask
 
-  // Reset with an access open at a stop, and with a word on its way along the chain.
+  // Reset with an access open at a stop, and with a word on its way along the chain. The
+  // window transfer of the open access is abandoned with the reset (the APB manager is reset
+  // with the block).
   task step_reset();
     int unsigned        k;
     bit          [11:0] a;
     bit          [31:0] status;
     bit          [31:0] rdata;
     bit                 err;
+    process             p;
     k = n - 2;
     while (!has_router[k]) k--;
     a                    = RouterBase + 12'h014;
     rtr[k].never_addr[a] = 1'b1;
-    sw.start(k, a, 1'b0, 32'h0);
+    fork
+      begin
+        bit [31:0] d;
+        bit        e;
+        p = process::self();
+        sw.access_raw(k, a, 1'b0, 32'h0, d, e);
+      end
+    join_none
     drain(n + 8);
     check(rtr[k].is_open(), "reset: the mute access is not open");
+    p.kill();
     reset_dut();
     rtr[k].never_addr.delete(a);
-    sw.read_reg(RegChainStatus, status);
-    check(status == 32'h0, $sformatf("CHAIN_STATUS 0x%08h after reset with an access open", status
-          ));
+    sw.read_reg(RegNodeErr, status);
+    check(status == 32'h0, $sformatf("NODE_ERR 0x%08h after reset with an access open", status));
     do_access(k, a, 1'b0, 32'h0, rdata, err);
     // A word in the middle of the chain
-    sw.start(n, RouterBase, 1'b0, 32'h0);
-    drain(n / 2 + 2);
+    fork
+      begin
+        bit [31:0] d;
+        bit        e;
+        p = process::self();
+        sw.access_raw(n, RouterBase, 1'b0, 32'h0, d, e);
+      end
+    join_none
+    drain(n / 2 + 3);
+    p.kill();
     reset_dut();
     clear_obs();
     record_all = 1'b1;
@@ -995,9 +1060,8 @@ class ori_tb_chain_test;
     for (int unsigned l = 0; l <= n; l++) begin
       check(all_q[l].size() == 0, $sformatf("reset: a word on link %0d after reset", l));
     end
-    sw.read_reg(RegChainStatus, status);
-    check(status == 32'h0, $sformatf("CHAIN_STATUS 0x%08h after reset with a word in flight", status
-          ));
+    sw.read_reg(RegNodeErr, status);
+    check(status == 32'h0, $sformatf("NODE_ERR 0x%08h after reset with a word in flight", status));
     for (int unsigned i = 0; i < 20; i++) begin
       int unsigned        node;
       bit          [11:0] addr;
@@ -1028,12 +1092,12 @@ class ori_tb_chain_test;
     fork
       monitor();
     join_none
-    sw.read_reg(RegChainStatus, status);
-    check(status == 32'h0, $sformatf("CHAIN_STATUS 0x%08h after reset", status));
+    sw.read_reg(RegNodeErr, status);
+    check(status == 32'h0, $sformatf("NODE_ERR 0x%08h after reset", status));
     step_every_stop();
     step_busy_counts();
-    step_done_err_overrun();
-    step_random(60, 0, 1);  // back to back: no idle cycles, polling right post_sizes each go
+    step_done_err();
+    step_random(60, 0, 1);  // back to back: no idle cycles between the transfers
     step_random(num_random, 4, 4);
     step_mute();
     step_late_same_stop();

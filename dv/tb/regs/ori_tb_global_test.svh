@@ -9,18 +9,21 @@
 //   RO registers ignore writes (no PSLVERR); WO registers read zero
 //   CTRL, TIMEOUT_LIMIT, TIMEOUT_PRESCALE, SI_TIMEOUT_LIMIT, CNT_CTRL and QUIESCE_REQ
 //   read/write, their outputs in the cycle after the access phase (CNT_CTRL.clear a one-cycle
-//   pulse there, reading 0); CHAIN_ADDR and CHAIN_WDATA read back through their field masks;
-//   byte strobes; paddr[1:0] ignored
+//   pulse there, reading 0); byte strobes; paddr[1:0] ignored
 //   QUIESCE_ACK read-only: it reads the quiesce acknowledges the test drives (bits from
 //   CFG_EP.endpoints up read 0) and ignores writes
 //   IRQ_STATUS, IRQ_ENABLE and IRQ_TEST against the summary inputs the test drives, and the
 //   interrupt outputs for every combination with CTRL.err_report_en (which gates the error
-//   interrupt but not IRQ_TEST.error)
+//   interrupt but not IRQ_TEST.error); ERR_GROUP against the group inputs the test drives
+//   (bits from the router count up read 0)
 //   PSLVERR on the unmapped offsets of the block and on addresses beyond it, reads and
 //   writes, with no register changed
 //   a random phase of transfers over the whole map with random idle cycles, against a shadow
-//   a CHAIN_CMD go on a chain that returns the request word unanswered: done and err at once,
-//   long before the time-out; reset: every storage field and CHAIN_STATUS back to reset
+//   node register window transfers on a chain that returns the request word unanswered:
+//   PSLVERR long before the chain's time-out, NODE_ERR.unanswered and NODE_ERR_ADDR; a write
+//   with a byte strobe clear: PSLVERR and NODE_ERR.strobe; NODE_ERR write-1-to-clear bit by
+//   bit, NODE_ERR_ADDR kept while NODE_ERR is nonzero; reset: every storage field and
+//   NODE_ERR back to reset
 // Throughout, a timebase model written from the register specification ("Timeout
 // timebase": a count from 0 up to TIMEOUT_PRESCALE, restarting and ticking the cycle it is at
 // or above the prescaler; a new prescaler from the cycle after the access phase of its write)
@@ -54,10 +57,13 @@ class ori_tb_global_test;
   int unsigned num_qack_lat[3];  // reads matching the input 1, 2 back
   int unsigned num_clear_pulses;
   bit [1:0] sum_q;  // summary inputs driven now {timeout, error}
-  bit [31:0] chain_addr_q;
-  bit [31:0] chain_wdata_q;
-  bit chain_regs_known;
-  bit [31:0] rdata_first;
+  bit [31:0] group_q;  // group inputs driven now
+  // NODE_ERR flags and NODE_ERR_ADDR as the window transfers made them (register
+  // specification, "Node register window"); every window transfer of this bench fails (the
+  // chain returns the request word unanswered, or a write has a byte strobe clear)
+  bit [31:0] node_err_q;
+  bit [31:0] node_err_addr_q;
+  int unsigned num_window;
   // Timebase model and tick log (ctl.cycle of every cycle with timeout_tick_o high)
   bit report_figures;
   int unsigned release_cycle;
@@ -123,9 +129,28 @@ class ori_tb_global_test;
     return (eff_addr(addr) >> BlockAddrW) != 0;
   endfunction
 
-  // Expected PSLVERR of a transfer to addr.
+  function bit in_window(bit [31:0] addr);
+    return !is_outside(addr) && eff_addr(addr) >= WindowBase;
+  endfunction
+
+  // Expected PSLVERR of a transfer to addr: every window transfer fails here.
   function bit exp_slverr(bit [31:0] addr);
-    return is_outside(addr) || !is_mapped(reg_offset(eff_addr(addr)));
+    return is_outside(addr) || in_window(addr) || !is_mapped(reg_offset(eff_addr(addr)));
+  endfunction
+
+  function bit [31:0] router_mask();
+    return 32'((64'd1 << exp.routers) - 64'd1);
+  endfunction
+
+  // A failed window transfer: its NODE_ERR flag, and NODE_ERR_ADDR when NODE_ERR was zero.
+  function void window_fail(bit [31:0] addr, bit write, bit [3:0] strb);
+    bit [31:0] a;
+    bit [31:0] flag;
+    a    = eff_addr(addr);
+    flag = (write && strb != 4'hF) ? NodeErrStrobe : NodeErrUnanswered;
+    if (node_err_q == 0) node_err_addr_q = node_err_addr_value(a[16:12], a[11:0] & 12'hFFC, write);
+    node_err_q |= flag;
+    num_window++;
   endfunction
 
   // Expected read value of a mapped offset; check_value is low where the specification gives
@@ -148,17 +173,10 @@ class ori_tb_global_test;
       RegCntCtrl:         return cnt_ctrl_q;
       RegQuiesceReq:      return qreq_q;
       RegQuiesceAck:      return qack_q & ep_mask();
-      RegChainAddr: begin
-        check_value = chain_regs_known;
-        return chain_addr_q;
-      end
-      RegChainWdata: begin
-        check_value = chain_regs_known;
-        return chain_wdata_q;
-      end
-      RegChainStatus:     return 32'h0;
-      RegChainRdata:      return rdata_first;
-      default:            return 32'h0;  // CHAIN_CMD, CHAIN_CLEAR: write-only, read zero
+      RegNodeErr:         return node_err_q;
+      RegNodeErrAddr:     return node_err_addr_q;
+      RegErrGroup:        return group_q & router_mask();
+      default:            return 32'h0;
     endcase
   endfunction
 
@@ -174,8 +192,7 @@ class ori_tb_global_test;
       RegSiTimeoutLimit:  si_limit_q = ((si_limit_q & ~m) | (data & m)) & TimeoutMask;
       RegCntCtrl:         cnt_ctrl_q = ((cnt_ctrl_q & ~m) | (data & m)) & CntCtrlMask;
       RegQuiesceReq:      qreq_q = (qreq_q & ~m) | (data & m);
-      RegChainAddr:       chain_addr_q = ((chain_addr_q & ~m) | (data & m)) & ChainAddrMask;
-      RegChainWdata:      chain_wdata_q = (chain_wdata_q & ~m) | (data & m);
+      RegNodeErr:         node_err_q = node_err_q & ~(data & m & NodeErrMask);
       default:            ;
     endcase
   endfunction
@@ -209,6 +226,13 @@ class ori_tb_global_test;
     qack_q = v;
   endtask
 
+  // Drives the group inputs of the summary chain from the next edge on.
+  task set_group(bit [31:0] v);
+    @(posedge ctl.clk_i);
+    ctl.sum_group <= v;
+    group_q = v;
+  endtask
+
   // Drives the summary inputs {timeout, error} from the next edge on.
   task set_sum(bit [1:0] v);
     @(posedge ctl.clk_i);
@@ -220,13 +244,18 @@ class ori_tb_global_test;
   task do_read(bit [31:0] addr, output bit [31:0] data, output bit slverr);
     mgr.read(addr, data, slverr);
     check_bit($sformatf("PSLVERR of a read of 0x%08h", addr), slverr, exp_slverr(addr));
+    if (in_window(addr)) begin
+      window_fail(addr, 1'b0, 4'h0);
+      check_eq($sformatf("failed window read of 0x%08h: PRDATA", addr), data, 32'h0);
+    end
   endtask
 
   task do_write(bit [31:0] addr, bit [31:0] data, bit [3:0] strb);
     bit slverr;
     mgr.write_strb(addr, data, strb, slverr);
     check_bit($sformatf("PSLVERR of a write of 0x%08h", addr), slverr, exp_slverr(addr));
-    if (!exp_slverr(addr)) shadow_write(reg_offset(eff_addr(addr)), data, strb);
+    if (in_window(addr)) window_fail(addr, 1'b1, strb);
+    else if (!exp_slverr(addr)) shadow_write(reg_offset(eff_addr(addr)), data, strb);
   endtask
 
   // Reads every mapped register and compares with the expected values.
@@ -250,15 +279,16 @@ class ori_tb_global_test;
     release_cycle = ctl.cycle + 1;
     tick_log.delete();
     mgr.wait_reset();
-    ctrl_q           = CtrlReset;
-    limit_q          = TimeoutLimitReset;
-    prescale_q       = TimeoutPrescaleReset;
-    irq_en_q         = 32'h0;
-    irq_test_q       = 32'h0;
-    si_limit_q       = SiTimeoutLimitReset;
-    cnt_ctrl_q       = CntCtrlReset;
-    qreq_q           = 32'h0;
-    chain_regs_known = 1'b0;
+    ctrl_q          = CtrlReset;
+    limit_q         = TimeoutLimitReset;
+    prescale_q      = TimeoutPrescaleReset;
+    irq_en_q        = 32'h0;
+    irq_test_q      = 32'h0;
+    si_limit_q      = SiTimeoutLimitReset;
+    cnt_ctrl_q      = CntCtrlReset;
+    qreq_q          = 32'h0;
+    node_err_q      = 32'h0;
+    node_err_addr_q = 32'h0;
   endtask
 
   // Timebase model: state of the cycle that an edge ends (tick_exp, cnt, pre), compared with
@@ -489,14 +519,9 @@ class ori_tb_global_test;
   task step_reset_values();
     bit [31:0] data;
     bit        slverr;
-    ctrl_q           = CtrlReset;
-    chain_regs_known = 1'b0;
-    do_read(RegChainRdata, rdata_first, slverr);
+    ctrl_q = CtrlReset;
     check_all("reset value");
     check_ctrl_ports("after reset");
-    do_read(RegChainAddr, data, slverr);
-    $display("%s: CHAIN_ADDR after reset 0x%08h, CHAIN_WDATA, CHAIN_RDATA not compared", name,
-             data);
   endtask
 
   task step_ro_wo();
@@ -509,8 +534,8 @@ class ori_tb_global_test;
         RegCfgTopo,
         RegCfgWidth,
         RegCfgEp,
-        RegChainStatus,
-        RegChainRdata,
+        RegNodeErrAddr,
+        RegErrGroup,
         RegIrqStatus
     };
     foreach (ro_regs[i]) begin
@@ -518,10 +543,9 @@ class ori_tb_global_test;
       do_write(ro_regs[i], 32'hFFFF_FFFF, 4'hF);
       do_write(ro_regs[i], 32'h0, 4'hF);
     end
-    // CHAIN_CMD without go, CHAIN_CLEAR: no visible effect, read zero
-    do_write(RegChainCmd, 32'hFFFF_FFFE, 4'hF);
-    do_write(RegChainClear, 32'hFFFF_FFFF, 4'hF);
-    check_all("after writes to RO and WO registers");
+    // NODE_ERR with nothing set: a write of ones changes nothing
+    do_write(RegNodeErr, 32'hFFFF_FFFF, 4'hF);
+    check_all("after writes to RO registers");
   endtask
 
   task step_rw();
@@ -560,29 +584,8 @@ class ori_tb_global_test;
       do_read(RegTimeoutPrescale, data, slverr);
       check_eq($sformatf("TIMEOUT_PRESCALE after 0x%08h", val), data, prescale_q);
     end
-    // CHAIN_ADDR, CHAIN_WDATA: all ones, all zeros, walking ones, random
-    for (int unsigned k = 0; k < 36; k++) begin
-      unique case (k)
-        0:       val = 32'hFFFF_FFFF;
-        1:       val = 32'h0;
-        default: val = (k < 34) ? (32'h1 << (k - 2)) : $urandom();
-      endcase
-      do_write(RegChainAddr, val, 4'hF);
-      do_write(RegChainWdata, ~val, 4'hF);
-      chain_regs_known = 1'b1;
-      do_read(RegChainAddr, data, slverr);
-      check_eq($sformatf("CHAIN_ADDR after 0x%08h", val), data, chain_addr_q);
-      do_read(RegChainWdata, data, slverr);
-      check_eq($sformatf("CHAIN_WDATA after 0x%08h", ~val), data, chain_wdata_q);
-    end
     // Byte strobes
     for (int unsigned s = 0; s < 16; s++) begin
-      do_write(RegChainWdata, $urandom(), 4'(s));
-      do_read(RegChainWdata, data, slverr);
-      check_eq($sformatf("CHAIN_WDATA after a write with pstrb %04b", 4'(s)), data, chain_wdata_q);
-      do_write(RegChainAddr, $urandom(), 4'(s));
-      do_read(RegChainAddr, data, slverr);
-      check_eq($sformatf("CHAIN_ADDR after a write with pstrb %04b", 4'(s)), data, chain_addr_q);
       do_write(RegTimeoutLimit, $urandom(), 4'(s));
       do_read(RegTimeoutLimit, data, slverr);
       check_eq($sformatf("TIMEOUT_LIMIT after a write with pstrb %04b", 4'(s)), data, limit_q);
@@ -654,10 +657,11 @@ class ori_tb_global_test;
     check_eq("CTRL after a write with pstrb 0000", data, ctrl_q);
     // paddr[1:0] ignored
     for (int unsigned b = 1; b < 4; b++) begin
-      do_write(RegChainWdata | b, $urandom(), 4'hF);
-      do_read(RegChainWdata | ((b + 1) % 4), data, slverr);
-      check_eq($sformatf("CHAIN_WDATA written at +%0d", b), data, chain_wdata_q);
+      do_write(RegQuiesceReq | b, $urandom(), 4'hF);
+      do_read(RegQuiesceReq | ((b + 1) % 4), data, slverr);
+      check_eq($sformatf("QUIESCE_REQ written at +%0d", b), data, qreq_q);
     end
+    do_write(RegQuiesceReq, 32'h0, 4'hF);
   endtask
 
   // QUIESCE_ACK (register specification, "Quiesce"): reads the acknowledges driven at
@@ -784,10 +788,12 @@ class ori_tb_global_test;
       do_write(UnmappedRegs[i], $urandom(), 4'hF);
       do_write(UnmappedRegs[i] | 2, $urandom(), 4'hF);
     end
-    // Beyond the block: each address bit above it, aliases of CTRL and CHAIN_WDATA, random
+    // Beyond the block: each address bit above it, aliases of CTRL, QUIESCE_REQ and of the
+    // window, random
     for (int unsigned b = BlockAddrW; b < addr_w; b++) begin
       outside.push_back((32'h1 << b) | RegCtrl);
-      outside.push_back((32'h1 << b) | RegChainWdata);
+      outside.push_back((32'h1 << b) | RegQuiesceReq);
+      outside.push_back((32'h1 << b) | window_addr(1, 12'h400));
       outside.push_back((32'h1 << b) | RegTimeoutPrescale);
     end
     for (int unsigned k = 0; k < 16; k++) begin
@@ -816,13 +822,13 @@ class ori_tb_global_test;
     for (int unsigned n = 0; n < num_random; n++) begin
       if ($urandom_range(9) == 0) begin
         addr = eff_addr($urandom());
+      end else if ($urandom_range(9) == 0) begin
+        addr = window_addr($urandom_range(31), 12'($urandom()));
       end else begin
         addr = 32'($urandom_range(31)) << 2 | 32'($urandom_range(3));
       end
       if ($urandom_range(1) == 1) begin
         data = $urandom();
-        // No chain access is started here: go stays low.
-        if (!is_outside(addr) && reg_offset(addr) == RegChainCmd) data[0] = 1'b0;
         strb = ($urandom_range(3) == 0) ? 4'($urandom()) : 4'hF;
         do_write(addr, data, strb);
         if (!is_outside(
@@ -832,10 +838,6 @@ class ori_tb_global_test;
             ) inside {RegCtrl, RegCntCtrl, RegQuiesceReq, RegSiTimeoutLimit}) begin
           @(posedge ctl.clk_i);
           check_ctrl_ports("random phase");
-        end
-        if (!is_outside(addr) && reg_offset(addr) inside {RegChainAddr, RegChainWdata}) begin
-          // Both are known once each has been written in full since reset.
-          chain_regs_known = chain_regs_known || (strb == 4'hF);
         end
       end else begin
         do_read(addr, data, slverr);
@@ -849,38 +851,63 @@ class ori_tb_global_test;
     mgr.idle_max = 0;
   endtask
 
-  // The bench's chain returns the request word unanswered after one register: the access
-  // ends at once with done and err, not after the time-out of 64 + 4 * N cycles (at least 96
-  // here). A CHAIN_STATUS read right after the go shows busy only or already done and err;
-  // the access must have ended within four back-to-back reads (eight cycles).
-  task step_chain_smoke();
-    bit          [31:0] data;
-    bit                 slverr;
-    int unsigned        polls;
-    int unsigned        go_cycle;
-    do_write(RegChainAddr, chain_addr_value(0, 12'h400), 4'hF);
-    do_write(RegChainCmd, 32'h1, 4'hF);
-    go_cycle = mgr.last_cycle;
-    do_read(RegChainStatus, data, slverr);
+  // Node register window (register specification, "Node register window"). The bench's chain
+  // returns the request word unanswered after one register: every window transfer answers
+  // PSLVERR, long before the chain's time-out of 64 + 4 * N cycles (at least 96 here), sets
+  // NODE_ERR.unanswered and, while NODE_ERR read zero, NODE_ERR_ADDR; a failed read returns 0.
+  // A write with a byte strobe clear answers PSLVERR without a chain access and sets
+  // NODE_ERR.strobe. NODE_ERR clears bit by bit on a write of 1, NODE_ERR_ADDR keeps the first
+  // failure while NODE_ERR is nonzero.
+  task step_window();
+    bit [31:0] data;
+    bit        slverr;
+    check_all("before the window transfers");
+    do_read(window_addr(0, 12'h400), data, slverr);
     checks++;
-    if (data != 32'h1 && data != 32'h6) begin
-      fail($sformatf("CHAIN_STATUS 0x%08h right after go, expected 0x1 or 0x6", data));
+    if (mgr.last_wait > 16) begin
+      fail($sformatf("unanswered window read: %0d wait cycles, expected a few", mgr.last_wait));
     end
-    polls = 1;
-    while (data[StatusBusy] && polls < 1000) begin
-      do_read(RegChainStatus, data, slverr);
-      polls++;
+    $display("%s: unanswered window read, %0d PREADY-low cycles", name, mgr.last_wait);
+    check_all("after an unanswered window read");
+    do_write(window_addr(exp.routers - 1, 12'h804), $urandom(), 4'hF);
+    check_all("after an unanswered window write (NODE_ERR_ADDR kept)");
+    do_write(window_addr(2, 12'h208), $urandom(), 4'h7);
+    check_all("after a window write with a byte strobe clear");
+    // Clear one bit at a time: the address is kept while a bit is left.
+    do_write(RegNodeErr, NodeErrStrobe, 4'hF);
+    check_all("NODE_ERR.strobe cleared");
+    do_write(RegNodeErr, 32'hFFFF_FFFF & ~NodeErrUnanswered, 4'hF);
+    check_all("NODE_ERR written without its set bit");
+    do_write(RegNodeErr, NodeErrUnanswered, 4'hF);
+    check_all("NODE_ERR cleared");
+    // Now the next failure loads the address again.
+    do_write(window_addr(5, 12'hFFC), $urandom(), 4'h0);
+    check_all("a strobe failure after the clear");
+    do_read(window_addr(31, 12'h000) | 32'h3, data, slverr);
+    check_all("an unanswered read of a misaligned window address");
+    do_write(RegNodeErr, NodeErrMask, 4'hF);
+    check_all("NODE_ERR cleared again");
+  endtask
+
+  // ERR_GROUP reads the group inputs of the summary chain; bits from the router count up read
+  // 0. Read-only: writes change nothing.
+  task step_group();
+    bit [31:0] data;
+    bit        slverr;
+    for (int unsigned k = 0; k < 40; k++) begin
+      unique case (k)
+        0:       set_group(32'hFFFF_FFFF);
+        1:       set_group(32'h0);
+        default: set_group((k < 34) ? (32'h1 << (k - 2)) : $urandom());
+      endcase
+      mgr.idle(2);
+      do_read(RegErrGroup, data, slverr);
+      check_eq($sformatf("ERR_GROUP with inputs 0x%08h", group_q), data, group_q & router_mask());
+      do_write(RegErrGroup, ~data, 4'hF);
+      do_read(RegErrGroup, data, slverr);
+      check_eq("ERR_GROUP after a write", data, group_q & router_mask());
     end
-    check_eq("CHAIN_STATUS after the unanswered request", data, 32'h6);
-    checks++;
-    if (polls > 4) begin
-      fail($sformatf(
-           "unanswered request: busy for %0d reads (until cycle %0d, go in %0d)",
-           polls,
-           mgr.last_cycle,
-           go_cycle
-           ));
-    end
+    set_group(32'h0);
   endtask
 
   task run();
@@ -896,10 +923,12 @@ class ori_tb_global_test;
     step_rw();
     step_qack();
     step_irq();
+    step_group();
     step_errors();
     step_random();
     set_sum(2'b00);
-    step_chain_smoke();
+    set_group($urandom());
+    step_window();
     // Reset with every storage field away from its reset value
     do_write(RegCtrl, 32'h0, 4'hF);
     do_write(RegTimeoutLimit, 32'h0000_ABCD, 4'hF);
@@ -909,8 +938,8 @@ class ori_tb_global_test;
     do_write(RegSiTimeoutLimit, 32'h0000_1234, 4'hF);
     do_write(RegCntCtrl, 32'h0000_0002, 4'hF);
     do_write(RegQuiesceReq, 32'hFFFF_FFFF, 4'hF);
-    do_write(RegChainAddr, 32'hFFFF_FFFF, 4'hF);
-    do_write(RegChainWdata, 32'hFFFF_FFFF, 4'hF);
+    do_read(window_addr(3, 12'h400), data, slverr);
+    do_write(window_addr(4, 12'h400), 32'h0, 4'h1);
     @(posedge ctl.clk_i);
     check_ctrl_ports("before reset");
     reset_dut();
@@ -942,11 +971,14 @@ class ori_tb_global_test;
              ));
       end
     end
-    do_read(RegChainStatus, data, slverr);
-    check_eq("CHAIN_STATUS after a second reset", data, 32'h0);
+    do_read(RegNodeErr, data, slverr);
+    check_eq("NODE_ERR after a second reset", data, 32'h0);
+    do_read(RegNodeErrAddr, data, slverr);
+    check_eq("NODE_ERR_ADDR after a second reset", data, 32'h0);
     check_ctrl_ports("after a second reset");
-    $display("%s: %0d checks, %0d mismatches, %0d APB transfers, %0d timebase cycles compared",
-             name, checks, errors, mgr.num_reads + mgr.num_writes, num_tick_checks);
+    $display("%s: %0d checks, %0d mismatches, %0d APB transfers (%0d window), %s", name, checks,
+             errors, mgr.num_reads + mgr.num_writes, num_window,
+             $sformatf("%0d timebase cycles compared", num_tick_checks));
     $display("%s: %0d QUIESCE_ACK reads (%0d equal to the acknowledges 1 cycle before, %0d to %s",
              name, num_qack_reads, num_qack_lat[1], num_qack_lat[2],
              $sformatf("those 2 cycles before), %0d CNT_CTRL.clear pulses", num_clear_pulses));

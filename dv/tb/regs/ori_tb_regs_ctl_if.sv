@@ -1,6 +1,6 @@
 // ori_tb_regs_ctl_if: reset and register outputs of one ori_cfg as a test class sees them: the
 // class drives rst_n (the bench wires it to the design and the APB interface), the summary
-// inputs and the quiesce acknowledges, and samples the CTRL ports, the timeout limits, the
+// and group inputs and the quiesce acknowledges, and samples the CTRL ports, the timeout limits, the
 // timeout tick, the counter control, the quiesce requests and the interrupts. cycle counts rising clock edges from time zero.
 /* verilator lint_off UNDRIVEN */
 // The linter does not follow uses through virtual interfaces: the register outputs are read
@@ -23,6 +23,7 @@ interface ori_tb_regs_ctl_if (
   // Summary inputs and interrupt outputs (register and reliability specifications)
   logic                                         sum_error;
   logic                                         sum_timeout;
+  logic               [ori_pkg::MaxRouters-1:0] sum_group;
   logic                                         irq_error;
   logic                                         irq_timeout;
   int unsigned                                  cycle;

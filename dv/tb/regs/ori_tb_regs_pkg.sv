@@ -4,7 +4,8 @@
 // models, the software access class and the test classes:
 //   ori_tb_node_model, ori_tb_router_node, ori_tb_ni_node, ori_tb_cnt_node  node register
 //                        port models
-//   ori_tb_chain_sw      chain accesses through CHAIN_* over an APB manager
+//   ori_tb_chain_sw      chain accesses through the node register window over an APB
+//                        manager
 //   ori_tb_global_test   regs_global: one ori_cfg instance
 //   ori_tb_chain_test    regs_chain_*: ori_cfg with a chain of stops and node models
 //   ori_tb_top_test      regs_chain_top_*: the chain of ori_noc_edge or ori_noc_hub
@@ -24,12 +25,8 @@ package ori_tb_regs_pkg;
   localparam bit [31:0] RegCtrl = 32'h014;
   localparam bit [31:0] RegTimeoutLimit = 32'h018;
   localparam bit [31:0] RegTimeoutPrescale = 32'h01C;
-  localparam bit [31:0] RegChainAddr = 32'h020;
-  localparam bit [31:0] RegChainWdata = 32'h024;
-  localparam bit [31:0] RegChainCmd = 32'h028;
-  localparam bit [31:0] RegChainStatus = 32'h02C;
-  localparam bit [31:0] RegChainRdata = 32'h030;
-  localparam bit [31:0] RegChainClear = 32'h034;
+  localparam bit [31:0] RegNodeErr = 32'h020;
+  localparam bit [31:0] RegNodeErrAddr = 32'h024;
   localparam bit [31:0] RegIrqStatus = 32'h040;
   localparam bit [31:0] RegIrqEnable = 32'h044;
   localparam bit [31:0] RegIrqTest = 32'h048;
@@ -37,12 +34,15 @@ package ori_tb_regs_pkg;
   localparam bit [31:0] RegCntCtrl = 32'h050;
   localparam bit [31:0] RegQuiesceReq = 32'h054;
   localparam bit [31:0] RegQuiesceAck = 32'h058;
+  localparam bit [31:0] RegErrGroup = 32'h05C;
+  // Node register window: 0x20000 + 0x1000 * router + node register offset
+  localparam bit [31:0] WindowBase = 32'h0002_0000;
 
-  // The highest register, QUIESCE_ACK at 0x058, needs 7 address bits; every other address
-  // inside or beyond the block answers PSLVERR alike.
-  localparam int unsigned BlockAddrW = 7;
-  localparam int unsigned NumMapped = 21;
-  localparam int unsigned NumUnmapped = 7;
+  // The window ends at 0x3FFFF: the block decodes 18 address bits; every other address inside
+  // or beyond the block answers PSLVERR alike.
+  localparam int unsigned BlockAddrW = 18;
+  localparam int unsigned NumMapped = 18;
+  localparam int unsigned NumUnmapped = 12;
   localparam bit [31:0] MappedRegs[NumMapped] = '{
       RegId,
       RegVersion,
@@ -52,32 +52,35 @@ package ori_tb_regs_pkg;
       RegCtrl,
       RegTimeoutLimit,
       RegTimeoutPrescale,
-      RegChainAddr,
-      RegChainWdata,
-      RegChainCmd,
-      RegChainStatus,
-      RegChainRdata,
-      RegChainClear,
+      RegNodeErr,
+      RegNodeErrAddr,
       RegIrqStatus,
       RegIrqEnable,
       RegIrqTest,
       RegSiTimeoutLimit,
       RegCntCtrl,
       RegQuiesceReq,
-      RegQuiesceAck
+      RegQuiesceAck,
+      RegErrGroup
   };
+  // The removed CHAIN_CMD .. CHAIN_CLEAR offsets among them, and the gap below the window.
   localparam bit [31:0] UnmappedRegs[NumUnmapped] = '{
+      32'h028,
+      32'h02C,
+      32'h030,
+      32'h034,
       32'h038,
       32'h03C,
-      32'h05C,
       32'h060,
       32'h064,
       32'h070,
-      32'h07C
+      32'h07C,
+      32'h080,
+      32'h1_FFFC
   };
 
   localparam bit [31:0] IdValue = 32'h4F52494E;  // ASCII "ORIN"
-  localparam bit [31:0] VersionValue = 32'h0001_0000;  // major 1, minor 0
+  localparam bit [31:0] VersionValue = 32'h0002_0000;  // major 2, minor 0
   localparam bit [31:0] CtrlMask = 32'h0000_0003;
   localparam bit [31:0] CtrlReset = 32'h0000_0003;
   localparam int unsigned CtrlClkgateEn = 0;
@@ -85,12 +88,12 @@ package ori_tb_regs_pkg;
   localparam bit [31:0] TimeoutMask = 32'h0000_FFFF;  // TIMEOUT_LIMIT, TIMEOUT_PRESCALE [15:0]
   localparam bit [31:0] TimeoutLimitReset = 32'd1024;
   localparam bit [31:0] TimeoutPrescaleReset = 32'd63;  // a tick every 64 cycles
-  localparam bit [31:0] ChainAddrMask = 32'h001F_0FFF;  // node [20:16], offset [11:0]
-  localparam int unsigned StatusBusy = 0;
-  localparam int unsigned StatusDone = 1;
-  localparam int unsigned StatusErr = 2;
-  localparam int unsigned StatusOverrun = 3;
-  localparam bit [31:0] ClearOverrun = 32'h0000_0008;
+  // NODE_ERR flags (write 1 to clear) and NODE_ERR_ADDR fields
+  localparam bit [31:0] NodeErrMask = 32'h0000_000F;
+  localparam bit [31:0] NodeErrNode = 32'h0000_0001;  // a node or its stop answered err
+  localparam bit [31:0] NodeErrTimeout = 32'h0000_0002;  // no answer within the time-out
+  localparam bit [31:0] NodeErrUnanswered = 32'h0000_0004;  // no stop took the request
+  localparam bit [31:0] NodeErrStrobe = 32'h0000_0008;  // a write with a byte strobe clear
   localparam bit [31:0] IrqMask = 32'h0000_0003;  // [0] error, [1] timeout
   localparam bit [31:0] SiTimeoutLimitReset = 32'd512;  // half the MI's 1024
   localparam bit [31:0] CntCtrlMask = 32'h0000_0003;  // enable, freeze stored; clear a pulse
@@ -238,12 +241,8 @@ package ori_tb_regs_pkg;
       RegCtrl:            return "CTRL";
       RegTimeoutLimit:    return "TIMEOUT_LIMIT";
       RegTimeoutPrescale: return "TIMEOUT_PRESCALE";
-      RegChainAddr:       return "CHAIN_ADDR";
-      RegChainWdata:      return "CHAIN_WDATA";
-      RegChainCmd:        return "CHAIN_CMD";
-      RegChainStatus:     return "CHAIN_STATUS";
-      RegChainRdata:      return "CHAIN_RDATA";
-      RegChainClear:      return "CHAIN_CLEAR";
+      RegNodeErr:         return "NODE_ERR";
+      RegNodeErrAddr:     return "NODE_ERR_ADDR";
       RegIrqStatus:       return "IRQ_STATUS";
       RegIrqEnable:       return "IRQ_ENABLE";
       RegIrqTest:         return "IRQ_TEST";
@@ -251,6 +250,7 @@ package ori_tb_regs_pkg;
       RegCntCtrl:         return "CNT_CTRL";
       RegQuiesceReq:      return "QUIESCE_REQ";
       RegQuiesceAck:      return "QUIESCE_ACK";
+      RegErrGroup:        return "ERR_GROUP";
       default:            return $sformatf("0x%03h", offset);
     endcase
   endfunction
@@ -272,10 +272,18 @@ package ori_tb_regs_pkg;
     return CntWordNone;
   endfunction
 
-  function automatic bit [31:0] chain_addr_value(int unsigned node, bit [11:0] offset);
+  // APB address of node register offset of router position node in the window.
+  function automatic bit [31:0] window_addr(int unsigned node, bit [11:0] offset);
+    return WindowBase | (32'(node & 31) << 12) | 32'(offset);
+  endfunction
+
+  // NODE_ERR_ADDR of a failed access: [11:0] offset, [20:16] node, [31] write.
+  function automatic bit [31:0] node_err_addr_value(int unsigned node, bit [11:0] offset,
+                                                    bit write);
     bit [31:0] value;
     value        = {20'h0, offset};
     value[20:16] = 5'(node);
+    value[31]    = write;
     return value;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

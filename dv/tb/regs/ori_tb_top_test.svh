@@ -49,6 +49,8 @@ class ori_tb_top_test;
   bit                 [31:0] prev       [];  // GATED_CYCLES of every router, last pass
 
   localparam int unsigned KindMi = 1;  // kind[r]: 0 no endpoint, 1 MI, 2 SI
+  // Region base and limit: page numbers of 32 - 12 = 20 bits on the shipped 32-bit addresses
+  localparam bit [31:0] PageMask = 32'h000F_FFFF;
   localparam int unsigned KindSi = 2;
 
   function new(string name_val, ori_apb_manager mgr_val, int cfg_idx_val, int unsigned n_val,
@@ -84,8 +86,11 @@ class ori_tb_top_test;
     what = $sformatf("%s node %0d offset 0x%03h", write ? "write" : "read", node, addr);
     sw.access(node, addr, write, wdata, rdata, err, status);
     if (mgr.last_wait > max_wait) max_wait = mgr.last_wait;
-    check(status == (32'h2 | (32'(want_err) << StatusErr)), $sformatf(
-          "%s: CHAIN_STATUS 0x%08h, expected err %0b", what, status, want_err));
+    check(err == want_err, $sformatf("%s: PSLVERR %0b, expected %0b", what, err, want_err));
+    // A stop or node err sets NODE_ERR.node_err, a node index with no stop .unanswered.
+    check(status == (!want_err ? 32'h0 : (node < n) ? NodeErrNode : NodeErrUnanswered), $sformatf(
+          "%s: NODE_ERR 0x%08h, expected err %0b", what, status, want_err));
+    if (want_err && !write) check(rdata == 0, $sformatf("%s: failed read 0x%08h", what, rdata));
     if (check_rdata && !write) begin
       check(rdata == want_rdata, $sformatf(
             "%s: read 0x%08h, expected 0x%08h", what, rdata, want_rdata));
@@ -149,6 +154,10 @@ class ori_tb_top_test;
         ctrl  = {1'($urandom()), 26'h0, 5'(rand_si())};
         acc(r, off + 0, 1'b1, base, 1'b0, 1'b0, 0, rdata);
         acc(r, off + 4, 1'b1, limit, 1'b0, 1'b0, 0, rdata);
+        // Base and limit are page numbers: the bits above the page width read 0 (AXI network
+        // interface specification, "Address decode").
+        base &= PageMask;
+        limit &= PageMask;
         acc(r, off + 8, 1'b1, ctrl | (32'($urandom()) & 32'h7FFF_FFE0), 1'b0, 1'b0, 0, rdata);
         sh_ctrl = ctrl;
         // A destination that is not an SI (an MI or a router without an endpoint), with the
@@ -454,9 +463,114 @@ class ori_tb_top_test;
     end
   endtask
 
+  // The node register window through the APB crossing (register specification, "Node register
+  // window"): back-to-back transfers (no idle cycles) at every router position to every node
+  // kind: MI region registers (written and read back in the next transfer), the error-log
+  // node's ERR_STATUS (0 on the idle fabric) and a counter, the route table (up-down fabrics:
+  // an entry written and read back; dimension order: err), the counter node's NI_STATUS, the
+  // link-log range (err: the shipped configurations have no link layer), a counter-node
+  // offset that is no register (err) and node indices with no stop (err, unanswered). Each
+  // transfer's PREADY-low cycles (clk_cfg) are measured against those of a global register
+  // (ID) read in the same run: the window adds the chain access, whose busy count the
+  // specification gives ("Latency": N + 3 for a router, counter or error-log register, N + 3
+  // or N + 4 for an MI region, N + 1 for an err of the stop or an unanswered request; plus
+  // one cycle to PREADY) in NoC cycles, 5 to a clk_cfg cycle; the added cycles must lie within
+  // that count divided by 5, rounded down, and the same rounded up plus two (the crossing's
+  // synchronizer phase). Failed transfers answer PSLVERR with their NODE_ERR flag
+  // (ori_tb_chain_sw). The PREADY-low counts per node kind are printed as RESULT lines.
+  int unsigned win_min[string];
+  int unsigned win_max[string];
+  int unsigned glob_min;
+  int unsigned glob_max;
+
+  task win_acc(string kind, int unsigned node, bit [11:0] addr, bit write, bit [31:0] wdata,
+               bit want_err, bit check_rdata, bit [31:0] want_rdata, int unsigned busy_lo,
+               int unsigned busy_hi);
+    bit          [31:0] rdata;
+    int unsigned        w;
+    int unsigned        lo;
+    int unsigned        hi;
+    acc(node, addr, write, wdata, want_err, check_rdata, want_rdata, rdata);
+    w  = sw.wait_cycles;
+    lo = glob_min + (busy_lo + 1) / 5;
+    hi = glob_max + (busy_hi + 1 + 4) / 5 + 2;
+    check(w >= lo && w <= hi, $sformatf(
+          "%s at router %0d offset 0x%03h: %0d PREADY-low cycles, expected %0d to %0d",
+          kind,
+          node,
+          addr,
+          w,
+          lo,
+          hi
+          ));
+    if (!win_min.exists(kind) || w < win_min[kind]) win_min[kind] = w;
+    if (!win_max.exists(kind) || w > win_max[kind]) win_max[kind] = w;
+  endtask
+
+  task step_window();
+    string        fab;
+    bit    [31:0] data;
+    bit    [31:0] v;
+    bit    [11:0] off;
+    mgr.idle_min = 0;
+    mgr.idle_max = 0;
+    glob_min     = 1000;
+    glob_max     = 0;
+    for (int unsigned i = 0; i < 16; i++) begin
+      sw.read_reg(RegId, data);
+      if (mgr.last_wait < glob_min) glob_min = mgr.last_wait;
+      if (mgr.last_wait > glob_max) glob_max = mgr.last_wait;
+    end
+    check(data == IdValue, $sformatf("ID 0x%08h", data));
+    for (int unsigned r = 0; r < n; r++) begin
+      if (kind[r] == KindMi) begin
+        off = 12'(16 * $urandom_range(ori_pkg::NumAddrRegions - 1)) + 12'h4;
+        v   = $urandom() & PageMask;
+        acc(r, off, 1'b0, 0, 1'b0, 1'b0, 0, data);
+        win_acc("mi_region", r, off, 1'b1, v, 1'b0, 1'b0, 0, n + 3, n + 4);
+        win_acc("mi_region", r, off, 1'b0, 0, 1'b0, 1'b1, v, n + 3, n + 4);
+        win_acc("mi_region", r, off, 1'b1, data, 1'b0, 1'b0, 0, n + 3, n + 4);
+      end else begin
+        win_acc("stop_err", r, 12'h004, 1'b0, 0, 1'b1, 1'b0, 0, n + 3, n + 4);
+      end
+      win_acc("err_log", r, 12'h200, 1'b0, 0, 1'b0, 1'b1, 32'h0, n + 3, n + 3);
+      win_acc("err_log", r, 12'h220, 1'b0, 0, 1'b0, 1'b1, 32'h0, n + 3, n + 3);
+      if (updown) begin
+        off = RouterBase + 12'(4 * $urandom_range(2 * n - 1));
+        acc(r, off, 1'b0, 0, 1'b0, 1'b0, 0, v);
+        win_acc("router", r, off, 1'b1, v & 32'hF, 1'b0, 1'b0, 0, n + 3, n + 3);
+        win_acc("router", r, off, 1'b0, 0, 1'b0, 1'b1, entry_read(v[3:0], 1'b0), n + 3, n + 3);
+      end else begin
+        win_acc("router_err", r, RouterBase, 1'b0, 0, 1'b1, 1'b0, 0, n + 3, n + 3);
+      end
+      win_acc("cnt", r, CntNiStatus, 1'b0, 0, 1'b0, 1'b1, 32'h0, n + 3, n + 3);
+      win_acc("cnt_err", r, 12'h854, 1'b0, 0, 1'b1, 1'b0, 0, n + 3, n + 3);
+      win_acc("stop_err", r, 12'hC00, 1'b0, 0, 1'b1, 1'b0, 0, n + 1, n + 1);
+      win_acc("stop_err", r, 12'hFFC, 1'b1, $urandom(), 1'b1, 1'b0, 0, n + 1, n + 1);
+    end
+    for (int unsigned k = n; k < 32; k += 5) begin
+      win_acc("unanswered", k, RouterBase, 1'b0, 0, 1'b1, 1'b0, 0, n + 1, n + 1);
+    end
+    fab = updown ? "hub" : "edge";
+    $display("RESULT window_wait_global_%s %0d to %0d cfg cycles", fab, glob_min, glob_max);
+    foreach (win_min[k]) begin
+      $display("RESULT window_wait_%s_%s %0d to %0d cfg cycles", k, fab, win_min[k], win_max[k]);
+    end
+    mgr.idle_max = 1;
+  endtask
+
   task run();
+    string steps;
     mgr.idle_min = 0;
     mgr.idle_max = 1;
+    if ($value$plusargs("top_steps=%s", steps)) begin
+      if (steps == "window") step_window();
+      else check(1'b0, $sformatf("unknown +top_steps=%s", steps));
+      errors += sw.errors;
+      $display("%s: steps %s, %0d window transfers, %0d checks", name, steps, sw.num_access,
+               checks);
+      return;
+    end
     step_global();
     step_mi_regions();
     step_route_tables();

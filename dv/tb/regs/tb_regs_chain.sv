@@ -82,6 +82,7 @@ module tb #(
       // The error summary and interrupts (reliability specification) are not checked here.
       .sum_error_i       (1'b0),
       .sum_timeout_i     (1'b0),
+      .sum_group_i       ('0),
       .irq_error_o       (u_ctl.irq_error),
       .irq_timeout_o     (u_ctl.irq_timeout)
   );

@@ -1,8 +1,8 @@
 // tb: regs_global bench. Three ori_cfg instances, each behind its own APB manager: the edge
 // fabric (EdgeCfg, 32-bit APB address), the edge fabric with YX routing (EdgeYxCfg) and the
-// sensor hub (HubCfg, 12-bit APB address). Each chain output returns to its input through
-// one register, so a chain request returns unanswered; the summary inputs and the quiesce
-// acknowledges are driven by the test. The expected configuration readback numbers are typed here from the architecture's
+// sensor hub (HubCfg, 20-bit APB address). Each chain output returns to its input through
+// one register, so a node window request returns unanswered; the summary and group inputs
+// and the quiesce acknowledges are driven by the test. The expected configuration readback numbers are typed here from the architecture's
 // configuration table; ori_tb_global_test runs the steps on the three in parallel. Clock
 // period 2 ns; a watchdog ends a hung run with TEST FAILED.
 `include "ori_apb_typedef.svh"
@@ -15,7 +15,7 @@ module tb;
   localparam int unsigned WatchdogNs = 2000000;
 
   `ORI_TYPEDEF_APB(tb_apb32, 32, 32)
-  `ORI_TYPEDEF_APB(tb_apb12, 12, 32)
+  `ORI_TYPEDEF_APB(tb_apb20, 20, 32)
 
   logic clk;
   initial clk = 1'b0;
@@ -39,8 +39,8 @@ module tb;
   tb_apb32_rsp_t   edge_rsp;
   tb_apb32_req_t   edge_yx_req;
   tb_apb32_rsp_t   edge_yx_rsp;
-  tb_apb12_req_t   hub_req;
-  tb_apb12_rsp_t   hub_rsp;
+  tb_apb20_req_t   hub_req;
+  tb_apb20_rsp_t   hub_rsp;
   ori_pkg::chain_t chain_out   [NumDut];
   ori_pkg::chain_t chain_back  [NumDut];
 
@@ -65,9 +65,9 @@ module tb;
   );
 
   ori_apb_if_adapter #(
-      .AddrW    (12),
-      .apb_req_t(tb_apb12_req_t),
-      .apb_rsp_t(tb_apb12_rsp_t)
+      .AddrW    (20),
+      .apb_req_t(tb_apb20_req_t),
+      .apb_rsp_t(tb_apb20_rsp_t)
   ) u_adapt_hub (
       .bus      (u_apb_hub),
       .apb_req_o(hub_req),
@@ -95,6 +95,7 @@ module tb;
       .quiesce_ack_i     (u_ctl[0].quiesce_ack),
       .sum_error_i       (u_ctl[0].sum_error),
       .sum_timeout_i     (u_ctl[0].sum_timeout),
+      .sum_group_i       (u_ctl[0].sum_group),
       .irq_error_o       (u_ctl[0].irq_error),
       .irq_timeout_o     (u_ctl[0].irq_timeout)
   );
@@ -120,15 +121,16 @@ module tb;
       .quiesce_ack_i     (u_ctl[1].quiesce_ack),
       .sum_error_i       (u_ctl[1].sum_error),
       .sum_timeout_i     (u_ctl[1].sum_timeout),
+      .sum_group_i       (u_ctl[1].sum_group),
       .irq_error_o       (u_ctl[1].irq_error),
       .irq_timeout_o     (u_ctl[1].irq_timeout)
   );
 
   ori_cfg #(
       .Cfg      (ori_cfg_pkg::HubCfg),
-      .AddrW    (12),
-      .apb_req_t(tb_apb12_req_t),
-      .apb_rsp_t(tb_apb12_rsp_t)
+      .AddrW    (20),
+      .apb_req_t(tb_apb20_req_t),
+      .apb_rsp_t(tb_apb20_rsp_t)
   ) u_hub (
       .clk_i             (clk),
       .rst_ni            (u_ctl[2].rst_n),
@@ -145,6 +147,7 @@ module tb;
       .quiesce_ack_i     (u_ctl[2].quiesce_ack),
       .sum_error_i       (u_ctl[2].sum_error),
       .sum_timeout_i     (u_ctl[2].sum_timeout),
+      .sum_group_i       (u_ctl[2].sum_group),
       .irq_error_o       (u_ctl[2].irq_error),
       .irq_timeout_o     (u_ctl[2].irq_timeout)
   );
@@ -171,10 +174,13 @@ module tb;
     u_ctl[2].rst_n       = 1'b0;
     u_ctl[0].sum_error   = 1'b0;
     u_ctl[0].sum_timeout = 1'b0;
+    u_ctl[0].sum_group   = '0;
     u_ctl[1].sum_error   = 1'b0;
     u_ctl[1].sum_timeout = 1'b0;
+    u_ctl[1].sum_group   = '0;
     u_ctl[2].sum_error   = 1'b0;
     u_ctl[2].sum_timeout = 1'b0;
+    u_ctl[2].sum_group   = '0;
     u_ctl[0].quiesce_ack = '0;
     u_ctl[1].quiesce_ack = '0;
     u_ctl[2].quiesce_ack = '0;
@@ -195,7 +201,7 @@ module tb;
     mgr[2]                 = new("apb_hub", u_apb_hub);
     test[0]                = new("regs_global.edge", mgr[0], u_ctl[0], exp_edge, 32);
     test[1]                = new("regs_global.edge_yx", mgr[1], u_ctl[1], exp_edge_yx, 32);
-    test[2]                = new("regs_global.hub", mgr[2], u_ctl[2], exp_hub, 12);
+    test[2]                = new("regs_global.hub", mgr[2], u_ctl[2], exp_hub, 20);
     test[0].report_figures = 1'b1;
     fork
       test[0].run();

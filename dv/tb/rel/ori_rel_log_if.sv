@@ -9,23 +9,25 @@ interface ori_rel_log_if (
 );
   localparam int unsigned NumP = ori_pkg::NumPorts;
 
-  logic                          rst_n;
-  ori_pkg::err_evt_t  [NumP-1:0] rtr_hdr_err;
-  ori_pkg::err_evt_t  [NumP-1:0] rtr_pl_err;
-  ori_pkg::err_evt_t             ni_hdr_err;
-  ori_pkg::err_evt_t             ni_pl_err;
-  ori_pkg::ni_evt_t              ni_evt;
-  logic               [     1:0] summary_in;  // {timeout, error}
-  logic               [     1:0] summary_out;  // {timeout, error}
-  ori_pkg::inj_t      [NumP-1:0] rtr_inj;
-  logic               [NumP-1:0] rtr_inj_fire;
-  ori_pkg::inj_t                 ni_inj;
-  logic                          ni_inj_fire;
-  ori_pkg::node_req_t            node_req;
-  ori_pkg::node_rsp_t            node_rsp;
-  ori_pkg::node_req_t            mi_req;
-  ori_pkg::node_rsp_t            mi_rsp;
-  longint unsigned               cycle;
+  logic rst_n;
+  ori_pkg::err_evt_t [NumP-1:0] rtr_hdr_err;
+  ori_pkg::err_evt_t [NumP-1:0] rtr_pl_err;
+  ori_pkg::err_evt_t ni_hdr_err;
+  ori_pkg::err_evt_t ni_pl_err;
+  ori_pkg::ni_evt_t ni_evt;
+  // Summary chain words {group[MaxRouters-1:0], timeout, error}
+  logic [ori_pkg::MaxRouters+1:0] summary_in;
+  logic [ori_pkg::MaxRouters+1:0] summary_out;
+  logic link_flag;  // the link log's flag (ERR_STATUS bit 4)
+  ori_pkg::inj_t [NumP-1:0] rtr_inj;
+  logic [NumP-1:0] rtr_inj_fire;
+  ori_pkg::inj_t ni_inj;
+  logic ni_inj_fire;
+  ori_pkg::node_req_t node_req;
+  ori_pkg::node_rsp_t node_rsp;
+  ori_pkg::node_req_t mi_req;
+  ori_pkg::node_rsp_t mi_rsp;
+  longint unsigned cycle;
 
   initial cycle = 0;
   always @(posedge clk_i) cycle <= cycle + 1;

@@ -4,6 +4,8 @@
 //               ejection port) and kind k = err_type_e - 1
 //   ni_cnt[k]   NI event counters, k = ni_evt_t bit position (0 discard .. 5 timeout,
 //               6 lost_rsp, 7 sub_timeout)
+//   cnt_ovf     ERR_STATUS.counter overflow; every counter step (value, saturation and the
+//               flag) is the C++ reference model's (ori_model_err_cnt_step)
 //   capture     the first event of a capturing kind (anything but ErrHdrCorr and ErrPlCorr;
 //               NI pulses with discard, poison_rsp, late_drop, timeout, lost_rsp or
 //               sub_timeout, as kind 7, ERR_CAP_NI the capturing bits of the cycle); among
@@ -11,8 +13,10 @@
 //               accepted when both sides of it capture in that cycle: the specification gives
 //               no order there; likewise any port-5 candidate among NI ejection and NI pulse
 //               events); every other capturing event in that cycle or later sets overflow
-//   timeout     an NI timeout or sub_timeout pulse since the last clear of the capture
-//               (ERR_CLEAR bit 0 clears capture, overflow and this flag; bit 1 keeps it)
+//   timeout     an NI timeout or sub_timeout pulse since the last clear of the flag
+// ERR_STATUS bits 0 - 3 are write-1-to-clear each on its own (clear_status): captured
+// releases the capture and keeps overflow, overflow keeps the capture; ERR_CLEAR bit 1
+// zeroes the counters and keeps every flag.
 // Interpretations where the specification leaves a choice are listed in the test plan.
 class ori_rel_log_model;
 
@@ -39,6 +43,7 @@ class ori_rel_log_model;
   cap_t cap_ok[$];  // acceptable captures (more than one only in a same-port tie)
   bit overflow;
   bit timeout;
+  bit cnt_ovf;
 
   function new();
     reset();
@@ -46,7 +51,7 @@ class ori_rel_log_model;
 
   function void reset();
     clear_counters();
-    clear_capture();
+    clear_status(4'hF);
   endfunction
 
   function void clear_counters();
@@ -54,12 +59,26 @@ class ori_rel_log_model;
     for (int k = 0; k < NumNiEvt; k++) ni_cnt[k] = 0;
   endfunction
 
-  // ERR_CLEAR bit 0: the capture, overflow and the timeout flag.
-  function void clear_capture();
-    cap_valid = 1'b0;
-    cap_ok.delete();
-    overflow = 1'b0;
-    timeout  = 1'b0;
+  // A write of ERR_STATUS: each bit written 1 is cleared (0 captured, 1 overflow, 2 counter
+  // overflow, 3 timeout).
+  function void clear_status(bit [3:0] bits);
+    if (bits[0]) begin
+      cap_valid = 1'b0;
+      cap_ok.delete();
+    end
+    if (bits[1]) overflow = 1'b0;
+    if (bits[2]) cnt_ovf = 1'b0;
+    if (bits[3]) timeout = 1'b0;
+  endfunction
+
+  // One event at a counter of value: the model's step; returns the new value and sets the
+  // flag when the model says the event sets it.
+  function int unsigned cnt_event(int unsigned value);
+    int r;
+    r = ori_model_rel_dpi_pkg::ori_model_err_cnt_step(int'(value), int'(cnt_ovf), 1, 0, 0);
+    if (r < 0) $error("rel log model: counter step refused (value 0x%0h)", value);
+    if (r[17]) cnt_ovf = 1'b1;
+    return 32'(r[15:0]);
   endfunction
 
   function bit saturated();
@@ -89,8 +108,8 @@ class ori_rel_log_model;
   function void count(int unsigned port, ori_pkg::err_evt_t e);
     int unsigned k;
     if (e.kind == ori_pkg::ErrNone || int'(e.kind) > NumKinds) return;
-    k = int'(e.kind) - 1;
-    if (cnt[port][k] < CntMax) cnt[port][k]++;
+    k            = int'(e.kind) - 1;
+    cnt[port][k] = cnt_event(cnt[port][k]);
   endfunction
 
   // One cycle of inputs: hdr[p], pl[p] for log ports 0..5 (5: the NI ejection port) and the
@@ -107,7 +126,7 @@ class ori_rel_log_model;
       if (captures(pl[p].kind)) cands.push_back(evt_cap(p, pl[p]));
     end
     for (int k = 0; k < NumNiEvt; k++) begin
-      if (ni[k] && ni_cnt[k] < CntMax) ni_cnt[k]++;
+      if (ni[k]) ni_cnt[k] = cnt_event(ni_cnt[k]);
     end
     if (ni.timeout || ni.sub_timeout) timeout = 1'b1;
     if ((8'(ni) & 8'(CapNiMask)) != 0) begin

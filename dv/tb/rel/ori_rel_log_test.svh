@@ -11,9 +11,13 @@
 //   the pass-through of 0x000 - 0x1FF to the MI port (or err without an MI); each NI event
 //   bit alone (lost_rsp k = 6 and sub_timeout k = 7 among them): its counter, its capture as
 //   kind 7 with ERR_CAP_NI, the timeout flag from timeout and sub_timeout and its summary bit,
-//   kept by ERR_CLEAR bit 1 and cleared by bit 0; unmapped offsets, unaligned offsets and
-//   writes of read-only registers answered err without effect; counter saturation; reset
-//   under event traffic.
+//   kept by ERR_CLEAR bit 1 and cleared by its write-1-to-clear; ERR_STATUS write-1-to-clear
+//   bit by bit (random subsets; ERR_CLEAR bit 0 without effect); the link flag input at
+//   ERR_STATUS bit 4, in the error summary and the group bit; the group bit RouterId of the
+//   summary chain set exactly while ERR_STATUS is nonzero; unmapped offsets, unaligned
+//   offsets and writes of read-only registers answered err without effect; counter
+//   saturation and the counter-overflow flag (set again by an event at a saturated counter
+//   after its clear, kept by a counter clear); reset under event traffic.
 // Registers are read while the event inputs are idle (events are registered on entry, so the
 // bench waits a few cycles after the last event).
 class ori_rel_log_test;
@@ -256,12 +260,22 @@ class ori_rel_log_test;
     return ErrCntBase + 12'(4 * (8 * p + k));
   endfunction
 
-  // ERR_CLEAR with bit 0 (capture, overflow, timeout flag) and bit 1 (counters), applied to
-  // the model.
+  // bits[0]: ERR_STATUS written 0xB (capture, overflow and timeout flag, write 1 to clear;
+  // the counter-overflow flag kept); bits[1]: ERR_CLEAR bit 1 (counters). Applied to the
+  // model.
   task clear(logic [1:0] bits);
-    wr(ErrClear, 32'(bits));
-    if (bits[0]) m.clear_capture();
-    if (bits[1]) m.clear_counters();
+    if (bits[0]) clear_status(4'hB);
+    if (bits[1]) begin
+      wr(ErrClear, 32'h2);
+      m.clear_counters();
+    end
+  endtask
+
+  // ERR_STATUS written with bits (write 1 to clear each); the bits above, the read-only link
+  // bit among them, are written random and change nothing.
+  task clear_status(logic [3:0] bits);
+    wr(ErrStatus, {28'($urandom()), bits});
+    m.clear_status(bits);
   endtask
 
   // Every status, capture and counter register against the model.
@@ -270,16 +284,18 @@ class ori_rel_log_test;
     bit                             ok;
     ori_rel_log_model::cap_t        got;
     rd(ErrStatus, d);
-    if (d[0] !== m.cap_valid || d[1] !== m.overflow || d[3] !== m.timeout ||
-        (check_sat && d[2] !== m.saturated())) begin
+    if (d !== {27'h0, vif.link_flag, m.timeout, (check_sat ? m.cnt_ovf : d[2]), m.overflow,
+               m.cap_valid}) begin
       fail($sformatf(
-           "%s: ERR_STATUS %h, expected captured %0d overflow %0d saturated %0d timeout %0d",
+           "%s: ERR_STATUS %h, expected captured %0d overflow %0d counter overflow %0d %s",
            where,
-           d[3:0],
+           d,
            m.cap_valid,
            m.overflow,
-           m.saturated(),
-           m.timeout
+           m.cnt_ovf,
+           $sformatf(
+               "timeout %0d link %0d", m.timeout, vif.link_flag
+           )
            ));
     end
     if (m.overflow) ovf_seen++;
@@ -348,18 +364,31 @@ class ori_rel_log_test;
     end
   endtask
 
-  // summary_o, one cycle after summary_i, is summary_i OR {timeout flag, error flag}.
+  // summary_o, one cycle after summary_i, is summary_i OR {group bit RouterId while ERR_STATUS
+  // is nonzero, timeout flag, error flag (captured, overflow, counter overflow, link)}.
+  function logic [ori_pkg::MaxRouters+1:0] rand_summary();
+    logic [ori_pkg::MaxRouters-1:0] g;
+    g = ($urandom_range(1) == 1) ? ori_pkg::MaxRouters'($urandom()) : '0;
+    return {g, 2'($urandom())};
+  endfunction
+
   task check_summary(string where, int unsigned cycles);
-    logic [1:0] prev_in;
-    logic [1:0] flags;
-    logic [1:0] want;
-    flags = {m.timeout, m.cap_valid | m.overflow};
+    logic [ori_pkg::MaxRouters+1:0] prev_in;
+    logic [ori_pkg::MaxRouters+1:0] flags;
+    logic [ori_pkg::MaxRouters+1:0] want;
+    bit                             nonzero;
+    nonzero = m.cap_valid | m.overflow | m.cnt_ovf | m.timeout | vif.link_flag;
+    flags = {
+      (nonzero ? (ori_pkg::MaxRouters'(1) << router) : ori_pkg::MaxRouters'(0)),
+      m.timeout,
+      m.cap_valid | m.overflow | m.cnt_ovf | vif.link_flag
+    };
     @(posedge vif.clk_i);
-    vif.summary_in <= 2'($urandom());
+    vif.summary_in <= rand_summary();
     @(posedge vif.clk_i);
     for (int unsigned i = 0; i < cycles; i++) begin
       prev_in = vif.summary_in;
-      vif.summary_in <= 2'($urandom());
+      vif.summary_in <= rand_summary();
       @(posedge vif.clk_i);
       want = prev_in | flags;
       if (vif.summary_out !== want) begin
@@ -539,12 +568,17 @@ class ori_rel_log_test;
       check_regs($sformatf("burst %0d", i));
       if (i % 4 == 1) check_summary($sformatf("burst %0d", i), 16);
       unique case ($urandom_range(
-          3
+          4
       ))
-        0:       ;
-        1:       clear(2'b01);
-        2:       clear(2'b10);
-        default: clear(2'b11);
+        0: ;
+        1: clear(2'b01);
+        2: clear(2'b10);
+        3: clear(2'b11);
+        default: begin
+          // A random subset of ERR_STATUS bits, or ERR_CLEAR bit 0 (no effect)
+          if ($urandom_range(3) == 0) wr(ErrClear, 32'h1);
+          else clear_status(4'($urandom()));
+        end
       endcase
       check_regs($sformatf("burst %0d after clear", i));
     end
@@ -622,7 +656,6 @@ class ori_rel_log_test;
       bad.push_back(InjBase + 12'(32 * p + 28));
     end
     ro = '{
-        ErrStatus,
         ErrCapKind,
         ErrCapInfo,
         ErrCapNi,
@@ -717,24 +750,279 @@ class ori_rel_log_test;
     repeat (4) @(posedge vif.clk_i);
   endtask
 
+  // The counter-overflow flag (reliability specification, "Error log node"): set by the event
+  // that brings a counter to 0xFFFF and by every event at 0xFFFF, so a clear of the flag while
+  // a counter is saturated lasts until that counter's next event; a counter clear zeroes the
+  // counters and keeps the flag.
   task phase_sat();
     clear(2'b11);
+    clear_status(4'h4);
     // Header kinds each get a quarter of the cycles, payload kinds a half, NI kinds all.
     sat_cycles(32'hFFF0);  // NI counters at 0xFFF0, payload kinds 0x7FF8, header kinds 0x3FFC
-    check_regs("NI counters at 0xFFF0", 1'b0);
+    check_regs("NI counters at 0xFFF0");
     check_sat_bit(1'b0, "every counter below 0xFFFF");
     sat_cycles(4 * 32'hFFFF + 40 - 32'hFFF0);
     check_regs("saturated");
     check_sat_bit(1'b1, "counters saturated");
+    check_summary("counters saturated", 4);
+    clear_status(4'h4);
+    check_regs("counter overflow cleared, counters still saturated");
+    check_sat_bit(1'b0, "counter overflow cleared");
+    check_summary("counter overflow cleared", 4);
+    sat_cycles(1);
+    check_regs("one more event at the saturated counters");
+    check_sat_bit(1'b1, "an event at a saturated counter");
     clear(2'b10);
     check_regs("counters cleared after saturation");
-    check_sat_bit(1'b0, "counters cleared");
+    check_sat_bit(1'b1, "counters cleared: the flag stays");
+    clear_status(4'h4);
+    check_regs("counters and flag cleared");
+    check_sat_bit(1'b0, "counters and flag cleared");
+    check_summary("counters and flag cleared", 4);
+  endtask
+
+  // The link log's flag (ERR_STATUS bit 4, read-only): in ERR_STATUS, the error summary and the
+  // group bit; a write of ERR_STATUS does not change it.
+  task phase_link();
+    clear(2'b11);
+    clear_status(4'hF);
+    for (int unsigned i = 0; i < 4; i++) begin
+      @(posedge vif.clk_i);
+      vif.link_flag <= i[0];
+      repeat (3) @(posedge vif.clk_i);
+      check_regs($sformatf("link flag %0d", i[0]));
+      check_summary($sformatf("link flag %0d", i[0]), 4);
+      clear_status(4'hF);
+      check_regs($sformatf("link flag %0d, ERR_STATUS written ones", i[0]));
+    end
+    @(posedge vif.clk_i);
+    vif.link_flag <= 1'b0;
+    repeat (3) @(posedge vif.clk_i);
+    check_regs("link flag low again");
   endtask
 
   task check_sat_bit(bit want, string where);
     logic [31:0] d;
     rd(ErrStatus, d);
     if (d[2] !== want) fail($sformatf("%s: ERR_STATUS[2] %b, expected %b", where, d[2], want));
+  endtask
+
+  // One event of kind at log port p (header side for header kinds, payload side for payload
+  // kinds; both sides with kind on both), driven for one cycle, then the inputs idle.
+  task one_event(int unsigned p, ori_pkg::err_type_e kind, bit both = 1'b0);
+    ori_pkg::err_evt_t hdr[NumLogPorts];
+    ori_pkg::err_evt_t pl [NumLogPorts];
+    for (int q = 0; q < int'(NumLogPorts); q++) begin
+      hdr[q] = '0;
+      pl[q]  = '0;
+    end
+    if (both || !(kind inside {ori_pkg::ErrPlCorr, ori_pkg::ErrPlUncorr})) begin
+      hdr[p]      = rand_evt(1'b0, 100);
+      hdr[p].kind = kind;
+    end
+    if (both || kind inside {ori_pkg::ErrPlCorr, ori_pkg::ErrPlUncorr}) begin
+      pl[p]      = rand_evt(1'b1, 100);
+      pl[p].kind = kind;
+    end
+    @(posedge vif.clk_i);
+    drive_cycle(hdr, pl, '0);
+    @(posedge vif.clk_i);
+    idle_inputs();
+  endtask
+
+  // The first present log port.
+  function int unsigned first_port();
+    for (int p = 0; p < int'(NumP); p++) if (port_en[p]) return p;
+    return NumP;
+  endfunction
+
+  // The write-1-to-clear race of the interrupt service (reliability specification, "Error log
+  // node": the service writes back the ERR_STATUS value it read, so an event that set a bit
+  // after that read stays pending): a capture is held; ERR_STATUS is read; a capturing event
+  // is driven d cycles from the start of the write-back of the value read (d = -4 .. 4, so it
+  // reaches the log before, in and after the cycle of the clear); then ERR_STATUS must be
+  // nonzero, with overflow (the
+  // event met the held capture) or captured (it came after the clear and was captured
+  // afresh), the event counted, the error summary and the group bit still set; a second
+  // read and write-back (the next service) leaves ERR_STATUS zero and the summary clear. The
+  // same with a timeout pulse: one before the clear merges with the flag read and stays
+  // pending as overflow only (the timeout summary falls), one after it sets the flag again.
+  task phase_race();
+    logic        [31:0] st;
+    logic        [31:0] st2;
+    logic        [31:0] c0;
+    logic        [31:0] c1;
+    int unsigned        p;
+    int unsigned        n_ovf;
+    int unsigned        n_fresh;
+    p       = first_port();
+    n_ovf   = 0;
+    n_fresh = 0;
+    // The event is driven d cycles after the write-back starts (d < 0: before it), so that it
+    // reaches the log before, in and after the cycle of the clear.
+    for (int d = -4; d < 5; d++) begin
+      string what;
+      what = $sformatf("race, event %0d cycles from the start of the write-back", d);
+      clear(2'b11);
+      clear_status(4'hF);
+      m.reset();
+      one_event(p, ori_pkg::ErrHdrUncorr);
+      repeat (4) @(posedge vif.clk_i);
+      check_regs({what, ": capture held"});
+      rd(cnt_addr(p, int'(ori_pkg::ErrHdrUncorr) - 1), c0);
+      rd(ErrStatus, st);
+      if (st !== 32'h1) fail($sformatf("%s: ERR_STATUS %h before the write-back", what, st));
+      fork
+        begin
+          if (d < 0) repeat (-d) @(posedge vif.clk_i);
+          wr(ErrStatus, st);
+        end
+        begin
+          if (d > 0) repeat (d) @(posedge vif.clk_i);
+          one_event(p, ori_pkg::ErrHdrUncorr);
+        end
+      join
+      repeat (4) @(posedge vif.clk_i);
+      rd(ErrStatus, st2);
+      rd(cnt_addr(p, int'(ori_pkg::ErrHdrUncorr) - 1), c1);
+      if (c1 !== c0 + 1) fail($sformatf("%s: counter %0d, before %0d", what, c1, c0));
+      if (st2 === 32'h2) n_ovf++;
+      else if (st2 === 32'h1) n_fresh++;
+      else fail($sformatf("%s: ERR_STATUS %h after the write-back, the event lost", what, st2));
+      check_summary_raw(what, 1'b1, 1'b0, 1'b1);
+      // The next service: read, write back, nothing left.
+      rd(ErrStatus, st);
+      wr(ErrStatus, st);
+      repeat (4) @(posedge vif.clk_i);
+      rd(ErrStatus, st2);
+      if (st2 !== 32'h0) fail($sformatf("%s: ERR_STATUS %h after the second service", what, st2));
+      check_summary_raw({what, ", serviced"}, 1'b0, 1'b0, 1'b0);
+    end
+    $display("rel log test: race: %0d events kept as overflow, %0d captured after the clear",
+             n_ovf, n_fresh);
+    if (n_ovf == 0 || n_fresh == 0) begin
+      fail($sformatf(
+           "race: %0d overflow and %0d fresh-capture outcomes, both expected", n_ovf, n_fresh));
+    end
+    // The timeout flag: an NI timeout pulse while the service writes back the flag it read.
+    if (has_ni) begin
+      int unsigned n_merged;
+      int unsigned n_kept;
+      n_merged = 0;
+      n_kept   = 0;
+      for (int d = -4; d < 5; d++) begin
+        string what;
+        what = $sformatf("race, timeout pulse %0d cycles from the start of the write-back", d);
+        ni_pulse(ori_pkg::ni_evt_t'(8'h20));
+        rd(ErrStatus, st);
+        fork
+          begin
+            if (d < 0) repeat (-d) @(posedge vif.clk_i);
+            wr(ErrStatus, st);
+          end
+          begin
+            if (d > 0) repeat (d) @(posedge vif.clk_i);
+            ni_pulse(ori_pkg::ni_evt_t'(8'h20));
+          end
+        join
+        repeat (4) @(posedge vif.clk_i);
+        rd(ErrStatus, st2);
+        // A pulse that meets the timeout flag before the clear merges with it (one bit cannot
+        // hold two events) and the write-back clears it; the pulse then stays pending as the
+        // overflow of the held capture only (error summary, not the timeout summary). A pulse
+        // after the clear sets the flag again and is captured afresh.
+        if (st2 === 32'h2) n_merged++;
+        else if (st2 === 32'h9) n_kept++;
+        else fail($sformatf("%s: ERR_STATUS %h after the write-back", what, st2));
+        check_summary_raw(what, 1'b1, st2[3], 1'b1);
+        rd(ErrStatus, st);
+        wr(ErrStatus, st);
+        repeat (4) @(posedge vif.clk_i);
+        rd(ErrStatus, st2);
+        if (st2 !== 32'h0) fail($sformatf("%s: ERR_STATUS %h after the second service", what, st2));
+      end
+      $display("rel log test: timeout race: %0d pulses merged with the flag read (pending as %s",
+               n_merged, $sformatf("overflow only), %0d kept as a new timeout flag", n_kept));
+      if (n_merged == 0 || n_kept == 0) fail("timeout race: both outcomes expected");
+    end
+    // The model is behind the design's exact cycles here: both cleared and reset to agree.
+    clear(2'b11);
+    clear_status(4'hF);
+    m.reset();
+    check_regs("after the race phase");
+  endtask
+
+  // summary_o with summary_i zero: {group bit, timeout, error} as given.
+  task check_summary_raw(string where, bit error, bit timeout, bit group);
+    logic [ori_pkg::MaxRouters+1:0] want;
+    @(posedge vif.clk_i);
+    vif.summary_in <= '0;
+    repeat (3) @(posedge vif.clk_i);
+    want = {
+      (group ? (ori_pkg::MaxRouters'(1) << router) : ori_pkg::MaxRouters'(0)), timeout, error
+    };
+    if (vif.summary_out !== want) begin
+      fail($sformatf("%s: summary_o %h, expected %h", where, vif.summary_out, want));
+    end
+  endtask
+
+  // Error counter saturation, one counter at a time (reliability specification, "Error log
+  // node"; values from the model's counter step): a counter driven to 0xFFFE leaves the
+  // counter-overflow flag clear; the next event reaches 0xFFFF and sets it; a write-1-to-clear
+  // clears it while the counter stays at 0xFFFF; the next event at 0xFFFF sets it again
+  // without a wrap; a counter clear zeroes every counter and keeps the flag; its own
+  // write-1-to-clear leaves ERR_STATUS zero. For a header kind, a payload kind, two events of
+  // one kind in one cycle (header and payload side) from 0xFFFD and 0xFFFC, and an NI event
+  // counter.
+  task phase_sat_directed();
+    int unsigned p;
+    p = first_port();
+    sat_one(p, ori_pkg::ErrRoute, 1'b0, "route errors");
+    sat_one(p, ori_pkg::ErrPlCorr, 1'b0, "corrected payloads");
+    sat_one(p, ori_pkg::ErrVcMismatch, 1'b1, "VC mismatches, two per cycle");
+    if (has_ni) sat_one(NumP, ori_pkg::ErrHdrCorr, 1'b0, "corrected headers at the NI port");
+    check_regs("after the saturation phase");
+  endtask
+
+  task sat_one(int unsigned p, ori_pkg::err_type_e kind, bit both, string what);
+    logic        [31:0] d;
+    int unsigned        target;
+    clear(2'b11);
+    clear_status(4'hF);
+    // Up to 0xFFFE (0xFFFD or 0xFFFC for two events a cycle): one event of the kind a cycle.
+    target = both ? 32'hFFFC : 32'hFFFE;
+    while (m.cnt[p][int'(kind)-1] < target) begin
+      one_event(p, kind, both && (m.cnt[p][int'(kind)-1] + 2 <= target));
+    end
+    repeat (4) @(posedge vif.clk_i);
+    clear_status(4'hB);  // the captures of the capturing kinds, not the counter overflow
+    check_regs({what, ": below 0xFFFF"});
+    if (m.cnt_ovf) fail({what, ": the model set counter overflow below 0xFFFF"});
+    one_event(p, kind, both);
+    repeat (4) @(posedge vif.clk_i);
+    check_regs({what, both ? ": two events at 0xFFFC" : ": 0xFFFF reached"});
+    if (both) begin
+      // 0xFFFE now: the next two reach 0xFFFF (one of them is lost to saturation).
+      one_event(p, kind, 1'b1);
+      repeat (4) @(posedge vif.clk_i);
+      check_regs({what, ": two events at 0xFFFE"});
+    end
+    rd(cnt_addr(p, int'(kind) - 1), d);
+    if (d !== 32'hFFFF) fail($sformatf("%s: counter %h, expected 0xFFFF", what, d));
+    check_sat_bit(1'b1, {what, ": at 0xFFFF"});
+    clear_status(4'h4);
+    check_sat_bit(1'b0, {what, ": flag cleared at 0xFFFF"});
+    check_regs({what, ": flag cleared at 0xFFFF"});
+    one_event(p, kind, both);
+    repeat (4) @(posedge vif.clk_i);
+    check_regs({what, ": an event at 0xFFFF"});
+    check_sat_bit(1'b1, {what, ": an event at 0xFFFF"});
+    clear(2'b10);
+    check_regs({what, ": counters cleared"});
+    check_sat_bit(1'b1, {what, ": counters cleared, flag kept"});
+    clear_status(4'hF);
+    rd(ErrStatus, d);
+    if (d !== 32'h0) fail($sformatf("%s: ERR_STATUS %h after every clear", what, d));
   endtask
 
   task reset_dut(int n);
@@ -747,6 +1035,16 @@ class ori_rel_log_test;
   endtask
 
   task run();
+    string phases;
+    if ($value$plusargs("rel_log_phases=%s", phases)) begin
+      check_regs("after reset");
+      if (phases == "race") phase_race();
+      else if (phases == "sat") phase_sat_directed();
+      else fail($sformatf("unknown +rel_log_phases=%s", phases));
+      $display("rel log test: phases %s, %0d events driven, %0d register reads", phases,
+               events_driven, reads);
+      return;
+    end
     check_regs("after reset");
     check_summary("after reset", 8);
     phase_inj();
@@ -754,6 +1052,7 @@ class ori_rel_log_test;
     phase_ties(16);
     phase_mi(24);
     phase_ni_bits();
+    phase_link();
     phase_unmapped();
     // Reset under event traffic: every register returns to its reset value.
     p_evt  = 20;

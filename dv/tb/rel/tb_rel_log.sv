@@ -23,9 +23,10 @@ module tb #(
   ori_rel_pkg::sum_t sum_in;
   ori_rel_pkg::sum_t sum_out;
 
+  assign sum_in.group    = lif.summary_in[ori_pkg::MaxRouters+1:2];
   assign sum_in.timeout  = lif.summary_in[1];
   assign sum_in.error    = lif.summary_in[0];
-  assign lif.summary_out = {sum_out.timeout, sum_out.error};
+  assign lif.summary_out = {sum_out.group, sum_out.timeout, sum_out.error};
 
   ori_err_log #(
       .Cfg     (Cfg),
@@ -42,6 +43,7 @@ module tb #(
       .ni_evt_i      (lif.ni_evt),
       .summary_i     (sum_in),
       .summary_o     (sum_out),
+      .link_flag_i   (lif.link_flag),
       .rtr_inj_o     (lif.rtr_inj),
       .rtr_inj_fire_i(lif.rtr_inj_fire),
       .ni_inj_o      (lif.ni_inj),
@@ -57,6 +59,7 @@ module tb #(
     lif.rst_n      = 1'b0;
     lif.node_req   = '0;
     lif.summary_in = '0;
+    lif.link_flag  = 1'b0;
     #1;
     t = new(lif, CfgIdx, RouterId, PortEn, HasNi, HasMi);
     t.start();
