@@ -305,11 +305,12 @@ buffer. ``ori_model_cnt_check`` returns the first rule a measurement breaks.
 
 **Error-log counters.** Every error and NI event counter of an error-log node is 16 bits and
 saturates at ``0xFFFF`` (reliability specification, "Error log node"). The node's
-counter-overflow flag (ERR_STATUS bit 2, write-1-to-clear) is set by every event that brings a
-counter to ``0xFFFF`` or arrives while it holds ``0xFFFF``: after a clear of the flag the next
-event of a saturated counter sets it again. ERR_CLEAR bit 1 zeroes the counters and keeps the
-flag; the events of the cycle of a counter clear count from zero, and a flag cleared in the
-cycle of such an event is set again (the event counts after the clear). ``err_cnt_step`` (C++)
+counter-overflow flag (ERR_STATUS bit 2, write-1-to-clear) is set by the event that brings a
+counter from below ``0xFFFF`` to ``0xFFFF``; later events of a saturated counter are not
+counted and do not set it again, so a saturated counter raises the interrupt once. ERR_CLEAR
+bit 1 zeroes the counters and keeps the flag; the events of the cycle of a counter clear count
+from zero. A write-1-to-clear of the flag in the cycle of an event that sets it loses (the
+event counts after the clear). ``err_cnt_step`` (C++)
 and ``ori_model_err_cnt_step`` (DPI) take one cycle of one counter: its value and flag, the
 events of the cycle (0, 1 or 2: the header and payload side of a port) and the two clears;
 they return the new value, the flag and whether the cycle's events set it. The error-log
@@ -370,8 +371,8 @@ uncorrectable for 11, 13, 32 and 64 data bits, every column equal to the NumPy m
 missing Python or NumPy fails the target), hand-worked capture cases (corrected, discarded,
 rebuilt, poisoned, both codewords, the hub's weight-5 column) and the check sites of the edge
 and hub links, and the error-counter step (one event, 0xFFFD + 1 below, 0xFFFE + 1 reaching
-0xFFFF with the flag, the flag cleared with the value kept, an event at 0xFFFF setting it again
-without a wrap, an event in the cycle of the flag's clear, a counter clear keeping the flag, two
-events from 0xFFFD and from 0xFFFC, the events of a clear cycle counted). Result of ``make
+0xFFFF with the flag, the flag cleared with the value kept, an event at 0xFFFF setting no flag
+and not wrapping, a set winning over the flag's clear in one cycle, a counter clear keeping the
+flag, two events from 0xFFFD and from 0xFFFC, the events of a clear cycle counted). Result of ``make
 model`` with these sections: 120 passed, 0 failed (routing and address-decode self test 169
 passed, 0 failed).

@@ -53,7 +53,27 @@ the tests that check it; the sections below give what each test checks and what 
      - ``cdc_*``, ``formal_sva_cdc_fifo*``, ``make formal``, ``top_*`` (real clocks)
      - metastability
    * - 11 AXI4-Lite variants
-     - ``mi_lite_*``, ``si_lite_edge``, ``e2e_lite_edge``, ``e2e_random_hub``, ``top_hub``
+     - ``mi_lite_*``, ``si_lite_edge``, ``e2e_lite_edge``, ``e2e_random_hub``, ``top_irq_group_hub`` (the build of ``top_hub``, ``+top_test=top_irq_group_hub``)
+  Requirement: architecture "Errors and reliability" (error group status; the service reads
+  one register and visits only the flagged nodes); register specification "Interrupts";
+  driver document "Interrupt service and error logs".
+  Checks: with the interrupt agent stopped, random traffic while uncorrectable payload errors
+  are injected (predicted by the error scoreboard) until at least two routers are hit; then
+  ERR_GROUP bit r set exactly where ERR_STATUS of router r is nonzero, set at every hit
+  router, zero above the router count; each flagged node read and cleared in turn by the
+  driver's error-log read (the bits read written back): its bit falls, every other bit stays;
+  ERR_GROUP and IRQ_STATUS zero at the end. Then the agent running through more injections:
+  every call timed (NoC cycles, the driver's APB transfers through the crossing included), at
+  least one call reading ERR_STATUS of fewer than N nodes. Then, the agent stopped, one
+  injection and one service call (ERR_STATUS reads equal to the bits of ERR_GROUP), and one
+  call visiting every node (``OriDrvLogAllNodes``: N reads). ``RESULT
+  irq_service_group_cycles_hub``, ``irq_service_all_nodes_cycles_hub``,
+  ``irq_service_agent_mean_cycles_hub``, ``irq_service_agent_max_cycles_hub``. The error
+  scoreboard's end-of-test checks apply (every counter, every attribution, a record at every
+  hit router).
+  Not checked: the edge fabric (its top build is the expensive one).
+
+``top_hub``
      - SI-Lite exclusive writes against an erroring subordinate
    * - 12 reliability: correction, poison, discard, timeout, first-error capture
      - ``router_errors_*``, ``ni_eject_errors_*``, ``ni_link_rx_*``, ``mi_timeout_*``,
@@ -856,6 +876,50 @@ node specifications (``ori_tb_router_node``, ``ori_tb_ni_node``, ``ori_tb_cnt_no
 the top level, reset route-table entries from the C++ model (``ori_model_table_entry``) and
 the reset address map of the configuration. Cycles are counted in ``clk_noc``.
 
+Register map 2.0 (register specification, "Node register window"): the benches reach every
+node register through the window, one APB transfer at ``0x20000 + 0x1000 * node + offset``
+per chain access, and check after each one its PSLVERR and PRDATA (zero after a failure),
+``NODE_ERR`` (the flag of the failure: node_err, timeout, unanswered or strobe; zero after a
+good access), ``NODE_ERR_ADDR`` (``{write, node, offset}`` of the failure) and the
+write-1-to-clear of ``NODE_ERR``. Where the descriptions below name ``CHAIN_STATUS`` busy,
+done and err they now read: the chain master's busy count, the transfer's PSLVERR and
+``NODE_ERR``; ``CHAIN_RDATA`` reads as PRDATA. Checks of the indirect window that have no
+counterpart any more and were dropped with its registers: ``CHAIN_ADDR`` and
+``CHAIN_WDATA`` read/write, field masks and strobes (``regs_global``, which checks the same on
+``QUIESCE_REQ`` and the timeout registers), overrun (a go while busy cannot be made: the APB
+transfer holds the bus until the chain answers), ``CHAIN_RDATA`` kept across a write, and a
+misaligned node offset reaching a node (``paddr[1:0]`` select nothing; the benches send such
+transfers and expect the aligned access). Busy counts are exact from one run now (the ending
+word's cycle), and each ``RESULT chain_busy_*`` line has a ``_pready_wait`` line beside it:
+busy + 1 PREADY-low cycles (the access starts in the first access-phase cycle, PREADY comes
+one cycle after the last busy cycle, register specification, "Latency"). New checks:
+``regs_global``: ``ERR_GROUP`` against 40 group input patterns (bits from the router count up
+read 0, writes ignored), unanswered window reads and writes (PSLVERR within 16 wait cycles,
+``NODE_ERR.unanswered``, ``NODE_ERR_ADDR`` kept while ``NODE_ERR`` is nonzero, cleared bit by
+bit), a window write with a strobe clear (``NODE_ERR.strobe``), window addresses in the
+random phase, ``VERSION`` 2.0, the removed ``CHAIN_*`` offsets answering PSLVERR;
+``regs_chain_*``: every window transfer's PREADY cycle one cycle after its ending word, a mute
+node's PSLVERR with ``NODE_ERR.timeout`` after the time-out and its late answer dropped, every
+strobe pattern of a window write answered PSLVERR with no chain word and no node access, the
+tag retry made as the next window transfer without idle cycles; ``regs_chain_top_*``: failed
+reads return 0, region base and limit as page numbers (bits above the page width read 0).
+
+``regs_window_top_hub`` (``ori_noc_hub``; the build of ``regs_chain_top_hub``,
+``+top_steps=window``)
+  Requirement: register specification "Node register window" through the APB crossing.
+  Checks: back-to-back window transfers (no idle cycles) at every router position to every
+  node kind: an MI region limit written, read back in the next transfer and restored, the
+  error-log node's ERR_STATUS and a counter (0 on the idle fabric), a route-table entry
+  written and read back, the counter node's NI_STATUS, a counter-node word that is no
+  register (PSLVERR, node_err), the link-log range 0xC00 - 0xFFF (PSLVERR: no link layer in
+  the shipped configurations), node indices 8, 13, .. 28 with no stop (PSLVERR, unanswered);
+  each transfer's PREADY-low cycles in ``clk_cfg`` against a global register's (ID) in the same
+  run, within the chain's busy count of the specification divided by 5 (rounded down) and the
+  same rounded up plus two (``RESULT window_wait_*_hub``).
+  Not checked: a chain time-out through the real fabric (every real node answers; the mute
+  node of ``regs_chain_n8`` and ``regs_chain_n16`` covers it); the edge fabric (its top build
+  is the expensive one; ``regs_chain_top_edge`` makes window accesses there).
+
 ``regs_global``
   Requirement: item 13 (register block on APB4); register specification "Global registers",
   "Interrupts", "Quiesce" and "Timeout timebase"; reliability specification "Summary chain
@@ -1055,7 +1119,14 @@ serialized by ``ori_top_drv``: bring-up, regions, tables, node accesses, the int
 the bench itself once at bring-up, and TIMEOUT_LIMIT and TIMEOUT_PRESCALE are written by the
 APB agent directly, since the driver's ``ori_noc_timeout_set`` also writes SI_TIMEOUT_LIMIT,
 which the register block of this release does not have yet (known-issues list). The direct
-chain access stays in the register tests.
+chain access stays in the register tests. Node registers are reached through the node register
+window (one APB transfer per node register, then the driver's ``NODE_ERR`` check): a PSLVERR of
+a window transfer is the block's answer to a failed node access, which the driver reports by
+its result code (checked by ``ori_top_drv``), so the APB port counts it without an error of
+its own (``window_slverrs``); a PSLVERR of a global register still fails the test. The end of
+test reads every error counter of every node with one ``ori_noc_errlog_read`` per node
+(counters, no clear): one window transfer per counter and one ``NODE_ERR`` check per node,
+instead of the five transfers per counter of the indirect window.
 
 Bring-up (every test): the ID register, the driver's bring-up (ID and version check,
 configuration readback compared with the configuration, up-down tables on the hub), region 8
@@ -1634,6 +1705,22 @@ scoreboard mismatch, agent protocol error or failed assertion.
   non-SI numbers answer ``err`` and read back unchanged, the SIs are taken; then 60 random
   transactions decoded by the model's reset map.
 
+``mi_pages_edge``, ``mi_pages_hub``, ``mi_lite_pages_hub`` (the builds of ``mi_directed_*``,
+``+mi_test=pages``)
+  Requirement: item 8 (address regions); AXI network interface specification "Address decode"
+  (4 KiB granularity).
+  Checks: two regions the reset map leaves disabled programmed through the node registers (a
+  three-page range and a single page in the unmapped space, bits above the 20-bit page width
+  written ones and reading 0), the model's map given the same regions; bursts written and read,
+  each outcome taken from the model and the model's outcome compared with the specification's:
+  a 16-beat INCR at the first byte of the first page, a single beat at the byte before the base
+  (DECERR), a 16-beat INCR ending on the last byte of the last page, a 16-beat WRAP and a
+  16-beat FIXED in the last page, a single beat at its last byte (all to the region's SI), a
+  16-beat INCR and a single beat at the first byte of the page after the limit (DECERR), an
+  INCR from the last page across its end (SLVERR, AXI4 only), the first and last bytes of the
+  single-page region and the page after it (DECERR); AXI4-Lite: single full-width beats at the
+  same places. The scoreboard checks every response and the event counts.
+
 ``mi_reset_edge``
   Requirement: reset under traffic.
   Checks: four resets at random cycles under traffic; BVALID, RVALID and the injection valids low
@@ -1859,6 +1946,42 @@ the error-log node it clears ``arm`` at the clock edge that samples ``inj_fire_o
   absent ports; events in the same cycle as an ERR_CLEAR write (registers are read and
   cleared while the event inputs are idle); cycle-exact timing of counters and capture after
   an event (only the one-cycle summary register is timed).
+
+Error status 2.0 (reliability specification, "Error log node"): in ``rel_log_*`` ERR_STATUS
+is written back to clear (bits 0 - 3 write-1-to-clear, each on its own; random subsets in the
+random phase; ERR_CLEAR bit 0 without effect, bit 1 the counters with every flag kept); bit 2 is
+the counter-overflow flag, whose every step (with the counters') the node model takes from the
+C++ model (``ori_model_err_cnt_step``); bit 4 reads the link flag input, driven by the test
+(``phase_link``: ERR_STATUS, error summary, group bit, unchanged by writes); ``summary_o``
+carries the group bit of the router set exactly while ERR_STATUS is nonzero; ERR_STATUS is no
+longer among the read-only offsets of the err checks. Saturation: after all counters reach
+0xFFFF the flag is cleared, further events at the saturated counters leave it clear (the
+event that saturates a counter sets it, later ones do not), the counters are cleared.
+
+``rel_log_race_edge_r5`` (the build of ``rel_log_edge_r5``, ``+rel_log_phases=race``)
+  Requirement: architecture "Errors and reliability" (an event between the service's read and
+  its clear stays pending); reliability specification "Error log node".
+  Checks: with a capture held, ERR_STATUS read and written back while a capturing event is
+  driven 4 cycles before to 4 cycles after the start of the write-back: ERR_STATUS afterwards
+  overflow (the event met the held capture) or captured (after the clear), both outcomes
+  required, never zero; the event counted; the error summary and the group bit still set; a
+  second read and write-back leaves ERR_STATUS zero and the summary clear. The same with an NI
+  timeout pulse: before the clear it merges with the timeout flag that was read and stays
+  pending as overflow only (the timeout summary falls), after it the flag is set again; both
+  outcomes required (counts printed).
+  Not checked: the model's capture fields in the race cycles (the model is reset around them).
+
+``rel_log_sat_edge_r5`` (the build of ``rel_log_edge_r5``, ``+rel_log_phases=sat``)
+  Requirement: architecture "Errors and reliability" (16-bit saturating error counters with an
+  overflow flag); reliability specification "Error log node".
+  Checks, for a route-error counter, a corrected-payload counter, a VC-mismatch counter driven
+  two events a cycle (header and payload side) and the NI port's corrected-header counter, one
+  at a time, against the model: 0xFFFE (0xFFFC with two a cycle) leaves the counter-overflow
+  flag clear; the event that reaches 0xFFFF sets it (two events from 0xFFFC stay at 0xFFFE, two
+  from 0xFFFE reach 0xFFFF); ERR_CLEAR[1] zeroes the counters and keeps the flag; its
+  write-1-to-clear clears it; the route-error counter driven to 0xFFFF once more sets it
+  again, its write-1-to-clear clears it with the counter still at 0xFFFF, and a further event
+  neither wraps the counter nor sets the flag.
 
 ``rel_inject_router_edge_r5``, ``rel_inject_router_hub_r5``
   Requirement: register block "error-injection controls"; architecture "flip a chosen mask of

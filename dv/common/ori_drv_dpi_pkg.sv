@@ -30,6 +30,7 @@ package ori_drv_dpi_pkg;
   localparam int OriNocEstate = -12;
   localparam int OriNocEnotready = -13;
   localparam int OriNocEsaturated = -14;
+  localparam int OriNocEnolink = -15;
 
   // Flags of OriDrvCmdIrqService and OriDrvCmdErrlogRead (ORI_NOC_LOG_* of the driver).
   localparam int OriDrvLogCounters = 1;  // also read every counter of the node
@@ -42,7 +43,7 @@ package ori_drv_dpi_pkg;
   localparam int OriDrvRecStatus = 1;  // ERR_STATUS as read
   localparam int OriDrvRecCaptured = 2;
   localparam int OriDrvRecOverflow = 3;
-  localparam int OriDrvRecSaturated = 4;
+  localparam int OriDrvRecCntOverflow = 4;  // ERR_STATUS[2] counter overflow
   localparam int OriDrvRecTimeout = 5;
   localparam int OriDrvRecKind = 6;  // err_type_e, 7 for an NI event
   localparam int OriDrvRecPort = 7;  // log port 0..4 router input, 5 NI
@@ -55,6 +56,8 @@ package ori_drv_dpi_pkg;
   localparam int OriDrvRecCapKindRaw = 14;
   localparam int OriDrvRecCapInfoRaw = 15;
   localparam int OriDrvRecCapNiRaw = 16;
+  localparam int OriDrvRecHasLink = 17;  // ERR_STATUS[4] was set and the link log was read
+  localparam int OriDrvRecLinkStatus = 18;  // LINK_STATUS as read
   localparam int OriDrvRecCnt = 32;  // + 6 * log port + kind (kind = err_type_e - 1)
   localparam int OriDrvRecNiCnt = 68;  // + ni_evt_t bit position
   /* verilator lint_on UNUSEDPARAM */
@@ -71,7 +74,9 @@ package ori_drv_dpi_pkg;
     OriDrvCmdRouteInject = 7,  // a0 router, a1 dst, a2 phase: entry with inverted parity
     // Interrupts and error logs. Records: ori_drv_num_recs, ori_drv_rec.
     OriDrvCmdIrqService = 8,  // a0 flags, a1 max records (0: all 32); o0 records,
-                              // o1 IRQ_STATUS at entry, o2 nodes left pending, o3 nodes read
+                              // o1 IRQ_STATUS at entry, o2 nodes left pending, o3 ERR_STATUS
+                              // reads, ori_drv_out(4) IRQ_STATUS after the last walk, (5)
+                              // ERR_GROUP of the first walk, (6) walks
     OriDrvCmdIrqStatus = 9,  // o0 IRQ_STATUS
     OriDrvCmdIrqEnable = 10,  // a0 mask (1 error, 2 timeout)
     OriDrvCmdIrqTest = 11,  // a0 mask
@@ -110,7 +115,9 @@ package ori_drv_dpi_pkg;
     OriDrvCmdSiFenceClear = 37,  // a0 router
     // Timeouts
     OriDrvCmdTimeoutSet = 38,  // a0 MI limit, a1 prescale, a2 SI limit
-    OriDrvCmdTimeoutGet = 39  // o0 MI limit, o1 prescale, o2 SI limit
+    OriDrvCmdTimeoutGet = 39,  // o0 MI limit, o1 prescale, o2 SI limit
+    // Error group status
+    OriDrvCmdErrGroup = 40  // o0 ERR_GROUP
   } ori_drv_cmd_e;
 
   // Functions without register access.

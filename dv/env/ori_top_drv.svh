@@ -5,12 +5,20 @@
 // Each task is one driver function (driver document):
 //   node_read / node_write      ori_noc_node_read / _write (status-chain access)
 //   irq_enable                  ori_noc_irq_enable
-//   service                     ori_noc_irq_service without counters: IRQ_STATUS, every
-//                               node's ERR_STATUS, the capture of each flagging node, cleared
+//   service                     ori_noc_irq_service without counters: IRQ_STATUS, ERR_GROUP,
+//                               ERR_STATUS and the capture of each flagged node, the bits read
+//                               written back (write-1-to-clear), IRQ_STATUS again (flags:
+//                               OriDrvLog*, e.g. every node with OriDrvLogAllNodes); the
+//                               ERR_STATUS reads, ERR_GROUP and walks of the last call are
+//                               kept in last_nodes_read, last_group and last_passes
+//   err_group                   ori_noc_err_group (ERR_GROUP)
 //   inj_arm, inj_ctrl,          ori_noc_inject_arm (masks, VC, every), ori_noc_inject_ctrl,
 //   inj_disarm                  ori_noc_inject_disarm: router output port 0..4 or NI
 //                               injection port 5
 //   err_count, ni_evt_count     ori_noc_err_count, ori_noc_ni_evt_count
+//   err_counts                  ori_noc_errlog_read with the counters and without a clear:
+//                               every error counter of one node, one window read each and one
+//                               NODE_ERR check for the node
 //   route_parity_inject         ori_noc_inject_route_parity
 //   route_entry_restore         the entry of the driver's last bring-up written back
 //   timeout_set                 ori_noc_timeout_set: TIMEOUT_LIMIT, TIMEOUT_PRESCALE and
@@ -24,10 +32,13 @@ class ori_top_drv;
   int unsigned             calls;
   int unsigned             errors;
   int unsigned             num_routers;
+  int unsigned             last_nodes_read;
+  int unsigned             last_group;
+  int unsigned             last_passes;
   // Mask registers as last written, per {router, port} (reset value 0): only changed words
   // are written again.
-  bit              [ 31:0] hdr_mask_q[bit [15:0]];
-  bit              [127:0] pl_mask_q[bit  [15:0]];
+  bit              [ 31:0] hdr_mask_q[bit   [15:0]];
+  bit              [127:0] pl_mask_q[bit    [15:0]];
 
   // Global registers written directly (see the header; register document)
   localparam int TimeoutLimit = 'h018;
@@ -82,6 +93,14 @@ class ori_top_drv;
     check(rc, $sformatf("node %0d write 0x%03h", node, offset));
   endtask
 
+  task err_group(output int value);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdErrGroup, 0, 0, 0, 0, 0, 0, rc, outs);
+    value = outs[0];
+    check(rc, "err_group");
+  endtask
+
   task irq_enable(input bit error, input bit timeout);
     int rc;
     int outs[4];
@@ -109,15 +128,19 @@ class ori_top_drv;
 
   // Interrupt service: the records of every node that flags an error or a timeout, each
   // capture cleared after it was read; irq_status is IRQ_STATUS at entry.
-  task service(output ori_top_err_rec recs[$], output int irq_status, input int unsigned cycle);
+  task service(output ori_top_err_rec recs[$], output int irq_status, input int unsigned cycle,
+               input int flags = 0);
     int             rc;
     int             outs[4];
     ori_top_err_rec rec;
     recs.delete();
     lock.get(1);
-    run(OriDrvCmdIrqService, 0, 0, 0, 0, 0, 0, rc, outs);
+    run(OriDrvCmdIrqService, flags, 0, 0, 0, 0, 0, rc, outs);
     check(rc, "irq_service");
-    irq_status = outs[1];
+    irq_status      = outs[1];
+    last_nodes_read = outs[3];
+    last_group      = ori_drv_out(5);
+    last_passes     = ori_drv_out(6);
     if (outs[2] != 0) fail($sformatf("irq_service left %0d nodes pending", outs[2]));
     for (int i = 0; i < ori_drv_num_recs(); i++) begin
       rec          = new();
@@ -171,6 +194,22 @@ class ori_top_drv;
     call(OriDrvCmdErrCount, router, port, kind, 0, 0, 0, rc, outs);
     value = outs[0];
     check(rc, $sformatf("err_count router %0d port %0d kind %0d", router, port, kind));
+  endtask
+
+  // Every error counter of a node (cnt[port][kind], kind = err_type_e - 1); nothing cleared.
+  task err_counts(input int unsigned router, output int cnt[6][6]);
+    int rc;
+    int outs[4];
+    lock.get(1);
+    run(OriDrvCmdErrlogRead, router, OriDrvLogCounters | OriDrvLogNoClear, 0, 0, 0, 0, rc, outs);
+    for (int p = 0; p < 6; p++) begin
+      for (int k = 0; k < 6; k++) cnt[p][k] = ori_drv_rec(0, OriDrvRecCnt + 6 * p + k);
+    end
+    if (rc == 0 && ori_drv_rec(0, OriDrvRecHasCounts) != 1) begin
+      fail($sformatf("errlog_read router %0d: no counters in the record", router));
+    end
+    lock.put(1);
+    check(rc, $sformatf("errlog_read router %0d (counters, no clear)", router));
   endtask
 
   task ni_evt_count(input int unsigned router, input int unsigned k, output int value);

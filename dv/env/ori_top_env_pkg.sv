@@ -78,6 +78,7 @@ package ori_top_env_pkg;
   `include "tests/ori_top_quiesce_test.svh"
   `include "tests/ori_top_gating_test.svh"
   `include "tests/ori_top_scan_test.svh"
+  `include "tests/ori_top_irq_group_test.svh"
 
   // One rising edge of the clock of MI (is_mi) or SI port idx, called by that port's clock
   // process (ori_top_port): the port's agent and monitor take the edge (ori_top_env::port_edge)
@@ -107,6 +108,7 @@ package ori_top_env_pkg;
     ori_top_quiesce_test       t_quiesce;
     ori_top_gating_test        t_gating;
     ori_top_scan_test          t_scan;
+    ori_top_irq_group_test     t_group;
     case (name)
       "top_ref_placement": begin
         t_ref = new(cfg);
@@ -179,6 +181,10 @@ package ori_top_env_pkg;
       "top_scan_edge", "top_scan_hub": begin
         t_scan = new(cfg, name);
         return t_scan;
+      end
+      "top_irq_group_hub": begin
+        t_group = new(cfg, name);
+        return t_group;
       end
       default: return null;
     endcase

@@ -5,7 +5,7 @@
 class ori_top_err_rec;
 
   int unsigned router;
-  bit [31:0] status;  // ERR_STATUS: [0] captured, [1] overflow, [2] saturated, [3] timeout
+  bit [31:0] status;  // ERR_STATUS: [0] captured, [1] overflow, [2] counter overflow, [3] timeout
   int unsigned kind;  // ori_pkg::err_type_e, 7 for an NI event
   int unsigned port;  // log port: 0 .. 4 router input, 5 NI
   int unsigned vc;

@@ -354,6 +354,7 @@ class ori_top_err_sb;
   // ------------------------------------------------------------------------------------------
   task final_check(bit check_claims);
     int          v;
+    int          cnt        [6]   [6];
     int unsigned exp;
     int unsigned n_cnt;
     int unsigned n_fired;
@@ -362,10 +363,11 @@ class ori_top_err_sb;
     n_cnt   = 0;
     n_fired = 0;
     for (int unsigned r = 0; r < cfg.num_routers; r++) begin
+      drv.err_counts(r, cnt);
       for (int unsigned p = 0; p < 6; p++) begin
         if (p < 5 ? !cfg.port_en[r][p] : cfg.ep_kind[r] == 0) continue;
         for (int unsigned k = 0; k < 4; k++) begin
-          drv.err_count(r, p, k, v);
+          v = cnt[p][k];
           exp = (exp_cnt.exists(r) && exp_cnt[r].exists(p) && exp_cnt[r][p].exists(k)) ?
               exp_cnt[r][p][k] : 0;
           n_cnt += exp;

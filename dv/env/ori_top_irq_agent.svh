@@ -3,6 +3,9 @@
 // records to the error scoreboard and counts the interrupt taken (coverage irq); it then
 // waits for the summary chain to settle (64 NoC cycles) before it looks at the lines again,
 // so a line still high then is a new error. enabled = 0 stops it after the current service.
+// Each service's time in NoC cycles (from the call to its return, the stepped driver's APB
+// transfers through the clock crossing included), its ERR_STATUS reads and its walks are
+// recorded (svc_cycles, svc_nodes, svc_passes).
 class ori_top_irq_agent;
 
   virtual ori_top_ctl_if ctl;
@@ -13,6 +16,9 @@ class ori_top_irq_agent;
   int unsigned           n_error;
   int unsigned           n_timeout;
   int unsigned           n_service;
+  int unsigned           svc_cycles[$];
+  int unsigned           svc_nodes [$];
+  int unsigned           svc_passes[$];
 
   function new(virtual ori_top_ctl_if ctl, ori_top_drv drv, ori_top_err_sb esb, ori_top_cov cov);
     this.ctl  = ctl;
@@ -40,7 +46,14 @@ class ori_top_irq_agent;
         n_timeout++;
         cov.sample_irq(1);
       end
-      drv.service(recs, st, ctl.cycle);
+      begin
+        int unsigned t0;
+        t0 = ctl.cycle;
+        drv.service(recs, st, ctl.cycle);
+        svc_cycles.push_back(ctl.cycle - t0);
+        svc_nodes.push_back(drv.last_nodes_read);
+        svc_passes.push_back(drv.last_passes);
+      end
       n_service++;
       foreach (recs[i]) $display("%0t IRQ service: %s", $time, recs[i].sprint());
       esb.on_records(recs);

@@ -275,9 +275,10 @@ bool err_cnt_step(ErrCounter& c, int inc, bool clear_cnt, bool clear_flag) {
   if (clear_cnt) c.value = 0;
   if (clear_flag) c.overflow = false;
   if (inc <= 0) return false;
-  const uint32_t sum = c.value + static_cast<uint32_t>(inc);
+  const uint32_t before = c.value;
+  const uint32_t sum = before + static_cast<uint32_t>(inc);
   c.value = sum >= kErrCntMax ? kErrCntMax : sum;
-  if (sum < kErrCntMax) return false;
+  if (before >= kErrCntMax || sum < kErrCntMax) return false;
   c.overflow = true;
   return true;
 }

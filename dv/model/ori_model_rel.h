@@ -71,12 +71,11 @@ int count_check(const CountModel& m, int router, int port, long long window, boo
 // Error-log counters (reliability specification, "Error log node")
 // ---------------------------------------------------------------------------------------------
 // Every error and NI event counter of an error-log node is 16 bits and saturates at 0xFFFF.
-// The node's counter-overflow flag (ERR_STATUS bit 2, write-1-to-clear) is set by every event
-// that brings a counter to 0xFFFF or arrives while it holds 0xFFFF, so after a clear of the
-// flag the next event of a saturated counter sets it again. ERR_CLEAR bit 1 zeroes the
-// counters and leaves the flag; the events of the cycle of a counter clear count from zero,
-// and a flag cleared in the cycle of such an event is set again (the event comes after the
-// clear).
+// The node's counter-overflow flag (ERR_STATUS bit 2, write-1-to-clear) is set by the event
+// that brings a counter from below 0xFFFF to 0xFFFF; later events of a saturated counter are
+// not counted and do not set it again. ERR_CLEAR bit 1 zeroes the counters and keeps the
+// flag; the events of the cycle of a counter clear count from zero. A write-1-to-clear of the
+// flag in the cycle of an event that sets it loses (the event comes after the clear).
 constexpr uint32_t kErrCntMax = 0xFFFF;
 struct ErrCounter {
   uint32_t value = 0;

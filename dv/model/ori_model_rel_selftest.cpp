@@ -233,8 +233,8 @@ void test_capture() {
 }
 
 // Error-log counters: 16 bits, saturating, the counter-overflow flag set by the event that
-// reaches 0xFFFF and by every event at 0xFFFF, cleared only by its write-1-to-clear, kept by
-// a counter clear, set again by an event in the cycle of either clear.
+// brings a counter to 0xFFFF (not by later events at 0xFFFF), cleared only by its
+// write-1-to-clear, which loses to a set in the same cycle, kept by a counter clear.
 void test_err_counter() {
   ori::ErrCounter c;
   check(!ori::err_cnt_step(c, 1, false, false) && c.value == 1 && !c.overflow, "one event");
@@ -245,10 +245,12 @@ void test_err_counter() {
         "0xFFFE + 1 reaches 0xFFFF: flag");
   check(!ori::err_cnt_step(c, 0, false, true) && c.value == 0xFFFF && !c.overflow,
         "flag cleared, value kept");
-  check(ori::err_cnt_step(c, 1, false, false) && c.value == 0xFFFF && c.overflow,
-        "event at 0xFFFF: flag again, no wrap");
-  check(ori::err_cnt_step(c, 2, false, true) && c.value == 0xFFFF && c.overflow,
-        "event in the cycle of the flag clear sets it again");
+  check(!ori::err_cnt_step(c, 1, false, false) && c.value == 0xFFFF && !c.overflow,
+        "event at 0xFFFF: no wrap, the flag not set again");
+  c.overflow = true;
+  c.value = 0xFFFE;
+  check(ori::err_cnt_step(c, 1, false, true) && c.value == 0xFFFF && c.overflow,
+        "the flag's clear loses to a set in the same cycle");
   check(!ori::err_cnt_step(c, 0, true, false) && c.value == 0 && c.overflow,
         "counter clear keeps the flag");
   c.value = 0xFFFD;

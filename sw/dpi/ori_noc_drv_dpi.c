@@ -57,7 +57,9 @@ enum {
                                     inverted parity */
   /* Interrupts, error logs (records in g_recs) */
   ORI_DRV_CMD_IRQ_SERVICE = 8,  /* a0 flags, a1 max records (0: all) -> o0 records,
-                                   o1 IRQ_STATUS, o2 pending, o3 nodes read */
+                                   o1 IRQ_STATUS, o2 pending, o3 nodes read, out 4 IRQ_STATUS
+                                   after the last walk, out 5 ERR_GROUP of the first walk,
+                                   out 6 walks */
   ORI_DRV_CMD_IRQ_STATUS = 9,   /* -> o0 */
   ORI_DRV_CMD_IRQ_ENABLE = 10,  /* a0 mask */
   ORI_DRV_CMD_IRQ_TEST = 11,    /* a0 mask */
@@ -93,7 +95,9 @@ enum {
   /* Timeouts */
   ORI_DRV_CMD_TIMEOUT_SET = 38, /* a0 MI limit, a1 prescale, a2 SI limit */
   ORI_DRV_CMD_TIMEOUT_GET = 39, /* -> o0, o1, o2 */
-  ORI_DRV_CMD_NUM = 40
+  /* Error group status */
+  ORI_DRV_CMD_ERR_GROUP = 40, /* -> o0 ERR_GROUP */
+  ORI_DRV_CMD_NUM = 41
 };
 
 #define ORI_DRV_NUM_ARGS 6
@@ -194,6 +198,9 @@ static int run_rel_cmd(int cmd, const uint32_t *a, uint32_t *o)
       o[1] = res.irq_status;
       o[2] = res.pending;
       o[3] = res.nodes_read;
+      o[4] = res.irq_status_after;
+      o[5] = res.group;
+      o[6] = res.passes;
       return rc;
     case ORI_DRV_CMD_IRQ_STATUS: return ori_noc_irq_status(&g_noc, &o[0]);
     case ORI_DRV_CMD_IRQ_ENABLE: return ori_noc_irq_enable(&g_noc, a[0]);
@@ -263,6 +270,7 @@ static int run_rel_cmd(int cmd, const uint32_t *a, uint32_t *o)
     case ORI_DRV_CMD_SI_FENCE_CLEAR: return ori_noc_si_fence_clear(&g_noc, a[0]);
     case ORI_DRV_CMD_TIMEOUT_SET: return ori_noc_timeout_set(&g_noc, a[0], a[1], a[2]);
     case ORI_DRV_CMD_TIMEOUT_GET: return ori_noc_timeout_get(&g_noc, &o[0], &o[1], &o[2]);
+    case ORI_DRV_CMD_ERR_GROUP: return ori_noc_err_group(&g_noc, &o[0]);
     default: return ORI_NOC_EINVAL;
   }
 }
@@ -402,7 +410,7 @@ int ori_drv_rec(int idx, int field)
     case 1: return (int)r->status;
     case 2: return r->captured;
     case 3: return r->overflow;
-    case 4: return r->saturated;
+    case 4: return r->cnt_overflow;
     case 5: return r->timeout;
     case 6: return r->kind;
     case 7: return r->port;
@@ -415,6 +423,8 @@ int ori_drv_rec(int idx, int field)
     case 14: return (int)r->cap_kind_raw;
     case 15: return (int)r->cap_info_raw;
     case 16: return (int)r->cap_ni_raw;
+    case 17: return r->has_link;
+    case 18: return (int)r->link.status;
     default: return -1;
   }
 }

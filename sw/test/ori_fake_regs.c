@@ -14,6 +14,8 @@
 #define OFF_QUIESCE_ACK OFF(QUIESCE_ACK)
 
 #define FAKE_PAGE_MASK 0xFFFFFu /* 32-bit addresses: 20-bit page numbers */
+#define FAKE_WINDOW_BASE 0x20000u /* node register window, 0x20000 - 0x3FFFF */
+#define FAKE_WINDOW_END 0x40000u
 #define NI_EVT_DECERR 0x04u
 #define NI_EVT_PROTO_ERR 0x08u
 #define NI_EVT_TIMEOUT 0x20u
@@ -36,8 +38,7 @@ void fake_init(fake_t *f, int hub)
   uint32_t p;
   memset(f, 0, sizeof(*f));
   f->id = 0x4F52494Eu;
-  f->version = 0x00010000u;
-  f->latency = 3;
+  f->version = 0x00020000u;
   f->ctrl = 0x3u;
   f->timeout_limit = 1024;
   f->prescale = 63;
@@ -114,6 +115,16 @@ static uint32_t mask_of(uint32_t width, uint32_t word)
 /* ------------------------------------------------------------------------------------------ */
 /* Events (reliability specification, "Error log node")                                        */
 /* ------------------------------------------------------------------------------------------ */
+/* A counter event: 16 bits, saturating; the event that brings the counter to 0xFFFF sets the
+ * counter-overflow flag, later ones change nothing (reliability specification, "Error log
+ * node"). */
+static void count_event(fake_node_t *n, uint16_t *cnt)
+{
+  if (*cnt == 0xFFFFu) return;
+  (*cnt)++;
+  if (*cnt == 0xFFFFu) n->cnt_ovf = 1;
+}
+
 static void capture(fake_node_t *n, uint32_t kind, uint32_t info, uint32_t ni)
 {
   if (n->cap_valid) {
@@ -131,7 +142,7 @@ void fake_err_event(fake_t *f, uint32_t node, uint32_t port, uint32_t kind, uint
 {
   fake_node_t *n = &f->node[node];
   if (!log_port_present(f, node, port) || kind < 1 || kind > 6) return;
-  if (n->cnt[port][kind - 1] != 0xFFFFu) n->cnt[port][kind - 1]++;
+  count_event(n, &n->cnt[port][kind - 1]);
   /* Corrected events are only counted. */
   if (kind == ORI_NOC_ERR_HDR_CORR || kind == ORI_NOC_ERR_PL_CORR) return;
   capture(n, kind | (port << 4) | ((vc & 3u) << 8),
@@ -145,7 +156,7 @@ void fake_ni_event(fake_t *f, uint32_t node, uint32_t bits)
   uint32_t cap_bits;
   if (!has_ni(f, node)) return;
   for (k = 0; k < ORI_NOC_NI_EVT_KINDS; k++) {
-    if (((bits >> k) & 1u) && n->ni_cnt[k] != 0xFFFFu) n->ni_cnt[k]++;
+    if ((bits >> k) & 1u) count_event(n, &n->ni_cnt[k]);
   }
   /* decerr and proto_err are answers, not faults: they never capture. */
   cap_bits = bits & 0xFFu & ~(NI_EVT_DECERR | NI_EVT_PROTO_ERR);
@@ -153,38 +164,36 @@ void fake_ni_event(fake_t *f, uint32_t node, uint32_t bits)
   if (bits & (NI_EVT_TIMEOUT | NI_EVT_SUB_TIMEOUT)) n->timeout_flag = 1;
 }
 
-static int saturated(const fake_node_t *n)
-{
-  uint32_t p;
-  uint32_t k;
-  for (p = 0; p < ORI_NOC_LOG_PORTS; p++) {
-    for (k = 0; k < ORI_NOC_ERR_KINDS; k++) {
-      if (n->cnt[p][k] == 0xFFFFu) return 1;
-    }
-  }
-  for (k = 0; k < ORI_NOC_NI_EVT_KINDS; k++) {
-    if (n->ni_cnt[k] == 0xFFFFu) return 1;
-  }
-  return 0;
-}
-
+/* ERR_STATUS; bit 4 (link) reads 0: the fake has no link layer (CFG_EP.link_retry 0). */
 static uint32_t err_status(const fake_node_t *n)
 {
-  return (n->cap_valid ? 1u : 0u) | (n->overflow ? 2u : 0u) | (saturated(n) ? 4u : 0u) |
+  return (n->cap_valid ? 1u : 0u) | (n->overflow ? 2u : 0u) | (n->cnt_ovf ? 4u : 0u) |
          (n->timeout_flag ? 8u : 0u);
 }
 
-/* IRQ_STATUS: OR of every node's error flag (capture or overflow) and timeout flag. */
+/* IRQ_STATUS: OR of every node's error flag (capture, overflow, counter overflow) and timeout
+ * flag. */
 static uint32_t irq_status(const fake_t *f)
 {
   uint32_t s = 0;
   uint32_t r;
   for (r = 0; r < f->num_routers; r++) {
     const fake_node_t *n = &f->node[r];
-    if (n->cap_valid || n->overflow) s |= 1u;
+    if (n->cap_valid || n->overflow || n->cnt_ovf) s |= 1u;
     if (n->timeout_flag) s |= 2u;
   }
   return s;
+}
+
+/* ERR_GROUP: bit r while ERR_STATUS of node r is nonzero. */
+static uint32_t err_group(const fake_t *f)
+{
+  uint32_t g = 0;
+  uint32_t r;
+  for (r = 0; r < f->num_routers; r++) {
+    if (err_status(&f->node[r]) != 0) g |= 1u << r;
+  }
+  return g;
 }
 
 /* ------------------------------------------------------------------------------------------ */
@@ -271,17 +280,28 @@ static int access_log(fake_t *f, uint32_t node, uint32_t offset, int write, uint
   }
   switch (offset) {
     case ORI_NOC_ERR_STATUS:
-      if (write) return 1;
+      if (write) {
+        /* Write-1-to-clear, bit by bit: captured releases the capture and keeps overflow. */
+        n->status_clear_writes++;
+        if (wdata & 1u) n->cap_valid = 0;
+        if (wdata & 2u) n->overflow = 0;
+        if (wdata & 4u) n->cnt_ovf = 0;
+        if (wdata & 8u) n->timeout_flag = 0;
+        return 0;
+      }
+      f->status_reads++;
       *rdata = err_status(n);
+      if (f->race_armed && node == f->race_node) {
+        f->race_armed = 0;
+        f->races++;
+        if (f->race_kind == 0) fake_ni_event(f, node, NI_EVT_TIMEOUT);
+        else fake_err_event(f, node, f->race_port, f->race_kind, 1, 0x11, 0, node);
+      }
       return 0;
     case ORI_NOC_ERR_CLEAR:
+      /* Bit 1 zeroes the counters and keeps every flag; bit 0 has no effect. */
       if (write) {
         n->err_clear_writes++;
-        if (wdata & ORI_NOC_ERR_CLEAR_CAPTURE) {
-          n->cap_valid = 0;
-          n->overflow = 0;
-          n->timeout_flag = 0;
-        }
         if (wdata & ORI_NOC_ERR_CLEAR_COUNTERS) {
           memset(n->cnt, 0, sizeof(n->cnt));
           memset(n->ni_cnt, 0, sizeof(n->ni_cnt));
@@ -341,12 +361,11 @@ static int access_cnt(fake_t *f, uint32_t node, uint32_t offset, int write, uint
   return 1;
 }
 
-/* Node access at a stop; returns 1 for err. */
+/* Node access at a stop; returns 1 for err (offsets from 0xC00 up: no link layer). */
 static int node_access(fake_t *f, uint32_t node, uint32_t offset, int write, uint32_t wdata,
                        uint32_t *rdata)
 {
   *rdata = 0;
-  if (node >= f->num_routers) return 1; /* no stop: the request returns unanswered, err */
   if (offset < 0x200u || (offset >= 0x400u && offset < 0x800u)) {
     return access_mi_router(f, node, offset, write, wdata, rdata);
   }
@@ -355,24 +374,32 @@ static int node_access(fake_t *f, uint32_t node, uint32_t offset, int write, uin
   return 1;
 }
 
-static void step(fake_t *f)
+/* One transfer of the node register window (register specification, "Node register window").
+ * paddr[1:0] are ignored. A failure sets its NODE_ERR flag, loads NODE_ERR_ADDR when NODE_ERR
+ * was zero, and a failed read returns 0. */
+static uint32_t window_access(fake_t *f, uint32_t addr, int write, uint32_t wdata)
 {
-  if (!f->busy || f->hang) return;
-  if (f->countdown > 0) {
-    f->countdown--;
-    return;
-  }
-  {
-    const uint32_t node = (f->acc_addr >> 16) & 0x1Fu;
-    const uint32_t offset = f->acc_addr & 0xFFFu;
-    uint32_t rdata = 0;
+  const uint32_t node = (addr >> 12) & 0x1Fu;
+  const uint32_t offset = addr & 0xFFCu;
+  uint32_t rdata = 0;
+  uint32_t flag = 0;
+  if (write) f->window_writes++;
+  else f->window_reads++;
+  if (node >= f->num_routers) {
+    flag = 4u; /* no stop takes it: unanswered */
+  } else if (f->hang) {
+    flag = 2u; /* the chain's time-out */
+  } else {
     f->node_accesses++;
-    f->err = node_access(f, node, offset, f->acc_write, f->acc_wdata, &rdata);
-    if (f->err) f->node_errs++;
-    if (!f->acc_write) f->rdata = rdata;
-    f->busy = 0;
-    f->done = 1;
+    if (node_access(f, node, offset, write, wdata, &rdata)) flag = 1u;
   }
+  if (flag != 0) {
+    f->node_errs++;
+    if (f->node_err == 0) f->node_err_addr = offset | (node << 16) | (write ? 0x80000000u : 0u);
+    f->node_err |= flag;
+    rdata = 0;
+  }
+  return rdata;
 }
 
 /* QUIESCE_ACK follows QUIESCE_REQ bit by bit after ack_latency reads (never for the stuck
@@ -404,33 +431,26 @@ static uint32_t fake_read(fake_t *f, uint32_t offset)
   if (offset == OFF(TIMEOUT_LIMIT)) return f->timeout_limit;
   if (offset == OFF(TIMEOUT_PRESCALE)) return f->prescale;
   if (offset == OFF_SI_TIMEOUT_LIMIT) return f->si_timeout_limit;
-  if (offset == OFF(IRQ_STATUS)) return irq_status(f);
+  if (offset == OFF(IRQ_STATUS)) {
+    f->irq_status_reads++;
+    return irq_status(f);
+  }
   if (offset == OFF(IRQ_ENABLE)) return f->irq_enable;
   if (offset == OFF(IRQ_TEST)) return f->irq_test;
   if (offset == OFF_CNT_CTRL) return f->cnt_ctrl;
   if (offset == OFF_QUIESCE_REQ) return f->quiesce_req;
   if (offset == OFF_QUIESCE_ACK) return quiesce_ack_read(f);
-  if (offset == OFF(CHAIN_ADDR)) return f->chain_addr;
-  if (offset == OFF(CHAIN_WDATA)) return f->chain_wdata;
-  if (offset == OFF(CHAIN_CMD) || offset == OFF(CHAIN_CLEAR)) return 0;
-  if (offset == OFF(CHAIN_STATUS)) {
-    uint32_t s;
-    f->status_reads++;
-    if (f->busy && f->overrun_in_access) {
-      f->overrun = 1;
-      f->overrun_in_access = 0;
-    }
-    s = (f->busy ? ORI_REGS__CHAIN_STATUS__BUSY_bm : 0u) |
-        (f->done ? ORI_REGS__CHAIN_STATUS__DONE_bm : 0u) |
-        (f->err ? ORI_REGS__CHAIN_STATUS__ERR_bm : 0u) |
-        (f->overrun ? ORI_REGS__CHAIN_STATUS__OVERRUN_bm : 0u);
-    step(f);
-    return s;
+  if (offset == OFF(NODE_ERR)) {
+    f->node_err_reads++;
+    return f->node_err;
   }
-  if (offset == OFF(CHAIN_RDATA)) {
-    if (f->busy || !f->done) f->violations++;
-    f->chain_reads++;
-    return f->rdata;
+  if (offset == OFF(NODE_ERR_ADDR)) return f->node_err_addr;
+  if (offset == OFF(ERR_GROUP)) {
+    f->group_reads++;
+    return err_group(f);
+  }
+  if (offset >= FAKE_WINDOW_BASE && offset < FAKE_WINDOW_END) {
+    return window_access(f, offset, 0, 0);
   }
   f->bad_register++;
   return 0;
@@ -467,30 +487,11 @@ static void fake_write(fake_t *f, uint32_t offset, uint32_t value)
     }
   } else if (offset == OFF_QUIESCE_REQ) {
     f->quiesce_req = value;
-  } else if (offset == OFF(CHAIN_ADDR)) {
-    if (f->busy) f->violations++;
-    f->chain_addr = value & (ORI_REGS__CHAIN_ADDR__OFFSET_bm | ORI_REGS__CHAIN_ADDR__NODE_bm);
-  } else if (offset == OFF(CHAIN_WDATA)) {
-    if (f->busy) f->violations++;
-    f->chain_wdata = value;
-  } else if (offset == OFF(CHAIN_CMD)) {
-    if ((value & ORI_REGS__CHAIN_CMD__GO_bm) == 0) return;
-    if (f->busy) {
-      f->violations++;
-      f->overrun = 1;
-      return;
-    }
-    f->acc_addr = f->chain_addr;
-    f->acc_wdata = f->chain_wdata;
-    f->acc_write = (value & ORI_REGS__CHAIN_CMD__WRITE_bm) != 0;
-    f->busy = 1;
-    f->done = 0;
-    f->err = 0;
-    f->countdown = f->latency;
-    if (f->acc_write) f->chain_writes++;
-  } else if (offset == OFF(CHAIN_CLEAR)) {
-    if (value & ORI_REGS__CHAIN_CLEAR__OVERRUN_bm) f->overrun = 0;
-    f->clears++;
+  } else if (offset == OFF(NODE_ERR)) {
+    f->node_err_clears++;
+    f->node_err &= ~(value & 0xFu);
+  } else if (offset >= FAKE_WINDOW_BASE && offset < FAKE_WINDOW_END) {
+    (void)window_access(f, offset, 1, value);
   } else {
     f->bad_register++;
   }

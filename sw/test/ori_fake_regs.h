@@ -3,14 +3,17 @@
  *
  * A C model, written from the specifications and not from the RTL, of the global registers
  * (register specification, "Global registers", and the register map of the counter, quiesce
- * and timeout registers), of the status-chain window, and of the node registers that the
- * stops reach: the MI address regions (AXI network interface specification, "Address
+ * and timeout registers), of the node register window (register specification, "Node register
+ * window": one access at 0x20000 + 0x1000 * node + offset, NODE_ERR and NODE_ERR_ADDR on a
+ * failure, a failed read returns 0), of ERR_GROUP, and of the node registers that the stops
+ * reach: the MI address regions (AXI network interface specification, "Address
  * decode"), the up-down route tables with their parity bit (router specification, "Node
  * registers"), the error-log node with its counters, capture and injection registers
- * (reliability specification, "Error log node", "Error injection") and the counter node. The
- * interrupt status is the OR of the nodes' flags (the fake has no summary-chain delay). It
- * counts every use of the chain window that the protocol forbids. Tests raise events with
- * fake_err_event and fake_ni_event and set counter values directly.
+ * (reliability specification, "Error log node", "Error injection": ERR_STATUS write-1-to-clear,
+ * the counter-overflow flag) and the counter node. The interrupt status and ERR_GROUP are the
+ * nodes' flags at once (the fake has no summary-chain delay). Tests raise events with
+ * fake_err_event and fake_ni_event, set counter values directly, and can raise an event at a
+ * node right after the driver read its ERR_STATUS (race_*), before the write-back.
  */
 #ifndef ORI_FAKE_REGS_H
 #define ORI_FAKE_REGS_H
@@ -23,6 +26,7 @@ typedef struct {
   /* error-log node */
   int cap_valid;
   int overflow;
+  int cnt_ovf; /* ERR_STATUS.counter overflow */
   int timeout_flag;
   uint32_t cap_kind;
   uint32_t cap_info;
@@ -32,6 +36,7 @@ typedef struct {
   uint32_t inj[ORI_NOC_LOG_PORTS][6]; /* CTRL, HDR_MASK, PL_MASK0..3 */
   uint32_t inj_ctrl_reads[ORI_NOC_LOG_PORTS];
   unsigned err_clear_writes;
+  unsigned status_clear_writes; /* ERR_STATUS write-1-to-clear writes */
   /* counter node */
   uint32_t port_cnt[ORI_NOC_NUM_PORTS][3]; /* busy, flits, stall */
   uint32_t gated;
@@ -57,7 +62,6 @@ typedef struct {
   uint8_t port_en[ORI_NOC_MAX_ROUTERS]; /* bit p: router port p present */
   uint32_t hdr_w;                       /* codeword widths */
   uint32_t pl_w;
-  uint32_t latency; /* CHAIN_STATUS reads that still see busy after a go */
   /* global registers */
   uint32_t ctrl;
   uint32_t timeout_limit;
@@ -73,36 +77,37 @@ typedef struct {
   uint32_t ack_latency;    /* QUIESCE_ACK reads until an acknowledge follows its request */
   uint32_t ack_stuck_mask; /* endpoints that never acknowledge */
   uint32_t inj_fire_reads; /* INJ_CTRL reads after which an armed once-injection fires */
-  uint32_t chain_addr;
-  uint32_t chain_wdata;
-  int busy;
-  int done;
-  int err;
-  int overrun;
-  uint32_t rdata;
-  /* access in flight */
-  uint32_t acc_addr;
-  uint32_t acc_wdata;
-  int acc_write;
-  uint32_t countdown;
+  /* node register window */
+  uint32_t node_err;      /* NODE_ERR: [0] node_err, [1] timeout, [2] unanswered */
+  uint32_t node_err_addr; /* NODE_ERR_ADDR of the first failure while NODE_ERR read 0 */
   /* node registers */
   uint32_t region[ORI_NOC_MAX_ROUTERS][ORI_NOC_NUM_REGIONS][3];
   uint8_t tbl_entry[ORI_NOC_MAX_ROUTERS][ORI_NOC_MAX_ROUTERS][2];
   uint8_t tbl_par[ORI_NOC_MAX_ROUTERS][ORI_NOC_MAX_ROUTERS][2];
   fake_node_t node[ORI_NOC_MAX_ROUTERS];
   /* faults */
-  int hang;                 /* an access never completes */
-  int overrun_in_access;    /* a foreign go arrives while the next access is busy */
+  int hang;                 /* every node access ends by the chain's time-out */
   uint32_t limit_stuck_low; /* these bits of every written limit read back as zero */
-  /* protocol use */
-  unsigned violations;   /* chain window written or go while busy, RDATA read too early */
+  /* race: after the next read of ERR_STATUS of race_node, an event of kind race_kind at log
+   * port race_port (or, with race_kind 0, an NI timeout pulse) arrives before the driver's
+   * write-back */
+  int race_armed;
+  uint32_t race_node;
+  uint32_t race_port;
+  uint32_t race_kind;
+  unsigned races;
+  /* use */
+  unsigned violations;   /* node window accesses that the driver must never make */
   unsigned bad_register; /* access to an unmapped offset or a write to a read-only one */
   unsigned node_errs;    /* node accesses answered err */
-  unsigned status_reads;
-  unsigned chain_writes;
-  unsigned chain_reads;
+  unsigned node_err_reads;   /* NODE_ERR reads */
+  unsigned node_err_clears;  /* NODE_ERR write-1-to-clear writes */
+  unsigned window_writes;
+  unsigned window_reads;
   unsigned node_accesses;
-  unsigned clears;
+  unsigned status_reads;     /* ERR_STATUS reads (every node) */
+  unsigned group_reads;      /* ERR_GROUP reads */
+  unsigned irq_status_reads;
   int first_ctrl_write_enable; /* enable bit of the first region control write, -1: none */
 } fake_t;
 

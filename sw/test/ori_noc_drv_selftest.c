@@ -129,10 +129,13 @@ static void test_init(void)
   CHECK_EQ(ori_noc_init(n, f), ORI_NOC_EID, "wrong ID");
   CHECK_EQ(ori_noc_node_read(n, 1, 0, &v), ORI_NOC_ESTATE, "access after failed init");
   fake_init(f, 1);
-  f->version = 0x00020000u;
-  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_EVERSION, "major version 2");
+  f->version = 0x00010000u;
+  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_EVERSION, "major version 1 (the indirect window)");
   fake_init(f, 1);
-  f->version = 0x00010007u;
+  f->version = 0x00030000u;
+  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_EVERSION, "major version 3");
+  fake_init(f, 1);
+  f->version = 0x00020007u;
   CHECK_EQ(ori_noc_init(n, f), ORI_NOC_OK, "minor version 7 accepted");
   fake_init(f, 1);
   f->cfg_topo = (f->cfg_topo & ~0xFF00u) | (9u << 8);
@@ -144,10 +147,10 @@ static void test_init(void)
   f->cfg_ep = 6u | (3u << 8) | (2u << 16);
   CHECK_EQ(ori_noc_init(n, f), ORI_NOC_ECONFIG, "endpoint counts disagree");
   fake_init(f, 1);
-  f->overrun = 1;
-  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_OK, "init with a stale overrun");
-  CHECK_EQ(f->overrun, 0, "stale overrun cleared by init");
-  CHECK_EQ(n->stale_overruns, 1, "stale overrun counted");
+  f->node_err = 0x5u;
+  CHECK_EQ(ori_noc_init(n, f), ORI_NOC_OK, "init with a stale NODE_ERR");
+  CHECK_EQ(f->node_err, 0, "stale NODE_ERR cleared by init");
+  CHECK_EQ(n->stale_node_errs, 1, "stale NODE_ERR counted");
 
   memset(n, 0, sizeof(*n));
   CHECK_EQ(ori_noc_node_read(n, 1, 0, &v), ORI_NOC_ESTATE, "access before init");
@@ -160,60 +163,60 @@ static void test_chain(void)
   ori_noc_t *n = &g_noc;
   uint32_t v = 0;
   unsigned reads;
+  unsigned writes;
+  unsigned checks;
 
   fake_init(f, 1);
   ori_noc_init(n, f);
-  CHECK_EQ(ori_noc_node_write(n, 2, 0x24, 0x000CAFEu), ORI_NOC_OK, "chain write");
-  CHECK_EQ(f->region[2][2][1], 0x000CAFEu, "chain write reached the node");
-  CHECK_EQ(f->chain_addr, (2u << 16) | 0x24u, "CHAIN_ADDR {node, offset}");
-  CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_OK, "chain read");
-  CHECK_EQ(v, 0x000CAFEu, "chain read data");
-  CHECK_EQ(f->chain_reads, 1, "CHAIN_RDATA read once per read");
-  CHECK_EQ(f->chain_writes, 1, "one write command per write");
-
-  f->latency = 0;
-  CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_OK, "chain read, no busy poll");
-  CHECK_EQ(v, 0x000CAFEu, "chain read data, no busy poll");
-  f->latency = 50;
-  CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_OK, "chain read, 50 busy polls");
-  f->latency = 3;
+  /* One window access and one NODE_ERR read per access (driver document, "Node register
+   * access"). */
+  reads = f->window_reads;
+  checks = f->node_err_reads;
+  CHECK_EQ(ori_noc_node_write(n, 2, 0x24, 0x000CAFEu), ORI_NOC_OK, "window write");
+  CHECK_EQ(f->region[2][2][1], 0x000CAFEu, "window write reached the node");
+  CHECK_EQ(f->window_writes, 1, "one window transfer per write");
+  CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_OK, "window read");
+  CHECK_EQ(v, 0x000CAFEu, "window read data");
+  CHECK_EQ(f->window_reads - reads, 1, "one window transfer per read");
+  CHECK_EQ(f->node_err_reads - checks, 2, "one NODE_ERR check per access");
 
   CHECK_EQ(ori_noc_node_read(n, 3, 0x00, &v), ORI_NOC_ECHAIN, "SI answers err");
+  CHECK_EQ(v, 0, "a failed read gives 0");
   CHECK_EQ(n->fail_node, 3, "failing node recorded");
+  CHECK_EQ(n->fail_status, 1u, "NODE_ERR.node_err recorded");
+  CHECK_EQ(n->fail_addr, 3u << 16, "NODE_ERR_ADDR recorded");
+  CHECK_EQ(f->node_err, 0, "NODE_ERR cleared after the failure");
   CHECK_EQ(ori_noc_node_read(n, 1, 0xC00, &v), ORI_NOC_ECHAIN, "offset 0xC00 answers err");
   CHECK_EQ(ori_noc_node_read(n, 1, 0x1000, &v), ORI_NOC_EINVAL, "offset beyond 12 bits");
   CHECK_EQ(ori_noc_node_read(n, 1, 0x2, &v), ORI_NOC_EINVAL, "misaligned offset");
   CHECK_EQ(ori_noc_node_read(n, 8, 0x0, &v), ORI_NOC_EINVAL, "node beyond router count");
   CHECK_EQ(ori_noc_node_read(n, 1, 0x0, NULL), ORI_NOC_EINVAL, "null read pointer");
   CHECK_EQ(ori_noc_node_write(n, 1, 0x8, 31u), ORI_NOC_ECHAIN, "dest beyond routers: err");
+  CHECK_EQ(n->fail_addr, 0x80000000u | (1u << 16) | 0x8u, "failed write address recorded");
 
-  /* An access that never completes ends after poll_limit status reads. */
+  /* A node that never answers: the chain's time-out, NODE_ERR.timeout. */
   f->hang = 1;
-  n->poll_limit = 40;
-  reads = f->status_reads;
-  CHECK_EQ(ori_noc_node_read(n, 1, 0x0, &v), ORI_NOC_ETIMEOUT, "access never completes");
-  CHECK_EQ(f->status_reads - reads, 41, "time-out after the poll limit (1 idle + 40 reads)");
-  /* The hung access keeps busy: the next access does not start. */
-  reads = f->chain_writes;
-  CHECK_EQ(ori_noc_node_write(n, 1, 0x0, 1u), ORI_NOC_EBUSY, "busy never falls");
-  CHECK_EQ(f->chain_writes, reads, "no go while busy");
-  CHECK_EQ(f->overrun, 0, "driver caused no overrun");
+  writes = f->window_writes;
+  CHECK_EQ(ori_noc_node_read(n, 1, 0x0, &v), ORI_NOC_ETIMEOUT, "access ends by the time-out");
+  CHECK_EQ(n->fail_status, 2u, "NODE_ERR.timeout recorded");
+  CHECK_EQ(ori_noc_node_write(n, 1, 0x0, 1u), ORI_NOC_ETIMEOUT, "write ends by the time-out");
+  CHECK_EQ(f->window_writes - writes, 1, "no retry of a timed-out write");
   f->hang = 0;
-  n->poll_limit = ORI_NOC_POLL_LIMIT;
   CHECK_EQ(ori_noc_node_read(n, 1, 0x0, &v), ORI_NOC_OK, "access after the hang resolves");
 
-  /* Overrun found before an access is stale: cleared and counted, the access goes on. */
-  f->overrun = 1;
-  CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_OK, "stale overrun before access");
-  CHECK_EQ(f->overrun, 0, "stale overrun cleared");
-  /* Overrun raised during the access: reported, and cleared. */
-  f->overrun_in_access = 1;
-  CHECK_EQ(ori_noc_node_read(n, 2, 0x24, &v), ORI_NOC_EOVERRUN, "overrun during access");
-  CHECK_EQ(f->overrun, 0, "overrun cleared after the access");
+  /* Raw accesses and one check: a failure anywhere fails the check. */
+  checks = f->node_err_reads;
+  CHECK_EQ(ori_noc_node_read_raw(n, 2, 0x24, &v), ORI_NOC_OK, "raw read");
+  CHECK_EQ(v, 0x000CAFEu, "raw read data");
+  CHECK_EQ(ori_noc_node_write_raw(n, 3, 0x08, 7u), ORI_NOC_OK, "raw write to an SI");
+  CHECK_EQ(ori_noc_node_read_raw(n, 2, 0x24, &v), ORI_NOC_OK, "raw read after the failure");
+  CHECK_EQ(f->node_err_reads - checks, 0, "raw accesses read no NODE_ERR");
+  CHECK_EQ(ori_noc_node_check(n), ORI_NOC_ECHAIN, "the check finds the failure");
+  CHECK_EQ(n->fail_addr, 0x80000000u | (3u << 16) | 0x8u, "the first failure's address");
+  CHECK_EQ(ori_noc_node_check(n), ORI_NOC_OK, "NODE_ERR cleared by the check");
 
-  CHECK_EQ(f->bad_register, 0, "chain accesses use mapped registers only");
-  /* The fake's own go while busy (overrun_in_access) is not a driver violation. */
-  CHECK_EQ(f->violations, 0, "no chain protocol violation");
+  CHECK_EQ(f->bad_register, 0, "node accesses use mapped registers only");
+  CHECK_EQ(f->violations, 0, "no access the driver must not make");
 }
 
 static void test_regions(void)
@@ -255,7 +258,7 @@ static void test_regions(void)
            "limit bit stuck: read-back mismatch");
   CHECK_EQ(n->fail_offset, 0x4u, "mismatching register recorded");
   CHECK_EQ(n->fail_rdata, 0x0FFFEFFFu, "mismatching value recorded (as bytes)");
-  CHECK_EQ(f->violations, 0, "regions: no chain protocol violation");
+  CHECK_EQ(f->violations, 0, "regions: no access the driver must not make");
   CHECK_EQ(f->bad_register, 0, "regions: mapped registers only");
 }
 
@@ -372,8 +375,8 @@ static void test_load_verify(void)
 
   fake_init(f, 1);
   CHECK_EQ(ori_noc_bringup(n, f, f->ep, &g_tbl), ORI_NOC_OK, "bring-up of the hub");
-  CHECK_EQ(f->chain_writes, 128, "every entry of every router written once");
-  CHECK_EQ(f->chain_reads, 128, "every entry read back once");
+  CHECK_EQ(f->window_writes, 128, "every entry of every router written once");
+  CHECK_EQ(f->window_reads, 128, "every entry read back once");
   for (r = 0; r < 8; r++) {
     for (d = 0; d < 8; d++) {
       for (ph = 0; ph < 2; ph++) {
@@ -384,7 +387,7 @@ static void test_load_verify(void)
   }
   CHECK_EQ(diff, 0, "node tables equal the computed tables, with good parity");
   CHECK_EQ(compare_table(&g_tbl, kHubTable, 8), 0, "loaded tables are the document's");
-  CHECK_EQ(f->violations, 0, "load and verify: no chain protocol violation");
+  CHECK_EQ(f->violations, 0, "load and verify: no access the driver must not make");
   CHECK_EQ(f->bad_register, 0, "load and verify: mapped registers only");
 
   /* Parity error injection on one entry is found by verify. */
@@ -414,13 +417,13 @@ static void test_load_verify(void)
     ep[0] = ORI_NOC_EP_MI_AXI4;
     CHECK_EQ(ori_noc_bringup(n, f, ep, &g_tbl), ORI_NOC_ECONFIG,
              "endpoint table disagrees with CFG_EP");
-    CHECK_EQ(f->chain_writes, 0, "no table written after the endpoint mismatch");
+    CHECK_EQ(f->window_writes, 0, "no table written after the endpoint mismatch");
   }
 
   /* Edge mesh: bring-up reads the configuration and touches no node. */
   fake_init(f, 0);
   CHECK_EQ(ori_noc_bringup(n, f, f->ep, NULL), ORI_NOC_OK, "bring-up of the edge mesh");
-  CHECK_EQ(f->chain_writes + f->chain_reads, 0, "mesh bring-up uses no chain access");
+  CHECK_EQ(f->window_writes + f->window_reads, 0, "mesh bring-up uses no node access");
   CHECK_EQ(ori_noc_route_entry_write(n, 0, 1, 0, 0x8u, 0), ORI_NOC_ENOTABLE,
            "route entry on a mesh");
   g_tbl.num_routers = 16;

@@ -38,7 +38,7 @@ static void start(int hub)
 static void clean(const char *what)
 {
   char buf[96];
-  snprintf(buf, sizeof(buf), "%s: no chain protocol violation", what);
+  snprintf(buf, sizeof(buf), "%s: no access the driver must not make", what);
   CHECK_EQ(g_fake.violations, 0, buf);
   snprintf(buf, sizeof(buf), "%s: mapped global registers only", what);
   CHECK_EQ(g_fake.bad_register, 0, buf);
@@ -142,6 +142,8 @@ static void test_errlog(void)
   CHECK_EQ(ori_noc_errlog_read(&g_noc, 5, 0, &rec), ORI_NOC_OK, "errlog read and clear");
   CHECK_EQ(rec.has_counts, 0, "no counters without the flag");
   CHECK_EQ(g_fake.node[5].cap_valid + g_fake.node[5].overflow, 0, "capture cleared");
+  CHECK_EQ(g_fake.node[5].status_clear_writes, 1, "one write-1-to-clear of ERR_STATUS");
+  CHECK_EQ(g_fake.node[5].err_clear_writes, 0, "ERR_CLEAR not written for the flags");
   CHECK_EQ(g_fake.node[5].cnt[1][3], 1, "counters kept by a capture clear");
   CHECK_EQ(ori_noc_errlog_read(&g_noc, 5, 0, &rec), ORI_NOC_OK, "errlog read, empty");
   CHECK_EQ(rec.captured + rec.kind + rec.syndrome + rec.src, 0, "empty record is zero");
@@ -150,6 +152,15 @@ static void test_errlog(void)
   CHECK_EQ(g_fake.node[5].cnt[1][3], 0, "counters cleared");
   CHECK_EQ(ori_noc_errlog_clear(&g_noc, 5, 0), ORI_NOC_EINVAL, "clear nothing");
   CHECK_EQ(ori_noc_errlog_clear(&g_noc, 5, 4), ORI_NOC_EINVAL, "clear bit 2");
+  /* ORI_NOC_ERR_CLEAR_FLAGS clears every flag, read or not (0xF written to ERR_STATUS). */
+  fake_err_event(&g_fake, 5, 1, ORI_NOC_ERR_PL_UNCORR, 2, 0x5A, 7, 1);
+  fake_ni_event(&g_fake, 5, 1u << ORI_NOC_NI_EVT_TIMEOUT);
+  CHECK_EQ(ori_noc_errlog_clear(&g_noc, 5, ORI_NOC_ERR_CLEAR_FLAGS), ORI_NOC_OK, "clear flags");
+  CHECK_EQ(g_fake.node[5].cap_valid + g_fake.node[5].overflow + g_fake.node[5].timeout_flag, 0,
+           "every flag cleared");
+  CHECK_EQ(g_fake.node[5].cnt[1][3], 1, "counters kept by a flag clear");
+  CHECK_EQ(ori_noc_errlog_clear(&g_noc, 5, ORI_NOC_ERR_CLEAR_COUNTERS), ORI_NOC_OK,
+           "clear counters again");
   CHECK_EQ(ori_noc_errlog_read(&g_noc, 5, 0, NULL), ORI_NOC_EINVAL, "errlog null record");
 
   /* NI events at the SI of router 7: decerr counts only; sub_timeout captures as kind 7 and
@@ -196,7 +207,10 @@ static void test_service(void)
   fake_ni_event(&g_fake, 1, 1u << ORI_NOC_NI_EVT_TIMEOUT);
   CHECK_EQ(ori_noc_irq_service(&g_noc, 0, recs, 4, &res), ORI_NOC_OK, "service");
   CHECK_EQ(res.irq_status, 3, "service: error and timeout summary");
-  CHECK_EQ(res.nodes_read, 8, "service: every node's status read");
+  CHECK_EQ(res.group, (1u << 1) | (1u << 2), "service: ERR_GROUP (node 6 counted only)");
+  CHECK_EQ(res.nodes_read, 2, "service: the flagged nodes' status read only");
+  CHECK_EQ(res.irq_status_after, 0, "service: IRQ_STATUS clear after the walk");
+  CHECK_EQ(res.passes, 1, "service: one walk");
   CHECK_EQ(res.num_recs, 2, "service: two flagged nodes");
   CHECK_EQ(res.pending, 0, "service: none pending");
   CHECK_EQ(recs[0].node, 1, "first record: node 1 (walk order)");
@@ -212,7 +226,8 @@ static void test_service(void)
   CHECK_EQ(recs[1].dst, 6, "node 2 DestID");
   CHECK_EQ(g_fake.node[2].cap_valid, 0, "node 2 cleared");
   CHECK_EQ(g_fake.node[1].timeout_flag, 0, "node 1 cleared");
-  CHECK_EQ(g_fake.node[6].err_clear_writes, 0, "node 6 (corrected only) not touched");
+  CHECK_EQ(g_fake.node[6].err_clear_writes + g_fake.node[6].status_clear_writes, 0,
+           "node 6 (corrected only, ERR_STATUS zero) not written");
   CHECK_EQ(g_fake.node[2].cnt[2][1], 1, "service keeps the counters");
   CHECK_EQ(ori_noc_irq_service(&g_noc, 0, recs, 4, &res), ORI_NOC_OK, "service again");
   CHECK_EQ(res.irq_status + res.num_recs, 0, "interrupt gone after the service");
@@ -233,7 +248,8 @@ static void test_service(void)
   CHECK_EQ(ori_noc_irq_service(&g_noc, 0, NULL, 0, &res), ORI_NOC_OK, "service, no array");
   CHECK_EQ(res.irq_status, 0, "all serviced");
 
-  /* Counters with the service; a saturated counter alone is found with ALL_NODES. */
+  /* Counters with the service; a counter that reached 0xFFFF sets the counter-overflow flag,
+   * which raises the error interrupt and is serviced like any flag. */
   fake_err_event(&g_fake, 3, 0, ORI_NOC_ERR_PL_UNCORR, 0, 0x41, 3, 7);
   CHECK_EQ(ori_noc_irq_service(&g_noc, ORI_NOC_LOG_COUNTERS | ORI_NOC_LOG_CLEAR_COUNTERS, recs,
                                4, &res),
@@ -242,25 +258,72 @@ static void test_service(void)
   CHECK_EQ(recs[0].cnt[0][3], 1, "record counts");
   CHECK_EQ(recs[0].cnt[4][4], 1, "earlier route count of node 3");
   CHECK_EQ(g_fake.node[3].cnt[0][3], 0, "counters cleared");
-  g_fake.node[6].cnt[3][2] = 0xFFFFu;
-  CHECK_EQ(ori_noc_irq_service(&g_noc, 0, recs, 4, &res), ORI_NOC_OK, "service, saturation only");
-  CHECK_EQ(res.nodes_read, 0, "saturation raises no interrupt");
-  CHECK_EQ(ori_noc_irq_service(&g_noc, ORI_NOC_LOG_ALL_NODES, recs, 4, &res), ORI_NOC_OK,
-           "service, all nodes");
+  g_fake.node[6].cnt[3][2] = 0xFFFEu;
+  fake_err_event(&g_fake, 6, 3, ORI_NOC_ERR_PL_CORR, 0, 0x07, 1, 6);
+  CHECK_EQ(g_fake.node[6].cnt_ovf, 1, "0xFFFF reached: counter overflow");
+  CHECK_EQ(ori_noc_irq_service(&g_noc, 0, recs, 4, &res), ORI_NOC_OK, "service, overflow only");
+  CHECK_EQ(res.nodes_read, 1, "counter overflow: the node is flagged");
+  CHECK_EQ(res.num_recs, 1, "counter-overflow node reported");
+  CHECK_EQ(recs[0].cnt_overflow, 1, "counter-overflow flag in the record");
+  CHECK_EQ(g_fake.node[6].cnt_ovf, 0, "counter-overflow flag cleared by the service");
+  CHECK_EQ(g_fake.node[6].cnt[3][2], 0xFFFFu, "the counter stays saturated");
+  fake_err_event(&g_fake, 6, 3, ORI_NOC_ERR_PL_CORR, 0, 0x07, 1, 6);
+  CHECK_EQ(g_fake.node[6].cnt_ovf, 0, "an event at 0xFFFF does not set the flag again");
+  CHECK_EQ(ori_noc_irq_service(&g_noc, 0, recs, 4, &res), ORI_NOC_OK,
+           "service, saturated counter, flag clear");
+  CHECK_EQ(res.irq_status + res.num_recs, 0, "a saturated counter raised the interrupt once");
+  g_fake.node[6].cnt[3][0] = 0xFFFEu;
+  fake_err_event(&g_fake, 6, 3, ORI_NOC_ERR_HDR_CORR, 0, 0x07, 1, 6);
+  CHECK_EQ(ori_noc_irq_service(&g_noc, ORI_NOC_LOG_ALL_NODES | ORI_NOC_LOG_CLEAR_COUNTERS, recs,
+                               4, &res),
+           ORI_NOC_OK, "service, all nodes, counters cleared");
   CHECK_EQ(res.nodes_read, 8, "every node read");
-  CHECK_EQ(res.num_recs, 1, "saturated node reported");
-  CHECK_EQ(recs[0].saturated, 1, "saturated flag");
+  CHECK_EQ(res.num_recs, 1, "the node with the counter overflow reported");
+  CHECK_EQ(g_fake.node[6].cnt[3][2] + (uint32_t)g_fake.node[6].cnt_ovf, 0,
+           "counters and flag cleared");
   CHECK_EQ(ori_noc_irq_service(&g_noc, 0, NULL, 2, &res), ORI_NOC_EINVAL, "null array");
   CHECK_EQ(ori_noc_irq_service(&g_noc, 0, recs, 2, NULL), ORI_NOC_EINVAL, "null result");
+
+  /* The write-1-to-clear race (reliability specification, "Error log node"): an event that
+   * arrives at a node after the service read its ERR_STATUS and before the write-back stays
+   * pending, and the same call's next walk (IRQ_STATUS read again) services it. */
+  fake_err_event(&g_fake, 2, 2, ORI_NOC_ERR_HDR_UNCORR, 1, 0x11, 3, 6);
+  g_fake.race_armed = 1;
+  g_fake.race_node = 2;
+  g_fake.race_port = 2;
+  g_fake.race_kind = ORI_NOC_ERR_ROUTE;
+  CHECK_EQ(ori_noc_irq_service(&g_noc, 0, recs, 4, &res), ORI_NOC_OK, "service with a race");
+  CHECK_EQ(g_fake.races, 1, "the event arrived between the read and the write-back");
+  CHECK_EQ(res.passes, 2, "a second walk");
+  CHECK_EQ(res.num_recs, 2, "the pending event serviced by the second walk");
+  CHECK_EQ(recs[0].status, 0x1u, "first visit: captured");
+  CHECK_EQ(recs[1].node, 2, "second visit: the same node");
+  CHECK_EQ(recs[1].status, 0x2u, "second visit: the overflow the event set");
+  CHECK_EQ(res.irq_status_after, 0, "nothing pending after the call");
+  CHECK_EQ(g_fake.node[2].cnt[2][4], 1, "the racing event counted");
+  /* A second timeout pulse while the first one's flag is set: the write-back of the flag read
+   * clears both (one bit cannot tell them apart), but the pulse also meets the held capture
+   * and sets overflow, which keeps the node pending for the next walk. */
+  r = g_fake.node[1].ni_cnt[ORI_NOC_NI_EVT_TIMEOUT];
+  fake_ni_event(&g_fake, 1, 1u << ORI_NOC_NI_EVT_TIMEOUT);
+  g_fake.race_armed = 1;
+  g_fake.race_node = 1;
+  g_fake.race_kind = 0;
+  CHECK_EQ(ori_noc_irq_service(&g_noc, 0, recs, 4, &res), ORI_NOC_OK, "timeout race");
+  CHECK_EQ(res.num_recs, 2, "timeout race: serviced twice");
+  CHECK_EQ(recs[0].status, 0x9u, "first visit: captured and timeout");
+  CHECK_EQ(recs[1].status, 0x2u, "second visit: the overflow of the second pulse");
+  CHECK_EQ(g_fake.node[1].ni_cnt[ORI_NOC_NI_EVT_TIMEOUT], r + 2, "both pulses counted");
+  CHECK_EQ(g_fake.node[1].timeout_flag, 0, "timeout flag cleared at the end");
 
   /* A node that answers err stops the service with the chain error. */
   fake_err_event(&g_fake, 4, 2, ORI_NOC_ERR_ROUTE, 0, 0, 4, 1);
   g_fake.hang = 1;
-  g_noc.poll_limit = 20;
   CHECK_EQ(ori_noc_irq_service(&g_noc, 0, recs, 4, &res), ORI_NOC_ETIMEOUT,
-           "service, hung chain: bounded");
+           "service, chain time-out");
   g_fake.hang = 0;
-  g_noc.poll_limit = ORI_NOC_POLL_LIMIT;
+  CHECK_EQ(ori_noc_errlog_clear(&g_noc, 4, ORI_NOC_ERR_CLEAR_FLAGS), ORI_NOC_OK,
+           "node 4 cleared after the time-out");
   clean("service");
 }
 

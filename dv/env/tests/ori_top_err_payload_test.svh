@@ -126,7 +126,9 @@ class ori_top_err_payload_test extends ori_top_base_test;
         end
       end
       begin
-        repeat (1500) @(posedge env.ctl.clk_noc);
+        // A random start: with the arm now a few window transfers, a fixed start lands at the
+        // same point of the R stream in every trial (seen: the R head each time).
+        repeat (1500 + $urandom_range(1800)) @(posedge env.ctl.clk_noc);
         x = env.esb.make(mr, 0, 0, 1'b0, 1'b1, env.esb.rand_mask(cfg.flit.pl_cw_w, 1'b1));
         env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask);
         repeat (1500) @(posedge env.ctl.clk_noc);

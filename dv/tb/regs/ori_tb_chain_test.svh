@@ -34,6 +34,8 @@ class ori_tb_chain_test;
   bit has_router[];
   bit has_ni[];
   bit has_cnt[];
+  bit has_link[];
+  ori_tb_link_node lnk[];
   int unsigned num_random = 300;
   int unsigned errors;
   int unsigned checks;
@@ -79,6 +81,8 @@ class ori_tb_chain_test;
     has_router         = new[n_val];
     has_ni             = new[n_val];
     has_cnt            = new[n_val];
+    has_link           = new[n_val];
+    lnk                = new[n_val];
     all_q              = new[n_val + 1];
     errors             = 0;
     checks             = 0;
@@ -115,7 +119,9 @@ class ori_tb_chain_test;
   function int unsigned node_errors();
     int unsigned total;
     total = sw.errors;
-    for (int unsigned k = 0; k < n; k++) total += rtr[k].errors + ni[k].errors + cnt[k].errors;
+    for (int unsigned k = 0; k < n; k++) begin
+      total += rtr[k].errors + ni[k].errors + cnt[k].errors + lnk[k].errors;
+    end
     return total;
   endfunction
 
@@ -158,7 +164,7 @@ class ori_tb_chain_test;
 
   function int unsigned kind_of(int unsigned node, bit [11:0] addr);
     if (node >= n) return KindUnanswered;
-    if (addr >= NodeEnd) return KindStopErr;
+    if (addr >= NodeEnd) return has_link[node] ? KindNode : KindStopErr;
     if (addr < RouterBase) return has_ni[node] ? KindNode : KindStopErr;
     if (addr >= CntBase) return has_cnt[node] ? KindNode : KindStopErr;
     return has_router[node] ? KindNode : KindStopErr;
@@ -166,15 +172,17 @@ class ori_tb_chain_test;
 
   function ori_tb_node_model model_of(int unsigned node, bit [11:0] addr);
     if (addr < RouterBase) return ni[node];
+    if (addr >= NodeEnd) return lnk[node];
     if (addr >= CntBase) return cnt[node];
     return rtr[node];
   endfunction
 
-  // Index of a node model in log_sizes: 3 * stop + 0 router, 1 NI, 2 counter node.
+  // Index of a node model in log_sizes: 4 * stop + 0 router, 1 NI, 2 counter node, 3 link log.
   function int unsigned model_index(int unsigned node, bit [11:0] addr);
-    if (addr < RouterBase) return 3 * node + 1;
-    if (addr >= CntBase) return 3 * node + 2;
-    return 3 * node;
+    if (addr < RouterBase) return 4 * node + 1;
+    if (addr >= NodeEnd) return 4 * node + 3;
+    if (addr >= CntBase) return 4 * node + 2;
+    return 4 * node;
   endfunction
 
   function bit same_sizes(int unsigned a[], int unsigned b[]);
@@ -190,11 +198,12 @@ class ori_tb_chain_test;
   endfunction
 
   function void log_sizes(output int unsigned sizes[]);
-    sizes = new[3 * n];
+    sizes = new[4 * n];
     for (int unsigned k = 0; k < n; k++) begin
-      sizes[3*k]   = rtr[k].log_q.size();
-      sizes[3*k+1] = ni[k].log_q.size();
-      sizes[3*k+2] = cnt[k].log_q.size();
+      sizes[4*k]   = rtr[k].log_q.size();
+      sizes[4*k+1] = ni[k].log_q.size();
+      sizes[4*k+2] = cnt[k].log_q.size();
+      sizes[4*k+3] = lnk[k].log_q.size();
     end
   endfunction
 
@@ -209,7 +218,7 @@ class ori_tb_chain_test;
   // offset reaches a node through the window.
   task do_access(input int unsigned node, input bit [11:0] addr_in, input bit write,
                  input bit [31:0] wdata, output bit [31:0] rdata, output bit err);
-    bit [11:0] addr;
+    bit                  [11:0] addr;
     int unsigned                prev_sizes   [];
     int unsigned                post_sizes   [];
     int unsigned                kind;
@@ -301,15 +310,16 @@ class ori_tb_chain_test;
       KindNode: begin
         m      = model_of(node, addr);
         target = model_index(node, addr);
-        for (int unsigned i = 0; i < 3 * n; i++) begin
+        for (int unsigned i = 0; i < 4 * n; i++) begin
           int unsigned want;
           want = prev_sizes[i] + ((i == target) ? 1 : 0);
           check(post_sizes[i] == want, $sformatf(
                 "%s: %0d accesses at %s %0d",
                 what,
                 post_sizes[i] - prev_sizes[i],
-                (i % 3 == 0) ? "router" : (i % 3 == 1) ? "NI" : "counter node",
-                i / 3
+                (i % 4 == 0) ? "router" : (i % 4 == 1) ? "NI" : (i % 4 == 2) ? "counter node" :
+                    "link log",
+                i / 4
                 ));
         end
         if (m.log_q.size() == 0) return;
@@ -521,7 +531,13 @@ class ori_tb_chain_test;
       do_access(k, CntGated + 12'h2, 1'b0, 32'h0, rdata, err);
       do_access(k, 12'hBFC, 1'b1, $urandom(), rdata, err);
       do_access(k, 12'(12'h800 + 4 * $urandom_range(255)), 1'b0, 32'h0, rdata, err);
+      // The link-layer log (0xC00 - 0xFFF): status, an injection register written and read, a
+      // counter, an unmapped word, the end of the range, a random word
       do_access(k, 12'hC00, 1'b0, 32'h0, rdata, err);
+      do_access(k, 12'hD04, 1'b1, $urandom(), rdata, err);
+      do_access(k, 12'hD04, 1'b0, 32'h0, rdata, err);
+      do_access(k, 12'hC44, 1'b0, 32'h0, rdata, err);
+      do_access(k, 12'hC10, 1'b0, 32'h0, rdata, err);
       do_access(k, 12'hFFC, 1'b1, $urandom(), rdata, err);
       do_access(k, 12'(12'hC00 + 4 * $urandom_range(255)), 1'b0, 32'h0, rdata, err);
     end
@@ -537,6 +553,8 @@ class ori_tb_chain_test;
     int unsigned ek;
     int unsigned ck;
     int unsigned xk;
+    int unsigned lk;
+    int unsigned zk;
     // Farthest stop with a router, a stop with an NI, a stop that answers err itself
     rk = n - 1;
     while (!has_router[rk]) rk--;
@@ -570,7 +588,16 @@ class ori_tb_chain_test;
     // The counter node acknowledges one cycle after req: N + 3, as a router
     check_busy($sformatf("chain_busy_cnt_n%0d", n), ck, rand_cnt_reg(), 1'b0, n + 3);
     check_busy($sformatf("chain_busy_cnt_absent_n%0d", n), xk, CntGated, 1'b0, n + 1);
-    check_busy($sformatf("chain_busy_top_range_n%0d", n), ck, 12'hC00, 1'b0, n + 1);
+    // The link-layer log (a fourth node, offsets 0xC00 - 0xFFF) as the counter node: a stop
+    // with one answers after the node (ack one cycle after req), one without answers err.
+    lk = n - 1;
+    while (!has_link[lk]) lk--;
+    zk = n - 1;
+    while (has_link[zk]) zk--;
+    lnk[lk].lat_min = 1;
+    lnk[lk].lat_max = 1;
+    check_busy($sformatf("chain_busy_link_n%0d", n), lk, 12'hC04, 1'b0, n + 3);
+    check_busy($sformatf("chain_busy_link_absent_n%0d", n), zk, 12'hC00, 1'b0, n + 1);
     check_busy($sformatf("chain_busy_no_stop_n%0d", n), n, RouterBase, 1'b0, n + 1);
   endtask
 
@@ -670,6 +697,8 @@ class ori_tb_chain_test;
       ni[k].lat_max  = lat_max;
       cnt[k].lat_min = 1;
       cnt[k].lat_max = lat_max;
+      lnk[k].lat_min = 1;
+      lnk[k].lat_max = lat_max;
     end
     for (int unsigned i = 0; i < count; i++) begin
       rand_target(node, addr);
@@ -1074,13 +1103,16 @@ class ori_tb_chain_test;
     ori_tb_router_node r;
     ori_tb_ni_node     m;
     ori_tb_cnt_node    c;
+    ori_tb_link_node   l;
     r = rtr[k];
     m = ni[k];
     c = cnt[k];
+    l = lnk[k];
     fork
       r.run();
       m.run();
       c.run();
+      l.run();
     join_none
   endtask
 

@@ -2,8 +2,8 @@
 // regs_chain_top_*). The bench's own table of the global registers, typed from the register
 // specification ("Global registers"), never taken from the generated register block; node
 // models, the software access class and the test classes:
-//   ori_tb_node_model, ori_tb_router_node, ori_tb_ni_node, ori_tb_cnt_node  node register
-//                        port models
+//   ori_tb_node_model, ori_tb_router_node, ori_tb_ni_node, ori_tb_cnt_node,
+//   ori_tb_link_node     node register port models
 //   ori_tb_chain_sw      chain accesses through the node register window over an APB
 //                        manager
 //   ori_tb_global_test   regs_global: one ori_cfg instance
@@ -297,6 +297,7 @@ package ori_tb_regs_pkg;
   `include "ori_tb_router_node.svh"
   `include "ori_tb_ni_node.svh"
   `include "ori_tb_cnt_node.svh"
+  `include "ori_tb_link_node.svh"
   `include "ori_tb_chain_sw.svh"
   `include "ori_tb_global_test.svh"
   `include "ori_tb_chain_test.svh"

@@ -19,7 +19,8 @@
 //     and QUIESCE_ACK reset values and read/write (QUIESCE_ACK ignores writes)
 //   the counter node of every router position (register specification, "Performance
 //     counters"): every register of 0x800 - 0x8A8 read (zero with the AXI ports idle, except
-//     GATED_CYCLES), NI_CTRL written and read zero, every unmapped word, unaligned offsets and
+//     GATED_CYCLES), NI_CTRL written and read zero, every unmapped word, offsets +1 .. +3
+//     (the aligned register: paddr[1:0] select nothing) and
 //     writes of read-only registers answered err; GATED_CYCLES of every router counting up
 //     while the idle router's clock is gated, held by CNT_CTRL.freeze, by enable low and by
 //     CTRL.clkgate_en low, zeroed by CNT_CTRL.clear (frozen: reads 0; counting: restarts)
@@ -327,10 +328,11 @@ class ori_tb_top_test;
       acc(r, CntNiCtrl, 1'b1, 32'h1, 1'b0, 1'b0, 0, rdata);
       acc(r, CntNiCtrl, 1'b1, 32'h0, 1'b0, 1'b0, 0, rdata);
       acc(r, CntNiStatus, 1'b0, 0, 1'b0, 1'b1, 32'h0, rdata);
-      // Not word-aligned, and unmapped words up to 0xBFF
-      acc(r, CntPortBusy + 12'h1, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
-      acc(r, CntGated + 12'h2, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
-      acc(r, CntNiCtrl + 12'h3, 1'b1, 32'h1, 1'b1, 1'b0, 0, rdata);
+      // paddr[1:0] select nothing (register specification, "Node register window"): a
+      // transfer at +1 .. +3 reaches the aligned register. Then unmapped words up to 0xBFF.
+      acc(r, CntPortBusy + 12'h1, 1'b0, 0, 1'b0, 1'b1, 32'h0, rdata);
+      acc(r, CntGated + 12'h2, 1'b0, 0, 1'b0, 1'b0, 0, rdata);
+      acc(r, CntNiCtrl + 12'h3, 1'b1, 32'h0, 1'b0, 1'b0, 0, rdata);
       acc(r, 12'h8FC, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
       acc(r, 12'h900, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
       acc(r, 12'(12'h8B0 + 4 * $urandom_range(211)), 1'b0, 0, 1'b1, 1'b0, 0, rdata);

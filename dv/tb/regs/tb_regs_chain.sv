@@ -1,9 +1,11 @@
 // tb: regs_chain bench. ori_cfg of configuration CfgSel (ori_cfg_pkg::cfg_by_index: 0 the
 // edge fabric, N = 16 stops; 2 the sensor hub, N = 8) with a chain of N ori_chain_stop
 // instances; at each stop a router, an NI and a counter node model (ori_tb_router_node,
-// ori_tb_ni_node, ori_tb_cnt_node). Stops without a router (index 3), without an NI (index
-// mod 3 = 2) and without a counter node (index mod 4 = 1) are built with HasRouter, HasNi or
-// HasCnt zero and their models check that they are never addressed.
+// ori_tb_ni_node, ori_tb_cnt_node) and, at even stops, a link-layer log model
+// (ori_tb_link_node, offsets 0xC00 - 0xFFF). Stops without a router (index 3), without an NI
+// (index mod 3 = 2), without a counter node (index mod 4 = 1) and without a link log (odd
+// index) are built with HasRouter, HasNi, HasCnt or HasLink zero and their models check that
+// they are never addressed.
 // Every link of the chain is watched (ori_tb_chain_if). ori_tb_chain_test runs the steps.
 // Clock period 2 ns; a watchdog ends a hung run with TEST FAILED.
 `include "ori_apb_typedef.svh"
@@ -32,6 +34,10 @@ module tb #(
     return (k % 4) != 1;
   endfunction
 
+  function automatic bit stop_has_link(int unsigned k);
+    return (k % 2) == 0;
+  endfunction
+
   logic clk;
   initial clk = 1'b0;
   always #1ns clk = ~clk;
@@ -45,10 +51,11 @@ module tb #(
   tb_apb_req_t                  apb_req;
   tb_apb_rsp_t                  apb_rsp;
   ori_pkg::chain_t        [N:0] chain;
-  virtual ori_tb_chain_if       link_vif[N+1];
-  virtual ori_tb_node_if        rtr_vif [  N];
-  virtual ori_tb_node_if        ni_vif  [  N];
-  virtual ori_tb_node_if        cnt_vif [  N];
+  virtual ori_tb_chain_if       link_vif  [N+1];
+  virtual ori_tb_node_if        rtr_vif   [  N];
+  virtual ori_tb_node_if        ni_vif    [  N];
+  virtual ori_tb_node_if        cnt_vif   [  N];
+  virtual ori_tb_node_if        link_vif_n[  N];
 
   ori_apb_if_adapter #(
       .AddrW    (32),
@@ -106,12 +113,17 @@ module tb #(
         .clk_i (clk),
         .rst_ni(u_ctl.rst_n)
     );
+    ori_tb_node_if u_link (
+        .clk_i (clk),
+        .rst_ni(u_ctl.rst_n)
+    );
 
     ori_chain_stop #(
         .StopId   (k),
         .HasRouter(stop_has_router(k)),
         .HasNi    (stop_has_ni(k)),
-        .HasCnt   (stop_has_cnt(k))
+        .HasCnt   (stop_has_cnt(k)),
+        .HasLink  (stop_has_link(k))
     ) u_stop (
         .clk_i       (clk),
         .rst_ni      (u_ctl.rst_n),
@@ -122,20 +134,24 @@ module tb #(
         .ni_req_o    (u_ni.req),
         .ni_rsp_i    (u_ni.rsp),
         .cnt_req_o   (u_cnt.req),
-        .cnt_rsp_i   (u_cnt.rsp)
+        .cnt_rsp_i   (u_cnt.rsp),
+        .link_req_o  (u_link.req),
+        .link_rsp_i  (u_link.rsp)
     );
 
     // At most one node of a stop sees a request in a cycle.
     always @(posedge clk) begin
-      if (u_ctl.rst_n && (32'(u_rtr.req.req) + 32'(u_ni.req.req) + 32'(u_cnt.req.req) > 1)) begin
+      if (u_ctl.rst_n && (32'(u_rtr.req.req) + 32'(u_ni.req.req) + 32'(u_cnt.req.req) +
+                          32'(u_link.req.req) > 1)) begin
         $error("stop %0d: requests to two nodes in the same cycle", k);
       end
     end
 
     initial begin
-      rtr_vif[k] = u_rtr;
-      ni_vif[k]  = u_ni;
-      cnt_vif[k] = u_cnt;
+      rtr_vif[k]    = u_rtr;
+      ni_vif[k]     = u_ni;
+      cnt_vif[k]    = u_cnt;
+      link_vif_n[k] = u_link;
     end
   end
 
@@ -153,9 +169,11 @@ module tb #(
       test.has_router[k] = stop_has_router(k);
       test.has_ni[k] = stop_has_ni(k);
       test.has_cnt[k] = stop_has_cnt(k);
+      test.has_link[k] = stop_has_link(k);
       test.rtr[k] = new($sformatf("router_node%0d", k), rtr_vif[k], stop_has_router(k), k, N, 1'b1);
       test.ni[k] = new($sformatf("ni_node%0d", k), ni_vif[k], stop_has_ni(k), k, N);
       test.cnt[k] = new($sformatf("cnt_node%0d", k), cnt_vif[k], stop_has_cnt(k), k);
+      test.lnk[k] = new($sformatf("link_node%0d", k), link_vif_n[k], stop_has_link(k), k);
     end
     test.run();
     mismatches = test.errors + test.node_errors();

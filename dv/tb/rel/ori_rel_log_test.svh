@@ -751,9 +751,8 @@ class ori_rel_log_test;
   endtask
 
   // The counter-overflow flag (reliability specification, "Error log node"): set by the event
-  // that brings a counter to 0xFFFF and by every event at 0xFFFF, so a clear of the flag while
-  // a counter is saturated lasts until that counter's next event; a counter clear zeroes the
-  // counters and keeps the flag.
+  // that brings a counter to 0xFFFF; later events of a saturated counter are not counted and
+  // do not set it again, so a clear of the flag while the counters are saturated lasts.
   task phase_sat();
     clear(2'b11);
     clear_status(4'h4);
@@ -771,13 +770,12 @@ class ori_rel_log_test;
     check_summary("counter overflow cleared", 4);
     sat_cycles(1);
     check_regs("one more event at the saturated counters");
-    check_sat_bit(1'b1, "an event at a saturated counter");
+    check_sat_bit(1'b0, "events at saturated counters do not set the flag again");
     clear(2'b10);
     check_regs("counters cleared after saturation");
-    check_sat_bit(1'b1, "counters cleared: the flag stays");
+    check_sat_bit(1'b0, "counters cleared, the flag still clear");
     clear_status(4'h4);
     check_regs("counters and flag cleared");
-    check_sat_bit(1'b0, "counters and flag cleared");
     check_summary("counters and flag cleared", 4);
   endtask
 
@@ -968,23 +966,24 @@ class ori_rel_log_test;
 
   // Error counter saturation, one counter at a time (reliability specification, "Error log
   // node"; values from the model's counter step): a counter driven to 0xFFFE leaves the
-  // counter-overflow flag clear; the next event reaches 0xFFFF and sets it; a write-1-to-clear
-  // clears it while the counter stays at 0xFFFF; the next event at 0xFFFF sets it again
-  // without a wrap; a counter clear zeroes every counter and keeps the flag; its own
-  // write-1-to-clear leaves ERR_STATUS zero. For a header kind, a payload kind, two events of
+  // counter-overflow flag clear; the next event reaches 0xFFFF and sets it; a counter clear
+  // zeroes every counter and keeps the flag, its write-1-to-clear clears it; (route-error
+  // counter) driven to 0xFFFF once more it sets the flag again; its write-1-to-clear clears it
+  // while the counter stays at 0xFFFF, and a further event neither wraps the counter nor sets
+  // the flag. For a header kind, a payload kind, two events of
   // one kind in one cycle (header and payload side) from 0xFFFD and 0xFFFC, and an NI event
   // counter.
   task phase_sat_directed();
     int unsigned p;
     p = first_port();
-    sat_one(p, ori_pkg::ErrRoute, 1'b0, "route errors");
+    sat_one(p, ori_pkg::ErrRoute, 1'b0, "route errors", 1'b1);
     sat_one(p, ori_pkg::ErrPlCorr, 1'b0, "corrected payloads");
     sat_one(p, ori_pkg::ErrVcMismatch, 1'b1, "VC mismatches, two per cycle");
     if (has_ni) sat_one(NumP, ori_pkg::ErrHdrCorr, 1'b0, "corrected headers at the NI port");
     check_regs("after the saturation phase");
   endtask
 
-  task sat_one(int unsigned p, ori_pkg::err_type_e kind, bit both, string what);
+  task sat_one(int unsigned p, ori_pkg::err_type_e kind, bit both, string what, bit again = 1'b0);
     logic        [31:0] d;
     int unsigned        target;
     clear(2'b11);
@@ -1010,16 +1009,29 @@ class ori_rel_log_test;
     rd(cnt_addr(p, int'(kind) - 1), d);
     if (d !== 32'hFFFF) fail($sformatf("%s: counter %h, expected 0xFFFF", what, d));
     check_sat_bit(1'b1, {what, ": at 0xFFFF"});
+    clear(2'b10);
+    check_regs({what, ": counters cleared"});
+    check_sat_bit(1'b1, {what, ": counters cleared, flag kept"});
+    clear_status(4'h4);
+    check_sat_bit(1'b0, {what, ": flag cleared"});
+    if (!again) begin
+      clear_status(4'hF);
+      rd(ErrStatus, d);
+      if (d !== 32'h0) fail($sformatf("%s: ERR_STATUS %h after every clear", what, d));
+      return;
+    end
+    // Once more to 0xFFFF, one event a cycle.
+    while (m.cnt[p][int'(kind)-1] < 32'hFFFF) one_event(p, kind, 1'b0);
+    repeat (4) @(posedge vif.clk_i);
+    check_regs({what, ": 0xFFFF reached again"});
+    check_sat_bit(1'b1, {what, ": 0xFFFF reached again"});
     clear_status(4'h4);
     check_sat_bit(1'b0, {what, ": flag cleared at 0xFFFF"});
     check_regs({what, ": flag cleared at 0xFFFF"});
     one_event(p, kind, both);
     repeat (4) @(posedge vif.clk_i);
     check_regs({what, ": an event at 0xFFFF"});
-    check_sat_bit(1'b1, {what, ": an event at 0xFFFF"});
-    clear(2'b10);
-    check_regs({what, ": counters cleared"});
-    check_sat_bit(1'b1, {what, ": counters cleared, flag kept"});
+    check_sat_bit(1'b0, {what, ": an event at 0xFFFF sets no flag"});
     clear_status(4'hF);
     rd(ErrStatus, d);
     if (d !== 32'h0) fail($sformatf("%s: ERR_STATUS %h after every clear", what, d));
