@@ -379,7 +379,21 @@ module ori_link_sender #(
   if (Lookahead == 1) begin : g_follow_now
     `ORI_ASSERT(NxtFollowsConsume, nxt_valid_i == consume_i, clk_i, rst_ni)
   end else begin : g_follow_next
-    `ORI_ASSERT(NxtFollowsConsume, nxt_valid_i == $past(consume_i), clk_i, rst_ni)
+    // A reset copy of the grants (checks only, removed by synthesis) rather than $past, which
+    // would compare with an unsampled value at the first edge of a clock gated since reset.
+`ifndef SYNTHESIS
+    logic [NumVc-1:0] consume_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : consume_reg
+      if (!rst_ni) begin
+        consume_q <= '0;
+      end else begin
+        consume_q <= consume_i;
+      end
+    end
+
+    `ORI_ASSERT(NxtFollowsConsume, nxt_valid_i == consume_q, clk_i, rst_ni)
+`endif
   end
   `ORI_ASSERT(NoRbOverflow, new_any |-> (level < SeqW'(RbDepth)), clk_i, rst_ni)
   `ORI_ASSERT(LevelInRange, level <= SeqW'(RbDepth), clk_i, rst_ni)
