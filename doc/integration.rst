@@ -501,9 +501,12 @@ Memories
 
 Every RAM goes through ``ori_tech_ram_1p`` (one port) or ``ori_tech_ram_2p`` (one write and one
 read port, one clock), both with one cycle of read latency and a parameter ``Lanes`` of write
-enables (``be_i`` / ``wr_be_i``, all lanes by default; ``Width`` a multiple of ``Lanes``). An
-array of up to 4,096 bits is built from flops. A larger one is tiled, under ``SYNTHESIS``, from
-the ASAP7 platform's macros: ``ori_tech_ram_1p_tiles`` from ``fakeram7_64x28``, ``_128x64``,
+enables (``be_i`` / ``wr_be_i``, all lanes by default; ``Width`` a multiple of ``Lanes``). Under
+``SYNTHESIS`` an array of at least 1,024 bits whose cheapest macro tiling has less liberty area
+than its bits in flops (0.29 um2 per bit, the ``DFFHQNx1`` alone, before any write or read
+multiplexing) is tiled from the ASAP7 platform's macros (architecture, section 11; the rule is
+``ori_tech_pkg::ram_1p_macro_fits`` and ``ram_2p_macro_fits``, which callers may ask in every
+build, so that a read stage is added only where a macro sits); every other array is flops: ``ori_tech_ram_1p_tiles`` from ``fakeram7_64x28``, ``_128x64``,
 ``_256x32`` or ``_2048x39`` (one port, chip and write enable, no write mask);
 ``ori_tech_ram_2p_tiles`` from ``fakeregfile_32x46``, ``_64x64`` or ``_128x64`` (one read and
 one write port, both clocks tied to ``clk_i``, write mask driven all ones). The kind is the one
@@ -514,88 +517,94 @@ write mask, give byte enables. The bank of the last read is registered and selec
 data; since the liberty files give no output value after an edge that is not a read, a register
 keeps the read word and the wrapper holds it through idle and write cycles, as the flop array
 does. A read of the word written in the same cycle (two-port) is undefined on the macro, and
-no user does it (assertion in the SI pending-write store).
+no user does it (assertion ``NoReadOfWrittenWord`` in every user).
 
 Simulation models of the macros (``dv/tech``, written from their liberty descriptions: pins,
 active-high enables, setup and hold 50 ps, clock to output 218 ps, minimum period 157 ps, one
 corner) make the read data unknown (random under Verilator's ``--x-assign unique``) after every
 edge that is not a read and for a read of the word written at the same edge; delays are not
 modelled. ``-f dv/tech/macro_models.f`` (which defines ``ORI_MACRO_MODELS``) switches every
-wrapper above 4,096 bits to the macro tiling in simulation. ``make lint`` elaborates the edge
+wrapper that the rule puts into macros to the macro tiling in simulation. ``make lint`` elaborates the edge
 fabric on the models with slang, ``make elab`` reads the macros' liberty files as black boxes,
 and the tests ``ram_wrappers_macro`` and ``ram_wrappers_flops`` check both wrappers in six
 shapes (every macro kind, banks, columns, eight byte lanes, a depth that is not a power of two)
 against a reference array, on the models and on flops. No top-level test has run on the macro
 models yet.
 
-Storage of each configuration, from the elaborated design (``read_slang -D SYNTHESIS``,
-``proc``, before the merge of the MI R buffer; flop and array bits per array, summed over its
-instances; the edge store's bits are those of its macros). Every row not marked
-otherwise is in flops; the largest single instance of each is at most 4,096 bits.
+Arrays of each configuration and their implementation. The shapes of the RAM wrapper
+instances are those of the elaborated design (slang with ``-D SYNTHESIS``, both
+configurations, the wrapper's parameters and ``ori_tech_pkg`` decision printed from a scratch
+copy of the wrapper); the macro kinds and counts are the wrapper's choice for those shapes, and
+``make synth`` lists the macros it instantiates (see "Synthesis and timing"). Rows marked
+"earlier count" are from an earlier elaboration count (``read_slang -D SYNTHESIS``, ``proc``,
+flop bits per array summed over instances) of arrays that this change did not touch; they were
+not counted again.
 
 .. list-table::
    :header-rows: 1
 
-   * - array (instances of words x bits)
+   * - array (per instance: words x bits; instances edge / hub)
      - edge bits
      - hub bits
      - implementation
-   * - SI pending-write store (edge 128 x 63, hub 48 x 63)
-     - 64,512
-     - 9,072
-     - edge: 8 ``fakeregfile_128x64``, one per SI; hub: flops
-   * - MI R buffer (64 beats of the R entry)
-     - see below
-     - see below
-     - edge: macros; hub: flops
-   * - router VC buffers (edge 192 of 6 x 97, hub 72 of 4 x 61)
+   * - SI pending-write store (edge 128 x 71, hub 48 x 71; 8 / 3)
+     - 72,704
+     - 10,224
+     - register files: edge two ``fakeregfile_128x64`` per SI, hub four ``fakeregfile_32x46``
+       per SI (two banks of two columns)
+   * - MI R buffer (edge 128 x 76, hub 32 x 44; 8 / 3)
+     - 77,824
+     - 4,224
+     - register files: edge two ``fakeregfile_128x64`` per MI, hub one ``fakeregfile_32x46``
+   * - MI W buffer data, store-and-forward (edge 32 x 64, hub 32 x 32; 8 / 3)
+     - 16,384
+     - 3,072
+     - register files: edge two ``fakeregfile_32x46`` per MI, hub one (read at the pop; the
+       registered read is the W packer's beat register)
+   * - MI W buffer strobes, WUSER, WLAST, segment index and strobe flag (edge 32 x 16, hub
+       32 x 12)
+     - 4,096
+     - 1,152
+     - flops (read ahead of the head by the W packer)
+   * - SI R beat queue, store-and-forward (edge 32 x 64, hub 32 x 32; 8 / 3)
+     - 16,384
+     - 3,072
+     - register files: edge two ``fakeregfile_32x46`` per SI, hub one (read at the pop)
+   * - CDC FIFOs, five channels of 8 entries per endpoint (edge 8 x (70 + 74 + 70 + 11 + 76),
+       hub 8 x (70 + 38 + 70 + 11 + 44); 16 / 6)
+     - 38,528
+     - 11,184
+     - flops (two clocks; architecture, section 11)
+   * - MI address regions (16 x (20 + 20 + 5) base, limit, destination; 8 / 3)
+     - 5,760
+     - 2,160
+     - flops
+   * - router VC buffers (edge 192 of 6 x 97, hub 72 of 4 x 61), earlier count
      - 111,744
      - 17,568
-     - flops
-   * - NI ejection buffers (edge 48 of 6 x 71, hub 18 of 4 x 38)
+     - flops (read in the cycle a flit arrives)
+   * - NI ejection buffers (edge 48 of 6 x 71, hub 18 of 4 x 38), earlier count
      - 20,448
      - 2,736
      - flops
-   * - CDC FIFOs, all five channels of every endpoint
-     - 67,328
-     - 17,088
-     - flops
-   * - SI R beat queue (edge 8 of 32 x 64, hub 3 of 32 x 32)
-     - 16,384
-     - 3,072
-     - flops
-   * - SI W issue queue (edge 8 of 18 x 75, hub 3 of 18 x 39)
+   * - SI W issue queue (edge 8 of 18 x 75, hub 3 of 18 x 39), earlier count
      - 10,800
      - 2,106
-     - flops
-   * - MI W buffer data (edge 8 of 16 x 64, hub 3 of 16 x 32)
-     - 8,192
-     - 1,536
-     - flops
-   * - MI address regions (base, limit, destination)
-     - 8,832
-     - 3,312
-     - flops
-   * - NI injection queues
+     - flops (below 1,024 bits per instance on the hub; on the edge 1,350 bits read in the
+       cycle of the pop, not a registered read)
+   * - NI injection queues, earlier count
      - 6,816
      - 1,368
      - flops
-   * - error-log nodes (counters, capture, injection masks)
+   * - error-log nodes (counters, capture, injection masks), earlier count
      - 21,362
      - 7,237
      - flops
-   * - all storage outside the macros (total)
-     - 355,213
-     - 91,791
-     - 
 
-The table was taken before the MI R buffer of the MI design landed (``ori_ni_mi_rbuf``,
-``mi_rbuf_beats`` = 64 on both configurations). Its entry is the R channel entry of the MI; if
-it is 76 bits on the edge fabric (the width of the R clock-crossing FIFO there), 64 x 76 =
-4,864 bits go into macros, and the two-port wrapper chooses four ``fakeregfile_32x46`` per MI
-(two banks of two columns, 330 um2 of macro area against 459 for two ``fakeregfile_64x64``),
-32 on the edge fabric; on the sensor hub 64 x 44 = 2,816 bits stay in flops. ``make synth``
-lists the macros it instantiates; that list is the one to trust.
+Before this change the SI pending-write store of the hub, the MI R buffer of the hub, the MI W
+buffer data and the SI R beat queue were flops (the wrapper's threshold was 4,096 bits, and the
+two store-and-forward buffers were read combinationally), and the crossings held two whole
+bursts on the W channel at an MI and the R channel at an SI (32 entries).
 
 Synthesis and timing
 --------------------
@@ -648,6 +657,53 @@ tag table 8,600), SIs 156,436 (3, about 52,100 each: pending-write store in flop
 24,500), AXI crossings 91,898 (6, about 15,300 each, about 2,800 flops of FIFO each), error
 logs 62,334 (8), counter nodes 36,883 (8), NI flit ports 14,083 (6), top-level logic 13,369,
 chain stops 1,240, register unit and APB crossing 793.
+
+Area changes to the interfaces and crossings since those figures (the hub's units above the
+layout gate's 40,000-cell partition limit, and the hub as a whole, which the layout's run
+time follows; the target for this change is every unit of the hub below 40,000 cells and the
+hub at most 338,000 cells). Per unit, the largest contributors of the figures above and what
+changed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit (hub instances)
+     - cells before (``make synth``, above)
+     - largest contributors before
+     - change
+   * - MI (3)
+     - about 53,800 each
+     - address decoder about 12,400 (2 lookups x 16 regions x 2 comparators of 32 bits,
+       16 x 69 region flops), response merge about 12,800 (R buffer of 32 x 44 bits in flops
+       with its read multiplexer), tag table about 8,600
+     - regions at 4 KiB granularity: 64 comparators of 20 bits, 16 x 45 region flops; R buffer
+       in one ``fakeregfile_32x46``; W buffer doubled to two bursts (32 entries), its WDATA in
+       one ``fakeregfile_32x46`` (the W packer's beat register of 32 flops removed), strobes
+       and segment state 32 x 12 bits in flops
+   * - SI (3)
+     - about 52,100 each
+     - pending-write store in flops about 24,500 (48 x 71 bits with its write decode and read
+       multiplexer)
+     - store in four ``fakeregfile_32x46``; R beat queue (32 x 32 bits, flops with a 32-to-1
+       read multiplexer) in one ``fakeregfile_32x46``
+   * - AXI crossing (6)
+     - about 15,300 each
+     - FIFO storage about 2,800 flops each, with the read multiplexers; the W FIFO at an MI and
+       the R FIFO at an SI 32 entries
+     - every FIFO 8 entries: 24 entries fewer on one channel (W, 38 bits, at an MI; R, 44
+       bits, at an SI), about 900 to 1,100 flops and their multiplexer inputs fewer each
+   * - clock gates of the NIs and routers
+     - (in the units)
+     - enable through the NI's and the router's idle terms
+     - enable from registers only (see "Clock gating"); no area change intended
+
+What was run for the after figures: ``make synth SYNTH_DESIGNS=hub SYNTH_STAGE=1_synth`` on
+this RTL was started; it had not finished when this section was written (on a machine with a
+load average of about 32 on 8 cores the synthesis step had reached the technology mapping of
+the error-log modules after 80 minutes), so there are no measured cells after the change yet,
+and whether the targets above are met is not known. A run of the same target on the earlier
+RTL, for a before figure at the synthesis stage, was started first and stopped unfinished for
+the same reason; the before column is the floorplan-stage figure of the earlier run above.
 
 Layout plan for the sensor hub (the layout gate, ``make pnr``): the gate takes the hub whole if
 its synthesized cell count is at most 40,000, otherwise in partitions of at most 40,000 cells

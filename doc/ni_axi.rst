@@ -156,15 +156,15 @@ destination of its own in the same-ID rule below).
 
 Node registers: region ``i`` at ``0x000 + 16 * i``:
 
-======  ===================  ==================================================================
-offset  field                meaning
-======  ===================  ==================================================================
-``+0``  ``base[PageW-1:0]``  first page of the region; bits 31 to ``PageW`` read 0, writes to
-                             them are ignored
-``+4``  ``limit[PageW-1:0]`` last page of the region (inclusive); bits above as for ``base``
-``+8``  ``enable[31]``,      region enable and destination router; the other bits read 0
+======  ====================  =================================================================
+offset  field                 meaning
+======  ====================  =================================================================
+``+0``  ``base[PageW-1:0]``   first page of the region; bits 31 to ``PageW`` read 0, writes to
+                              them are ignored
+``+4``  ``limit[PageW-1:0]``  last page of the region (inclusive); bits above as for ``base``
+``+8``  ``enable[31]``,       region enable and destination router; the other bits read 0
         ``dest[4:0]``
-======  ===================  ==================================================================
+======  ====================  =================================================================
 
 The driver reprograms regions only while the MI is quiet. A write of a destination that is not
 an SI answers ``err`` and is not applied.
