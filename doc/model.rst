@@ -340,3 +340,96 @@ missing Python or NumPy fails the target), hand-worked capture cases (corrected,
 rebuilt, poisoned, both codewords, the hub's weight-5 column) and the check sites of the edge
 and hub links. Result when this section was written: 110 passed, 0 failed (routing self test
 142 passed, 0 failed).
+
+Link layer with retry
+---------------------
+
+``ori_model_link.h`` / ``ori_model_link.cpp`` model one link with retry: the sender, the wire
+and the receiver, cycle by cycle; ``ori_model_link_dpi.cpp`` holds their DPI-C functions
+(imports in ``dv/common/ori_model_link_dpi_pkg.sv``; both files are in
+``ORI_MODEL_DPI_SRCS``). Written from the link document (sections "Sequence space", "Link
+words", "Receiver", "Sender", "Lost NACK, without a timeout", "Cumulative credits", "Replay
+depth", "Link failure", "Module ports") and the flit document ("SECDED code"), never from the
+RTL; the SECDED columns are those of the error-capture model above.
+
+**Why cycle by cycle.** The link document fixes every register of the pair and every decision
+in the cycle it is taken (link register priority, the cycle a NACK takes effect, when returned
+credits become usable, the grant condition with its lookahead, the cycle of each event). So
+the model predicts exact values, not bounds: from the inputs of the pair alone (grants,
+offered flits, the receiver buffer's credits that fall due, and the bit flips on the wire and
+at the injection inputs, per cycle) it gives, in every cycle, the sender's ``credit_avail_o``,
+its link register (control codeword and the identity of the flit, with the flip applied at the
+register input), ``enter_valid_o``, both fire outputs, the sender's event and ``perf_o``, the
+receiver's ``acc_o`` and event and its backward register. Retries, replayed flits and events
+are totals of these. The one choice the document leaves open is noted below.
+
+**State.** Sender: replay buffer of 4 entries (flit identity, VC, header data), pointers
+``ack``, ``snd``, ``wr`` modulo 8, ``sgen``, per VC the last good cumulative count and the
+credit counter (reset to the receiver's depth), ``rcnt``, ``bcnt``, the failed flag, and the
+send high-water mark (the next sequence number never sent), which decides whether a flit
+leaving the buffer is sent again (``perf_o.replay``) or sent for the first time after a replay
+(a backlog flit). Receiver: ``exp``, ``drop``, ``rgen``, per VC the cumulative count, the
+backward register.
+
+**Cycle.** ``eval(masks)`` takes the wire flips of the cycle (forward control codeword, flit
+header and payload codewords, backward codeword) and computes the outputs: the receiver's
+classification in the document's order (control check with the more-than-one-valid rule;
+current unless ``drop`` and ``gen != rgen``; in sequence; header uncorrectable or its
+corrected VC field not the valid's VC; payload uncorrectable), its action and event, and the
+sender's decode of the backward word (bad: nonzero syndrome or a sequence number it never
+wrote; good: credits, acknowledgement, progress, a NACK of a new generation). ``commit(inputs)``
+is the end of the cycle: grant and offer, the link register load by the document's priority
+(pending replay or backlog, else the new flit, else an idle word with ``seq = snd``), both
+computed from the cycle's state, then the NACK's ``snd <= seq``, ``sgen <= gen``, the credit
+counter ``- consume + inc``, ``ack <= seq``, and the receiver's update and backward register
+with ``cum + leave + disc``. The flit flip ``flit_flip_i`` and ``link_inj_i.fwd_mask`` (only on
+a word carrying a flit) are applied at the register input; ``link_inj_i.bwd_mask`` at the
+backward register input. ``commit`` refuses inputs that break the pair's rules (a grant
+without ``credit_avail``, a non-one-hot grant or offer, an offer into a full buffer).
+
+**Choice where the document leaves one open.** A bad backward word that makes ``bcnt`` reach
+the limit causes both ``LinkErrBwd`` and ``LinkErrFail`` in the same cycle, and the sender has
+one event output: the model predicts ``LinkErrFail`` (the event reported once) in that cycle
+and no ``LinkErrBwd``. A sender that reports ``LinkErrBwd`` there fails the per-cycle check on
+that cycle only.
+
+**Not modelled.** Masks that the code does not guarantee to detect (four or more bits in one
+codeword; three or more in a flit codeword, which SECDED may miscorrect): the model follows the
+decoder's columns, and a valid without a flit that passes the control check is reported as a
+rule error. The router and NI around the pair (arrival state machine, buffers) are the bench's.
+
+.. code-block:: systemverilog
+
+   import "DPI-C" function int ori_model_link_new(input int cfg, input int depth,
+       input int cred_w, input int lookahead);   // handle, -1 bad arguments
+   import "DPI-C" function int ori_model_link_reset(input int h);
+   import "DPI-C" function int ori_model_link_eval(input int h, input int fwd_mask,
+       input int hdr_mask, input int pl0, input int pl1, input int pl2, input int bwd_mask);
+   import "DPI-C" function int ori_model_link_out(input int h, input int field);
+   // {bwd_fire, fwd_fire, enter_valid[2:0]}; -2 when the inputs broke a rule
+   import "DPI-C" function int ori_model_link_commit(input int h, input int consume,
+       input int nxt_valid, input int nxt_id, input int nxt_hdr, input int flip_hdr,
+       input int flip_pl0, input int flip_pl1, input int flip_pl2, input int fwd_arm,
+       input int fwd_mask, input int bwd_arm, input int bwd_mask, input int leave,
+       input int disc);
+   import "DPI-C" function string ori_model_link_error(input int h);
+   import "DPI-C" function int ori_model_link_stat(input int h, input int which);
+
+Output fields and totals are named in ``ori_model_link_dpi_pkg`` (``Lm*``, ``Ls*``).
+
+Self test ``ori_model_link_selftest`` (``make model``), against cycles traced by hand from the
+link document on a lone VC with a grant whenever allowed and a buffer that lets each flit
+leave in the next cycle: codeword widths (12 and 20 bits on both configurations) and
+encodings from the SECDED columns (the forward columns 7, 11, 13, 14, 19, 21, 22; the nack bit's
+backward column 38); the error-free stream (first flit on the link in cycle 2 with lookahead
+2 and in cycle 1 with lookahead 1, one flit per cycle, at most two replay entries occupied,
+also on the hub's depth of 4); an uncorrectable payload on flit 3 (``LinkErrPl`` in cycle 5,
+retry in 6, flits 3, 4, 5 replayed in 8 to 10, flit 6 in 11, flit 7 in 13); the same with the
+first NACK word hit (``LinkErrBwd`` in 6, retry in 7, replays in 9 to 12); a control error on
+an idle word (``LinkErrCtrl`` in 3, retry in 4 with nothing to replay, drop in cycles 3 to 5);
+a lost replayed flit (``LinkErrCtrl`` in 5 and 8, ``LinkErrSeq`` in 9, retries in 6 and 10);
+eight bad backward words in cycles 10 to 17 (``LinkErrFail`` in 17, failed from 18, 15
+``LinkErrBwd``); every flit corrupted until cycle 120 (one ``LinkErrFail``, at least 8
+retries, then every flit delivered in order); 200 flits on three VCs with a flipped backward
+word every third cycle (every credit back). Result when this section was written: 58 passed,
+0 failed.
