@@ -23,6 +23,7 @@ package ori_model_link_dpi_pkg;
   localparam int LmRxExp = 17;
   localparam int LmRxRcv = 18;
   localparam int LmBwd = 19;
+  localparam int LmCurrent = 23;
   // Totals of ori_model_link_stat.
   localparam int LsRetries = 0;
   localparam int LsReplayed = 1;
@@ -31,6 +32,7 @@ package ori_model_link_dpi_pkg;
   localparam int LsTxEvt = 10;  // + link_err_e kind 5, 6
   localparam int LsCredits = 20;  // + VC
   localparam int LsOccupied = 23;
+  localparam int LsExp = 24;
 
   // Handle of a new pair, -1 for bad arguments.
   import "DPI-C" function int ori_model_link_new(

@@ -204,7 +204,7 @@ const LinkCycleOut& LinkPair::eval(uint32_t fwd_ctrl_mask, const FlitMask& flit_
   int bnack = 0;
   int bgen = 0;
   const bool code_ok = bwd_decode(o.bwd_wire, &cum, &bseq, &bnack, &bgen);
-  o.bwd_bad = !code_ok || seq_diff(bseq, ack_) > seq_diff(wr_, ack_);
+  o.bwd_bad = !code_ok || seq_diff(bseq, ack_) > seq_diff(hi_, ack_);
   bwd_cum_ = cum;
   bwd_seq_ = bseq;
   bwd_nack_ = bnack;
