@@ -361,7 +361,7 @@ at the injection inputs, per cycle) it gives, in every cycle, the sender's ``cre
 its link register (control codeword and the identity of the flit, with the flip applied at the
 register input), ``enter_valid_o``, both fire outputs, the sender's event and ``perf_o``, the
 receiver's ``acc_o`` and event and its backward register. Retries, replayed flits and events
-are totals of these. The one choice the document leaves open is noted below.
+are totals of these.
 
 **State.** Sender: replay buffer of 4 entries (flit identity, VC, header data), pointers
 ``ack``, ``snd``, ``wr`` modulo 8, ``sgen``, per VC the last good cumulative count and the
@@ -387,11 +387,13 @@ a word carrying a flit) are applied at the register input; ``link_inj_i.bwd_mask
 backward register input. ``commit`` refuses inputs that break the pair's rules (a grant
 without ``credit_avail``, a non-one-hot grant or offer, an offer into a full buffer).
 
-**Choice where the document leaves one open.** A bad backward word that makes ``bcnt`` reach
-the limit causes both ``LinkErrBwd`` and ``LinkErrFail`` in the same cycle, and the sender has
-one event output: the model predicts ``LinkErrFail`` (the event reported once) in that cycle
-and no ``LinkErrBwd``. A sender that reports ``LinkErrBwd`` there fails the per-cycle check on
-that cycle only.
+**The failure event.** A bad backward word that makes ``bcnt`` reach the limit reports
+``LinkErrFail`` and no ``LinkErrBwd`` in that cycle (link document, "Link failure": one event
+per cycle). When this section was first written the document left that open and the model had
+chosen so; the document now says it.
+
+**Range check of a backward word.** As the document says: a word whose ``seq - ack`` exceeds
+``hi - ack`` (a number not yet sent) is bad.
 
 **Not modelled.** Masks that the code does not guarantee to detect (four or more bits in one
 codeword; three or more in a flit codeword, which SECDED may miscorrect): the model follows the

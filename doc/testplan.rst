@@ -102,6 +102,13 @@ the tests that check it; the sections below give what each test checks and what 
      - ``router_random_*``, ``ni_inject_*``, ``mi_reset_edge``, ``mi_net_reset_edge``,
        ``si_reset_edge``, ``cdc_*``, ``top_reset_edge``; every test starts from a random state
      - an endpoint reset with its own transactions in flight
+   * - second ring: link-level retry with sequence numbers and replay buffers (architecture,
+       "Link layer with retry"; link document)
+     - ``link_retry_*`` (one link pair, both flit widths), ``link_router_retry_*`` (a router
+       with the link layer on every port), ``formal_sva_link_receiver``, ``make formal``
+       (``link_sender``, ``link_receiver``)
+     - the NI flit port, the network and the top level with ``link_retry = 1`` (no shipped
+       configuration has it on); errors of four or more bits in one codeword
 
 Router
 ------
@@ -1912,3 +1919,170 @@ the error-log node it clears ``arm`` at the clock edge that samples ``inj_fire_o
   side at unit level.
   Result (seed 1): 32 trials and 8 credit probes on each fabric, 559 (edge) and 511 (hub)
   packets delivered and checked; PASS.
+
+Link layer with retry
+---------------------
+
+Written from the link document (every section) and the architecture, "Link layer with retry";
+expected values come from the reference model's link part (``ori_model_link``, C++ model
+document, "Link layer with retry") and, independently of it, from the benches' scoreboards,
+never from the design. ``link_retry`` is 0 in every shipped configuration, so the benches use
+the shipped configurations with ``link_retry = 1`` (``dv/tb/link_retry/ori_lr_cfg_pkg.sv``).
+
+Link-pair bench ``dv/tb/link_retry`` (top ``tb``, parameters ``CfgIdx`` and ``Lookahead``): one
+``ori_link_sender`` and one ``ori_link_receiver`` (depth ``Cfg.vc_depth``) joined by a wire
+model that XORs the bench's flips onto the forward control codeword, the flit and the backward
+codeword in any cycle; a traffic source per VC (``ori_lr_source``: grants only with credit,
+offers the flit ``Lookahead - 1`` cycles after its grant, as the router and the NI do); a
+receiver buffer model with random holds and discards (``ori_lr_sink``: departures are the
+credits due, ``leave_i``; a discard is ``disc_i`` with ``acc_o``); ``hdr_bad_i`` from the
+bench's own SECDED check of the arriving header and its VC compare. Checks in every cycle of
+every test:
+
+* every output of both modules against the model (``credit_avail_o``, the link register's
+  control codeword and flit, ``enter_valid_o``, both fire outputs, both event outputs with
+  ``exp_seq`` and ``rcv_seq``, ``perf_o``, ``acc_o``, the backward register); the grants follow
+  the model's ``credit_avail``, so a design that differs fails in the first cycle it does;
+* the scoreboard, model-independent: every granted flit accepted once, in order within its VC,
+  equal to the offered flit after the bench's correction of single-bit errors; no accepted
+  flit with an uncorrectable codeword;
+* credits conserved (assertion ``CreditsConserved``): whenever the link has settled (six
+  cycles without a grant, an accept, a credit due or a backward flip, and nothing granted that
+  is not yet accepted), the sender's credit counter plus the flits in the receiver buffer model
+  equal the depth in every VC; at every drain the model's counters are back at the depth;
+* the formal properties of both modules in their concurrent form
+  (``ori_link_sender_sva_chk``, ``ori_link_receiver_sva_chk``, below), their environment
+  rules as assertions on the bench.
+
+Every test runs on the edge fabric (64-bit payload, lookahead 2 as at a router output,
+``*_edge``) and on the sensor hub (32-bit payload, lookahead 1 as at the NI injection port,
+``*_hub``); the soak also with the other lookahead (``link_retry_soak_edge_l1``,
+``link_retry_soak_hub_l2``). Tests of one configuration share one build (``+test=``).
+
+``link_retry_single_*``
+  Every single-bit error of the header codeword and of the payload codeword (data and check
+  bits), each on a flit sent for the first time, under random traffic on all VCs. Expected: no
+  link event, no retry, every hit flit accepted and corrected downstream (corrected count equal
+  to the injections: 91 edge, 55 hub).
+
+``link_retry_double_*``
+  Every double-bit error of both codewords (every pair of positions: 171 + 2,556 on the edge,
+  120 + 741 on the hub), each on a new flit and spaced apart. Expected: one ``LinkErrHdr`` per
+  header pair, one ``LinkErrPl`` per payload pair, one retry each, no other event.
+
+``link_retry_ctrl_*``
+  Every single-bit error of the forward control codeword (valid, seq, gen, check bits: 12) on a
+  word carrying a flit and on an idle word: one ``LinkErrCtrl`` and one retry each (24). Every
+  single-bit error of the backward codeword (cumulative credits, ACK sequence, NACK, gen,
+  check bits: 20) on an ACK word and on a NACK word made by an uncorrectable payload first:
+  ``LinkErrBwd`` for each (40), one retry per NACK, no failure, credits conserved.
+
+``link_retry_burst_*``
+  Forward bursts of 2 to 12 consecutive words with a two-bit control flip, of 2 to 6
+  consecutive flits with uncorrectable headers and payloads, backward bursts of 1 to 7 bad
+  words (below the failure limit), and ten bursts of 4 to 7 cycles of random flips on both
+  directions at once. Expected: the model's prediction, no ``LinkErrFail``.
+
+``link_retry_replay_*``
+  Errors during a replay: an uncorrectable payload, then one on the first, second or third
+  replayed flit (two ``LinkErrPl``, two retries each); a control error on the first replayed
+  flit (``LinkErrCtrl`` without a NACK under drop, then ``LinkErrSeq`` on the next flit, two
+  retries); back-to-back NACKs: the expected flit of three replays in a row hit (four NACKs).
+
+``link_retry_nack_*``
+  Lost NACKs: for n = 1 to 7, an uncorrectable payload, then the next n NACK words hit (a
+  random backward bit, and the nack bit itself): n ``LinkErrBwd``, exactly one retry, no
+  failure.
+
+``link_retry_fail_*``
+  Eight bad backward words in a row: one ``LinkErrFail``, ``perf_o.failed`` set, eight more do
+  not report again, traffic delivered; reset clears the flag; ``flit_flip_i`` with two payload
+  bits on every flit for 80 flits, replays included: the replay limit is reached (one
+  ``LinkErrFail``, at least 8 retries), then the link recovers and delivers every flit.
+
+``link_retry_inject_*``
+  The modules' own injection inputs: ``flit_flip_i`` on each header bit (corrected downstream,
+  no retry), ``flit_flip_i`` with two payload bits 20 times (``LinkErrPl`` and a replay that
+  is accepted clean: the replay buffer holds the flit as offered), ``link_inj_i.fwd_mask`` on
+  each forward control bit (``LinkErrCtrl`` and a retry each), ``link_inj_i.bwd_mask`` on each
+  backward bit (``LinkErrBwd`` each); fire outputs checked in every cycle.
+
+``link_retry_soak_*``
+  40,000 cycles: random packets, holds of 0 to 5 cycles, 5 % discards, random flips on both
+  directions in 3 % of the cycles each (forward 1 to 3 control bits or 1 to 2 header or payload
+  bits, backward 1 to 3 bits), now and then an injection through the inputs, a reset under
+  traffic in the middle.
+
+Not checked by the link-pair bench: errors of four or more bits in one codeword (beyond what
+the code detects; the stimulus never makes them, also not by adding a wire flip to a flit the
+sender's ``flit_flip_i`` already hit); ``busy_o`` of both modules (not compared; the clock-gate
+wake-up with retry is not tested); the pair at a depth other than ``Cfg.vc_depth`` (the hub's
+NI depth is the same 4, the edge's 6).
+
+Router with the link layer, ``dv/tb/link_router`` (top ``tb``, parameters ``CfgIdx`` and
+``RouterId``): ``link_router_retry_edge_r5`` (edge router 5, all five ports) and
+``link_router_retry_hub_r5`` (hub router 5). An ``ori_link_sender`` of the bench (lookahead 1,
+the source's grants on its ``credit_avail_o``) feeds every present input, an
+``ori_link_receiver`` of the bench and a buffer model end every present output, each link
+through a wire model. Checks: the router bench's scoreboard (``ori_router_sb``: each flit once
+and unchanged, so never poisoned, on the reference model's output port, packets contiguous per
+output VC, in order per input VC; no event on ``hdr_err_o`` or ``pl_err_o``) on the flits the
+crossbar hands to each output's sender (a probe on its ``nxt_*``: a replay on one output link
+lets packets of one input VC to two outputs leave the router in either order, legally, so the
+switch order is only visible there); per output and VC, the flits the bench receiver accepts
+equal those, once each and in order; at every drain the bench senders' credit counters are
+back at the router's depth. Phases: random packets on every input and VC; per present input,
+8 uncorrectable headers, 8 uncorrectable payloads, every single forward control bit and 8
+backward bits, each on a flit sent for the first time (expected at that input: one
+``LinkErrHdr``, ``LinkErrPl`` or ``LinkErrCtrl`` of the router's receiver per forward flip and
+one retry of the bench sender each); 8,000 cycles of random flips on every link of the router,
+both directions. Not checked: the router's own output credit counters (only through delivery);
+the router's link events against a model (counted only in the directed phase); the clock gate
+with the link layer.
+
+Formal (``make formal``): ``link_receiver.sby`` and ``link_sender.sby`` prove the properties of
+``ori_link_receiver_sva_chk`` and ``ori_link_sender_sva_chk`` by k-induction (smtbmc with
+yices, depth 4); each property is also run as a concurrent assertion in every link-pair test
+and, for the receiver, in ``formal_sva_link_receiver``.
+
+ori_link_receiver (``link_receiver.sby``, task ``hub``)
+  Sensor hub, every input free (any forward word, any flit, ``hdr_bad_i``, credits due,
+  injection). The receiver's state is read from its backward register. ``BwdCode`` (check
+  bits of the backward word), ``ExpStep`` (seq advances by ``acc_o``), ``CumStep`` (cumulative
+  counts add ``leave_i`` and ``disc_i``), ``GenToggle`` (the generation toggles exactly on a
+  NACK: ``LinkErrSeq``, ``LinkErrHdr``, ``LinkErrPl``, or ``LinkErrCtrl`` while not
+  dropping), ``NackNext`` (the drop flag's next value), ``AccRule`` (``acc_o`` exactly for a
+  current in-sequence flit with a good control codeword, one-hot valid, good header and a
+  payload that is not uncorrectable), ``EvtKind`` and ``EvtSeq`` (the classification table in
+  its order, with ``exp_seq`` and ``rcv_seq``), ``FireRule``; those that read the backward
+  register hold in cycles after which no backward injection was armed.
+
+ori_link_sender (``link_sender.sby``, tasks ``hub_l1`` and ``edge_l2``)
+  Sensor hub with lookahead 1 and edge fabric with lookahead 2. Free grants, offered flit, flit
+  and control-word injections and backward word; the offer follows the grant by ``Lookahead -
+  1`` cycles. A shadow of the sender from the ports, by the document's rules. Assumptions:
+  ``GrantWithAvail``, ``OfferFollowsGrant``, ``CredibleCredits`` (a good backward word never
+  returns more credits than are out) and ``CredibleAck`` (it never acknowledges a number not
+  yet sent in the current attempt, ``seq - ack <= snd - ack``; the document's own check is only
+  ``<= hi - ack``, so a word that passes it by an undetected error is outside the proof).
+  Properties: ``AvailDecode``, ``WindowBound``, ``PtrOrder``, ``LinkCtrl`` (the link
+  register's control codeword as the document's priority loads it), ``LinkFlit``,
+  ``EnterDecode``, ``FireDecode``, ``RetryDecode``, ``ReplayDecode``, ``EvtDecode``
+  (``LinkErrFail`` in the cycle a count reaches 8 the first time, else ``LinkErrBwd`` for a bad
+  word), ``FailedDecode``; lemmas on the sender's state by the document's names (``ack``,
+  ``snd``, ``hi``, ``wr``, ``sgen``, counters, cumulative counts, ``rcnt``, ``bcnt``, every
+  replay entry in ``ack .. wr``), which close the induction.
+
+Both proofs were run once against a deliberately wrong copy of the design, not in the
+repository (these are deliberate test bugs): a sender that replays from the NACK's number plus
+one fails ``SndLemma``; a receiver that treats every word with a good control codeword as
+current fails ``EvtKind`` and ``NackNext``. The same two copies fail the link-pair tests
+``link_retry_double_edge``, ``link_retry_replay_edge`` and ``link_retry_soak_edge`` (the
+per-cycle comparison with the model).
+
+``formal_sva_link_receiver``
+  30,000 cycles on the hub: a stimulus sender that answers the receiver's NACKs after 0 to 3
+  cycles, flips 1 to 3 control bits (3 % of cycles) and two payload bits (3 %), sets
+  ``hdr_bad_i`` (2 %) and a backward injection (2 %), random credits due, resets under
+  traffic. Fails unless flits were accepted (at least 1,000), NACKs issued (at least 100) and
+  every receiver event kind seen.

@@ -7,8 +7,9 @@
 // acc_o for the arriving flit's VC where the bench selects a discard. The bench classes
 // (ori_lr_tb_pkg) drive and check through ori_lr_if. Checks here: credits conserved (the
 // sender's credit counter plus the flits in the bench's receiver buffer equal the depth in
-// every VC whenever the link has settled), and a watchdog of MaxCycles. +test=NAME picks the
-// test class.
+// every VC whenever the link has settled), the formal properties of both modules in their
+// concurrent form (ori_link_sender_sva_chk, ori_link_receiver_sva_chk of dv/formal), and a
+// watchdog of MaxCycles. +test=NAME picks the test class.
 `include "ori_typedef.svh"
 `include "ori_lr_tx_credits.svh"
 
@@ -171,6 +172,83 @@ module tb #(
           Depth
       );
   end
+
+  // ------------------------------------------------------------------------------------------
+  // The formal properties of both modules in their concurrent form (dv/formal): they run in
+  // every test of this bench; their environment rules are assertions on this bench.
+  // ------------------------------------------------------------------------------------------
+  logic [3:0][FlitW-1:0] rb_flit;
+  logic [3:0][NumVc-1:0] rb_vc;
+  for (genvar e = 0; e < 4; e++) begin : g_rb
+    assign rb_flit[e] = u_tx.rb_q[e].flit;
+    assign rb_vc[e]   = u_tx.rb_q[e].vc;
+  end
+
+  ori_link_sender_sva_chk #(
+      .NumVc    (NumVc),
+      .SeqW     (3),
+      .CredW    (ori_lr_cfg_pkg::lr_cred_w(Cfg)),
+      .Depth    (Depth),
+      .Lookahead(Lookahead),
+      .FlitW    (FlitW),
+      .CtrlW    (CtrlW),
+      .BwdW     (BwdW)
+  ) u_tx_chk (
+      .clk_i         (clk),
+      .rst_ni        (lr.rst_n),
+      .consume_i     (lr.consume),
+      .credit_avail_i(lr.credit_avail),
+      .nxt_valid_i   (lr.nxt_valid),
+      .nxt_flit_i    (lr.nxt_flit[FlitW-1:0]),
+      .flit_flip_i   (lr.flit_flip[FlitW-1:0]),
+      .enter_valid_i (lr.enter_valid),
+      .fwd_arm_i     (lr.tx_inj.fwd_arm),
+      .fwd_mask_i    (lr.tx_inj.fwd_mask[CtrlW-1:0]),
+      .fire_i        (lr.tx_fire),
+      .fwd_ctrl_i    ({tx_fwd.lnk, tx_fwd.valid}),
+      .fwd_flit_i    (tx_fwd.flit),
+      .bwd_i         (wire_bwd.lnk),
+      .evt_i         (lr.tx_evt),
+      .perf_i        (lr.tx_perf),
+      .ack_i         (u_tx.ack_q),
+      .snd_i         (u_tx.snd_q),
+      .hi_i          (u_tx.hi_q),
+      .wr_i          (u_tx.wr_q),
+      .sgen_i        (u_tx.sgen_q),
+      .count_i       (u_tx.count_q),
+      .cum_i         (u_tx.cum_q),
+      .rcnt_i        (u_tx.rcnt_q),
+      .bcnt_i        (u_tx.bcnt_q),
+      .rb_flit_i     (rb_flit),
+      .rb_vc_i       (rb_vc)
+  );
+
+  int unsigned chk_accepted;
+  int unsigned chk_nacks;
+  ori_link_receiver_sva_chk #(
+      .NumVc(NumVc),
+      .SeqW (3),
+      .CredW(ori_lr_cfg_pkg::lr_cred_w(Cfg)),
+      .PlK  (Cfg.flit_data_w),
+      .FlitW(FlitW),
+      .CtrlW(CtrlW),
+      .BwdW (BwdW)
+  ) u_rx_chk (
+      .clk_i     (clk),
+      .rst_ni    (lr.rst_n),
+      .fwd_ctrl_i({wire_fwd.lnk, wire_fwd.valid}),
+      .fwd_flit_i(wire_fwd.flit),
+      .hdr_bad_i (hdr_bad),
+      .acc_i     (acc),
+      .leave_i   (lr.leave),
+      .disc_i    (lr.disc),
+      .bwd_i     (rx_bwd.lnk),
+      .bwd_arm_i (lr.rx_inj.bwd_arm),
+      .bwd_fire_i(lr.rx_fire),
+      .evt_i     (lr.rx_evt),
+      .accepted_o(chk_accepted),
+      .nacks_o   (chk_nacks)
+  );
 
   initial begin
     ori_lr_env env;

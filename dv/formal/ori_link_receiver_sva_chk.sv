@@ -1,0 +1,238 @@
+// ori_link_receiver_sva_chk: the properties of ori_link_receiver, stated once from the link
+// document (sections "Link words", "Receiver", "Cumulative credits") on the module's ports,
+// for the SymbiYosys harness ori_link_receiver_fv (immediate form) and the simulation bench
+// dv/tests/formal_sva_link_receiver (concurrent form), through the macros of ori_fv_prop.svh.
+// The receiver's state (exp, drop, rgen, cum) is read from its backward register, which the
+// document loads with that state at the end of every cycle; a property that reads the
+// register of cycle t holds when no backward injection was armed in t - 1 (clean), and one
+// that compares two cycles when none was armed in t - 2 either (clean2):
+//   BwdCode     clean: the backward word's check bits are the code of its data;
+//   ExpStep     clean2: seq = previous seq + acc_o (modulo the sequence space);
+//   CumStep     clean2: cum[v] = previous cum[v] + leave_i[v] + disc_i[v] (modulo 2^CredW);
+//   GenToggle   clean2: gen toggles exactly when the previous cycle issued a NACK (LinkErrSeq,
+//               LinkErrHdr, LinkErrPl, or LinkErrCtrl while not dropping);
+//   NackNext    clean2: nack = NACK issued, or nack held without an accepted flit and without
+//               a current in-sequence idle word;
+//   AccRule     clean: acc_o exactly for a current, in-sequence flit with a good control
+//               codeword (one-hot valid), hdr_bad_i low and a payload that is not
+//               uncorrectable;
+//   EvtKind     clean: the event kind of the classification table, in its order;
+//   EvtSeq      clean, with an event: exp_seq = exp, rcv_seq = the received seq (0 for
+//               LinkErrCtrl);
+//   FireRule    link_inj_fire_o = link_inj_i.bwd_arm.
+// accepted_o and nacks_o (simulation) count accepted flits and NACKs seen by the checker.
+`include "ori_fv_prop.svh"
+`include "ori_link_code.svh"
+`include "ori_assert.svh"
+
+module ori_link_receiver_sva_chk #(
+    parameter int unsigned NumVc = 3,
+    parameter int unsigned SeqW  = 3,
+    parameter int unsigned CredW = 3,
+    parameter int unsigned PlK   = 32,  // payload data bits
+    parameter int unsigned FlitW = 55,  // payload codeword in the low bits
+    parameter int unsigned CtrlW = 12,  // forward control codeword {lnk, valid}
+    parameter int unsigned BwdW  = 20
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // Receiver ports
+    input  logic               [CtrlW-1:0] fwd_ctrl_i,
+    input  logic               [FlitW-1:0] fwd_flit_i,
+    input  logic                           hdr_bad_i,
+    input  logic                           acc_i,
+    input  logic               [NumVc-1:0] leave_i,
+    input  logic               [NumVc-1:0] disc_i,
+    input  logic               [ BwdW-1:0] bwd_i,
+    input  logic                           bwd_arm_i,
+    input  logic                           bwd_fire_i,
+    input  ori_pkg::link_evt_t             evt_i,
+    // Statistics
+    output int unsigned                    accepted_o,
+    output int unsigned                    nacks_o
+);
+
+  localparam int unsigned FwdK = NumVc + SeqW + 1;
+  localparam int unsigned FwdR = ori_fv_chk_w(FwdK);
+  localparam int unsigned BwdK = NumVc * CredW + SeqW + 2;
+  localparam int unsigned BwdR = ori_fv_chk_w(BwdK);
+  localparam int unsigned PlR = ori_fv_chk_w(PlK);
+  localparam int unsigned PlCwW = PlK + PlR;
+  localparam int unsigned SeqLo = NumVc * CredW;
+
+  `ORI_ASSERT_INIT(CtrlWidth, CtrlW == FwdK + FwdR)
+  `ORI_ASSERT_INIT(BwdWidth, BwdW == BwdK + BwdR)
+
+  // ------------------------------------------------------------------------------------------
+  // Codes
+  // ------------------------------------------------------------------------------------------
+  // Columns as constants of the elaboration (one generate block per codeword bit).
+  logic [FwdR-1:0] fwd_col[ FwdK];
+  logic [BwdR-1:0] bwd_col[ BwdK];
+  logic [ PlR-1:0] pl_col [PlCwW];
+  for (genvar i = 0; i < FwdK; i++) begin : g_fwd_col
+    localparam logic [FwdR-1:0] Col = FwdR'(ori_fv_col(FwdK, i));
+    assign fwd_col[i] = Col;
+  end
+  for (genvar i = 0; i < BwdK; i++) begin : g_bwd_col
+    localparam logic [BwdR-1:0] Col = BwdR'(ori_fv_col(BwdK, i));
+    assign bwd_col[i] = Col;
+  end
+  for (genvar i = 0; i < PlCwW; i++) begin : g_pl_col
+    localparam logic [PlR-1:0] Col = PlR'(ori_fv_col(PlK, i));
+    assign pl_col[i] = Col;
+  end
+
+  logic [FwdR-1:0] fwd_syn;
+  logic [BwdR-1:0] bwd_syn;
+  logic [ PlR-1:0] pl_syn;
+  logic            pl_col_hit;
+  always_comb begin : codes
+    fwd_syn = fwd_ctrl_i[FwdK+:FwdR];
+    for (int unsigned i = 0; i < FwdK; i++) begin
+      if (fwd_ctrl_i[i]) fwd_syn ^= fwd_col[i];
+    end
+    bwd_syn = bwd_i[BwdK+:BwdR];
+    for (int unsigned i = 0; i < BwdK; i++) begin
+      if (bwd_i[i]) bwd_syn ^= bwd_col[i];
+    end
+    pl_syn = '0;
+    for (int unsigned i = 0; i < PlCwW; i++) begin
+      if (fwd_flit_i[i]) pl_syn ^= pl_col[i];
+    end
+    pl_col_hit = 1'b0;
+    for (int unsigned i = 0; i < PlCwW; i++) begin
+      if (pl_syn == pl_col[i]) pl_col_hit = 1'b1;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Fields and classification of the cycle
+  // ------------------------------------------------------------------------------------------
+  logic               [NumVc-1:0] valid;
+  logic               [ SeqW-1:0] seq_in;
+  logic                           gen_in;
+  logic               [ SeqW-1:0] exp;
+  logic                           drop;
+  logic                           rgen;
+  logic                           ctrl_good;
+  logic                           current;
+  logic                           in_seq;
+  logic                           pl_bad;
+  logic                           exp_acc;
+  logic                           idle_ok;
+  logic                           nack_issued;
+  ori_pkg::link_err_e             exp_kind;
+
+  assign valid     = fwd_ctrl_i[NumVc-1:0];
+  assign seq_in    = fwd_ctrl_i[NumVc+:SeqW];
+  assign gen_in    = fwd_ctrl_i[NumVc+SeqW];
+  assign exp       = bwd_i[SeqLo+:SeqW];
+  assign drop      = bwd_i[SeqLo+SeqW];
+  assign rgen      = bwd_i[SeqLo+SeqW+1];
+  assign ctrl_good = (fwd_syn == '0) && ((valid & (valid - 1'b1)) == '0);
+  assign current   = !(drop && (gen_in != rgen));
+  assign in_seq    = (seq_in == exp);
+  assign pl_bad    = (pl_syn != '0) && !pl_col_hit;
+  assign exp_acc   = ctrl_good && current && in_seq && (valid != '0) && !hdr_bad_i && !pl_bad;
+  assign idle_ok   = ctrl_good && current && in_seq && (valid == '0);
+
+  always_comb begin : classify
+    exp_kind = ori_pkg::LinkErrNone;
+    if (!ctrl_good) exp_kind = ori_pkg::LinkErrCtrl;
+    else if (!current) exp_kind = ori_pkg::LinkErrNone;
+    else if (!in_seq) exp_kind = ori_pkg::LinkErrSeq;
+    else if (valid == '0) exp_kind = ori_pkg::LinkErrNone;
+    else if (hdr_bad_i) exp_kind = ori_pkg::LinkErrHdr;
+    else if (pl_bad) exp_kind = ori_pkg::LinkErrPl;
+  end
+
+  assign nack_issued = (exp_kind == ori_pkg::LinkErrSeq) || (exp_kind == ori_pkg::LinkErrHdr) ||
+      (exp_kind == ori_pkg::LinkErrPl) || (exp_kind == ori_pkg::LinkErrCtrl && !drop);
+
+  // ------------------------------------------------------------------------------------------
+  // The previous cycle (reset values: the receiver's reset state, backward word zero)
+  // ------------------------------------------------------------------------------------------
+  logic [ BwdW-1:0] bwd_q;
+  logic             acc_q;
+  logic [NumVc-1:0] leave_q;
+  logic [NumVc-1:0] disc_q;
+  logic             arm_q;
+  logic             arm_q2;
+  logic             nack_issued_q;
+  logic             idle_ok_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : prev_reg
+    if (!rst_ni) begin
+      bwd_q         <= '0;
+      acc_q         <= 1'b0;
+      leave_q       <= '0;
+      disc_q        <= '0;
+      arm_q         <= 1'b0;
+      arm_q2        <= 1'b0;
+      nack_issued_q <= 1'b0;
+      idle_ok_q     <= 1'b0;
+    end else begin
+      bwd_q         <= bwd_i;
+      acc_q         <= acc_i;
+      leave_q       <= leave_i;
+      disc_q        <= disc_i;
+      arm_q         <= bwd_arm_i;
+      arm_q2        <= arm_q;
+      nack_issued_q <= nack_issued && !arm_q;
+      idle_ok_q     <= idle_ok && !arm_q;
+    end
+  end
+
+  logic clean;
+  logic clean2;
+  assign clean  = !arm_q;
+  assign clean2 = !arm_q && !arm_q2;
+
+  logic cum_ok;
+  always_comb begin : cum_check
+    cum_ok = 1'b1;
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      if (bwd_i[v*CredW+:CredW] != CredW'(bwd_q[v*CredW+:CredW] + CredW'(leave_q[v]) +
+                                          CredW'(disc_q[v]))) begin
+        cum_ok = 1'b0;
+      end
+    end
+  end
+
+  logic evt_seq_ok;
+  assign evt_seq_ok = (exp_kind == ori_pkg::LinkErrNone) ||
+      ((evt_i.exp_seq == ori_pkg::MaxLinkSeqW'(exp)) &&
+       (evt_i.rcv_seq == ((exp_kind == ori_pkg::LinkErrCtrl) ? '0 :
+                          ori_pkg::MaxLinkSeqW'(seq_in))));
+
+  `ORI_FV_ASSERT(BwdCode, clk_i, rst_ni, !clean || bwd_syn == '0)
+  `ORI_FV_ASSERT(ExpStep, clk_i, rst_ni, !clean2 || exp == SeqW'(bwd_q[SeqLo+:SeqW] + SeqW'(acc_q)))
+  `ORI_FV_ASSERT(CumStep, clk_i, rst_ni, !clean2 || cum_ok)
+  `ORI_FV_ASSERT(GenToggle, clk_i, rst_ni,
+                 !clean2 || ((rgen != bwd_q[SeqLo+SeqW+1]) == nack_issued_q))
+  `ORI_FV_ASSERT(
+      NackNext, clk_i, rst_ni,
+      !clean2 || (drop == (nack_issued_q || (bwd_q[SeqLo+SeqW] && !acc_q && !idle_ok_q))))
+  `ORI_FV_ASSERT(AccRule, clk_i, rst_ni, !clean || acc_i == exp_acc)
+  `ORI_FV_ASSERT(EvtKind, clk_i, rst_ni, !clean || evt_i.kind == exp_kind)
+  `ORI_FV_ASSERT(EvtSeq, clk_i, rst_ni, !clean || evt_seq_ok)
+  `ORI_FV_ASSERT(FireRule, clk_i, rst_ni, bwd_fire_i == bwd_arm_i)
+
+`ifndef FORMAL
+  // Totals over the whole run, across resets (simulation only).
+  initial begin
+    accepted_o = 0;
+    nacks_o    = 0;
+  end
+  always @(posedge clk_i) begin : stats
+    if (rst_ni === 1'b1) begin
+      if (acc_i) accepted_o <= accepted_o + 1;
+      if (clean && nack_issued) nacks_o <= nacks_o + 1;
+    end
+  end
+`else
+  assign accepted_o = 0;
+  assign nacks_o    = 0;
+`endif
+
+endmodule

@@ -1,0 +1,207 @@
+// Bench of ori_link_receiver_sva_chk: the concurrent-assertion form of the ori_link_receiver
+// formal properties, on the sensor-hub configuration with link_retry = 1 (depth 4). A random
+// stimulus plays the sender: it keeps its own send pointer and generation, answers the
+// receiver's NACKs (read from the backward word) by going back to the named number with the
+// new generation after a random delay, sends flits and idle words with correct codewords, and
+// flips random bits of the forward control codeword (1 to 3), the payload (2 bits) and
+// hdr_bad_i in a few cycles; leave_i and disc_i are random; link_inj_i.bwd_arm is set in a few
+// cycles. Resets under traffic. Fails unless flits were accepted, NACKs were issued, every
+// event kind of the receiver was seen, and no assertion failed.
+`include "ori_typedef.svh"
+`include "ori_link_code.svh"
+
+module tb #(
+    parameter int unsigned Cycles = 30000
+);
+  import ori_tb_util_pkg::*;
+
+  function automatic ori_pkg::cfg_t retry_cfg();
+    ori_pkg::cfg_t c;
+    c            = ori_cfg_pkg::HubCfg;
+    c.link_retry = 1'b1;
+    return c;
+  endfunction
+
+  localparam ori_pkg::cfg_t Cfg = retry_cfg();
+  localparam int unsigned NumVc = 3;
+  localparam realtime ClkPeriod = 2ns;
+
+  `ORI_TYPEDEF_NOC(tb, Cfg)
+
+  localparam int unsigned FlitW = $bits(tb_flit_t);
+  localparam int unsigned CtrlW = $bits(tb_link_fwd_t) - FlitW;
+  localparam int unsigned BwdW = $bits(tb_link_bwd_t) - NumVc;
+  localparam int unsigned PlK = Cfg.flit_data_w;
+  localparam int unsigned PlCwW = PlK + ori_fv_chk_w(PlK);
+  localparam int unsigned FwdK = 7;
+
+  logic                           clk;
+  logic                           rst_n;
+  tb_link_fwd_t                   fwd;
+  tb_link_bwd_t                   bwd;
+  logic                           hdr_bad;
+  logic                           acc;
+  logic               [NumVc-1:0] leave;
+  logic               [NumVc-1:0] disc;
+  ori_pkg::link_inj_t             inj;
+  logic                           fire;
+  ori_pkg::link_evt_t             evt;
+  logic                           busy;
+  int unsigned                    accepted;
+  int unsigned                    nacks;
+  int unsigned                    kinds_seen[8];
+
+  ori_link_receiver #(
+      .Cfg       (Cfg),
+      .Depth     (Cfg.vc_depth),
+      .flit_t    (tb_flit_t),
+      .link_fwd_t(tb_link_fwd_t),
+      .link_bwd_t(tb_link_bwd_t)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .in_fwd_i       (fwd),
+      .hdr_bad_i      (hdr_bad),
+      .acc_o          (acc),
+      .leave_i        (leave),
+      .disc_i         (disc),
+      .in_bwd_o       (bwd),
+      .link_inj_i     (inj),
+      .link_inj_fire_o(fire),
+      .evt_o          (evt),
+      .busy_o         (busy)
+  );
+
+  ori_link_receiver_sva_chk #(
+      .NumVc(NumVc),
+      .SeqW (3),
+      .CredW(3),
+      .PlK  (PlK),
+      .FlitW(FlitW),
+      .CtrlW(CtrlW),
+      .BwdW (BwdW)
+  ) u_chk (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .fwd_ctrl_i({fwd.lnk, fwd.valid}),
+      .fwd_flit_i(fwd.flit),
+      .hdr_bad_i (hdr_bad),
+      .acc_i     (acc),
+      .leave_i   (leave),
+      .disc_i    (disc),
+      .bwd_i     (bwd.lnk),
+      .bwd_arm_i (inj.bwd_arm),
+      .bwd_fire_i(fire),
+      .evt_i     (evt),
+      .accepted_o(accepted),
+      .nacks_o   (nacks)
+  );
+
+  function automatic logic [CtrlW-1:0] fwd_word(logic [NumVc-1:0] valid, logic [2:0] seq,
+                                                logic gen);
+    logic [      FwdK-1:0] data;
+    logic [CtrlW-FwdK-1:0] chk;
+    data = {gen, seq, valid};
+    chk  = '0;
+    for (int unsigned i = 0; i < FwdK; i++)
+    if (data[i]) chk ^= (CtrlW - FwdK)'(ori_fv_col(FwdK, i));
+    return {chk, data};
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClkPeriod / 2) clk = ~clk;
+  end
+
+  initial begin
+    #(ClkPeriod * (Cycles + 1000));
+    $error("watchdog: the bench did not finish");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  // The stimulus sender: send pointer snd, the oldest unacknowledged number base (from the
+  // receiver's ACKs), generation sgen; a NACK of a new generation sends it back to the named
+  // number after 0 to 3 cycles.
+  initial begin
+    logic        [      2:0] snd;
+    logic                    sgen;
+    logic                    arm_q;
+    int                      nack_wait;
+    logic        [      2:0] nack_seq;
+    logic                    nack_gen;
+    logic        [NumVc-1:0] valid;
+    logic        [CtrlW-1:0] ctrl;
+    int unsigned             errors;
+    errors    = 0;
+    rst_n     = 1'b0;
+    fwd       = '0;
+    hdr_bad   = 1'b0;
+    leave     = '0;
+    disc      = '0;
+    inj       = '0;
+    snd       = '0;
+    sgen      = 1'b0;
+    nack_wait = -1;
+    nack_seq  = '0;
+    nack_gen  = 1'b0;
+    arm_q     = 1'b0;
+    foreach (kinds_seen[k]) kinds_seen[k] = 0;
+    repeat (3) @(posedge clk);
+    #(ClkPeriod / 4) rst_n = 1'b1;
+    for (int unsigned c = 0; c < Cycles; c++) begin
+      @(posedge clk);
+      if (rst_n && !$isunknown(evt.kind)) kinds_seen[int'(evt.kind)]++;
+      // NACK from the backward word of the cycle that ended
+      // (a backward word loaded with an injected flip is not trusted)
+      if (rst_n && !arm_q && bwd.lnk[12] && bwd.lnk[13] != sgen && nack_wait < 0) begin
+        nack_wait = $urandom_range(3);
+        nack_seq  = bwd.lnk[11:9];
+        nack_gen  = bwd.lnk[13];
+      end
+      arm_q = inj.bwd_arm;
+      #(ClkPeriod / 4);
+      if ($urandom_range(2999) == 0) begin
+        rst_n     = 1'b0;
+        snd       = '0;
+        sgen      = 1'b0;
+        nack_wait = -1;
+      end else begin
+        rst_n = 1'b1;
+      end
+      if (nack_wait == 0) begin
+        snd  = nack_seq;
+        sgen = nack_gen;
+      end
+      if (nack_wait >= 0) nack_wait--;
+      valid = ($urandom_range(99) < 60) ? (NumVc'(1) << $urandom_range(NumVc - 1)) : '0;
+      ctrl  = fwd_word(valid, snd, sgen);
+      if ($urandom_range(99) < 3) begin
+        for (int unsigned b = 0; b < $urandom_range(3, 1); b++) begin
+          ctrl[$urandom_range(CtrlW-1)] ^= 1'b1;
+        end
+      end
+      {fwd.lnk, fwd.valid} = ctrl;
+      fwd.flit             = '0;
+      if ($urandom_range(99) < 3) begin
+        fwd.flit[$urandom_range(PlCwW-1)] ^= 1'b1;
+        fwd.flit[$urandom_range(PlCwW-1)] ^= 1'b1;
+      end
+      hdr_bad = ($urandom_range(99) < 2);
+      if (valid != '0) snd = snd + 1'b1;
+      leave        = NumVc'($urandom());
+      disc         = NumVc'($urandom()) & NumVc'($urandom());
+      inj.bwd_arm  = ($urandom_range(99) < 2);
+      inj.bwd_mask = ori_pkg::LinkInjMaskW'(1) << $urandom_range(BwdW - 1);
+    end
+    $display("accepted %0d, NACKs %0d, events ctrl %0d seq %0d hdr %0d pl %0d", accepted, nacks,
+             kinds_seen[1], kinds_seen[2], kinds_seen[3], kinds_seen[4]);
+    if (accepted < 1000 || nacks < 100 || kinds_seen[1] == 0 || kinds_seen[2] == 0 ||
+        kinds_seen[3] == 0 || kinds_seen[4] == 0) begin
+      $error("the stimulus did not reach accepts, NACKs and every receiver event kind");
+      errors++;
+    end
+    ori_tb_finish(errors);
+  end
+
+endmodule

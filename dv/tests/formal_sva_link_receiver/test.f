@@ -1,0 +1,9 @@
+--timescale 1ns/1ps
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+dv/tb/common/ori_tb_error_count.cpp
+dv/tb/common/ori_tb_util_pkg.sv
++incdir+dv/formal
+dv/formal/ori_link_receiver_sva_chk.sv
+dv/tests/formal_sva_link_receiver/tb.sv
+--top-module tb
