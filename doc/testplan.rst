@@ -2036,9 +2036,14 @@ back at the router's depth. Phases: random packets on every input and VC; per pr
 backward bits, each on a flit sent for the first time (expected at that input: one
 ``LinkErrHdr``, ``LinkErrPl`` or ``LinkErrCtrl`` of the router's receiver per forward flip and
 one retry of the bench sender each); 8,000 cycles of random flips on every link of the router,
-both directions. Not checked: the router's own output credit counters (only through delivery);
-the router's link events against a model (counted only in the directed phase); the clock gate
-with the link layer.
+both directions. ``link_router_retry_gating_edge_r5`` and ``link_router_retry_gating_hub_r5``
+run the same with the router's clock gate enabled from time 0 (``+clkgate``),
+``link_router_retry_gating_late_*`` with it enabled from cycle 20 (``+late_clkgate``); each
+fails unless the gate closed in some cycles (47 to 49 here: the traffic keeps the router busy
+almost always, so the gate closes mainly in the drains). Not checked: the router's own output
+credit counters (only through delivery); the router's link events against a model (counted
+only in the directed phase); the NI flit port, the network and the top level with the link
+layer on.
 
 Formal (``make formal``): ``link_receiver.sby`` and ``link_sender.sby`` prove the properties of
 ``ori_link_receiver_sva_chk`` and ``ori_link_sender_sva_chk`` by k-induction (smtbmc with

@@ -43,6 +43,8 @@ interface ori_lrr_if (
   ori_pkg::err_evt_t   [NumPorts-1:0]                 hdr_err;
   ori_pkg::err_evt_t   [NumPorts-1:0]                 pl_err;
 
+  logic                                               gated;  // router clock gate closed
+
   initial cycle = 0;
   always @(posedge clk_i) cycle <= cycle + 1;
 

@@ -11,7 +11,8 @@
 //      sender per forward flip; no event of the router's error outputs.
 //   3. Random flips on every link of the router, both directions (forward 1 to 3 control
 //      bits or 2 header or payload bits, backward 1 to 3 bits), 8,000 cycles.
-// Every phase drains: every flit delivered once, unchanged (so never poisoned), in order per
+// With +clkgate or +late_clkgate the router's clock gate is enabled, and it must have closed
+// in some cycles. Every phase drains: every flit delivered once, unchanged (so never poisoned), in order per
 // input VC, packets contiguous per output VC (scoreboard), no router error event, and every
 // bench sender's credit counters back at the router's depth.
 class ori_lrr_test;
@@ -117,6 +118,14 @@ class ori_lrr_test;
     env.drain(20000, {name, " random flips on every link"});
     $display("RESULT link_router_retry_%s %0d flits delivered, %0d flips, %0d input retries", name,
              env.sb.out_flits, env.flips, total_in_retries());
+    $display("%s: %0d cycles with the clock gate closed", name, env.gated_cycles);
+    if (($test$plusargs(
+            "clkgate"
+        ) || $test$plusargs(
+            "late_clkgate"
+        )) && env.gated_cycles == 0) begin
+      fail("the clock gate never closed: the gated run tested nothing more");
+    end
     errs = errors + env.errors + env.sb.errors;
     for (int p = 0; p < ori_pkg::NumPorts; p++) errs += env.snk[p].errors;
     ori_tb_util_pkg::ori_tb_finish(errs);

@@ -6,7 +6,8 @@
 // model that XORs the bench's flips onto both codewords and the flit. The bench receivers'
 // hdr_bad_i comes from the bench's SECDED header check. The classes of ori_lrr_tb_pkg drive
 // traffic, flips and buffer departures through ori_lrr_if and check exactly-once delivery with
-// the router bench's scoreboard. Watchdog of MaxCycles.
+// the router bench's scoreboard. +clkgate enables the router's clock gate from time 0,
+// +late_clkgate from cycle 20. Watchdog of MaxCycles.
 `include "ori_typedef.svh"
 `include "ori_lr_tx_credits.svh"
 
@@ -33,7 +34,18 @@ module tb #(
   localparam int unsigned NodeW = ori_pkg::node_w(Cfg);
 
   logic clk;
+  logic clkgate_en;
   initial clk = 1'b0;
+  // +clkgate: the router's clock gate enabled from time 0 (router document, "Clock gating"),
+  // so that the link layer's busy terms must wake it; +late_clkgate: enabled from cycle 20,
+  // after the reset.
+  initial begin
+    clkgate_en = $test$plusargs("clkgate");
+    if ($test$plusargs("late_clkgate")) begin
+      repeat (20) @(posedge clk);
+      clkgate_en = 1'b1;
+    end
+  end
   always #1ns clk = ~clk;
 
   ori_lrr_if lr (.clk_i(clk));
@@ -77,11 +89,11 @@ module tb #(
       .link_inj_i         ('0),
       .link_inj_fwd_fire_o(),
       .link_inj_bwd_fire_o(),
-      .clkgate_en_i       (1'b0),
+      .clkgate_en_i       (clkgate_en),
       .scan_mode_i        (1'b0),
       .scan_en_i          (1'b0),
       .perf_o             (),
-      .gated_o            ()
+      .gated_o            (lr.gated)
   );
 
   assign lr.rtr_rx_evt  = rtr_rx_evt;
