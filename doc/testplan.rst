@@ -2013,11 +2013,19 @@ Every test runs on the edge fabric (64-bit payload, lookahead 2 as at a router o
   bits, backward 1 to 3 bits), now and then an injection through the inputs, a reset under
   traffic in the middle.
 
+``link_retry_busy_*``
+  The soak stimulus (seed 2) with ``+check_busy``: in every cycle ``busy_o`` of the sender must
+  be set while the replay buffer holds an entry or the backward word as it arrives differs from
+  the last good one, and ``busy_o`` of the receiver while it drops, a credit falls due, or the
+  forward ``lnk`` field differs from the previous cycle's (link document, "Module ports"). The
+  other tests do not check ``busy_o``. Both fail on the design as merged: the sender's
+  ``busy_o`` stays low for a bad backward word that differs from the last good one only in its
+  nack, gen or check bits (known-issues list).
+
 Not checked by the link-pair bench: errors of four or more bits in one codeword (beyond what
 the code detects; the stimulus never makes them, also not by adding a wire flip to a flit the
-sender's ``flit_flip_i`` already hit); ``busy_o`` of both modules (not compared; the clock-gate
-wake-up with retry is not tested); the pair at a depth other than ``Cfg.vc_depth`` (the hub's
-NI depth is the same 4, the edge's 6).
+sender's ``flit_flip_i`` already hit); the pair at a depth other than ``Cfg.vc_depth`` (the
+hub's NI depth is the same 4, the edge's 6).
 
 Router with the link layer, ``dv/tb/link_router`` (top ``tb``, parameters ``CfgIdx`` and
 ``RouterId``): ``link_router_retry_edge_r5`` (edge router 5, all five ports) and
@@ -2040,7 +2048,9 @@ both directions. ``link_router_retry_gating_edge_r5`` and ``link_router_retry_ga
 run the same with the router's clock gate enabled from time 0 (``+clkgate``),
 ``link_router_retry_gating_late_*`` with it enabled from cycle 20 (``+late_clkgate``); each
 fails unless the gate closed in some cycles (47 to 49 here: the traffic keeps the router busy
-almost always, so the gate closes mainly in the drains). Not checked: the router's own output
+almost always, so the gate closes mainly in the drains). The two runs gated from time 0 fail on
+the design as merged: the router senders' assertion ``NxtFollowsConsume`` fires at the first
+gated edge after reset (known-issues list); the late-gated runs pass. Not checked: the router's own output
 credit counters (only through delivery); the router's link events against a model (counted
 only in the directed phase); the NI flit port, the network and the top level with the link
 layer on.

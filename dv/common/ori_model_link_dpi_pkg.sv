@@ -24,6 +24,8 @@ package ori_model_link_dpi_pkg;
   localparam int LmRxRcv = 18;
   localparam int LmBwd = 19;
   localparam int LmCurrent = 23;
+  localparam int LmBwdBad = 24;
+  localparam int LmBwdWire = 25;
   // Totals of ori_model_link_stat.
   localparam int LsRetries = 0;
   localparam int LsReplayed = 1;

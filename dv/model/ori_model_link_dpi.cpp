@@ -62,7 +62,8 @@ int ori_model_link_eval(int h, int fwd_mask, int hdr_mask, int pl0, int pl1, int
 // register, 2 its flit id (-1 idle), 3 its header flip, 4..6 its payload flip words, 7..9
 // sender event kind, exp_seq, rcv_seq, 10 perf retry, 11 perf replay, 12 perf failed, 13 acc,
 // 14 accepted VC, 15 accepted id, 16..18 receiver event kind, exp_seq, rcv_seq, 19 backward
-// register word, 20 ctrl_bad, 21 hdr_bad, 22 pl_bad, 23 current. -1 for a bad handle or field.
+// register word, 20 ctrl_bad, 21 hdr_bad, 22 pl_bad, 23 current, 24 the backward word as it
+// arrives is bad, 25 that word. -1 for a bad handle or field.
 int ori_model_link_out(int h, int field) {
   ori::LinkPair* p = pair_of(h);
   if (p == nullptr) return -1;
@@ -92,6 +93,8 @@ int ori_model_link_out(int h, int field) {
     case 21: return o.hdr_bad ? 1 : 0;
     case 22: return o.pl_bad ? 1 : 0;
     case 23: return o.current ? 1 : 0;
+    case 24: return o.bwd_bad ? 1 : 0;
+    case 25: return static_cast<int>(o.bwd_wire);
     default: return -1;
   }
 }

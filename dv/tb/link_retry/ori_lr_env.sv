@@ -14,6 +14,8 @@
 //   drain(timeout, where)  stop adding traffic, wait until every expected flit was accepted,
 //                          the sink is empty and the link has settled; then check the totals
 //   counters: design totals (retries, replayed flits, events by kind) and the model's
+// With +check_busy each cycle also checks both busy_o outputs against the link document's
+// conditions (only in the link_retry_busy_* tests).
 // The first mismatches are printed; every mismatch counts as an error.
 class ori_lr_env;
   virtual ori_lr_if                     vif;
@@ -36,20 +38,28 @@ class ori_lr_env;
   int unsigned                          quiet;
   // Prediction and inputs of the cycle being driven
   bit                                   have_pred;
-  int                                   p              [LmBwd+1];
+  int                                   p              [LmBwdWire+1];
   int                                   p_offer_id;
   int                                   p_commit;
   logic                     [NumVc-1:0] p_consume;
   logic                     [NumVc-1:0] p_disc_sel;
+  logic                     [NumVc-1:0] p_leave;
+  int                                   p_occupied;
+  int                                   p_drop;
+  logic                     [     31:0] last_good_bwd;
+  logic                     [     31:0] prev_lnk;
+  longint unsigned                      busy_low_tx;
+  longint unsigned                      busy_low_rx;
   // Design totals
   longint unsigned                      d_retry;
   longint unsigned                      d_replay;
-  longint unsigned                      d_rx_evt       [      8];
-  longint unsigned                      d_tx_evt       [      8];
+  longint unsigned                      d_rx_evt       [          8];
+  longint unsigned                      d_tx_evt       [          8];
   longint unsigned                      d_fail_cycles;
-  longint unsigned                      inflight       [  NumVc];
+  longint unsigned                      inflight       [      NumVc];
   longint unsigned                      checked_cycles;
   bit                                   trace;
+  bit                                   check_busy;
 
   function new(int unsigned cfg_index, int unsigned rx_depth, int unsigned cum_w,
                int unsigned lookahead_cycles, virtual ori_lr_if lr_vif);
@@ -69,6 +79,7 @@ class ori_lr_env;
     this.rst_left = 0;
     this.cyc = 0;
     this.trace = $test$plusargs("trace_inj");
+    this.check_busy = $test$plusargs("check_busy");
     if (h < 0) fail("reference model refused the pair's parameters");
     src = new(c, lookahead_cycles);
     snk = new(rx_depth);
@@ -95,10 +106,12 @@ class ori_lr_env;
     snk.clear();
     sb.clear();
     inj.clear();
-    have_pred = 1'b0;
-    quiet     = 0;
-    d_retry   = 0;
-    d_replay  = 0;
+    have_pred     = 1'b0;
+    quiet         = 0;
+    last_good_bwd = '0;
+    prev_lnk      = '0;
+    d_retry       = 0;
+    d_replay      = 0;
     foreach (d_rx_evt[k]) begin
       d_rx_evt[k] = 0;
       d_tx_evt[k] = 0;
@@ -170,6 +183,7 @@ class ori_lr_env;
     ori_tb_flit_pkg::flit_vec_t fmask;
     int                         v;
     int                         ev;
+    bit                         tx_busy_req;
     checked_cycles++;
     fmask = ori_tb_flit_pkg::flit_mask(c);
     // Sender
@@ -217,6 +231,28 @@ class ori_lr_env;
     if (int'(vif.rx_fire) != ((p_commit >> 4) & 1)) begin
       mismatch("receiver link_inj_fire_o", int'(vif.rx_fire), (p_commit >> 4) & 1);
     end
+    // Clock-gate activity (link document, "Module ports"), with +check_busy: busy_o must be set
+    // while the replay buffer holds an entry or the backward word differs from the last good
+    // one (sender), and while dropping, with a credit due, or with the forward lnk field changed
+    // since the previous cycle (receiver).
+    tx_busy_req = (p_occupied != 0) || (32'(p[LmBwdWire]) != last_good_bwd);
+    if (check_busy && vif.tx_busy !== 1'b1 && tx_busy_req) begin
+      busy_low_tx++;
+      mismatch($sformatf(
+               "sender busy_o low: %0d entries held, backward word %h, last good %h",
+               p_occupied,
+               p[LmBwdWire],
+               last_good_bwd
+               ), int'(vif.tx_busy), 1);
+    end
+    if (check_busy && vif.rx_busy !== 1'b1 && (p_drop != 0 || p_leave != '0 || vif.disc != '0 ||
+                                 (vif.wire_ctrl >> NumVc) != prev_lnk)) begin
+      busy_low_rx++;
+      mismatch("receiver busy_o low while dropping, with a credit due or a changed lnk",
+               int'(vif.rx_busy), 1);
+    end
+    if (p[LmBwdBad] == 0) last_good_bwd = 32'(p[LmBwdWire]);
+    prev_lnk = vif.wire_ctrl >> NumVc;
     // Design totals
     if (vif.tx_perf.retry) d_retry++;
     if (vif.tx_perf.replay) d_replay++;
@@ -272,7 +308,9 @@ class ori_lr_env;
         int'(inj.pl_mask[95:64]),
         int'(inj.bwd_mask)
     ));
-    for (int f = 0; f <= LmBwd; f++) p[f] = ori_model_link_out(h, f);
+    for (int f = 0; f <= LmBwdWire; f++) p[f] = ori_model_link_out(h, f);
+    p_occupied = ori_model_link_stat(h, LsOccupied);
+    p_drop     = ori_model_link_stat(h, LsExp + 1);
     src.grant(p[LmCreditAvail], consume, offer_id);
     nxt_valid = '0;
     if (offer_id >= 0) nxt_valid[src.vc_of(offer_id)] = 1'b1;
@@ -307,6 +345,7 @@ class ori_lr_env;
     p_commit   = rc;
     p_consume  = consume;
     p_disc_sel = disc_sel;
+    p_leave    = leave;
     p_offer_id = offer_id;
     have_pred  = 1'b1;
     inj.fired(3'(rc & 7), ((rc >> 3) & 1) != 0, ((rc >> 4) & 1) != 0, cyc);

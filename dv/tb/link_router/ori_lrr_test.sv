@@ -12,9 +12,9 @@
 //   3. Random flips on every link of the router, both directions (forward 1 to 3 control
 //      bits or 2 header or payload bits, backward 1 to 3 bits), 8,000 cycles.
 // With +clkgate or +late_clkgate the router's clock gate is enabled, and it must have closed
-// in some cycles. Every phase drains: every flit delivered once, unchanged (so never poisoned), in order per
-// input VC, packets contiguous per output VC (scoreboard), no router error event, and every
-// bench sender's credit counters back at the router's depth.
+// in some cycles. Every phase drains: every flit delivered once, unchanged (so never
+// poisoned), in order per input VC, packets contiguous per output VC (scoreboard), no router
+// error event, and every bench sender's credit counters back at the router's depth.
 class ori_lrr_test;
   ori_lrr_env env;
   string      name;
