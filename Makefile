@@ -1,6 +1,8 @@
 # Oriole-NoC build targets. Each calls a standard tool; see README.
 #   make lint    Verilator -Wall and slang on each shipped configuration, Verible format check
 #   make test    every test of dv/tests (self-checking, fixed seeds, assertions on)
+#   make coverage the tests of make test built with line coverage and the covergroups, then
+#                the report per unit (dv/coverage); make coverage-report: the report alone
 #   make elab    Yosys read_slang: no unintended latch, combinational loop, undriven or
 #                multiply driven net, on each shipped configuration
 #   make tables  regenerate rtl/pkg/ori_route_tbl_pkg.sv from the reference model
@@ -22,7 +24,8 @@ SV_FILES := $(shell find rtl dv lint -name '*.sv' -o -name '*.svh' | sort)
 TESTS ?= $(sort $(patsubst dv/tests/%/test.f,%,$(wildcard dv/tests/*/test.f)))
 KNOWN_FAILING := dv/tests/known_failing.txt
 
-.PHONY: all lint lint-verilator lint-slang lint-slang-macro lint-format test elab elab-tools clean
+.PHONY: all lint lint-verilator lint-slang lint-slang-macro lint-format test coverage \
+  coverage-report elab elab-tools clean
 
 all: lint test elab
 
@@ -56,11 +59,18 @@ lint-format:
 # ---------------------------------------------------------------------------------------------
 # Tests run in parallel; the summary counts every test. A test listed in $(KNOWN_FAILING)
 # (and in doc/known_issues.rst) still runs and is counted as failed, but does not fail the
-# target; any other failure does.
-# Order: tests that share one simulator (same test.f) are built once; the first test of each
-# simulator goes ahead, heaviest build first (whole fabric, then the edge network, then the
-# rest; sensor-hub builds a step lighter), and the tests that reuse a simulator follow all of
-# them, so that no job slot waits on a build that another slot is doing.
+# target; any other failure does. Each test prints its CPU seconds: the build's at the test
+# that built it (0 at the tests that share it), and its run's; the summary adds them up.
+# Build sharing: tests whose test.f is the same share one simulator (dv/run_test.sh); a new
+# test that differs from an existing one only in stimulus or checks copies its test.f and
+# selects its behaviour by plusargs, and so costs no build.
+# Order: the first test of each simulator goes ahead, heaviest build first (whole fabric,
+# then the edge network, then the rest; sensor-hub builds a step lighter), and the tests that
+# reuse a simulator follow all of them, so that no job slot waits on a build that another
+# slot is doing.
+# With COVERAGE=1 (set by make coverage) every build has line coverage and the covergroups
+# and every run writes build/tests/NAME/coverage.dat; make coverage-report reads those.
+COVERAGE ?= $(if $(filter coverage,$(MAKECMDGOALS)),1,0)
 test: model sw
 	@rm -rf $(BUILD)/builds $(BUILD)/tests
 	@mkdir -p $(BUILD)/tests
@@ -72,19 +82,32 @@ test: model sw
 	  echo "$$w $$k $$t"; done | sort -s -k1,1nr \
 	  | awk '!seen[$$2]++ { print $$3; next } { rest = rest $$3 "\n" } END { printf "%s", rest }' \
 	  > $(BUILD)/test_order.txt
-	@ORI_REUSE_BUILD=1 xargs -P $(JOBS) -I{} bash dv/run_test.sh {} < $(BUILD)/test_order.txt \
-	  | tee $(BUILD)/tests.log || true
-	@pass=0; fail=0; unexpected=0; \
+	@ORI_COVERAGE=$(COVERAGE) ORI_REUSE_BUILD=1 xargs -P $(JOBS) -I{} bash dv/run_test.sh {} \
+	  < $(BUILD)/test_order.txt | tee $(BUILD)/tests.log || true
+	@pass=0; fail=0; unexpected=0; builds=0; bcpu=0; rcpu=0; \
 	for t in $(TESTS); do \
 	  s=$$(cat $(BUILD)/tests/$$t/status 2>/dev/null || echo FAIL); \
 	  if [[ $$s == PASS ]]; then pass=$$((pass+1)); else fail=$$((fail+1)); \
 	    if grep -q "^$$t\b" $(KNOWN_FAILING) 2>/dev/null; then echo "known failing: $$t"; \
 	    else echo "FAILED: $$t"; unexpected=$$((unexpected+1)); fi; fi; \
 	done; \
+	read -r builds bcpu rcpu < <(cat $(patsubst %,$(BUILD)/tests/%/cpu,$(TESTS)) 2>/dev/null \
+	  | awk '$$1 > 0 { n++ } { b += $$1; r += $$2 } END { printf "%d %.0f %.0f", n, b, r }'); \
 	grep -h '^RESULT' $(BUILD)/tests/*/run.log 2>/dev/null | sort > $(BUILD)/results.txt || true; \
 	cat $(BUILD)/results.txt; \
+	echo "CPU: $$builds builds $$bcpu s, runs $$rcpu s, together $$((bcpu+rcpu)) s"; \
 	echo "$$pass passed, $$fail failed"; \
 	[[ $$unexpected -eq 0 && $$((pass+fail)) -gt 0 ]]
+
+# Coverage of the RTL from the runs of make test (dv/coverage/ori_cov_report.py): lines and
+# branches per unit and in total, the exclusions of dv/coverage/exclusions, the test plan's
+# cover points; fails below 90 % in total or in a unit not listed in
+# dv/coverage/known_below.txt, and on a test whose coverage data is missing.
+coverage: test
+	@$(MAKE) --no-print-directory coverage-report
+coverage-report:
+	@command -v verilator_coverage > /dev/null || { echo "coverage: missing verilator_coverage"; exit 1; }
+	@python3 dv/coverage/ori_cov_report.py --build $(BUILD) --tests "$(TESTS)"
 
 # ---------------------------------------------------------------------------------------------
 # The memory macros that the RAM wrappers instantiate under SYNTHESIS are read from their
