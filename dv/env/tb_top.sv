@@ -6,6 +6,10 @@
 // (fill level), ori_top_gate_probe into every clock gate and ori_top_rst_probe into every reset
 // synchronizer. The test class named by +top_test runs in ori_top_env_pkg; a watchdog
 // (+top_timeout_us, default 3000 us of simulated time) ends a hung run with TEST FAILED.
+// +top_test=regs_chain_top_edge (CfgSel 0) or regs_chain_top_hub (CfgSel 2) runs the register
+// bench's status-chain test of the whole fabric (ori_tb_regs_pkg::ori_tb_top_test) on this
+// bench instead, so that it needs no simulator of its own: the fabric reached only over its
+// APB4 port, the AXI ports idle, every domain reset together.
 module tb #(
     parameter int unsigned CfgSel = 0
 );
@@ -86,6 +90,59 @@ module tb #(
   endtask
 
   // ------------------------------------------------------------------------------------------
+  // Status-chain test of the whole fabric (register bench, test plan "Registers and status
+  // chain"). The AXI ports are held idle: no manager request, no subordinate response, as in
+  // the register bench. Every domain is in reset for 200 ns from the start, then released
+  // together. Ends the simulation.
+  // ------------------------------------------------------------------------------------------
+  task automatic run_regs_chain(input string name, input ori_top_cfg cfg);
+    localparam int unsigned N = ori_pkg::num_routers(Cfg);
+    ori_tb_regs_pkg::ori_tb_cfg_expect_t exp;
+    ori_apb_agent_pkg::ori_apb_manager   mgr;
+    ori_tb_regs_pkg::ori_tb_top_test     test;
+    if (name != (IsHub ? "regs_chain_top_hub" : "regs_chain_top_edge") || CfgSel == 1) begin
+      $error("test %s does not run on configuration %0d", name, CfgSel);
+      $display("TEST FAILED");
+      $finish;
+      return;
+    end
+    for (int unsigned m = 0; m < cfg.num_mi; m++) begin
+      cfg.mi_vif[m].aw_valid = 1'b0;
+      cfg.mi_vif[m].w_valid  = 1'b0;
+      cfg.mi_vif[m].ar_valid = 1'b0;
+      cfg.mi_vif[m].b_ready  = 1'b0;
+      cfg.mi_vif[m].r_ready  = 1'b0;
+    end
+    for (int unsigned s = 0; s < cfg.num_si; s++) begin
+      cfg.si_vif[s].aw_ready = 1'b0;
+      cfg.si_vif[s].w_ready  = 1'b0;
+      cfg.si_vif[s].ar_ready = 1'b0;
+      cfg.si_vif[s].b_valid  = 1'b0;
+      cfg.si_vif[s].r_valid  = 1'b0;
+    end
+    #200ns;
+    g_ctl_vif.rst_noc_n = 1'b1;
+    g_ctl_vif.rst_cfg_n = 1'b1;
+    g_ctl_vif.rst_ep_n  = '1;
+    exp                 = ori_tb_regs_pkg::ori_tb_cfg_expect(IsHub, 1'b0);
+    mgr                 = new("apb", g_apb_vif);
+    mgr.max_wait        = 200;
+    test                = new(name, mgr, int'(CfgSel), N, IsHub, exp);
+    for (int unsigned r = 0; r < N; r++)
+      test.kind[r] = ori_tb_regs_pkg::ori_tb_router_kind(IsHub, r);
+    for (int unsigned i = 0; i < ori_pkg::NumAddrRegions; i++) begin
+      test.reset_base[i]  = Cfg.addr_map[i].base[31:0];
+      test.reset_limit[i] = Cfg.addr_map[i].limit[31:0];
+      test.reset_ctrl[i]  = {Cfg.addr_map[i].enable, 26'h0, Cfg.addr_map[i].dest};
+    end
+    mgr.wait_reset();
+    // Let the fabric's reset synchronizers release both domains.
+    mgr.idle(20);
+    test.run();
+    ori_tb_util_pkg::ori_tb_finish(test.errors);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
   // Test
   // ------------------------------------------------------------------------------------------
   initial begin
@@ -102,14 +159,21 @@ module tb #(
     cfg.apb_vif = g_apb_vif;
     cfg.ctl_vif = g_ctl_vif;
     if (!$value$plusargs("top_test=%s", name)) name = IsHub ? "top_hub" : "top_random_edge";
-    test = make_test(name, cfg);
-    if (test == null) begin
-      $error("unknown test %s", name);
-      $display("TEST FAILED");
-      $finish;
+    // $finish ends the simulation at the end of the time step, so the branches do not fall
+    // through into each other.
+    if (name.substr(0, 13) == "regs_chain_top") begin
+      run_regs_chain(name, cfg);
+    end else begin
+      test = make_test(name, cfg);
+      if (test == null) begin
+        $error("unknown test %s", name);
+        $display("TEST FAILED");
+        $finish;
+      end else begin
+        $display("%0t test %s on configuration %0d", $time, name, CfgSel);
+        test.run();
+      end
     end
-    $display("%0t test %s on configuration %0d", $time, name, CfgSel);
-    test.run();
   end
 
   initial begin

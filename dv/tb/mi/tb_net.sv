@@ -7,8 +7,9 @@
 // Background packets go only between background endpoints, so they share routers and links
 // with the MI's traffic without reaching an emulator. No bit error is injected (ori_ni_fabric
 // reports any error event). Reset, timebase and event counts are in ori_ni_ctl_if; the test is
-// chosen by ori_mi_runner. Parameters: CfgSel, NodeId (an MI router), BgMask. Clock period
-// 2 ns; a watchdog ends a hung run with TEST FAILED.
+// chosen by ori_mi_runner. Parameters: CfgSel, NodeId (an MI router), BgMask; the run-time
+// argument +mi_bg_mask=<hex> replaces BgMask, so that tests that differ only in it share one
+// build. Clock period 2 ns; a watchdog ends a hung run with TEST FAILED.
 `include "ori_typedef.svh"
 `include "ori_axi_typedef.svh"
 
@@ -25,6 +26,14 @@ module tb #(
   localparam int unsigned NumCls = ori_pkg::NumClasses;
   localparam int unsigned NumEp = ori_pkg::num_ep(Cfg);
   localparam int unsigned WatchdogCycles = 3000000;
+
+  // Routers whose SI is replaced by a background traffic agent: BgMask, or +mi_bg_mask.
+  function automatic logic [31:0] bg_mask();
+    logic [31:0] mask;
+    mask = BgMask;
+    void'($value$plusargs("mi_bg_mask=%h", mask));
+    return mask;
+  endfunction
 
   `ORI_TYPEDEF_NOC(ori, Cfg)
   `ORI_TYPEDEF_AXI(ori_axi, Cfg.axi_addr_w, Cfg.axi_data_w, Cfg.axi_id_w, Cfg.axi_user_w)
@@ -114,8 +123,11 @@ module tb #(
           .ej_ready_o (ej_ready[e]),
           .ej_flit_i  (ej_flit[e])
       );
-      if (ori_pkg::is_si(Cfg.ep[Router]) && !BgMask[Router]) begin : gen_si
-        initial si_vif[e] = u_fl;
+      if (ori_pkg::is_si(Cfg.ep[Router])) begin : gen_si
+        initial begin
+          if (bg_mask() [Router]) bg_vif[e] = u_fl;
+          else si_vif[e] = u_fl;
+        end
       end else begin : gen_bg
         initial bg_vif[e] = u_fl;
       end

@@ -18,5 +18,4 @@ dv/agents/ni/ori_ni_fabric.sv
 dv/tb/mi/tb_net.sv
 -GCfgSel=0
 -GNodeId=1
--GBgMask=8192
 --top-module tb

@@ -1,6 +1,9 @@
 --timescale 1ns/1ps
+--coverage-user
 -f rtl/ori_noc.f
--f dv/tb/regs/regs_tb.f
-dv/tb/regs/tb_regs_top.sv
--GHub=1
+-f dv/env/top_env.f
+-CFLAGS -I$(ORI_ROOT)/dv/model
+-CFLAGS -I$(ORI_ROOT)/sw
+-LDFLAGS -lpthread
+-GCfgSel=2
 --top-module tb

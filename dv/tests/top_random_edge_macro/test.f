@@ -6,5 +6,5 @@
 -CFLAGS -I$(ORI_ROOT)/dv/model
 -CFLAGS -I$(ORI_ROOT)/sw
 -LDFLAGS -lpthread
--GCfgSel=0
+-GCfgSel=1
 --top-module tb
