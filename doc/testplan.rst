@@ -985,7 +985,10 @@ the reset address map of the configuration. Cycles are counted in ``clk_noc``.
   "Node registers"; AXI network interface specification "Address decode"; register
   specification "Global registers", "Quiesce" and "Performance counters".
   The whole fabric over its APB4 port in ``clk_cfg`` (100 MHz) through the APB CDC, ``clk_noc``
-  500 MHz, endpoint clocks 400 MHz, AXI ports idle, 0 or 1 idle cycles between transfers.
+  500 MHz, endpoint clocks 400 MHz, AXI ports idle, 0 or 1 idle cycles between transfers. The
+  test runs on the top-level bench's build (``tb_top``, ``+top_test=regs_chain_top_*``: every
+  domain reset together for 200 ns, the AXI agents' valid and ready lines held low, clocks
+  with the top-level bench's random phases).
   Checks: ID, VERSION, CFG_TOPO, CFG_EP and CTRL through the crossing; at every MI router
   every region register (16 x base, limit, ``{enable, dest}``) against a shadow of the region:
   reset value from the configuration's reset address map, write and read back of random
@@ -1035,7 +1038,10 @@ Top level
 Bench ``dv/env/tb_top.sv`` (top ``tb``, parameter ``CfgSel``: 0 ``ori_noc_edge`` XY, 1
 ``ori_noc_edge`` YX, 2 ``ori_noc_hub``). ``tb`` instantiates ``ori_top_harness`` once with the
 configuration's types; the harness holds the clocks (NoC 500 MHz, every endpoint 400 MHz, APB
-100 MHz, each with a random phase from the seed), the resets and interrupt lines
+100 MHz, each with a random phase from the seed; the endpoint clocks share one phase, still
+asynchronous to ``clk_noc`` and ``clk_cfg``, except with ``+top_ep_phase=distinct``, where each
+has its own: in ``top_random_edge``, ``top_hub``, ``top_quiesce_*`` and ``top_reset_edge``,
+whose subject includes the clock crossings), the resets and interrupt lines
 (``ori_top_ctl_if``), one ``ori_top_port`` per MI and per SI (agent interface, adapter to the
 configuration's structs, ``ori_axi_checker``; burst rules off at the MIs, which are sent
 illegal bursts on purpose) and the APB agent's interface. Two monitors are bound into the
@@ -1159,7 +1165,11 @@ no threshold is applied in this release):
      - ``top_timeout_*`` (required by the test's stricter check: a timeout within one cycle of
        its late response's arrival)
 
-The tests of one configuration share one build (same ``test.f``): edge XY, edge YX, hub.
+The tests of one configuration share one build (same ``test.f``): edge XY and hub on the flop
+view of the RAM wrappers, edge YX on the memory macro models (``dv/tech``; the sensor hub has
+no array large enough for a macro), which ``top_random_edge_yx`` and ``top_random_edge_macro``
+(the random test of ``top_random_edge`` on seed 2) run; ``regs_chain_top_edge`` and
+``regs_chain_top_hub`` run on the edge XY and hub builds.
 
 ``top_ref_placement``
   Requirement: the directed test of the reference placement (*TPNoC: An Efficient Topology
@@ -1458,7 +1468,8 @@ Manager interface (MI)
 ----------------------
 
 Benches ``dv/tb/mi/tb.sv`` (unit, top ``tb``, parameters ``CfgSel``, ``NodeId``, ``Lite``) and
-``dv/tb/mi/tb_net.sv`` (in the network, parameter ``BgMask`` besides), plusarg ``+mi_test=NAME``
+``dv/tb/mi/tb_net.sv`` (in the network, parameter ``BgMask`` or plusarg ``+mi_bg_mask=HEX``
+besides), plusarg ``+mi_test=NAME``
 (``ori_mi_runner`` lists the names). Both benches instantiate the shared harness of the NI
 agent (``dv/agents/ni``): ``ori_ni_mi_node`` (the MI, the AXI adapter from the manager agent,
 ``ori_axi_checker`` on its AXI port with the burst-legality and WLAST rules off, since the tests
@@ -1473,7 +1484,7 @@ answers with B and R packets, all in the layouts of the AXI network interface sp
 epoch, checked against the model's ``ori_model_axi_req_flits``). Network bench: the MI at router
 1 of the edge fabric with an emulator behind the flit port of every SI router, and a background
 agent (``ori_mi_bg_traffic``: ``ori_ni_source`` and ``ori_ni_sink``) at every other MI router and
-at each router set in ``BgMask``; background packets go only between background endpoints.
+at each router set in ``BgMask`` (``+mi_bg_mask``); background packets go only between background endpoints.
 Expected values: the destination, local SLVERR (illegal burst) or DECERR (miss) of each request
 from the reference model (``ori_model_axi_expect``); write packet contents from what the manager
 agent sent; B and R responses from what the emulator sent; response matching from the model's

@@ -1,7 +1,7 @@
 // ori_top_harness: the fabric under test with the bench's clocks, resets and ports, for one
 // configuration's types (tb instantiates it once, with the edge or the hub types).
 // Clocks: NoC 500 MHz, every endpoint 400 MHz, APB 100 MHz, each with a random phase from the
-// simulation seed. Resets and the interrupt lines go through ori_top_ctl_if, which the
+// simulation seed; the endpoint clocks share one phase unless +top_ep_phase=distinct. Resets and the interrupt lines go through ori_top_ctl_if, which the
 // environment drives and watches. Every MI and SI port is one ori_top_port (agent interface,
 // adapter, protocol checker); the APB port has the APB agent's interface. The interfaces are
 // published to ori_top_env_pkg (g_mi_vif, g_si_vif, g_apb_vif, g_ctl_vif).
@@ -77,11 +77,34 @@ module ori_top_harness #(
     forever #5 clk_cfg = ~clk_cfg;
   end
 
+  // Endpoint clocks. +top_ep_phase=distinct: each endpoint clock has its own random phase, for
+  // the tests whose subject is the clock crossings (test plan, "Top level"). Default
+  // (+top_ep_phase=shared): all endpoint clocks have the phase drawn for endpoint 0, still
+  // asynchronous to clk_noc and clk_cfg, and change in one time step; this costs far less
+  // simulation (top_hub: 25 CPU-s with distinct phases, 9.5 with one shared phase). Each
+  // endpoint draws its phase in both modes, so the random sequence of the rest of the bench is
+  // the same in both.
   for (genvar e = 0; e < NumEp; e++) begin : g_clk_ep
     initial begin
-      clk_ep[e] = 1'b0;
-      #($urandom_range(2499) * 0.001);
-      forever #1.25 clk_ep[e] = ~clk_ep[e];
+      int unsigned phase_ps;
+      string       mode;
+      phase_ps = $urandom_range(2499);
+      mode     = "shared";
+      void'($value$plusargs("top_ep_phase=%s", mode));
+      if (mode == "distinct") begin
+        clk_ep[e] = 1'b0;
+        #(phase_ps * 0.001);
+        forever #1.25 clk_ep[e] = ~clk_ep[e];
+      end else if (e == 0) begin
+        if (mode != "shared") begin
+          $error("+top_ep_phase=%s: expected shared or distinct", mode);
+          $display("TEST FAILED");
+          $finish;
+        end
+        clk_ep = '0;
+        #(phase_ps * 0.001);
+        forever #1.25 clk_ep = ~clk_ep;
+      end
     end
   end
 
