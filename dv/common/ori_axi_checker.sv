@@ -13,7 +13,18 @@
 // illegal bursts or misplaced WLASTs on purpose.
 // At most MaxOutPerId reads per ID are tracked; more is reported as a checker overflow.
 // Bookkeeping is sampled at the rising edge; all properties are disabled in reset.
+// The checks that index the per-ID tables or the WLAST FIFOs (WLAST placement, response IDs,
+// RLAST, read tracking bound) are evaluated at the rising edge into a flop and asserted from it
+// at the next edge, so they report one cycle after the offending handshake.
 `include "ori_assert.svh"
+
+// A check evaluated at the previous rising edge (fail_q, captured only out of reset and never
+// reset, so that a failure in the last cycle before a reset is still reported). A concurrent
+// assertion keeps a sampled copy of every variable it reads, for these checks whole tables
+// (4,096 bits of write counters per port at IdW = 8), copied at every clock edge.
+`define ORI_AXI_CHK_LATE(name, fail_q)                                                  \
+  name: assert property (@(posedge clk_i) !(fail_q))                                    \
+    else $error("%m: assertion %s failed", `"name`");
 
 module ori_axi_checker #(
     parameter int unsigned AddrW       = 32,
@@ -210,9 +221,16 @@ module ori_axi_checker #(
     end
   end
 
+  logic w_last_fail_q = 1'b0;
+  logic w_ahead_fail_q = 1'b0;
+  always_ff @(posedge clk_i) begin
+    w_last_fail_q  <= rst_ni && !w_last_ok;
+    w_ahead_fail_q <= rst_ni && !aw_ahead_ok;
+  end
+
   if (!Lite && CheckWlast) begin : gen_wlast
-    `ORI_ASSERT(w_last_on_len, w_last_ok, clk_i, rst_ni)
-    `ORI_ASSERT(w_ahead_len, aw_ahead_ok, clk_i, rst_ni)
+    `ORI_AXI_CHK_LATE(w_last_on_len, w_last_fail_q)
+    `ORI_AXI_CHK_LATE(w_ahead_len, w_ahead_fail_q)
     `ORI_ASSERT(w_ahead_bound, !w_overflow, clk_i, rst_ni)
   end else if (Lite && CheckWlast) begin : gen_lite_wlast
     `ORI_ASSERT(w_last_single, w_hs |-> w_last, clk_i, rst_ni)
@@ -250,7 +268,10 @@ module ori_axi_checker #(
   // Writes with both their AW and their last beat, not yet answered.
   assign w_done_cnt = ((w_bursts < aw_cnt) ? w_bursts : aw_cnt) - wr_b_cnt;
 
-  `ORI_ASSERT(b_id_outstanding, b_valid |-> wr_open[b_id] != '0, clk_i, rst_ni)
+  logic b_id_fail_q = 1'b0;
+  always_ff @(posedge clk_i) b_id_fail_q <= rst_ni && b_valid && (wr_open[b_id] == '0);
+
+  `ORI_AXI_CHK_LATE(b_id_outstanding, b_id_fail_q)
   `ORI_ASSERT(b_after_w, b_valid |-> w_done_cnt != '0, clk_i, rst_ni)
 
   // ------------------------------------------------------------------------------------------
@@ -293,13 +314,23 @@ module ori_axi_checker #(
     end
   end
 
-  `ORI_ASSERT(r_id_outstanding, r_valid |-> r_open, clk_i, rst_ni)
+  logic r_id_fail_q = 1'b0;
+  logic r_last_fail_q = 1'b0;
+  logic rd_bound_fail_q = 1'b0;
+  always_ff @(posedge clk_i) begin
+    r_id_fail_q     <= rst_ni && r_valid && !r_open;
+    r_last_fail_q   <= rst_ni && r_valid && r_open && (r_last != (rd_beat[r_id] == r_len));
+    rd_bound_fail_q <= rst_ni && rd_overflow;
+  end
+
+  `ORI_AXI_CHK_LATE(r_id_outstanding, r_id_fail_q)
   if (!Lite) begin : gen_rlast
-    `ORI_ASSERT(r_last_on_len, r_valid && r_open |-> (r_last == (rd_beat[r_id] == r_len)), clk_i,
-                rst_ni)
+    `ORI_AXI_CHK_LATE(r_last_on_len, r_last_fail_q)
   end else begin : gen_lite_rlast
     `ORI_ASSERT(r_last_single, r_valid |-> r_last, clk_i, rst_ni)
   end
-  `ORI_ASSERT(rd_track_bound, !rd_overflow, clk_i, rst_ni)
+  `ORI_AXI_CHK_LATE(rd_track_bound, rd_bound_fail_q)
+
+  `undef ORI_AXI_CHK_LATE
 
 endmodule
