@@ -81,9 +81,9 @@ module ori_top_harness #(
   // the tests whose subject is the clock crossings (test plan, "Top level"). Default
   // (+top_ep_phase=shared): all endpoint clocks have the phase drawn for endpoint 0, still
   // asynchronous to clk_noc and clk_cfg, and change in one time step; this costs far less
-  // simulation (top_hub: 25 CPU-s with distinct phases, 9.5 with one shared phase). Each
-  // endpoint draws its phase in both modes, so the random sequence of the rest of the bench is
-  // the same in both.
+  // simulation (top_hub on one build: 31.3 CPU-s with distinct phases, 13.4 with one shared
+  // phase). Each endpoint draws its phase in both modes, so the random sequence of the rest of
+  // the bench is the same in both.
   for (genvar e = 0; e < NumEp; e++) begin : g_clk_ep
     initial begin
       int unsigned phase_ps;

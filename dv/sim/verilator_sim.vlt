@@ -1,2 +1,71 @@
 `verilator_config
-// Verilator control file of the test builds (dv/run_test.sh passes it to every build).
+// Control file of the test builds of Verilator (dv/run_test.sh passes it to every build).
+//
+// Inlining. By default Verilator inlines every module into its parent, so that each of the
+// fabric's routers, network interfaces and status nodes is compiled once per instance. The
+// rules below keep the router, its units, the network interfaces and their units, the
+// clock-domain crossings and the status nodes as modules: instances with equal parameters then
+// share one generated class, compiled once. (Instances that differ in a parameter such as
+// RouterId or NodeId still get a class each; their units mostly do not.) The assertions of each
+// instance are still generated per instance.
+// Measured on the sensor-hub top-level build (top_hub's test.f, on a shared machine):
+// 86.7 MB of C++ and 522 CPU-s (Verilator and C++ together) before; with these rules 65.6 MB
+// and 212 CPU-s (Verilator 60, C++ 152). Edge top-level build (top_random_edge's test.f):
+// 235 MB of C++ and 1,196 CPU-s (Verilator 142, C++ 1,054) before; 168 MB with these rules.
+no_inline -module "ori_router"
+no_inline -module "ori_router_input"
+no_inline -module "ori_router_output"
+no_inline -module "ori_router_vc_buf"
+no_inline -module "ori_router_pl_check"
+no_inline -module "ori_router_sw_alloc"
+no_inline -module "ori_router_vc_alloc"
+no_inline -module "ori_router_route"
+no_inline -module "ori_router_route_tbl"
+no_inline -module "ori_noc_node"
+no_inline -module "ori_noc_ep"
+no_inline -module "ori_ni_mi"
+no_inline -module "ori_ni_si"
+no_inline -module "ori_ni_flit_port"
+no_inline -module "ori_axi_cdc"
+no_inline -module "ori_err_log"
+no_inline -module "ori_cnt_node"
+no_inline -module "ori_chain_stop"
+no_inline -module "ori_cdc_fifo"
+no_inline -module "ori_link_rx"
+no_inline -module "ori_ni_eject"
+no_inline -module "ori_ni_inject"
+no_inline -module "ori_ni_mi_check"
+no_inline -module "ori_ni_mi_decode"
+no_inline -module "ori_ni_mi_events"
+no_inline -module "ori_ni_mi_local_rsp"
+no_inline -module "ori_ni_mi_perf"
+no_inline -module "ori_ni_mi_quiesce"
+no_inline -module "ori_ni_mi_rbuf"
+no_inline -module "ori_ni_mi_req_front"
+no_inline -module "ori_ni_mi_req_pack"
+no_inline -module "ori_ni_mi_resv"
+no_inline -module "ori_ni_mi_rsp_merge"
+no_inline -module "ori_ni_mi_rsp_path"
+no_inline -module "ori_ni_mi_rsp_queue"
+no_inline -module "ori_ni_mi_rsp_unpack"
+no_inline -module "ori_ni_mi_tags"
+no_inline -module "ori_ni_mi_timeout"
+no_inline -module "ori_ni_mi_w_pack"
+no_inline -module "ori_ni_mi_wbuf"
+no_inline -module "ori_ni_mi_wpath"
+no_inline -module "ori_ni_si_btrack"
+no_inline -module "ori_ni_si_ctrl"
+no_inline -module "ori_ni_si_issue"
+no_inline -module "ori_ni_si_lite"
+no_inline -module "ori_ni_si_lite_split"
+no_inline -module "ori_ni_si_rbuf"
+no_inline -module "ori_ni_si_req_unpack"
+no_inline -module "ori_ni_si_rsp_pack"
+no_inline -module "ori_ni_si_rtrack"
+no_inline -module "ori_ni_si_timer"
+no_inline -module "ori_ni_si_w_unpack"
+no_inline -module "ori_ni_si_wstore"
+no_inline -module "ori_cnt_acc"
+no_inline -module "ori_err_log_cap"
+no_inline -module "ori_err_log_cnt"
+no_inline -module "ori_err_log_inj"
