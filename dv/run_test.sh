@@ -38,10 +38,6 @@ if [[ -x "${src}/prepare" ]]; then
   fi
 fi
 cov_args=()
-vlt_args=()
-if grep -q -e 'rtl/network/network.f' -e 'rtl/ori_noc.f' "${src}/test.f"; then
-  vlt_args=(dv/sim/verilator_sim.vlt)
-fi
 if [[ "${ORI_COVERAGE:-0}" == 1 ]]; then
   cov_args=(--coverage-line --coverage-user)
 fi
@@ -49,10 +45,9 @@ fi
 # (construction, initial values, the first settle; its __Slow files, about 40 % of the code of
 # a network build) at -O0, which compiles in about half the time; model functions split at
 # 3,000 statements, since compile time grows faster than linearly with function size.
-# The builds of a whole network or fabric (test.f names rtl/network/network.f or
-# rtl/ori_noc.f) read dv/sim/verilator_sim.vlt, which keeps the units that are instantiated
-# many times with equal parameters out of inlining, so that each is compiled once per build
-# (figures there); a bench of one unit gains nothing from it and simulates faster without.
+# A test.f may name dv/sim/verilator_sim.vlt, which keeps the units that are instantiated many
+# times with equal parameters out of inlining (the sensor-hub top-level tests do; figures
+# there).
 # Never -march=native (GCC 12 miscompiles the generated code with it).
 # Verilator's run-time library is compiled once per set of compiler options and copied into
 # the other builds (dv/sim/ori_objcache.sh, in build/builds/objcache).
@@ -76,7 +71,7 @@ rm -f "${out}/build.time"
       -Werror-USERFATAL --x-assign unique --x-initial unique -j "${VERILATOR_JOBS:-2}" \
       --output-split-cfuncs 3000 -CFLAGS "-std=c++17" \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=${ORI_ROOT}/dv/sim/ori_objcache.sh" "${cov_args[@]}" \
-      -Mdir "${obj}" -o Vtb "${vlt_args[@]}" -f "${src}/test.f" \
+      -Mdir "${obj}" -o Vtb -f "${src}/test.f" \
       > "${out}/build.log" 2>&1; } 2> "${out}/build.time"
   else
     echo "shared build ${obj}" > "${out}/build.log"

@@ -1,5 +1,5 @@
 `verilator_config
-// Control file of the test builds of Verilator (dv/run_test.sh passes it to every build).
+// Control file of the sensor-hub top-level builds of Verilator (their test.f names it).
 //
 // Inlining. By default Verilator inlines every module into its parent, so that each of the
 // fabric's routers, network interfaces and status nodes is compiled once per instance. The
@@ -8,10 +8,13 @@
 // share one generated class, compiled once. (Instances that differ in a parameter such as
 // RouterId or NodeId still get a class each; their units mostly do not.) The assertions of each
 // instance are still generated per instance.
-// Measured on the sensor-hub top-level build (top_hub's test.f, on a shared machine):
-// 86.7 MB of C++ and 522 CPU-s (Verilator and C++ together) before; with these rules 65.6 MB
-// and 212 CPU-s (Verilator 60, C++ 152). Edge top-level build (top_random_edge's test.f):
-// 235 MB of C++ and 1,196 CPU-s (Verilator 142, C++ 1,054) before; 168 MB with these rules.
+// Measured on a shared machine. Sensor-hub top-level build (top_hub's test.f): 86.7 MB of C++
+// and 522 CPU-s (Verilator and C++ together) before; with these rules 65.6 MB and 212 CPU-s
+// (Verilator 60, C++ 152); top_hub then simulates in 21.7 instead of 13.4 CPU-s (39.8 instead
+// of 31.3 with distinct endpoint clock phases), which the build saving repays. Edge top-level
+// build (top_random_edge's test.f): 235 MB of C++ before, 168 MB with these rules, but the C++
+// compile only went from 1,054 to 1,028 CPU-s, which does not repay the slower simulation; the
+// edge builds do not use this file.
 no_inline -module "ori_router"
 no_inline -module "ori_router_input"
 no_inline -module "ori_router_output"
