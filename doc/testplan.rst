@@ -1923,3 +1923,34 @@ the error-log node it clears ``arm`` at the clock edge that samples ``inj_fire_o
   side at unit level.
   Result (seed 1): 32 trials and 8 credit probes on each fabric, 559 (edge) and 511 (hub)
   packets delivered and checked; PASS.
+
+Coverage
+--------
+
+``make coverage`` builds every test of ``make test`` with Verilator line coverage and the
+covergroups (``--coverage-line --coverage-user``) and runs each test once: the coverage data
+comes from the same runs as the test results (``.ci/run`` runs ``make test COVERAGE=1``, then
+``make coverage-report``). Verilator's line coverage has a point per block of statements and
+one per arm of every ``if``, ``case`` and ``?:``; the arms are counted as branches.
+``verilator_coverage`` merges the data of every test; ``dv/coverage/ori_cov_report.py`` counts
+each point once however many instances or configurations contain it (covered when any of them
+reached it) and reports lines and branches per unit (each ``rtl/`` folder, and each module of
+``rtl/ni``; the generated register block is part of ``rtl/regs``) and in total, in
+``build/coverage/report.txt``, with every point not covered in ``build/coverage/uncovered.txt``.
+It also lists the cover points of this test plan ("Top level", cover point table) from the
+covergroups of ``ori_top_cov`` and the bench's own counts (``w_ahead``, ``to_late``), each hit,
+partly hit or missed.
+
+Target: 90 % of lines and of branches in total and in every unit (requirements, "Verification
+and sign-off"). The target fails below 90 % in total, in a unit not listed in
+``dv/coverage/known_below.txt`` (a unit listed there is printed as known below target and is
+in the known-issues list), on a test without coverage data (a test that failed to build or
+run), on an unparsed line, an exclusion without a reason or matching no point, and on a cover
+point of this test plan without data. Exclusions are in ``dv/coverage/exclusions`` (file, line
+range, reason: only code unreachable by design); the file has none yet.
+
+Figures per unit: not measured yet. The one run of the whole suite with coverage (``make
+coverage``, started at 15:00 UTC at ``nice -n 10`` with ``JOBS=4`` on the shared machine,
+under a load of about 30 on 8 cores) had not finished its first top-level builds when these
+figures were due, so no unit's figure and no list of uncovered items is given here; the next
+``make coverage`` gives them in ``build/coverage/report.txt``.
