@@ -1056,7 +1056,10 @@ reads return 0, region base and limit as page numbers (bits above the page width
   "Node registers"; AXI network interface specification "Address decode"; register
   specification "Global registers", "Quiesce" and "Performance counters".
   The whole fabric over its APB4 port in ``clk_cfg`` (100 MHz) through the APB CDC, ``clk_noc``
-  500 MHz, endpoint clocks 400 MHz, AXI ports idle, 0 or 1 idle cycles between transfers.
+  500 MHz, endpoint clocks 400 MHz, AXI ports idle, 0 or 1 idle cycles between transfers. The
+  test runs on the top-level bench's build (``tb_top``, ``+top_test=regs_chain_top_*``: every
+  domain reset together for 200 ns, the AXI agents' valid and ready lines held low, clocks
+  with the top-level bench's random phases).
   Checks: ID, VERSION, CFG_TOPO, CFG_EP and CTRL through the crossing; at every MI router
   every region register (16 x base, limit, ``{enable, dest}``) against a shadow of the region:
   reset value from the configuration's reset address map, write and read back of random
@@ -1106,7 +1109,10 @@ Top level
 Bench ``dv/env/tb_top.sv`` (top ``tb``, parameter ``CfgSel``: 0 ``ori_noc_edge`` XY, 1
 ``ori_noc_edge`` YX, 2 ``ori_noc_hub``). ``tb`` instantiates ``ori_top_harness`` once with the
 configuration's types; the harness holds the clocks (NoC 500 MHz, every endpoint 400 MHz, APB
-100 MHz, each with a random phase from the seed), the resets and interrupt lines
+100 MHz, each with a random phase from the seed; the endpoint clocks share one phase, still
+asynchronous to ``clk_noc`` and ``clk_cfg``, except with ``+top_ep_phase=distinct``, where each
+has its own: in ``top_random_edge``, ``top_hub``, ``top_quiesce_*`` and ``top_reset_edge``,
+whose subject includes the clock crossings), the resets and interrupt lines
 (``ori_top_ctl_if``), one ``ori_top_port`` per MI and per SI (agent interface, adapter to the
 configuration's structs, ``ori_axi_checker``; burst rules off at the MIs, which are sent
 illegal bursts on purpose) and the APB agent's interface. Two monitors are bound into the
@@ -1237,7 +1243,11 @@ no threshold is applied in this release):
      - ``top_timeout_*`` (required by the test's stricter check: a timeout within one cycle of
        its late response's arrival)
 
-The tests of one configuration share one build (same ``test.f``): edge XY, edge YX, hub.
+The tests of one configuration share one build (same ``test.f``): edge XY and hub on the flop
+view of the RAM wrappers, edge YX on the memory macro models (``dv/tech``; the sensor hub has
+no array large enough for a macro), which ``top_random_edge_yx`` and ``top_random_edge_macro``
+(the random test of ``top_random_edge`` on seed 2) run; ``regs_chain_top_edge`` and
+``regs_chain_top_hub`` run on the edge XY and hub builds.
 
 ``top_ref_placement``
   Requirement: the directed test of the reference placement (*TPNoC: An Efficient Topology
@@ -1536,7 +1546,8 @@ Manager interface (MI)
 ----------------------
 
 Benches ``dv/tb/mi/tb.sv`` (unit, top ``tb``, parameters ``CfgSel``, ``NodeId``, ``Lite``) and
-``dv/tb/mi/tb_net.sv`` (in the network, parameter ``BgMask`` besides), plusarg ``+mi_test=NAME``
+``dv/tb/mi/tb_net.sv`` (in the network, parameter ``BgMask`` or plusarg ``+mi_bg_mask=HEX``
+besides), plusarg ``+mi_test=NAME``
 (``ori_mi_runner`` lists the names). Both benches instantiate the shared harness of the NI
 agent (``dv/agents/ni``): ``ori_ni_mi_node`` (the MI, the AXI adapter from the manager agent,
 ``ori_axi_checker`` on its AXI port with the burst-legality and WLAST rules off, since the tests
@@ -1551,7 +1562,7 @@ answers with B and R packets, all in the layouts of the AXI network interface sp
 epoch, checked against the model's ``ori_model_axi_req_flits``). Network bench: the MI at router
 1 of the edge fabric with an emulator behind the flit port of every SI router, and a background
 agent (``ori_mi_bg_traffic``: ``ori_ni_source`` and ``ori_ni_sink``) at every other MI router and
-at each router set in ``BgMask``; background packets go only between background endpoints.
+at each router set in ``BgMask`` (``+mi_bg_mask``); background packets go only between background endpoints.
 Expected values: the destination, local SLVERR (illegal burst) or DECERR (miss) of each request
 from the reference model (``ori_model_axi_expect``); write packet contents from what the manager
 agent sent; B and R responses from what the emulator sent; response matching from the model's
@@ -2224,3 +2235,34 @@ per-cycle comparison with the model).
   ``hdr_bad_i`` (2 %) and a backward injection (2 %), random credits due, resets under
   traffic. Fails unless flits were accepted (at least 1,000), NACKs issued (at least 100) and
   every receiver event kind seen.
+
+Coverage
+--------
+
+``make coverage`` builds every test of ``make test`` with Verilator line coverage and the
+covergroups (``--coverage-line --coverage-user``) and runs each test once: the coverage data
+comes from the same runs as the test results (``.ci/run`` runs ``make test COVERAGE=1``, then
+``make coverage-report``). Verilator's line coverage has a point per block of statements and
+one per arm of every ``if``, ``case`` and ``?:``; the arms are counted as branches.
+``verilator_coverage`` merges the data of every test; ``dv/coverage/ori_cov_report.py`` counts
+each point once however many instances or configurations contain it (covered when any of them
+reached it) and reports lines and branches per unit (each ``rtl/`` folder, and each module of
+``rtl/ni``; the generated register block is part of ``rtl/regs``) and in total, in
+``build/coverage/report.txt``, with every point not covered in ``build/coverage/uncovered.txt``.
+It also lists the cover points of this test plan ("Top level", cover point table) from the
+covergroups of ``ori_top_cov`` and the bench's own counts (``w_ahead``, ``to_late``), each hit,
+partly hit or missed.
+
+Target: 90 % of lines and of branches in total and in every unit (requirements, "Verification
+and sign-off"). The target fails below 90 % in total, in a unit not listed in
+``dv/coverage/known_below.txt`` (a unit listed there is printed as known below target and is
+in the known-issues list), on a test without coverage data (a test that failed to build or
+run), on an unparsed line, an exclusion without a reason or matching no point, and on a cover
+point of this test plan without data. Exclusions are in ``dv/coverage/exclusions`` (file, line
+range, reason: only code unreachable by design); the file has none yet.
+
+Figures per unit: not measured yet. The one run of the whole suite with coverage (``make
+coverage``, started at 15:00 UTC at ``nice -n 10`` with ``JOBS=4`` on the shared machine,
+under a load of about 30 on 8 cores) had not finished its first top-level builds when these
+figures were due, so no unit's figure and no list of uncovered items is given here; the next
+``make coverage`` gives them in ``build/coverage/report.txt``.
