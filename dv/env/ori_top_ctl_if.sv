@@ -24,9 +24,14 @@ interface ori_top_ctl_if (
   logic                    scan_mode;
 
   initial begin
-    rst_noc_n = 1'b0;
-    rst_cfg_n = 1'b0;
-    rst_ep_n  = '0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    rst_noc_n = 1'b1;
+    rst_cfg_n = 1'b1;
+    rst_ep_n  = '1;
+    rst_noc_n <= #100ps 1'b0;
+    rst_cfg_n <= #100ps 1'b0;
+    rst_ep_n  <= #100ps '0;
     cycle     = 0;
     qreq      = '0;
     scan_en   = 1'b0;

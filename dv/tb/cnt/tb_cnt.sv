@@ -47,7 +47,10 @@ module tb #(
     ori_cnt_model     m;
     ori_cnt_test_base t;
     string            name;
-    cif.rst_n     = 1'b0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    cif.rst_n = 1'b1;
+    cif.rst_n <= #100ps 1'b0;
     cif.node_req  = '0;
     cif.cnt_ctrl  = '0;
     cif.rtr_perf  = '0;

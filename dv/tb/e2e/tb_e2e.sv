@@ -176,7 +176,10 @@ module tb #(
     int unsigned                       errors;
     ori_e2e_tb_pkg::ori_e2e_test       test;
     ori_e2e_tb_pkg::ori_e2e_fence_test t_fence;
-    rst_n = 1'b0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    rst_n = 1'b1;
+    rst_n <= #100ps 1'b0;
     if (!$value$plusargs("e2e_test=%s", mode)) mode = "random";
     $display("end-to-end bench: configuration %0d, %0d endpoints, mode %s", CfgSel, NumEp, mode);
     #1ns;

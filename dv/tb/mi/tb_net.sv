@@ -126,7 +126,10 @@ module tb #(
     ori_mi_env    env;
     ori_mi_runner runner;
     int unsigned  errs;
-    ctl.rst_n         = 1'b0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    ctl.rst_n = 1'b1;
+    ctl.rst_n <= #100ps 1'b0;
     ctl.prescale      = 63;
     ctl.timeout_limit = ori_pkg::TimeoutW'(1000);
     #1ps;

@@ -28,7 +28,10 @@ module tb #(
 
   initial begin
     clk   = 1'b0;
-    por_n = 1'b0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    por_n = 1'b1;
+    por_n <= #100ps 1'b0;
     repeat (10) @(posedge clk);
     por_n <= 1'b1;
   end

@@ -532,7 +532,10 @@ class ori_ni_eject_test;
   endtask
 
   task run();
-    vif.rst_ni <= 1'b0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    vif.rst_ni = 1'b1;
+    vif.rst_ni <= #100ps 1'b0;
     fork
       drv.run();
       sink.run();

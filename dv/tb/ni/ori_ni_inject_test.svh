@@ -283,8 +283,11 @@ class ori_ni_inject_test;
     real   tput1;
     real   tput3;
     string cfg_name;
-    cfg_name = (c.idx == 2) ? "hub" : "edge";
-    vif.rst_ni <= 1'b0;
+    cfg_name   = (c.idx == 2) ? "hub" : "edge";
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    vif.rst_ni = 1'b1;
+    vif.rst_ni <= #100ps 1'b0;
     fork
       src.run();
       rcv.run();

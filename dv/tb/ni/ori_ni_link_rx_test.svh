@@ -161,7 +161,10 @@ class ori_ni_link_rx_test;
   task run();
     ori_link_agent_pkg::ori_link_item items[$];
     ori_pkg::err_type_e               kind;
-    vif.rst_ni <= 1'b0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    vif.rst_ni = 1'b1;
+    vif.rst_ni <= #100ps 1'b0;
     fork
       drv.run();
       monitor();

@@ -138,7 +138,12 @@ module tb #(
     end
   end
 
-  initial u_ctl.rst_n = 1'b0;
+  // Reset as a level from power-up: high at time zero, falling before the first clock
+  // edge, so that every asynchronous reset sees its edge whatever the initial state.
+  initial begin
+    u_ctl.rst_n = 1'b1;
+    u_ctl.rst_n <= #100ps 1'b0;
+  end
 
   initial begin : main
     ori_apb_agent_pkg::ori_apb_manager mgr;

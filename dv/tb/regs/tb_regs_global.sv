@@ -166,9 +166,14 @@ module tb;
   end
 
   initial begin
-    u_ctl[0].rst_n       = 1'b0;
-    u_ctl[1].rst_n       = 1'b0;
-    u_ctl[2].rst_n       = 1'b0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    u_ctl[0].rst_n = 1'b1;
+    u_ctl[0].rst_n <= #100ps 1'b0;
+    u_ctl[1].rst_n = 1'b1;
+    u_ctl[1].rst_n <= #100ps 1'b0;
+    u_ctl[2].rst_n = 1'b1;
+    u_ctl[2].rst_n <= #100ps 1'b0;
     u_ctl[0].sum_error   = 1'b0;
     u_ctl[0].sum_timeout = 1'b0;
     u_ctl[1].sum_error   = 1'b0;

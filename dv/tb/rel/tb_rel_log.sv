@@ -54,7 +54,10 @@ module tb #(
 
   initial begin
     ori_rel_log_test t;
-    lif.rst_n      = 1'b0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    lif.rst_n = 1'b1;
+    lif.rst_n <= #100ps 1'b0;
     lif.node_req   = '0;
     lif.summary_in = '0;
     #1;

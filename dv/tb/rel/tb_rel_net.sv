@@ -22,7 +22,10 @@ module tb #(
 
   initial begin
     clk   = 1'b0;
-    rst_n = 1'b0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    rst_n = 1'b1;
+    rst_n <= #100ps 1'b0;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
   end

@@ -93,7 +93,10 @@ module ori_router_harness #(
   always @(posedge dut.clk_gated) ctl.gclk_edges <= ctl.gclk_edges + 1;
 
   initial begin
-    ctl.rst_n      = 1'b0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    ctl.rst_n = 1'b1;
+    ctl.rst_n <= #100ps 1'b0;
     ctl.node_req   = '0;
     ctl.clkgate_en = $test$plusargs("clkgate");
     ctl.scan_mode  = 1'b0;

@@ -109,8 +109,11 @@ module tb #(
 
   // Asynchronous reset pulses at random times, about every 600 write cycles.
   initial begin
-    arst_n = 1'b0;
-    #(WrPeriod * 3 + 300ps) arst_n = 1'b1;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    arst_n = 1'b1;
+    #100ps arst_n = 1'b0;
+    #(WrPeriod * 3 + 200ps) arst_n = 1'b1;
     // Both delays are at least 100 ps: the ranges start at 100.
     /* verilator lint_off ZERODLY */
     while (!done) begin

@@ -66,9 +66,12 @@ module tb #(
     seen_empty       = 0;
     seen_full        = 0;
     seen_zero_bubble = 0;
-    rst_n            = 1'b0;
-    consume          = 1'b0;
-    ret              = 1'b0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    rst_n            = 1'b1;
+    rst_n <= #100ps 1'b0;
+    consume = 1'b0;
+    ret     = 1'b0;
     repeat (3) @(posedge clk);
     #(ClkPeriod / 4) rst_n = 1'b1;
     for (int unsigned c = 0; c < Cycles; c++) begin

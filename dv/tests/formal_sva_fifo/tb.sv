@@ -83,13 +83,16 @@ module tb #(
     errors     = 0;
     seen_full  = 0;
     seen_empty = 0;
-    rst_n      = 1'b0;
-    clr        = 1'b0;
-    wr_valid   = 1'b0;
-    wr_data    = '0;
-    rd_ready   = 1'b0;
-    track_a    = 1'b0;
-    track_b    = 1'b0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    rst_n      = 1'b1;
+    rst_n <= #100ps 1'b0;
+    clr      = 1'b0;
+    wr_valid = 1'b0;
+    wr_data  = '0;
+    rd_ready = 1'b0;
+    track_a  = 1'b0;
+    track_b  = 1'b0;
     repeat (3) @(posedge clk);
     #(ClkPeriod / 4) rst_n = 1'b1;
     for (int unsigned c = 0; c < Cycles; c++) begin

@@ -90,10 +90,13 @@ module tb #(
     errors       = 0;
     used_grants  = 0;
     mixed_levels = 0;
-    rst_n        = 1'b0;
-    req          = '0;
-    prio         = '0;
-    update       = 1'b0;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    rst_n        = 1'b1;
+    rst_n <= #100ps 1'b0;
+    req    = '0;
+    prio   = '0;
+    update = 1'b0;
     repeat (3) @(posedge clk);
     #(ClkPeriod / 4) rst_n = 1'b1;
     for (int unsigned c = 0; c < Cycles; c++) begin
