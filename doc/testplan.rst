@@ -216,6 +216,16 @@ output link (which the next router sees): 2 per the router specification, "Pipel
   Not checked: a node register access or an armed injection as wake-up terms (the bench
   makes no node access in these tests); the gate's latch timing (behavioural model).
 
+``router_gating_stall_edge_r5``
+  Requirement: item 14; router specification, "Clock gating" (the gate stays open while a VC
+  buffer is occupied, an output VC is held or an input VC is in ``Active``). Added for a
+  surviving mutant of ``make mutants`` (section "Mutants"). Bench ``+test=gating_stall``.
+  Checks: gating on; four bursts of random traffic into receivers that hold every flit 12 to 40
+  cycles, so that packets wait for credits with no flit or credit on any link, separated by
+  idle gaps; the gate against its definition in every cycle, the scoreboard and the
+  performance events as in ``router_perf_gating_*``; at least one gated cycle.
+  Not checked: as ``router_perf_gating_*``.
+
 NI flit port and arrival checker
 --------------------------------
 
@@ -721,6 +731,24 @@ unless a test sets another), quiesce, fence clear and the event counts.
   transactions complete normally.
   Not checked: a subordinate that withholds AWREADY or WREADY only (the same timer).
 
+``si_fence_rd_edge``, ``si_fence_epoch_edge`` (edge, SI at router 9)
+  Requirement and checks as ``si_fence_edge``, with the hung transactions all reads
+  (``si_fence_rd_edge``: only the read timers can fence) and with random nonzero epochs in both
+  (every answer of the SI must carry the request's slot and epoch, which the scoreboard
+  compares). Added for surviving mutants of ``make mutants`` (section "Mutants").
+  Not checked: as ``si_fence_edge``.
+
+``si_timer_progress_edge`` (edge, SI at router 9)
+  Requirement: subordinate interface specification, "Subordinate time-out and fence": a
+  transaction that waits while the subordinate serves others does not age. Added for a
+  surviving mutant of ``make mutants``.
+  Checks: limit 24 ticks of 4 cycles; 12 reads of 16 beats, then 12 writes of 16 beats, queued at
+  a subordinate that answers after 0 to 2 cycles without backpressure; every transaction
+  completes with its page's response (scoreboard), no ``sub_timeout`` event, the fence stays
+  low.
+  Not checked: the wait of each transaction (not measured; the batch is sized so that the last
+  ones wait past the limit).
+
 ``si_quiesce_edge`` (edge, SI at router 9)
   Requirement: item 14 (quiesce), the SI's part; "Quiesce".
   Checks, four rounds: 12 transactions delivered (subordinate latency 100 to 300 cycles), then
@@ -749,6 +777,16 @@ unless a test sets another), quiesce, fence clear and the event counts.
   then 200 random transactions checked as in ``si_random_edge`` from the fresh state (no stale
   response, no lost or duplicated transaction, protocol checker clean).
   Not checked: behaviour during the reset cycles themselves beyond the checker's rules.
+
+``si_reset_events_edge`` (edge, SI at router 9)
+  Requirement: reset; subordinate interface specification, "Answers of the SI"
+  (``stat_o.fenced_rsp`` pulses once per transaction answered by the SI, ``evt_o`` once per
+  event). Added for a surviving mutant of ``make mutants`` (section "Mutants").
+  Checks: three rounds, the first from the power-up reset: 300 cycles with no transaction
+  delivered, in which ``stat_o.fenced_rsp`` and every ``evt_o`` bit stay low; 12 clean
+  transactions that complete normally (scoreboard as in ``si_random_edge``), after which both
+  stay low for 50 more cycles; a reset of 10 cycles.
+  Not checked: pulses of transactions in flight at a reset.
 
 ``si_lite_edge`` (edge, AXI4-Lite SI at router 12)
   Requirement: AXI4-Lite SI; specification "AXI4-Lite SI".

@@ -16,6 +16,7 @@ package ori_router_tb_pkg;
   `include "ori_router_wire_log.sv"
   `include "ori_router_perf_test.sv"
   `include "ori_router_gating_test.sv"
+  `include "ori_router_gating_stall_test.sv"
 
 endpackage
 /* verilator lint_on UNUSEDSIGNAL */

@@ -27,14 +27,15 @@ module tb #(
   );
 
   initial begin
-    ori_router_env         env;
-    ori_router_random_test rnd;
-    ori_router_errors_test err;
-    ori_router_perf_test   perf;
-    ori_router_gating_test gating;
-    string                 test;
-    string                 name;
-    int                    errors;
+    ori_router_env               env;
+    ori_router_random_test       rnd;
+    ori_router_errors_test       err;
+    ori_router_perf_test         perf;
+    ori_router_gating_test       gating;
+    ori_router_gating_stall_test gating_stall;
+    string                       test;
+    string                       name;
+    int                          errors;
     if (!$value$plusargs("test=%s", test)) test = "random";
     name   = $sformatf("cfg%0d_r%0d", CfgIdx, RouterId);
     errors = 0;
@@ -54,6 +55,10 @@ module tb #(
       gating = new(env, name);
       gating.run();
       errors += gating.errors;
+    end else if (test == "gating_stall") begin
+      gating_stall = new(env, name);
+      gating_stall.run();
+      errors += gating_stall.errors;
     end else begin
       rnd = new(env, name);
       rnd.run();

@@ -9,6 +9,8 @@
 //   while fenced: later writes and reads are answered SLVERR by the SI, their W packets drained,
 //     none reaches the AXI port; stat_o.fenced_rsp pulses once per transaction answered by the
 //     SI;
+//   (+si_test=fence_rd: the hung transactions are all reads; +si_test=fence_epoch: they
+//     carry random nonzero epochs)
 //   the endpoint is reset (the subordinate agent forgets everything and answers again, the
 //     AXI checker's bookkeeping is reset with it) and
 //     fence_clear_i pulses: the fence falls and traffic completes normally again.
@@ -18,6 +20,10 @@ class ori_si_fence_test extends ori_si_test;
   localparam int unsigned Limit = 150;
 
   int unsigned n_fenced_rsp;
+  // Variants: the hung transactions all reads (so that only the read timers can fence), and
+  // with random nonzero epochs (so that every answer of the SI must carry the request's).
+  bit          stuck_reads_only;
+  bit          stuck_epochs;
 
   function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite, virtual ori_ni_ctl_if tb_vif,
                virtual ori_ni_if ni_vif, virtual ori_axi_if axi_vif);
@@ -57,8 +63,9 @@ class ori_si_fence_test extends ori_si_test;
     t0              = nvif.cycle;
     fr0             = n_fenced_rsp;
     for (int unsigned i = 0; i < 8; i++) begin
-      t           = gen(srcs[i%srcs.size()], i[0], (i << 4) | 1);
+      t           = gen(srcs[i%srcs.size()], stuck_reads_only ? 1'b0 : i[0], (i << 4) | 1);
       t.si_answer = 1'b1;
+      if (stuck_epochs) t.epoch = 4'($urandom_range(15, 1));
       stuck.push_back(t);
       send(t);
     end

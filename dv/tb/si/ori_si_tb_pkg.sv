@@ -44,5 +44,7 @@ package ori_si_tb_pkg;
   `include "ori_si_pairing_test.svh"
   `include "ori_si_fence_test.svh"
   `include "ori_si_quiesce_test.svh"
+  `include "ori_si_reset_evt_test.svh"
+  `include "ori_si_timer_test.svh"
 
 endpackage

@@ -92,12 +92,17 @@ module tb #(
   );
 
   initial begin
-    string                             mode;
-    ori_si_tb_pkg::ori_si_test         test;
-    ori_si_tb_pkg::ori_si_pairing_test t_pairing;
-    ori_si_tb_pkg::ori_si_fence_test   t_fence;
-    ori_si_tb_pkg::ori_si_quiesce_test t_quiesce;
-    tb_if.rst_n             = 1'b0;
+    string                               mode;
+    ori_si_tb_pkg::ori_si_test           test;
+    ori_si_tb_pkg::ori_si_pairing_test   t_pairing;
+    ori_si_tb_pkg::ori_si_fence_test     t_fence;
+    ori_si_tb_pkg::ori_si_quiesce_test   t_quiesce;
+    ori_si_tb_pkg::ori_si_reset_evt_test t_reset_evt;
+    ori_si_tb_pkg::ori_si_timer_test     t_timer;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge, so that every asynchronous reset sees its edge whatever the initial state.
+    tb_if.rst_n = 1'b1;
+    tb_if.rst_n <= #100ps 1'b0;
     tb_if.prescale          = 63;
     tb_if.sub_timeout_limit = ori_pkg::TimeoutW'(512);
     ni_bus.inj_valid        = '0;
@@ -109,13 +114,23 @@ module tb #(
         t_pairing = new(Cfg, NodeId, Lite, tb_if, ni_bus, axi_bus);
         test      = t_pairing;
       end
-      "fence": begin
-        t_fence = new(Cfg, NodeId, Lite, tb_if, ni_bus, axi_bus);
-        test    = t_fence;
+      "fence", "fence_rd", "fence_epoch": begin
+        t_fence                  = new(Cfg, NodeId, Lite, tb_if, ni_bus, axi_bus);
+        t_fence.stuck_reads_only = (mode == "fence_rd");
+        t_fence.stuck_epochs     = (mode != "fence");
+        test                     = t_fence;
       end
       "quiesce": begin
         t_quiesce = new(Cfg, NodeId, Lite, tb_if, ni_bus, axi_bus);
         test      = t_quiesce;
+      end
+      "reset_events": begin
+        t_reset_evt = new(Cfg, NodeId, Lite, tb_if, ni_bus, axi_bus);
+        test        = t_reset_evt;
+      end
+      "timer": begin
+        t_timer = new(Cfg, NodeId, Lite, tb_if, ni_bus, axi_bus);
+        test    = t_timer;
       end
       default: test = new(Cfg, NodeId, Lite, tb_if, ni_bus, axi_bus);
     endcase
