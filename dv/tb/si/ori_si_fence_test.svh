@@ -21,7 +21,7 @@ class ori_si_fence_test extends ori_si_test;
 
   int unsigned n_fenced_rsp;
   // Variants: the hung transactions all reads (so that only the read timers can fence), and
-  // with random nonzero epochs (so that every answer of the SI must carry the request's).
+  // with nonzero epochs (so that every answer of the SI must carry the request's).
   bit          stuck_reads_only;
   bit          stuck_epochs;
 
@@ -62,10 +62,18 @@ class ori_si_fence_test extends ori_si_test;
     n_to            = tvif.n_sub_timeout;
     t0              = nvif.cycle;
     fr0             = n_fenced_rsp;
+    // Every slot free: advance each slot's epoch by 1 to 7, as after that many transactions
+    // of the slot lost and answered by its MI's timeout.
+    if (stuck_epochs) begin
+      foreach (srcs[s]) begin
+        for (int unsigned k = 0; k < 16; k++) begin
+          sb.slot_epoch[srcs[s]][k] = sb.slot_epoch[srcs[s]][k] + 4'($urandom_range(7, 1));
+        end
+      end
+    end
     for (int unsigned i = 0; i < 8; i++) begin
       t           = gen(srcs[i%srcs.size()], stuck_reads_only ? 1'b0 : i[0], (i << 4) | 1);
       t.si_answer = 1'b1;
-      if (stuck_epochs) t.epoch = 4'($urandom_range(15, 1));
       stuck.push_back(t);
       send(t);
     end
