@@ -116,6 +116,9 @@ include sw/sw.mk
 # Synthesis and timing of both configurations on ASAP7 (make synth; outside CI).
 include syn/synth.mk
 
+# Mutation testing and seed runs (make mutants, make seeds).
+include dv/mutants/mutants.mk
+
 # Generated files are exempt from the format check.
 FORMAT_FILES = $(filter-out $(REGS_GEN_SV),$(SV_FILES))
 
