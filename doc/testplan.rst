@@ -1950,3 +1950,90 @@ the error-log node it clears ``arm`` at the clock edge that samples ``inj_fire_o
   side at unit level.
   Result (seed 1): 32 trials and 8 credit probes on each fabric, 559 (edge) and 511 (hub)
   packets delivered and checked; PASS.
+
+
+Mutants
+-------
+
+``make mutants`` (``dv/mutants/mutants.mk``, ``dv/mutants/ori_mutants.py``) checks that the
+tests find planted faults. The faults are deliberate test bugs, applied only to a copy of
+``rtl/`` in ``build/mutants/root``, never to the product. The 30 one-line faults were drawn once
+by ``python3 dv/mutants/ori_mutants.py draw`` (fixed seed): a file of the hand-written RTL
+drawn with weight equal to its line count (the generated register block, the generated route
+table package and the packages, which hold constants only, excluded), then a single-line
+statement or ``if`` condition in it that is unique in its file, then an operator kind (a
+relation, a logical or bitwise operator, ``+``/``-``, a constant, a negation, the assigned
+value stuck at zero) and one of its mutations. Fifteen are in control logic (the assigned
+signal or the tested condition names a state, handshake, credit, pointer, count, grant or
+error signal) and fifteen in the datapath. The table ``dv/mutants/mutants.tsv`` holds each
+mutant's file, line when drawn, original and mutated line, class, the tests run, the result,
+the killing test (or the proof or the waiver's reason) and its failing check; its result
+columns are written by ``make mutants-update``.
+
+Each mutant is found by its original line (a line that is gone or no longer unique fails the
+target) and written into the copy behind a run-time select (``+ori_mut=N``; 0 runs the
+unmutated design), so each bench is built once for all its mutants. One build per mutant
+was not kept: the bench builds measured here take 30 to 110 CPU-s each (``ni_inject_edge`` 45,
+``router_random_edge_r5`` 106, ``mi_random_edge`` 98), so 30 builds cost more than the whole
+target with one build per bench. A mutant runs its unit's tests in order (the cheapest unit
+bench that reaches it first; the network or top-level tests where no unit test reaches it)
+until one fails by a check. The unmutated copy runs the first test of each mutant and every
+killing test, and must pass. A test ended by the time limit (five times the unmutated run) does
+not kill. A mutant listed as proved runs eqy on its unit with and without the mutant
+(``dv/mutants/eqy``); a waived one (at most two) still runs its tests. The target fails on a
+survivor that is neither proved nor waived, on a mutant that cannot be applied or run, and on
+an unmutated run that fails.
+
+
+Seeds
+-----
+
+``make seeds`` (outside CI; ``dv/mutants/mutants.mk``) runs each random test on its committed
+seed and on 20 further seeds (101 to 120), from the random initial state of ``make test``, and
+fails on any failure; ``SEED_TESTS``, ``SEED_FIRST`` and ``SEED_COUNT`` choose, and
+``build/seeds/seeds.txt`` lists the result per test. The committed seeds are unchanged.
+Every bench drives its resets as levels from power-up: high at time zero and falling before
+the first clock edge (100 ps; 1 ps to 1 ns in the clock-crossing, register-top and cell
+benches, which did so already), so that every asynchronous reset and reset synchronizer sees
+its falling edge whatever the initial state. Before, most benches held the resets low from
+time zero, so with a random initial state a reset could see no falling edge, the reset
+synchronizers could start unreset, and the assertions of the first clock edge sampled random
+state on seeds other than the committed ones (found in runs of the top-level tests before
+this change, not repeated here: the APB crossing's ``CfgPreadyInAccess`` and
+``ReqRisesWithAckLow``, ``EpSideResetWithPins``, the CDC FIFO pointer assertions).
+
+Result of the last completed ``make mutants-update`` (``dv/mutants/mutants.tsv``): 27 killed,
+1 survived (15: ``si_fence_epoch_edge`` as run then set its epochs where ``send()`` overwrote
+them; corrected since, its rerun of mutants 15, 16 and 23 had not ended at the time of
+writing, so ``make mutants`` fails until it is rerun), 1 proved
+(24: ``ori_link_tx``'s default ``fwd_o = '1`` is overwritten field by field, equivalent by
+eqy), 1 waived (14: the reset value of ``ori_cnt_node``'s ``rd_done_q`` is read only at the
+first edge after reset, where ``count`` is 0 from the reset control register, so no test can
+see it; reasoned from the register specification, not proved by eqy). Eight
+mutants survived the unit tests of the first run and are killed by tests added for them or
+by tests added to their unit's list: ``si_reset_events_edge`` (3), ``si_fence_epoch_edge`` (15),
+``si_fence_rd_edge`` (16, 23), ``router_gating_stall_edge_r5`` (28), ``router_perf_edge_r0``
+(19, a router with absent ports), ``mi_region_edge`` (20), ``top_timeout_hub`` (25, the only
+test that reaches ``ori_noc_ep``). The killing checks are the benches' scoreboards and
+protocol checkers and the RTL's own assertions; none is a time limit.
+
+CPU time of ``make mutants`` (measured with ``/usr/bin/time`` on this shared machine under a
+load of 20 to 30 on 8 cores): 1,454 CPU-s (24 CPU-minutes; 1,802 s wall at ``JOBS=3``) for a
+run from an empty build folder with the test lists of that run (12 simulator builds, the
+sensor-hub top-level build among them); the lists since add the ``router_perf_edge_r0`` build
+and the new SI and router tests (runs on existing builds), and the last runs reused the
+builds of that run (514 CPU-s). The requirement's budget of about 15 CPU-minutes is not met; the builds take most of
+it, the top-level build for mutant 25 the largest part.
+
+Results of ``make seeds`` as far as it ran (seeds 101 to 120, ``JOBS=3`` at ``nice -n 10``):
+``cdc_apb_100_500``, ``cdc_fifo_400_500``, ``fifo_random``, ``network_traffic_hub``,
+``router_random_edge_r0``, ``router_random_edge_r5``, ``router_random_hub_r0``,
+``rr_arb_random``: 20 of 20 passed; ``router_random_edgeyx_r6``: the 10 seeds run passed;
+``credit_counter_random``: 13 of 20 passed with the reset of its checker falling at the first
+falling clock edge, after the first rising one (``CountInRange`` at 5 ns), 20 of 20 after the
+checker's reset was made a level from power-up; ``cdc_axi_mi``: 9 of 20 passed, seeds 101,
+102, 103, 104, 106, 107, 109, 110, 112, 114, 115 fail the depth check of the AW channel (2 to 7
+AW beats taken with the sink stalled, the specification 8; W, B, AR and R full); not yet
+decided whether the bench or the RTL; ``top_hub``: committed seed passed, seed 101 ended by the
+time limit (1,800 s, the committed seed ends in 246 s), undecided. Not run (time): every other
+random test of ``SEED_TESTS``, the edge top-level ones among them.

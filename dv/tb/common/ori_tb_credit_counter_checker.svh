@@ -142,7 +142,10 @@ class ori_tb_credit_counter_checker #(
   endtask
 
   task run();
-    vif.rst_n   = 1'b1;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge (apply_reset then holds it), so that the asynchronous reset sees its edge.
+    vif.rst_n = 1'b1;
+    vif.rst_n <= #100ps 1'b0;
     vif.consume = 1'b0;
     vif.ret     = 1'b0;
     #1ns;

@@ -266,7 +266,10 @@ class ori_tb_rr_arb_checker #(
   endtask
 
   task run();
-    vif.rst_n  = 1'b1;
+    // Reset as a level from power-up: high at time zero, falling before the first clock
+    // edge (apply_reset then holds it), so that the asynchronous reset sees its edge.
+    vif.rst_n = 1'b1;
+    vif.rst_n <= #100ps 1'b0;
     vif.req    = '0;
     vif.prio   = '0;
     vif.update = 1'b0;
