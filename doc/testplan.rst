@@ -243,6 +243,16 @@ output link (which the next router sees): 2 per the router specification, "Pipel
   Not checked: a node register access or an armed injection as wake-up terms (the bench
   makes no node access in these tests); the gate's latch timing (behavioural model).
 
+``router_gating_stall_edge_r5``
+  Requirement: item 14; router specification, "Clock gating" (the gate stays open while a VC
+  buffer is occupied, an output VC is held or an input VC is in ``Active``). Added for a
+  surviving mutant of ``make mutants`` (section "Mutants"). Bench ``+test=gating_stall``.
+  Checks: gating on; four bursts of random traffic into receivers that hold every flit 12 to 40
+  cycles, so that packets wait for credits with no flit or credit on any link, separated by
+  idle gaps; the gate against its definition in every cycle, the scoreboard and the
+  performance events as in ``router_perf_gating_*``; at least one gated cycle.
+  Not checked: as ``router_perf_gating_*``.
+
 NI flit port and arrival checker
 --------------------------------
 
@@ -748,6 +758,24 @@ unless a test sets another), quiesce, fence clear and the event counts.
   transactions complete normally.
   Not checked: a subordinate that withholds AWREADY or WREADY only (the same timer).
 
+``si_fence_rd_edge``, ``si_fence_epoch_edge`` (edge, SI at router 9)
+  Requirement and checks as ``si_fence_edge``, with the hung transactions all reads
+  (``si_fence_rd_edge``: only the read timers can fence) and with random nonzero epochs in both
+  (every answer of the SI must carry the request's slot and epoch, which the scoreboard
+  compares). Added for surviving mutants of ``make mutants`` (section "Mutants").
+  Not checked: as ``si_fence_edge``.
+
+``si_timer_progress_edge`` (edge, SI at router 9)
+  Requirement: subordinate interface specification, "Subordinate time-out and fence": a
+  transaction that waits while the subordinate serves others does not age. Added for a
+  surviving mutant of ``make mutants``.
+  Checks: limit 24 ticks of 4 cycles; 12 reads of 16 beats, then 12 writes of 16 beats, queued at
+  a subordinate that answers after 0 to 2 cycles without backpressure; every transaction
+  completes with its page's response (scoreboard), no ``sub_timeout`` event, the fence stays
+  low.
+  Not checked: the wait of each transaction (not measured; the batch is sized so that the last
+  ones wait past the limit).
+
 ``si_quiesce_edge`` (edge, SI at router 9)
   Requirement: item 14 (quiesce), the SI's part; "Quiesce".
   Checks, four rounds: 12 transactions delivered (subordinate latency 100 to 300 cycles), then
@@ -776,6 +804,16 @@ unless a test sets another), quiesce, fence clear and the event counts.
   then 200 random transactions checked as in ``si_random_edge`` from the fresh state (no stale
   response, no lost or duplicated transaction, protocol checker clean).
   Not checked: behaviour during the reset cycles themselves beyond the checker's rules.
+
+``si_reset_events_edge`` (edge, SI at router 9)
+  Requirement: reset; subordinate interface specification, "Answers of the SI"
+  (``stat_o.fenced_rsp`` pulses once per transaction answered by the SI, ``evt_o`` once per
+  event). Added for a surviving mutant of ``make mutants`` (section "Mutants").
+  Checks: three rounds, the first from the power-up reset: 300 cycles with no transaction
+  delivered, in which ``stat_o.fenced_rsp`` and every ``evt_o`` bit stay low; 12 clean
+  transactions that complete normally (scoreboard as in ``si_random_edge``), after which both
+  stay low for 50 more cycles; a reset of 10 cycles.
+  Not checked: pulses of transactions in flight at a reset.
 
 ``si_lite_edge`` (edge, AXI4-Lite SI at router 12)
   Requirement: AXI4-Lite SI; specification "AXI4-Lite SI".
@@ -2266,3 +2304,90 @@ coverage``, started at 15:00 UTC at ``nice -n 10`` with ``JOBS=4`` on the shared
 under a load of about 30 on 8 cores) had not finished its first top-level builds when these
 figures were due, so no unit's figure and no list of uncovered items is given here; the next
 ``make coverage`` gives them in ``build/coverage/report.txt``.
+
+
+Mutants
+-------
+
+``make mutants`` (``dv/mutants/mutants.mk``, ``dv/mutants/ori_mutants.py``) checks that the
+tests find planted faults. The faults are deliberate test bugs, applied only to a copy of
+``rtl/`` in ``build/mutants/root``, never to the product. The 30 one-line faults were drawn once
+by ``python3 dv/mutants/ori_mutants.py draw`` (fixed seed): a file of the hand-written RTL
+drawn with weight equal to its line count (the generated register block, the generated route
+table package and the packages, which hold constants only, excluded), then a single-line
+statement or ``if`` condition in it that is unique in its file, then an operator kind (a
+relation, a logical or bitwise operator, ``+``/``-``, a constant, a negation, the assigned
+value stuck at zero) and one of its mutations. Fifteen are in control logic (the assigned
+signal or the tested condition names a state, handshake, credit, pointer, count, grant or
+error signal) and fifteen in the datapath. The table ``dv/mutants/mutants.tsv`` holds each
+mutant's file, line when drawn, original and mutated line, class, the tests run, the result,
+the killing test (or the proof or the waiver's reason) and its failing check; its result
+columns are written by ``make mutants-update``.
+
+Each mutant is found by its original line (a line that is gone or no longer unique fails the
+target) and written into the copy behind a run-time select (``+ori_mut=N``; 0 runs the
+unmutated design), so each bench is built once for all its mutants. One build per mutant
+was not kept: the bench builds measured here take 30 to 110 CPU-s each (``ni_inject_edge`` 45,
+``router_random_edge_r5`` 106, ``mi_random_edge`` 98), so 30 builds cost more than the whole
+target with one build per bench. A mutant runs its unit's tests in order (the cheapest unit
+bench that reaches it first; the network or top-level tests where no unit test reaches it)
+until one fails by a check. The unmutated copy runs the first test of each mutant and every
+killing test, and must pass. A test ended by the time limit (five times the unmutated run) does
+not kill. A mutant listed as proved runs eqy on its unit with and without the mutant
+(``dv/mutants/eqy``); a waived one (at most two) still runs its tests. The target fails on a
+survivor that is neither proved nor waived, on a mutant that cannot be applied or run, and on
+an unmutated run that fails.
+
+
+Seeds
+-----
+
+``make seeds`` (outside CI; ``dv/mutants/mutants.mk``) runs each random test on its committed
+seed and on 20 further seeds (101 to 120), from the random initial state of ``make test``, and
+fails on any failure; ``SEED_TESTS``, ``SEED_FIRST`` and ``SEED_COUNT`` choose, and
+``build/seeds/seeds.txt`` lists the result per test. The committed seeds are unchanged.
+Every bench drives its resets as levels from power-up: high at time zero and falling before
+the first clock edge (100 ps; 1 ps to 1 ns in the clock-crossing, register-top and cell
+benches, which did so already), so that every asynchronous reset and reset synchronizer sees
+its falling edge whatever the initial state. Before, most benches held the resets low from
+time zero, so with a random initial state a reset could see no falling edge, the reset
+synchronizers could start unreset, and the assertions of the first clock edge sampled random
+state on seeds other than the committed ones (found in runs of the top-level tests before
+this change, not repeated here: the APB crossing's ``CfgPreadyInAccess`` and
+``ReqRisesWithAckLow``, ``EpSideResetWithPins``, the CDC FIFO pointer assertions).
+
+Result of the last completed ``make mutants-update`` (``dv/mutants/mutants.tsv``): 27 killed,
+1 survived (15: ``si_fence_epoch_edge`` as run then set its epochs where ``send()`` overwrote
+them; corrected since, its rerun of mutants 15, 16 and 23 had not ended at the time of
+writing, so ``make mutants`` fails until it is rerun), 1 proved
+(24: ``ori_link_tx``'s default ``fwd_o = '1`` is overwritten field by field, equivalent by
+eqy), 1 waived (14: the reset value of ``ori_cnt_node``'s ``rd_done_q`` is read only at the
+first edge after reset, where ``count`` is 0 from the reset control register, so no test can
+see it; reasoned from the register specification, not proved by eqy). Eight
+mutants survived the unit tests of the first run and are killed by tests added for them or
+by tests added to their unit's list: ``si_reset_events_edge`` (3), ``si_fence_epoch_edge`` (15),
+``si_fence_rd_edge`` (16, 23), ``router_gating_stall_edge_r5`` (28), ``router_perf_edge_r0``
+(19, a router with absent ports), ``mi_region_edge`` (20), ``top_timeout_hub`` (25, the only
+test that reaches ``ori_noc_ep``). The killing checks are the benches' scoreboards and
+protocol checkers and the RTL's own assertions; none is a time limit.
+
+CPU time of ``make mutants`` (measured with ``/usr/bin/time`` on this shared machine under a
+load of 20 to 30 on 8 cores): 1,454 CPU-s (24 CPU-minutes; 1,802 s wall at ``JOBS=3``) for a
+run from an empty build folder with the test lists of that run (12 simulator builds, the
+sensor-hub top-level build among them); the lists since add the ``router_perf_edge_r0`` build
+and the new SI and router tests (runs on existing builds), and the last runs reused the
+builds of that run (514 CPU-s). The requirement's budget of about 15 CPU-minutes is not met; the builds take most of
+it, the top-level build for mutant 25 the largest part.
+
+Results of ``make seeds`` as far as it ran (seeds 101 to 120, ``JOBS=3`` at ``nice -n 10``):
+``cdc_apb_100_500``, ``cdc_fifo_400_500``, ``fifo_random``, ``network_traffic_hub``,
+``router_random_edge_r0``, ``router_random_edge_r5``, ``router_random_hub_r0``,
+``rr_arb_random``: 20 of 20 passed; ``router_random_edgeyx_r6``: the 10 seeds run passed;
+``credit_counter_random``: 13 of 20 passed with the reset of its checker falling at the first
+falling clock edge, after the first rising one (``CountInRange`` at 5 ns), 20 of 20 after the
+checker's reset was made a level from power-up; ``cdc_axi_mi``: 9 of 20 passed, seeds 101,
+102, 103, 104, 106, 107, 109, 110, 112, 114, 115 fail the depth check of the AW channel (2 to 7
+AW beats taken with the sink stalled, the specification 8; W, B, AR and R full); not yet
+decided whether the bench or the RTL; ``top_hub``: committed seed passed, seed 101 ended by the
+time limit (1,800 s, the committed seed ends in 246 s), undecided. Not run (time): every other
+random test of ``SEED_TESTS``, the edge top-level ones among them.
