@@ -115,6 +115,8 @@ include sw/sw.mk
 
 # Synthesis and timing of both configurations on ASAP7 (make synth; outside CI).
 include syn/synth.mk
+# Layout gate on the sensor hub (make pnr; outside CI).
+include syn/pnr.mk
 
 # Generated files are exempt from the format check.
 FORMAT_FILES = $(filter-out $(REGS_GEN_SV),$(SV_FILES))

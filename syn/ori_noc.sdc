@@ -129,15 +129,19 @@ proc ori_io_delay {dir clk period fraction ports} {
   }
 }
 
-# NoC and configuration domains
-ori_io_delay in clk_noc $noc_period $io_fraction [get_ports {rst_noc_ni scan_mode_i}]
+# NoC and configuration domains. scan_en_i (quasi-static shift enable) and the interrupts are
+# in the NoC domain.
+ori_io_delay in clk_noc $noc_period $io_fraction [get_ports {rst_noc_ni scan_mode_i scan_en_i}]
+ori_io_delay out clk_noc $noc_period $io_fraction [get_ports {irq_error_o irq_timeout_o}]
 ori_io_delay in clk_cfg $cfg_period $io_fraction [get_ports rst_cfg_ni]
 ori_io_delay in clk_cfg $cfg_period $io_fraction [get_ports {apb_req_i[*]}]
 ori_io_delay out clk_cfg $cfg_period $io_fraction [get_ports {apb_rsp_o[*]}]
 
-# Endpoint resets
+# Endpoint resets and quiesce handshakes (endpoint clock of each)
 for {set e 0} {$e < $num_ep} {incr e} {
   ori_io_delay in clk_ep_$e $ep_period $io_fraction [get_ports "rst_ep_ni\[$e\]"]
+  ori_io_delay in clk_ep_$e $ep_period $io_fraction [get_ports "qreq_i\[$e\]"]
+  ori_io_delay out clk_ep_$e $ep_period $io_fraction [get_ports "qack_o\[$e\]"]
 }
 
 # AXI bundles: bundle i of an array occupies bits [i * width +: width].
