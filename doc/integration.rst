@@ -657,6 +657,144 @@ SI's store and the crossings' FIFOs are candidates for the register-file macros,
 address decoder is larger than its function needs. That is about 26 partitions; reducing the
 NIs first is the better route, and is not done.
 
+Layout
+------
+
+``make pnr`` (``syn/pnr.mk``; outside CI, hours on a shared machine: start it in the
+background) is the layout gate on the sensor hub. Its steps, in this order and one at a time:
+
+1. Per partition ``p`` of ``PNR_PARTS`` (default ``router_node axi_cdc_mi cfg``): the stock
+   OpenROAD flow with ``syn/pnr/<p>/config.mk`` (shared settings in ``syn/pnr/block.mk``:
+   the slang front end and hierarchical synthesis as in ``make synth``, the memory macros of
+   ``syn/macros.mk``, corners WC and BC) takes the partition from RTL through synthesis,
+   floorplan, placement, clock-tree synthesis, global and detailed routing and the flow's
+   final report into ``build/pnr``, where the top level's BLOCKS mechanism looks for it
+   (``results/asap7/ori_noc_hub_<p>/base``). Then ``syn/ori_pnr_signoff.tcl``, run inside
+   the flow, loads the routed database with the parasitics the flow extracted, propagates the
+   clocks and writes ``ori_signoff.txt`` in the partition's report folder: cells and area
+   (physical-only cells left out), utilization, signal nets without routed wires, data ports
+   without an input or output delay, worst and total negative setup slack and worst hold
+   slack at WC and at BC, and the worst setup slack per clock.
+2. ``pnr-smoke``: the netlist smoke test of ``router_node`` (below).
+3. ``pnr-table`` (``syn/ori_pnr_table.py``): one row per partition from ``ori_signoff.txt``,
+   the detailed router's violation report (``5_route_drc.rpt``) and the time and peak-memory
+   line of every step log (run time is their sum, peak memory their maximum). It fails on a
+   missing file or report line, a line it cannot parse, an unrouted net, a router DRC
+   violation, a port without delay, or negative setup or hold slack at WC or BC.
+4. ``pnr-top``: the top level ``ori_noc_hub`` placed and connected from the partitions. It
+   fails, with its reason, until the RTL holds each partition as a module of its own and
+   every partition is within the limit (see "Not yet laid out").
+
+Partitions
+~~~~~~~~~~
+
+The RTL has no module that holds a router with its status node, or the register block with
+its APB crossing, and the flow's top module cannot take the type parameters of the units, so
+each partition is laid out from a wrapper in ``syn/pnr`` that connects the units as
+``ori_noc`` does and fixes the sensor hub's types. The wrappers have no logic of their own.
+
+==============  =========================  ===============================================
+partition       wrapper                    units; clocks
+==============  =========================  ===============================================
+``router_node`` ``ori_pnr_router_node``    ``ori_router`` and ``ori_noc_node`` of router 1
+                                           (ring router with the AXI4 MI of endpoint 0);
+                                           NoC clock
+``axi_cdc_mi``  ``ori_pnr_axi_cdc``        ``ori_axi_cdc`` of an AXI4 MI (endpoints 0 and
+                                           1); endpoint and NoC clocks
+``cfg``         ``ori_pnr_cfg``            the register unit: ``ori_apb_cdc`` and
+                                           ``ori_cfg``; configuration and NoC clocks
+==============  =========================  ===============================================
+
+Constraints: each partition has an SDC (``syn/pnr/<p>/<p>.sdc``) derived from the top-level
+one (``syn/ori_noc.sdc``): the same clock periods (NoC 2,000 ps, endpoint 2,500 ps,
+configuration 10,000 ps), the same crossing bounds, reset false paths and test-mode case
+analysis, each exception with its reason, and on every other port an input or output delay of
+30 % of its clock's period, the top level's fraction. Every partition boundary is registered on
+at least one side (architecture, "Physical design"), so the registered side needs only its
+clock-to-output delay and the wire out of its 30 % and the logic side has the other 70 %; the
+top-level timing run is what checks that budget across a boundary, and it has not run. The
+top-level SDC had no delay on ``scan_en_i``, ``qreq_i``, ``qack_o``, ``irq_error_o`` and
+``irq_timeout_o``; they now have one (NoC clock for the first and the interrupts, each
+endpoint's clock for the quiesce pins).
+
+Memory macros: none of the partitions laid out holds an array that the architecture
+("Memories") maps to a macro: VC buffers, clock-crossing FIFOs, route tables and registers
+stay in flops. The arrays it maps (SI pending-write stores, MI R buffers) are in the NIs,
+which are not laid out; ``make synth`` on the hub finds no macro in them either.
+
+Distinct partitions. Instances share a layout only where their modules are equal. In the RTL
+as it is, ``RouterId`` (router and status node) and ``NodeId`` (MI, SI) are parameters, so
+every router position is a module of its own: eight router partitions, six NIs, four
+crossings (MI AXI4 at endpoints 0 and 1, which share one; MI AXI4-Lite; SI AXI4-Lite; SI
+AXI4 at endpoints 4 and 5, which share one) and the register unit, 19 in all. The present
+ports (``ori_pkg::port_en``) differ between routers except routers 1, 2 and 3 (Local, East,
+West); routers 1 and 2 also have the same endpoint kind (AXI4 MI). Straps that would let
+instances share: in ``ori_router``, the reset values of the route table and the input-port
+phase labels (``ori_route_tbl_pkg``, selected by ``RouterId``); in ``ori_noc_node``, the
+chain-stop index and the router index in error records; in ``ori_ni_mi`` and ``ori_ni_si``
+and their flit port, ``NodeId`` (source ID of injected flits, destination check at
+ejection). With those as inputs tied at the top, routers 1 and 2
+share one router partition and the NIs at routers 1 and 2 (MI AXI4) and 6 and 7 (SI AXI4)
+share one each: 16 partitions. (From the modules' parameters as read; not checked further.)
+
+Figures
+~~~~~~~
+
+Measured by ``make pnr``'s partition steps (``pnr-part-<p>``, started one at a time as far as
+the 15,000-cell rule allowed, on a machine shared with other work: load average 30 to 56 on
+8 cores, so wall times are inflated several times). Cells and area after the flow's
+synthesis step (``synth_stat.txt``):
+
+===============  =======  =========  ==================================================
+partition        cells    area um2   state at the time of writing
+===============  =======  =========  ==================================================
+``router_node``  31,136   4,335.7    in global routing; after clock-tree synthesis
+                                     the flow's own report gave a worst setup slack of
+                                     +317.7 ps and no negative slack (WC)
+``axi_cdc_mi``   15,757   2,173.5    synthesized only; its layout waits for
+                                     ``router_node`` (one layout above 15,000 cells at
+                                     a time)
+``cfg``          2,348    357.2      in detailed routing (about 40 violations left in
+                                     its second iteration)
+===============  =======  =========  ==================================================
+
+No partition has reached sign-off yet, so ``pnr-table`` has no row to show and fails; the
+table, run times and peak memory come from it once the runs end. Step times so far, from
+the flow's logs: ``router_node`` 2 min synthesis, 4 min floorplan, 41 min placement, 11 min
+clock-tree synthesis, peak 0.7 GB before routing.
+
+Netlist smoke test
+~~~~~~~~~~~~~~~~~~
+
+``pnr-smoke`` (``dv/tb/netlist/run_netlist_smoke.sh``, bench
+``dv/tb/netlist/tb_netlist_router_node.sv``) simulates the routed netlist of
+``router_node`` in Verilator with the platform's standard-cell models, read from the flow's
+platform folder and never copied, beside the RTL of the same partition on the same inputs:
+reads of eight route-table entries over the status chain, and single-flit packets from each
+present input port to every destination the reset-default table routes, on all three VCs,
+with the clock gate off and then on. It checks on the netlist that each flit leaves at the
+table's port with its fields and payload and clean codewords, and against the RTL, every
+cycle, that all outputs are equal (data fields while their valid bit is set). State: not yet
+passed. A build against the synthesized netlist ran and failed on bench faults (driving and
+counting from several processes), which are fixed; the fixed bench has run against the RTL
+alone, where it showed flits that left an output port in another order than the bench then
+expected and flits that had not arrived by the end of the run; the order is now matched per
+VC in any order, and whether those flits are late or lost is not yet known. The build of the
+flattened netlist with the cell models takes about 25 minutes of C++ compilation here.
+
+Not yet laid out
+~~~~~~~~~~~~~~~~
+
+* The top level: ``pnr-top`` fails. It needs each partition as a module of the RTL (a router
+  with its status node; the register block with its APB crossing), strap inputs where
+  instances should share a layout (above), and NIs within the limit.
+* The MIs (about 53,800 cells) and SIs (about 52,100) of ``make synth``: above the partition
+  limit of 40,000 cells; the NIs are being reduced in the RTL.
+* The other router positions (0, 2 to 7) and crossings (MI AXI4-Lite, SI AXI4-Lite, SI
+  AXI4): no configuration yet; each is one more folder in ``syn/pnr`` like those above.
+* Timing across partition boundaries (the 30 % / 70 % budget), the whole-hub smoke test
+  through the C driver, KLayout DRC and LVS of the layouts: not run.
+
 CI run time
 -----------
 

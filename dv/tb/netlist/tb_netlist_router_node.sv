@@ -8,12 +8,14 @@
 // reference model), on all three VCs, first with the clock gate off (clkgate_en_i = 0), then
 // with it on and idle gaps long enough for the gate to close. Flits are built and checked
 // with the bench's own SECDED code (ori_tb_flit_pkg). Checks on the netlist: every flit
-// leaves at the table's output port, on the VC it came in on, with its fields and payload,
-// and both codewords decode clean; credits are respected. Checks against the RTL, every
-// cycle: all outputs equal (link flits where their valid bits are set). Ends with
-// TEST PASSED or TEST FAILED.
+// leaves at the table's output port, on the VC it came in on, with its fields and payload
+// (in any order across VCs and input ports), and both codewords decode clean; credits are
+// respected. Checks against the RTL, every
+// cycle: all outputs equal (link flits, chain words and node requests where their valid bits
+// are set: their data registers have no reset). Status chain: reads of eight route-table
+// entries of the router return the reset-default entries. Ends with TEST PASSED or TEST FAILED.
 module tb_netlist_router_node #(
-    parameter int unsigned MaxCycles = 20000
+    parameter int unsigned MaxCycles = 5000
 );
   import ori_tb_flit_pkg::*;
 
@@ -40,15 +42,19 @@ module tb_netlist_router_node #(
   logic                              clk;
   logic                              rst_n;
   int unsigned                       cycle;
-  int unsigned                       errors;
+  int unsigned                       err_main;
+  int unsigned                       err_rx;
+  int unsigned                       err_cmp;
   int unsigned                       compared;
   int unsigned                       sent;
   int unsigned                       received;
+  int unsigned                       chain_reads;
 
   // Inputs, shared by both
   link_fwd_t          [NumPorts-1:0] in_fwd;
   link_bwd_t          [NumPorts-1:0] out_bwd;
   logic                              clkgate_en;
+  ori_pkg::chain_t                   chain_in;
   // Outputs of the netlist (gl) and of the RTL (rtl)
   link_bwd_t          [NumPorts-1:0] gl_in_bwd;
   link_bwd_t          [NumPorts-1:0] rtl_in_bwd;
@@ -72,7 +78,7 @@ module tb_netlist_router_node #(
       .in_bwd_o        (gl_in_bwd),
       .out_fwd_o       (gl_out_fwd),
       .out_bwd_i       (out_bwd),
-      .chain_i         ('0),
+      .chain_i         (chain_in),
       .chain_o         (gl_chain),
       .summary_i       ('0),
       .summary_o       (gl_sum),
@@ -102,7 +108,7 @@ module tb_netlist_router_node #(
       .in_bwd_o        (rtl_in_bwd),
       .out_fwd_o       (rtl_out_fwd),
       .out_bwd_i       (out_bwd),
-      .chain_i         ('0),
+      .chain_i         (chain_in),
       .chain_o         (rtl_chain),
       .summary_i       ('0),
       .summary_o       (rtl_sum),
@@ -127,9 +133,11 @@ module tb_netlist_router_node #(
   initial clk = 1'b0;
   always #1ns clk = ~clk;
 
-  function automatic void fail(string msg);
-    errors++;
-    if (errors <= 20) $display("TEST FAILED at cycle %0d: %s", cycle, msg);
+  // A failure counts in the counter of the process that found it (one writer per counter);
+  // the first 50 of each are printed.
+  function automatic void fail(ref int unsigned count, input string msg);
+    count++;
+    if (count <= 50) $display("TEST FAILED at cycle %0d: %s", cycle, msg);
   endfunction
 
   // Expected output port of a packet entering input port p for destination dst: the
@@ -144,15 +152,21 @@ module tb_netlist_router_node #(
   // ------------------------------------------------------------------------------------------
   // Credits into the partition (its input ports) and the expected flits per output port
   // ------------------------------------------------------------------------------------------
-  int unsigned credits [NumPorts][ori_tb_flit_pkg::NumVc];
-  exp_t        expect_q[NumPorts][                     $];
+  // Each variable has one writing process: returned credits and received flits are counted
+  // by the receiving blocks, used credits and expected flits by the stimulus.
+  int unsigned returned[NumPorts] [ori_tb_flit_pkg::NumVc];
+  int unsigned used    [NumPorts] [ori_tb_flit_pkg::NumVc];
+  exp_t        expect_q[NumPorts] [                     $];
+  int unsigned rx_count[NumPorts];
+  // Expected flits already matched, by output port and index in expect_q (receiver's own).
+  bit          matched [NumPorts] [int unsigned];
 
   // Returned credits of the input ports, counted from the netlist's in_bwd_o.
   always_ff @(posedge clk) begin : credit_count
     if (rst_n) begin
       for (int p = 0; p < NumPorts; p++) begin
         for (int v = 0; v < ori_tb_flit_pkg::NumVc; v++) begin
-          if (gl_in_bwd[p].credit[v]) credits[p][v]++;
+          if (gl_in_bwd[p].credit[v]) returned[p][v]++;
         end
       end
     end
@@ -183,25 +197,32 @@ module tb_netlist_router_node #(
     hr = secded_decode(flit_hdr_cw(c, f), c.hdr_w);
     pr = secded_decode(flit_pl_cw(c, f), c.data_w);
     if (hr.single || hr.uncorr || pr.single || pr.uncorr) begin
-      fail($sformatf(
+      fail(err_rx, $sformatf(
            "port %0d: flit with a codeword error (syndromes %0h %0h)", p, hr.syndrome, pr.syndrome
            ));
     end
     h = hdr_unpack(c, hr.cw);
-    if (expect_q[p].size() == 0) begin
-      fail($sformatf("port %0d: unexpected flit to %0d from %0d", p, h.dst, h.src));
-      return;
+    // Flits of different VCs and input ports may leave an output port in any order: the
+    // oldest unmatched expected flit with the same VC, fields and payload is matched.
+    for (int unsigned i = 0; i < expect_q[p].size(); i++) begin
+      e = expect_q[p][i];
+      if (!matched[p].exists(
+              i
+          ) && v == e.vc && h.vc == 2'(e.vc) && h.dst == 5'(e.dst) && h.src == 5'(e.src) &&
+              h.head && h.tail && !h.poison && pr.cw[31:0] == e.payload) begin
+        matched[p][i] = 1'b1;
+        rx_count[p]++;
+        return;
+      end
     end
-    e = expect_q[p].pop_front();
-    if (v != e.vc || h.vc != 2'(e.vc) || h.dst != 5'(e.dst) || h.src != 5'(e.src)
-        || !h.head || !h.tail || h.poison || pr.cw[31:0] != e.payload) begin
-      // One flit, two lines: what arrived and what was expected.
-      fail($sformatf(
-           "port %0d vc %0d: got dst %0d src %0d payload %h", p, v, h.dst, h.src, pr.cw[31:0]));
-      fail($sformatf(
-           "port %0d: expected vc %0d dst %0d src %0d payload %h", p, e.vc, e.dst, e.src, e.payload
-           ));
-    end
+    fail(err_rx, $sformatf(
+         "port %0d vc %0d: unexpected flit dst %0d src %0d payload %h",
+         p,
+         v,
+         h.dst,
+         h.src,
+         pr.cw[31:0]
+         ));
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -210,25 +231,35 @@ module tb_netlist_router_node #(
   always @(negedge clk) begin : compare
     if (rst_n) begin
       compared++;
-      if (gl_in_bwd !== rtl_in_bwd) fail("in_bwd_o differs from the RTL");
+      if (gl_in_bwd !== rtl_in_bwd) fail(err_cmp, "in_bwd_o differs from the RTL");
       for (int p = 0; p < NumPorts; p++) begin
         if (gl_out_fwd[p].valid !== rtl_out_fwd[p].valid) begin
-          fail($sformatf("out_fwd_o[%0d].valid differs from the RTL", p));
+          fail(err_cmp, $sformatf("out_fwd_o[%0d].valid differs from the RTL", p));
         end else if (|rtl_out_fwd[p].valid && gl_out_fwd[p].flit !== rtl_out_fwd[p].flit) begin
-          fail($sformatf("out_fwd_o[%0d].flit differs from the RTL", p));
+          fail(err_cmp, $sformatf("out_fwd_o[%0d].flit differs from the RTL", p));
         end
       end
-      if (gl_chain !== rtl_chain) fail("chain_o differs from the RTL");
-      if (gl_sum !== rtl_sum) fail("summary_o differs from the RTL");
-      if (gl_ni_inj !== rtl_ni_inj) fail("ni_inj_o differs from the RTL");
-      if (gl_fence !== rtl_fence) fail("ni_fence_clear_o differs from the RTL");
-      if (gl_mi_req !== rtl_mi_req) fail("mi_req_o differs from the RTL");
+      // Chain words and node requests: the fields are compared while the word is valid.
+      if (gl_chain.valid !== rtl_chain.valid) begin
+        fail(err_cmp, "chain_o.valid differs from the RTL");
+      end else if (rtl_chain.valid && gl_chain !== rtl_chain) begin
+        fail(err_cmp, "chain_o differs from the RTL");
+      end
+      if (gl_sum !== rtl_sum) fail(err_cmp, "summary_o differs from the RTL");
+      if (gl_ni_inj !== rtl_ni_inj) fail(err_cmp, "ni_inj_o differs from the RTL");
+      if (gl_fence !== rtl_fence) fail(err_cmp, "ni_fence_clear_o differs from the RTL");
+      if (gl_mi_req.req !== rtl_mi_req.req) begin
+        fail(err_cmp, "mi_req_o.req differs from the RTL");
+      end else if (rtl_mi_req.req && gl_mi_req !== rtl_mi_req) begin
+        fail(err_cmp, "mi_req_o differs from the RTL");
+      end
     end
   end
 
   // ------------------------------------------------------------------------------------------
   // Stimulus
   // ------------------------------------------------------------------------------------------
+  // Inputs are driven between clock edges, with blocking assignments, one flit per cycle.
   task automatic send_all(int unsigned round);
     for (int unsigned p = 0; p < NumPorts; p++) begin
       if (!PortEn[p]) continue;
@@ -244,22 +275,60 @@ module tb_netlist_router_node #(
           // Source: this router for Local, otherwise another router of the hub.
           e.src     = (p == ori_pkg::PortLocal) ? RouterId : (dst + 3 + round) % NumRouters;
           e.payload = $urandom();
-          while (credits[p][v] == 0) @(posedge clk);
-          credits[p][v]--;
+          while (VcDepth + returned[p][v] - used[p][v] == 0) @(negedge clk);
+          used[p][v]++;
           expect_q[ent.port].push_back(e);
-          in_fwd[p].flit <= ori_hub_types_pkg::flit_t'(FlitW'(make_flit(
-              c, make_hdr(1'b1, 1'b1, 1'b0, v, e.dst, e.src), cw_vec_t'(e.payload)
-          )));
-          in_fwd[p].valid <= ori_tb_flit_pkg::NumVc'(1 << v);
+          in_fwd[p].flit = ori_hub_types_pkg::flit_t
+              '(FlitW
+                '(make_flit(c, make_hdr(1'b1, 1'b1, 1'b0, v, e.dst, e.src), cw_vec_t'(e.payload))));
+          in_fwd[p].valid = ori_tb_flit_pkg::NumVc'(1 << v);
           sent++;
-          @(posedge clk);
-          in_fwd[p].valid <= '0;
-          in_fwd[p].flit  <= '0;
+          @(negedge clk);
+          in_fwd[p].valid = '0;
+          in_fwd[p].flit  = '0;
         end
       end
       // Gaps between the ports in the second round let the clock gate close and reopen.
       if (round > 0) repeat (IdleGap) @(posedge clk);
     end
+  endtask
+
+  // Status-chain read of the route-table entry (dst, phase) of this router: the response word
+  // must come back with the reset-default entry {valid, port} in its low data bits.
+  task automatic chain_read_route(int unsigned dst, int unsigned phase, bit tag);
+    ori_pkg::route_entry_t ent;
+    int unsigned           wait_cycles;
+    ent = (phase == 0) ? ori_route_tbl_pkg::hub_up(RouterId, dst) :
+        ori_route_tbl_pkg::hub_down(RouterId, dst);
+    @(negedge clk);
+    chain_in       = '0;
+    chain_in.valid = 1'b1;
+    chain_in.tag   = tag;
+    chain_in.node  = ori_pkg::MaxNodeW'(RouterId);
+    chain_in.addr  = ori_pkg::RouteTblBase + ori_pkg::NodeAddrW'(4 * (2 * dst + phase));
+    @(negedge clk);
+    chain_in    = '0;
+    wait_cycles = 0;
+    while (!gl_chain.valid && wait_cycles < 20) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (!gl_chain.valid) begin
+      fail(err_main, $sformatf("no chain response to the read of route entry %0d/%0d", dst, phase));
+    end else if (!gl_chain.rsp || gl_chain.err || gl_chain.tag != tag
+                 || gl_chain.data[3:0] != {ent.valid, ent.port}) begin
+      fail(err_main, $sformatf(
+           "route entry %0d/%0d read %h, expected %h",
+           dst,
+           phase,
+           gl_chain.data[3:0],
+           {
+             ent.valid, ent.port
+           }
+           ));
+    end
+    chain_reads++;
+    @(negedge clk);
   endtask
 
   initial begin : main
@@ -269,14 +338,18 @@ module tb_netlist_router_node #(
       $finish;
     end
     for (int p = 0; p < NumPorts; p++) begin
-      for (int v = 0; v < ori_tb_flit_pkg::NumVc; v++) credits[p][v] = VcDepth;
+      for (int v = 0; v < ori_tb_flit_pkg::NumVc; v++) used[p][v] = 0;
     end
     in_fwd     = '0;
+    chain_in   = '0;
     clkgate_en = 1'b0;
     rst_n      = 1'b0;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
     repeat (10) @(posedge clk);
+    for (int unsigned dst = 0; dst < NumRouters; dst++) begin
+      chain_read_route(dst, dst % 2, 1'(dst));
+    end
     send_all(0);
     repeat (IdleGap) @(posedge clk);
     clkgate_en <= 1'b1;
@@ -284,22 +357,33 @@ module tb_netlist_router_node #(
     send_all(1);
     repeat (IdleGap) @(posedge clk);
     for (int p = 0; p < NumPorts; p++) begin
-      if (expect_q[p].size() != 0)
-        fail($sformatf("port %0d: %0d flits not received", p, expect_q[p].size()));
+      for (int unsigned i = 0; i < expect_q[p].size(); i++) begin
+        if (!matched[p].exists(i)) begin
+          fail(err_main, $sformatf(
+               "port %0d: flit vc %0d dst %0d src %0d payload %h not received",
+               p,
+               expect_q[p][i].vc,
+               expect_q[p][i].dst,
+               expect_q[p][i].src,
+               expect_q[p][i].payload
+               ));
+        end
+      end
     end
     if (sent == 0 || received != sent)
-      fail($sformatf("%0d flits sent, %0d received", sent, received));
-    $display("netlist smoke: %0d flits sent, %0d received, %0d cycles compared with the RTL", sent,
-             received, compared);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
+      fail(err_main, $sformatf("%0d flits sent, %0d received", sent, received));
+    $display("netlist smoke: %0d flits sent, %0d received, %0d chain reads, %0d cycles %s", sent,
+             received, chain_reads, compared, "compared with the RTL");
+    if (err_main + err_rx + err_cmp == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", err_main + err_rx + err_cmp);
     $finish;
   end
 
   always @(posedge clk) begin : watchdog
     cycle++;
     if (cycle > MaxCycles) begin
-      $display("TEST FAILED: watchdog, %0d cycles", MaxCycles);
+      $display("TEST FAILED: watchdog, %0d cycles, %0d flits sent, %0d received, %0d errors",
+               MaxCycles, sent, received, err_main + err_rx + err_cmp);
       $finish;
     end
   end
