@@ -754,14 +754,18 @@ partition        cells    area um2   state at the time of writing
 ``axi_cdc_mi``   15,757   2,173.5    synthesized only; its layout waits for
                                      ``router_node`` (one layout above 15,000 cells at
                                      a time)
-``cfg``          2,348    357.2      in detailed routing (about 40 violations left in
-                                     its second iteration)
+``cfg``          2,348    357.2      failed: detailed routing was killed by the
+                                     machine's out-of-memory killer (memory of the
+                                     shared machine full) after 1 h 37 min, at 3.1 GB,
+                                     with 2 violations left in its third iteration
 ===============  =======  =========  ==================================================
 
-No partition has reached sign-off yet, so ``pnr-table`` has no row to show and fails; the
-table, run times and peak memory come from it once the runs end. Step times so far, from
-the flow's logs: ``router_node`` 2 min synthesis, 4 min floorplan, 41 min placement, 11 min
-clock-tree synthesis, peak 0.7 GB before routing.
+No partition has reached sign-off, so ``pnr-table`` has no row to show and fails. Step times
+from the flow's logs: ``cfg`` 14 min from synthesis through global routing, then the 1 h 37
+min of detailed routing above; ``router_node`` 2 min synthesis, 4 min floorplan, 41 min
+placement, 11 min clock-tree synthesis and more than 55 min of global routing with its
+timing repair (still running), peak 0.7 GB up to clock-tree synthesis. The flow's
+"about 30,000 cells in an hour" did not hold on this loaded machine.
 
 Netlist smoke test
 ~~~~~~~~~~~~~~~~~~
@@ -780,7 +784,8 @@ counting from several processes), which are fixed; the fixed bench has run again
 alone, where it showed flits that left an output port in another order than the bench then
 expected and flits that had not arrived by the end of the run; the order is now matched per
 VC in any order, and whether those flits are late or lost is not yet known. The build of the
-flattened netlist with the cell models takes about 25 minutes of C++ compilation here.
+flattened netlist with the cell models took about 15 minutes of C++ compilation at ``-O0``
+here, and its run at ``-O0`` about 75 ns of simulated time per second.
 
 Not yet laid out
 ~~~~~~~~~~~~~~~~
