@@ -778,12 +778,15 @@ reads of eight route-table entries over the status chain, and single-flit packet
 present input port to every destination the reset-default table routes, on all three VCs,
 with the clock gate off and then on. It checks on the netlist that each flit leaves at the
 table's port with its fields and payload and clean codewords, and against the RTL, every
-cycle, that all outputs are equal (data fields while their valid bit is set). State: not yet
-passed. A build against the synthesized netlist ran and failed on bench faults (driving and
-counting from several processes), which are fixed; the fixed bench has run against the RTL
-alone, where it showed flits that left an output port in another order than the bench then
-expected and flits that had not arrived by the end of the run; the order is now matched per
-VC in any order, and whether those flits are late or lost is not yet known. The build of the
+cycle, that all outputs are equal (data fields while their valid bit is set). State: not
+passed, and not yet run on a routed netlist (none exists yet). A build against the
+synthesized netlist ran and failed on bench faults (driving and counting from several
+processes), which are fixed. The fixed bench, run with the RTL in place of the netlist,
+fails: the eight chain reads and 69 of the 72 flits pass, and the first flit on each input
+port after an idle gap of 40 cycles with the clock gate enabled (``clkgate_en_i`` = 1) never
+leaves the router (three flits, all on VC0; inputs driven at the falling clock edge). Whether
+this is the bench's driving or the router's clock-gate wake-up is not yet determined; it is
+in the known-issues list. The build of the
 flattened netlist with the cell models took about 15 minutes of C++ compilation at ``-O0``
 here, and its run at ``-O0`` about 75 ns of simulated time per second.
 

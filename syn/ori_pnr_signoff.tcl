@@ -7,7 +7,8 @@
 #                                         area and the utilization
 #   nets, unrouted_nets                   signal nets with two or more terminals, and those of
 #                                         them without routed wires
-#   ports_without_delay                   data ports that have no input or output delay
+#   ports_without_delay                   lines of check_setup's listing of data ports that
+#                                         have no input or output delay (0: none)
 #   setup_wns_<c>, setup_tns_<c>          worst and total negative setup slack at corner c
 #   hold_wns_<c>                          worst hold slack at corner c (c = WC, BC)
 #   setup_wns_<c>_<clock>                 worst setup slack per clock at c
@@ -73,14 +74,15 @@ foreach net [$block getNets] {
 emit nets $nets
 emit unrouted_nets $unrouted
 
-# Constraints: every data port has an input or output delay (check_setup lists those that
-# have none, one per line after its heading).
+# Constraints: every data port has an input or output delay. check_setup lists the ports
+# without one; every non-empty line of its listing (heading or port) is counted, so that any
+# finding fails the gate whatever its layout.
 set chk [file join [file dirname $::env(ORI_REPORT)] ori_signoff_check_setup.txt]
 check_setup -verbose -no_input_delay -no_output_delay > $chk
 set undelayed 0
 set fh [open $chk r]
 foreach line [split [read $fh] "\n"] {
-  if { [regexp {^\s+\S} $line] } {
+  if { [string trim $line] ne "" } {
     incr undelayed
     puts "ori_pnr_signoff: no delay: [string trim $line]"
   }
