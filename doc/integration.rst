@@ -784,9 +784,11 @@ synthesized netlist ran and failed on bench faults (driving and counting from se
 processes), which are fixed. The fixed bench, run with the RTL in place of the netlist,
 fails: the eight chain reads and 69 of the 72 flits pass, and the first flit on each input
 port after an idle gap of 40 cycles with the clock gate enabled (``clkgate_en_i`` = 1) never
-leaves the router (three flits, all on VC0; inputs driven at the falling clock edge). Whether
-this is the bench's driving or the router's clock-gate wake-up is not yet determined; it is
-in the known-issues list. The build of the
+leaves the router (three flits, all on VC0; inputs driven at the falling clock edge, while
+the clock gate's latch is open). The bench now drives its inputs 100 ps after the rising
+edge, as a neighbour's register would; that version had not finished building when this was
+written, so whether the loss was the bench's driving or the router's clock-gate wake-up is
+not determined, and it is in the known-issues list. The build of the
 flattened netlist with the cell models took about 15 minutes of C++ compilation at ``-O0``
 here, and its run at ``-O0`` about 75 ns of simulated time per second.
 

@@ -28,6 +28,7 @@ module tb_netlist_router_node #(
   localparam int unsigned FlitW = $bits(ori_hub_types_pkg::flit_t);
   localparam int unsigned VcDepth = 4;  // sensor hub VC buffers (architecture, section 1)
   localparam int unsigned IdleGap = 40;  // cycles without traffic, well past the gate hold
+  localparam realtime DriveDelay = 100ps;  // input change after the rising edge
 
   typedef ori_hub_types_pkg::link_fwd_t link_fwd_t;
   typedef ori_hub_types_pkg::link_bwd_t link_bwd_t;
@@ -259,7 +260,8 @@ module tb_netlist_router_node #(
   // ------------------------------------------------------------------------------------------
   // Stimulus
   // ------------------------------------------------------------------------------------------
-  // Inputs are driven between clock edges, with blocking assignments, one flit per cycle.
+  // Inputs change DriveDelay after a rising edge, as the outputs of a neighbour's registers
+  // would (blocking assignments, one flit per cycle).
   task automatic send_all(int unsigned round);
     for (int unsigned p = 0; p < NumPorts; p++) begin
       if (!PortEn[p]) continue;
@@ -275,7 +277,7 @@ module tb_netlist_router_node #(
           // Source: this router for Local, otherwise another router of the hub.
           e.src     = (p == ori_pkg::PortLocal) ? RouterId : (dst + 3 + round) % NumRouters;
           e.payload = $urandom();
-          while (VcDepth + returned[p][v] - used[p][v] == 0) @(negedge clk);
+          while (VcDepth + returned[p][v] - used[p][v] == 0) drive_edge();
           used[p][v]++;
           expect_q[ent.port].push_back(e);
           in_fwd[p].flit = ori_hub_types_pkg::flit_t
@@ -283,7 +285,7 @@ module tb_netlist_router_node #(
                 '(make_flit(c, make_hdr(1'b1, 1'b1, 1'b0, v, e.dst, e.src), cw_vec_t'(e.payload))));
           in_fwd[p].valid = ori_tb_flit_pkg::NumVc'(1 << v);
           sent++;
-          @(negedge clk);
+          drive_edge();
           in_fwd[p].valid = '0;
           in_fwd[p].flit  = '0;
         end
@@ -293,6 +295,12 @@ module tb_netlist_router_node #(
     end
   endtask
 
+  // The point in a cycle where the bench changes the partition's inputs.
+  task automatic drive_edge();
+    @(posedge clk);
+    #(DriveDelay);
+  endtask
+
   // Status-chain read of the route-table entry (dst, phase) of this router: the response word
   // must come back with the reset-default entry {valid, port} in its low data bits.
   task automatic chain_read_route(int unsigned dst, int unsigned phase, bit tag);
@@ -300,17 +308,17 @@ module tb_netlist_router_node #(
     int unsigned           wait_cycles;
     ent = (phase == 0) ? ori_route_tbl_pkg::hub_up(RouterId, dst) :
         ori_route_tbl_pkg::hub_down(RouterId, dst);
-    @(negedge clk);
+    drive_edge();
     chain_in       = '0;
     chain_in.valid = 1'b1;
     chain_in.tag   = tag;
     chain_in.node  = ori_pkg::MaxNodeW'(RouterId);
     chain_in.addr  = ori_pkg::RouteTblBase + ori_pkg::NodeAddrW'(4 * (2 * dst + phase));
-    @(negedge clk);
+    drive_edge();
     chain_in    = '0;
     wait_cycles = 0;
     while (!gl_chain.valid && wait_cycles < 20) begin
-      @(negedge clk);
+      drive_edge();
       wait_cycles++;
     end
     if (!gl_chain.valid) begin
@@ -328,7 +336,7 @@ module tb_netlist_router_node #(
            ));
     end
     chain_reads++;
-    @(negedge clk);
+    drive_edge();
   endtask
 
   initial begin : main
