@@ -138,6 +138,8 @@ include sw/sw.mk
 
 # Synthesis and timing of both configurations on ASAP7 (make synth; outside CI).
 include syn/synth.mk
+# Layout gate on the sensor hub (make pnr; outside CI).
+include syn/pnr.mk
 
 # Mutation testing and seed runs (make mutants, make seeds).
 include dv/mutants/mutants.mk
