@@ -352,7 +352,8 @@ models the receiver's buffer: ``acc_o`` writes a flit, ``leave_i`` empties it.
 
 Clock gating: ``busy_o`` of the sender is set while the replay buffer holds an entry, a replay
 or backlog is pending, or the backward word differs from the last good one (combinational from
-the link, like the credit wake-up without retry); of the receiver while ``drop = 1``, a credit
+the link, like the credit wake-up without retry; a word whose check bits do not match always
+differs, whichever field was hit, so a link stuck on bad words keeps its sender clocked); of the receiver while ``drop = 1``, a credit
 is due, or the forward control field ``lnk`` differs from the one of the previous cycle (so a
 control word damaged while the clock was off is seen). The router and the NI OR them into their
 clock-gate activity.

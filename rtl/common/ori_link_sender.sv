@@ -363,10 +363,14 @@ module ori_link_sender #(
   // ------------------------------------------------------------------------------------------
   // Clock-gate activity
   // ------------------------------------------------------------------------------------------
+  // A word with bad check bits always differs from the last good one (whichever of its
+  // fields was hit, the nack and generation bits and the check bits included), so it keeps the
+  // clock on and is counted; a link stuck on bad words stays clocked (power only).
   logic bwd_change;
 
-  assign bwd_change = (b_cum != cum_q) || (b_seq != ack_q) || (b_nack && (b_gen != sgen_q));
-  assign busy_o     = (level != '0) || new_any || bwd_change;
+  assign bwd_change = !chk_ok || (b_cum != cum_q) || (b_seq != ack_q) ||
+                      (b_nack && (b_gen != sgen_q));
+  assign busy_o = (level != '0) || new_any || bwd_change;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

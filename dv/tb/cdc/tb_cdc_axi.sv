@@ -2,7 +2,7 @@
 // NoC clock NocPeriodPs with random start phases, EpIsManager 1 (MI) or 0 (SI). Each of the
 // five channels has a random source and sink (ori_tb_cdc_chan): random traffic on all five
 // at once, in order and without loss; the depth of each channel, counted by filling it with
-// its sink stalled (AW, AR, B Cfg.cdc_depth; W at an MI and R at an SI two 16-beat bursts);
+// its sink stalled (every channel Cfg.cdc_depth: the burst-deep buffers are the NI's own);
 // a reset of the endpoint side (and once of the NoC side) with beats in flight while the
 // other side keeps running: no beat comes out afterwards, and traffic resumes.
 module tb #(
@@ -14,16 +14,16 @@ module tb #(
 
   localparam int unsigned TimeoutNs = 2_000_000;
   localparam int unsigned NumChan = 5;
-  localparam int unsigned BurstDepth = 2 * 16;  // two whole 16-beat bursts
+  localparam int unsigned WaitBeats = 2 * 16;  // bound of the settle waits: two 16-beat bursts
   localparam string Name = EpIsManager ? "cdc_axi_mi" : "cdc_axi_si";
 
   // Specified depth per channel: AW, W, B, AR, R.
   localparam int unsigned Depths[NumChan] = '{
       Cfg.cdc_depth,
-      EpIsManager ? BurstDepth : Cfg.cdc_depth,
       Cfg.cdc_depth,
       Cfg.cdc_depth,
-      EpIsManager ? Cfg.cdc_depth : BurstDepth
+      Cfg.cdc_depth,
+      Cfg.cdc_depth
   };
 
   // Lead of one channel over another that the bench's manager allows: W bursts ahead of their
@@ -122,7 +122,7 @@ module tb #(
           chans[i].src_pct = 100;
           chans[i].dst_pct = 0;
         end
-        repeat (2 * BurstDepth + 40) @(posedge ep_clk);
+        repeat (2 * WaitBeats + 40) @(posedge ep_clk);
         foreach (chans[i]) begin
           $display("RESULT %s_depth %0d entries target == %0d", chans[i].tag,
                    chans[i].outstanding(), Depths[i]);
@@ -189,7 +189,7 @@ module tb #(
       foreach (test.chans[i]) begin
         if (test.chans[i].src_pending() || test.chans[i].outstanding() != 0) busy = 1'b1;
       end
-    end while (busy && waited < 4 * BurstDepth + 200);
+    end while (busy && waited < 4 * WaitBeats + 200);
     foreach (test.chans[i]) begin
       if (test.chans[i].src_pending() || test.chans[i].outstanding() != 0) begin
         test.chans[i].fail($sformatf("drain: %0d beats not delivered", test.chans[i].outstanding()

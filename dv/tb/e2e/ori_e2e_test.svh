@@ -101,7 +101,9 @@ class ori_e2e_test;
   // Base address of the first enabled region of the reset map that leads to router r.
   function bit [63:0] region_base(int unsigned r);
     for (int unsigned i = 0; i < ori_pkg::NumAddrRegions; i++) begin
-      if (cfg.addr_map[i].enable && 32'(cfg.addr_map[i].dest) == r) return cfg.addr_map[i].base;
+      if (cfg.addr_map[i].enable && 32'(cfg.addr_map[i].dest) == r) begin
+        return cfg.addr_map[i].base << ori_pkg::RegionPageOffW;  // page number to address
+      end
     end
     $fatal(1, "no region leads to router %0d", r);
     return 0;
