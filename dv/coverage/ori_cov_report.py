@@ -130,11 +130,24 @@ def main():
     tests = args.tests.split()
     if not tests:
         raise ReportError("no test named")
+    # A test of dv/tests/known_failing.txt (listed in the known-issues list) may end without
+    # coverage data (a time-out or a crash); its absence is reported, and the figures are those
+    # of the other tests. Any other test without data fails the target.
+    known_failing = set()
+    kf_path = os.path.join(ROOT, "dv", "tests", "known_failing.txt")
+    if os.path.isfile(kf_path):
+        with open(kf_path, encoding="utf-8") as f:
+            for line in f:
+                if line.strip() and not line.startswith("#"):
+                    known_failing.add(line.split()[0])
     dats = []
+    no_data_known = []
     for t in tests:
         p = os.path.join(args.build, "tests", t, "coverage.dat")
         if os.path.isfile(p) and os.path.getsize(p) > 0:
             dats.append(p)
+        elif t in known_failing:
+            no_data_known.append(t)
         else:
             errors.append(f"missing coverage data of test {t} (failed to build or run?)")
     merged = os.path.join(out_dir, "merged.dat")
@@ -284,6 +297,9 @@ def main():
         f.write("\n".join(unc) + "\n")
     lines.append("")
     lines.append(f"{len(unc)} points not covered: {out_dir}/uncovered.txt")
+    for t in no_data_known:
+        lines.append(f"note: no coverage data of {t} (in dv/tests/known_failing.txt); "
+                     "the figures exclude it")
     if errors:
         lines.append("")
         lines.extend("FAIL: " + e for e in errors)

@@ -363,13 +363,27 @@ module ori_link_sender #(
   // ------------------------------------------------------------------------------------------
   // Clock-gate activity
   // ------------------------------------------------------------------------------------------
-  // A word with bad check bits always differs from the last good one (whichever of its
-  // fields was hit, the nack and generation bits and the check bits included), so it keeps the
-  // clock on and is counted; a link stuck on bad words stays clocked (power only).
+  // busy while the backward word differs from the last good one: a word with bad check bits
+  // always differs (whichever field was hit), so a link stuck on bad words keeps its sender
+  // clocked (power only); a good word differs in its credits, its sequence number (ack_q holds
+  // the last good one) or its nack and generation bits, kept here for this compare alone
+  // (nack falls without a new sequence number when the receiver ends a drop on an idle word).
   logic bwd_change;
+  logic lg_nack_q;
+  logic lg_gen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : last_good_reg
+    if (!rst_ni) begin
+      lg_nack_q <= 1'b0;
+      lg_gen_q  <= 1'b0;
+    end else if (bwd_good) begin
+      lg_nack_q <= b_nack;
+      lg_gen_q  <= b_gen;
+    end
+  end
 
   assign bwd_change = !chk_ok || (b_cum != cum_q) || (b_seq != ack_q) ||
-                      (b_nack && (b_gen != sgen_q));
+                      (b_nack != lg_nack_q) || (b_gen != lg_gen_q);
   assign busy_o = (level != '0) || new_any || bwd_change;
 
   // ------------------------------------------------------------------------------------------
