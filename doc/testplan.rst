@@ -93,7 +93,7 @@ the tests that check it; the sections below give what each test checks and what 
        ``top_quiesce_*``, ``top_gating_*``, ``top_scan_*``
      - counter saturation of the one-increment counters (2^32 events); scan shifting
    * - zero-load latency, load latency, saturation throughput
-     - ``network_perf_edge``
+     - ``network_perf_edge``; with the link layer on: ``network_perf_edge_retry``
      -
    * - streaming utilization >= 90 %
      - ``top_perf_edge``
@@ -509,6 +509,24 @@ and a global limit when the test does not end.
   figures are printed regardless.
   Not checked: latency under load on the hub or with YX routing (no target); the knee is
   resolved only to the bisection's last step; other traffic patterns (transpose, hot spot).
+
+``network_perf_edge_retry``, ``network_traffic_hub_retry``
+  Requirement: link document, "Where it sits" (the link layer adds no cycle on the error-free
+  path) and "Cumulative credits"; the latency and throughput figures of ``network_perf_edge``
+  and the checks of ``network_traffic_hub`` with ``cfg.link_retry = 1``. Bench configurations
+  4 (edge XY) and 5 (sensor hub) of the network bench's configuration package: the shipped
+  fabric with the link layer on (no shipped configuration has it); the reference model runs
+  on the same fabric's index (0, 2). Checks: those of ``network_perf_edge`` (``RESULT`` lines,
+  targets of the requirements) and of ``network_traffic_hub``; the credit balances read the
+  credits returned from each VC's cumulative count in the backward codeword (its increase
+  over the previous cycle's word) instead of the credit bits, which the link layer drives 0;
+  every link-layer event and every retry, replay or failed flag of a router port or NI flit
+  port counts as an error event (the bench is fault-free). With ``cfg.link_retry = 0`` the
+  balances read the credit bits as before.
+  Not checked: links under errors (no injection on this bench); the backward word's check
+  bits are not decoded by the bench (a bad word shows as a ``LinkErrBwd`` event, which fails
+  the test); saturation and gating tests with the link layer on; the edge YX and ring fabrics
+  with it on.
 
 ``network_gating_edge``, ``network_gating_hub``
   Requirement: item 14, clock-gate enables on idle routers; the zero-load latency target with

@@ -1,8 +1,12 @@
-// ori_net_cfg_pkg: configurations of the network bench. Index as in the reference model
-// (doc/model.rst): 0 edge XY, 1 edge YX, 2 sensor hub (ori_cfg_pkg), 3 the test ring of six
-// routers, declared here: up-down routing on the RouteTblRing6 tables, 32-bit flits, 4-flit
+// ori_net_cfg_pkg: configurations of the network bench. Indices 0 to 3 as in the reference
+// model (doc/model.rst): 0 edge XY, 1 edge YX, 2 sensor hub (ori_cfg_pkg), 3 the test ring of
+// six routers, declared here: up-down routing on the RouteTblRing6 tables, 32-bit flits, 4-flit
 // VC buffers and an endpoint at every router. The ring's endpoint kinds only make every
 // router carry a local port; the network bench drives NI flit ports, not AXI bridges.
+// Indices 4 and 5 are the edge XY fabric and the sensor hub with the link layer with retry on
+// (cfg.link_retry = 1, link document), bench configurations only; the link layer changes no
+// route and no zero-load latency, so model_index gives the reference model the index of the
+// same fabric without it (0, 2).
 package ori_net_cfg_pkg;
 
   import ori_pkg::*;
@@ -40,15 +44,36 @@ package ori_net_cfg_pkg;
       addr_map: '0
   };
 
+  function automatic cfg_t with_retry(input cfg_t base);
+    cfg_t cfg;
+    cfg            = base;
+    cfg.link_retry = 1'b1;
+    return cfg;
+  endfunction
+
+  localparam cfg_t EdgeRetryCfg = with_retry(ori_cfg_pkg::EdgeCfg);
+  localparam cfg_t HubRetryCfg = with_retry(ori_cfg_pkg::HubCfg);
+
   function automatic cfg_t net_cfg(input int unsigned index);
     cfg_t cfg;
     unique case (index)
       0:       cfg = ori_cfg_pkg::EdgeCfg;
       1:       cfg = ori_cfg_pkg::EdgeYxCfg;
       2:       cfg = ori_cfg_pkg::HubCfg;
+      4:       cfg = EdgeRetryCfg;
+      5:       cfg = HubRetryCfg;
       default: cfg = Ring6Cfg;
     endcase
     return cfg;
+  endfunction
+
+  // Reference-model configuration index of bench configuration index.
+  function automatic int unsigned model_index(input int unsigned index);
+    unique case (index)
+      4:       return 0;
+      5:       return 2;
+      default: return index;
+    endcase
   endfunction
 
 endpackage

@@ -2,9 +2,13 @@
 // benches. ori_network of configuration CfgSel (ori_net_cfg_pkg::net_cfg; the reference
 // model's index) with one ori_ni_flit_port at every endpoint, each behind an ori_ni_if (ni_bus,
 // for the NI-side agent) and its adapter. The endpoint links are copied into the bench's
-// ori_net_mon_if (mon) for the credit balance check. Node register ports are idle. Error
-// injection, error events, clock-gate enables and performance events of the routers (indexed
-// by router) and of the NI flit ports (indexed by endpoint) are ports of the harness.
+// ori_net_mon_if (mon) for the credit balance check: without the link layer the credit bits,
+// with it (Cfg.link_retry) the increase of each VC's cumulative count in the backward word over
+// the previous cycle's word (link document, "Cumulative credits"; the bench is fault-free, so
+// every backward word is good, and a link event is reported by the bench as an error). Node
+// register ports are idle. Error injection, error events, clock-gate enables and performance
+// events of the routers (indexed by router) and of the NI flit ports (indexed by endpoint), and
+// the link-layer events and counter events of both, are ports of the harness.
 `include "ori_typedef.svh"
 
 module ori_net_harness #(
@@ -31,11 +35,21 @@ module ori_net_harness #(
     output logic                [     NumEp-1:0]               ni_fire_o,
     output ori_pkg::err_evt_t   [     NumEp-1:0]               ni_hdr_err_o,
     output ori_pkg::err_evt_t   [     NumEp-1:0]               ni_pl_err_o,
-    output ori_pkg::ni_perf_t   [     NumEp-1:0]               ni_perf_o
+    output ori_pkg::ni_perf_t   [     NumEp-1:0]               ni_perf_o,
+    // Link layer: receiver events, sender events and counter events (zero without it)
+    output ori_pkg::link_evt_t  [NumRouters-1:0][NumPorts-1:0] net_link_rx_evt_o,
+    output ori_pkg::link_evt_t  [NumRouters-1:0][NumPorts-1:0] net_link_tx_evt_o,
+    output ori_pkg::link_perf_t [NumRouters-1:0][NumPorts-1:0] net_link_perf_o,
+    output ori_pkg::link_evt_t  [     NumEp-1:0]               ni_link_rx_evt_o,
+    output ori_pkg::link_evt_t  [     NumEp-1:0]               ni_link_tx_evt_o,
+    output ori_pkg::link_perf_t [     NumEp-1:0]               ni_link_perf_o
 );
   import ori_pkg::*;
 
   localparam int unsigned NodeW = node_w(Cfg);
+  localparam int unsigned NumVc = num_vc(Cfg);
+  localparam int unsigned CredW = link_cred_w(Cfg);
+  localparam int unsigned CntW = $bits(mon.inj_credit[0][0]);
 
   `ORI_TYPEDEF_NOC(ori, Cfg)
 
@@ -55,23 +69,29 @@ module ori_net_harness #(
       .link_fwd_t(ori_link_fwd_t),
       .link_bwd_t(ori_link_bwd_t)
   ) u_network (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ep_fwd_i    (ni_to_net_fwd),
-      .ep_bwd_o    (net_to_ni_bwd),
-      .ep_fwd_o    (net_to_ni_fwd),
-      .ep_bwd_i    (ni_to_net_bwd),
-      .node_req_i  (node_req),
-      .node_rsp_o  (node_rsp),
-      .hdr_err_o   (net_hdr_err_o),
-      .pl_err_o    (net_pl_err_o),
-      .inj_i       (net_inj_i),
-      .inj_fire_o  (net_fire_o),
-      .clkgate_en_i(clkgate_en_i),
-      .scan_mode_i ('0),
-      .scan_en_i   ('0),
-      .perf_o      (net_perf_o),
-      .gated_o     (gated_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ep_fwd_i           (ni_to_net_fwd),
+      .ep_bwd_o           (net_to_ni_bwd),
+      .ep_fwd_o           (net_to_ni_fwd),
+      .ep_bwd_i           (ni_to_net_bwd),
+      .node_req_i         (node_req),
+      .node_rsp_o         (node_rsp),
+      .hdr_err_o          (net_hdr_err_o),
+      .pl_err_o           (net_pl_err_o),
+      .inj_i              (net_inj_i),
+      .inj_fire_o         (net_fire_o),
+      .clkgate_en_i       (clkgate_en_i),
+      .scan_mode_i        ('0),
+      .scan_en_i          ('0),
+      .perf_o             (net_perf_o),
+      .gated_o            (gated_o),
+      .link_rx_evt_o      (net_link_rx_evt_o),
+      .link_tx_evt_o      (net_link_tx_evt_o),
+      .link_perf_o        (net_link_perf_o),
+      .link_inj_i         ('0),
+      .link_inj_fwd_fire_o(),
+      .link_inj_bwd_fire_o()
   );
 
   virtual ori_ni_if ni_bus[NumEp];
@@ -113,32 +133,73 @@ module ori_net_harness #(
         .link_bwd_t(ori_link_bwd_t),
         .ni_flit_t (ori_ni_flit_t)
     ) u_flit_port (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .inj_valid_i(inj_valid),
-        .inj_ready_o(inj_ready),
-        .inj_flit_i (inj_flit),
-        .ej_valid_o (ej_valid),
-        .ej_ready_i (ej_ready),
-        .ej_flit_o  (ej_flit),
-        .out_fwd_o  (ni_to_net_fwd[e]),
-        .out_bwd_i  (net_to_ni_bwd[e]),
-        .in_fwd_i   (net_to_ni_fwd[e]),
-        .in_bwd_o   (ni_to_net_bwd[e]),
-        .hdr_err_o  (ni_hdr_err_o[e]),
-        .pl_err_o   (ni_pl_err_o[e]),
-        .inj_i      (ni_inj_i[e]),
-        .inj_fire_o (ni_fire_o[e]),
-        .perf_o     (ni_perf_o[e]),
-        .idle_o     (ni_idle)
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .inj_valid_i        (inj_valid),
+        .inj_ready_o        (inj_ready),
+        .inj_flit_i         (inj_flit),
+        .ej_valid_o         (ej_valid),
+        .ej_ready_i         (ej_ready),
+        .ej_flit_o          (ej_flit),
+        .out_fwd_o          (ni_to_net_fwd[e]),
+        .out_bwd_i          (net_to_ni_bwd[e]),
+        .in_fwd_i           (net_to_ni_fwd[e]),
+        .in_bwd_o           (ni_to_net_bwd[e]),
+        .hdr_err_o          (ni_hdr_err_o[e]),
+        .pl_err_o           (ni_pl_err_o[e]),
+        .inj_i              (ni_inj_i[e]),
+        .inj_fire_o         (ni_fire_o[e]),
+        .perf_o             (ni_perf_o[e]),
+        .idle_o             (ni_idle),
+        .link_rx_evt_o      (ni_link_rx_evt_o[e]),
+        .link_tx_evt_o      (ni_link_tx_evt_o[e]),
+        .link_perf_o        (ni_link_perf_o[e]),
+        .link_inj_i         ('0),
+        .link_inj_fwd_fire_o(),
+        .link_inj_bwd_fire_o()
     );
 
     initial ni_bus[e] = u_bus;
 
-    assign mon.inj_valid[e]  = ni_to_net_fwd[e].valid;
-    assign mon.inj_credit[e] = net_to_ni_bwd[e].credit;
-    assign mon.ej_valid[e]   = net_to_ni_fwd[e].valid;
-    assign mon.ej_credit[e]  = ni_to_net_bwd[e].credit;
+    assign mon.inj_valid[e] = ni_to_net_fwd[e].valid;
+    assign mon.ej_valid[e]  = net_to_ni_fwd[e].valid;
+
+    if (Cfg.link_retry) begin : gen_cum
+      // Cumulative count of VC v: bits [CredW*v +: CredW] of the backward codeword (link
+      // document, "Link words"). The previous word's counts restart at zero with the
+      // receivers' backward registers.
+      logic [NumVc-1:0][CredW-1:0] inj_cum_q;
+      logic [NumVc-1:0][CredW-1:0] ej_cum_q;
+      logic [NumVc-1:0][CredW-1:0] inj_cum;
+      logic [NumVc-1:0][CredW-1:0] ej_cum;
+
+      assign inj_cum = net_to_ni_bwd[e].lnk[NumVc*CredW-1:0];
+      assign ej_cum  = ni_to_net_bwd[e].lnk[NumVc*CredW-1:0];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          inj_cum_q <= '0;
+          ej_cum_q  <= '0;
+        end else begin
+          inj_cum_q <= inj_cum;
+          ej_cum_q  <= ej_cum;
+        end
+      end
+
+      for (genvar v = 0; v < int'(NumVc); v++) begin : gen_vc
+        logic [CredW-1:0] inj_inc;
+        logic [CredW-1:0] ej_inc;
+        assign inj_inc              = inj_cum[v] - inj_cum_q[v];
+        assign ej_inc               = ej_cum[v] - ej_cum_q[v];
+        assign mon.inj_credit[e][v] = CntW'(inj_inc);
+        assign mon.ej_credit[e][v]  = CntW'(ej_inc);
+      end
+    end else begin : gen_bits
+      for (genvar v = 0; v < int'(NumVc); v++) begin : gen_vc
+        assign mon.inj_credit[e][v] = CntW'(net_to_ni_bwd[e].credit[v]);
+        assign mon.ej_credit[e][v]  = CntW'(ni_to_net_bwd[e].credit[v]);
+      end
+    end
   end
 
   for (genvar e = NumEp; e < int'(MaxRouters); e++) begin : gen_no_ep

@@ -1,9 +1,11 @@
 // ori_net_mon_if: observation of the endpoint links of the network bench. The bench module
-// copies the one-hot valid and credit bits of every endpoint link into it (zero for absent
-// endpoints) and counts error events into err_count; the interface keeps, per endpoint and
-// VC, the balance of flits sent minus credits returned on each direction, and the number of
-// cycles since a flit last moved on any endpoint link. Balances and counters restart while
-// rst_ni is low. After a drain every balance must be zero: every credit is home.
+// copies the one-hot valid bits of every endpoint link into it and the number of credits
+// returned per VC in each cycle (zero for absent endpoints; without the link layer the credit
+// bit, with it the increase of the cumulative count of the backward word), and counts error
+// events into err_count; the interface keeps, per endpoint and VC, the balance of flits sent
+// minus credits returned on each direction, and the number of cycles since a flit last moved
+// on any endpoint link. Balances and counters restart while rst_ni is low. After a drain every
+// balance must be zero: every credit is home.
 // rst_req is driven by the test classes: high asks the bench for a reset.
 interface ori_net_mon_if (
     input logic clk_i,
@@ -12,12 +14,15 @@ interface ori_net_mon_if (
 
   localparam int unsigned MaxEp = ori_pkg::MaxRouters;
   localparam int unsigned NumVc = ori_pkg::NumClasses;
+  // Credits returned per VC and cycle: at most two with the link layer (link document,
+  // "Receiver": a flit that left the buffer and an accepted flit discarded).
+  localparam int unsigned CreditCntW = 3;
 
   // Driven by the bench module
   logic [MaxEp-1:0][NumVc-1:0] inj_valid;  // NI to router Local input, one-hot valid
-  logic [MaxEp-1:0][NumVc-1:0] inj_credit;  // router Local input to NI, credits
+  logic [MaxEp-1:0][NumVc-1:0][CreditCntW-1:0] inj_credit;  // router Local input to NI, credits
   logic [MaxEp-1:0][NumVc-1:0] ej_valid;  // router Local output to NI, one-hot valid
-  logic [MaxEp-1:0][NumVc-1:0] ej_credit;  // NI to router Local output, credits
+  logic [MaxEp-1:0][NumVc-1:0][CreditCntW-1:0] ej_credit;  // NI to router Local output, credits
   int unsigned err_count;  // error events seen since time zero
 
   // Driven by the test classes

@@ -1,8 +1,9 @@
 // tb: network bench. ori_net_harness: ori_network of configuration CfgSel
-// (ori_net_cfg_pkg::net_cfg; the same index as the reference model) with one ori_ni_flit_port
-// at every endpoint, each driven by the NI-side agent over an ori_ni_if. The endpoint links
-// are copied into ori_net_mon_if for the credit balance check, and every error event of the
-// routers and NI ejection ports is reported and counted (a fault-free run must have none).
+// (ori_net_cfg_pkg::net_cfg; the reference model runs on ori_net_cfg_pkg::model_index) with one
+// ori_ni_flit_port at every endpoint, each driven by the NI-side agent over an ori_ni_if. The
+// endpoint links are copied into ori_net_mon_if for the credit balance check, and every error
+// event of the routers and NI ejection ports, every link-layer event and every link-layer
+// retry, replay or failed flag is reported and counted (a fault-free run must have none).
 // Node register ports are idle. Plusargs: +NET_TEST=traffic|saturate|perf|gating selects the
 // test; +NET_MAX_CYCLES=n the global watchdog (default 2,000,000 cycles), after which the test
 // fails; +NET_CLKGATE sets every router's clkgate_en_i (clock gates may switch off; default
@@ -17,6 +18,7 @@ module tb #(
   localparam cfg_t Cfg = ori_net_cfg_pkg::net_cfg(CfgSel);
   localparam int unsigned NumEp = num_ep(Cfg);
   localparam int unsigned NumRouters = num_routers(Cfg);
+  localparam int unsigned ModelCfg = ori_net_cfg_pkg::model_index(CfgSel);
 
   // ------------------------------------------------------------------------------------------
   // Clock and reset: 2 ns period; power-on reset for 10 cycles, plus resets asked for by the
@@ -50,6 +52,12 @@ module tb #(
   err_evt_t        [     NumEp-1:0]               ni_hdr_err;
   err_evt_t        [     NumEp-1:0]               ni_pl_err;
   ni_perf_t        [     NumEp-1:0]               ni_perf;  // counted in u_gate
+  link_evt_t       [NumRouters-1:0][NumPorts-1:0] net_link_rx_evt;
+  link_evt_t       [NumRouters-1:0][NumPorts-1:0] net_link_tx_evt;
+  link_perf_t      [NumRouters-1:0][NumPorts-1:0] net_link_perf;
+  link_evt_t       [     NumEp-1:0]               ni_link_rx_evt;
+  link_evt_t       [     NumEp-1:0]               ni_link_tx_evt;
+  link_perf_t      [     NumEp-1:0]               ni_link_perf;
 
   // Router clock gating: off unless +NET_CLKGATE; scan inputs inactive.
   logic                                           clkgate_en;
@@ -95,21 +103,27 @@ module tb #(
   ori_net_harness #(
       .CfgSel(CfgSel)
   ) h (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .mon          (u_mon),
-      .net_inj_i    ('0),
-      .net_fire_o   (),
-      .net_hdr_err_o(net_hdr_err),
-      .net_pl_err_o (net_pl_err),
-      .clkgate_en_i ({NumRouters{clkgate_en}}),
-      .gated_o      (gated),
-      .net_perf_o   (net_perf),
-      .ni_inj_i     ('0),
-      .ni_fire_o    (),
-      .ni_hdr_err_o (ni_hdr_err),
-      .ni_pl_err_o  (ni_pl_err),
-      .ni_perf_o    (ni_perf)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .mon              (u_mon),
+      .net_inj_i        ('0),
+      .net_fire_o       (),
+      .net_hdr_err_o    (net_hdr_err),
+      .net_pl_err_o     (net_pl_err),
+      .clkgate_en_i     ({NumRouters{clkgate_en}}),
+      .gated_o          (gated),
+      .net_perf_o       (net_perf),
+      .ni_inj_i         ('0),
+      .ni_fire_o        (),
+      .ni_hdr_err_o     (ni_hdr_err),
+      .ni_pl_err_o      (ni_pl_err),
+      .ni_perf_o        (ni_perf),
+      .net_link_rx_evt_o(net_link_rx_evt),
+      .net_link_tx_evt_o(net_link_tx_evt),
+      .net_link_perf_o  (net_link_perf),
+      .ni_link_rx_evt_o (ni_link_rx_evt),
+      .ni_link_tx_evt_o (ni_link_tx_evt),
+      .ni_link_perf_o   (ni_link_perf)
   );
 
   for (genvar e = 0; e < NumEp; e++) begin : gen_ep
@@ -134,6 +148,23 @@ module tb #(
     );
   endfunction
 
+  function automatic string link_text(link_evt_t evt, link_perf_t perf);
+    return $sformatf(
+        "%s exp %0d rcv %0d, retry %0b replay %0b failed %0b",
+        evt.kind.name(),
+        evt.exp_seq,
+        evt.rcv_seq,
+        perf.retry,
+        perf.replay,
+        perf.failed
+    );
+  endfunction
+
+  function automatic bit link_quiet(link_evt_t rx, link_evt_t tx, link_perf_t perf);
+    return rx.kind == LinkErrNone && tx.kind == LinkErrNone && !perf.retry && !perf.replay
+        && !perf.failed;
+  endfunction
+
   initial u_mon.err_count = 0;
 
   always @(posedge clk) begin
@@ -150,6 +181,12 @@ module tb #(
             $error("cycle %0d: router %0d port %0d payload event %s", u_mon.cycle, r, p, evt_text(
                    net_pl_err[r][p]));
           end
+          if (!link_quiet(net_link_rx_evt[r][p], net_link_tx_evt[r][p], net_link_perf[r][p])) begin
+            u_mon.err_count <= u_mon.err_count + 1;
+            $error("cycle %0d: router %0d port %0d link layer: receiver %s; sender %s",
+                   u_mon.cycle, r, p, net_link_rx_evt[r][p].kind.name(), link_text(
+                   net_link_tx_evt[r][p], net_link_perf[r][p]));
+          end
         end
       end
       for (int unsigned e = 0; e < NumEp; e++) begin
@@ -157,6 +194,12 @@ module tb #(
           u_mon.err_count <= u_mon.err_count + 1;
           $error("cycle %0d: NI %0d ejection events: header %s, payload %s", u_mon.cycle,
                  ep_router(Cfg, e), evt_text(ni_hdr_err[e]), evt_text(ni_pl_err[e]));
+        end
+        if (!link_quiet(ni_link_rx_evt[e], ni_link_tx_evt[e], ni_link_perf[e])) begin
+          u_mon.err_count <= u_mon.err_count + 1;
+          $error("cycle %0d: NI %0d link layer: receiver %s; sender %s", u_mon.cycle, ep_router(
+                 Cfg, e), ni_link_rx_evt[e].kind.name(), link_text(ni_link_tx_evt[e],
+                                                                   ni_link_perf[e]));
         end
       end
     end
@@ -176,20 +219,21 @@ module tb #(
     string                test_name;
     int unsigned          failures;
     if (!$value$plusargs("NET_TEST=%s", test_name)) test_name = "traffic";
-    if (ori_model_dpi_pkg::ori_model_num_routers(int'(CfgSel)) != int'(NumRouters)) begin
-      $error("reference model configuration %0d has %0d routers, bench %0d", CfgSel,
-             ori_model_dpi_pkg::ori_model_num_routers(int'(CfgSel)), NumRouters);
+    if (ori_model_dpi_pkg::ori_model_num_routers(int'(ModelCfg)) != int'(NumRouters)) begin
+      $error("reference model configuration %0d has %0d routers, bench %0d", ModelCfg,
+             ori_model_dpi_pkg::ori_model_num_routers(int'(ModelCfg)), NumRouters);
       $display("TEST FAILED");
       $finish;
     end
     @(posedge clk);
-    env = new(CfgSel, Cfg, u_mon);
+    env = new(ModelCfg, Cfg, u_mon);
     for (int unsigned e = 0; e < NumEp; e++) env.connect(h.ni_bus[e]);
     env.start();
     while (!rst_n) @(posedge clk);
     repeat (5) @(posedge clk);
-    $display("network bench: configuration %0d, %0d routers, %0d endpoints, test %s", CfgSel,
-             NumRouters, NumEp, test_name);
+    $display(
+        "network bench: configuration %0d, %0d routers, %0d endpoints, link_retry %0b, test %s",
+        CfgSel, NumRouters, NumEp, Cfg.link_retry, test_name);
     failures = 0;
     case (test_name)
       "traffic": begin
