@@ -110,13 +110,19 @@ WAIVERS = {
           "count is 0 from the reset control register ctrl_q; not proved by eqy",
 }
 
+# Both designs are flattened and purged of internal names, so that eqy compares what the
+# wrapper brings out (its outputs) and not an internal net the wrapper leaves unread.
 EQY_TEMPLATE = """[gold]
 read_slang -D SYNTHESIS -I {root}/rtl/include {pkg} {gold} {wrapper} --top {top}
 prep -top {top}
+flatten
+opt_clean -purge
 
 [gate]
 read_slang -D SYNTHESIS -I {root}/rtl/include {pkg} {gate} {wrapper} --top {top}
 prep -top {top}
+flatten
+opt_clean -purge
 
 [partition *]
 merge *
