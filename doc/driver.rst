@@ -250,13 +250,11 @@ With the node register window: the driver sources (``ori_noc_drv.c``, ``ori_noc_
 ``ori_noc_topo.c``) were compiled with ``gcc -std=c11 -Wall -Wextra -Werror -O2`` and as C++
 (``g++ -std=c++17 -x c++ -Wall -Wextra -Werror``), without warnings, and the model comparison
 (``make build/sw/ori_noc_drv_model_check``, then running it) gave 280 passed, 0 failed.
-``make sw`` as a whole does not build: its host self tests and their register-level fake
-(``sw/test``) and the DPI bridge (``sw/dpi``) still use the indirect window and the old record
-fields. The top-level test ``top_hub`` (its bring-up, table load and verify and region
-programming run through this driver over DPI, then traffic) passed on the node register window
-with the bridge's one renamed record field (``saturated`` to ``cnt_overflow``) changed in
-the working tree for that run only; that change is the bench's to make and is not part of
-this driver. No test has run the interrupt service against the RTL's write-1-to-clear, the
-group status or the link-layer log yet. The figures of the earlier driver (``make sw``:
-``ori_noc_rel_selftest`` 256 passed, 0 failed; the bring-up self test 205 passed, 0 failed)
-were measured on the indirect window and do not apply to this driver.
+``make sw`` (host self tests against the register-level fake, which models the node window,
+``NODE_ERR``, ``ERR_GROUP`` and write-1-to-clear, and can raise an event between the service's
+read and its write-back): ``ori_noc_drv_selftest`` 211 passed, ``ori_noc_rel_selftest`` 289
+passed, ``ori_noc_drv_model_check`` 280 passed, 0 failed each. The top-level tests of the
+sensor hub run their bring-up, table load and verify, region programming, interrupt service
+and error-log reads through this driver over DPI (``make test``; the results of the last run
+are in the test plan and the known-issues list). The link-layer functions have no DPI command
+and no top-level test: no shipped configuration has the link layer on.

@@ -196,7 +196,7 @@ file                                    content
 ``sw/test/ori_noc_drv_selftest.c``      host self test against a fake register file
 ``sw/test/ori_noc_drv_model_check.c``   computed tables against the C++ reference model
 ``sw/test/ori_noc_rel_selftest.c``      host self test of the run-time functions
-``sw/test/ori_fake_regs.[ch]``          register-level fake of the HAL (chain window, nodes)
+``sw/test/ori_fake_regs.[ch]``          register-level fake of the HAL (node window, nodes)
 ``sw/sw.mk``                            ``make sw``: library, bridge compile, the tests
 ``dv/common/ori_drv_dpi_pkg.sv``        DPI-C imports and the stepped-way task (``ori_drv_run``)
 ``dv/common/ori_drv_apb_port.svh``      APB port class of the stepped way
@@ -755,17 +755,17 @@ its APB crossing, and the flow's top module cannot take the type parameters of t
 each partition is laid out from a wrapper in ``syn/pnr`` that connects the units as
 ``ori_noc`` does and fixes the sensor hub's types. The wrappers have no logic of their own.
 
-==============  =========================  ===============================================
-partition       wrapper                    units; clocks
-==============  =========================  ===============================================
-``router_node`` ``ori_pnr_router_node``    ``ori_router`` and ``ori_noc_node`` of router 1
-                                           (ring router with the AXI4 MI of endpoint 0);
-                                           NoC clock
-``axi_cdc_mi``  ``ori_pnr_axi_cdc``        ``ori_axi_cdc`` of an AXI4 MI (endpoints 0 and
-                                           1); endpoint and NoC clocks
-``cfg``         ``ori_pnr_cfg``            the register unit: ``ori_apb_cdc`` and
-                                           ``ori_cfg``; configuration and NoC clocks
-==============  =========================  ===============================================
+===============  =========================  ===============================================
+partition        wrapper                    units; clocks
+===============  =========================  ===============================================
+``router_node``  ``ori_pnr_router_node``    ``ori_router`` and ``ori_noc_node`` of router 1
+                                            (ring router with the AXI4 MI of endpoint 0);
+                                            NoC clock
+``axi_cdc_mi``   ``ori_pnr_axi_cdc``        ``ori_axi_cdc`` of an AXI4 MI (endpoints 0 and
+                                            1); endpoint and NoC clocks
+``cfg``          ``ori_pnr_cfg``            the register unit: ``ori_apb_cdc`` and
+                                            ``ori_cfg``; configuration and NoC clocks
+===============  =========================  ===============================================
 
 Constraints: each partition has an SDC (``syn/pnr/<p>/<p>.sdc``) derived from the top-level
 one (``syn/ori_noc.sdc``): the same clock periods (NoC 2,000 ps, endpoint 2,500 ps,

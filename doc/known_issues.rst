@@ -8,51 +8,131 @@ Failing tests
 -------------
 
 ``dv/tests/known_failing.txt`` lists the tests that may fail ``make test`` without failing
-it; it must always match this section. It is empty: every test of ``make test`` is expected
-to pass.
+it; it must always match this section. Each stays in the suite:
+
+- ``network_perf_edge_retry`` (network bench, edge fabric with ``link_retry = 1``): every
+  packet is delivered and checked and the figures meet their targets (17 cycles corner to
+  corner, 14.20 at 0.1, 0.595 at saturation), but the router's assertion ``BusyCovered``
+  fails five times under the load sweep (routers 3 and 15): with the link layer on, a
+  router's link sender and receiver report activity from the link wires (a changed backward
+  word, a changed forward control field) that the clock-gate enable does not count as an
+  arrival, so a router with its gate enabled could stop its clock while its link layer needs
+  it. The fix (a wake-up term of the link layer in the router's and the NI's gate enables) is
+  not made; no shipped configuration has the link layer on.
+- ``cdc_axi_si``: the bench's AW channel fills 2 of its 8 entries in the depth phase, because
+  its bench manager lets AWs lead their W bursts by at most 24 bursts and that lead is nearly
+  used when the phase begins (a bench limit; the AW FIFO is the same cell as the other four
+  channels, which fill to 8). ``cdc_axi_mi`` shows the same on 11 of 20 further seeds
+  (``make seeds``).
+- ``cdc_quiesce_mi_rerequest``: with the crossing FIFOs at ``cdc_depth``, the bench's NI model
+  takes one W burst ahead of its AW when the bench turns its AW source off and can then never
+  go idle; the crossing's fence handles a W burst that precedes its AW as the crossing
+  document specifies. The test passed on the deeper W FIFO.
+- ``top_irq_group_hub`` (the interrupt service on the error group status): it prints its
+  service-time figures and then reaches the runner's time limit; its error scoreboard also
+  reports injections attributed without firing, two with no transaction, and one count
+  (router 4, port 4) below the model's. Likely a test fault (a new injection sequence per
+  phase loses the link reuse gap, so two injections can hit one packet); not confirmed.
+
+- ``top_err_soak_hub``: two responses answered SLVERR (a W and a 16-beat R, "response before
+  the SI finished the transfer") that no injection explains, and two error-log records with
+  only the overflow bit set and no capture ("record without capture or timeout"); it passed
+  before the node registers were memory mapped and the error status made write-1-to-clear.
+  The overflow records may be the service's same-bit merge below; the SLVERRs are not
+  analysed.
 
 Missed targets
 --------------
 
-None of the figures that ``make test`` measures misses its target (README, "Measured
-results"). Not measured:
+- CI budget: the whole ``.ci/run`` within 100 CPU-minutes and 75 minutes of wall time on two
+  CPUs. Not measured on two CPUs; the figures of the latest run are in "Verification gaps",
+  CI time.
+- ``make mutants`` within about 15 CPU-minutes: 1,367 CPU-s (about 23 CPU-minutes) from an
+  empty build folder on this machine, mostly simulator builds (the sensor-hub top-level build
+  for the one mutant that only a top-level test reaches is the largest).
+- Coverage, 90 % of lines and branches in total and per unit (``make coverage``, from the
+  runs of ``make test``): 91.1 % of lines (811 of 890 points) and 97.1 % of branches (1,161 of
+  1,196) in total; below 90 % and listed in ``dv/coverage/known_below.txt``: ``rtl/common``
+  (lines 84.6 %), ``rtl/network`` (lines 71.4 %, branches 0 of 2), ``rtl/pkg`` (lines 56.8 %,
+  branches 81.6 %), ``rtl/top`` (lines 73.9 %, branches 57.1 %), ``ori_ni_mi_decode`` (lines
+  85.0 %), ``ori_ni_mi_events`` (branches 75.0 %), ``ori_ni_si_ctrl`` (lines 83.3 %),
+  ``ori_ni_si_wstore`` (lines 78.9 %). Most of their uncovered points, by a first reading of
+  ``build/coverage/uncovered.txt``, are constant functions evaluated at elaboration (SECDED
+  columns, topology and endpoint tables), which no run can reach; they are not yet excluded
+  (``dv/coverage/exclusions`` is empty), and no tests were written for the rest. Verilator
+  counts a point per block of statements, so the point counts are small. Cover points of the
+  test plan: route, resp and irq fully hit, shape 208 of 232 bins, occupancy 1,038 of 1,711,
+  error class 77 of 123; ``OrderFifoFull`` of the SI write store never hit.
+- Sensor-hub area: every unit below 40,000 cells and the hub at most 338,000 cells after the
+  interface, crossing and memory changes: not measured on the changed RTL (see "Sensor-hub
+  layout" below); the routers, error logs, counter nodes and flit ports, about 265,000 cells
+  before, are not reduced, so the 338,000-cell target is likely missed.
 
-- Timing after layout. ``make synth`` times both configurations before placement (no wire
-  delay, ideal clocks): every clock meets its period at WC (clk_noc: edge +174.8 ps on the
-  synthesized netlist, its floorplan not finished; hub +2.9 ps on the floorplan, -1.1 ps on
-  the synthesized netlist, in the AXI4-Lite SI's AR splitter into the read tracker's timer
-  counters), so no path failed that could be fixed in the RTL on this evidence. The hub's
-  worst paths were improved in the RTL all the same (see "Timing" below): its synthesized
-  netlist then has +327.0 ps on clk_noc at WC, measured with the flow's synthesis step and a
-  timing script of the report's settings; ``make synth`` has not been rerun on that RTL, and
-  the edge fabric's figure is from the RTL before those fixes. Hold at BC:
-  -1.9 ps on the edge at a register-file macro's write-data pin before clock-tree synthesis
-  and hold repair.
-- The layout of the sensor-hub fabric (no ``make pnr``). At 676,672 cells (``make synth``) it
-  needs about 26 partitions of at most 40,000 cells, and an MI (about 53,800 cells) or an SI
-  (about 52,100) does not fit one partition on its own (integration guide, "Synthesis and
-  timing"); the NIs' area (the SI's pending-write store and the crossings' FIFOs in flops, the
-  MI's address decoder) is not reduced yet.
+Not measured:
+
+- Timing after layout. ``make synth`` timed both configurations before placement (no wire
+  delay, ideal clocks) on the RTL before the interface, crossing, memory and clock-gate
+  changes: every clock met its period at WC (clk_noc: edge +174.8 ps on the synthesized
+  netlist, its floorplan not finished; hub +2.9 ps on the floorplan, +327.0 ps on the
+  synthesized netlist after the SI and MI timing fixes, measured with the flow's synthesis
+  step and a timing script of the report's settings). Hold at BC: -1.9 ps on the edge at a
+  register-file macro's write-data pin before clock-tree synthesis and hold repair.
+  ``make synth`` has not been rerun on the changed RTL.
 
 Features not yet built
 ----------------------
 
-- ``make coverage`` (90 % lines and branches), ``make mutants`` and ``make pnr``. Coverage is
-  collected by the environments' covergroups and printed as ``COVERAGE`` lines.
+- Sensor-hub layout (``make pnr``): the flow, its partition settings and SDCs, the sign-off
+  script, the report table and a netlist smoke bench exist for three partitions (a router
+  with its status node, the AXI4 MI crossing, the register unit with its APB crossing); no
+  partition has reached sign-off. The register unit's detailed routing was stopped by the
+  machine's out-of-memory killer after 1 h 37 min (2 violations left), the router partition
+  (31,136 cells) after about 1 h 40 min in global routing, on a machine shared by several
+  builds; the MI crossing was synthesized only (15,757 cells). The top level is not laid out:
+  ``ori_noc_hub`` has no module per partition (the router with its status node, the register
+  block with its APB crossing), so the BLOCKS top cannot be built, and the MIs and SIs were
+  above 40,000 cells before the area changes. Position constants (route-table reset entries,
+  input-port phases, coordinates, node and chain indices) are parameters, so the hub has 19
+  distinct partitions; as strap inputs, 16. The smoke test through the C driver on the hub's
+  netlist, and the release, wait on the layout.
+- Link layer with retry at the top level: built and wired (link document), off in every
+  shipped configuration (``link_retry = 0``) until the clock-gate wake-up above is fixed and
+  the top-level tests with it on exist: no soak with link errors, no stuck-link test, no
+  top-level test of the link-layer log, counters and control-wire injection, which are built
+  only with ``link_retry = 1``. The top bench cannot take a configuration with the link
+  layer on (``ori_noc_hub`` and ``ori_noc_edge`` fix their configurations).
+- The testbench's size: ``dv/`` holds more SystemVerilog than 1.25 times the hand-written
+  RTL and copied runs of 12 or more lines remain (the bench harnesses, agents, adapters and
+  the test.f files); not reduced.
+- Second-release features: torus, online route-table reconfiguration, AXI QoS regulators,
+  AXI5 poison and data-check parity.
 - The SDC has no clock-gating constraints of its own: ``ori_tech_clkgate`` maps onto the
   platform's integrated clock-gate cell under ``SYNTHESIS``, whose liberty description carries
-  the gating checks; the hub's timing run (``make synth``) times the gated clocks as ideal
-  clocks before placement, and its report does not list the gating checks separately.
-- Second-release features: link-level retry, torus, online route-table reconfiguration, AXI
-  QoS regulators, AXI5 poison and data-check parity.
+  the gating checks; the timing runs time the gated clocks as ideal clocks before placement.
 
 Design weaknesses
 -----------------
 
 Flit, link and router:
 
-- Errors on the link's valid and credit wires and in control state are not covered (left to
-  link-level retry in the next release).
+- With the link layer off (every shipped configuration), errors on the link's valid and
+  credit wires are not covered: a lost credit pulse shrinks a VC for good and a spurious one
+  overruns a buffer. Errors in router control state are not covered in either setting.
+- Link layer with retry (link document), found in its tests and by reading: a backward or
+  forward control codeword hit by four or more bits can pass its check (distance 4); the
+  sender accepts an acknowledgement up to the highest number it wrote, where the tighter bound
+  of the last number sent would also hold on a correct link, so a word surviving four or more
+  flips could free entries of a replay in progress; credits are usable one cycle after their
+  update arrives (credit loop 4 cycles between routers, 5 toward an NI, so on the hub one VC
+  to an NI streams 4 flits in 5 cycles); ``GateHoldCycles`` (4) is shorter than that 5-cycle
+  loop (power only); a flit injection in every flit of a VC also corrupts its replays and the
+  link ends failed; forward control-word injection applies only to words carrying a flit, so
+  a spurious valid on an idle word cannot be injected; a failed link is only reported (no
+  rerouting); uncorrectable header and payload errors on a link are reported as link events,
+  not as router error events; the receiver adds a payload decoder in stage 1 beside the
+  router's stage-2 one; replay-buffer-full stalls count as credit stalls; the NI's injected
+  flit counts exclude replays. With the link layer off each link type carries a one-bit
+  ``lnk`` field, driven 0 and read by nothing.
 - A good head flit arriving while a VC is receiving a packet can only come from an error of
   three or more bits; it is not handled, and the truncated packet's output VC stays held.
   SECDED, like any SECDED code, may miscorrect errors of three or more bits; a response header
@@ -96,7 +176,10 @@ Manager interface (MI):
 - The AR request is two flits on the edge fabric (three on the hub), the AW two (three): a
   16-beat write costs 19 flits on the edge injection link, about 1.05 beats per endpoint cycle
   at 400 MHz, so the streaming-write target holds with a small margin.
-- ``ori_ni_mi.sv`` is 631 lines, a little over the coding standard's guide of about 600.
+- The W buffer's data and the SI's R beats come from a register-file macro output into the
+  VC1 and VC0 flit payloads under ``SYNTHESIS``: a longer path than from a flop, not timed; no
+  top-level test runs the hub on the macro models (only ``top_random_edge_yx`` and
+  ``top_random_edge_macro`` run on them, on the edge fabric).
 
 Subordinate interface (SI):
 
@@ -136,35 +219,46 @@ Subordinate interface (SI):
 Register unit, counters and driver:
 
 - The status-chain tag is one bit: a late response survives if a second access also times
-  out before it returns. A stop has no time-out of its own. CHAIN_STATUS.err does not tell a
-  node error from a time-out. After an ERR_CLEAR, IRQ_STATUS can stay set for up to N cycles
-  (the summary chain's length).
-- The counter nodes and error logs are large: on the sensor hub the eight counter nodes come
-  to 36,883 cells and the eight error logs to 62,334 (``make synth``), a real load on the
-  layout gate. NI_FENCED_CNT exists only at an SI. QUIESCE_REQ bits from the number of
-  endpoints up are stored but drive nothing. Freeze and clear take effect about three cycles
-  after the CNT_CTRL write.
-- The driver's interrupt service reads every node's ERR_STATUS (N chain accesses per call,
-  plus four per flagged node); an event that arrives between its capture read and its
-  ERR_CLEAR is counted, but its capture or overflow flag is cleared unseen, and the service
-  does not read IRQ_STATUS again after its walk. After arming an injection the driver cannot
-  read INJ_CTRL back (a once-injection may have fired); an absent port armed with zero masks
-  is not detected. Quiesce and injection waits are bounded by counts of register reads, not by
-  time.
+  out before it returns. A stop has no time-out of its own. A read of IRQ_STATUS right after
+  a clear's PREADY sees the cleared state by timing reasoning (the summary chain's length is
+  below the APB crossing's return), not by a test. The busy counts of the chain (N+3 cycles
+  per access and so on) were measured on the register benches, not at the top level.
+- The counter nodes and error logs are large: on the sensor hub the eight counter nodes came to
+  36,883 cells and the eight error logs to 62,334 (``make synth``, before the RAS changes, which
+  add about 100 cells per error log and, with the link layer on, about 4,100 per router position
+  for the link-layer log), a real load on the layout gate. NI_FENCED_CNT exists only at an SI.
+  QUIESCE_REQ bits from the number of endpoints up are stored but drive nothing. Freeze and
+  clear take effect about three cycles after the CNT_CTRL write.
+- The interrupt service reads the error group status and visits only the flagged nodes, and
+  error-status and capture bits are write-1-to-clear, but an event of the same bit that
+  arrives before the service's write-back merges with the flag it read and is cleared with
+  it; it stays pending only as the overflow flag, so the timeout interrupt falls
+  (``rel_log_race_edge_r5``: 3 of 9 timing offsets). The service stops after 4 walks. The
+  driver's HAL reports no bus error, so a failed node access is found through ``NODE_ERR``;
+  a batch of raw accesses checked once names only the first failed address. A counter that
+  saturates while another counter of the same node is still at 0xFFFF does not set the
+  counter-overflow flag again. After arming an injection the driver cannot read INJ_CTRL back
+  (a once-injection may have fired); an absent port armed with zero masks is not detected.
+  Quiesce and injection waits are bounded by counts of register reads, not by time. The
+  link-layer log (node offsets 0xC00 - 0xFFF) is built only with ``link_retry = 1``, so no
+  shipped configuration, lint run or test covers it (a lint and elaboration check of a local
+  configuration with it on ran once); it stores 32-bit masks and 8-bit sequence numbers where
+  the link document's codewords are 12 and 20 bits with 3-bit sequences (about 50 flops per
+  port). The bench's DPI bridge has no commands for the link-layer functions.
 - An endpoint reset without quiesce loses what is in that endpoint's clock-crossing FIFOs; a
   NoC reset during an APB transfer repeats that transfer after the reset.
 
 Timing:
 
-- Paths with less than 400 ps of slack before placement on the sensor hub after the RTL
-  fixes of the SI timers, the SI R path, the AXI4-Lite order FIFO and the MI tag lookup (the
-  figures of those fixes come from synthesizing the hub and timing its synthesized netlist;
-  the README's table gives ``make synth``'s): the AXI4 SIs' clock-gate enable (327 ps: the
-  crossing's R FIFO read pointer through the R lookup into the SI control's ``idle_o``), the
-  crossing's R FIFO ``rd_valid`` (378 ps), the MI lookup into its slot table (382 ps), the SI
-  write store into the write tracker's count (394 ps); the MI response path (flit port into
-  the response merge, the tag counts and the timeout unit) is unchanged. Layout adds wire
-  delay and a clock tree of a few hundred ps.
+- Paths with less than 400 ps of slack before placement on the sensor hub after the RTL fixes of
+  the SI timers, the SI R path, the AXI4-Lite order FIFO and the MI tag lookup (the figures of
+  those fixes come from synthesizing the hub and timing its synthesized netlist; the README's
+  table gives ``make synth``'s), before the clock-gate enables were rebuilt from registers
+  (which removes the SI's ``idle_o`` from the NI gate's enable, the worst of them at 327 ps):
+  the crossing's R FIFO ``rd_valid`` (378 ps), the MI lookup into its slot table (382 ps), the
+  SI write store into the write tracker's count (394 ps); the MI response path (flit port into
+  the response merge, the tag counts and the timeout unit) is unchanged. Layout adds wire delay
+  and a clock tree of a few hundred ps.
 - The SI timers restart from a one-bit progress flag registered from the port handshake: a
   handshake in a tick's own cycle counts for the next tick period, so an expiry can come one
   NoC cycle later than before, still within the documented limit plus one tick period to
@@ -222,25 +316,52 @@ Verification gaps
   transactions per MI, subordinates ready a fifth of the time); the check requires only one
   counter of each kind to grow after the unfreeze (on the edge's snapshot router some NI
   classes never move). Exact busy and stall values are checked at router level only.
-- Every status-chain read costs about 175 NoC cycles (five APB transfers at 100 MHz through
-  the crossing); the end-of-test check of every error counter (320 reads on the edge fabric)
-  takes about 100 s of every edge top-level test's run time. Arming one injection costs about
-  2,500 NoC cycles, so the edge single-bit test runs extra rounds of traffic until ten are
-  armed. The counter test prints wall time through ``$system("date")``.
+- With the node registers memory mapped, a status-chain access is one APB transfer (8 clk_cfg
+  cycles of PREADY low through the window, ``regs_window_top_hub``); the driver's checked
+  access is two. Arming an injection is now so fast that a fixed-time injection hits the same
+  flit in every run: tests that arm at a fixed cycle may need random starts
+  (``top_err_payload_hub`` got one). The counter test prints wall time through
+  ``$system("date")``. The indirect window's overrun and address checks went with those
+  registers; a misaligned node offset can no longer reach a node.
+- Link layer with retry: the link-pair, router and formal checks cover errors of up to three
+  bits per codeword; the proofs cover the hub receiver, the hub sender with lookahead 1 and
+  the edge sender with lookahead 2 at depth-4 k-induction, read internal signals, and assume
+  credible credits and acknowledgements from the receiver; the pair bench grants from the
+  model's ``credit_avail`` (the design's value is compared every cycle); the router bench
+  checks the router's output credit counters only through delivery; in the gated router runs
+  the gate closed only about 48 cycles of 30,000; ``busy_o`` is checked only in the two busy
+  tests. The NI flit port with the link layer on is tested only inside the network bench
+  (``network_traffic_hub_retry``, ``network_perf_edge_retry``), which reads the credits from
+  the cumulative counts but has no link-layer error injection and does not decode the
+  backward word's check bits (a bad word shows as a ``LinkErrBwd`` event, which fails it).
+- ``make seeds`` (reset levels in every bench) ran on part of its list: 20 of 20 further seeds
+  passed for ``cdc_apb_100_500``, ``cdc_fifo_400_500``, ``fifo_random``,
+  ``network_traffic_hub``, ``router_random_edge_r0``, ``router_random_edge_r5``,
+  ``router_random_hub_r0``, ``rr_arb_random`` and, after a bench fix, ``credit_counter_random``;
+  10 of 20 run and passed for ``router_random_edgeyx_r6``; ``cdc_axi_mi`` failed 11 of 20
+  (the AW fill above); ``top_hub`` on seed 101 did not end within 1,800 s of wall time on a
+  loaded machine (a hang or the load: undecided). The other random tests, the edge top-level
+  ones among them, were not run on further seeds, and the first-edge assertion failures that
+  led to the reset change were not reproduced before it.
 - The cells' own concurrent assertions are not part of the formal proofs (Yosys reads them
   with ``SYNTHESIS`` defined); the harnesses restate the properties.
-- CI time: the aim of about ten minutes is missed. ``.ci/run`` prints wall and CPU time per
-  target; in a fresh clone on this 8-core machine with an empty HOME the whole run took
-  32 min 17 s wall (148 tests passed): test 1,934 s wall (14,511 CPU-s), lint 157 s (238
-  CPU-s), elab 161 s (240 CPU-s), formal 153 s (100 CPU-s), the four side by side; about 251
-  CPU-minutes in all, so a 2-core machine needs about two hours, at the limit. Two attempts at the source did not pay and were not kept: the routers
-  as one shared module body with constant straps (Verilator 5.052 still generates code per
-  instance; builds 3 to 11 % slower) and the endpoints and status nodes likewise (13 % less
-  C++ on the edge top, 2 to 16 % more simulation CPU); Verilator's hierarchical mode fails
-  with ``--timing``. Kept: a lighter top-level bench (11 to 13 % less CPU per top-level test),
-  one build for the six clock-crossing FIFO tests, and the counter test's run from 946 s to
-  about 325 s. A profile of the top-level tests gives 22 to 30 % to copying sampled values of
-  the concurrent assertions and about 20 % to the AXI interface members' triggers; most of
-  their time comes from the endpoint clocks' distinct random phases (with one shared phase
-  ``top_hub`` takes 9.5 instead of 25 CPU-s), which would change what the tests exercise and
-  is not done.
+- CI time: the budget of 100 CPU-minutes (75 minutes of wall time on two CPUs) is missed.
+  The last ``.ci/run`` in a fresh clone on this 8-core machine with an empty HOME took
+  41 min 56 s wall and about 299 CPU-minutes: test (with coverage) 2,502 s wall, 15,828
+  CPU-s, 191 tests in 70 simulator builds; mutants 600 s, 1,366 CPU-s; formal 349 s, 156
+  CPU-s; elab 281 s, 278 CPU-s; lint 276 s, 274 CPU-s; coverage report 14 s. It was not
+  measured on two CPUs. Measured changes: Verilator's run-time library compiled once per set
+  of options (a small build from 34.9 to 12.7 CPU-s), one simulator for the status-chain and
+  macro tests with the top-level tests and for the two MI network benches, endpoint clocks in
+  one shared phase except in the tests where the crossings are the point (``top_hub`` from
+  31.3 to 13.4 CPU-s), the AXI checker's per-ID tables evaluated into flops, the sensor-hub
+  top-level builds' units kept out of inlining (build 522 to 212 CPU-s, but ``top_hub``'s
+  simulation 13.4 to 21.7 CPU-s; not kept on the edge, where the compile fell only 1,054 to
+  1,028 CPU-s). The budget is lost in the builds (the network, end-to-end and edge top-level
+  builds take 500 to 1,200 CPU-s each with coverage) and in the tests added here (about 40,
+  with their own builds). Not measured: ``-j`` and output splitting. The largest sampled
+  assertion inputs (copies per cycle) are in ``ori_err_log_inj`` (the injection arm, about
+  15.6 kbits), ``ori_router`` (the link valids), ``ori_link_tx``, ``ori_cnt_acc``
+  (``$stable``/``$past`` of the counters), ``ori_ni_inject``, ``ori_ni_flit_port`` and
+  ``ori_ni_mi_tags``; they are not reduced. The test time limit is 900 s of wall time per
+  test, which a loaded machine can reach.

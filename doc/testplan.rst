@@ -53,27 +53,7 @@ the tests that check it; the sections below give what each test checks and what 
      - ``cdc_*``, ``formal_sva_cdc_fifo*``, ``make formal``, ``top_*`` (real clocks)
      - metastability
    * - 11 AXI4-Lite variants
-     - ``mi_lite_*``, ``si_lite_edge``, ``e2e_lite_edge``, ``e2e_random_hub``, ``top_irq_group_hub`` (the build of ``top_hub``, ``+top_test=top_irq_group_hub``)
-  Requirement: architecture "Errors and reliability" (error group status; the service reads
-  one register and visits only the flagged nodes); register specification "Interrupts";
-  driver document "Interrupt service and error logs".
-  Checks: with the interrupt agent stopped, random traffic while uncorrectable payload errors
-  are injected (predicted by the error scoreboard) until at least two routers are hit; then
-  ERR_GROUP bit r set exactly where ERR_STATUS of router r is nonzero, set at every hit
-  router, zero above the router count; each flagged node read and cleared in turn by the
-  driver's error-log read (the bits read written back): its bit falls, every other bit stays;
-  ERR_GROUP and IRQ_STATUS zero at the end. Then the agent running through more injections:
-  every call timed (NoC cycles, the driver's APB transfers through the crossing included), at
-  least one call reading ERR_STATUS of fewer than N nodes. Then, the agent stopped, one
-  injection and one service call (ERR_STATUS reads equal to the bits of ERR_GROUP), and one
-  call visiting every node (``OriDrvLogAllNodes``: N reads). ``RESULT
-  irq_service_group_cycles_hub``, ``irq_service_all_nodes_cycles_hub``,
-  ``irq_service_agent_mean_cycles_hub``, ``irq_service_agent_max_cycles_hub``. The error
-  scoreboard's end-of-test checks apply (every counter, every attribution, a record at every
-  hit router).
-  Not checked: the edge fabric (its top build is the expensive one).
-
-``top_hub``
+     - ``mi_lite_*``, ``si_lite_edge``, ``e2e_lite_edge``, ``e2e_random_hub``, ``top_hub``
      - SI-Lite exclusive writes against an erroring subordinate
    * - 12 reliability: correction, poison, discard, timeout, first-error capture
      - ``router_errors_*``, ``ni_eject_errors_*``, ``ni_link_rx_*``, ``mi_timeout_*``,
@@ -967,8 +947,7 @@ strobe pattern of a window write answered PSLVERR with no chain word and no node
 tag retry made as the next window transfer without idle cycles; ``regs_chain_top_*``: failed
 reads return 0, region base and limit as page numbers (bits above the page width read 0).
 
-``regs_window_top_hub`` (``ori_noc_hub``; the build of ``regs_chain_top_hub``,
-``+top_steps=window``)
+``regs_window_top_hub`` (``ori_noc_hub``; the build of ``regs_chain_top_hub``, ``+top_steps=window``)
   Requirement: register specification "Node register window" through the APB crossing.
   Checks: back-to-back window transfers (no idle cycles) at every router position to every
   node kind: an MI region limit written, read back in the next transfer and restored, the
@@ -1348,6 +1327,26 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   Not checked: an endpoint reset with transactions of that endpoint in flight (it needs the
   quiesce handshake, whose tests come with the quiesce ports); the transfer counts at the SIs
   after a reset.
+
+``top_irq_group_hub`` (the build of ``top_hub``, ``+top_test=top_irq_group_hub``)
+  Requirement: architecture "Errors and reliability" (error group status; the service reads
+  one register and visits only the flagged nodes); register specification "Interrupts";
+  driver document "Interrupt service and error logs".
+  Checks: with the interrupt agent stopped, random traffic while uncorrectable payload errors
+  are injected (predicted by the error scoreboard) until at least two routers are hit; then
+  ERR_GROUP bit r set exactly where ERR_STATUS of router r is nonzero, set at every hit
+  router, zero above the router count; each flagged node read and cleared in turn by the
+  driver's error-log read (the bits read written back): its bit falls, every other bit stays;
+  ERR_GROUP and IRQ_STATUS zero at the end. Then the agent running through more injections:
+  every call timed (NoC cycles, the driver's APB transfers through the crossing included), at
+  least one call reading ERR_STATUS of fewer than N nodes. Then, the agent stopped, one
+  injection and one service call (ERR_STATUS reads equal to the bits of ERR_GROUP), and one
+  call visiting every node (``OriDrvLogAllNodes``: N reads). ``RESULT
+  irq_service_group_cycles_hub``, ``irq_service_all_nodes_cycles_hub``,
+  ``irq_service_agent_mean_cycles_hub``, ``irq_service_agent_max_cycles_hub``. The error
+  scoreboard's end-of-test checks apply (every counter, every attribution, a record at every
+  hit router).
+  Not checked: the edge fabric (its top build is the expensive one).
 
 ``top_hub``
   Requirement: item 3 (up-down tables loaded at boot), items 7 to 9 and 11 on the sensor-hub
@@ -1779,8 +1778,7 @@ scoreboard mismatch, agent protocol error or failed assertion.
   non-SI numbers answer ``err`` and read back unchanged, the SIs are taken; then 60 random
   transactions decoded by the model's reset map.
 
-``mi_pages_edge``, ``mi_pages_hub``, ``mi_lite_pages_hub`` (the builds of ``mi_directed_*``,
-``+mi_test=pages``)
+``mi_pages_edge``, ``mi_pages_hub``, ``mi_lite_pages_hub`` (the builds of ``mi_directed_*``, ``+mi_test=pages``)
   Requirement: item 8 (address regions); AXI network interface specification "Address decode"
   (4 KiB granularity).
   Checks: two regions the reset map leaves disabled programmed through the node registers (a
@@ -2374,28 +2372,36 @@ state on seeds other than the committed ones (found in runs of the top-level tes
 this change, not repeated here: the APB crossing's ``CfgPreadyInAccess`` and
 ``ReqRisesWithAckLow``, ``EpSideResetWithPins``, the CDC FIFO pointer assertions).
 
-Result of the last completed ``make mutants-update`` (``dv/mutants/mutants.tsv``): 27 killed,
-1 survived (15: ``si_fence_epoch_edge`` as run then set its epochs where ``send()`` overwrote
-them; corrected since, its rerun of mutants 15, 16 and 23 had not ended at the time of
-writing, so ``make mutants`` fails until it is rerun), 1 proved
-(24: ``ori_link_tx``'s default ``fwd_o = '1`` is overwritten field by field, equivalent by
-eqy), 1 waived (14: the reset value of ``ori_cnt_node``'s ``rd_done_q`` is read only at the
-first edge after reset, where ``count`` is 0 from the reset control register, so no test can
-see it; reasoned from the register specification, not proved by eqy). Eight
-mutants survived the unit tests of the first run and are killed by tests added for them or
-by tests added to their unit's list: ``si_reset_events_edge`` (3), ``si_fence_epoch_edge`` (15),
-``si_fence_rd_edge`` (16, 23), ``router_gating_stall_edge_r5`` (28), ``router_perf_edge_r0``
-(19, a router with absent ports), ``mi_region_edge`` (20), ``top_timeout_hub`` (25, the only
-test that reaches ``ori_noc_ep``). The killing checks are the benches' scoreboards and
-protocol checkers and the RTL's own assertions; none is a time limit.
+Result of the last ``make mutants-update`` (``dv/mutants/mutants.tsv``), on the merged RTL:
+28 killed, 1 proved (24: ``ori_link_tx``'s default ``fwd_o = '1`` is overwritten field by
+field except the link word's ``lnk`` field, which ``ori_link_tx`` carries only with
+``cfg.link_retry = 0``, where it is driven 0 and read by nothing; eqy proves the wrapper's
+outputs, flit and valid, equal), 1 waived (14: the reset value of ``ori_cnt_node``'s
+``rd_done_q`` is read only at the first edge after reset, where ``count`` is 0 from the reset
+control register, so no test can see it; reasoned from the register specification, not
+proved by eqy), none survived. Three mutants were drawn on lines that changed before the
+merge (10 and 19 in their spacing only, 28 in the router's clock-gate enable, rewritten from
+registers): each was moved onto the same term of the new line with the same operator change
+(28: ``|port_busy`` to ``&port_busy`` in the busy term of the hysteresis load) and rerun.
+Eight mutants survived the unit tests of the first run and are killed by tests added for them
+or by tests added to their unit's list: ``si_reset_events_edge`` (3), ``si_fence_epoch_edge``
+(15, 23), ``si_fence_rd_edge`` (16), ``router_gating_stall_edge_r5`` (28),
+``router_perf_edge_r0`` (19, a router with absent ports), ``mi_region_edge`` (20),
+``top_timeout_hub`` (25, the only test that reaches ``ori_noc_ep``). The killing checks are
+the benches' scoreboards and protocol checkers and the RTL's own assertions; none is a time
+limit. The class column is the draw's: it drew 15 lines from its control pattern and 15 from
+the rest, and some of the latter are control logic by reading (16, 23, 28, 29: timers, the
+clock-gate enable, the timeout state), so at least half of the table is control logic.
 
 CPU time of ``make mutants`` (measured with ``/usr/bin/time`` on this shared machine under a
 load of 20 to 30 on 8 cores): 1,454 CPU-s (24 CPU-minutes; 1,802 s wall at ``JOBS=3``) for a
 run from an empty build folder with the test lists of that run (12 simulator builds, the
 sensor-hub top-level build among them); the lists since add the ``router_perf_edge_r0`` build
 and the new SI and router tests (runs on existing builds), and the last runs reused the
-builds of that run (514 CPU-s). The requirement's budget of about 15 CPU-minutes is not met; the builds take most of
-it, the top-level build for mutant 25 the largest part.
+builds of that run (514 CPU-s). On the merged RTL, a run from an empty build folder took
+1,367 CPU-s (423 s wall at ``JOBS=6``) and a rerun on its builds 214 CPU-s. The budget of
+about 15 CPU-minutes set for this target is not met; the builds take most of it, the
+top-level build for mutant 25 the largest part.
 
 Results of ``make seeds`` as far as it ran (seeds 101 to 120, ``JOBS=3`` at ``nice -n 10``):
 ``cdc_apb_100_500``, ``cdc_fifo_400_500``, ``fifo_random``, ``network_traffic_hub``,
