@@ -346,10 +346,10 @@ Verification gaps
 - The cells' own concurrent assertions are not part of the formal proofs (Yosys reads them
   with ``SYNTHESIS`` defined); the harnesses restate the properties.
 - CI time: the budget of 100 CPU-minutes (75 minutes of wall time on two CPUs) is missed.
-  The last ``.ci/run`` in a fresh clone on this 8-core machine with an empty HOME took
-  41 min 56 s wall and about 299 CPU-minutes: test (with coverage) 2,502 s wall, 15,828
-  CPU-s, 191 tests in 70 simulator builds; mutants 600 s, 1,366 CPU-s; formal 349 s, 156
-  CPU-s; elab 281 s, 278 CPU-s; lint 276 s, 274 CPU-s; coverage report 14 s. It was not
+  The last ``.ci/run`` in a fresh clone on this 8-core machine with an empty HOME passed in
+  38 min 36 s wall and about 285 CPU-minutes: test (with coverage) 2,304 s wall, 14,940
+  CPU-s, 191 tests in 70 simulator builds; mutants 637 s, 1,419 CPU-s; formal 335 s, 146
+  CPU-s; elab 315 s, 302 CPU-s; lint 321 s, 302 CPU-s; coverage report 12 s. It was not
   measured on two CPUs. Measured changes: Verilator's run-time library compiled once per set
   of options (a small build from 34.9 to 12.7 CPU-s), one simulator for the status-chain and
   macro tests with the top-level tests and for the two MI network benches, endpoint clocks in

@@ -231,11 +231,11 @@ formal and mutants side by side with `make test COVERAGE=1` and the coverage rep
 same runs; the HDL tools (Verilator, slang, Verible, Yosys, SymbiYosys, eqy) and the OpenROAD
 flow's ASAP7 platform (whose macro and cell liberty files `make elab` reads) come with the
 machine. It prints each target's wall and CPU time and status at the end, and the total.
-In a fresh clone on this 8-core machine with an empty HOME the whole run took 41 min 56 s
+In a fresh clone on this 8-core machine with an empty HOME the whole run passed in 38 min 36 s
 (191 tests: 186 passed, 5 listed as known failing; coverage 91.1 % of lines and 97.1 % of
 branches in total, 8 units below 90 % listed as known below target; mutants 28 killed, 1
-proved, 1 waived, none survived) and about 299 CPU-minutes: test 15,828 CPU-s, mutants
-1,366, elab 278, lint 274, formal 156, coverage report 14. That is about three times the
+proved, 1 waived, none survived) and about 285 CPU-minutes: test 14,940 CPU-s, mutants
+1,419, elab 302, lint 302, formal 146, coverage report 12. That is nearly three times the
 budget of 100 CPU-minutes, so a two-core machine would need well over two hours
 (known-issues list).
 `make test` counts the tests listed in `dv/tests/known_failing.txt` (each also in the
