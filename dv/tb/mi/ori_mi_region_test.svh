@@ -3,8 +3,12 @@
 // the reset map, writes of its destination word naming each router that is not an SI, and a
 // number beyond the routers, answer err and leave the word as it was; a write naming an SI
 // answers without err and reads back. The reset map is restored at the end and a short
-// traffic run checks that the decode still follows the model's reset map. Not checked here:
-// base and limit writes (used by the driver tests through the register block).
+// traffic run checks that the decode still follows the model's reset map. Base and limit of
+// that region: a write with every bit set reads back the PageW page bits only (the bits above
+// read 0), then the reset values are restored and read back. Unmapped words answer err
+// (registers specification, "Node register window": an unmapped or misaligned offset): word 3
+// of a region (a read returns zero, a write changes no register), a misaligned offset and the
+// first offset above the 16 regions.
 class ori_mi_region_test extends ori_mi_base_test;
 
   localparam int unsigned AckCycles = 32;
@@ -39,6 +43,87 @@ class ori_mi_region_test extends ori_mi_base_test;
           ));
       err = 1'b1;
     end
+  endtask
+
+  // Base (+0) and limit (+4): PageW bits, the bits above read 0.
+  task base_limit(int region);
+    bit          [31:0] orig;
+    bit          [31:0] rd;
+    bit                 err;
+    bit          [31:0] mask;
+    int unsigned        page_w;
+    bit          [31:0] pats   [3];
+    // Write patterns: every bit, alternating bits, none.
+    pats   = '{32'hFFFF_FFFF, 32'hA5A5_5A5A, 32'h0000_0000};
+    page_w = env.cfg.axi_addr_w - ori_pkg::RegionPageOffW;
+    mask   = (page_w >= 32) ? '1 : ((32'd1 << page_w) - 1);
+    for (int unsigned k = 0; k < 2; k++) begin
+      int unsigned addr;
+      addr = 16 * region + 4 * k;
+      access (1'b0, addr, '0, orig, err);
+      if (err) fail($sformatf("%s word read answered err", k ? "limit" : "base"));
+      if ((orig & ~mask) != 0) begin
+        fail($sformatf("%s word %0h has bits above the page number", k ? "limit" : "base", orig));
+      end
+      foreach (pats[i]) begin
+        access (1'b1, addr, pats[i], rd, err);
+        if (err) fail($sformatf("%s write %0h answered err", k ? "limit" : "base", pats[i]));
+        access (1'b0, addr, '0, rd, err);
+        if (err || rd != (pats[i] & mask)) begin
+          fail($sformatf(
+               "%s write %0h read back %0h (err %0b), expected %0h",
+               k ? "limit" : "base",
+               pats[i],
+               rd,
+               err,
+               pats[i] & mask
+               ));
+        end
+      end
+      access (1'b1, addr, orig, rd, err);
+      access (1'b0, addr, '0, rd, err);
+      if (err || rd != orig) begin
+        fail($sformatf("%s word %0h after restore, reset value %0h", k ? "limit" : "base", rd, orig
+             ));
+      end
+    end
+    $display("region %0d: base and limit written with %0d patterns each and restored", region,
+             $size(pats));
+  endtask
+
+  // Unmapped words: err; a read returns zero and a write changes no region register.
+  task unmapped(int region);
+    bit          [31:0] orig_w[3];
+    bit          [31:0] rd;
+    bit                 err;
+    int unsigned        bad   [3];
+    bad[0] = 16 * region + 12;  // word 3 of the region
+    bad[1] = 16 * region + 1;  // misaligned
+    bad[2] = 16 * ori_pkg::NumAddrRegions;  // above the regions
+    for (int unsigned w = 0; w < 3; w++) access (1'b0, 16 * region + 4 * w, '0, orig_w[w], err);
+    foreach (bad[i]) begin
+      access (1'b0, bad[i], '0, rd, err);
+      if (!err || rd != 0) begin
+        fail($sformatf("unmapped read at %0h: err %0b data %0h, expected err and 0", bad[i], err, rd
+             ));
+      end
+      access (1'b1, bad[i], 32'hFFFF_FFFF, rd, err);
+      if (!err) fail($sformatf("unmapped write at %0h answered without err", bad[i]));
+      for (int unsigned w = 0; w < 3; w++) begin
+        access (1'b0, 16 * region + 4 * w, '0, rd, err);
+        if (rd != orig_w[w]) begin
+          fail($sformatf(
+               "unmapped write at %0h changed word %0d of region %0d to %0h from %0h",
+               bad[i],
+               w,
+               region,
+               rd,
+               orig_w[w]
+               ));
+        end
+      end
+    end
+    $display("region %0d: %0d unmapped offsets answered err", region, $size(bad));
   endtask
 
   virtual task run();
@@ -85,6 +170,8 @@ class ori_mi_region_test extends ori_mi_base_test;
     end
     $display("region %0d: %0d destinations refused with err, %0d SI destinations taken", region,
              n_err, n_ok);
+    base_limit(region);
+    unmapped(region);
     access (1'b0, 16 * region + 8, '0, rd, err);
     if (rd != orig)
       fail($sformatf("destination word %0h after restore, reset value %0h", rd, orig));

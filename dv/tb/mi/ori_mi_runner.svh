@@ -4,7 +4,7 @@
 // test clears check_counts); with quiet_events no discard, timeout, late_drop or lost_rsp
 // event may occur. Returns the number of failed checks (test, bench and these).
 // Tests: random, directed, stream, reset, timeout, region, lost_rsp, split_r, timeout_off,
-// wlast, rready, quiesce, pages.
+// wlast, rready, quiesce, pages, stray.
 class ori_mi_runner;
 
   ori_mi_env            env;
@@ -29,6 +29,7 @@ class ori_mi_runner;
     ori_mi_rready_test      t_rready;
     ori_mi_quiesce_test     t_quiesce;
     ori_mi_page_test        t_pages;
+    ori_mi_stray_test       t_stray;
     case (name)
       "random": begin
         t_random = new(env, ctl);
@@ -81,6 +82,10 @@ class ori_mi_runner;
       "pages": begin
         t_pages = new(env, ctl);
         return t_pages;
+      end
+      "stray": begin
+        t_stray = new(env, ctl);
+        return t_stray;
       end
       default: return null;
     endcase

@@ -20,6 +20,8 @@
 // the SI at router my_node; packets arrive with node = source (the MI at mi_node) and its
 // responses are injected toward mi_node. Poison is not carried on injection, so the poison
 // and truncation knobs apply in unit mode only.
+// Stray heads (unit mode): for stray_cycles cycles a single-flit packet on VC1 and one on VC2
+// toward the MI in every cycle, beside the responses on VC0 (the MI drains them as discards).
 class ori_mi_si_emu;
 
   virtual ori_ni_if vif;
@@ -36,6 +38,7 @@ class ori_mi_si_emu;
   int unsigned resp_change_pct;
   int unsigned trunc_pct;
   bit hold;
+  int unsigned stray_cycles;
   int my_node;
   int mi_node;
   // Receive state per class
@@ -70,6 +73,7 @@ class ori_mi_si_emu;
     resp_change_pct = 0;
     trunc_pct       = 0;
     hold            = 1'b0;
+    stray_cycles    = 0;
     my_node         = -1;
     mi_node         = -1;
     errors          = 0;
@@ -163,6 +167,17 @@ class ori_mi_si_emu;
       vif.inj_poison[ori_pkg::MsgRsp]  <= tx_q[0].poison;
       vif.inj_node[ori_pkg::MsgRsp]    <= ori_pkg::MaxNodeW'(tx_q[0].node);
       vif.inj_payload[ori_pkg::MsgRsp] <= tx_q[0].payload;
+    end
+    if (stray_cycles > 0) begin
+      for (int c = int'(ori_pkg::MsgWdata); c <= int'(ori_pkg::MsgReq); c++) begin
+        vif.inj_valid[c]   <= 1'b1;
+        vif.inj_head[c]    <= 1'b1;
+        vif.inj_tail[c]    <= 1'b1;
+        vif.inj_poison[c]  <= 1'b0;
+        vif.inj_node[c]    <= '0;
+        vif.inj_payload[c] <= '0;
+      end
+      stray_cycles--;
     end
   endfunction
 

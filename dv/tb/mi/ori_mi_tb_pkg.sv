@@ -52,6 +52,7 @@ package ori_mi_tb_pkg;
   `include "ori_mi_wlast_test.svh"
   `include "ori_mi_rready_test.svh"
   `include "ori_mi_quiesce_test.svh"
+  `include "ori_mi_stray_test.svh"
   `include "ori_mi_runner.svh"
 
 endpackage

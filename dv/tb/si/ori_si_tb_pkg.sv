@@ -42,6 +42,7 @@ package ori_si_tb_pkg;
   `include "ori_si_scoreboard.svh"
   `include "ori_si_test.svh"
   `include "ori_si_pairing_test.svh"
+  `include "ori_si_order_full_test.svh"
   `include "ori_si_fence_test.svh"
   `include "ori_si_quiesce_test.svh"
   `include "ori_si_reset_evt_test.svh"

@@ -6,8 +6,9 @@
 // (512 ticks of 64 cycles unless the test sets another), quiesce, fence clear and event
 // counts are in ori_ni_ctl_if. Parameters: CfgSel (ori_cfg_pkg::cfg_by_index), NodeId, Lite.
 // Plusarg +si_test=random|directed|reset|lite|wfull (ori_si_test), pairing
-// (ori_si_pairing_test), fence (ori_si_fence_test), quiesce (ori_si_quiesce_test). Clock
-// period 2 ns; a watchdog ends a hung run with TEST FAILED.
+// (ori_si_pairing_test), order_full (ori_si_order_full_test), fence (ori_si_fence_test),
+// quiesce (ori_si_quiesce_test). Clock period 2 ns; a watchdog ends a hung run with TEST
+// FAILED.
 // Bench conventions: the top is named tb in every bench, the clock starts from an initial
 // value, the bench reset drives flops with both reset styles, and design outputs that no check
 // reads stay unconnected in effect.
@@ -92,13 +93,14 @@ module tb #(
   );
 
   initial begin
-    string                               mode;
-    ori_si_tb_pkg::ori_si_test           test;
-    ori_si_tb_pkg::ori_si_pairing_test   t_pairing;
-    ori_si_tb_pkg::ori_si_fence_test     t_fence;
-    ori_si_tb_pkg::ori_si_quiesce_test   t_quiesce;
-    ori_si_tb_pkg::ori_si_reset_evt_test t_reset_evt;
-    ori_si_tb_pkg::ori_si_timer_test     t_timer;
+    string                                mode;
+    ori_si_tb_pkg::ori_si_test            test;
+    ori_si_tb_pkg::ori_si_pairing_test    t_pairing;
+    ori_si_tb_pkg::ori_si_order_full_test t_order_full;
+    ori_si_tb_pkg::ori_si_fence_test      t_fence;
+    ori_si_tb_pkg::ori_si_quiesce_test    t_quiesce;
+    ori_si_tb_pkg::ori_si_reset_evt_test  t_reset_evt;
+    ori_si_tb_pkg::ori_si_timer_test      t_timer;
     // Reset as a level from power-up: high at time zero, falling before the first clock
     // edge, so that every asynchronous reset sees its edge whatever the initial state.
     tb_if.rst_n = 1'b1;
@@ -113,6 +115,10 @@ module tb #(
       "pairing": begin
         t_pairing = new(Cfg, NodeId, Lite, tb_if, ni_bus, axi_bus);
         test      = t_pairing;
+      end
+      "order_full": begin
+        t_order_full = new(Cfg, NodeId, Lite, tb_if, ni_bus, axi_bus);
+        test         = t_order_full;
       end
       "fence", "fence_rd", "fence_epoch": begin
         t_fence                  = new(Cfg, NodeId, Lite, tb_if, ni_bus, axi_bus);
