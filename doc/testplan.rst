@@ -741,7 +741,20 @@ unless a test sets another), quiesce, fence clear and the event counts.
   front when its slot is reused (drained, one ``discard``); a mix of 240 writes with about 10 %
   lost W and 10 % lost AW packets (``poison_rsp`` equal to the lost W packets, ``discard`` to the
   lost AW packets).
-  Not checked: a full order FIFO (more than 16 losses of one source with no W getting through).
+  Not checked here: a full order FIFO (``si_order_full_edge``).
+
+``si_order_full_edge`` (the build of ``si_pairing_edge``, ``+si_test=order_full``)
+  Requirement: specification "Writes: pending-write store and W pairing", AW arrival (a full
+  order FIFO takes no entry, the AW is still stored and pairs with its W packet).
+  Checks, from two sources in turn: 16 writes whose W packets are all lost fill the source's
+  order FIFO; the MI times the first out and reuses its slot with the next epoch; that AW
+  arrives at the full FIFO (the write store's ``OrderFifoFull`` cover point), replaces the
+  stale entry (one ``discard``) and takes no order entry; its W packet fills the 15 other lost
+  writes one after the other (15 ``poison_rsp``, each B SLVERR, WSTRB 0 beats at the
+  subordinate) and then pairs with its own AW (B of its page, data at the subordinate); the
+  timed-out write never reaches the subordinate; no AW is issued before a W packet arrives.
+  Not checked: a W packet lost after the FIFO was full (the specification leaves that loss
+  undetected by order until the slot is reused).
 
 ``si_fence_edge`` (edge, SI at router 9)
   Requirement: item 8 of the interface redesign (SI isolation of a hung subordinate);
@@ -781,6 +794,22 @@ unless a test sets another), quiesce, fence clear and the event counts.
   subordinate, ``fenced_rsp`` once each); ``quiesce_ack`` never high while the subordinate holds a
   transaction, rising once it holds none, staying high with ``stat_o`` mirroring it and
   ``fenced`` 0, falling in the cycle after the request falls; then 60 transactions complete.
+
+``si_ctrl_events`` (``ori_ni_si_ctrl`` alone)
+  Requirement: subordinate interface specification, "Control", "Events", "Quiesce"
+  (``fenced_rsp`` once per SI answer, a B and an R answer may end in one cycle; ``discard``
+  from several sources; both through pending counts saturating at 15).
+  Checks: every cycle's registered ``discard``, ``fenced_rsp`` and ``poison_rsp`` against a
+  model of the pending-count rule written from the specification (a pulse when the count or a
+  source is nonzero, the count ``min(count + sources - pulse, 15)``): answer bursts of 1, 8, 15,
+  16 and 40 cycles with both answers (2, 16, 30, 31, 55 pulses), discard bursts of two, three
+  and four sources, 2,000 cycles of random sources; an expiry sets ``fenced_o`` and
+  ``blocked_o`` in the next cycle and pulses ``sub_timeout`` once, a later expiry while fenced
+  does not, ``fence_clear_i`` clears both; a quiesce request raises ``blocked_o`` in the next
+  cycle, no acknowledge while a transaction is held or a queue is not empty, the acknowledge
+  once neither, held while the request stays, falling with it; ``idle_o`` at the end.
+  Not checked: whether the assembled SI can end a B and an R answer in 16 cycles in a row (the
+  saturation of the answer count; by reasoning it cannot, see "Coverage").
 
 ``si_wfull_edge`` (edge, SI at router 9)
   Requirement: a subordinate that holds WREADY low never holds VC1 in the network;
@@ -1775,8 +1804,24 @@ scoreboard mismatch, agent protocol error or failed assertion.
 ``mi_region_edge`` (MI at router 0)
   Requirement: address regions programmable from the register block; "Address decode".
   Checks: writes of ``{enable, dest}`` for every router number 0 .. 16 on the first region: the
-  non-SI numbers answer ``err`` and read back unchanged, the SIs are taken; then 60 random
-  transactions decoded by the model's reset map.
+  non-SI numbers answer ``err`` and read back unchanged, the SIs are taken; base and limit of
+  that region written with all ones, alternating bits and zero (read back as the 20 page bits,
+  the bits above 0) and restored; word 3 of the region, a misaligned offset and the first
+  offset above the 16 regions answer ``err`` on read (data 0) and write (no region word
+  changed; registers specification, "Node register window"); then 60 random transactions
+  decoded by the model's reset map.
+
+``mi_stray_edge`` (the build of ``mi_directed_edge``, ``+mi_test=stray``)
+  Requirement: AXI network interface specification, "Manager interface" (VC1 and VC2 carry
+  nothing toward an MI; a head there is drained and pulses ``discard``) and "Events" (two or
+  more sources of one kind in a cycle wait in a pending count saturating at 15).
+  Checks: the emulator presents a single-flit packet on VC1 and on VC2 in every cycle of a
+  burst, the MI otherwise idle: bursts of 8, 15, 16 and 40 cycles give 16, 30, 31 and 55
+  ``discard`` pulses (``min(2n, n + 15)``), no other event; then 100 random transactions with
+  stray bursts of 1 to 30 cycles beside them complete and pass the scoreboard.
+  Not checked: the discard count with response discards in the same cycles; whether the
+  assembled NI can saturate the count at all (its flits arrive over one link at one flit per
+  cycle, so by reasoning, not checked, it cannot keep two sources busy for 16 cycles).
 
 ``mi_pages_edge``, ``mi_pages_hub``, ``mi_lite_pages_hub`` (the builds of ``mi_directed_*``, ``+mi_test=pages``)
   Requirement: item 8 (address regions); AXI network interface specification "Address decode"
