@@ -1276,7 +1276,10 @@ no threshold is applied in this release):
      - ``top_random_edge``, ``top_random_edge_yx``, ``top_reset_edge``, ``top_hub``,
        ``top_err_single_*``, ``top_err_soak_*``, ``top_saturate_hub``
    * - ``shape``: length (1, 2, 3-4, 5-8, 9-15, 16) x size x type x strobe kind
-     - 216
+     - 216 (``make coverage`` also counts the 16 bins of the four coverpoints: 232); in the
+       plan 192 (208 with the coverpoints): the 24 bins of WRAP with 1 or 9 to 15 beats are
+       left out, since WRAP takes 2, 4, 8 or 16 beats and an illegal burst is answered SLVERR
+       and not sampled
      - ``top_random_*``, ``top_hub``, ``top_err_single_*``, ``top_err_soak_*``,
        ``top_saturate_hub``
    * - ``resp``: direction x OKAY, SLVERR, DECERR (per B, per R beat)
@@ -1285,13 +1288,23 @@ no threshold is applied in this release):
        errors: ``top_err_payload_*``, ``top_err_header_*``, ``top_timeout_*``,
        ``top_route_parity_hub``, ``top_err_soak_*``
    * - ``occupancy``: router x input port x VC x fill level 0..depth
-     - present ports x 3 x (depth + 1): 360 (hub)
+     - present ports x 3 x (depth + 1) per fabric: 1,344 (edge), 360 (hub); the cross has
+       16 x 5 x 3 x 7 = 1,680 bins (1,711 with the coverpoints); in the plan at most 1,251
+       (1,282): the bins of absent ports, of levels above the hub's depth of 4, and of the VCs
+       that a local input port never carries (an MI sends on VC1 and VC2 only, an SI on VC0
+       only) are left out (computed from ``ori_pkg::port_en`` and ``Cfg.ep`` of both fabrics).
+       Not analysed: which mesh and ring links carry which VC by the routes, and whether each
+       carried VC fills to every level, so 1,251 is an upper bound of the reachable bins
      - every top test; the most from ``top_saturate_hub``, ``top_err_soak_*``
    * - ``err_class``: header corrected, header uncorrectable, payload corrected, payload
        uncorrectable, route, NI event x log port 0..5 x VC
-     - 108
-     - corrected classes: ``top_err_single_*``, ``top_err_soak_*``; uncorrectable:
-       ``top_err_payload_*``, ``top_err_header_*``, ``top_err_soak_*``; route:
+     - 108 (123 with the coverpoints); in the plan 88 (103): left out are route errors at log
+       port 5 (route computation is at the router inputs 0 .. 4 only; 3 bins) and NI events at
+       any log port but 5 or VC but 0 (an NI event is captured at port 5, VC 0, reliability
+       specification, "Error log node"; 17 bins)
+     - corrected classes: ``top_err_single_*`` (injections that fill a bin not hit yet
+       first), ``top_err_soak_*`` (``top_err_soak_edge`` likewise, ``+top_inj_bins``);
+       uncorrectable: ``top_err_payload_*``, ``top_err_header_*``, ``top_err_soak_*``; route:
        ``top_route_parity_hub``; NI event: ``top_timeout_*``, ``top_err_payload_*``,
        ``top_err_header_*``, ``top_route_parity_hub``, ``top_err_soak_*``
    * - ``irq``: error, timeout interrupt taken

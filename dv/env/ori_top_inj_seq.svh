@@ -8,7 +8,13 @@
 // cycles of its last firing, so two injections never hit one packet at one input (the case
 // of a flit discarded before its check is thereby avoided). stop ends the loop; finish()
 // disarms what never fired (traffic stopped: nothing can fire during the disarm).
+// bin_pref (set by a test, or by the plusarg +top_inj_bins): of the random picks, those whose
+// bin of the err_class cover point (class, receiving log port, VC) has no hit yet are taken
+// first; after BinPrefTries picks without one, any pick is taken.
 class ori_top_inj_seq;
+
+  localparam int unsigned Tries = 50;
+  localparam int unsigned BinPrefTries = 40;
 
   ori_top_env  env;
   int unsigned period;
@@ -18,6 +24,7 @@ class ori_top_inj_seq;
   int unsigned dbl_pct;
   int unsigned reuse_gap;
   bit          allow_ni;
+  bit          bin_pref;
   bit          stop;
   ori_top_inj  armed                                  [$];
   int unsigned last_use[bit                                [15:0]];
@@ -34,6 +41,7 @@ class ori_top_inj_seq;
     dbl_pct   = 0;
     reuse_gap = 3000;
     allow_ni  = 1'b1;
+    bin_pref  = $test$plusargs("top_inj_bins");
     stop      = 1'b0;
     n_armed   = 0;
     n_fired   = 0;
@@ -54,13 +62,21 @@ class ori_top_inj_seq;
     int unsigned vc;
     bit          hdr;
     bit          dbl;
-    for (int tries = 0; tries < 50; tries++) begin
+    int unsigned rx_r;
+    int unsigned rx_p;
+    int unsigned cls;
+    for (int tries = 0; tries < Tries; tries++) begin
       r  = $urandom_range(env.cfg.num_routers - 1);
       p  = $urandom_range(allow_ni ? 5 : 4);
       vc = $urandom_range(2);
       if (!env.esb.link_present(r, p) || busy(r, p, vc) || env.esb.n_pairs(r, p, vc) == 0) continue;
       hdr = ($urandom_range(99) < hdr_pct);
       dbl = ($urandom_range(99) < dbl_pct);
+      if (bin_pref && tries < BinPrefTries) begin
+        env.esb.link_rx(r, p, rx_r, rx_p);
+        cls = (hdr ? 0 : 2) + (dbl ? 1 : 0);
+        if (env.cov.ec_hits[cls][rx_p][vc] != 0) continue;
+      end
       x = env.esb.make(
           r,
           p,
