@@ -51,18 +51,22 @@ Missed targets
   empty build folder on this machine, mostly simulator builds (the sensor-hub top-level build
   for the one mutant that only a top-level test reaches is the largest).
 - Coverage, 90 % of lines and branches in total and per unit (``make coverage``, from the
-  runs of ``make test``): 91.1 % of lines (811 of 890 points) and 97.1 % of branches (1,161 of
-  1,196) in total; below 90 % and listed in ``dv/coverage/known_below.txt``: ``rtl/common``
-  (lines 84.6 %), ``rtl/network`` (lines 71.4 %, branches 0 of 2), ``rtl/pkg`` (lines 56.8 %,
-  branches 81.6 %), ``rtl/top`` (lines 73.9 %, branches 57.1 %), ``ori_ni_mi_decode`` (lines
-  85.0 %), ``ori_ni_mi_events`` (branches 75.0 %), ``ori_ni_si_ctrl`` (lines 83.3 %),
-  ``ori_ni_si_wstore`` (lines 78.9 %). Most of their uncovered points, by a first reading of
-  ``build/coverage/uncovered.txt``, are constant functions evaluated at elaboration (SECDED
-  columns, topology and endpoint tables), which no run can reach; they are not yet excluded
-  (``dv/coverage/exclusions`` is empty), and no tests were written for the rest. Verilator
-  counts a point per block of statements, so the point counts are small. Cover points of the
-  test plan: route, resp and irq fully hit, shape 208 of 232 bins, occupancy 1,038 of 1,711,
-  error class 77 of 123; ``OrderFifoFull`` of the SI write store never hit.
+  runs of ``make test``): the last whole-suite run had 91.1 % of lines (811 of 890 points) and
+  97.1 % of branches (1,161 of 1,196) in total, with eight units below 90 %. Since then the
+  constant functions evaluated only at elaboration and one unreachable case arm are excluded
+  (``dv/coverage/exclusions``) and tests reach the other points of those units; on a subset
+  of 21 tests every one of the eight is at 100 % of lines and branches (figures in the test
+  plan, "Coverage") and ``dv/coverage/known_below.txt`` lists no unit. Not measured: the whole
+  suite with these changes (the next ``make coverage``).
+- Coverage, the test plan's cover points (no threshold in this release; last whole-suite run):
+  occupancy 1,038 of 1,711 bins, of which at most 1,282 are in the plan; the per-link
+  analysis of which VCs the routes carry, and of which levels each fills to, is not done, so
+  the reachable bins and the tests that would reach the missed ones are not known. Error
+  class 77 of 123, 103 in the plan: the single-bit error tests and ``top_err_soak_edge`` now
+  prefer injections for bins not hit yet (not yet measured in a whole-suite run); the route
+  class is provoked at one log port and VC only (``top_route_parity_hub``: log port 0, VC2),
+  so 14 of its 15 bins in the plan stay missed until a route-parity test corrupts entries on
+  other hops and directions.
 - Sensor-hub area: every unit below 40,000 cells and the hub at most 338,000 cells after the
   interface, crossing and memory changes: not measured on the changed RTL (see "Sensor-hub
   layout" below); the routers, error logs, counter nodes and flit ports, about 265,000 cells
@@ -282,6 +286,16 @@ Verification gaps
 
 - Testbench files are not part of ``make lint`` (Verible formats them; Verilator ``-Wall`` on
   them reports testbench-style warnings).
+- Two saturating event counts are reached only in unit benches: the MI event unit's
+  (``mi_stray_edge``: stray heads on VC1 and VC2 in every cycle) and the SI control unit's
+  answer count (``si_ctrl_events``: a B and an R answer in every cycle). By reasoning, not
+  checked by a test or a proof, the assembled NIs cannot produce those input patterns for 16
+  cycles in a row (one link into the MI; read answers of the SI at least two cycles apart and
+  B answers sharing the response packer with R packets), so the saturation arms are safety
+  logic there. They are counted, not excluded.
+- ``top_err_soak_edge`` runs with ``+top_inj_bins`` (injections for error-class bins not hit
+  yet first); ``top_err_soak_hub``, a known-failing test, keeps its random picks, so that its
+  failure is not changed by a stimulus change.
 - Metastability is not modelled; the clock-crossing latency of four read-clock cycles when a
   synchronizer resolves late is by reasoning only. The formal proofs use ideal synchronizers.
 - Not tested: errors of three or more bits; errors on two router ports in the same cycle;

@@ -1305,8 +1305,8 @@ no threshold is applied in this release):
      - corrected classes: ``top_err_single_*`` (injections that fill a bin not hit yet
        first), ``top_err_soak_*`` (``top_err_soak_edge`` likewise, ``+top_inj_bins``);
        uncorrectable: ``top_err_payload_*``, ``top_err_header_*``, ``top_err_soak_*``; route:
-       ``top_route_parity_hub``; NI event: ``top_timeout_*``, ``top_err_payload_*``,
-       ``top_err_header_*``, ``top_route_parity_hub``, ``top_err_soak_*``
+       ``top_route_parity_hub``, ``top_route_parity_sweep_hub``; NI event: ``top_timeout_*``,
+       ``top_err_payload_*``, ``top_err_header_*``, ``top_route_parity_hub``, ``top_err_soak_*``
    * - ``irq``: error, timeout interrupt taken
      - 2
      - error: ``top_err_payload_*``, ``top_err_header_*``, ``top_route_parity_hub``,
@@ -1479,6 +1479,21 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   with ErrRoute and answered SLVERR by the MI timeout; the service reads the capture (kind
   route, port 0, VC2, SrcID and DestID); the driver restores the entry and verifies every
   table; a write and a read then complete OKAY.
+
+``top_route_parity_sweep_hub`` (the build of ``top_hub``, ``+top_test=top_route_parity_hub
++top_rp_sweep``)
+  Requirement: as ``top_route_parity_hub``, at the other sites of the route class of the
+  ``err_class`` cover point. Checks: after that test's round, one round per input port 0 .. 4
+  and VC (VC2 for requests, VC0 for responses) at the first router where a model route
+  (``ori_model_route``) of some MI-SI pair brings a head of that VC in on that port: the
+  entry (that router, the packet's destination, the phase of that port by
+  ``ori_model_in_phase``) corrupted through the driver, a read of the pair loses its AR or its
+  R there and is answered SLVERR by the MI timeout, exactly one capture of kind route at that
+  router, port and VC with the packet's source and destination, the entry restored and every
+  table verified; then a read of every pair used completes OKAY. Sites that no route reaches
+  are printed. ``RESULT route_sweep_sites``.
+  Not checked: route errors of W packets on VC1 (the AW of the same write reaches the
+  corrupted entry first at every hop).
 
 ``top_timeout_edge``, ``top_timeout_hub``
   Requirement: "a manager-interface timeout answers SLVERR and drops the late response"; the
@@ -2371,13 +2386,66 @@ and sign-off"). The target fails below 90 % in total, in a unit not listed in
 in the known-issues list), on a test without coverage data (a test that failed to build or
 run), on an unparsed line, an exclusion without a reason or matching no point, and on a cover
 point of this test plan without data. Exclusions are in ``dv/coverage/exclusions`` (file, line
-range, reason: only code unreachable by design); the file has none yet.
+range, reason: only code unreachable by design). The report counts a point once for every
+instance and configuration, so an exclusion (a file and a line range) holds for all of them.
 
-Figures per unit: not measured yet. The one run of the whole suite with coverage (``make
-coverage``, started at 15:00 UTC at ``nice -n 10`` with ``JOBS=4`` on the shared machine,
-under a load of about 30 on 8 cores) had not finished its first top-level builds when these
-figures were due, so no unit's figure and no list of uncovered items is given here; the next
-``make coverage`` gives them in ``build/coverage/report.txt``.
+Exclusions (``dv/coverage/exclusions``, each with its reason there):
+
+* Constant functions that the RTL evaluates only at elaboration, for localparams and
+  elaboration checks: the SECDED encoder's and decoder's column and row tables and the Hsiao
+  check, the MI decoder's table of subordinate routers, the SI write store's source index
+  tables, the endpoint index functions of ``ori_network`` and ``ori_noc``, and the functions of
+  ``ori_pkg`` from ``clog2_min1`` to ``cfg_is_legal`` and ``secded_data_col``. Their points
+  that are hit come from calls of the testbench's classes, not from the RTL; the three
+  helpers of ``ori_pkg`` that the RTL calls at run time (``lowest_onehot``,
+  ``onehot_to_idx``, ``pl_event``) are counted.
+* The default arm of the MI decoder's register write case: a write is applied only without
+  ``err``, and register word 3, the one value the other arms do not name, always has ``err``.
+
+Points reached by the tests added in this round (expected values from the specifications):
+the SI write store's full order FIFO (``si_order_full_edge``, ``si_order_full_hub``); the MI
+event unit's saturating count (``mi_stray_edge``); both pending counts of the SI control unit,
+its fence and quiesce (``si_ctrl_events``); the unmapped words of the MI decoder's registers
+(``mi_region_edge``). The two saturations are unit-level cases: by reasoning, not checked, the
+assembled NIs cannot keep two sources of one kind busy for 16 cycles in a row (the MI's stray
+heads arrive over one link; the SI's read answers are at least two cycles apart and its B
+answers share the response packer's round robin with R packets).
+
+Figures of a subset, not of the whole suite (``make coverage-report`` on the coverage runs of
+``dv/run_test.sh`` with ``ORI_COVERAGE=1``, one build per ``test.f``; the whole suite's
+figures come from the next ``make coverage``). Before: 15 tests (``si_wfull_edge``,
+``si_random_edge``, ``si_directed_edge``, ``si_pairing_edge``, ``mi_random_edge``,
+``mi_directed_edge``, ``mi_timeout_edge``, ``mi_wlast_edge``, ``secded_vectors``, ``top_hub``,
+``top_route_parity_hub``, ``top_err_header_hub``, ``top_err_payload_hub``, ``top_timeout_hub``,
+``top_saturate_hub``) without exclusions; after: those, ``mi_region_edge``,
+``top_err_single_hub`` and the four new tests (``mi_stray_edge``, ``si_order_full_edge``,
+``si_order_full_hub``, ``si_ctrl_events``) with the exclusions above.
+
+==========================  ==========================  ==========================
+unit                        before: lines, branches     after: lines, branches
+==========================  ==========================  ==========================
+``rtl/common``              37/51 72.5 %, 41/42 97.6 %  37/37 100 %, 41/42 97.6 %
+``rtl/network``             5/7 71.4 %, 0/2 0 %         5/5 100 %, none
+``rtl/pkg``                 37/74 50.0 %, 27/38 71.1 %  6/6 100 %, 6/6 100 %
+``rtl/top``                 17/23 73.9 %, 8/14 57.1 %   17/17 100 %, 8/8 100 %
+``ori_ni_mi_decode``        17/20 85.0 %, 10/10 100 %   17/17 100 %, 10/10 100 %
+``ori_ni_mi_events``        5/5 100 %, 3/4 75.0 %       5/5 100 %, 4/4 100 %
+``ori_ni_si_ctrl``          4/6 66.7 %, 10/10 100 %     6/6 100 %, 10/10 100 %
+``ori_ni_si_wstore``        15/19 78.9 %, 34/36 94.4 %  15/15 100 %, 34/34 100 %
+total of the subset         737/838 87.9 %,             SUBSET_TOTAL
+                            1,020/1,118 91.2 %
+==========================  ==========================  ==========================
+
+In the subset other units are below the target (``ori_ni_mi_rsp_unpack``, ``ori_ni_si_lite``,
+``rtl/regs``, ``rtl/router``): their tests are not in it; the last whole-suite run had them at
+or above 90 %. Cover points on the subset (sensor-hub top-level tests only, so the edge
+fabric's bins are not in it): shape 156 of 232 bins, occupancy 244 of 1,711, error class 53
+of 123 after (47 of 123 with ``top_err_single_hub`` before the bin preference, which
+raised that test's own count of error-class cross bins to 32 of the 36 corrected-class bins
+of the hub), ``OrderFifoFull`` hit in the edge SI configuration (SUBSET_OFF_HUB). The last
+whole-suite run (known-issues list) had shape 208 of 232 (every bin in the plan), occupancy
+1,038 of 1,711 (at most 1,282 in the plan), error class 77 of 123 (103 in the plan).
+
 
 
 Mutants
