@@ -62,8 +62,8 @@ Missed targets
   occupancy 1,038 of 1,711 bins, of which at most 1,282 are in the plan; the per-link
   analysis of which VCs the routes carry, and of which levels each fills to, is not done, so
   the reachable bins and the tests that would reach the missed ones are not known. Error
-  class 77 of 123, 103 in the plan: the single-bit error tests and ``top_err_soak_edge`` now
-  prefer injections for bins not hit yet (not yet measured in a whole-suite run); the route
+  class 77 of 123, 103 in the plan: ``top_err_single_hub`` now prefers injections for bins
+  not hit yet (not yet measured in a whole-suite run); the route
   class is provoked at one log port and VC only (``top_route_parity_hub``: log port 0, VC2),
   so 14 of its 15 bins in the plan stay missed until a route-parity test corrupts entries on
   other hops and directions.
@@ -293,9 +293,12 @@ Verification gaps
   cycles in a row (one link into the MI; read answers of the SI at least two cycles apart and
   B answers sharing the response packer with R packets), so the saturation arms are safety
   logic there. They are counted, not excluded.
-- ``top_err_soak_edge`` runs with ``+top_inj_bins`` (injections for error-class bins not hit
-  yet first); ``top_err_soak_hub``, a known-failing test, keeps its random picks, so that its
-  failure is not changed by a stimulus change.
+- The preference for error-class bins not hit yet (``+top_inj_bins``) is used by
+  ``top_err_single_hub`` only, the one test it was run with. ``top_err_single_edge`` and
+  ``top_err_soak_edge`` keep their random picks: their edge build with coverage was killed
+  for lack of memory on the shared machine, so they were not run with it.
+  ``top_err_soak_hub``, a known-failing test, keeps its picks so that its failure is not
+  changed by a stimulus change.
 - Metastability is not modelled; the clock-crossing latency of four read-clock cycles when a
   synchronizer resolves late is by reasoning only. The formal proofs use ideal synchronizers.
 - Not tested: errors of three or more bits; errors on two router ports in the same cycle;

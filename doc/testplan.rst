@@ -1302,8 +1302,8 @@ no threshold is applied in this release):
        port 5 (route computation is at the router inputs 0 .. 4 only; 3 bins) and NI events at
        any log port but 5 or VC but 0 (an NI event is captured at port 5, VC 0, reliability
        specification, "Error log node"; 17 bins)
-     - corrected classes: ``top_err_single_*`` (injections that fill a bin not hit yet
-       first), ``top_err_soak_*`` (``top_err_soak_edge`` likewise, ``+top_inj_bins``);
+     - corrected classes: ``top_err_single_*`` (``top_err_single_hub`` with
+       ``+top_inj_bins``: injections that fill a bin not hit yet first), ``top_err_soak_*``;
        uncorrectable: ``top_err_payload_*``, ``top_err_header_*``, ``top_err_soak_*``; route:
        ``top_route_parity_hub``, ``top_route_parity_sweep_hub``; NI event: ``top_timeout_*``,
        ``top_err_payload_*``, ``top_err_header_*``, ``top_route_parity_hub``, ``top_err_soak_*``

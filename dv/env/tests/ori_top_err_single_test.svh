@@ -2,10 +2,11 @@
 // traffic (top_err_single_edge, top_err_single_hub). Random traffic from every MI to every SI
 // with random backpressure, while the injection sequence arms next-flit single-bit flips of
 // the header or payload codeword on a random present link (router output port or NI
-// injection port) and VC, one link at a time per port, preferring picks whose bin of the
-// err_class cover point has no hit yet (ori_top_inj_seq bin_pref), and polls their firing
-// through the driver. The random traffic runs its txn_per_mi transactions per MI, and further rounds of
-// random traffic while fewer than MinFired injections have been armed. When it has drained,
+// injection port) and VC, one link at a time per port (with +top_inj_bins, as
+// top_err_single_hub runs, picks whose bin of the err_class cover point has no hit yet first),
+// and polls their firing through the driver. The random traffic runs its txn_per_mi
+// transactions per MI, and further rounds of random traffic while fewer than MinFired
+// injections have been armed. When it has drained,
 // every injection still armed is chased: writes of the (MI, SI) pairs whose packets of its VC
 // cross its link by the model's routes (ori_model_route: request and W from MI to SI, B back),
 // one at a time, each waited for, then INJ_CTRL polled, until it fired or ChaseTxn of them
@@ -124,7 +125,6 @@ class ori_top_err_single_test extends ori_top_base_test;
     iseq.dbl_pct   = 0;
     iseq.hdr_pct   = 50;
     iseq.max_armed = 4;
-    iseq.bin_pref  = 1'b1;
     fork
       begin
         random_traffic();

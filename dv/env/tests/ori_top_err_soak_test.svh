@@ -3,16 +3,16 @@
 // cycles, so that the run stays within the runner's time limit), at least 20,000
 // transactions, while the injection sequence arms a next-flit injection every 300 NoC cycles
 // (at most four armed): random link and VC, header or payload, one bit (60 %) or two (40 %)
-// (with +top_inj_bins, as top_err_soak_edge runs, picks whose bin of the err_class cover point
-// has no hit yet first). The MI timeout resolves lost transactions (1,024 ticks of 8 cycles).
-// Checks: no hang (watchdog: 20,000 cycles without a completed transaction), no response with
-// wrong data, and no error response that the error scoreboard does not attribute to an
-// uncorrectable injection on a link its packets cross; every fired uncorrectable injection
-// explains exactly one transaction; every fired injection counted at its receiving router and
-// port in its class (injected = corrected + uncorrectable per router and port, every counter of
-// every present port read through the driver); every capture read by the interrupt service is a
-// prediction. The reuse gap of the injection sequence avoids the case that the reliability
-// specification leaves uncounted (a flit discarded before its check).
+// (with +top_inj_bins, picks whose bin of the err_class cover point has no hit yet first;
+// neither soak test sets it). The MI timeout resolves lost transactions (1,024 ticks of 8
+// cycles). Checks: no hang (watchdog: 20,000 cycles without a completed transaction), no
+// response with wrong data, and no error response that the error scoreboard does not
+// attribute to an uncorrectable injection on a link its packets cross; every fired
+// uncorrectable injection explains exactly one transaction; every fired injection counted at
+// its receiving router and port in its class (injected = corrected + uncorrectable per router
+// and port, every counter of every present port read through the driver); every capture read
+// by the interrupt service is a prediction. The reuse gap of the injection sequence avoids the
+// case that the reliability specification leaves uncounted (a flit discarded before its check).
 class ori_top_err_soak_test extends ori_top_base_test;
 
   function new(ori_top_cfg cfg, string name);
