@@ -2432,19 +2432,21 @@ unit                        before: lines, branches     after: lines, branches
 ``ori_ni_mi_events``        5/5 100 %, 3/4 75.0 %       5/5 100 %, 4/4 100 %
 ``ori_ni_si_ctrl``          4/6 66.7 %, 10/10 100 %     6/6 100 %, 10/10 100 %
 ``ori_ni_si_wstore``        15/19 78.9 %, 34/36 94.4 %  15/15 100 %, 34/34 100 %
-total of the subset         737/838 87.9 %,             SUBSET_TOTAL
-                            1,020/1,118 91.2 %
+total of the subset         737/838 87.9 %,             708/741 95.5 %,
+                            1,020/1,118 91.2 %          1,000/1,076 92.9 %
 ==========================  ==========================  ==========================
 
 In the subset other units are below the target (``ori_ni_mi_rsp_unpack``, ``ori_ni_si_lite``,
 ``rtl/regs``, ``rtl/router``): their tests are not in it; the last whole-suite run had them at
 or above 90 %. Cover points on the subset (sensor-hub top-level tests only, so the edge
-fabric's bins are not in it): shape 156 of 232 bins, occupancy 244 of 1,711, error class 53
-of 123 after (47 of 123 with ``top_err_single_hub`` before the bin preference, which
-raised that test's own count of error-class cross bins to 32 of the 36 corrected-class bins
-of the hub), ``OrderFifoFull`` hit in the edge SI configuration (SUBSET_OFF_HUB). The last
-whole-suite run (known-issues list) had shape 208 of 232 (every bin in the plan), occupancy
-1,038 of 1,711 (at most 1,282 in the plan), error class 77 of 123 (103 in the plan).
+fabric's bins are not in it), before and after: shape 151 and 156 of 232 bins, occupancy 244
+and 244 of 1,711, error class 15 and 53 of 123 (before without ``top_err_single_hub``; that
+test alone, with ``+top_inj_bins``, hit 32 of the 36 cross bins of the corrected classes on
+the hub); ``OrderFifoFull`` missed before, hit by ``si_order_full_edge`` and
+``si_order_full_hub`` after (not in the top-level runs, whose SI instances the report lists
+apart). The last whole-suite run (known-issues list) had shape 208 of 232 (every bin in the
+plan), occupancy 1,038 of 1,711 (at most 1,282 in the plan), error class 77 of 123 (103 in
+the plan).
 
 
 
