@@ -55,18 +55,17 @@ Missed targets
   97.1 % of branches (1,161 of 1,196) in total, with eight units below 90 %. Since then the
   constant functions evaluated only at elaboration and one unreachable case arm are excluded
   (``dv/coverage/exclusions``) and tests reach the other points of those units; on a subset
-  of 21 tests every one of the eight is at 100 % of lines and branches (figures in the test
-  plan, "Coverage") and ``dv/coverage/known_below.txt`` lists no unit. Not measured: the whole
+  of 22 tests all eight have 100 % of their lines and at least 97.6 % of their branches
+  (figures in the test plan, "Coverage"; ``make coverage-report``) and ``dv/coverage/known_below.txt`` lists no unit. Not measured: the whole
   suite with these changes (the next ``make coverage``).
 - Coverage, the test plan's cover points (no threshold in this release; last whole-suite run):
   occupancy 1,038 of 1,711 bins, of which at most 1,282 are in the plan; the per-link
   analysis of which VCs the routes carry, and of which levels each fills to, is not done, so
   the reachable bins and the tests that would reach the missed ones are not known. Error
-  class 77 of 123, 103 in the plan: ``top_err_single_hub`` now prefers injections for bins
-  not hit yet (not yet measured in a whole-suite run); the route
-  class is provoked at one log port and VC only (``top_route_parity_hub``: log port 0, VC2),
-  so 14 of its 15 bins in the plan stay missed until a route-parity test corrupts entries on
-  other hops and directions.
+  class 77 of 123, 102 in the plan: ``top_err_single_hub`` now prefers injections for bins
+  not hit yet and ``top_route_parity_sweep_hub`` provokes route errors at 9 of the 14 route
+  bins in the plan (neither yet measured in a whole-suite run); the route bins of VC1 (a W
+  head that reaches a corrupted entry before its AW) are not provoked by any test.
 - Sensor-hub area: every unit below 40,000 cells and the hub at most 338,000 cells after the
   interface, crossing and memory changes: not measured on the changed RTL (see "Sensor-hub
   layout" below); the routers, error logs, counter nodes and flit ports, about 265,000 cells

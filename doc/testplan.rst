@@ -1298,10 +1298,13 @@ no threshold is applied in this release):
      - every top test; the most from ``top_saturate_hub``, ``top_err_soak_*``
    * - ``err_class``: header corrected, header uncorrectable, payload corrected, payload
        uncorrectable, route, NI event x log port 0..5 x VC
-     - 108 (123 with the coverpoints); in the plan 88 (103): left out are route errors at log
-       port 5 (route computation is at the router inputs 0 .. 4 only; 3 bins) and NI events at
-       any log port but 5 or VC but 0 (an NI event is captured at port 5, VC 0, reliability
-       specification, "Error log node"; 17 bins)
+     - 108 (123 with the coverpoints); in the plan 87 (102): left out are route errors at log
+       port 5 (route computation is at the router inputs 0 .. 4 only; 3 bins), route errors of
+       VC2 at log port 1 (route errors need the route tables, which only the sensor hub has,
+       and no request route of its tables enters a router on port 1, by the model's routes as
+       walked by ``top_route_parity_sweep_hub``; 1 bin) and NI events at any log port but 5 or
+       VC but 0 (an NI event is captured at port 5, VC 0, reliability specification, "Error log
+       node"; 17 bins)
      - corrected classes: ``top_err_single_*`` (``top_err_single_hub`` with
        ``+top_inj_bins``: injections that fill a bin not hit yet first), ``top_err_soak_*``;
        uncorrectable: ``top_err_payload_*``, ``top_err_header_*``, ``top_err_soak_*``; route:
@@ -2418,8 +2421,9 @@ figures come from the next ``make coverage``). Before: 15 tests (``si_wfull_edge
 ``mi_directed_edge``, ``mi_timeout_edge``, ``mi_wlast_edge``, ``secded_vectors``, ``top_hub``,
 ``top_route_parity_hub``, ``top_err_header_hub``, ``top_err_payload_hub``, ``top_timeout_hub``,
 ``top_saturate_hub``) without exclusions; after: those, ``mi_region_edge``,
-``top_err_single_hub`` and the four new tests (``mi_stray_edge``, ``si_order_full_edge``,
-``si_order_full_hub``, ``si_ctrl_events``) with the exclusions above.
+``top_err_single_hub`` and the five new tests (``mi_stray_edge``, ``si_order_full_edge``,
+``si_order_full_hub``, ``si_ctrl_events``, ``top_route_parity_sweep_hub``) with the
+exclusions above.
 
 ==========================  ==========================  ==========================
 unit                        before: lines, branches     after: lines, branches
@@ -2440,12 +2444,13 @@ In the subset other units are below the target (``ori_ni_mi_rsp_unpack``, ``ori_
 ``rtl/regs``, ``rtl/router``): their tests are not in it; the last whole-suite run had them at
 or above 90 %. Cover points on the subset (sensor-hub top-level tests only, so the edge
 fabric's bins are not in it), before and after: shape 151 and 156 of 232 bins, occupancy 244
-and 244 of 1,711, error class 15 and 53 of 123 (before without ``top_err_single_hub``; that
+and 244 of 1,711, error class 15 and 61 of 123 (before without ``top_err_single_hub``; that
 test alone, with ``+top_inj_bins``, hit 32 of the 36 cross bins of the corrected classes on
-the hub); ``OrderFifoFull`` missed before, hit by ``si_order_full_edge`` and
+the hub; the route class 1 bin before, 9 of its 14 bins in the plan after, with
+``top_route_parity_sweep_hub``, the VC1 ones missed); ``OrderFifoFull`` missed before, hit by ``si_order_full_edge`` and
 ``si_order_full_hub`` after (not in the top-level runs, whose SI instances the report lists
 apart). The last whole-suite run (known-issues list) had shape 208 of 232 (every bin in the
-plan), occupancy 1,038 of 1,711 (at most 1,282 in the plan), error class 77 of 123 (103 in
+plan), occupancy 1,038 of 1,711 (at most 1,282 in the plan), error class 77 of 123 (102 in
 the plan).
 
 
