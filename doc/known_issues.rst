@@ -55,14 +55,14 @@ Missed targets
   97.1 % of branches (1,161 of 1,196) in total, with eight units below 90 %. Since then the
   constant functions evaluated only at elaboration and one unreachable case arm are excluded
   (``dv/coverage/exclusions``) and tests reach the other points of those units; on a subset
-  of 22 tests all eight have 100 % of their lines and at least 97.6 % of their branches
+  of 23 tests all eight have 100 % of their lines and at least 97.6 % of their branches
   (figures in the test plan, "Coverage"; ``make coverage-report``) and ``dv/coverage/known_below.txt`` lists no unit. Not measured: the whole
   suite with these changes (the next ``make coverage``).
 - Coverage, the test plan's cover points (no threshold in this release; last whole-suite run):
   occupancy 1,038 of 1,711 bins, of which at most 1,282 are in the plan; the per-link
   analysis of which VCs the routes carry, and of which levels each fills to, is not done, so
   the reachable bins and the tests that would reach the missed ones are not known. Error
-  class 77 of 123, 102 in the plan: ``top_err_single_hub`` now prefers injections for bins
+  class 77 of 123, 102 in the plan: the single-bit error tests now prefer injections for bins
   not hit yet and ``top_route_parity_sweep_hub`` provokes route errors at 9 of the 14 route
   bins in the plan (neither yet measured in a whole-suite run); the route bins of VC1 (a W
   head that reaches a corrupted entry before its AW) are not provoked by any test.
@@ -293,9 +293,9 @@ Verification gaps
   B answers sharing the response packer with R packets), so the saturation arms are safety
   logic there. They are counted, not excluded.
 - The preference for error-class bins not hit yet (``+top_inj_bins``) is used by
-  ``top_err_single_hub`` only, the one test it was run with. ``top_err_single_edge`` and
-  ``top_err_soak_edge`` keep their random picks: their edge build with coverage was killed
-  for lack of memory on the shared machine, so they were not run with it.
+  ``top_err_single_hub`` and ``top_err_single_edge``, which were run with it and passed.
+  ``top_err_soak_edge`` keeps its random picks: it was not run with the preference (one edge
+  build with coverage was killed for lack of memory on the shared machine).
   ``top_err_soak_hub``, a known-failing test, keeps its picks so that its failure is not
   changed by a stimulus change.
 - Metastability is not modelled; the clock-crossing latency of four read-clock cycles when a

@@ -1305,8 +1305,8 @@ no threshold is applied in this release):
        walked by ``top_route_parity_sweep_hub``; 1 bin) and NI events at any log port but 5 or
        VC but 0 (an NI event is captured at port 5, VC 0, reliability specification, "Error log
        node"; 17 bins)
-     - corrected classes: ``top_err_single_*`` (``top_err_single_hub`` with
-       ``+top_inj_bins``: injections that fill a bin not hit yet first), ``top_err_soak_*``;
+     - corrected classes: ``top_err_single_*`` (with ``+top_inj_bins``: injections that fill
+       a bin not hit yet first), ``top_err_soak_*``;
        uncorrectable: ``top_err_payload_*``, ``top_err_header_*``, ``top_err_soak_*``; route:
        ``top_route_parity_hub``, ``top_route_parity_sweep_hub``; NI event: ``top_timeout_*``,
        ``top_err_payload_*``, ``top_err_header_*``, ``top_route_parity_hub``, ``top_err_soak_*``
@@ -2421,7 +2421,7 @@ figures come from the next ``make coverage``). Before: 15 tests (``si_wfull_edge
 ``mi_directed_edge``, ``mi_timeout_edge``, ``mi_wlast_edge``, ``secded_vectors``, ``top_hub``,
 ``top_route_parity_hub``, ``top_err_header_hub``, ``top_err_payload_hub``, ``top_timeout_hub``,
 ``top_saturate_hub``) without exclusions; after: those, ``mi_region_edge``,
-``top_err_single_hub`` and the five new tests (``mi_stray_edge``, ``si_order_full_edge``,
+``top_err_single_hub``, ``top_err_single_edge`` and the five new tests (``mi_stray_edge``, ``si_order_full_edge``,
 ``si_order_full_hub``, ``si_ctrl_events``, ``top_route_parity_sweep_hub``) with the
 exclusions above.
 
@@ -2436,20 +2436,20 @@ unit                        before: lines, branches     after: lines, branches
 ``ori_ni_mi_events``        5/5 100 %, 3/4 75.0 %       5/5 100 %, 4/4 100 %
 ``ori_ni_si_ctrl``          4/6 66.7 %, 10/10 100 %     6/6 100 %, 10/10 100 %
 ``ori_ni_si_wstore``        15/19 78.9 %, 34/36 94.4 %  15/15 100 %, 34/34 100 %
-total of the subset         737/838 87.9 %,             708/741 95.5 %,
-                            1,020/1,118 91.2 %          1,000/1,076 92.9 %
+total of the subset         737/838 87.9 %,             713/742 96.1 %,
+                            1,020/1,118 91.2 %          1,007/1,076 93.6 %
 ==========================  ==========================  ==========================
 
 In the subset other units are below the target (``ori_ni_mi_rsp_unpack``, ``ori_ni_si_lite``,
 ``rtl/regs``, ``rtl/router``): their tests are not in it; the last whole-suite run had them at
-or above 90 %. Cover points on the subset (sensor-hub top-level tests only, so the edge
-fabric's bins are not in it), before and after: shape 151 and 156 of 232 bins, occupancy 244
-and 244 of 1,711, error class 15 and 61 of 123 (before without ``top_err_single_hub``; that
-test alone, with ``+top_inj_bins``, hit 32 of the 36 cross bins of the corrected classes on
-the hub; the route class 1 bin before, 9 of its 14 bins in the plan after, with
-``top_route_parity_sweep_hub``, the VC1 ones missed); ``OrderFifoFull`` missed before, hit by ``si_order_full_edge`` and
-``si_order_full_hub`` after (not in the top-level runs, whose SI instances the report lists
-apart). The last whole-suite run (known-issues list) had shape 208 of 232 (every bin in the
+or above 90 %. Cover points on the subset, before (sensor-hub top-level tests only) and after
+(with ``top_err_single_edge``): shape 151 and 207 of 232 bins, occupancy 244 and 810 of
+1,711, error class 15 and 61 of 123 (before without ``top_err_single_hub``; that test alone,
+with ``+top_inj_bins``, hit 32 of the 36 cross bins of the corrected classes on the hub, and
+``top_err_single_edge`` with it added none; the route class 1 bin before, 9 of its 14 bins in
+the plan after, with ``top_route_parity_sweep_hub``, the VC1 ones missed); ``OrderFifoFull``
+missed before, hit by ``si_order_full_edge`` and ``si_order_full_hub`` after (not in the
+top-level runs, whose SI instances the report lists apart). The last whole-suite run (known-issues list) had shape 208 of 232 (every bin in the
 plan), occupancy 1,038 of 1,711 (at most 1,282 in the plan), error class 77 of 123 (102 in
 the plan).
 
