@@ -1483,8 +1483,7 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   route, port 0, VC2, SrcID and DestID); the driver restores the entry and verifies every
   table; a write and a read then complete OKAY.
 
-``top_route_parity_sweep_hub`` (the build of ``top_hub``, ``+top_test=top_route_parity_hub
-+top_rp_sweep``)
+``top_route_parity_sweep_hub`` (the build of ``top_hub``, ``+top_test=top_route_parity_hub +top_rp_sweep``)
   Requirement: as ``top_route_parity_hub``, at the other sites of the route class of the
   ``err_class`` cover point. Checks: after that test's round, one round per input port 0 .. 4
   and VC (VC2 for requests, VC0 for responses) at the first router where a model route
@@ -2440,9 +2439,9 @@ total of the subset         737/838 87.9 %,             713/742 96.1 %,
                             1,020/1,118 91.2 %          1,007/1,076 93.6 %
 ==========================  ==========================  ==========================
 
-In the subset other units are below the target (``ori_ni_mi_rsp_unpack``, ``ori_ni_si_lite``,
-``rtl/regs``, ``rtl/router``): their tests are not in it; the last whole-suite run had them at
-or above 90 %. Cover points on the subset, before (sensor-hub top-level tests only) and after
+In the subset other units are below the target (``ori_ni_mi_rsp_unpack``, ``rtl/regs``,
+``rtl/router``), so ``make coverage-report`` on it fails: their tests are not in it; the last
+whole-suite run had them at or above 90 %. Cover points on the subset, before (sensor-hub top-level tests only) and after
 (with ``top_err_single_edge``): shape 151 and 207 of 232 bins, occupancy 244 and 810 of
 1,711, error class 15 and 61 of 123 (before without ``top_err_single_hub``; that test alone,
 with ``+top_inj_bins``, hit 32 of the 36 cross bins of the corrected classes on the hub, and
