@@ -44,10 +44,11 @@ the tests that check it; the sections below give what each test checks and what 
    * - 8 manager interface
      - ``mi_*``, ``mi_net_*``, ``mi_region_edge``, ``mi_timeout_*``, ``mi_lost_rsp_*``,
        ``mi_split_r_*``, ``mi_wlast_edge``, ``mi_rready_edge``, ``mi_net_rready_edge``,
-       ``e2e_*``, ``top_ordering_edge``
+       ``mi_stray_edge``, ``e2e_*``, ``top_ordering_edge``
      - a poisoned R head through the network
    * - 9 subordinate interface
-     - ``si_*``, ``si_pairing_*``, ``si_wfull_edge``, ``si_fence_edge``, ``e2e_*``
+     - ``si_*``, ``si_pairing_*``, ``si_order_full_*``, ``si_wfull_edge``, ``si_fence_edge``,
+       ``si_ctrl_events``, ``e2e_*``
      -
    * - 10 clock-domain crossing
      - ``cdc_*``, ``formal_sva_cdc_fifo*``, ``make formal``, ``top_*`` (real clocks)
@@ -64,7 +65,7 @@ the tests that check it; the sections below give what each test checks and what 
      - the syndrome of a corrected error (corrected errors are counted, not captured)
    * - 13 register block, status chain, interrupts, error injection
      - ``regs_*``, ``rel_log_*``, ``rel_inject_*``; interrupt service and injection through
-       the driver at the top level: ``top_err_*``, ``top_timeout_*``, ``top_route_parity_hub``
+       the driver at the top level: ``top_err_*``, ``top_timeout_*``, ``top_route_parity_*``
      -
    * - 14 performance counters, quiesce, clock gates, scan
      - ``router_perf_*``, ``router_perf_gating_*``, ``network_gating_*``, ``cnt_*``,
