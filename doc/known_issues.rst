@@ -19,15 +19,6 @@ it; it must always match this section. Each stays in the suite:
   arrival, so a router with its gate enabled could stop its clock while its link layer needs
   it. The fix (a wake-up term of the link layer in the router's and the NI's gate enables) is
   not made; no shipped configuration has the link layer on.
-- ``cdc_axi_si``: the bench's AW channel fills 2 of its 8 entries in the depth phase, because
-  its bench manager lets AWs lead their W bursts by at most 24 bursts and that lead is nearly
-  used when the phase begins (a bench limit; the AW FIFO is the same cell as the other four
-  channels, which fill to 8). ``cdc_axi_mi`` shows the same on 11 of 20 further seeds
-  (``make seeds``).
-- ``cdc_quiesce_mi_rerequest``: with the crossing FIFOs at ``cdc_depth``, the bench's NI model
-  takes one W burst ahead of its AW when the bench turns its AW source off and can then never
-  go idle; the crossing's fence handles a W burst that precedes its AW as the crossing
-  document specifies. The test passed on the deeper W FIFO.
 - ``top_irq_group_hub`` (the interrupt service on the error group status): it prints its
   service-time figures and then reaches the runner's time limit; its error scoreboard also
   reports injections attributed without firing, two with no transaction, and one count
@@ -338,8 +329,14 @@ Verification gaps
   passed for ``cdc_apb_100_500``, ``cdc_fifo_400_500``, ``fifo_random``,
   ``network_traffic_hub``, ``router_random_edge_r0``, ``router_random_edge_r5``,
   ``router_random_hub_r0``, ``rr_arb_random`` and, after a bench fix, ``credit_counter_random``;
-  10 of 20 run and passed for ``router_random_edgeyx_r6``; ``cdc_axi_mi`` failed 11 of 20
-  (the AW fill above); ``top_hub`` on seed 101 did not end within 1,800 s of wall time on a
+  10 of 20 run and passed for ``router_random_edgeyx_r6``; ``cdc_axi_mi`` failed 11 of 20 on
+  the AW depth; after the bench fix (its drain waits for the W bursts and AWs its manager
+  owes) ``cdc_axi_mi``, ``cdc_axi_si`` and ``cdc_quiesce_mi_rerequest`` passed seeds 101 to
+  120, run one by one on the test's simulator, not through ``make seeds``;
+  ``cdc_quiesce_mi_mixed`` fails seed 110 (of 101 to 110 run) on its cover of a fence lift
+  checked at the release of a reset the pin request fell in (about one round in 15 draws that
+  case, so 30 rounds miss it about one run in eight; the same before the bench fix);
+  ``top_hub`` on seed 101 did not end within 1,800 s of wall time on a
   loaded machine (a hang or the load: undecided). The other random tests, the edge top-level
   ones among them, were not run on further seeds, and the first-edge assertion failures that
   led to the reset change were not reproduced before it.

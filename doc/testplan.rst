@@ -598,7 +598,9 @@ assertion of the design occurred; a watchdog fails a hang.
   W, AR from the manager side to the subordinate side; B, R back): random beats held until
   taken, random sink readiness; W in bursts of 1 to 16 beats with WLAST on the last
   (``ori_tb_cdc_wburst_chan``), one burst per AW, at most 2 bursts ahead of their AWs and at
-  most 24 AWs ahead of their bursts. Checks per channel as for the FIFO (in order, no loss or duplicate, no beat
+  most 24 AWs ahead of their bursts; as an AXI4 manager must, the bench sends the W burst of
+  every AW taken and the AW of every W burst started, also with its sources off, and a drain
+  ends only when nothing is owed, offered or in flight. Checks per channel as for the FIFO (in order, no loss or duplicate, no beat
   with none in flight, valid and data held until taken, no X out of reset). Phases: eight
   phases of 2,000 endpoint cycles with random rates on all five channels at once; depth: all
   sinks stalled, all sources offering, beats taken per channel (``RESULT
@@ -2411,7 +2413,13 @@ Results of ``make seeds`` as far as it ran (seeds 101 to 120, ``JOBS=3`` at ``ni
 falling clock edge, after the first rising one (``CountInRange`` at 5 ns), 20 of 20 after the
 checker's reset was made a level from power-up; ``cdc_axi_mi``: 9 of 20 passed, seeds 101,
 102, 103, 104, 106, 107, 109, 110, 112, 114, 115 fail the depth check of the AW channel (2 to 7
-AW beats taken with the sink stalled, the specification 8; W, B, AR and R full); not yet
-decided whether the bench or the RTL; ``top_hub``: committed seed passed, seed 101 ended by the
+AW beats taken with the sink stalled, the specification 8; W, B, AR and R full). The cause was
+the bench: its drain ended while the W source still owed the bursts of up to 23 AWs taken
+(a slow W source had no beat offered at that moment), so the depth phase began with the AW
+lead bound nearly used. With the drain waiting for owed beats, ``cdc_axi_mi``, ``cdc_axi_si``
+and ``cdc_quiesce_mi_rerequest`` passed seeds 101 to 120 (20 of 20 each, run one by one on
+the test's simulator with ``+verilator+seed``, not through ``make seeds``);
+``cdc_quiesce_mi_mixed`` passed 9 of seeds 101 to 110 (seed 110 fails its cover of a fence
+lift at a reset release, the same before the bench change); ``top_hub``: committed seed passed, seed 101 ended by the
 time limit (1,800 s, the committed seed ends in 246 s), undecided. Not run (time): every other
 random test of ``SEED_TESTS``, the edge top-level ones among them.

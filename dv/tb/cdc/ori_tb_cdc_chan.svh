@@ -44,6 +44,10 @@ class ori_tb_cdc_chan #(
     return src_valid_q;
   endfunction
 
+  virtual function bit src_owes();
+    return must_offer();
+  endfunction
+
   // Forgets every beat in flight and the beat offered (the crossing and the source were reset).
   virtual function void flush();
     sb.delete();
@@ -62,9 +66,9 @@ class ori_tb_cdc_chan #(
     return num_offered < offer_limit;
   endfunction
 
-  // The source owes a beat whether or not src_on is set (the W of an accepted AW).
+  // The source owes a beat whether or not src_on is set (the AW of a W burst started).
   virtual function bit must_offer();
-    return 1'b0;
+    return num_offered < owed_limit;
   endfunction
 
   virtual function data_t new_beat();

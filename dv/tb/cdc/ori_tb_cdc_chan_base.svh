@@ -17,6 +17,10 @@ virtual class ori_tb_cdc_chan_base;
   // fewer than offer_limit have been started; the bench moves it to bound one channel's lead
   // over another, as the subordinate's buffering bounds it in the system.
   longint unsigned offer_limit;
+  // Owed limit: the source starts a new beat whether or not src_on is set while fewer than
+  // owed_limit have been started; the bench moves it for the AW that an AXI4 manager owes for
+  // a W burst it has started ahead of that AW.
+  longint unsigned owed_limit;
   longint unsigned num_offered;
   // Counters
   longint unsigned num_src_hs;  // handshakes at the source
@@ -34,6 +38,7 @@ virtual class ori_tb_cdc_chan_base;
     src_quiet     = 1'b1;
     dst_quiet     = 1'b1;
     offer_limit   = 64'hffff_ffff_ffff_ffff;
+    owed_limit    = 0;
     num_offered   = 0;
     num_src_hs    = 0;
     num_beats     = 0;
@@ -50,6 +55,8 @@ virtual class ori_tb_cdc_chan_base;
   pure virtual function int unsigned outstanding();
   // A beat offered at the source and not yet taken.
   pure virtual function bit src_pending();
+  // The source owes a beat it has not offered yet (a drain waits for it).
+  pure virtual function bit src_owes();
   // Forgets every beat in flight (the crossing was reset).
   pure virtual function void flush();
   // dst valid, sampled now.

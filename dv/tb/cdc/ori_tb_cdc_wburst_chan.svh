@@ -3,7 +3,9 @@
 // last (the bit set in last_mask of the flat payload). As an AXI4 manager must, the source
 // sends one burst for every AW handshake, also with src_on clear; it may start up to
 // lead_bursts bursts ahead of their AWs. aw_lead() (AW handshakes ahead of the W bursts
-// completed) lets the bench bound the AW lead in turn. Counts restart at a flush (reset).
+// completed) lets the bench bound the AW lead in turn, and w_lead() (W bursts started ahead of
+// the AW handshakes) gives the AWs that the manager owes, also with the AW source off. Counts
+// restart at a flush (reset).
 class ori_tb_cdc_wburst_chan #(
     int unsigned Width = 8
 ) extends ori_tb_cdc_chan #(Width);
@@ -40,6 +42,12 @@ class ori_tb_cdc_wburst_chan #(
   // AW handshakes ahead of the W bursts completed since the last flush (0 if W leads).
   function longint unsigned aw_lead();
     return (aw_count() > bursts_done - w_base) ? aw_count() - (bursts_done - w_base) : 0;
+  endfunction
+
+  // W bursts started ahead of the AW handshakes since the last flush (0 if AW leads): the
+  // manager owes an AW for each.
+  function longint unsigned w_lead();
+    return (bursts_started() > aw_count()) ? bursts_started() - aw_count() : 0;
   endfunction
 
   virtual function bit may_offer();

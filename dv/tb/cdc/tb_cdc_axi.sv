@@ -30,6 +30,9 @@ module tb #(
   // AWs, AWs ahead of their W bursts (the MI's buffering bounds both in the system).
   localparam int unsigned WLeadBursts = 2;
   localparam int unsigned AwLeadBursts = 24;
+  // Beats the manager may still owe when a drain begins: the W bursts of AWs that lead by up to
+  // AwLeadBursts (the AWs owed for leading W bursts are fewer). The drain waits for them too.
+  localparam int unsigned OwedBeats = AwLeadBursts * ori_pkg::MaxBurstBeats;
 
   logic ep_clk;
   logic noc_clk;
@@ -57,10 +60,13 @@ module tb #(
       .noc_qack     (1'b0)
   );
 
+  // The bench's AXI4 manager: an AW may lead its W burst by AwLeadBursts, and the AW of every
+  // W burst started ahead of it is owed (sent also with the AW source off).
   always @(posedge mgr_clk) begin : manager_leads
     if (test.w_chan != null) begin
       test.aw_chan.offer_limit = test.aw_chan.num_src_hs +
           ((test.w_chan.aw_lead() < AwLeadBursts) ? 1 : 0);
+      test.aw_chan.owed_limit = test.aw_chan.num_src_hs + test.w_chan.w_lead();
     end
   end
 
@@ -173,12 +179,15 @@ module tb #(
     end
   endtask
 
-  // Stops new beats and waits until every beat is out; fails on a beat that stays in.
+  // Stops new beats, lets the sources send what the manager owes (W bursts of accepted AWs, AWs
+  // of W bursts started) at full rate and waits until every beat is out; fails on a beat that
+  // stays in or is still owed.
   task automatic drain();
     int unsigned waited;
     bit          busy;
     foreach (test.chans[i]) begin
       test.chans[i].src_on  = 1'b0;
+      test.chans[i].src_pct = 100;
       test.chans[i].dst_pct = 100;
     end
     waited = 0;
@@ -187,11 +196,15 @@ module tb #(
       waited++;
       busy = 1'b0;
       foreach (test.chans[i]) begin
-        if (test.chans[i].src_pending() || test.chans[i].outstanding() != 0) busy = 1'b1;
+        if (test.chans[i].src_pending() || test.chans[i].src_owes() ||
+            test.chans[i].outstanding() != 0) begin
+          busy = 1'b1;
+        end
       end
-    end while (busy && waited < 4 * WaitBeats + 200);
+    end while (busy && waited < 4 * WaitBeats + 200 + OwedBeats);
     foreach (test.chans[i]) begin
-      if (test.chans[i].src_pending() || test.chans[i].outstanding() != 0) begin
+      if (test.chans[i].src_pending() || test.chans[i].src_owes() ||
+          test.chans[i].outstanding() != 0) begin
         test.chans[i].fail($sformatf("drain: %0d beats not delivered", test.chans[i].outstanding()
                            ));
       end

@@ -164,10 +164,12 @@ module tb #(
     return BoundCycles * (ep_period_ps + noc_period_ps) * 1ps;
   endfunction
 
-  // The AXI manager's leads (W bursts ahead of AWs and the reverse) at the manager side.
+  // The AXI manager's leads (W bursts ahead of AWs and the reverse) at the manager side; the
+  // AW of every W burst started ahead of it is owed (sent also with the AW source off).
   always @(posedge mgr_clk) begin : manager_leads
     if (started) begin
       aw_chan.offer_limit = aw_chan.num_src_hs + ((w_chan.aw_lead() < AwLeadBursts) ? 1 : 0);
+      aw_chan.owed_limit  = aw_chan.num_src_hs + w_chan.w_lead();
     end
   end
 
@@ -575,7 +577,11 @@ module tb #(
       @(posedge ep_clk);
       waited++;
       busy = 1'b0;
-      foreach (chans[i]) if (chans[i].src_pending() || chans[i].outstanding() != 0) busy = 1'b1;
+      foreach (chans[i]) begin
+        if (chans[i].src_pending() || chans[i].src_owes() || chans[i].outstanding() != 0) begin
+          busy = 1'b1;
+        end
+      end
     end while (busy && waited < 4000);
     if (busy) fail("drain: beats not delivered");
   endtask
@@ -744,8 +750,11 @@ module tb #(
     repeat ($urandom_range(200, 20)) @(posedge ep_clk);
     set_pin(1'b1);
     wait_ep_qack(1'b1, "after the request");
-    // The endpoint's request sources stop; the network interface keeps answering (B and R),
-    // so that the AR sent below can complete and the second request be acknowledged.
+    // The endpoint's request sources stop starting new requests; the network interface keeps
+    // answering (B and R), so that the AR sent below can complete and the second request be
+    // acknowledged. What the manager owes it still sends: the W bursts of accepted AWs, and the
+    // AW of a W burst started ahead of it (held at the fence until the drop, and taken through
+    // the second request's fence as the crossing document allows).
     aw_chan.src_on = 1'b0;
     w_chan.src_on  = 1'b0;
     ar_chan.src_on = 1'b0;
