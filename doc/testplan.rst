@@ -1215,9 +1215,19 @@ prediction, so a fault-free test must read zero everywhere; a capture read by th
 service matches an uncorrectable injection (router, port, VC, kind, syndrome, and SrcID and
 DestID of a pair crossing the link, for a header error possibly with the mask's bits applied);
 corrected errors never capture; kind 7 (NI event) captures only after an uncorrectable
-injection, a route error or a timeout the test provoked, never for decerr or proto_err; every
-router that received an uncorrectable error has a record; every fired uncorrectable injection
-explains exactly one transaction (``check_claims``).
+injection, a route error or a timeout the test provoked, never for decerr or proto_err; a
+record with overflow alone (no capture, no timeout) only where the node's previous record held
+a capture, which the service's write-back released (an event that would have captured arrived
+between the service's ERR_STATUS read and its write-back and, by the reliability
+specification, set overflow only); every router that received an uncorrectable error has a
+record; every fired uncorrectable injection explains exactly one transaction
+(``check_claims``). Which of several injections open on a pair's paths caused a given error
+response is not known, so the attribution is a matching of error responses to injections made
+before them (each explains at most one): a response is accepted when the matching can grow by
+it, moving earlier responses to other injections that explain them too; at the end the
+matching is built again over the fired injections alone and must cover every accepted
+response and every fired uncorrectable injection. Injections disarmed without firing explain
+nothing.
 
 Interrupt agent (``ori_top_irq_agent``). When ``irq_error_o`` or ``irq_timeout_o`` is high it
 runs the service (IRQ_STATUS, then ERR_STATUS of every node; for a node flagging an error or a

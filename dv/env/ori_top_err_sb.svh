@@ -9,12 +9,23 @@
 //     receiving node with its port, VC, the predicted syndrome and a (SrcID, DestID) whose
 //     packets of that VC cross the link (for a header error the IDs may be those received,
 //     with the mask applied); NI events capture as kind 7 only after an uncorrectable
-//     injection, a route error or a timeout the test provoked;
+//     injection, a route error or a timeout the test provoked; a record with overflow set and
+//     neither capture nor timeout is accepted only where the node's previous record held a
+//     capture (an event that would have captured arrived between the service's ERR_STATUS
+//     read and its write-back, which releases the capture and leaves overflow: reliability
+//     specification, "Error log node"; driver document, "Limits"), after a provoked error;
 //   - transactions: the main scoreboard asks claim() for every transaction that ended with
-//     SLVERR where the model predicted OKAY; it is accepted when an uncorrectable injection
-//     on a link its packets cross (request and W from MI to SI, B and R back) has no
-//     transaction attributed yet. At the end every fired uncorrectable injection has exactly
-//     one, and every single-bit injection none.
+//     SLVERR where the model predicted OKAY. Such a transaction may be explained by an
+//     uncorrectable injection made before its response, on a link its packets cross (request
+//     and W from MI to SI, B and R back); each injection explains at most one transaction.
+//     Several injections may be open on one pair's paths at once, so which one caused a
+//     given response is not known: the attribution is a matching between transactions and
+//     injections. A transaction is accepted when the matching can grow by it (an augmenting
+//     path: transactions already accepted may move to another injection that explains them
+//     too); one that cannot is an unexplained error. At the end the matching is built again
+//     over the fired injections alone: every accepted transaction and every fired
+//     uncorrectable injection must be matched (one transaction each), and single-bit
+//     injections explain none.
 // Route-table parity errors and timeouts that a test provokes are announced with
 // expect_route() and expect_timeouts().
 class ori_top_err_sb;
@@ -37,6 +48,16 @@ class ori_top_err_sb;
   int unsigned    route_seen;
   bit             timeouts_expected;
   ori_top_err_rec recs                                                                    [$];
+  bit             cap_read[int];  // [router]: the node's last record held a capture
+  // Transactions accepted by claim(): routers of the pair, direction, time, description, and
+  // the injection matched to each (index into inj, -1 none)
+  int unsigned    tx_mi                                                                   [$];
+  int unsigned    tx_si                                                                   [$];
+  bit             tx_write                                                                [$];
+  time            tx_time                                                                 [$];
+  string          tx_what                                                                 [$];
+  int             tx_match                                                                [$];
+  int unsigned    n_ovf_only;  // records with overflow alone, after a released capture
 
   function new(ori_top_cfg cfg, ori_top_cov cov, ori_top_drv drv);
     this.cfg          = cfg;
@@ -49,6 +70,7 @@ class ori_top_err_sb;
     route_expected    = 0;
     route_seen        = 0;
     timeouts_expected = 1'b0;
+    n_ovf_only        = 0;
   endfunction
 
   function void fail(string msg);
@@ -157,6 +179,7 @@ class ori_top_err_sb;
     x.dbl      = dbl;
     x.hdr_mask = hdr ? mask[31:0] : '0;
     x.pl_mask  = hdr ? '0 : mask;
+    x.t_made   = $time;
     // Where the flit is checked and its syndrome: the model (ori_model_err_site,
     // ori_model_secded_syndrome), cross-checked with the bench's own topology walk and
     // SECDED code.
@@ -238,27 +261,71 @@ class ori_top_err_sb;
   // ------------------------------------------------------------------------------------------
   // Transactions
   // ------------------------------------------------------------------------------------------
-  // A transaction between the MI at mi_router and the SI at si_router ended in SLVERR where
-  // OKAY was predicted: 1 when an uncorrectable injection explains it (and is used up).
-  function bit claim(int unsigned mi_router, int unsigned si_router, bit is_write);
-    // Fired injections first, then armed ones whose firing was not polled yet.
+  // Injection i can explain accepted transaction t: uncorrectable, made before t's response,
+  // on a link of t's pair in its VC (VC2 both directions' requests, VC1 writes only, VC0 the
+  // responses); with only_fired, fired (else fired or still armed, not disarmed unfired).
+  function bit explains(int unsigned i, int unsigned t, bit only_fired);
+    if (!inj[i].dbl || inj[i].t_made > tx_time[t]) return 1'b0;
+    if (only_fired ? !inj[i].fired : (inj[i].disarmed && !inj[i].fired)) return 1'b0;
+    if (inj[i].vc == 2) return inj[i].has_pair(tx_mi[t], tx_si[t]);
+    if (inj[i].vc == 1) return tx_write[t] && inj[i].has_pair(tx_mi[t], tx_si[t]);
+    return inj[i].has_pair(tx_si[t], tx_mi[t]);
+  endfunction
+
+  // Augmenting path from transaction t (Kuhn's method): fired injections are tried first.
+  function bit augment(int unsigned t, bit only_fired, ref bit seen[]);
     for (int pass = 0; pass < 2; pass++) begin
       foreach (inj[i]) begin
-        if (!inj[i].dbl || inj[i].claims > 0 || (pass == 0 && !inj[i].fired)) continue;
-        if ((inj[i].vc == 2 && inj[i].has_pair(
-                mi_router, si_router
-            )) || (inj[i].vc == 1 && is_write && inj[i].has_pair(
-                mi_router, si_router
-            )) || (inj[i].vc == 0 && inj[i].has_pair(
-                si_router, mi_router
-            ))) begin
-          inj[i].claims++;
-          n_claims++;
+        if (seen[i] || (pass == 0) != inj[i].fired || !explains(i, t, only_fired)) continue;
+        seen[i] = 1'b1;
+        if (inj[i].match < 0 || augment(inj[i].match, only_fired, seen)) begin
+          inj[i].match = int'(t);
+          tx_match[t]  = int'(i);
           return 1'b1;
         end
       end
     end
     return 1'b0;
+  endfunction
+
+  // A transaction between the MI at mi_router and the SI at si_router ended in SLVERR where
+  // OKAY was predicted: 1 when the matching can take it (it is then explained by an
+  // injection), 0 when no attribution of the accepted transactions leaves one for it.
+  function bit claim(int unsigned mi_router, int unsigned si_router, bit is_write,
+                     string what = "");
+    bit          seen[];
+    int unsigned t;
+    t = tx_mi.size();
+    tx_mi.push_back(mi_router);
+    tx_si.push_back(si_router);
+    tx_write.push_back(is_write);
+    tx_time.push_back($time);
+    tx_what.push_back(what);
+    tx_match.push_back(-1);
+    seen = new[inj.size()];
+    if (augment(t, 1'b0, seen)) begin
+      n_claims++;
+      return 1'b1;
+    end
+    void'(tx_mi.pop_back());
+    void'(tx_si.pop_back());
+    void'(tx_write.pop_back());
+    void'(tx_time.pop_back());
+    void'(tx_what.pop_back());
+    void'(tx_match.pop_back());
+    return 1'b0;
+  endfunction
+
+  // The matching built again over the fired injections alone (every firing is known now).
+  function void rematch_fired();
+    bit seen[];
+    foreach (inj[i]) inj[i].match = -1;
+    foreach (tx_match[t]) tx_match[t] = -1;
+    foreach (tx_match[t]) begin
+      seen = new[inj.size()];
+      void'(augment(t, 1'b1, seen));
+    end
+    foreach (inj[i]) inj[i].claims = (inj[i].match >= 0) ? 1 : 0;
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -291,16 +358,30 @@ class ori_top_err_sb;
     return x.has_pair(rec.src, rec.dst);
   endfunction
 
+  // A record of the interrupt service or of an error-log read. The service writes back the
+  // ERR_STATUS bits it read, so a capture it read is released; an event that would have
+  // captured, arriving while that capture was held (after the read, before the write-back),
+  // set overflow only, which the write-back leaves: the node's next record reads overflow
+  // without a capture.
   function void on_records(ori_top_err_rec r[$]);
     bit found;
+    bit released;
     foreach (r[i]) begin
       recs.push_back(r[i]);
       n_records++;
+      released              = cap_read.exists(r[i].router) && cap_read[r[i].router];
+      cap_read[r[i].router] = r[i].status[0];
       if (r[i].status[3]) n_timeout_flags++;
       if (!r[i].status[0]) begin
-        if (!r[i].status[3])
+        if (r[i].status[3]) begin
+          if (!timeouts_expected) fail($sformatf("unexpected timeout flag: %s", r[i].sprint()));
+        end else if (!r[i].status[1] || !released) begin
           fail($sformatf("record without capture or timeout: %s", r[i].sprint()));
-        else if (!timeouts_expected) fail($sformatf("unexpected timeout flag: %s", r[i].sprint()));
+        end else if (n_uncorr_fired() == 0 && route_expected == 0 && !timeouts_expected) begin
+          fail($sformatf("overflow without a provoked error: %s", r[i].sprint()));
+        end else begin
+          n_ovf_only++;
+        end
         continue;
       end
       case (r[i].kind)
@@ -378,10 +459,19 @@ class ori_top_err_sb;
         end
       end
     end
-    foreach (inj[i]) begin
-      if (!inj[i].fired && inj[i].claims > 0) begin
-        fail($sformatf("%s never fired but a transaction was attributed to it", inj[i].sprint()));
+    rematch_fired();
+    foreach (tx_match[t]) begin
+      if (tx_match[t] < 0) begin
+        fail($sformatf(
+             "%s (MI router %0d, SI router %0d) was accepted as explained, %s",
+             tx_what[t],
+             tx_mi[t],
+             tx_si[t],
+             "but no fired injection is left to explain it"
+             ));
       end
+    end
+    foreach (inj[i]) begin
       if (!inj[i].fired) continue;
       n_fired++;
       if (inj[i].dbl) begin
@@ -398,8 +488,10 @@ class ori_top_err_sb;
     end
     $display("ERRSB %0d injections fired (%0d uncorrectable), %0d counted events checked, %s%0d",
              n_fired, n_uncorr_fired(), n_cnt, "records ", n_records);
-    $display("ERRSB %0d transactions attributed to injections, %0d timeout flags, %0d errors",
-             n_claims, n_timeout_flags, errors);
+    $display(
+        "ERRSB %0d transactions attributed to injections, %0d timeout flags, %s%0d, %0d errors",
+        n_claims, n_timeout_flags, "overflow records after a released capture ", n_ovf_only,
+        errors);
   endtask
 
 endclass

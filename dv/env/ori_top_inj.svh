@@ -7,23 +7,26 @@
 // routes). An uncorrectable injection must show as exactly one affected transaction.
 class ori_top_inj;
 
-  int unsigned         id;
-  int unsigned         router;
-  int unsigned         port;
-  int unsigned         vc;
-  bit                  hdr;  // header codeword (1) or payload codeword (0)
-  bit                  dbl;  // two bits: uncorrectable
-  bit          [ 31:0] hdr_mask;
-  bit          [127:0] pl_mask;
-  int unsigned         rx_router;
-  int unsigned         rx_port;
-  int unsigned         syndrome;
-  bit          [ 15:0] pairs                                               [$];  // {src, dst}
-  int unsigned         t_arm;
-  int unsigned         t_fire;
-  bit                  fired;
-  int unsigned         claims;  // transactions attributed to it
-  bit                  captured;
+  int unsigned id;
+  int unsigned router;
+  int unsigned port;
+  int unsigned vc;
+  bit hdr;  // header codeword (1) or payload codeword (0)
+  bit dbl;  // two bits: uncorrectable
+  bit [31:0] hdr_mask;
+  bit [127:0] pl_mask;
+  int unsigned rx_router;
+  int unsigned rx_port;
+  int unsigned syndrome;
+  bit [15:0] pairs[$];  // {src, dst}
+  int unsigned t_arm;
+  int unsigned t_fire;
+  bit fired;
+  bit disarmed;  // disarmed without having fired: it never will
+  int unsigned claims;  // transactions attributed to it (0 or 1: the matching)
+  int match = -1;  // the transaction attributed to it (ori_top_err_sb)
+  time t_made;  // simulation time of the prediction, before the arming
+  bit captured;
 
   // Error class at the receiving port: 0 header corrected, 1 header uncorrectable, 2 payload
   // corrected, 3 payload uncorrectable (ERR_CNT kind, err_type_e - 1).

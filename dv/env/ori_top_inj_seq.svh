@@ -109,6 +109,7 @@ class ori_top_inj_seq;
     poll();
     foreach (armed[i]) begin
       env.drv.inj_disarm(armed[i].router, armed[i].port);
+      armed[i].disarmed = 1'b1;
       n_unfired++;
     end
     armed.delete();

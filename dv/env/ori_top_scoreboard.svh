@@ -224,7 +224,7 @@ class ori_top_scoreboard;
       end
     end
     if (t.exp_resp == ori_pkg::AxiRespOkay && only_slverr && t.si >= 0 && esb != null && esb.claim(
-            cfg.mi_router[mi], t.dest_router, it.is_write
+            cfg.mi_router[mi], t.dest_router, it.is_write, $sformatf("MI %0d %s", mi, it.sprint())
         )) begin
       t.affected = 1'b1;
       $display("%0t SCOREBOARD MI %0d %s: SLVERR attributed to an injection", $time, mi,
