@@ -19,18 +19,6 @@ it; it must always match this section. Each stays in the suite:
   arrival, so a router with its gate enabled could stop its clock while its link layer needs
   it. The fix (a wake-up term of the link layer in the router's and the NI's gate enables) is
   not made; no shipped configuration has the link layer on.
-- ``top_irq_group_hub`` (the interrupt service on the error group status): it prints its
-  service-time figures and then reaches the runner's time limit; its error scoreboard also
-  reports injections attributed without firing, two with no transaction, and one count
-  (router 4, port 4) below the model's. Likely a test fault (a new injection sequence per
-  phase loses the link reuse gap, so two injections can hit one packet); not confirmed.
-
-- ``top_err_soak_hub``: two responses answered SLVERR (a W and a 16-beat R, "response before
-  the SI finished the transfer") that no injection explains, and two error-log records with
-  only the overflow bit set and no capture ("record without capture or timeout"); it passed
-  before the node registers were memory mapped and the error status made write-1-to-clear.
-  The overflow records may be the service's same-bit merge below; the SLVERRs are not
-  analysed.
 
 Missed targets
 --------------
@@ -325,6 +313,18 @@ Verification gaps
   (``network_traffic_hub_retry``, ``network_perf_edge_retry``), which reads the credits from
   the cumulative counts but has no link-layer error injection and does not decode the
   backward word's check bits (a bad word shows as a ``LinkErrBwd`` event, which fails it).
+- The top-level error scoreboard attributes error responses to injections by a matching: it
+  checks that some one-to-one attribution exists (each response to an uncorrectable injection
+  made before it on a link of its pair's paths in its VC), not which injection caused which
+  response, so two faults that swap their effects on two transactions of compatible pairs go
+  unseen. An overflow record without a capture is accepted where the node's previous record
+  held a capture that the service released (the event that set overflow is not identified).
+- ``top_irq_group_hub`` starts a new injection sequence per phase, so the reuse gap of a link
+  does not carry over from one phase to the next; by reasoning this is harmless (each phase
+  drains all traffic before the next arms), not by a test. Its earlier listing as failing also
+  named a run that reached the runner's time limit and an error count (router 4, port 4)
+  below the model's; neither was reproduced here (seed 1 and seeds 101 to 104 run; seed 1
+  took 57 s of wall time).
 - ``make seeds`` (reset levels in every bench) ran on part of its list: 20 of 20 further seeds
   passed for ``cdc_apb_100_500``, ``cdc_fifo_400_500``, ``fifo_random``,
   ``network_traffic_hub``, ``router_random_edge_r0``, ``router_random_edge_r5``,

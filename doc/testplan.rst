@@ -1502,7 +1502,11 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   uncorrectable injection explains exactly one transaction, every fired injection counted at
   its receiving router and port (injected = corrected + uncorrectable per router and port,
   every counter read through the driver), every capture a prediction (``RESULT
-  soak_transactions``, target >= 20,000).
+  soak_transactions``, target >= 20,000). ``top_err_soak_hub`` after the attribution became a
+  matching (``dv/run_test.sh``, as ``make test`` runs it; seed 1, and seeds 101 and 102 on the
+  same simulator): passed, 20,001 transactions each; 62, 47 and 56 error responses attributed
+  to as many fired uncorrectable injections; 3, 1 and 3 overflow records after a released
+  capture. ``top_err_soak_edge`` was not rerun after that change.
 
 Results of the top-level error tests (seed 1, ``dv/run_test.sh``, on main before the network
 interfaces' redesign and before the router hooks were merged; the edge, edge YX and soak runs
