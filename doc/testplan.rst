@@ -1506,7 +1506,8 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   matching (``dv/run_test.sh``, as ``make test`` runs it; seed 1, and seeds 101 and 102 on the
   same simulator): passed, 20,001 transactions each; 62, 47 and 56 error responses attributed
   to as many fired uncorrectable injections; 3, 1 and 3 overflow records after a released
-  capture. ``top_err_soak_edge`` was not rerun after that change.
+  capture. ``top_err_soak_edge`` (seed 1 only): passed, 20,000 transactions, 18 error
+  responses attributed to 18 fired uncorrectable injections.
 
 Results of the top-level error tests (seed 1, ``dv/run_test.sh``, on main before the network
 interfaces' redesign and before the router hooks were merged; the edge, edge YX and soak runs
