@@ -599,7 +599,9 @@ assertion of the design occurred; a watchdog fails a hang.
   W, AR from the manager side to the subordinate side; B, R back): random beats held until
   taken, random sink readiness; W in bursts of 1 to 16 beats with WLAST on the last
   (``ori_tb_cdc_wburst_chan``), one burst per AW, at most 2 bursts ahead of their AWs and at
-  most 24 AWs ahead of their bursts. Checks per channel as for the FIFO (in order, no loss or duplicate, no beat
+  most 24 AWs ahead of their bursts; as an AXI4 manager must, the bench sends the W burst of
+  every AW taken and the AW of every W burst started, also with its sources off, and a drain
+  ends only when nothing is owed, offered or in flight. Checks per channel as for the FIFO (in order, no loss or duplicate, no beat
   with none in flight, valid and data held until taken, no X out of reset). Phases: eight
   phases of 2,000 endpoint cycles with random rates on all five channels at once; depth: all
   sinks stalled, all sources offering, beats taken per channel (``RESULT
@@ -1243,9 +1245,19 @@ prediction, so a fault-free test must read zero everywhere; a capture read by th
 service matches an uncorrectable injection (router, port, VC, kind, syndrome, and SrcID and
 DestID of a pair crossing the link, for a header error possibly with the mask's bits applied);
 corrected errors never capture; kind 7 (NI event) captures only after an uncorrectable
-injection, a route error or a timeout the test provoked, never for decerr or proto_err; every
-router that received an uncorrectable error has a record; every fired uncorrectable injection
-explains exactly one transaction (``check_claims``).
+injection, a route error or a timeout the test provoked, never for decerr or proto_err; a
+record with overflow alone (no capture, no timeout) only where the node's previous record held
+a capture, which the service's write-back released (an event that would have captured arrived
+between the service's ERR_STATUS read and its write-back and, by the reliability
+specification, set overflow only); every router that received an uncorrectable error has a
+record; every fired uncorrectable injection explains exactly one transaction
+(``check_claims``). Which of several injections open on a pair's paths caused a given error
+response is not known, so the attribution is a matching of error responses to injections made
+before them (each explains at most one): a response is accepted when the matching can grow by
+it, moving earlier responses to other injections that explain them too; at the end the
+matching is built again over the fired injections alone and must cover every accepted
+response and every fired uncorrectable injection. Injections disarmed without firing explain
+nothing.
 
 Interrupt agent (``ori_top_irq_agent``). When ``irq_error_o`` or ``irq_timeout_o`` is high it
 runs the service (IRQ_STATUS, then ERR_STATUS of every node; for a node flagging an error or a
@@ -1550,7 +1562,12 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   uncorrectable injection explains exactly one transaction, every fired injection counted at
   its receiving router and port (injected = corrected + uncorrectable per router and port,
   every counter read through the driver), every capture a prediction (``RESULT
-  soak_transactions``, target >= 20,000).
+  soak_transactions``, target >= 20,000). ``top_err_soak_hub`` after the attribution became a
+  matching (``dv/run_test.sh``, as ``make test`` runs it; seed 1, and seeds 101 and 102 on the
+  same simulator): passed, 20,001 transactions each; 62, 47 and 56 error responses attributed
+  to as many fired uncorrectable injections; 3, 1 and 3 overflow records after a released
+  capture. ``top_err_soak_edge`` (seed 1 only): passed, 20,000 transactions, 18 error
+  responses attributed to 18 fired uncorrectable injections.
 
 Results of the top-level error tests (seed 1, ``dv/run_test.sh``, on main before the network
 interfaces' redesign and before the router hooks were merged; the edge, edge YX and soak runs
@@ -2544,7 +2561,13 @@ Results of ``make seeds`` as far as it ran (seeds 101 to 120, ``JOBS=3`` at ``ni
 falling clock edge, after the first rising one (``CountInRange`` at 5 ns), 20 of 20 after the
 checker's reset was made a level from power-up; ``cdc_axi_mi``: 9 of 20 passed, seeds 101,
 102, 103, 104, 106, 107, 109, 110, 112, 114, 115 fail the depth check of the AW channel (2 to 7
-AW beats taken with the sink stalled, the specification 8; W, B, AR and R full); not yet
-decided whether the bench or the RTL; ``top_hub``: committed seed passed, seed 101 ended by the
+AW beats taken with the sink stalled, the specification 8; W, B, AR and R full). The cause was
+the bench: its drain ended while the W source still owed the bursts of up to 23 AWs taken
+(a slow W source had no beat offered at that moment), so the depth phase began with the AW
+lead bound nearly used. With the drain waiting for owed beats, ``cdc_axi_mi``, ``cdc_axi_si``
+and ``cdc_quiesce_mi_rerequest`` passed seeds 101 to 120 (20 of 20 each, run one by one on
+the test's simulator with ``+verilator+seed``, not through ``make seeds``);
+``cdc_quiesce_mi_mixed`` passed 9 of seeds 101 to 110 (seed 110 fails its cover of a fence
+lift at a reset release, the same before the bench change); ``top_hub``: committed seed passed, seed 101 ended by the
 time limit (1,800 s, the committed seed ends in 246 s), undecided. Not run (time): every other
 random test of ``SEED_TESTS``, the edge top-level ones among them.
