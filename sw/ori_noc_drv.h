@@ -480,6 +480,10 @@ typedef struct {
                                 call again */
   uint32_t nodes_read;       /* ERR_STATUS reads made */
   uint32_t passes;           /* walks made */
+  /* Link-layer accounting of the records written (fabrics with the link layer only): */
+  uint32_t link_recs;        /* records whose node flagged its link log (has_link) */
+  uint32_t link_captures;    /* of those, records with a first link error captured */
+  uint32_t link_failed;      /* bit r: node r's LINK_STATUS.failed was read set */
 } ori_noc_irq_result_t;
 
 /* Interrupt service (driver document, "Interrupt service and error logs"): read IRQ_STATUS;
@@ -570,9 +574,47 @@ typedef struct {
   uint32_t hdr;
   uint32_t pl;
   uint32_t bwd;
-  uint32_t retry;
-  uint32_t replay;
+  uint32_t retry;  /* replays started by the sender of output port `port` */
+  uint32_t replay; /* flits that sender sent again */
+  uint32_t failed; /* LINK_FAILED bit of the port: that sender reports its link failed */
 } ori_noc_link_cnt_t;
+
+/* Link-word layout of a fabric (link specification, "Link words"): one valid bit per VC (3),
+ * 3-bit sequence numbers, cumulative credit counts of clog2(vc_depth + 1) bits (the driver
+ * reads no NI buffer depth; the link width takes the larger of the two depths, so this holds
+ * where the NI depth is at most the VC depth, as on both shipped configurations). */
+#define ORI_NOC_LINK_SEQ_W 3u
+typedef struct {
+  uint32_t num_vc;
+  uint32_t seq_w;
+  uint32_t cred_w;     /* bits of one cumulative credit count */
+  uint32_t fwd_data_w; /* forward control word {gen, seq, valid} */
+  uint32_t fwd_w;      /* forward control codeword, check bits included (12 on both) */
+  uint32_t bwd_data_w; /* backward word {gen, nack, seq, cum[vc]} */
+  uint32_t bwd_w;      /* backward codeword, check bits included (20 on both) */
+} ori_noc_link_layout_t;
+int ori_noc_link_layout(const ori_noc_fabric_t *fabric, ori_noc_link_layout_t *layout);
+
+/* Fields of the two link codewords, for the injection masks of ori_noc_link_inj_t. */
+typedef enum {
+  ORI_NOC_LINK_FWD_VALID = 0, /* forward: valid bit of VC `vc` (bits: 1) */
+  ORI_NOC_LINK_FWD_SEQ = 1,   /* forward: sequence number */
+  ORI_NOC_LINK_FWD_GEN = 2,   /* forward: replay generation */
+  ORI_NOC_LINK_FWD_CHK = 3,   /* forward: check bits */
+  ORI_NOC_LINK_BWD_CREDIT = 4, /* backward: cumulative credit count of VC `vc` */
+  ORI_NOC_LINK_BWD_ACK = 5,   /* backward: expected sequence number (acknowledges the flits
+                                 before it; with nack set it also names the replay start) */
+  ORI_NOC_LINK_BWD_NACK = 6,  /* backward: NACK bit */
+  ORI_NOC_LINK_BWD_GEN = 7,   /* backward: replay generation */
+  ORI_NOC_LINK_BWD_CHK = 8    /* backward: check bits */
+} ori_noc_link_field_e;
+
+/* Mask bits of field `field` (VC `vc` for VALID and CREDIT, else 0): bit i of `bits` is bit i
+ * of the field, placed at its codeword position in *mask (FWD fields: a fwd_mask, BWD fields:
+ * a bwd_mask; OR several together). ORI_NOC_EINVAL for a bit beyond the field, a VC beyond 2
+ * or an unknown field. Needs no register access. */
+int ori_noc_link_field_mask(const ori_noc_fabric_t *fabric, uint32_t field, uint32_t vc,
+                            uint32_t bits, uint32_t *mask);
 
 /* Arm: LINK_INJ_CTRL 0, both masks, read-back of the masks (ORI_NOC_EVERIFY), then
  * LINK_INJ_CTRL with each side's arm (and every bit). */
@@ -590,11 +632,16 @@ int ori_noc_link_inject_wait_fired(ori_noc_t *noc, uint32_t router, uint32_t por
  * ORI_NOC_LOG_CLEAR_COUNTERS also LINK_CLEAR[0]. */
 int ori_noc_link_log_read(ori_noc_t *noc, uint32_t router, uint32_t flags,
                           ori_noc_link_rec_t *rec);
-/* One link counter (kind ori_noc_link_cnt_e), and the seven of a port. */
+/* One link counter (kind ori_noc_link_cnt_e), and the seven of a port with its failed bit
+ * (eight raw reads, one NODE_ERR check). */
 int ori_noc_link_count(ori_noc_t *noc, uint32_t router, uint32_t port, uint32_t kind,
                        uint32_t *count);
 int ori_noc_link_port_counts(ori_noc_t *noc, uint32_t router, uint32_t port,
                              ori_noc_link_cnt_t *c);
+/* LINK_FAILED of router: bit p, the sender of log port p reports its link failed. */
+int ori_noc_link_failed(ori_noc_t *noc, uint32_t router, uint32_t *failed);
+/* LINK_STATUS of router as read, nothing cleared. */
+int ori_noc_link_status(ori_noc_t *noc, uint32_t router, uint32_t *status);
 
 /* Counters (CNT_CTRL and the counter node). enable and freeze are read-modify-write of their
  * CNT_CTRL bit; clear writes the clear pulse with the other bits unchanged. */

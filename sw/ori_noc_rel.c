@@ -385,6 +385,11 @@ int ori_noc_irq_service(ori_noc_t *noc, uint32_t flags, ori_noc_err_rec_t *recs,
       if (tmp.status == 0) continue;
       *rec = tmp;
       res->num_recs++;
+      if (tmp.has_link) {
+        res->link_recs++;
+        if (tmp.link.captured) res->link_captures++;
+        if (tmp.link.failed) res->link_failed |= 1u << node;
+      }
     }
     res->irq_status_after = rd(noc, REG_IRQ_STATUS) & IRQ_MASK;
     if (res->irq_status_after == 0 || res->pending != 0 || (flags & ORI_NOC_LOG_NO_CLEAR) != 0 ||
@@ -660,6 +665,7 @@ int ori_noc_link_port_counts(ori_noc_t *noc, uint32_t router, uint32_t port,
                              ori_noc_link_cnt_t *c)
 {
   uint32_t *dst[ORI_NOC_LINK_CNT_KINDS];
+  uint32_t failed = 0;
   uint32_t k;
   int rc = link_ready(noc);
   if (rc != ORI_NOC_OK) return rc;
@@ -674,7 +680,70 @@ int ori_noc_link_port_counts(ori_noc_t *noc, uint32_t router, uint32_t port,
   for (k = 0; rc == ORI_NOC_OK && k < ORI_NOC_LINK_CNT_KINDS; k++) {
     rc = nrd(noc, router, link_cnt_off(port, k), dst[k]);
   }
+  if (rc == ORI_NOC_OK) rc = nrd(noc, router, ORI_NOC_LINK_FAILED, &failed);
+  c->failed = (failed >> port) & 1u;
   return ncheck(noc, rc);
+}
+
+int ori_noc_link_failed(ori_noc_t *noc, uint32_t router, uint32_t *failed)
+{
+  const int rc = link_ready(noc);
+  if (rc != ORI_NOC_OK) return rc;
+  if (failed == NULL || !node_ok(noc, router)) return ORI_NOC_EINVAL;
+  return ori_noc_node_read(noc, router, ORI_NOC_LINK_FAILED, failed);
+}
+
+int ori_noc_link_status(ori_noc_t *noc, uint32_t router, uint32_t *status)
+{
+  const int rc = link_ready(noc);
+  if (rc != ORI_NOC_OK) return rc;
+  if (status == NULL || !node_ok(noc, router)) return ORI_NOC_EINVAL;
+  return ori_noc_node_read(noc, router, ORI_NOC_LINK_STATUS, status);
+}
+
+int ori_noc_link_layout(const ori_noc_fabric_t *fabric, ori_noc_link_layout_t *layout)
+{
+  if (fabric == NULL || layout == NULL || fabric->vc_depth == 0) return ORI_NOC_EINVAL;
+  layout->num_vc = ORI_NOC_NUM_CLASSES;
+  layout->seq_w = ORI_NOC_LINK_SEQ_W;
+  layout->cred_w = clog2(fabric->vc_depth + 1u);
+  layout->fwd_data_w = layout->num_vc + layout->seq_w + 1u;
+  layout->fwd_w = layout->fwd_data_w + secded_chk_w(layout->fwd_data_w);
+  layout->bwd_data_w = layout->num_vc * layout->cred_w + layout->seq_w + 2u;
+  layout->bwd_w = layout->bwd_data_w + secded_chk_w(layout->bwd_data_w);
+  return ORI_NOC_OK;
+}
+
+int ori_noc_link_field_mask(const ori_noc_fabric_t *fabric, uint32_t field, uint32_t vc,
+                            uint32_t bits, uint32_t *mask)
+{
+  ori_noc_link_layout_t l;
+  uint32_t lsb;
+  uint32_t width;
+  int rc;
+  if (mask == NULL) return ORI_NOC_EINVAL;
+  rc = ori_noc_link_layout(fabric, &l);
+  if (rc != ORI_NOC_OK) return rc;
+  if ((field == ORI_NOC_LINK_FWD_VALID || field == ORI_NOC_LINK_BWD_CREDIT) ? vc >= l.num_vc
+                                                                           : vc != 0) {
+    return ORI_NOC_EINVAL;
+  }
+  /* Positions of the link specification, "Link words". */
+  switch (field) {
+    case ORI_NOC_LINK_FWD_VALID: lsb = vc; width = 1; break;
+    case ORI_NOC_LINK_FWD_SEQ: lsb = l.num_vc; width = l.seq_w; break;
+    case ORI_NOC_LINK_FWD_GEN: lsb = l.num_vc + l.seq_w; width = 1; break;
+    case ORI_NOC_LINK_FWD_CHK: lsb = l.fwd_data_w; width = l.fwd_w - l.fwd_data_w; break;
+    case ORI_NOC_LINK_BWD_CREDIT: lsb = vc * l.cred_w; width = l.cred_w; break;
+    case ORI_NOC_LINK_BWD_ACK: lsb = l.num_vc * l.cred_w; width = l.seq_w; break;
+    case ORI_NOC_LINK_BWD_NACK: lsb = l.num_vc * l.cred_w + l.seq_w; width = 1; break;
+    case ORI_NOC_LINK_BWD_GEN: lsb = l.num_vc * l.cred_w + l.seq_w + 1u; width = 1; break;
+    case ORI_NOC_LINK_BWD_CHK: lsb = l.bwd_data_w; width = l.bwd_w - l.bwd_data_w; break;
+    default: return ORI_NOC_EINVAL;
+  }
+  if ((bits >> width) != 0) return ORI_NOC_EINVAL;
+  *mask = bits << lsb;
+  return ORI_NOC_OK;
 }
 
 /* ------------------------------------------------------------------------------------------ */

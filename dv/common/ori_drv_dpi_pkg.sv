@@ -58,8 +58,43 @@ package ori_drv_dpi_pkg;
   localparam int OriDrvRecCapNiRaw = 16;
   localparam int OriDrvRecHasLink = 17;  // ERR_STATUS[4] was set and the link log was read
   localparam int OriDrvRecLinkStatus = 18;  // LINK_STATUS as read
+  localparam int OriDrvRecLinkCaptured = 19;  // LINK_STATUS[0]: a first link error held
+  localparam int OriDrvRecLinkOverflow = 20;
+  localparam int OriDrvRecLinkCntOverflow = 21;
+  localparam int OriDrvRecLinkFailed = 22;  // LINK_STATUS[3]
+  localparam int OriDrvRecLinkKind = 23;  // link_err_e of the capture (1 ctrl .. 6 fail)
+  localparam int OriDrvRecLinkPort = 24;  // log port of the capture
+  localparam int OriDrvRecLinkExpSeq = 25;  // expected sequence number
+  localparam int OriDrvRecLinkRcvSeq = 26;  // received sequence number
+  localparam int OriDrvRecLinkFailedRaw = 27;  // LINK_FAILED: bit p, port p failed
+  localparam int OriDrvRecLinkCapRaw = 28;  // LINK_CAP
+  localparam int OriDrvRecLinkHasCounts = 29;
+  localparam int OriDrvRecLinkCnt = 80;  // + 7 * log port + kind (OriDrvLinkCnt*)
   localparam int OriDrvRecCnt = 32;  // + 6 * log port + kind (kind = err_type_e - 1)
   localparam int OriDrvRecNiCnt = 68;  // + ni_evt_t bit position
+
+  // Link counters (kind of OriDrvRecLinkCnt and OriDrvCmdLinkPortCounts' outputs).
+  localparam int OriDrvLinkCntCtrl = 0;  // receiver: control-word check failed
+  localparam int OriDrvLinkCntSeq = 1;  // receiver: sequence error
+  localparam int OriDrvLinkCntHdr = 2;  // receiver: uncorrectable header
+  localparam int OriDrvLinkCntPl = 3;  // receiver: uncorrectable payload
+  localparam int OriDrvLinkCntBwd = 4;  // sender: backward-word check failed
+  localparam int OriDrvLinkCntRetry = 5;  // sender: replays started
+  localparam int OriDrvLinkCntReplay = 6;  // sender: flits sent again
+
+  // Link injection modes (ori_noc_link_inj_t) and link-word fields (ori_noc_link_field_e).
+  localparam int OriDrvLinkInjOff = 0;
+  localparam int OriDrvLinkInjOnce = 1;  // the next word (forward: the next carrying a flit)
+  localparam int OriDrvLinkInjEvery = 2;  // every word while armed
+  localparam int OriDrvLinkFwdValid = 0;  // forward: valid bit of a VC
+  localparam int OriDrvLinkFwdSeq = 1;  // forward: sequence number
+  localparam int OriDrvLinkFwdGen = 2;  // forward: replay generation
+  localparam int OriDrvLinkFwdChk = 3;  // forward: check bits
+  localparam int OriDrvLinkBwdCredit = 4;  // backward: cumulative credit count of a VC
+  localparam int OriDrvLinkBwdAck = 5;  // backward: expected sequence number (ACK)
+  localparam int OriDrvLinkBwdNack = 6;  // backward: NACK bit
+  localparam int OriDrvLinkBwdGen = 7;  // backward: replay generation
+  localparam int OriDrvLinkBwdChk = 8;  // backward: check bits
   /* verilator lint_on UNUSEDPARAM */
 
   // Commands of the stepped way (arguments a0..a5, outputs o0..o3).
@@ -76,7 +111,9 @@ package ori_drv_dpi_pkg;
     OriDrvCmdIrqService = 8,  // a0 flags, a1 max records (0: all 32); o0 records,
                               // o1 IRQ_STATUS at entry, o2 nodes left pending, o3 ERR_STATUS
                               // reads, ori_drv_out(4) IRQ_STATUS after the last walk, (5)
-                              // ERR_GROUP of the first walk, (6) walks
+                              // ERR_GROUP of the first walk, (6) walks, (7) records with
+                              // the link log, (8) of them with a link capture, (9) nodes
+                              // whose LINK_STATUS.failed was read (bit per router)
     OriDrvCmdIrqStatus = 9,  // o0 IRQ_STATUS
     OriDrvCmdIrqEnable = 10,  // a0 mask (1 error, 2 timeout)
     OriDrvCmdIrqTest = 11,  // a0 mask
@@ -117,7 +154,21 @@ package ori_drv_dpi_pkg;
     OriDrvCmdTimeoutSet = 38,  // a0 MI limit, a1 prescale, a2 SI limit
     OriDrvCmdTimeoutGet = 39,  // o0 MI limit, o1 prescale, o2 SI limit
     // Error group status
-    OriDrvCmdErrGroup = 40  // o0 ERR_GROUP
+    OriDrvCmdErrGroup = 40,  // o0 ERR_GROUP
+    // Link layer (result OriNocEnolink without it): log port 0..4 router port, 5 NI
+    OriDrvCmdLinkInjectArm = 41,  // a0 router, a1 port, a2 forward mode (OriDrvLinkInj*),
+                                  // a3 forward mask, a4 backward mode, a5 backward mask
+    OriDrvCmdLinkInjectDisarm = 42,  // a0 router, a1 port
+    OriDrvCmdLinkInjectCtrl = 43,  // a0 router, a1 port; o0 LINK_INJ_CTRL
+    OriDrvCmdLinkInjectWaitFired = 44,  // a0 router, a1 port, a2 polls; o0 LINK_INJ_CTRL
+    OriDrvCmdLinkLogRead = 45,  // a0 router, a1 flags (OriDrvLog*); o0 LINK_STATUS,
+                                // o1 LINK_FAILED, o2 LINK_CAP, o3 counters read; fields
+                                // through ori_drv_link_rec
+    OriDrvCmdLinkPortCounts = 46,  // a0 router, a1 port; o0 ctrl, o1 seq, o2 hdr, o3 pl,
+                                   // ori_drv_out(4) bwd, (5) retries, (6) replayed flits,
+                                   // (7) the port's failed bit
+    OriDrvCmdLinkFailed = 47,  // a0 router; o0 LINK_FAILED
+    OriDrvCmdLinkStatus = 48  // a0 router; o0 LINK_STATUS (nothing cleared)
   } ori_drv_cmd_e;
 
   // Functions without register access.
@@ -153,6 +204,17 @@ package ori_drv_dpi_pkg;
   import "DPI-C" function int ori_drv_ep_index(input int router);
   // Codeword widths of the initialized fabric: which 0 header, 1 payload; -1 before init.
   import "DPI-C" function int ori_drv_codeword_width(input int which);
+  // Link layer: a field of the last OriDrvCmdLinkLogRead (OriDrvRecLink*); the injection
+  // mask of a link-word field (OriDrvLink{Fwd,Bwd}*, vc for valid and credit, bits of the
+  // field; -1 when invalid); the link-word widths (which 0 forward, 1 backward codeword,
+  // 2 credit count; -1 before init).
+  import "DPI-C" function int ori_drv_link_rec(input int field);
+  import "DPI-C" function int ori_drv_link_field_mask(
+    input int field,
+    input int vc,
+    input int bits
+  );
+  import "DPI-C" function int ori_drv_link_width(input int which);
 
   // Direct way: context tasks whose register accesses call the exported tasks.
   import "DPI-C" context task ori_drv_init(output int result);

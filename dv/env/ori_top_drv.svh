@@ -23,6 +23,15 @@
 //   route_entry_restore         the entry of the driver's last bring-up written back
 //   timeout_set                 ori_noc_timeout_set: TIMEOUT_LIMIT, TIMEOUT_PRESCALE and
 //                               SI_TIMEOUT_LIMIT, each read back
+//   link_inj_arm, link_inj_ctrl, ori_noc_link_inject_arm (per side a mode, OriDrvLinkInj*,
+//   link_inj_disarm,            and a codeword mask, e.g. from link_mask), _ctrl, _disarm,
+//   link_inj_wait               _wait_fired: log port 0..4 router port, 5 NI flit port
+//   link_mask                   ori_noc_link_field_mask (no register access)
+//   link_log_read               ori_noc_link_log_read into a record (flags OriDrvLog*)
+//   link_port_counts            ori_noc_link_port_counts: the seven counters and failed bit
+//   link_failed, link_status    LINK_FAILED, LINK_STATUS (nothing cleared)
+// service also fills each record's link fields and keeps the link accounting of the last
+// call in last_link_recs, last_link_captures and last_link_failed.
 // timeout_setup writes TIMEOUT_PRESCALE and TIMEOUT_LIMIT only, with the APB agent directly,
 // and leaves SI_TIMEOUT_LIMIT as it is (its reset value, 512 ticks, unless a test set it).
 class ori_top_drv;
@@ -35,10 +44,13 @@ class ori_top_drv;
   int unsigned             last_nodes_read;
   int unsigned             last_group;
   int unsigned             last_passes;
+  int unsigned             last_link_recs;
+  int unsigned             last_link_captures;
+  int unsigned             last_link_failed;
   // Mask registers as last written, per {router, port} (reset value 0): only changed words
   // are written again.
-  bit              [ 31:0] hdr_mask_q[bit   [15:0]];
-  bit              [127:0] pl_mask_q[bit    [15:0]];
+  bit              [ 31:0] hdr_mask_q[bit      [15:0]];
+  bit              [127:0] pl_mask_q[bit       [15:0]];
 
   // Global registers written directly (see the header; register document)
   localparam int TimeoutLimit = 'h018;
@@ -137,10 +149,13 @@ class ori_top_drv;
     lock.get(1);
     run(OriDrvCmdIrqService, flags, 0, 0, 0, 0, 0, rc, outs);
     check(rc, "irq_service");
-    irq_status      = outs[1];
-    last_nodes_read = outs[3];
-    last_group      = ori_drv_out(5);
-    last_passes     = ori_drv_out(6);
+    irq_status         = outs[1];
+    last_nodes_read    = outs[3];
+    last_group         = ori_drv_out(5);
+    last_passes        = ori_drv_out(6);
+    last_link_recs     = ori_drv_out(7);
+    last_link_captures = ori_drv_out(8);
+    last_link_failed   = ori_drv_out(9);
     if (outs[2] != 0) fail($sformatf("irq_service left %0d nodes pending", outs[2]));
     for (int i = 0; i < ori_drv_num_recs(); i++) begin
       rec          = new();
@@ -154,6 +169,15 @@ class ori_top_drv;
       rec.dst      = ori_drv_rec(i, OriDrvRecDst);
       rec.ni       = 8'(ori_drv_rec(i, OriDrvRecNiEvt));
       rec.cycle    = cycle;
+      rec.has_link = ori_drv_rec(i, OriDrvRecHasLink) == 1;
+      if (rec.has_link) begin
+        rec.link_status  = 4'(ori_drv_rec(i, OriDrvRecLinkStatus));
+        rec.link_failed  = 6'(ori_drv_rec(i, OriDrvRecLinkFailedRaw));
+        rec.link_kind    = ori_drv_rec(i, OriDrvRecLinkKind);
+        rec.link_port    = ori_drv_rec(i, OriDrvRecLinkPort);
+        rec.link_exp_seq = ori_drv_rec(i, OriDrvRecLinkExpSeq);
+        rec.link_rcv_seq = ori_drv_rec(i, OriDrvRecLinkRcvSeq);
+      end
       recs.push_back(rec);
     end
     lock.put(1);
@@ -223,6 +247,108 @@ class ori_top_drv;
   task route_parity_inject(input int router, input int dst, input int phase, output int rc);
     int outs[4];
     call(OriDrvCmdInjectRouteParity, router, dst, phase, 0, 0, 0, rc, outs);
+  endtask
+
+  // Link layer. Arm a control-wire injection at log port `port` of router: fwd_mode and
+  // fwd_mask on the forward control word that output port sends, bwd_mode and bwd_mask on the
+  // backward word that input port returns (modes OriDrvLinkInjOff/Once/Every).
+  task link_inj_arm(input int unsigned router, input int unsigned port, input int fwd_mode,
+                    input bit [31:0] fwd_mask, input int bwd_mode, input bit [31:0] bwd_mask);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdLinkInjectArm, router, port, fwd_mode, int'(fwd_mask), bwd_mode, int'(bwd_mask),
+         rc, outs);
+    check(rc, $sformatf("link_inject_arm router %0d port %0d", router, port));
+  endtask
+
+  task link_inj_disarm(input int unsigned router, input int unsigned port);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdLinkInjectDisarm, router, port, 0, 0, 0, 0, rc, outs);
+    check(rc, $sformatf("link_inject_disarm router %0d port %0d", router, port));
+  endtask
+
+  task link_inj_ctrl(input int unsigned router, input int unsigned port, output int value);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdLinkInjectCtrl, router, port, 0, 0, 0, 0, rc, outs);
+    value = outs[0];
+    check(rc, $sformatf("link_inject_ctrl router %0d port %0d", router, port));
+  endtask
+
+  // Poll LINK_INJ_CTRL until both arms read 0 (polls 0: the driver's poll limit); rc is the
+  // driver's result (OriNocEnotready while still armed), not counted as a failure here.
+  task link_inj_wait(input int unsigned router, input int unsigned port, input int polls,
+                     output int value, output int rc);
+    int outs[4];
+    call(OriDrvCmdLinkInjectWaitFired, router, port, polls, 0, 0, 0, rc, outs);
+    value = outs[0];
+  endtask
+
+  // Injection mask of one link-word field (OriDrvLink{Fwd,Bwd}*; vc for valid and credit,
+  // else 0; bits of the field, bit 0 its lowest). Fails on an invalid field, VC or bit.
+  function bit [31:0] link_mask(input int field, input int vc, input int bits);
+    int m;
+    m = ori_drv_link_field_mask(field, vc, bits);
+    if (m == -1) fail($sformatf("link_mask field %0d vc %0d bits 0x%0h invalid", field, vc, bits));
+    return (m == -1) ? 32'h0 : 32'(m);
+  endfunction
+
+  // The link-layer log of router into a record (has_link set, the error fields zero); flags:
+  // OriDrvLog* (OriDrvLogNoClear reads only; by default the LINK_STATUS bits read are
+  // cleared). With OriDrvLogCounters the counters are read too: link_log_count.
+  task link_log_read(input int unsigned router, input int flags, output ori_top_err_rec rec,
+                     input int unsigned cycle = 0);
+    int rc;
+    int outs[4];
+    lock.get(1);
+    run(OriDrvCmdLinkLogRead, router, flags, 0, 0, 0, 0, rc, outs);
+    rec              = new();
+    rec.router       = router;
+    rec.cycle        = cycle;
+    rec.has_link     = (rc == 0);
+    rec.link_status  = 4'(outs[0]);
+    rec.link_failed  = 6'(outs[1]);
+    rec.link_kind    = ori_drv_link_rec(OriDrvRecLinkKind);
+    rec.link_port    = ori_drv_link_rec(OriDrvRecLinkPort);
+    rec.link_exp_seq = ori_drv_link_rec(OriDrvRecLinkExpSeq);
+    rec.link_rcv_seq = ori_drv_link_rec(OriDrvRecLinkRcvSeq);
+    lock.put(1);
+    check(rc, $sformatf("link_log_read router %0d", router));
+  endtask
+
+  // A counter of the last link_log_read with OriDrvLogCounters (kind OriDrvLinkCnt*).
+  function int link_log_count(input int unsigned port, input int unsigned kind);
+    return ori_drv_link_rec(OriDrvRecLinkCnt + 7 * port + kind);
+  endfunction
+
+  // The seven link counters of a log port (index OriDrvLinkCnt*) and, at index 7, its failed
+  // bit.
+  task link_port_counts(input int unsigned router, input int unsigned port, output int cnt[8]);
+    int rc;
+    int outs[4];
+    lock.get(1);
+    run(OriDrvCmdLinkPortCounts, router, port, 0, 0, 0, 0, rc, outs);
+    for (int k = 0; k < 4; k++) cnt[k] = outs[k];
+    for (int k = 4; k < 8; k++) cnt[k] = ori_drv_out(k);
+    lock.put(1);
+    check(rc, $sformatf("link_port_counts router %0d port %0d", router, port));
+  endtask
+
+  task link_failed(input int unsigned router, output int value);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdLinkFailed, router, 0, 0, 0, 0, 0, rc, outs);
+    value = outs[0];
+    check(rc, $sformatf("link_failed router %0d", router));
+  endtask
+
+  task link_status(input int unsigned router, output int value);
+    int rc;
+    int outs[4];
+    call(OriDrvCmdLinkStatus, router, 0, 0, 0, 0, 0, rc, outs);
+    value = outs[0];
+    check(rc, $sformatf("link_status router %0d", router));
   endtask
 
   task route_entry_restore(input int router, input int dst, input int phase);

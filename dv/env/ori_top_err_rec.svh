@@ -1,7 +1,9 @@
 // ori_top_err_rec: one error record as the interrupt service returns it for a node whose
 // ERR_STATUS flags an error or a timeout (reliability specification, "Error log node"): the
 // status, the first-error capture (kind, log port, VC, syndrome, SrcID, DestID, NI event
-// bits) and when the service read it.
+// bits) and when the service read it. With the link layer, also the node's link-layer log
+// when ERR_STATUS.link was set (has_link): LINK_STATUS, LINK_FAILED and the first link error
+// (kind, log port, expected and received sequence numbers).
 class ori_top_err_rec;
 
   int unsigned router;
@@ -14,8 +16,31 @@ class ori_top_err_rec;
   int unsigned dst;
   bit [7:0] ni;  // ni_evt_t bits of an NI capture
   int unsigned cycle;  // NoC cycle of the service
+  bit has_link;  // the link-layer log was read into the fields below
+  bit [3:0] link_status;  // LINK_STATUS: [0] captured, [1] overflow, [2] counter ovf, [3] failed
+  bit [5:0] link_failed;  // LINK_FAILED: bit p, the sender of log port p reports failure
+  int unsigned link_kind;  // ori_pkg::link_err_e of the capture (0 when none)
+  int unsigned link_port;
+  int unsigned link_exp_seq;
+  int unsigned link_rcv_seq;
 
   function string sprint();
+    if (has_link) begin
+      return $sformatf(
+          "%s link status 0x%0h failed 0x%02h kind %0d port %0d exp %0d rcv %0d",
+          sprint_err(),
+          link_status,
+          link_failed,
+          link_kind,
+          link_port,
+          link_exp_seq,
+          link_rcv_seq
+      );
+    end
+    return sprint_err();
+  endfunction
+
+  function string sprint_err();
     return $sformatf(
         "router %0d status 0x%0h kind %0d port %0d vc %0d syndrome 0x%02h src %0d dst %0d %s0x%02h",
         router,

@@ -97,7 +97,19 @@ enum {
   ORI_DRV_CMD_TIMEOUT_GET = 39, /* -> o0, o1, o2 */
   /* Error group status */
   ORI_DRV_CMD_ERR_GROUP = 40, /* -> o0 ERR_GROUP */
-  ORI_DRV_CMD_NUM = 41
+  /* Link layer (ORI_NOC_ENOLINK without it); log record in g_link_rec */
+  ORI_DRV_CMD_LINK_INJECT_ARM = 41,    /* a0 router, a1 port, a2 forward mode, a3 forward
+                                          mask, a4 backward mode, a5 backward mask */
+  ORI_DRV_CMD_LINK_INJECT_DISARM = 42, /* a0 router, a1 port */
+  ORI_DRV_CMD_LINK_INJECT_CTRL = 43,   /* a0 router, a1 port -> o0 LINK_INJ_CTRL */
+  ORI_DRV_CMD_LINK_INJECT_WAIT = 44,   /* a0 router, a1 port, a2 polls -> o0 LINK_INJ_CTRL */
+  ORI_DRV_CMD_LINK_LOG_READ = 45,      /* a0 router, a1 flags -> o0 LINK_STATUS, o1
+                                          LINK_FAILED, o2 LINK_CAP, o3 has counts */
+  ORI_DRV_CMD_LINK_PORT_COUNTS = 46,   /* a0 router, a1 port -> o0 ctrl, o1 seq, o2 hdr, o3 pl,
+                                          out 4 bwd, 5 retry, 6 replay, 7 failed */
+  ORI_DRV_CMD_LINK_FAILED = 47,        /* a0 router -> o0 LINK_FAILED */
+  ORI_DRV_CMD_LINK_STATUS = 48,        /* a0 router -> o0 LINK_STATUS (nothing cleared) */
+  ORI_DRV_CMD_NUM = 49
 };
 
 #define ORI_DRV_NUM_ARGS 6
@@ -116,6 +128,7 @@ static svScope g_scope;
 static ori_noc_err_rec_t g_recs[ORI_DRV_MAX_RECS]; /* of the last service or error-log read */
 static uint32_t g_num_recs;
 static ori_noc_inj_t g_inj; /* masks of the next injection */
+static ori_noc_link_rec_t g_link_rec; /* of the last link-log read */
 
 /* ------------------------------------------------------------------------------------------ */
 /* Stepped way: hand-over between the simulation and the driver thread                         */
@@ -178,6 +191,51 @@ void ori_hal_write32(void *ctx, uint32_t offset, uint32_t value)
 /* ------------------------------------------------------------------------------------------ */
 /* Commands                                                                                    */
 /* ------------------------------------------------------------------------------------------ */
+/* Commands of the link-layer functions. */
+static int run_link_cmd(int cmd, const uint32_t *a, uint32_t *o)
+{
+  int rc;
+  ori_noc_link_inj_t li;
+  ori_noc_link_cnt_t lc;
+  switch (cmd) {
+    case ORI_DRV_CMD_LINK_INJECT_ARM:
+      li.port = a[1];
+      li.fwd_mode = a[2];
+      li.fwd_mask = a[3];
+      li.bwd_mode = a[4];
+      li.bwd_mask = a[5];
+      return ori_noc_link_inject_arm(&g_noc, a[0], &li);
+    case ORI_DRV_CMD_LINK_INJECT_DISARM: return ori_noc_link_inject_disarm(&g_noc, a[0], a[1]);
+    case ORI_DRV_CMD_LINK_INJECT_CTRL:
+      return ori_noc_link_inject_ctrl(&g_noc, a[0], a[1], &o[0]);
+    case ORI_DRV_CMD_LINK_INJECT_WAIT:
+      return ori_noc_link_inject_wait_fired(&g_noc, a[0], a[1], a[2], &o[0]);
+    case ORI_DRV_CMD_LINK_LOG_READ:
+      memset(&g_link_rec, 0, sizeof(g_link_rec));
+      rc = ori_noc_link_log_read(&g_noc, a[0], a[1], &g_link_rec);
+      o[0] = g_link_rec.status;
+      o[1] = g_link_rec.failed_raw;
+      o[2] = g_link_rec.cap_raw;
+      o[3] = g_link_rec.has_counts;
+      return rc;
+    case ORI_DRV_CMD_LINK_PORT_COUNTS:
+      memset(&lc, 0, sizeof(lc));
+      rc = ori_noc_link_port_counts(&g_noc, a[0], a[1], &lc);
+      o[0] = lc.ctrl;
+      o[1] = lc.seq;
+      o[2] = lc.hdr;
+      o[3] = lc.pl;
+      o[4] = lc.bwd;
+      o[5] = lc.retry;
+      o[6] = lc.replay;
+      o[7] = lc.failed;
+      return rc;
+    case ORI_DRV_CMD_LINK_FAILED: return ori_noc_link_failed(&g_noc, a[0], &o[0]);
+    case ORI_DRV_CMD_LINK_STATUS: return ori_noc_link_status(&g_noc, a[0], &o[0]);
+    default: return ORI_NOC_EINVAL;
+  }
+}
+
 /* Commands of the reliability, counter, quiesce and timeout functions. */
 static int run_rel_cmd(int cmd, const uint32_t *a, uint32_t *o)
 {
@@ -190,6 +248,7 @@ static int run_rel_cmd(int cmd, const uint32_t *a, uint32_t *o)
   switch (cmd) {
     case ORI_DRV_CMD_IRQ_SERVICE:
       g_num_recs = 0;
+      memset(&res, 0, sizeof(res));
       rc = ori_noc_irq_service(&g_noc, a[0], g_recs,
                                (a[1] == 0 || a[1] > ORI_DRV_MAX_RECS) ? ORI_DRV_MAX_RECS : a[1],
                                &res);
@@ -201,6 +260,9 @@ static int run_rel_cmd(int cmd, const uint32_t *a, uint32_t *o)
       o[4] = res.irq_status_after;
       o[5] = res.group;
       o[6] = res.passes;
+      o[7] = res.link_recs;
+      o[8] = res.link_captures;
+      o[9] = res.link_failed;
       return rc;
     case ORI_DRV_CMD_IRQ_STATUS: return ori_noc_irq_status(&g_noc, &o[0]);
     case ORI_DRV_CMD_IRQ_ENABLE: return ori_noc_irq_enable(&g_noc, a[0]);
@@ -271,7 +333,7 @@ static int run_rel_cmd(int cmd, const uint32_t *a, uint32_t *o)
     case ORI_DRV_CMD_TIMEOUT_SET: return ori_noc_timeout_set(&g_noc, a[0], a[1], a[2]);
     case ORI_DRV_CMD_TIMEOUT_GET: return ori_noc_timeout_get(&g_noc, &o[0], &o[1], &o[2]);
     case ORI_DRV_CMD_ERR_GROUP: return ori_noc_err_group(&g_noc, &o[0]);
-    default: return ORI_NOC_EINVAL;
+    default: return run_link_cmd(cmd, a, o);
   }
 }
 
@@ -354,7 +416,8 @@ int ori_drv_table_entry(int router, int dst, int phase)
 }
 
 /* Fabric description read by the last init: 0 topology, 1 routing, 2 routers, 3 mesh x,
- * 4 mesh y, 5 ring size, 6 endpoints, 7 MIs, 8 SIs; -1 before init or for another index. */
+ * 4 mesh y, 5 ring size, 6 endpoints, 7 MIs, 8 SIs, 9 link layer; -1 before init or for
+ * another index. */
 int ori_drv_fabric(int field)
 {
   const ori_noc_fabric_t *f = &g_noc.fabric;
@@ -369,6 +432,7 @@ int ori_drv_fabric(int field)
     case 6: return (int)f->num_ep;
     case 7: return (int)f->num_mi;
     case 8: return (int)f->num_si;
+    case 9: return (int)f->link_retry;
     default: return -1;
   }
 }
@@ -425,8 +489,76 @@ int ori_drv_rec(int idx, int field)
     case 16: return (int)r->cap_ni_raw;
     case 17: return r->has_link;
     case 18: return (int)r->link.status;
+    case 19: return r->link.captured;
+    case 20: return r->link.overflow;
+    case 21: return r->link.cnt_overflow;
+    case 22: return r->link.failed;
+    case 23: return r->link.kind;
+    case 24: return r->link.port;
+    case 25: return r->link.exp_seq;
+    case 26: return r->link.rcv_seq;
+    case 27: return (int)r->link.failed_raw;
+    case 28: return (int)r->link.cap_raw;
+    case 29: return r->link.has_counts;
+    default: break;
+  }
+  if (field >= 80 && field < 80 + (int)(ORI_NOC_LOG_PORTS * ORI_NOC_LINK_CNT_KINDS)) {
+    return r->link.cnt[(field - 80) / (int)ORI_NOC_LINK_CNT_KINDS]
+                      [(field - 80) % (int)ORI_NOC_LINK_CNT_KINDS];
+  }
+  return -1;
+}
+
+/* Field of the last OriDrvCmdLinkLogRead's record (the OriDrvRecLink* numbering of
+ * ori_drv_rec, 18 .. 29 and 80 + 7 * port + kind); -1 for another field. */
+int ori_drv_link_rec(int field)
+{
+  const ori_noc_link_rec_t *l = &g_link_rec;
+  if (field >= 80 && field < 80 + (int)(ORI_NOC_LOG_PORTS * ORI_NOC_LINK_CNT_KINDS)) {
+    return l->cnt[(field - 80) / (int)ORI_NOC_LINK_CNT_KINDS]
+                 [(field - 80) % (int)ORI_NOC_LINK_CNT_KINDS];
+  }
+  switch (field) {
+    case 18: return (int)l->status;
+    case 19: return l->captured;
+    case 20: return l->overflow;
+    case 21: return l->cnt_overflow;
+    case 22: return l->failed;
+    case 23: return l->kind;
+    case 24: return l->port;
+    case 25: return l->exp_seq;
+    case 26: return l->rcv_seq;
+    case 27: return (int)l->failed_raw;
+    case 28: return (int)l->cap_raw;
+    case 29: return l->has_counts;
     default: return -1;
   }
+}
+
+/* Injection mask bits of a link-word field (ori_noc_link_field_mask of the initialized
+ * fabric: field ori_noc_link_field_e, vc for valid and credit, bits of the field); the mask,
+ * or -1 before init or for an invalid field, VC or bit. */
+int ori_drv_link_field_mask(int field, int vc, int bits)
+{
+  uint32_t m = 0;
+  if (!g_noc.initialized || field < 0 || vc < 0 ||
+      ori_noc_link_field_mask(&g_noc.fabric, (uint32_t)field, (uint32_t)vc, (uint32_t)bits,
+                              &m) != ORI_NOC_OK) {
+    return -1;
+  }
+  return (int)m;
+}
+
+/* Link-word widths of the initialized fabric: which 0 forward codeword, 1 backward codeword,
+ * 2 credit count; -1 before init or for another index. */
+int ori_drv_link_width(int which)
+{
+  ori_noc_link_layout_t l;
+  if (!g_noc.initialized || ori_noc_link_layout(&g_noc.fabric, &l) != ORI_NOC_OK) return -1;
+  if (which == 0) return (int)l.fwd_w;
+  if (which == 1) return (int)l.bwd_w;
+  if (which == 2) return (int)l.cred_w;
+  return -1;
 }
 
 /* Endpoint index of a router in the endpoint table set with ori_drv_set_endpoint. */

@@ -164,11 +164,71 @@ void fake_ni_event(fake_t *f, uint32_t node, uint32_t bits)
   if (bits & (NI_EVT_TIMEOUT | NI_EVT_SUB_TIMEOUT)) n->timeout_flag = 1;
 }
 
-/* ERR_STATUS; bit 4 (link) reads 0: the fake has no link layer (CFG_EP.link_retry 0). */
+/* ------------------------------------------------------------------------------------------ */
+/* Link-layer log (reliability specification, "Link-layer log")                                */
+/* ------------------------------------------------------------------------------------------ */
+void fake_set_link(fake_t *f, int on)
+{
+  f->link = on != 0;
+  if (on) f->cfg_ep |= ORI_REGS__CFG_EP__LINK_RETRY_bm;
+  else f->cfg_ep &= ~(uint32_t)ORI_REGS__CFG_EP__LINK_RETRY_bm;
+}
+
+static uint32_t link_status(const fake_node_t *n)
+{
+  return (n->link_cap_valid ? ORI_NOC_LINK_STATUS_CAPTURED : 0u) |
+         (n->link_overflow ? ORI_NOC_LINK_STATUS_OVERFLOW : 0u) |
+         (n->link_cnt_ovf ? ORI_NOC_LINK_STATUS_CNT_OVERFLOW : 0u) |
+         (n->link_failed_flag ? ORI_NOC_LINK_STATUS_FAILED : 0u);
+}
+
+static void link_count(fake_node_t *n, uint16_t *cnt)
+{
+  if (*cnt == 0xFFFFu) return;
+  (*cnt)++;
+  if (*cnt == 0xFFFFu) n->link_cnt_ovf = 1;
+}
+
+/* Every event is a capture candidate; counters for kinds 1..5 (k = kind - 1); a failure
+ * event sets link failed and has no counter. */
+void fake_link_event(fake_t *f, uint32_t node, uint32_t port, uint32_t kind, uint32_t exp_seq,
+                     uint32_t rcv_seq)
+{
+  fake_node_t *n = &f->node[node];
+  if (!f->link || !log_port_present(f, node, port) || kind < ORI_NOC_LINK_ERR_CTRL ||
+      kind > ORI_NOC_LINK_ERR_FAIL) {
+    return;
+  }
+  if (kind == ORI_NOC_LINK_ERR_FAIL) n->link_failed_flag = 1;
+  else link_count(n, &n->link_cnt[port][kind - 1u]);
+  if (n->link_cap_valid) {
+    n->link_overflow = 1;
+    return;
+  }
+  n->link_cap_valid = 1;
+  n->link_cap = kind | (port << 4) | ((exp_seq & 0xFFu) << 16) | ((rcv_seq & 0xFFu) << 24);
+}
+
+void fake_link_perf(fake_t *f, uint32_t node, uint32_t port, uint32_t retries,
+                    uint32_t replays, int failed)
+{
+  fake_node_t *n = &f->node[node];
+  uint32_t i;
+  if (!f->link || !log_port_present(f, node, port)) return;
+  for (i = 0; i < retries; i++) link_count(n, &n->link_cnt[port][ORI_NOC_LINK_CNT_RETRY]);
+  for (i = 0; i < replays; i++) link_count(n, &n->link_cnt[port][ORI_NOC_LINK_CNT_REPLAY]);
+  /* A rising failed level sets LINK_STATUS.failed. */
+  if (failed && ((n->link_failed >> port) & 1u) == 0) {
+    n->link_failed |= 1u << port;
+    n->link_failed_flag = 1;
+  }
+}
+
+/* ERR_STATUS; bit 4 (link, read-only) while any LINK_STATUS bit is set. */
 static uint32_t err_status(const fake_node_t *n)
 {
   return (n->cap_valid ? 1u : 0u) | (n->overflow ? 2u : 0u) | (n->cnt_ovf ? 4u : 0u) |
-         (n->timeout_flag ? 8u : 0u);
+         (n->timeout_flag ? 8u : 0u) | (link_status(n) != 0 ? ORI_NOC_ERR_STATUS_LINK : 0u);
 }
 
 /* IRQ_STATUS: OR of every node's error flag (capture, overflow, counter overflow) and timeout
@@ -179,7 +239,7 @@ static uint32_t irq_status(const fake_t *f)
   uint32_t r;
   for (r = 0; r < f->num_routers; r++) {
     const fake_node_t *n = &f->node[r];
-    if (n->cap_valid || n->overflow || n->cnt_ovf) s |= 1u;
+    if (n->cap_valid || n->overflow || n->cnt_ovf || link_status(n) != 0) s |= 1u;
     if (n->timeout_flag) s |= 2u;
   }
   return s;
@@ -361,7 +421,77 @@ static int access_cnt(fake_t *f, uint32_t node, uint32_t offset, int write, uint
   return 1;
 }
 
-/* Node access at a stop; returns 1 for err (offsets from 0xC00 up: no link layer). */
+/* Link-layer log, 0xC00 - 0xFFF; returns 1 for err (every offset without the link layer;
+ * unmapped offsets, writes to read-only registers). Absent ports read 0, writes no effect. */
+static int access_link(fake_t *f, uint32_t node, uint32_t offset, int write, uint32_t wdata,
+                       uint32_t *rdata)
+{
+  fake_node_t *n = &f->node[node];
+  if (!f->link) return 1;
+  if (offset >= ORI_NOC_LINK_CNT_BASE &&
+      offset < ORI_NOC_LINK_CNT_BASE + ORI_NOC_LOG_PORTS * ORI_NOC_LINK_CNT_PORT_STRIDE) {
+    const uint32_t port = (offset - ORI_NOC_LINK_CNT_BASE) / ORI_NOC_LINK_CNT_PORT_STRIDE;
+    const uint32_t kind = ((offset - ORI_NOC_LINK_CNT_BASE) % ORI_NOC_LINK_CNT_PORT_STRIDE) >> 2;
+    if (kind >= ORI_NOC_LINK_CNT_KINDS || write) return 1;
+    *rdata = log_port_present(f, node, port) ? n->link_cnt[port][kind] : 0u;
+    return 0;
+  }
+  if (offset >= ORI_NOC_LINK_INJ_BASE &&
+      offset < ORI_NOC_LINK_INJ_BASE + ORI_NOC_LOG_PORTS * ORI_NOC_LINK_INJ_PORT_STRIDE) {
+    const uint32_t port = (offset - ORI_NOC_LINK_INJ_BASE) / ORI_NOC_LINK_INJ_PORT_STRIDE;
+    const uint32_t word = ((offset - ORI_NOC_LINK_INJ_BASE) % ORI_NOC_LINK_INJ_PORT_STRIDE) >> 2;
+    const uint32_t arms = ORI_NOC_LINK_INJ_FWD_ARM | ORI_NOC_LINK_INJ_BWD_ARM;
+    if (word >= 3u) return 1;
+    if (!log_port_present(f, node, port)) return 0;
+    if (write) {
+      n->link_inj[port][word] = word == 0 ? (wdata & 0xFu) : wdata;
+      if (word == 0) n->link_inj_ctrl_reads[port] = 0;
+      return 0;
+    }
+    /* A once-arm (without its every bit) fires after inj_fire_reads reads of the control. */
+    if (word == 0 && (n->link_inj[port][0] & arms) != 0 &&
+        ++n->link_inj_ctrl_reads[port] > f->inj_fire_reads) {
+      if ((n->link_inj[port][0] & ORI_NOC_LINK_INJ_FWD_EVERY) == 0) {
+        n->link_inj[port][0] &= ~ORI_NOC_LINK_INJ_FWD_ARM;
+      }
+      if ((n->link_inj[port][0] & ORI_NOC_LINK_INJ_BWD_EVERY) == 0) {
+        n->link_inj[port][0] &= ~ORI_NOC_LINK_INJ_BWD_ARM;
+      }
+    }
+    *rdata = n->link_inj[port][word];
+    return 0;
+  }
+  switch (offset) {
+    case ORI_NOC_LINK_STATUS:
+      if (write) {
+        n->link_status_clear_writes++;
+        if (wdata & ORI_NOC_LINK_STATUS_CAPTURED) n->link_cap_valid = 0;
+        if (wdata & ORI_NOC_LINK_STATUS_OVERFLOW) n->link_overflow = 0;
+        if (wdata & ORI_NOC_LINK_STATUS_CNT_OVERFLOW) n->link_cnt_ovf = 0;
+        if (wdata & ORI_NOC_LINK_STATUS_FAILED) n->link_failed_flag = 0;
+        return 0;
+      }
+      *rdata = link_status(n);
+      return 0;
+    case ORI_NOC_LINK_FAILED:
+      if (write) return 1;
+      *rdata = n->link_failed;
+      return 0;
+    case ORI_NOC_LINK_CAP:
+      if (write) return 1;
+      *rdata = n->link_cap_valid ? n->link_cap : 0u;
+      return 0;
+    case ORI_NOC_LINK_CLEAR:
+      if (write) {
+        n->link_clear_writes++;
+        if (wdata & ORI_NOC_LINK_CLEAR_COUNTERS) memset(n->link_cnt, 0, sizeof(n->link_cnt));
+      }
+      return 0;
+    default: return 1;
+  }
+}
+
+/* Node access at a stop; returns 1 for err. */
 static int node_access(fake_t *f, uint32_t node, uint32_t offset, int write, uint32_t wdata,
                        uint32_t *rdata)
 {
@@ -371,7 +501,7 @@ static int node_access(fake_t *f, uint32_t node, uint32_t offset, int write, uin
   }
   if (offset < 0x400u) return access_log(f, node, offset, write, wdata, rdata);
   if (offset < 0xC00u) return access_cnt(f, node, offset, write, wdata, rdata);
-  return 1;
+  return access_link(f, node, offset, write, wdata, rdata);
 }
 
 /* One transfer of the node register window (register specification, "Node register window").

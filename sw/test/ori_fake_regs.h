@@ -14,6 +14,10 @@
  * nodes' flags at once (the fake has no summary-chain delay). Tests raise events with
  * fake_err_event and fake_ni_event, set counter values directly, and can raise an event at a
  * node right after the driver read its ERR_STATUS (race_*), before the write-back.
+ * With fake_set_link the configuration has the link layer (CFG_EP.link_retry) and every node
+ * the link-layer log (reliability specification, "Link-layer log": LINK_STATUS
+ * write-1-to-clear, LINK_FAILED, LINK_CAP, LINK_CLEAR, the counters and the injection
+ * registers); fake_link_event and fake_link_perf raise its events.
  */
 #ifndef ORI_FAKE_REGS_H
 #define ORI_FAKE_REGS_H
@@ -46,6 +50,18 @@ typedef struct {
   uint32_t ni_status;
   uint32_t fenced_cnt;
   unsigned fence_clears;
+  /* link-layer log */
+  int link_cap_valid;
+  int link_overflow;
+  int link_cnt_ovf;
+  int link_failed_flag;
+  uint32_t link_cap;
+  uint32_t link_failed; /* LINK_FAILED: bit p, the failed level of port p */
+  uint16_t link_cnt[ORI_NOC_LOG_PORTS][ORI_NOC_LINK_CNT_KINDS];
+  uint32_t link_inj[ORI_NOC_LOG_PORTS][3]; /* CTRL, FWD, BWD */
+  uint32_t link_inj_ctrl_reads[ORI_NOC_LOG_PORTS];
+  unsigned link_clear_writes;
+  unsigned link_status_clear_writes;
 } fake_node_t;
 
 typedef struct {
@@ -58,6 +74,7 @@ typedef struct {
   uint32_t num_routers;
   int updown;
   int hub;
+  int link; /* the link layer with retry (CFG_EP.link_retry) and the link-layer logs */
   uint8_t ep[ORI_NOC_MAX_ROUTERS];
   uint8_t port_en[ORI_NOC_MAX_ROUTERS]; /* bit p: router port p present */
   uint32_t hdr_w;                       /* codeword widths */
@@ -119,5 +136,15 @@ void fake_err_event(fake_t *f, uint32_t node, uint32_t port, uint32_t kind, uint
 /* NI event pulses (ni_evt_t bits) at node. */
 void fake_ni_event(fake_t *f, uint32_t node, uint32_t bits);
 uint32_t fake_parity4(uint32_t v);
+/* Configuration with (on 1) or without the link layer. */
+void fake_set_link(fake_t *f, int on);
+/* A link event of link_err_e kind (1 ctrl .. 5 bwd, 6 fail) at log port 0..5 of node, with
+ * its expected and received sequence numbers, as the link layer reports it. */
+void fake_link_event(fake_t *f, uint32_t node, uint32_t port, uint32_t kind, uint32_t exp_seq,
+                     uint32_t rcv_seq);
+/* Sender counter events of log port `port`: retries and replayed flits; failed raises the
+ * port's failed level (it stays until reset). */
+void fake_link_perf(fake_t *f, uint32_t node, uint32_t port, uint32_t retries,
+                    uint32_t replays, int failed);
 
 #endif /* ORI_FAKE_REGS_H */

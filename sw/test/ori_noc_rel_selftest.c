@@ -533,6 +533,186 @@ static void test_quiesce(void)
   clean("quiesce");
 }
 
+/* ------------------------------------------------------------------------------------------ */
+/* Link layer (driver document, "Link layer"; reliability specification, "Link-layer log";
+ * link specification, "Link words" for the field positions).                                 */
+/* ------------------------------------------------------------------------------------------ */
+static void test_link_layout(void)
+{
+  ori_noc_link_layout_t l;
+  uint32_t m = 0;
+  start(0);
+  CHECK_EQ(ori_noc_link_layout(&g_noc.fabric, &l), ORI_NOC_OK, "layout edge");
+  CHECK_EQ(l.cred_w, 3, "edge: credit count 3 bits (depth 6)");
+  CHECK_EQ(l.fwd_data_w, 7, "edge: forward data 7 bits");
+  CHECK_EQ(l.fwd_w, 12, "edge: forward codeword 12 bits");
+  CHECK_EQ(l.bwd_data_w, 14, "edge: backward data 14 bits");
+  CHECK_EQ(l.bwd_w, 20, "edge: backward codeword 20 bits");
+  /* Forward codeword [2:0] valid, [5:3] seq, [6] gen, [11:7] check. */
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_FWD_VALID, 2, 1, &m), ORI_NOC_OK,
+           "valid VC 2");
+  CHECK_EQ(m, 0x004u, "valid VC 2 is bit 2");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_FWD_SEQ, 0, 0x5, &m), ORI_NOC_OK,
+           "seq bits 0 and 2");
+  CHECK_EQ(m, 0x028u, "seq bits at 3 and 5");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_FWD_GEN, 0, 1, &m), ORI_NOC_OK,
+           "forward gen");
+  CHECK_EQ(m, 0x040u, "forward gen is bit 6");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_FWD_CHK, 0, 0x1F, &m), ORI_NOC_OK,
+           "forward check bits");
+  CHECK_EQ(m, 0xF80u, "forward check bits 11:7");
+  /* Backward codeword [8:0] cum (3 per VC), [11:9] seq, [12] nack, [13] gen, [19:14] check. */
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_BWD_CREDIT, 1, 0x1, &m),
+           ORI_NOC_OK, "credit VC 1 bit 0");
+  CHECK_EQ(m, 0x008u, "credit VC 1 bit 0 is bit 3");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_BWD_ACK, 0, 0x7, &m), ORI_NOC_OK,
+           "ack");
+  CHECK_EQ(m, 0xE00u, "ack bits 11:9");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_BWD_NACK, 0, 1, &m), ORI_NOC_OK,
+           "nack");
+  CHECK_EQ(m, 0x1000u, "nack is bit 12");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_BWD_GEN, 0, 1, &m), ORI_NOC_OK,
+           "backward gen");
+  CHECK_EQ(m, 0x2000u, "backward gen is bit 13");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_BWD_CHK, 0, 0x3F, &m), ORI_NOC_OK,
+           "backward check bits");
+  CHECK_EQ(m, 0xFC000u, "backward check bits 19:14");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_FWD_SEQ, 0, 0x8, &m),
+           ORI_NOC_EINVAL, "seq bit 3 beyond the field");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_FWD_VALID, 3, 1, &m),
+           ORI_NOC_EINVAL, "valid VC 3");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_BWD_NACK, 1, 1, &m),
+           ORI_NOC_EINVAL, "nack with a VC");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, 9, 0, 1, &m), ORI_NOC_EINVAL, "field 9");
+  start(1);
+  CHECK_EQ(ori_noc_link_layout(&g_noc.fabric, &l), ORI_NOC_OK, "layout hub");
+  CHECK_EQ(l.cred_w, 3, "hub: credit count 3 bits (depth 4)");
+  CHECK_EQ(l.fwd_w, 12, "hub: forward codeword 12 bits");
+  CHECK_EQ(l.bwd_w, 20, "hub: backward codeword 20 bits");
+}
+
+static void test_link(void)
+{
+  ori_noc_link_inj_t inj;
+  ori_noc_link_rec_t lr;
+  ori_noc_link_cnt_t lc;
+  ori_noc_err_rec_t recs[4];
+  ori_noc_irq_result_t res;
+  uint32_t v = 0;
+
+  /* Without the link layer every link function answers ORI_NOC_ENOLINK with no access. */
+  start(0);
+  memset(&inj, 0, sizeof(inj));
+  v = g_fake.window_reads + g_fake.window_writes;
+  CHECK_EQ(ori_noc_link_log_read(&g_noc, 0, 0, &lr), ORI_NOC_ENOLINK, "no link: log");
+  CHECK_EQ(ori_noc_link_inject_arm(&g_noc, 0, &inj), ORI_NOC_ENOLINK, "no link: inject");
+  CHECK_EQ(ori_noc_link_failed(&g_noc, 0, &v), ORI_NOC_ENOLINK, "no link: failed");
+  CHECK_EQ(ori_noc_link_port_counts(&g_noc, 0, 0, &lc), ORI_NOC_ENOLINK, "no link: counts");
+  CHECK_EQ(ori_noc_link_status(&g_noc, 0, &v), ORI_NOC_ENOLINK, "no link: status");
+
+  fake_init(&g_fake, 0);
+  fake_set_link(&g_fake, 1);
+  CHECK_EQ(ori_noc_init(&g_noc, &g_fake), ORI_NOC_OK, "init edge with the link layer");
+  CHECK_EQ(g_noc.fabric.link_retry, 1, "CFG_EP.link_retry read");
+
+  /* Injection: masks, read-back, modes; a once-arm clears after it fired. */
+  inj.port = 1;
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_FWD_VALID, 0, 1, &inj.fwd_mask),
+           ORI_NOC_OK, "valid mask");
+  inj.fwd_mode = ORI_NOC_LINK_INJ_ONCE;
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_BWD_NACK, 0, 1, &inj.bwd_mask),
+           ORI_NOC_OK, "nack mask");
+  inj.bwd_mode = ORI_NOC_LINK_INJ_EVERY;
+  CHECK_EQ(ori_noc_link_inject_arm(&g_noc, 5, &inj), ORI_NOC_OK, "arm router 5 port 1");
+  CHECK_EQ(g_fake.node[5].link_inj[1][1], 0x1u, "LINK_INJ_FWD");
+  CHECK_EQ(g_fake.node[5].link_inj[1][2], 0x1000u, "LINK_INJ_BWD");
+  CHECK_EQ(g_fake.node[5].link_inj[1][0],
+           ORI_NOC_LINK_INJ_FWD_ARM | ORI_NOC_LINK_INJ_BWD_ARM | ORI_NOC_LINK_INJ_BWD_EVERY,
+           "LINK_INJ_CTRL: forward once, backward every word");
+  CHECK_EQ(ori_noc_link_inject_wait_fired(&g_noc, 5, 1, 10, &v), ORI_NOC_ENOTREADY,
+           "backward every: stays armed");
+  CHECK_EQ(v, ORI_NOC_LINK_INJ_BWD_ARM | ORI_NOC_LINK_INJ_BWD_EVERY, "forward once fired");
+  CHECK_EQ(ori_noc_link_inject_disarm(&g_noc, 5, 1), ORI_NOC_OK, "disarm");
+  CHECK_EQ(ori_noc_link_inject_ctrl(&g_noc, 5, 1, &v), ORI_NOC_OK, "ctrl read");
+  CHECK_EQ(v, 0, "disarmed");
+  inj.port = 6;
+  CHECK_EQ(ori_noc_link_inject_arm(&g_noc, 5, &inj), ORI_NOC_EINVAL, "port 6");
+  inj.port = 1;
+  inj.fwd_mode = 3;
+  CHECK_EQ(ori_noc_link_inject_arm(&g_noc, 5, &inj), ORI_NOC_EINVAL, "mode 3");
+  /* An absent port (router 0 has no west port, 4) reads its masks back as zero. */
+  inj.port = 4;
+  inj.fwd_mode = ORI_NOC_LINK_INJ_ONCE;
+  CHECK_EQ(ori_noc_link_inject_arm(&g_noc, 0, &inj), ORI_NOC_EVERIFY, "absent port");
+
+  /* Counters, failed level, capture. */
+  fake_link_event(&g_fake, 6, 2, ORI_NOC_LINK_ERR_SEQ, 3, 5);
+  fake_link_event(&g_fake, 6, 2, ORI_NOC_LINK_ERR_HDR, 4, 4);
+  fake_link_perf(&g_fake, 6, 2, 2, 7, 0);
+  CHECK_EQ(ori_noc_link_port_counts(&g_noc, 6, 2, &lc), ORI_NOC_OK, "port counts");
+  CHECK_EQ(lc.seq, 1, "sequence errors");
+  CHECK_EQ(lc.hdr, 1, "header errors");
+  CHECK_EQ(lc.retry, 2, "retries");
+  CHECK_EQ(lc.replay, 7, "replayed flits");
+  CHECK_EQ(lc.failed, 0, "not failed");
+  CHECK_EQ(ori_noc_link_count(&g_noc, 6, 2, ORI_NOC_LINK_CNT_REPLAY, &v), ORI_NOC_OK,
+           "one counter");
+  CHECK_EQ(v, 7, "replayed flits, one read");
+  fake_link_perf(&g_fake, 6, 2, 8, 0, 1);
+  fake_link_event(&g_fake, 6, 2, ORI_NOC_LINK_ERR_FAIL, 1, 1);
+  CHECK_EQ(ori_noc_link_failed(&g_noc, 6, &v), ORI_NOC_OK, "LINK_FAILED");
+  CHECK_EQ(v, 0x4u, "port 2 failed");
+  CHECK_EQ(ori_noc_link_port_counts(&g_noc, 6, 2, &lc), ORI_NOC_OK, "port counts again");
+  CHECK_EQ(lc.failed, 1, "port 2 failed in the counts");
+  CHECK_EQ(lc.retry, 10, "retries after the failure");
+  CHECK_EQ(ori_noc_link_status(&g_noc, 6, &v), ORI_NOC_OK, "LINK_STATUS");
+  CHECK_EQ(v, ORI_NOC_LINK_STATUS_CAPTURED | ORI_NOC_LINK_STATUS_OVERFLOW |
+                  ORI_NOC_LINK_STATUS_FAILED,
+           "captured, overflow, failed");
+
+  /* The interrupt service reads the link log of a node flagged through ERR_STATUS.link and
+   * counts it. */
+  CHECK_EQ(ori_noc_irq_service(&g_noc, ORI_NOC_LOG_COUNTERS, recs, 4, &res), ORI_NOC_OK,
+           "service");
+  CHECK_EQ(res.irq_status, ORI_NOC_IRQ_ERROR, "error interrupt from the link log");
+  CHECK_EQ(res.group, 1u << 6, "ERR_GROUP: node 6");
+  CHECK_EQ(res.num_recs, 1, "one record");
+  CHECK_EQ(res.link_recs, 1, "one link record");
+  CHECK_EQ(res.link_captures, 1, "one link capture");
+  CHECK_EQ(res.link_failed, 1u << 6, "node 6 link failed");
+  CHECK_EQ(recs[0].has_link, 1, "record has the link log");
+  CHECK_EQ(recs[0].status & ORI_NOC_ERR_STATUS_LINK, ORI_NOC_ERR_STATUS_LINK, "ERR_STATUS.link");
+  CHECK_EQ(recs[0].link.kind, ORI_NOC_LINK_ERR_SEQ, "first link error: sequence");
+  CHECK_EQ(recs[0].link.port, 2, "capture port");
+  CHECK_EQ(recs[0].link.exp_seq, 3, "expected sequence");
+  CHECK_EQ(recs[0].link.rcv_seq, 5, "received sequence");
+  CHECK_EQ(recs[0].link.failed_raw, 0x4u, "LINK_FAILED in the record");
+  CHECK_EQ(recs[0].link.cnt[2][ORI_NOC_LINK_CNT_RETRY], 10, "retries in the record");
+  CHECK_EQ(g_fake.node[6].link_status_clear_writes, 1, "LINK_STATUS written back once");
+  CHECK_EQ(ori_noc_link_status(&g_noc, 6, &v), ORI_NOC_OK, "LINK_STATUS after the service");
+  CHECK_EQ(v, 0, "cleared exactly what was read");
+  CHECK_EQ(ori_noc_irq_status(&g_noc, &v), ORI_NOC_OK, "IRQ_STATUS");
+  CHECK_EQ(v, 0, "interrupt cleared");
+
+  /* Read of the log without a clear, then with the counter clear. */
+  fake_link_event(&g_fake, 9, 5, ORI_NOC_LINK_ERR_CTRL, 2, 0);
+  CHECK_EQ(ori_noc_link_log_read(&g_noc, 9, ORI_NOC_LOG_NO_CLEAR, &lr), ORI_NOC_OK, "log read");
+  CHECK_EQ(lr.captured, 1, "captured");
+  CHECK_EQ(lr.kind, ORI_NOC_LINK_ERR_CTRL, "control-word error");
+  CHECK_EQ(lr.port, 5, "NI port");
+  CHECK_EQ(lr.has_counts, 0, "no counters without the flag");
+  CHECK_EQ(g_fake.node[9].link_cap_valid, 1, "not cleared");
+  CHECK_EQ(ori_noc_link_log_read(&g_noc, 9, ORI_NOC_LOG_COUNTERS | ORI_NOC_LOG_CLEAR_COUNTERS,
+                                 &lr),
+           ORI_NOC_OK, "log read and clear");
+  CHECK_EQ(lr.cnt[5][ORI_NOC_LINK_CNT_CTRL], 1, "control-word counter");
+  CHECK_EQ(g_fake.node[9].link_cap_valid, 0, "capture cleared");
+  CHECK_EQ(g_fake.node[9].link_cnt[5][ORI_NOC_LINK_CNT_CTRL], 0, "counters cleared");
+  CHECK_EQ(ori_noc_link_failed(&g_noc, 16, &v), ORI_NOC_EINVAL, "router 16");
+  CHECK_EQ(g_fake.node_errs, 0, "no node answered err (absent ports read zero)");
+  clean("link");
+}
+
 int main(void)
 {
   test_state();
@@ -542,6 +722,8 @@ int main(void)
   test_inject();
   test_counters();
   test_quiesce();
+  test_link_layout();
+  test_link();
   printf("%u passed, %u failed\n", g_pass, g_fail);
   return g_fail == 0 ? 0 : 1;
 }
