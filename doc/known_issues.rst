@@ -10,15 +10,6 @@ Failing tests
 ``dv/tests/known_failing.txt`` lists the tests that may fail ``make test`` without failing
 it; it must always match this section. Each stays in the suite:
 
-- ``network_perf_edge_retry`` (network bench, edge fabric with ``link_retry = 1``): every
-  packet is delivered and checked and the figures meet their targets (17 cycles corner to
-  corner, 14.20 at 0.1, 0.595 at saturation), but the router's assertion ``BusyCovered``
-  fails five times under the load sweep (routers 3 and 15): with the link layer on, a
-  router's link sender and receiver report activity from the link wires (a changed backward
-  word, a changed forward control field) that the clock-gate enable does not count as an
-  arrival, so a router with its gate enabled could stop its clock while its link layer needs
-  it. The fix (a wake-up term of the link layer in the router's and the NI's gate enables) is
-  not made; no shipped configuration has the link layer on.
 - ``cdc_axi_si``: the bench's AW channel fills 2 of its 8 entries in the depth phase, because
   its bench manager lets AWs lead their W bursts by at most 24 bursts and that lead is nearly
   used when the phase begins (a bench limit; the AW FIFO is the same cell as the other four

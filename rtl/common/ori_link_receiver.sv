@@ -10,7 +10,9 @@
 // buffer write enables and grant use late, never route computation.
 // Injection: while link_inj_i.bwd_arm, bwd_mask flips bits at the backward register input and
 // link_inj_fire_o is set (combinational from the arm).
-// busy_o: dropping, a credit due, or the forward lnk field changed since the previous cycle.
+// Clock gate: wake_o, the forward lnk field on the link differs from the one of the previous
+// clocked cycle (a compare of the link wires with a register, for the gate enable's arrival
+// term); busy_o, wake_o or dropping or a credit due.
 `include "ori_assert.svh"
 
 module ori_link_receiver #(
@@ -38,7 +40,8 @@ module ori_link_receiver #(
     output logic                           link_inj_fire_o,
     // Receiver events and clock-gate activity
     output ori_pkg::link_evt_t             evt_o,
-    output logic                           busy_o
+    output logic                           busy_o,
+    output logic                           wake_o
 );
 
   // ------------------------------------------------------------------------------------------
@@ -266,8 +269,9 @@ module ori_link_receiver #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Clock-gate activity: the lnk field of the previous cycle, so a changed control word that
-  // arrives while the clock is off wakes it (a corrupted word carries no valid bit to do so).
+  // Clock-gate activity: the lnk field of the previous clocked cycle, so a changed control word
+  // that arrives while the clock is off wakes it (a corrupted word may carry no valid bit to do
+  // so; a word with a valid bit wakes the gate through the valid wires as well).
   // ------------------------------------------------------------------------------------------
   logic [LnkW-1:0] lnk_prev_q;
 
@@ -279,7 +283,8 @@ module ori_link_receiver #(
     end
   end
 
-  assign busy_o = drop_q || (|leave_i) || (|disc_i) || (in_fwd_i.lnk != lnk_prev_q);
+  assign wake_o = (in_fwd_i.lnk != lnk_prev_q);
+  assign busy_o = drop_q || (|leave_i) || (|disc_i) || wake_o;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

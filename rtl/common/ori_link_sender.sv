@@ -13,7 +13,9 @@
 // Injection: flit_flip_i on the flit entering the link register (enter_valid_o names its VC);
 // link_inj_i.fwd_mask on the control codeword of a word carrying a flit, link_inj_fire_o in
 // that cycle. The replay buffer keeps the flit as offered.
-// busy_o: entries held, a flit offered, or a backward word that differs from the last good one.
+// Clock gate: wake_o, the backward word on the link differs from the last good one (a compare
+// of the link wires with registers, for the gate enable's arrival term); busy_o, wake_o or
+// entries held or a flit offered.
 `include "ori_assert.svh"
 
 module ori_link_sender #(
@@ -45,7 +47,8 @@ module ori_link_sender #(
     // Sender events, counter events and clock-gate activity
     output ori_pkg::link_evt_t              evt_o,
     output ori_pkg::link_perf_t             perf_o,
-    output logic                            busy_o
+    output logic                            busy_o,
+    output logic                            wake_o
 );
 
   // ------------------------------------------------------------------------------------------
@@ -361,30 +364,39 @@ module ori_link_sender #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Clock-gate activity
+  // Clock-gate activity. wake_o compares the backward word on the link with the last good
+  // word, kept in registers (cum_q, ack_q and the nack, generation and check bits below): a
+  // word that differs carries credits, an acknowledgement or a NACK to act on, or is bad (a
+  // word with bad check bits always differs from a good one, whichever field was hit), so a
+  // link stuck on bad words keeps its sender clocked and bcnt counts to the failure limit. It
+  // is an arrival term of the clock gate (a short path: register outputs of the neighbour
+  // against local registers), so a change that arrives while the clock is off opens the edge
+  // that ends its cycle. busy_o adds the state that needs the clock: entries held or a flit
+  // offered.
   // ------------------------------------------------------------------------------------------
-  // busy while the backward word differs from the last good one: a word with bad check bits
-  // always differs (whichever field was hit), so a link stuck on bad words keeps its sender
-  // clocked (power only); a good word differs in its credits, its sequence number (ack_q holds
-  // the last good one) or its nack and generation bits, kept here for this compare alone
-  // (nack falls without a new sequence number when the receiver ends a drop on an idle word).
-  logic bwd_change;
-  logic lg_nack_q;
-  logic lg_gen_q;
+  localparam int unsigned BwdChkW = BwdCwW - BwdDataW;
 
+  logic               lg_nack_q;
+  logic               lg_gen_q;
+  logic [BwdChkW-1:0] lg_chk_q;
+  logic [ BwdCwW-1:0] last_good;
+
+  // The reset values are those of the receiver's backward register (the all-zero codeword).
   always_ff @(posedge clk_i or negedge rst_ni) begin : last_good_reg
     if (!rst_ni) begin
       lg_nack_q <= 1'b0;
       lg_gen_q  <= 1'b0;
+      lg_chk_q  <= '0;
     end else if (bwd_good) begin
       lg_nack_q <= b_nack;
       lg_gen_q  <= b_gen;
+      lg_chk_q  <= bwd_cw[BwdCwW-1:BwdDataW];
     end
   end
 
-  assign bwd_change = !chk_ok || (b_cum != cum_q) || (b_seq != ack_q) ||
-                      (b_nack != lg_nack_q) || (b_gen != lg_gen_q);
-  assign busy_o = (level != '0) || new_any || bwd_change;
+  assign last_good = {lg_chk_q, lg_gen_q, lg_nack_q, ack_q, cum_q};
+  assign wake_o    = (bwd_cw != last_good);
+  assign busy_o    = (level != '0) || new_any || wake_o;
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -421,6 +433,9 @@ module ori_link_sender #(
   `ORI_ASSERT(FireWithWord, link_inj_fire_o |-> (enter_valid_o != '0), clk_i, rst_ni)
   `ORI_ASSERT(FailedSticky, failed_q |=> failed_q, clk_i, rst_ni)
   `ORI_ASSERT(FailOnce, fail_now |-> !failed_q, clk_i, rst_ni)
+  // Every backward word that returns credits, acknowledges flits or is bad raises wake_o.
+  `ORI_ASSERT(WakeCoversBwd, (!bwd_good || (inc != '0) || (b_seq != ack_q)) |-> wake_o, clk_i,
+              rst_ni)
   for (genvar v = 0; v < NumVc; v++) begin : g_credit_assert
     `ORI_ASSERT(CountInRange, count_q[v] <= CountW'(Depth), clk_i, rst_ni)
     // Credit conservation: the receiver never returns more than the flits it was sent, so

@@ -14,7 +14,8 @@
 // combinational in the arrival cycle.
 // Link layer (Cfg.link_retry, link document): ori_link_receiver accepts or rejects each flit
 // beside the header check (a rejected flit is neither buffered nor reported here) and returns
-// cumulative credits on in_bwd_o; lnk_busy_o is its clock-gate activity.
+// cumulative credits on in_bwd_o; lnk_busy_o is its state that needs the clock, lnk_wake_o its
+// compare of the arriving control field with the previous one (NI clock-gate arrival term).
 `include "ori_assert.svh"
 
 module ori_ni_eject #(
@@ -43,7 +44,8 @@ module ori_ni_eject #(
     output ori_pkg::link_evt_t                  link_rx_evt_o,
     input  ori_pkg::link_inj_t                  link_inj_i,
     output logic                                link_inj_fire_o,
-    output logic                                lnk_busy_o
+    output logic                                lnk_busy_o,
+    output logic                                lnk_wake_o        // control word changed
 );
 
   localparam int unsigned NumVc = ori_pkg::num_vc(Cfg);
@@ -214,7 +216,8 @@ module ori_ni_eject #(
         .link_inj_i     (link_inj_i),
         .link_inj_fire_o(link_inj_fire_o),
         .evt_o          (link_rx_evt_o),
-        .busy_o         (lnk_busy_o)
+        .busy_o         (lnk_busy_o),
+        .wake_o         (lnk_wake_o)
     );
   end else begin : g_no_lnk
     logic [NumVc-1:0] credit;
@@ -237,6 +240,7 @@ module ori_ni_eject #(
 
     assign lnk_acc         = 1'b1;
     assign lnk_busy_o      = 1'b0;
+    assign lnk_wake_o      = 1'b0;
     assign link_rx_evt_o   = '0;
     assign link_inj_fire_o = 1'b0;
 

@@ -14,6 +14,9 @@
 // perf_o: per class, a flit on the injection link register (inj) and a flit taken by the
 // unpacker (ej). idle_o: nothing queued, buffered, in the link register or due back as a credit,
 // and nothing offered or arriving, so no register changes at the next edge (NI clock gate).
+// link_wake_o: with the link layer, a changed control word on the ejection link or a changed
+// backward word on the injection link (link wires compared with registers): an arrival term of
+// the NI clock-gate enable, so that a change arriving while the clock is off opens the gate.
 // Link layer (Cfg.link_retry, link document): sender on the injection side, receiver on the
 // ejection side; link_* are zero without it and link_inj_i defaults to zero. perf_o.inj
 // counts first sendings only; replays are link_perf_o.replay.
@@ -53,6 +56,7 @@ module ori_ni_flit_port #(
     // Performance events (counter node) and idle flag (NI clock gate)
     output ori_pkg::ni_perf_t                    perf_o,
     output logic                                 idle_o,
+    output logic                                 link_wake_o,
     // Link layer: receiver events (ejection), sender events and counters (injection),
     // injection (fwd_mask on the injection link, bwd_mask on the ejection backward word)
     output ori_pkg::link_evt_t                   link_rx_evt_o,
@@ -73,6 +77,8 @@ module ori_ni_flit_port #(
   logic inj_idle;
   logic ej_idle;
   logic ej_lnk_busy;
+  logic inj_lnk_wake;
+  logic ej_lnk_wake;
 
   ori_ni_inject #(
       .Cfg       (Cfg),
@@ -96,7 +102,8 @@ module ori_ni_flit_port #(
       .link_perf_o    (link_perf_o),
       .link_inj_i     (link_inj_i),
       .link_inj_fire_o(link_inj_fwd_fire_o),
-      .idle_o         (inj_idle)
+      .idle_o         (inj_idle),
+      .lnk_wake_o     (inj_lnk_wake)
   );
 
   ori_ni_eject #(
@@ -120,7 +127,8 @@ module ori_ni_flit_port #(
       .link_rx_evt_o  (link_rx_evt_o),
       .link_inj_i     (link_inj_i),
       .link_inj_fire_o(link_inj_bwd_fire_o),
-      .lnk_busy_o     (ej_lnk_busy)
+      .lnk_busy_o     (ej_lnk_busy),
+      .lnk_wake_o     (ej_lnk_wake)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -136,7 +144,8 @@ module ori_ni_flit_port #(
 
   assign ej_idle = (ej_valid_o == '0) && (in_bwd_o.credit == '0) && (in_fwd_i.valid == '0) &&
       !ej_lnk_busy;
-  assign idle_o = inj_idle && ej_idle;
+  assign idle_o      = inj_idle && ej_idle;
+  assign link_wake_o = inj_lnk_wake || ej_lnk_wake;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -17,7 +17,8 @@
 // idle_o: class queues empty, link register empty, no inj_valid_i and no credit arriving (for
 // the NI clock gate: no register of this side changes at the next edge).
 // Link layer (Cfg.link_retry, link document): ori_link_sender (Lookahead 1) holds the credit
-// counters, the replay buffer and the link register; its busy flag joins idle_o.
+// counters, the replay buffer and the link register; its busy flag joins idle_o, its wake flag
+// (a compare of the backward word with registers) is lnk_wake_o for the gate's arrival term.
 `include "ori_assert.svh"
 
 module ori_ni_inject #(
@@ -48,7 +49,9 @@ module ori_ni_inject #(
     input  ori_pkg::link_inj_t                   link_inj_i,
     output logic                                 link_inj_fire_o,
     // Nothing queued, nothing in the link register, nothing offered or arriving this cycle
-    output logic                                 idle_o
+    output logic                                 idle_o,
+    // Link layer: the backward word on the link changed (NI clock-gate arrival term)
+    output logic                                 lnk_wake_o
 );
 
   localparam int unsigned NumVc = ori_pkg::num_vc(Cfg);
@@ -272,7 +275,8 @@ module ori_ni_inject #(
         .out_bwd_i      (out_bwd_i),
         .evt_o          (link_tx_evt_o),
         .perf_o         (link_perf_o),
-        .busy_o         (lnk_busy)
+        .busy_o         (lnk_busy),
+        .wake_o         (lnk_wake_o)
     );
   end else begin : g_no_lnk
     link_fwd_t link_d;
@@ -294,6 +298,7 @@ module ori_ni_inject #(
 
     assign enter_vc        = gnt;
     assign lnk_busy        = 1'b0;
+    assign lnk_wake_o      = 1'b0;
     assign link_tx_evt_o   = '0;
     assign link_perf_o     = '0;
     assign link_inj_fire_o = 1'b0;

@@ -139,6 +139,8 @@ module ori_router #(
   logic  [NumPorts-1:0]                             in_busy;  // [in] unit and link layer
   logic  [NumPorts-1:0]                             in_unit_busy;  // [in]
   logic  [NumPorts-1:0]                             out_lnk_busy;  // [out] link sender
+  logic  [NumPorts-1:0]                             in_lnk_wake;  // [in] link receiver
+  logic  [NumPorts-1:0]                             out_lnk_wake;  // [out] link sender
   logic  [NumPorts-1:0]                             out_fwd;  // [out] stage 2 holds a flit
 
   // The link layer's activity of a port joins its input unit's busy flag (both ends of the
@@ -184,12 +186,14 @@ module ori_router #(
           .link_inj_i     (link_inj_i[p]),
           .link_inj_fire_o(link_inj_bwd_fire_o[p]),
           .stall_o        (in_stall[p]),
-          .busy_o         (in_unit_busy[p])
+          .busy_o         (in_unit_busy[p]),
+          .wake_o         (in_lnk_wake[p])
       );
     end else begin : g_absent
       assign in_bwd_o[p]            = '0;
       assign in_stall[p]            = '0;
       assign in_unit_busy[p]        = 1'b0;
+      assign in_lnk_wake[p]         = 1'b0;
       assign link_rx_evt_o[p]       = '0;
       assign link_inj_bwd_fire_o[p] = 1'b0;
       assign va_req[p]              = '0;
@@ -275,6 +279,7 @@ module ori_router #(
           .link_inj_i     (link_inj_i[p]),
           .link_inj_fire_o(link_inj_fwd_fire_o[p]),
           .link_busy_o    (out_lnk_busy[p]),
+          .link_wake_o    (out_lnk_wake[p]),
           .fwd_o          (out_fwd[p])
       );
     end else begin : g_absent
@@ -286,6 +291,7 @@ module ori_router #(
       assign link_perf_o[p]         = '0;
       assign link_inj_fwd_fire_o[p] = 1'b0;
       assign out_lnk_busy[p]        = 1'b0;
+      assign out_lnk_wake[p]        = 1'b0;
 
       logic unused_out;
       assign unused_out = ^{out_bwd_i[p], out_sel[p], out_consume[p], inj_i[p], link_inj_i[p]};
@@ -316,8 +322,10 @@ module ori_router #(
 
   // ------------------------------------------------------------------------------------------
   // Clock-gate enable (router document, "Clock gating"). The enable is a short function of flop
-  // outputs: an arrival (a flit or credit on a present port's link wires, a node access, an
-  // armed error injection: registers of the neighbours, the status node and the error log),
+  // outputs: an arrival (a flit or credit on a present port's link wires, with the link layer a
+  // changed control or backward word (the receiver's and sender's wake_o: link wires compared
+  // with local registers), a node access, an armed error or link injection: registers of the
+  // neighbours, the status node and the error log),
   // the hysteresis count, or clkgate_en_i = 0. The count is loaded in every cycle with an
   // arrival or with work held in a register (input ports, stage 2, link registers, held output
   // VCs, the node response); those busy terms, deep in the router, only reach its D input. They
@@ -341,7 +349,9 @@ module ori_router #(
   always_comb begin : activity
     for (int unsigned p = 0; p < NumPorts; p++) begin
       port_arrive[p] = PortEn[p] && ((|in_fwd_i[p].valid) || (|out_bwd_i[p].credit) ||
-                                     inj_i[p].arm);
+                                     inj_i[p].arm || in_lnk_wake[p] || out_lnk_wake[p] ||
+                                     (Cfg.link_retry &&
+                                      (link_inj_i[p].fwd_arm || link_inj_i[p].bwd_arm)));
       port_busy[p] = in_busy[p] || out_fwd[p] || (|out_fwd_o[p].valid) || out_held[p];
     end
     arrive = (|port_arrive) || node_req_i.req;

@@ -66,7 +66,8 @@ module ori_router_input #(
     output logic link_inj_fire_o,
     // Performance and clock gating
     output logic [NumPorts-1:0] stall_o,  // a front flit routed to the port waits for a credit
-    output logic busy_o  // state that needs the clock (buffer, stage 1, VC state, credit, event)
+    output logic busy_o,  // state that needs the clock (buffer, stage 1, VC state, credit, event)
+    output logic wake_o  // link layer: the control word on the link changed (clock-gate arrival)
 );
 
   localparam int unsigned Depth = Cfg.vc_depth;
@@ -342,7 +343,8 @@ module ori_router_input #(
         .link_inj_i     (link_inj_i),
         .link_inj_fire_o(link_inj_fire_o),
         .evt_o          (link_rx_evt_o),
-        .busy_o         (lnk_busy)
+        .busy_o         (lnk_busy),
+        .wake_o         (wake_o)
     );
 
     assign credit = '0;
@@ -365,6 +367,7 @@ module ori_router_input #(
 
     assign lnk_acc         = 1'b1;
     assign lnk_busy        = 1'b0;
+    assign wake_o          = 1'b0;
     assign link_rx_evt_o   = '0;
     assign link_inj_fire_o = 1'b0;
 
@@ -467,8 +470,9 @@ module ori_router_input #(
   // State that needs the clock (router document, "Clock gating"): a stored flit, a valid
   // stage-1 register, a VC out of DepIdle, a credit in the return register (a nonzero owed
   // count always comes with it, since the register sends while anything is owed) or a held
-  // route event; with the link layer also the receiver's activity (its busy_o). Register
-  // decodes only, apart from the receiver's compare of the arriving control field.
+  // route event; with the link layer also the receiver's busy_o (dropping, a credit due, or its
+  // wake_o: the arriving control field differs from the previous one). Register decodes apart
+  // from that compare, which the router also takes directly as a clock-gate arrival term.
   // ------------------------------------------------------------------------------------------
   logic [NumVc-1:0] vc_busy;
 

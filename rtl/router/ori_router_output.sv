@@ -16,7 +16,8 @@
 // fwd_o (= |vc_q, a register decode): a flit enters the link register at the end of the cycle.
 // Link layer (Cfg.link_retry, link document, "Sender"): ori_link_sender (Lookahead 2) holds the
 // credit counters, replay buffer and link register; credit_avail_o adds replay-buffer room and
-// the flit injection applies to the flit entering the link register, new or replayed.
+// the flit injection applies to the flit entering the link register, new or replayed;
+// link_wake_o (the sender's wake_o) joins the router's clock-gate arrival term.
 `include "ori_assert.svh"
 
 module ori_router_output #(
@@ -49,6 +50,7 @@ module ori_router_output #(
     input  ori_pkg::link_inj_t                 link_inj_i,
     output logic                               link_inj_fire_o,
     output logic                               link_busy_o,
+    output logic                               link_wake_o,      // backward word changed
     // Stage 2 holds a flit: it enters the link register at the end of this cycle
     output logic                               fwd_o
 );
@@ -157,7 +159,8 @@ module ori_router_output #(
         .out_bwd_i      (out_bwd_i),
         .evt_o          (link_tx_evt_o),
         .perf_o         (link_perf_o),
-        .busy_o         (link_busy_o)
+        .busy_o         (link_busy_o),
+        .wake_o         (link_wake_o)
     );
   end else begin : g_no_lnk
     logic [NumVc-1:0]             credit_ret;
@@ -207,6 +210,7 @@ module ori_router_output #(
     assign link_perf_o     = '0;
     assign link_inj_fire_o = 1'b0;
     assign link_busy_o     = 1'b0;
+    assign link_wake_o     = 1'b0;
 
     logic unused_lnk;
     assign unused_lnk = (^link_inj_i) ^ (^out_bwd_i.lnk);

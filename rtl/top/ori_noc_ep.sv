@@ -104,6 +104,7 @@ module ori_noc_ep #(
   logic                             ni_idle;
   logic                             ni_wake;
   logic                             port_idle;
+  logic                             port_link_wake;
   // Class channels between the network interface and its flit port
   logic     [       NumClasses-1:0] inj_valid;
   logic     [       NumClasses-1:0] inj_ready;
@@ -135,10 +136,14 @@ module ori_noc_ep #(
   // NI clock gate: on while anything arrives for the NI or its flit port, while either holds
   // state, and while a quiesce request or acknowledge is changing (ori_ni_gate).
   // ------------------------------------------------------------------------------------------
-  // An MI receives requests from the crossing, an SI responses.
+  // An MI receives requests from the crossing, an SI responses. With the link layer the flit
+  // port's link wake-up (a changed control or backward word) and an armed link injection count
+  // as arrivals too.
   assign ni_wake = (IsMi ? (noc_axi_req.aw_valid || noc_axi_req.w_valid || noc_axi_req.ar_valid)
                          : (noc_axi_rsp.b_valid || noc_axi_rsp.r_valid)) ||
-      (|ej_fwd_i.valid) || (|inj_bwd_i.credit) || mi_node_req_i.req || inj_i.arm || fence_clear_i;
+      (|ej_fwd_i.valid) || (|inj_bwd_i.credit) || mi_node_req_i.req || inj_i.arm ||
+      fence_clear_i || port_link_wake ||
+      (Cfg.link_retry && (link_inj_i.fwd_arm || link_inj_i.bwd_arm));
 
   ori_ni_gate u_gate (
       .clk_i       (clk_noc_i),
@@ -312,6 +317,7 @@ module ori_noc_ep #(
       .inj_fire_o (inj_fire_o),
       .perf_o     (ni_perf_o),
       .idle_o     (port_idle),
+      .link_wake_o(port_link_wake),
 
       .link_rx_evt_o      (link_rx_evt_o),
       .link_tx_evt_o      (link_tx_evt_o),
