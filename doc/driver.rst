@@ -172,8 +172,31 @@ reads 0, and ``ORI_NOC_EINVAL`` for a log port beyond 5.
   unless ``ORI_NOC_LOG_NO_CLEAR`` it writes the ``LINK_STATUS`` value back (write-1-to-
   clear) and with ``ORI_NOC_LOG_CLEAR_COUNTERS`` writes ``LINK_CLEAR[0]``.
 * ``ori_noc_link_count(noc, router, port, kind, &count)`` reads one link counter (kind 0 ..
-  6); ``ori_noc_link_port_counts(noc, router, port, &c)`` reads the seven of a port into
-  ``ori_noc_link_cnt_t`` ``{ctrl, seq, hdr, pl, bwd, retry, replay}``.
+  6); ``ori_noc_link_port_counts(noc, router, port, &c)`` reads the seven of a port and
+  ``LINK_FAILED`` (eight raw reads, one ``NODE_ERR`` check) into ``ori_noc_link_cnt_t``
+  ``{ctrl, seq, hdr, pl, bwd, retry, replay, failed}``: ``retry`` counts the replays the
+  port's sender started, ``replay`` the flits it sent again, ``failed`` is its bit of
+  ``LINK_FAILED``.
+* ``ori_noc_link_failed(noc, router, &failed)`` reads ``LINK_FAILED`` (bit ``p``: the sender
+  of log port ``p`` reports its link failed); ``ori_noc_link_status(noc, router, &status)``
+  reads ``LINK_STATUS`` and clears nothing.
+* Control-wire masks by field, without a register access: ``ori_noc_link_layout(fabric,
+  &layout)`` gives the widths of the link document's words (``cred_w`` = clog2(vc_depth + 1),
+  ``fwd_w`` 12 and ``bwd_w`` 20 on both shipped configurations; the driver reads no NI buffer
+  depth, so it assumes the NI depth is at most the VC depth, as on both), and
+  ``ori_noc_link_field_mask(fabric, field, vc, bits, &mask)`` places ``bits`` (bit 0 the
+  field's lowest) at field ``field`` of its codeword: forward ``ORI_NOC_LINK_FWD_VALID`` (the
+  valid bit of VC ``vc``), ``_SEQ``, ``_GEN``, ``_CHK``; backward
+  ``ORI_NOC_LINK_BWD_CREDIT`` (the cumulative count of VC ``vc``), ``_ACK`` (the expected
+  sequence number, which acknowledges the flits before it), ``_NACK``, ``_GEN``, ``_CHK``.
+  Masks of several fields are ORed into ``fwd_mask`` or ``bwd_mask``; ``ORI_NOC_EINVAL`` for a
+  bit beyond the field, a VC beyond 2 or an unknown field. "Once" (``ORI_NOC_LINK_INJ_ONCE``)
+  flips the next word (forward: the next word carrying a flit), "every"
+  (``ORI_NOC_LINK_INJ_EVERY``) every such word while armed.
+* The interrupt service reads a flagged node's link log when its ``ERR_STATUS.link`` is set
+  (the record's ``has_link`` and ``link``) and counts in its result the records with the link
+  log (``link_recs``), those with a first link error captured (``link_captures``) and, as a
+  bit per node, the nodes whose ``LINK_STATUS.failed`` it read (``link_failed``).
 
 Counters
 --------
@@ -256,5 +279,14 @@ read and its write-back): ``ori_noc_drv_selftest`` 211 passed, ``ori_noc_rel_sel
 passed, ``ori_noc_drv_model_check`` 280 passed, 0 failed each. The top-level tests of the
 sensor hub run their bring-up, table load and verify, region programming, interrupt service
 and error-log reads through this driver over DPI (``make test``; the results of the last run
-are in the test plan and the known-issues list). The link-layer functions have no DPI command
-and no top-level test: no shipped configuration has the link layer on.
+are in the test plan and the known-issues list). The link-layer functions are DPI commands 41
+to 48 of the bridge (``ori_drv_dpi_pkg``: injection arm, disarm, control and wait, link-log
+read, port counters, ``LINK_FAILED``, ``LINK_STATUS``; record fields ``OriDrvRecLink*``;
+``ori_drv_link_field_mask`` and ``ori_drv_link_width`` without register access) and tasks of
+the top bench's ``ori_top_drv`` (``link_inj_arm``, ``link_log_read``, ``link_port_counts``,
+``link_failed`` and the others); the host tests (``ori_noc_rel_selftest``, with the fake's
+link-layer log switched on) cover the layout, the field masks, the injection modes,
+counters, failure, capture and the service's link accounting: ``make sw`` gave
+``ori_noc_drv_selftest`` 211 passed, ``ori_noc_rel_selftest`` 394 passed,
+``ori_noc_drv_model_check`` 280 passed, 0 failed each. No top-level test calls the link-layer
+commands yet (known-issues list).

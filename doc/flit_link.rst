@@ -96,10 +96,11 @@ Both ends of a link may run on gated clocks (router specification, "Clock gating
 ``valid`` bit or credit bit enables the receiver's clock gate combinationally in the cycle it
 arrives, and a sender keeps its clock on while its link register holds a flit or its credit
 register holds a credit, so a link word is present for exactly one cycle of the ungated
-clock, as without gating. With the link layer the backward word is a level and the forward control field
-changes with every word sent; the sender's and receiver's busy flags (link document, "Module
-ports") keep or wake the clock while a backward word differs from the last good one, entries
-wait for an acknowledgement, the receiver drops, or the forward control field changed.
+clock, as without gating. With the link layer the backward word is a level and the forward
+control field changes with every word sent: the sender's and receiver's wake-up outputs (link
+document, "Module ports": the backward word differs from the last good one, the forward
+control field differs from the previous one) are arrival terms of the gate enable, and their
+busy flags keep the clock while entries wait for an acknowledgement or the receiver drops.
 
 Credit flow control
 -------------------

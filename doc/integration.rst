@@ -102,12 +102,15 @@ Clock gating
 
 Every router and every network interface (the NI with its flit port) runs on a clock of its
 own behind one ``ori_tech_clkgate``. A gate is on while anything arrives for its unit (a flit
-or credit on a link, an AXI valid from the crossing, a node register access, an armed
-injection, a quiesce or fence change), while the unit holds state, and for a few cycles after
+or credit on a link, with the link layer a changed link word, an AXI valid from the crossing, a
+node register access, an armed error or link injection, a quiesce or fence change), while the
+unit holds state, and for a few cycles after
 the last of these; it is always on while ``CTRL.clkgate_en`` is 0 and whenever ``scan_mode_i``
 or ``scan_en_i`` is 1 (the gate's test enable). Every term of a gate enable is a short path
 from registers: the arrivals are flop outputs of the link, the crossing, the status node and
-the error log, the quiesce request and acknowledge are synchronizer and acknowledge registers,
+the error log (with the link layer also the link sender's and receiver's ``wake_o``: a compare
+of the link wires with local registers, link document, "Module ports"), the quiesce request and
+acknowledge are synchronizer and acknowledge registers,
 and the hold-on is a count register of the gate. The unit's own idle or busy terms, which are
 deep in the NI or the router, only load that count (its D input, a full cycle): a unit leaves
 idle only through an arrival, which loads the count, so the count is nonzero whenever the unit
@@ -704,6 +707,23 @@ the error-log modules after 80 minutes), so there are no measured cells after th
 and whether the targets above are met is not known. A run of the same target on the earlier
 RTL, for a before figure at the synthesis stage, was started first and stopped unfinished for
 the same reason; the before column is the floorplan-stage figure of the earlier run above.
+
+Router area with the link layer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The edge-compute fabric ships with the link layer with retry on every link, the sensor hub
+without it (link document, "Configuration"). ``make synth-router`` (``syn/synth.mk``; outside
+CI) synthesizes one edge-compute router, router 5 with all five ports, with the stock flow's
+synthesis step, flat, from the wrapper ``syn/router/ori_syn_router.sv`` (``ori_router`` of
+``EdgeCfg`` with ``link_retry`` set to 0 or 1, the links as ports), once with each setting,
+and prints the cell count and the synthesis area from the flow's statistics:
+
+ROUTER_AREA_TABLE
+
+The router alone is counted: the link-layer log of the status node (about 4,100 cells per
+router position by the known-issues list's figure, not measured by this target) and the NI
+flit ports' senders and receivers come on top. ``make synth`` of the whole edge fabric with the
+link layer has not been run (known-issues list).
 
 Layout plan for the sensor hub (the layout gate, ``make pnr``): the gate takes the hub whole if
 its synthesized cell count is at most 40,000, otherwise in partitions of at most 40,000 cells

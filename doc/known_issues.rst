@@ -86,12 +86,13 @@ Features not yet built
   input-port phases, coordinates, node and chain indices) are parameters, so the hub has 19
   distinct partitions; as strap inputs, 16. The smoke test through the C driver on the hub's
   netlist, and the release, wait on the layout.
-- Link layer with retry at the top level: built and wired (link document), off in every
-  shipped configuration (``link_retry = 0``) until the clock-gate wake-up above is fixed and
-  the top-level tests with it on exist: no soak with link errors, no stuck-link test, no
-  top-level test of the link-layer log, counters and control-wire injection, which are built
-  only with ``link_retry = 1``. The top bench cannot take a configuration with the link
-  layer on (``ori_noc_hub`` and ``ori_noc_edge`` fix their configurations).
+- Link layer with retry at the top level: on in the edge-compute fabric (``EdgeCfg``,
+  ``EdgeYxCfg``), off on the sensor hub (``HubCfg``: its area is kept for the layout gate; a
+  hub with the link layer is not offered). The driver has the link-layer functions and the top
+  bench their DPI commands and tasks, but no top-level test uses them yet: no soak with link
+  errors, no stuck-link test, no top-level test of the link-layer log, counters, failure and
+  control-wire injection. The edge top-level smoke tests run with the link layer on (results
+  under "Failing tests" and in the test plan).
 - The testbench's size: ``dv/`` holds more SystemVerilog than 1.25 times the hand-written
   RTL and copied runs of 12 or more lines remain (the bench harnesses, agents, adapters and
   the test.f files); not reduced.
@@ -106,7 +107,7 @@ Design weaknesses
 
 Flit, link and router:
 
-- With the link layer off (every shipped configuration), errors on the link's valid and
+- With the link layer off (the sensor hub), errors on the link's valid and
   credit wires are not covered: a lost credit pulse shrinks a VC for good and a spurious one
   overruns a buffer. Errors in router control state are not covered in either setting.
 - Link layer with retry (link document), found in its tests and by reading: a backward or
@@ -123,7 +124,15 @@ Flit, link and router:
   not as router error events; the receiver adds a payload decoder in stage 1 beside the
   router's stage-2 one; replay-buffer-full stalls count as credit stalls; the NI's injected
   flit counts exclude replays. With the link layer off each link type carries a one-bit
-  ``lnk`` field, driven 0 and read by nothing.
+  ``lnk`` field, driven 0 and read by nothing. The clock-gate wake-up of the link layer adds
+  to each router's gate enable, per present port, a 9-bit compare (receiver) and a 20-bit
+  compare (sender) of link wires with registers and an armed-injection term, ORed with the
+  other arrivals into the gate's latch enable: a wider OR than without the link layer, whose
+  timing is not measured (``make synth`` was not rerun). The receiver's compare is against the
+  previous clocked cycle, so every new sequence number on the link (each flit, and the idle
+  word after it) wakes the gate for one cycle plus the hold count, even where nothing else
+  needs the clock (power only). The sender keeps the last good word's nack, generation and
+  check bits (8 flops per port) for this compare alone.
 - A good head flit arriving while a VC is receiving a packet can only come from an error of
   three or more bits; it is not handled, and the truncated packet's output VC stays held.
   SECDED, like any SECDED code, may miscorrect errors of three or more bits; a response header
@@ -231,11 +240,15 @@ Register unit, counters and driver:
   counter-overflow flag again. After arming an injection the driver cannot read INJ_CTRL back
   (a once-injection may have fired); an absent port armed with zero masks is not detected.
   Quiesce and injection waits are bounded by counts of register reads, not by time. The
-  link-layer log (node offsets 0xC00 - 0xFFF) is built only with ``link_retry = 1``, so no
-  shipped configuration, lint run or test covers it (a lint and elaboration check of a local
-  configuration with it on ran once); it stores 32-bit masks and 8-bit sequence numbers where
-  the link document's codewords are 12 and 20 bits with 3-bit sequences (about 50 flops per
-  port). The bench's DPI bridge has no commands for the link-layer functions.
+  link-layer log (node offsets 0xC00 - 0xFFF) is built only with ``link_retry = 1``, now on
+  the edge fabric; no unit bench and no top-level test reads it (``make lint`` and
+  ``make elab`` of the edge were not rerun after the change); it stores 32-bit masks and 8-bit
+  sequence numbers where the link document's codewords are 12 and 20 bits with 3-bit
+  sequences (about 50 flops per port). The driver's link-word layout takes the credit-count
+  width from ``vc_depth`` (it reads no NI buffer depth): on a configuration whose NI depth
+  needs a wider count its field masks would be wrong (both shipped ones are right). The
+  driver's ``ori_noc_link_inject_arm`` does not reject mask bits beyond the codeword widths
+  (the hardware ignores them).
 - An endpoint reset without quiesce loses what is in that endpoint's clock-crossing FIFOs; a
   NoC reset during an APB transfer repeats that transfer after the reset.
 
@@ -322,9 +335,21 @@ Verification gaps
   checks the router's output credit counters only through delivery; in the gated router runs
   the gate closed only about 48 cycles of 30,000; ``busy_o`` is checked only in the two busy
   tests. The NI flit port with the link layer on is tested only inside the network bench
-  (``network_traffic_hub_retry``, ``network_perf_edge_retry``), which reads the credits from
-  the cumulative counts but has no link-layer error injection and does not decode the
-  backward word's check bits (a bad word shows as a ``LinkErrBwd`` event, which fails it).
+  (``network_traffic_hub_retry``, ``network_perf_edge_retry``) and the edge top-level tests;
+  the network bench reads the credits from the cumulative counts but has no link-layer error
+  injection and does not decode the backward word's check bits (a bad word shows as a
+  ``LinkErrBwd`` event, which fails it). The router, error-injection router and NI flit port
+  benches (link agents of the VC and credit layer) run the edge fabric with the link layer off
+  (``ori_tb_cfg_pkg::vc_layer_cfg``), as do the network bench's configurations 0 and 1 (so
+  ``network_perf_edge``, ``network_traffic_edge_*``, ``network_gating_edge`` and
+  ``rel_inject_net_edge`` test the edge fabric without the link layer); the shipped edge
+  fabric's link layer is tested on a router by ``link_router_*``, in the network by
+  ``network_perf_edge_retry`` (clock gates not enabled) and at the top level. The link
+  layer's clock-gate wake-up (``wake_o``) is checked only through the router's assertion
+  ``BusyCovered`` (which it made pass in ``network_perf_edge_retry``), the NI gate's
+  ``BusyCovered`` and the gated router runs ``link_router_retry_gating_*``; the link-pair
+  bench does not check ``wake_o`` itself, and no network run with the link layer enables the
+  routers' clock gates.
 - ``make seeds`` (reset levels in every bench) ran on part of its list: 20 of 20 further seeds
   passed for ``cdc_apb_100_500``, ``cdc_fifo_400_500``, ``fifo_random``,
   ``network_traffic_hub``, ``router_random_edge_r0``, ``router_random_edge_r5``,

@@ -14,6 +14,11 @@ Configuration
 -------------
 
 ``cfg.link_retry`` (``ori_pkg::cfg_t``) switches the link layer on every link of a fabric.
+The edge-compute fabric ships with it on (``EdgeCfg`` and ``EdgeYxCfg`` of ``ori_cfg_pkg``);
+the sensor hub ships with it off (``HubCfg``), since the hub is the configuration that must
+pass the layout gate in partitions of at most 40,000 cells, and the link layer adds the
+link-layer log (about 4,100 cells per router position, known-issues list) and the growth of
+every router (integration guide, "Router area with the link layer").
 
 * ``link_retry = 0``: the hardware is the one of the router document and the flit document,
   section "Link": one-hot valid forward, one credit bit per VC backward, no sequence number, no
@@ -317,6 +322,8 @@ port                    dir  type                   meaning
 ``evt_o``               out  ori_pkg::link_evt_t    LinkErrBwd, LinkErrFail (cycle of the word)
 ``perf_o``              out  ori_pkg::link_perf_t   retry, replay, failed
 ``busy_o``              out  logic                  state that needs the clock (below)
+``wake_o``              out  logic                  the backward word differs from the last good
+                                                    one: clock-gate arrival term (below)
 ======================  ===  =====================  ==============================================
 
 ``ori_link_receiver`` (parameters ``Cfg``, ``Depth``, ``flit_t``, ``link_fwd_t``,
@@ -338,6 +345,8 @@ port                    dir  type                   meaning
 ``link_inj_fire_o``     out  logic                  the backward injection is applied this cycle
 ``evt_o``               out  ori_pkg::link_evt_t    LinkErrCtrl/Seq/Hdr/Pl (arrival cycle)
 ``busy_o``              out  logic                  state that needs the clock (below)
+``wake_o``              out  logic                  the forward control field differs from the
+                                                    previous one: clock-gate arrival term (below)
 ======================  ===  =====================  ==============================================
 
 The payload check for ``pl_bad`` is inside the receiver (a detection-only SECDED decode of the
@@ -350,13 +359,31 @@ while ``credit_avail_o`` is set, and offers the granted flit on ``nxt_*`` ``Look
 cycles later (Lookahead 1: in the same cycle), drives ``hdr_bad_i`` from a SECDED check of the arriving header, and
 models the receiver's buffer: ``acc_o`` writes a flit, ``leave_i`` empties it.
 
-Clock gating: ``busy_o`` of the sender is set while the replay buffer holds an entry, a replay
-or backlog is pending, or the backward word differs from the last good one (combinational from
-the link, like the credit wake-up without retry; a word whose check bits do not match always
-differs, whichever field was hit, so a link stuck on bad words keeps its sender clocked); of the receiver while ``drop = 1``, a credit
-is due, or the forward control field ``lnk`` differs from the one of the previous cycle (so a
-control word damaged while the clock was off is seen). The router and the NI OR them into their
-clock-gate activity.
+Clock gating. ``wake_o`` is the link layer's arrival term: a short path, a compare of the
+link wires (register outputs of the other end) with local registers, that the router ORs into
+its per-port arrival term of the clock-gate enable and the NI flit port into its
+``link_wake_o`` for the NI gate (router document, "Clock gating"; network document,
+``ori_ni_flit_port``). Like a valid or credit bit without the link layer, it opens the gate in
+the cycle the change arrives, for the edge that ends that cycle, so a wake-up costs no cycle.
+
+* Sender: ``wake_o`` is set while the backward word on ``out_bwd_i`` differs from the last
+  good word, kept in registers: the cumulative counts ``cum_q``, the acknowledged number
+  ``ack``, and the nack, generation and check bits of the last good word (three registers
+  kept for this compare; all reset to the all-zero codeword, the receiver's reset word). A
+  good word that differs carries credits, an acknowledgement, a NACK or the end of a drop; a
+  word with bad check bits always differs from a good one, whichever field was hit, so a link
+  stuck on bad words keeps its sender clocked and ``bcnt`` counts to the failure limit.
+* Receiver: ``wake_o`` is set while the forward control field ``lnk`` on ``in_fwd_i``
+  differs from the one of the previous clocked cycle (a register), so a control word damaged
+  while the clock was off is seen even when it carries no valid bit.
+
+``busy_o`` is the state that needs the clock, and includes ``wake_o``: of the sender while
+the replay buffer holds an entry or a flit is offered; of the receiver while ``drop = 1`` or a
+credit is due. It only loads the gate's hold count (router document, "Clock gating"); since
+every such state follows a clocked arrival, the count covers it (assertion ``BusyCovered``).
+An armed link injection (``link_inj_i.fwd_arm`` or ``bwd_arm``, registers of the link-layer
+log) is an arrival term too, so a backward-word injection, whose fire output follows its arm,
+never fires while the clock is off.
 
 Where it sits
 -------------
@@ -373,8 +400,9 @@ Router output port (``ori_router_output``), stage 2: the crossbar output is the 
 the receiver beside its header check.
 
 Zero-load timing is unchanged: two cycles per router, and the link layer adds no cycle on the
-error-free path. The test ``network_perf_edge`` (run by ``make test``) measured, on the
-edge-compute network bench:
+error-free path. Measured by ``make test`` on the edge-compute network bench (routers' clock
+gates not enabled in these two tests; the gated figure, with the link layer off, is
+``network_gating_edge``'s):
 
 ==================================================  ====================  ====================
 figure (target)                                     ``link_retry = 0``    ``link_retry = 1``
@@ -382,22 +410,23 @@ figure (target)                                     ``link_retry = 0``    ``link
 zero-load head-flit latency corner to corner (18)   17 cycles             17 cycles
 average latency at offered load 0.1                 14.20 cycles          14.20 cycles
 saturation throughput (>= 0.30 flits/node/cycle)    0.597                 0.595
+test                                                ``network_perf_edge``  ``network_perf_edge_retry``
 ==================================================  ====================  ====================
 
-The ``link_retry = 1`` column comes from a run on a local copy of the sources with the field
-set in the edge configuration (no shipped configuration has it set). In that run every packet
-was delivered and checked (73,464 packets, no scoreboard failure), but the test's verdict was
-FAILED: its bench checks flow control by counting credits on the ``credit`` wires, which the
-link layer drives 0 (96 such failures); the same holds for ``network_traffic_edge_xy``. The
-benches that drive a link directly (router, NI flit port) do not speak the link layer and fail
-with it on as well. These are the reasons why the shipped configurations keep
-``link_retry = 0`` (known-issues list).
+The ``link_retry = 1`` column is the shipped edge fabric (bench configuration 4); the
+``link_retry = 0`` column is the same fabric with the link layer off, a bench configuration
+of the VC and credit layer alone (network bench configurations 0 and 1). The unit benches
+whose link agents drive one-hot valids and credit pulses (router, error-injection router and
+NI flit port benches) also run the fabric with the link layer off
+(``ori_tb_cfg_pkg::vc_layer_cfg``); the link layer is tested on link pairs, on a router
+(``link_router_*``), in the network bench and at the top level.
 
 Events and counters of a port: ``link_rx_evt_o`` (receiver of input port p / NI ejection),
 ``link_tx_evt_o`` and ``link_perf_o`` (sender of output port p / NI injection),
 ``link_inj_i``, ``link_inj_fwd_fire_o`` (sender of output port p), ``link_inj_bwd_fire_o``
 (receiver of input port p), on ``ori_router``, ``ori_ni_flit_port``, ``ori_network`` and the
-endpoint wrapper; all zero with ``link_retry = 0``.
+endpoint wrapper; all zero with ``link_retry = 0``. ``ori_ni_flit_port`` also has
+``link_wake_o`` (clock gating above).
 
 Refinements of the architecture
 -------------------------------

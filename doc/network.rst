@@ -96,7 +96,11 @@ The single boundary between a network interface's packer and unpacker and the ne
      output logic                                   inj_fire_o,
      // Performance events, for the counter node, and the idle flag, for the NI clock gate
      output ori_pkg::ni_perf_t                      perf_o,
-     output logic                                   idle_o
+     output logic                                   idle_o,
+     // Link layer: wake-up of the NI clock gate (a changed link word); the link events,
+     // counters and injection ports follow (link document, "Events and counters")
+     output logic                                   link_wake_o,
+     ...
    );
 
 Injection:
@@ -146,6 +150,15 @@ Performance events and idle flag:
   Credit counters that are not full do not keep the port busy: their credits arrive on
   ``out_bwd_i`` and wake it. ``ej_ready_i`` alone does not clear ``idle_o``: with the buffers
   empty it changes nothing.
+* ``link_wake_o`` (link layer only, zero without it): the ejection side's receiver sees a
+  forward control field on ``in_fwd_i`` that differs from the previous one, or the injection
+  side's sender a backward word on ``out_bwd_i`` that differs from the last good one (their
+  ``wake_o``, link document, "Module ports"): a compare of the link wires with registers. It
+  also clears ``idle_o`` (through the sender's and receiver's busy flags), and ``ori_noc_ep``
+  ORs it, with an armed link injection, into the wake-up of the NI clock gate (``ori_ni_gate``,
+  integration guide, "Clock gating"), so that a credit count, an acknowledgement, a NACK or a
+  damaged control word arriving while the NI's clock is off opens the gate for the edge that
+  ends its cycle.
 
 All three outputs are combinational from registers of the flit port and from its input wires;
 they add no logic to its latency paths.

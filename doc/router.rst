@@ -308,10 +308,15 @@ functional enable is ``en = !clkgate_en_i || active || hold``:
   - a node register access is pending (``node_req_i.req``, or the response register holds the
     one-cycle ``ack``);
   - an error injection is armed on any output port (``inj_i[p].arm``);
+  - with the link layer, a changed link word arrives: the wake-up output ``wake_o`` of a
+    port's receiver (the forward control field ``lnk`` on ``in_fwd_i[p]`` differs from the
+    one of the previous clocked cycle) or of its sender (the backward word on ``out_bwd_i[p]``
+    differs from the last good one), or a link injection is armed on the port
+    (``link_inj_i[p].fwd_arm`` or ``bwd_arm``); these are arrival terms, like a valid or a
+    credit bit without the link layer;
   - with the link layer, a port's receiver or sender is busy (link document, "Module ports":
-    dropping, a credit due, a changed forward control field, replay-buffer entries held, or a
-    backward word that differs from the last good one); these terms join the input unit's
-    busy flag of the port.
+    dropping, a credit due, replay-buffer entries held, a flit offered, or its wake-up
+    output); these terms join the input unit's busy flag of the port.
 
 * ``hold`` keeps the clock on for ``GateHoldCycles = 4`` cycles after the last cycle with
   ``active`` (a counter loaded in every active cycle). Four cycles is the longest credit loop
@@ -321,7 +326,9 @@ functional enable is ``en = !clkgate_en_i || active || hold``:
   depend on ``hold``: with ``active`` false, no router register would change at the next edge.
 
 Wake-up costs no cycle: ``active`` is combinational from the arriving link wires (flop outputs
-of the neighbours) and from router registers into the gate's latch, which is transparent while
+of the neighbours; with the link layer the compares of ``wake_o``, link wires against local
+registers, 12 and 20 bits wide on both shipped configurations) and from router registers into
+the gate's latch, which is transparent while
 ``clk_i`` is low, so a flit that arrives in cycle ``c`` opens the edge at the end of ``c`` and
 is captured at the very edge at which it would be captured without gating. Zero-load latency
 is therefore 2 cycles per router with gating on or off.

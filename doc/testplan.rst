@@ -107,8 +107,9 @@ the tests that check it; the sections below give what each test checks and what 
      - ``link_retry_*`` (one link pair, both flit widths), ``link_router_retry_*`` (a router
        with the link layer on every port), ``formal_sva_link_receiver``, ``make formal``
        (``link_sender``, ``link_receiver``)
-     - the NI flit port, the network and the top level with ``link_retry = 1`` (no shipped
-       configuration has it on); errors of four or more bits in one codeword
+     - link errors at the top level (the edge fabric ships with ``link_retry = 1``; its
+       top-level tests run with it, none injects link errors or reads the link log); the NI
+       flit port bench with ``link_retry = 1``; errors of four or more bits in one codeword
 
 Router
 ------
@@ -512,7 +513,9 @@ and a global limit when the test does not end.
   path) and "Cumulative credits"; the latency and throughput figures of ``network_perf_edge``
   and the checks of ``network_traffic_hub`` with ``cfg.link_retry = 1``. Bench configurations
   4 (edge XY) and 5 (sensor hub) of the network bench's configuration package: the shipped
-  fabric with the link layer on (no shipped configuration has it); the reference model runs
+  edge fabric (with the link layer, as shipped) and the sensor hub with it (a bench
+  configuration; the hub ships without it); configurations 0 and 1 are the edge fabric with
+  the link layer off, for the tests of the VC and credit layer; the reference model runs
   on the same fabric's index (0, 2). Checks: those of ``network_perf_edge`` (``RESULT`` lines,
   targets of the requirements) and of ``network_traffic_hub``; the credit balances read the
   credits returned from each VC's cumulative count in the backward codeword (its increase
@@ -2114,8 +2117,10 @@ Link layer with retry
 Written from the link document (every section) and the architecture, "Link layer with retry";
 expected values come from the reference model's link part (``ori_model_link``, C++ model
 document, "Link layer with retry") and, independently of it, from the benches' scoreboards,
-never from the design. ``link_retry`` is 0 in every shipped configuration, so the benches use
-the shipped configurations with ``link_retry = 1`` (``dv/tb/link_retry/ori_lr_cfg_pkg.sv``).
+never from the design. ``link_retry`` is 1 on the edge fabric and 0 on the sensor hub; the
+benches use the shipped configurations with ``link_retry = 1``
+(``dv/tb/link_retry/ori_lr_cfg_pkg.sv``). The router, error-injection router and NI flit port benches, whose link agents speak the VC and
+credit layer, use them with ``link_retry = 0`` (``dv/common/ori_tb_cfg_pkg.sv``).
 
 Link-pair bench ``dv/tb/link_retry`` (top ``tb``, parameters ``CfgIdx`` and ``Lookahead``): one
 ``ori_link_sender`` and one ``ori_link_receiver`` (depth ``Cfg.vc_depth``) joined by a wire

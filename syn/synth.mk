@@ -19,7 +19,7 @@ ORI_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config_$*.mk) WORK_HOME=$(abspath $(SYNTH_DIR)/$*) \
   NUM_CORES=$(SYNTH_CORES)
 
-.PHONY: synth synth-tools
+.PHONY: synth synth-tools synth-router
 
 synth: $(addprefix synth-,$(SYNTH_DESIGNS))
 
@@ -43,3 +43,25 @@ synth-%: synth-tools
 	@grep -q '^end of report' $(SYNTH_DIR)/$*/synth_report.txt \
 	  || { echo "synth $*: report incomplete"; exit 1; }
 	@cat $(SYNTH_DIR)/$*/synth_report.txt
+
+# make synth-router: the cell count of one edge-compute router with the link layer with retry
+# off and on (syn/router: ori_router at router 5 in a wrapper, the stock flow's synthesis, flat),
+# a few minutes each. Prints the cell count and area of each from the flow's synthesis
+# statistics (build/synth/router_lr<0|1>); the target fails when the flow fails or the figures
+# are missing.
+SYNTH_ROUTER_SETTINGS ?= 0 1
+synth-router: synth-tools
+	@for r in $(SYNTH_ROUTER_SETTINGS); do \
+	  d=$(abspath $(SYNTH_DIR))/router_lr$$r; mkdir -p $$d; \
+	  echo "synth-router: link_retry $$r (log: $$d/flow.log)"; \
+	  TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/router/config.mk) ORI_LINK_RETRY=$$r WORK_HOME=$$d \
+	    NUM_CORES=$(SYNTH_CORES) synth > $$d/flow.log 2>&1 \
+	    || { tail -20 $$d/flow.log; echo "synth-router: flow failed"; exit 1; }; \
+	  f=$$(find $$d/reports -name synth_stat.txt | head -1); \
+	  [[ -n "$$f" ]] || { echo "synth-router: no synthesis statistics"; exit 1; }; \
+	  c=$$(grep -m1 -iE '^ *[0-9]+ +[0-9.]+ +cells$$|number of cells' $$f); \
+	  a=$$(grep -m1 -i 'chip area' $$f); \
+	  [[ -n "$$c" && -n "$$a" ]] || { echo "synth-router: cells or area missing in $$f"; exit 1; }; \
+	  echo "router 5, link_retry $$r: $$c; $$a"; \
+	done

@@ -14,12 +14,10 @@
 // perf_o: per class, a flit on the injection link register (inj) and a flit taken by the
 // unpacker (ej). idle_o: nothing queued, buffered, in the link register or due back as a credit,
 // and nothing offered or arriving, so no register changes at the next edge (NI clock gate).
-// link_wake_o: with the link layer, a changed control word on the ejection link or a changed
-// backward word on the injection link (link wires compared with registers): an arrival term of
-// the NI clock-gate enable, so that a change arriving while the clock is off opens the gate.
 // Link layer (Cfg.link_retry, link document): sender on the injection side, receiver on the
-// ejection side; link_* are zero without it and link_inj_i defaults to zero. perf_o.inj
-// counts first sendings only; replays are link_perf_o.replay.
+// ejection side; link_* are zero without it, link_inj_i defaults to zero; perf_o.inj counts
+// first sendings only. link_wake_o: a changed link word on either link (link wires compared
+// with registers), an arrival term of the NI clock-gate enable.
 `include "ori_assert.svh"
 
 module ori_ni_flit_port #(
@@ -144,7 +142,7 @@ module ori_ni_flit_port #(
 
   assign ej_idle = (ej_valid_o == '0) && (in_bwd_o.credit == '0) && (in_fwd_i.valid == '0) &&
       !ej_lnk_busy;
-  assign idle_o      = inj_idle && ej_idle;
+  assign idle_o = inj_idle && ej_idle;
   assign link_wake_o = inj_lnk_wake || ej_lnk_wake;
 
   // ------------------------------------------------------------------------------------------

@@ -17,8 +17,7 @@
 // idle_o: class queues empty, link register empty, no inj_valid_i and no credit arriving (for
 // the NI clock gate: no register of this side changes at the next edge).
 // Link layer (Cfg.link_retry, link document): ori_link_sender (Lookahead 1) holds the credit
-// counters, the replay buffer and the link register; its busy flag joins idle_o, its wake flag
-// (a compare of the backward word with registers) is lnk_wake_o for the gate's arrival term.
+// counters, replay buffer and link register; busy joins idle_o, wake is lnk_wake_o.
 `include "ori_assert.svh"
 
 module ori_ni_inject #(

@@ -1,9 +1,11 @@
 // ori_cfg_pkg: the shipped configurations of Oriole-NoC.
 //   EdgeCfg / EdgeYxCfg: edge-compute fabric, 4x4 mesh, XY or YX dimension-order routing,
-//     64-bit flits and AXI data, MIs at routers 0-7, SIs at routers 8-15 (12 and 13 AXI4-Lite).
+//     64-bit flits and AXI data, MIs at routers 0-7, SIs at routers 8-15 (12 and 13 AXI4-Lite),
+//     the link layer with retry on every link (link document).
 //   HubCfg: sensor-hub fabric, ring 0-1-2-3 bridged (ring 0 SOUTH to router 4 WEST) to a 2x2
 //     mesh 4-7, table-driven up-down routing, 32-bit flits and AXI data, 4-flit VC buffers,
-//     MIs at routers 1, 2 (AXI4) and 5 (AXI4-Lite), SIs at 3 (AXI4-Lite), 6 and 7 (AXI4).
+//     MIs at routers 1, 2 (AXI4) and 5 (AXI4-Lite), SIs at 3 (AXI4-Lite), 6 and 7 (AXI4),
+//     without the link layer (its area is kept for the layout gate, integration guide).
 // No logic.
 package ori_cfg_pkg;
 
@@ -54,7 +56,7 @@ package ori_cfg_pkg;
       si_outstanding: 16,
       cdc_depth: 8,
       mi_rbuf_beats: 128,
-      link_retry: 1'b0,
+      link_retry: 1'b1,
       ep: edge_ep(),
       addr_map: edge_addr_map()
   };
@@ -78,7 +80,7 @@ package ori_cfg_pkg;
       si_outstanding: 16,
       cdc_depth: 8,
       mi_rbuf_beats: 128,
-      link_retry: 1'b0,
+      link_retry: 1'b1,
       ep: edge_ep(),
       addr_map: edge_addr_map()
   };

@@ -1,7 +1,8 @@
 // ori_ni_gate: clock gate of one network interface and its NI flit port (integration guide,
 // "Clock gating"). One ori_tech_clkgate. Enable: an arrival (wake_i: an AXI valid from the
-// clock crossing, a flit or a credit on the Local link, a node register access, an armed
-// injection, a fence clear), a quiesce request that differs from its acknowledge, the
+// clock crossing, a flit or a credit on the Local link or, with the link layer, a changed link
+// word, a node register access, an armed injection, a fence clear), a quiesce request that
+// differs from its acknowledge, the
 // hysteresis count, or clkgate_en_i = 0; always on in scan (test enable). The hysteresis is
 // reloaded in every cycle with an arrival, a quiesce change or state held in the NI or the flit
 // port (not idle), and counts HystCycles cycles down after the last, so that one-cycle event
@@ -26,7 +27,8 @@ module ori_ni_gate #(
     input  logic ni_idle_i,
     input  logic port_idle_i,
     // Arrivals, from registers of the neighbours: an AXI valid from the crossing, a flit or a
-    // credit on the Local link, a node register access, an armed injection, a fence clear
+    // credit on the Local link (with the link layer a changed link word), a node register
+    // access, an armed injection, a fence clear
     input  logic wake_i,
     // Quiesce request and acknowledge of the NI
     input  logic qreq_i,

@@ -3,10 +3,11 @@
 // six routers, declared here: up-down routing on the RouteTblRing6 tables, 32-bit flits, 4-flit
 // VC buffers and an endpoint at every router. The ring's endpoint kinds only make every
 // router carry a local port; the network bench drives NI flit ports, not AXI bridges.
-// Indices 4 and 5 are the edge XY fabric and the sensor hub with the link layer with retry on
-// (cfg.link_retry = 1, link document), bench configurations only; the link layer changes no
-// route and no zero-load latency, so model_index gives the reference model the index of the
-// same fabric without it (0, 2).
+// Indices 0 to 3 have the link layer with retry off (cfg.link_retry = 0): on the edge fabric,
+// which ships with it on, these are bench configurations of the VC and credit layer alone.
+// Indices 4 and 5 have it on (link document): 4 is the shipped edge XY fabric, 5 the sensor
+// hub with it, a bench configuration only; the link layer changes no route and no zero-load
+// latency, so model_index gives the reference model the index of the same fabric (0, 2).
 package ori_net_cfg_pkg;
 
   import ori_pkg::*;
@@ -51,14 +52,23 @@ package ori_net_cfg_pkg;
     return cfg;
   endfunction
 
+  function automatic cfg_t without_retry(input cfg_t base);
+    cfg_t cfg;
+    cfg            = base;
+    cfg.link_retry = 1'b0;
+    return cfg;
+  endfunction
+
   localparam cfg_t EdgeRetryCfg = with_retry(ori_cfg_pkg::EdgeCfg);
   localparam cfg_t HubRetryCfg = with_retry(ori_cfg_pkg::HubCfg);
+  localparam cfg_t EdgeVcLayerCfg = without_retry(ori_cfg_pkg::EdgeCfg);
+  localparam cfg_t EdgeYxVcLayerCfg = without_retry(ori_cfg_pkg::EdgeYxCfg);
 
   function automatic cfg_t net_cfg(input int unsigned index);
     cfg_t cfg;
     unique case (index)
-      0:       cfg = ori_cfg_pkg::EdgeCfg;
-      1:       cfg = ori_cfg_pkg::EdgeYxCfg;
+      0:       cfg = EdgeVcLayerCfg;
+      1:       cfg = EdgeYxVcLayerCfg;
       2:       cfg = ori_cfg_pkg::HubCfg;
       4:       cfg = EdgeRetryCfg;
       5:       cfg = HubRetryCfg;

@@ -2,7 +2,7 @@
 // ports are mapped onto the agents' interfaces: the injection link (out_fwd_o, out_bwd_i) onto
 // an ori_link_if read by the link receiver, the ejection link (in_fwd_i, in_bwd_o) onto an
 // ori_link_if driven by the link driver, the class channels onto ori_ni_if (NI agent), the
-// error events onto ori_ni_tb_if. Parameters: CfgSel (ori_cfg_pkg::cfg_by_index), NodeId.
+// error events onto ori_ni_tb_if. Parameters: CfgSel (ori_tb_cfg_pkg::vc_layer_cfg), NodeId.
 // Plusarg +ni_test=inject|eject|errors selects the test class. The clock period is 2 ns; a
 // watchdog ends a hung run with TEST FAILED.
 `include "ori_typedef.svh"
@@ -12,7 +12,7 @@ module tb #(
     parameter int unsigned NodeId = 5
 );
 
-  localparam ori_pkg::cfg_t Cfg = ori_cfg_pkg::cfg_by_index(CfgSel);
+  localparam ori_pkg::cfg_t Cfg = ori_tb_cfg_pkg::vc_layer_cfg(CfgSel);
   localparam int unsigned NumCls = ori_pkg::NumClasses;
   localparam int unsigned WatchdogCycles = 400000;
 

@@ -1,7 +1,7 @@
 // tb: bench of ori_link_rx, the arrival checker of router input ports and of the NI ejection
 // port (router document, "Errors"; network document, "ori_ni_flit_port", the dst check). The
 // link driver agent drives in_fwd_i over an ori_link_if; the outputs go to ori_ni_tb_if.
-// Parameters: CfgSel (ori_cfg_pkg::cfg_by_index), NodeId, CheckDst. The clock period is 2 ns;
+// Parameters: CfgSel (ori_tb_cfg_pkg::vc_layer_cfg), NodeId, CheckDst. The clock period is 2 ns;
 // a watchdog ends a hung run with TEST FAILED.
 `include "ori_typedef.svh"
 
@@ -11,7 +11,7 @@ module tb #(
     parameter bit          CheckDst = 1'b1
 );
 
-  localparam ori_pkg::cfg_t Cfg = ori_cfg_pkg::cfg_by_index(CfgSel);
+  localparam ori_pkg::cfg_t Cfg = ori_tb_cfg_pkg::vc_layer_cfg(CfgSel);
   localparam int unsigned WatchdogCycles = 200000;
 
   `ORI_TYPEDEF_NOC(ori, Cfg)

@@ -21,7 +21,7 @@ module ori_router_harness #(
 );
   import ori_tb_flit_pkg::*;
 
-  localparam ori_pkg::cfg_t Cfg = ori_cfg_pkg::cfg_by_index(CfgIdx);
+  localparam ori_pkg::cfg_t Cfg = ori_tb_cfg_pkg::vc_layer_cfg(CfgIdx);
   localparam logic [NumPorts-1:0] PortEn = ori_pkg::port_en(Cfg, RouterId);
 
   `ORI_TYPEDEF_NOC(tb, Cfg)

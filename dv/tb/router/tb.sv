@@ -10,7 +10,7 @@ module tb #(
 );
   import ori_router_tb_pkg::*;
 
-  localparam ori_pkg::cfg_t Cfg = ori_cfg_pkg::cfg_by_index(CfgIdx);
+  localparam ori_pkg::cfg_t Cfg = ori_tb_cfg_pkg::vc_layer_cfg(CfgIdx);
   localparam int unsigned NumPorts = ori_pkg::NumPorts;
   localparam logic [NumPorts-1:0] PortEn = ori_pkg::port_en(Cfg, RouterId);
 

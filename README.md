@@ -48,13 +48,16 @@ status chain and clock crossing are the team's own specification (doc/).
   any output link register on request; a summary chain raises the error and timeout
   interrupts and carries the error group status (one bit per node with error status set);
   error-status and capture bits are write-1-to-clear.
-- Link layer with retry (link document), built and wired to the status nodes but off in every
-  shipped configuration (`link_retry = 0`; known-issues list): sequence numbers and a checked
-  forward control word, ACK/NACK and cumulative credits in a checked backward word, a 4-entry
-  replay buffer per sending port with go-back-N replay in the original order, replay
-  generations for a lost NACK, link failure after 8 replays without progress; per-port
-  counters, first link-error capture and control-wire injection in the status node. Tested
-  on link pairs, a router and the network bench, with formal proofs of sender and receiver.
+- Link layer with retry (link document), on every link of the edge-compute fabric
+  (`link_retry = 1`), off on the sensor hub (its area is kept for the layout gate): sequence
+  numbers and a checked forward control word, ACK/NACK and cumulative credits in a checked
+  backward word, a 4-entry replay buffer per sending port with go-back-N replay in the
+  original order, replay generations for a lost NACK, link failure after 8 replays without
+  progress; per-port counters, first link-error capture and control-wire injection in the
+  status node, read and programmed by the driver; clock-gate wake-up from the link wires
+  without a lost cycle. Tested on link pairs, a router, the network bench and the edge
+  top-level smoke tests, with formal proofs of sender and receiver; no top-level test injects
+  link errors yet (known-issues list).
 - Network generation: X-by-Y mesh, ring of N, and the ring-with-mesh hybrid, from the
   configuration struct; absent ports pruned.
 - Network interfaces: packer and unpacker for 1- to 16-beat INCR, WRAP and FIXED bursts,
@@ -119,6 +122,7 @@ Not built yet, and every other open item: [doc/known_issues.rst](doc/known_issue
 | routing | XY or YX (parameter `RouteYx`) | up-down, table driven |
 | flit payload / AXI data | 64 / 64 bits | 32 / 32 bits |
 | VC buffers | 3 VCs x 6 flits | 3 VCs x 4 flits |
+| link layer with retry (`link_retry`) | on | off (layout budget of the partitions) |
 | managers (MI) | routers 0-7, AXI4 | routers 1, 2 (AXI4), 5 (AXI4-Lite) |
 | subordinates (SI) | routers 8-15; 12 and 13 AXI4-Lite | 3 (AXI4-Lite), 6, 7 (AXI4) |
 | clocks | NoC 500 MHz, endpoints 400 MHz, APB 100 MHz | same |
@@ -131,20 +135,21 @@ Measured by `make test` (fixed seeds, Verilator); targets are the requirements'.
 
 | figure | measured | target | test |
 |---|---|---|---|
-| zero-load head-flit latency, corner to corner (edge, XY) | 17 cycles | <= 18 | `network_perf_edge` |
-| average latency, uniform random 4-flit packets at 0.1 flits/node/cycle | 14.20 cycles (zero load 13.34) | within 25 % of zero load | `network_perf_edge` |
-| accepted throughput when average latency passes 3x zero load | 0.597 flits/node/cycle | >= 0.30 | `network_perf_edge` |
-| the same with every router's clock gate on | 17 cycles | <= 18 | `network_gating_edge` |
+| zero-load head-flit latency, corner to corner (edge, XY, link layer on as shipped) | 17 cycles | <= 18 | `network_perf_edge_retry` |
+| average latency, uniform random 4-flit packets at 0.1 flits/node/cycle (link layer on) | 14.20 cycles | within 25 % of zero load | `network_perf_edge_retry` |
+| accepted throughput when average latency passes 3x zero load (link layer on) | 0.595 flits/node/cycle | >= 0.30 | `network_perf_edge_retry` |
+| the three with the link layer off (bench configuration of the VC and credit layer) | 17 cycles / 14.20 (zero load 13.34) / 0.597 | <= 18 / within 25 % / >= 0.30 | `network_perf_edge` |
+| zero-load corner to corner with every router's clock gate on (link layer off) | 17 cycles | <= 18 | `network_gating_edge` |
 | one manager streaming 16-beat reads, 8 outstanding, zero-wait subordinate (response reservation on) | 100.0 % data-channel utilization | >= 90 % | `top_perf_edge` |
 | the same for writes | 100.0 % | >= 90 % | `top_perf_edge` |
 | AXI-level zero-load latency, single read / single write (MI at router 0 to SI at 15) | 47 / 51 endpoint cycles | reported | `top_perf_edge` |
-| zero-load head-flit latency corner to corner / average at 0.1 / saturation, with the link layer on (bench configuration; the test fails an assertion, known-issues list) | 17 cycles / 14.20 / 0.595 | <= 18 / within 25 % / >= 0.30 | `network_perf_edge_retry` |
 | RTL coverage, lines / branches, in total (`make coverage`; 8 units below, listed) | 91.1 % / 97.1 % | >= 90 % in total and per unit | all tests |
 | mutants killed, proved or waived (`make mutants`) | 30 of 30 (28 / 1 / 1) | every one; at most 2 waived | unit tests |
 | router zero-load latency, clock gate on and off | 2 cycles | <= 2 | `router_perf_gating_*` |
 
-Latency sweep of `network_perf_edge` (edge mesh, XY, uniform random 4-flit packets over the
-three classes, Bernoulli injection, latency from creation to tail ejection):
+Latency sweep of `network_perf_edge` (edge mesh, XY, link layer off, uniform random 4-flit
+packets over the three classes, Bernoulli injection, latency from creation to tail ejection;
+the shipped fabric with the link layer is measured by `network_perf_edge_retry`, figures above):
 
 | offered (flits/node/cycle) | accepted | average latency (cycles) |
 |---|---|---|
