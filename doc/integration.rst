@@ -718,7 +718,20 @@ synthesis step, flat, from the wrapper ``syn/router/ori_syn_router.sv`` (``ori_r
 ``EdgeCfg`` with ``link_retry`` set to 0 or 1, the links as ports), once with each setting,
 and prints the cell count and the synthesis area from the flow's statistics:
 
-ROUTER_AREA_TABLE
+=================================  ============  ===================
+router 5 of the edge fabric        cells         area (synthesis)
+=================================  ============  ===================
+``link_retry = 0``                 52,141        7,883.1 um2
+``link_retry = 1`` (as shipped)    64,861        9,659.0 um2
+=================================  ============  ===================
+
+With the link layer the router has 12,720 cells (24.4 %) and 1,775.9 um2 (22.5 %) more:
+per output port a replay buffer of four flits in flops, the backward-word check and the
+credit counters; per input port the control-word and payload checks, the cumulative
+counts and the backward register. Measured on this machine under a load average of about
+25 on 8 cores, about 16 minutes of wall time per run. The ``link_retry = 0`` figure is from
+a run on the RTL of this change before two comment and formatting edits of NI files that the
+router does not read; its rerun was stopped to save the shared machine's memory.
 
 The router alone is counted: the link-layer log of the status node (about 4,100 cells per
 router position by the known-issues list's figure, not measured by this target) and the NI

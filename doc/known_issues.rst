@@ -68,7 +68,11 @@ Not measured:
   synthesized netlist after the SI and MI timing fixes, measured with the flow's synthesis
   step and a timing script of the report's settings). Hold at BC: -1.9 ps on the edge at a
   register-file macro's write-data pin before clock-tree synthesis and hold repair.
-  ``make synth`` has not been rerun on the changed RTL.
+  ``make synth`` has not been rerun on the changed RTL, nor on the edge fabric with the link
+  layer, which adds 12,720 cells to each router (52,141 to 64,861 for router 5,
+  ``make synth-router``; the other routers and the 16 link-layer logs, NI senders and
+  receivers not measured): its area, and the timing of the link layer's paths (the receiver's
+  checks beside stage 1, the gate enable's wake-up compares), are not known.
 
 Features not yet built
 ----------------------

@@ -401,7 +401,9 @@ below ``2^(LatW+4)`` cycles; a transaction that takes longer is reported modulo 
 W order queue, request queues and decode stages, request packer, local responder, B and R
 buffers and the parked B empty, no response packet in progress at the unpacker, no event
 pending, no AXI valid at the port; combinational from registers and the port's valid inputs. It
-is meant for the NI clock gate, which must also wake on a flit at the ejection channels.
+is meant for the NI clock gate, which must also wake on a flit at the ejection channels; the
+gate's enable takes that, and with the link layer a changed link word at the NI flit port
+(its ``link_wake_o``), as arrival terms (integration guide, "Clock gating").
 
 AXI4-Lite MI
 ~~~~~~~~~~~~

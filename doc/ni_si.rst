@@ -311,7 +311,9 @@ unpacker is between packets, the AW, W, AR, B and R queues and buffers are empty
 response packer is between packets, no event is pending, and ``quiesce_req_i`` equals its
 registered copy with the acknowledge settled and ``fence_clear_i`` low. AWs and order entries
 waiting in the store for their W packets do not count: they change only when a flit arrives.
-Used for the NI clock gate; combinational from registers and those inputs.
+Used for the NI clock gate; combinational from registers and those inputs. The gate's enable
+takes a flit arriving at the NI flit port and, with the link layer, a changed link word (the
+flit port's ``link_wake_o``) as arrival terms (integration guide, "Clock gating").
 
 Events
 ~~~~~~

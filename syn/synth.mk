@@ -60,7 +60,7 @@ synth-router: synth-tools
 	    || { tail -20 $$d/flow.log; echo "synth-router: flow failed"; exit 1; }; \
 	  f=$$(find $$d/reports -name synth_stat.txt | head -1); \
 	  [[ -n "$$f" ]] || { echo "synth-router: no synthesis statistics"; exit 1; }; \
-	  c=$$(grep -m1 -iE '^ *[0-9]+ +[0-9.]+ +cells$$|number of cells' $$f); \
+	  c=$$(grep -m1 -iE '^ *[0-9]+ +[0-9.E+]+ +cells$$|number of cells' $$f | awk '{print $$1 " cells"}'); \
 	  a=$$(grep -m1 -i 'chip area' $$f); \
 	  [[ -n "$$c" && -n "$$a" ]] || { echo "synth-router: cells or area missing in $$f"; exit 1; }; \
 	  echo "router 5, link_retry $$r: $$c; $$a"; \

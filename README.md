@@ -174,7 +174,11 @@ The zero-load reference of the sweep is 13.34 cycles (packet creation to tail ej
 measure from ingress to egress interface: 2 cycles per router plus 3.
 
 The synthesis figures below predate the crossing, region, memory and clock-gate changes and the
-link layer (`make synth` has not been rerun on them; known-issues list).
+link layer (`make synth` has not been rerun on them; known-issues list). One edge-compute
+router alone (router 5, `make synth-router`: the stock flow's synthesis step, flat, on a
+router wrapper; integration guide, "Router area with the link layer"): 52,141 cells and
+7,883.1 um2 with the link layer off, 64,861 cells and 9,659.0 um2 with it on as shipped
+(+24.4 % cells).
 Synthesis and timing on ASAP7, measured by `make synth` (stock OpenROAD flow, hierarchical
 Yosys synthesis, then static timing at the WC and BC corners; before placement, so no wire
 delay and ideal clocks, data pins only). The sensor hub was timed on its floorplan; the edge
@@ -228,7 +232,8 @@ make lint test elab coverage formal mutants
 - `make mutants`: the 30 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs,
   drawn once at a fixed seed) applied to a copy of `rtl/` behind a run-time select and run
   against their units' tests; fails on a survivor that is neither killed, proved nor waived.
-- Outside CI: `make seeds` (the random tests on 20 further seeds), `make synth`, `make pnr`,
+- Outside CI: `make seeds` (the random tests on 20 further seeds), `make synth`,
+  `make synth-router` (one edge router with the link layer off and on), `make pnr`,
   `make tables`, `make regs` (regenerate the up-down table package and the register block).
 
 `.ci/run` installs the Python packages (NumPy, PeakRDL) and runs the same command, lint, elab,
