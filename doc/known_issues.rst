@@ -245,8 +245,9 @@ Register unit, counters and driver:
   (a once-injection may have fired); an absent port armed with zero masks is not detected.
   Quiesce and injection waits are bounded by counts of register reads, not by time. The
   link-layer log (node offsets 0xC00 - 0xFFF) is built only with ``link_retry = 1``, now on
-  the edge fabric; no unit bench and no top-level test reads it (``make lint`` and
-  ``make elab`` of the edge were not rerun after the change); it stores 32-bit masks and 8-bit
+  the edge fabric; no unit bench and no top-level test reads it (Verilator ``-Wall`` and
+  slang lint of the edge configuration, ``make lint-verilator-0 lint-slang-0``, passed with
+  it; ``make elab`` was not rerun); it stores 32-bit masks and 8-bit
   sequence numbers where the link document's codewords are 12 and 20 bits with 3-bit
   sequences (about 50 flops per port). The driver's link-word layout takes the credit-count
   width from ``vc_depth`` (it reads no NI buffer depth): on a configuration whose NI depth

@@ -117,7 +117,7 @@ class ori_tb_global_test;
   endfunction
 
   function bit [31:0] cfg_ep();
-    return {8'h0, 8'(exp.si), 8'(exp.mi), 8'(exp.ep)};
+    return {7'h0, exp.link_retry, 8'(exp.si), 8'(exp.mi), 8'(exp.ep)};
   endfunction
 
   // Address as the design sees it (the bench's adapter keeps the low addr_w bits).

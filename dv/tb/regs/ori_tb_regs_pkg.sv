@@ -146,13 +146,15 @@ package ori_tb_regs_pkg;
     int unsigned ep;
     int unsigned mi;
     int unsigned si;
+    bit          link_retry;
   } ori_tb_cfg_expect_t;
 
   // The configuration readback expected of a shipped configuration, typed from the
   // architecture ("Configurations and parameters"): edge-compute 4x4 mesh, routers 0-15, XY or
   // YX, 64-bit flit payload and AXI data, 3 VCs x 6 flits, MIs at routers 0-7, SIs at 8-15, no
   // ring; sensor hub: ring of 4 bridged to a 2x2 mesh (8 routers), up-down, 32-bit flits and
-  // AXI data, 3 VCs x 4 flits, MIs at 1, 2, 5, SIs at 3, 6, 7.
+  // AXI data, 3 VCs x 4 flits, MIs at 1, 2, 5, SIs at 3, 6, 7; the link layer with retry on
+  // the edge fabric only (link document, "Configuration").
   function automatic ori_tb_cfg_expect_t ori_tb_cfg_expect(bit hub, bit yx);
     ori_tb_cfg_expect_t exp;
     if (hub) begin
@@ -168,7 +170,8 @@ package ori_tb_regs_pkg;
           ring_size: 4,
           ep: 6,
           mi: 3,
-          si: 3
+          si: 3,
+          link_retry: 1'b0
       };
     end else begin
       exp = '{
@@ -183,7 +186,8 @@ package ori_tb_regs_pkg;
           ring_size: 0,
           ep: 16,
           mi: 8,
-          si: 8
+          si: 8,
+          link_retry: 1'b1
       };
     end
     return exp;

@@ -110,7 +110,8 @@ class ori_tb_top_test;
                    2'(exp.topo)},
         $sformatf("CFG_TOPO 0x%08h", data));
     sw.read_reg(RegCfgEp, data);
-    check(data == {8'h0, 8'(exp.si), 8'(exp.mi), 8'(exp.ep)}, $sformatf("CFG_EP 0x%08h", data));
+    check(data == {7'h0, exp.link_retry, 8'(exp.si), 8'(exp.mi), 8'(exp.ep)}, $sformatf(
+          "CFG_EP 0x%08h", data));
     sw.read_reg(RegCtrl, data);
     check(data == CtrlReset, $sformatf("CTRL 0x%08h", data));
   endtask

@@ -140,7 +140,7 @@ Measured by `make test` (fixed seeds, Verilator); targets are the requirements'.
 | accepted throughput when average latency passes 3x zero load (link layer on) | 0.595 flits/node/cycle | >= 0.30 | `network_perf_edge_retry` |
 | the three with the link layer off (bench configuration of the VC and credit layer) | 17 cycles / 14.20 (zero load 13.34) / 0.597 | <= 18 / within 25 % / >= 0.30 | `network_perf_edge` |
 | zero-load corner to corner with every router's clock gate on (link layer off) | 17 cycles | <= 18 | `network_gating_edge` |
-| one manager streaming 16-beat reads, 8 outstanding, zero-wait subordinate (response reservation on) | 100.0 % data-channel utilization | >= 90 % | `top_perf_edge` |
+| one manager streaming 16-beat reads, 8 outstanding, zero-wait subordinate (response reservation on; edge fabric with the link layer) | 100.0 % data-channel utilization | >= 90 % | `top_perf_edge` |
 | the same for writes | 100.0 % | >= 90 % | `top_perf_edge` |
 | AXI-level zero-load latency, single read / single write (MI at router 0 to SI at 15) | 47 / 51 endpoint cycles | reported | `top_perf_edge` |
 | RTL coverage, lines / branches, in total (`make coverage`; 8 units below, listed) | 91.1 % / 97.1 % | >= 90 % in total and per unit | all tests |
