@@ -13,7 +13,7 @@ it; it must always match this section. Each stays in the suite:
 - ``top_err_soak_edge`` (edge fabric, which now ships with the link layer): the error
   scoreboard fails every interrupt-service record that carries only the link-layer log
   ("record without capture or timeout": ERR_STATUS.link set, a ``LinkErrHdr`` or
-  ``LinkErrPl`` capture in LINK_CAP; 8 such failures in the first 51.6 us of the run). With
+  ``LinkErrPl`` capture in LINK_CAP; 8 such failures, the only ones of the run). With
   the link layer an uncorrectable flit injected on a link is rejected by the receiver and
   replayed (link document, "Receiver"), reported as a link event, not as a router error, and
   no error response follows; the test's checks (every uncorrectable injection explains one
@@ -22,8 +22,9 @@ it; it must always match this section. Each stays in the suite:
   A test expectation, not an RTL fault: the error scoreboard and the injection sequence do not
   know the link layer. ``top_err_header_edge`` and ``top_err_payload_edge`` make the same
   predictions and are listed for the same reason (``top_err_payload_edge`` was run: "W case: W1 not
-  SLVERR", "beat 5 written with WSTRB 0xff, expected 0" and a link-only record, the poisoned
-  write having been replayed clean; ``top_err_header_edge`` was not run with the link layer
+  SLVERR", "beat 5 written with WSTRB 0xff, expected 0", link-only records, error counters
+  of the NI ports reading 0 for the double-bit payload injections it made and those
+  injections unexplained, the damaged flits having been replayed clean; ``top_err_header_edge`` was not run with the link layer
   on). ``top_err_single_edge`` (single-bit errors, corrected in place also with the link
   layer) passed with it.
 - ``cdc_axi_si``: the bench's AW channel fills 2 of its 8 entries in the depth phase, because
@@ -387,6 +388,10 @@ Verification gaps
   every hub top-level test, ``top_random_edge_yx`` and ``top_random_edge_macro`` on the YX
   configuration), ``make elab``, ``make formal``, ``make mutants`` and ``make coverage`` were
   not rerun after it.
+- ``dv/run_test.sh`` writes every test's results and simulator builds under ``build/``
+  whatever ``BUILD`` the Makefile was given, so ``make test BUILD=<other>`` reports every
+  test failed (it reads ``<other>/tests``) and two concurrent ``make test`` runs in one
+  worktree remove each other's builds and results at their start.
 - ``make seeds`` (reset levels in every bench) ran on part of its list: 20 of 20 further seeds
   passed for ``cdc_apb_100_500``, ``cdc_fifo_400_500``, ``fifo_random``,
   ``network_traffic_hub``, ``router_random_edge_r0``, ``router_random_edge_r5``,
