@@ -21,12 +21,14 @@ it; it must always match this section. Each stays in the suite:
   counters, every record a predicted capture) are those of the fabric without the link layer.
   A test expectation, not an RTL fault: the error scoreboard and the injection sequence do not
   know the link layer. ``top_err_header_edge`` and ``top_err_payload_edge`` make the same
-  predictions and are listed for the same reason (``top_err_payload_edge`` was run: "W case: W1 not
+  predictions and fail for the same reason (``top_err_payload_edge`` was run: "W case: W1 not
   SLVERR", "beat 5 written with WSTRB 0xff, expected 0", link-only records, error counters
   of the NI ports reading 0 for the double-bit payload injections it made and those
-  injections unexplained, the damaged flits having been replayed clean; ``top_err_header_edge`` was not run with the link layer
-  on). ``top_err_single_edge`` (single-bit errors, corrected in place also with the link
-  layer) passed with it.
+  injections unexplained, the damaged flits having been replayed clean;
+  ``top_err_header_edge`` likewise: header counters of the receiving ports reading 0 for its
+  double-bit header injections, those injections unexplained and link-only records).
+  ``top_err_single_edge`` (single-bit errors, corrected in place also with the link layer)
+  and ``top_counters_edge`` passed with it.
 - ``cdc_axi_si``: the bench's AW channel fills 2 of its 8 entries in the depth phase, because
   its bench manager lets AWs lead their W bursts by at most 24 bursts and that lead is nearly
   used when the phase begins (a bench limit; the AW FIFO is the same cell as the other four
@@ -379,10 +381,11 @@ Verification gaps
   ``link_router_retry_gating_edge_r5``, ``link_router_retry_gating_hub_r5``,
   ``link_router_retry_gating_late_edge_r5``, ``link_retry_busy_edge``,
   ``router_perf_gating_edge_r5``, ``ni_inject_edge``, ``rel_inject_router_edge_r5``,
-  ``e2e_random_edge``, ``si_directed_edge``, ``regs_global`` (after its expected CFG_EP
+  ``e2e_random_edge``, ``mi_net_random_edge``, ``si_directed_edge``, ``regs_global`` (after its expected CFG_EP
   gained the link bit), ``regs_chain_n16``, ``top_perf_edge`` (100.0 % / 100.0 %, 47 / 51
-  cycles), ``top_random_edge``, ``top_gating_edge``, ``top_err_single_edge``, and
-  ``top_err_soak_edge`` and ``top_err_payload_edge`` (failing, "Failing tests"), with
+  cycles), ``top_random_edge``, ``top_gating_edge``, ``top_err_single_edge``,
+  ``top_counters_edge``, and ``top_err_soak_edge``, ``top_err_payload_edge`` and
+  ``top_err_header_edge`` (failing, "Failing tests"), with
   ``make sw``, ``make lint-verilator-0`` and ``make lint-slang-0``. The rest of the suite
   (the other router, NI, network, reliability, counter, MI and SI tests, the other edge and
   every hub top-level test, ``top_random_edge_yx`` and ``top_random_edge_macro`` on the YX
