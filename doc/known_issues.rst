@@ -19,8 +19,9 @@ it; it must always match this section. Each stays in the suite:
   no error response follows; the test's checks (every uncorrectable injection explains one
   transaction answered SLVERR, injected = corrected + uncorrectable in each port's error
   counters, every record a predicted capture) are those of the fabric without the link layer.
-  A test expectation, not an RTL fault: the error scoreboard and the injection sequence do not
-  know the link layer. ``top_err_header_edge`` and ``top_err_payload_edge`` make the same
+  By the link document this is a test expectation rather than an RTL fault (none of these runs
+  reported a response with wrong data): the error scoreboard and the injection sequence do
+  not know the link layer. ``top_err_header_edge`` and ``top_err_payload_edge`` make the same
   predictions and fail for the same reason (``top_err_payload_edge`` was run: "W case: W1 not
   SLVERR", "beat 5 written with WSTRB 0xff, expected 0", link-only records, error counters
   of the NI ports reading 0 for the double-bit payload injections it made and those
