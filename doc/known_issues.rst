@@ -10,15 +10,26 @@ Failing tests
 ``dv/tests/known_failing.txt`` lists the tests that may fail ``make test`` without failing
 it; it must always match this section. Each stays in the suite:
 
-- ``network_perf_edge_retry`` (network bench, edge fabric with ``link_retry = 1``): every
-  packet is delivered and checked and the figures meet their targets (17 cycles corner to
-  corner, 14.20 at 0.1, 0.595 at saturation), but the router's assertion ``BusyCovered``
-  fails five times under the load sweep (routers 3 and 15): with the link layer on, a
-  router's link sender and receiver report activity from the link wires (a changed backward
-  word, a changed forward control field) that the clock-gate enable does not count as an
-  arrival, so a router with its gate enabled could stop its clock while its link layer needs
-  it. The fix (a wake-up term of the link layer in the router's and the NI's gate enables) is
-  not made; no shipped configuration has the link layer on.
+- ``top_err_soak_edge`` (edge fabric, which now ships with the link layer): the error
+  scoreboard fails every interrupt-service record that carries only the link-layer log
+  ("record without capture or timeout": ERR_STATUS.link set, a ``LinkErrHdr`` or
+  ``LinkErrPl`` capture in LINK_CAP; 8 such failures, the only ones of the run). With
+  the link layer an uncorrectable flit injected on a link is rejected by the receiver and
+  replayed (link document, "Receiver"), reported as a link event, not as a router error, and
+  no error response follows; the test's checks (every uncorrectable injection explains one
+  transaction answered SLVERR, injected = corrected + uncorrectable in each port's error
+  counters, every record a predicted capture) are those of the fabric without the link layer.
+  By the link document this is a test expectation rather than an RTL fault (none of these runs
+  reported a response with wrong data): the error scoreboard and the injection sequence do
+  not know the link layer. ``top_err_header_edge`` and ``top_err_payload_edge`` make the same
+  predictions and fail for the same reason (``top_err_payload_edge`` was run: "W case: W1 not
+  SLVERR", "beat 5 written with WSTRB 0xff, expected 0", link-only records, error counters
+  of the NI ports reading 0 for the double-bit payload injections it made and those
+  injections unexplained, the damaged flits having been replayed clean;
+  ``top_err_header_edge`` likewise: header counters of the receiving ports reading 0 for its
+  double-bit header injections, those injections unexplained and link-only records).
+  ``top_err_single_edge`` (single-bit errors, corrected in place also with the link layer)
+  and ``top_counters_edge`` passed with it.
 
 Missed targets
 --------------
@@ -59,7 +70,11 @@ Not measured:
   synthesized netlist after the SI and MI timing fixes, measured with the flow's synthesis
   step and a timing script of the report's settings). Hold at BC: -1.9 ps on the edge at a
   register-file macro's write-data pin before clock-tree synthesis and hold repair.
-  ``make synth`` has not been rerun on the changed RTL.
+  ``make synth`` has not been rerun on the changed RTL, nor on the edge fabric with the link
+  layer, which adds 12,720 cells to each router (52,141 to 64,861 for router 5,
+  ``make synth-router``; the other routers and the 16 link-layer logs, NI senders and
+  receivers not measured): its area, and the timing of the link layer's paths (the receiver's
+  checks beside stage 1, the gate enable's wake-up compares), are not known.
 
 Features not yet built
 ----------------------
@@ -77,12 +92,13 @@ Features not yet built
   input-port phases, coordinates, node and chain indices) are parameters, so the hub has 19
   distinct partitions; as strap inputs, 16. The smoke test through the C driver on the hub's
   netlist, and the release, wait on the layout.
-- Link layer with retry at the top level: built and wired (link document), off in every
-  shipped configuration (``link_retry = 0``) until the clock-gate wake-up above is fixed and
-  the top-level tests with it on exist: no soak with link errors, no stuck-link test, no
-  top-level test of the link-layer log, counters and control-wire injection, which are built
-  only with ``link_retry = 1``. The top bench cannot take a configuration with the link
-  layer on (``ori_noc_hub`` and ``ori_noc_edge`` fix their configurations).
+- Link layer with retry at the top level: on in the edge-compute fabric (``EdgeCfg``,
+  ``EdgeYxCfg``), off on the sensor hub (``HubCfg``: its area is kept for the layout gate; a
+  hub with the link layer is not offered). The driver has the link-layer functions and the top
+  bench their DPI commands and tasks, but no top-level test uses them yet: no soak with link
+  errors, no stuck-link test, no top-level test of the link-layer log, counters, failure and
+  control-wire injection. The edge top-level smoke tests run with the link layer on (results
+  under "Failing tests" and in the test plan).
 - The testbench's size: ``dv/`` holds more SystemVerilog than 1.25 times the hand-written
   RTL and copied runs of 12 or more lines remain (the bench harnesses, agents, adapters and
   the test.f files); not reduced.
@@ -97,7 +113,7 @@ Design weaknesses
 
 Flit, link and router:
 
-- With the link layer off (every shipped configuration), errors on the link's valid and
+- With the link layer off (the sensor hub), errors on the link's valid and
   credit wires are not covered: a lost credit pulse shrinks a VC for good and a spurious one
   overruns a buffer. Errors in router control state are not covered in either setting.
 - Link layer with retry (link document), found in its tests and by reading: a backward or
@@ -114,7 +130,15 @@ Flit, link and router:
   not as router error events; the receiver adds a payload decoder in stage 1 beside the
   router's stage-2 one; replay-buffer-full stalls count as credit stalls; the NI's injected
   flit counts exclude replays. With the link layer off each link type carries a one-bit
-  ``lnk`` field, driven 0 and read by nothing.
+  ``lnk`` field, driven 0 and read by nothing. The clock-gate wake-up of the link layer adds
+  to each router's gate enable, per present port, a 9-bit compare (receiver) and a 20-bit
+  compare (sender) of link wires with registers and an armed-injection term, ORed with the
+  other arrivals into the gate's latch enable: a wider OR than without the link layer, whose
+  timing is not measured (``make synth`` was not rerun). The receiver's compare is against the
+  previous clocked cycle, so every new sequence number on the link (each flit, and the idle
+  word after it) wakes the gate for one cycle plus the hold count, even where nothing else
+  needs the clock (power only). The sender keeps the last good word's nack, generation and
+  check bits (8 flops per port) for this compare alone.
 - A good head flit arriving while a VC is receiving a packet can only come from an error of
   three or more bits; it is not handled, and the truncated packet's output VC stays held.
   SECDED, like any SECDED code, may miscorrect errors of three or more bits; a response header
@@ -222,11 +246,16 @@ Register unit, counters and driver:
   counter-overflow flag again. After arming an injection the driver cannot read INJ_CTRL back
   (a once-injection may have fired); an absent port armed with zero masks is not detected.
   Quiesce and injection waits are bounded by counts of register reads, not by time. The
-  link-layer log (node offsets 0xC00 - 0xFFF) is built only with ``link_retry = 1``, so no
-  shipped configuration, lint run or test covers it (a lint and elaboration check of a local
-  configuration with it on ran once); it stores 32-bit masks and 8-bit sequence numbers where
-  the link document's codewords are 12 and 20 bits with 3-bit sequences (about 50 flops per
-  port). The bench's DPI bridge has no commands for the link-layer functions.
+  link-layer log (node offsets 0xC00 - 0xFFF) is built only with ``link_retry = 1``, now on
+  the edge fabric; no unit bench and no top-level test reads it (Verilator ``-Wall`` and
+  slang lint of the edge configuration, ``make lint-verilator-0 lint-slang-0``, passed with
+  it; ``make elab`` was not rerun); it stores 32-bit masks and 8-bit
+  sequence numbers where the link document's codewords are 12 and 20 bits with 3-bit
+  sequences (about 50 flops per port). The driver's link-word layout takes the credit-count
+  width from ``vc_depth`` (it reads no NI buffer depth): on a configuration whose NI depth
+  needs a wider count its field masks would be wrong (both shipped ones are right). The
+  driver's ``ori_noc_link_inject_arm`` does not reject mask bits beyond the codeword widths
+  (the hardware ignores them).
 - An endpoint reset without quiesce loses what is in that endpoint's clock-crossing FIFOs; a
   NoC reset during an APB transfer repeats that transfer after the reset.
 
@@ -326,9 +355,42 @@ Verification gaps
   checks the router's output credit counters only through delivery; in the gated router runs
   the gate closed only about 48 cycles of 30,000; ``busy_o`` is checked only in the two busy
   tests. The NI flit port with the link layer on is tested only inside the network bench
-  (``network_traffic_hub_retry``, ``network_perf_edge_retry``), which reads the credits from
-  the cumulative counts but has no link-layer error injection and does not decode the
-  backward word's check bits (a bad word shows as a ``LinkErrBwd`` event, which fails it).
+  (``network_traffic_hub_retry``, ``network_perf_edge_retry``) and the edge top-level tests;
+  the network bench reads the credits from the cumulative counts but has no link-layer error
+  injection and does not decode the backward word's check bits (a bad word shows as a
+  ``LinkErrBwd`` event, which fails it). The router, error-injection router and NI flit port
+  benches (link agents of the VC and credit layer) run the edge fabric with the link layer off
+  (``ori_tb_cfg_pkg::vc_layer_cfg``), as do the network bench's configurations 0 and 1 (so
+  ``network_perf_edge``, ``network_traffic_edge_*``, ``network_gating_edge`` and
+  ``rel_inject_net_edge`` test the edge fabric without the link layer); the shipped edge
+  fabric's link layer is tested on a router by ``link_router_*``, in the network by
+  ``network_perf_edge_retry`` (clock gates not enabled) and at the top level. The link
+  layer's clock-gate wake-up (``wake_o``) is checked only through the router's assertion
+  ``BusyCovered`` (which it made pass in ``network_perf_edge_retry``), the NI gate's
+  ``BusyCovered`` and the gated router runs ``link_router_retry_gating_*``; the link-pair
+  bench does not check ``wake_o`` itself, and no network run with the link layer enables the
+  routers' clock gates.
+- The change that put the link layer on the edge fabric (and its clock-gate wake-up, the
+  unit benches' link-off configuration, the driver's link-layer API) was tested with these
+  tests only, each passing unless said: ``network_perf_edge_retry`` (17 cycles, 14.20, 0.595),
+  ``network_perf_edge`` (17, 14.20, 0.597), ``network_traffic_hub_retry``,
+  ``link_router_retry_gating_edge_r5``, ``link_router_retry_gating_hub_r5``,
+  ``link_router_retry_gating_late_edge_r5``, ``link_retry_busy_edge``,
+  ``router_perf_gating_edge_r5``, ``ni_inject_edge``, ``rel_inject_router_edge_r5``,
+  ``e2e_random_edge``, ``mi_net_random_edge``, ``si_directed_edge``, ``regs_global`` (after its expected CFG_EP
+  gained the link bit), ``regs_chain_n16``, ``top_perf_edge`` (100.0 % / 100.0 %, 47 / 51
+  cycles), ``top_random_edge``, ``top_gating_edge``, ``top_err_single_edge``,
+  ``top_counters_edge``, and ``top_err_soak_edge``, ``top_err_payload_edge`` and
+  ``top_err_header_edge`` (failing, "Failing tests"), with
+  ``make sw``, ``make lint-verilator-0`` and ``make lint-slang-0``. The rest of the suite
+  (the other router, NI, network, reliability, counter, MI and SI tests, the other edge and
+  every hub top-level test, ``top_random_edge_yx`` and ``top_random_edge_macro`` on the YX
+  configuration), ``make elab``, ``make formal``, ``make mutants`` and ``make coverage`` were
+  not rerun after it.
+- ``dv/run_test.sh`` writes every test's results and simulator builds under ``build/``
+  whatever ``BUILD`` the Makefile was given, so ``make test BUILD=<other>`` reports every
+  test failed (it reads ``<other>/tests``) and two concurrent ``make test`` runs in one
+  worktree remove each other's builds and results at their start.
 - The top-level error scoreboard attributes error responses to injections by a matching: it
   checks that some one-to-one attribution exists (each response to an uncorrectable injection
   made before it on a link of its pair's paths in its VC), not which injection caused which
