@@ -42,9 +42,16 @@ if [[ "${ORI_COVERAGE:-0}" == 1 ]]; then
   cov_args=(--coverage-line --coverage-user)
 fi
 # C++ build: the code that runs every cycle at -O1; the code Verilator marks as run once
-# (construction, initial values, the first settle; its __Slow files, about 40 % of the code of
-# a network build) at -O0, which compiles in about half the time; model functions split at
-# 3,000 statements, since compile time grows faster than linearly with function size.
+# (construction, initial values, the first settle; its __Slow files, about half of the code of
+# a network or top-level build) at -O0; model functions split at 3,000 statements, since
+# compile time grows faster than linearly with function size; the generated files of a split
+# build concatenated into 16 (--output-groups), as each compile first reads the precompiled
+# header (about 1 CPU-s with GCC, 2 with Clang), and half the files of a network or
+# top-level build are small. The compiler is Clang
+# (ORI_CXX, default clang++-14; ORI_CXX=g++ builds with GCC): on the largest generated file of
+# the edge top-level build it took 22 CPU-s at -O1 and 7.6 at -O0, GCC 57 and 42; everything
+# at -O0 was not kept, as the network bench then simulated more than three times slower.
+# Figures in the known-issues list (CI time).
 # A test.f may name dv/sim/verilator_sim.vlt, which keeps the units that are instantiated many
 # times with equal parameters out of inlining (the sensor-hub top-level tests do; figures
 # there).
@@ -54,7 +61,27 @@ fi
 # Tests with the same test.f share one build (they differ in plusargs only); a lock keeps two
 # parallel runs from building it twice. make test empties build/builds first and sets
 # ORI_REUSE_BUILD=1; a run on its own always rebuilds, so no stale simulator is ever used.
-key="$( (cat "${src}/test.f"; echo "coverage=${ORI_COVERAGE:-0}") | md5sum | cut -c1-16)"
+# Clang: C++20 for the coroutines of --timing (GCC takes them in C++17 with -fcoroutines), its
+# own precompiled-header option, and no warning for GCC's warning options of Verilator's
+# makefile.
+cxx="${ORI_CXX:-clang++-14}"
+cxx_std="-std=c++17"
+cxx_args=()
+cxx_make=""
+if [[ "${cxx}" == clang* ]]; then
+  cxx_std="-std=c++20"
+  cxx_args=(-CFLAGS -Wno-unknown-warning-option -CFLAGS -Wno-deprecated)
+  cxx_make="CXX=${cxx} LINK=${cxx} CFG_CXXFLAGS_COROUTINES= CFG_CXXFLAGS_PCH_I=-include-pch"
+  cxx_make+=" CFG_GCH_IF_CLANG=.gch"
+elif [[ "${cxx}" != g++ ]]; then
+  cxx_make="CXX=${cxx} LINK=${cxx}"
+fi
+if ! command -v "${cxx}" > /dev/null; then
+  echo "FAIL ${name}: no C++ compiler ${cxx}"
+  exit 1
+fi
+key="$( (cat "${src}/test.f"; echo "coverage=${ORI_COVERAGE:-0} cxx=${cxx}") | md5sum \
+  | cut -c1-16)"
 obj="build/builds/${key}"
 [[ "${ORI_REUSE_BUILD:-0}" == 1 ]] || rm -rf "${obj}"
 mkdir -p "${obj}"
@@ -69,8 +96,9 @@ rm -f "${out}/build.time"
   if [[ ! -x "${obj}/Vtb" ]]; then
     { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -Werror-USERFATAL --x-assign unique --x-initial unique -j "${VERILATOR_JOBS:-2}" \
-      --output-split-cfuncs 3000 -CFLAGS "-std=c++17" \
-      -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=${ORI_ROOT}/dv/sim/ori_objcache.sh" "${cov_args[@]}" \
+      --output-split-cfuncs 3000 --output-groups 16 -CFLAGS "${cxx_std}" "${cxx_args[@]}" \
+      -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=${ORI_ROOT}/dv/sim/ori_objcache.sh ${cxx_make}" \
+      "${cov_args[@]}" \
       -Mdir "${obj}" -o Vtb -f "${src}/test.f" \
       > "${out}/build.log" 2>&1; } 2> "${out}/build.time"
   else
