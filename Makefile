@@ -63,7 +63,10 @@ lint-format:
 # that built it (0 at the tests that share it), and its run's; the summary adds them up.
 # Build sharing: tests whose test.f is the same share one simulator (dv/run_test.sh); a new
 # test that differs from an existing one only in stimulus or checks copies its test.f and
-# selects its behaviour by plusargs, and so costs no build.
+# selects its behaviour by plusargs, and so costs no build. A test folder keeps this form
+# (test.f, optional plusargs, seed and prepare); a new folder needs no conversion. The build
+# is keyed by test.f, the coverage switch and the C++ compiler (ORI_CXX, Clang by default;
+# dv/run_test.sh).
 # Order: the first test of each simulator goes ahead, heaviest build first (whole fabric,
 # then the edge network, then the rest; sensor-hub builds a step lighter), and the tests that
 # reuse a simulator follow all of them, so that no job slot waits on a build that another

@@ -877,8 +877,36 @@ figures of the latest runs and the attempts to shorten them are in the known-iss
 code per instance even for one module body shared by all routers or all endpoints (the
 strap-input restructuring was measured and not kept), and the top-level tests spend most of
 their time in the simulator's evaluation at the distinct edges of the endpoint clocks, whose
-phases are random per endpoint. The measurements below are earlier ones, kept for the
-reasoning they record.
+phases are random per endpoint.
+
+Compiler and file grouping (``dv/run_test.sh``; with coverage, as ``.ci/run`` builds; the
+machine under a load average of 15 to 48 on 8 cores with little free memory, so the system
+time of the whole builds is inflated by page faults, and the per-file figures, compiled one
+after the other under the same load, are the ones to compare):
+
+* Largest generated file of the edge top-level build (2.7 MB, per-cycle code): GCC 12 at
+  ``-O1`` 56.7 CPU-s, at ``-O0`` 41.8; Clang 14 at ``-O1`` 22.0, at ``-O0`` 7.6. The largest
+  run-once file of the edge network bench (10.8 MB, ``-O0``): GCC 35.5, Clang 15.9.
+* Every tenth generated file of the edge network bench (``network_traffic_edge_xy``, 202
+  files, 142 MB) by size: Clang 82.8 CPU-s, GCC 102.0. The files under 200 kB (94 of the
+  202) cost Clang about 2 CPU-s each and GCC about 1, mostly reading the precompiled header;
+  ``--output-groups 16`` concatenates them.
+* Sensor-hub top-level build (``top_hub``, 947 files with ``dv/sim/verilator_sim.vlt``),
+  grouped, seven of its group files: Clang 164.5 CPU-s, GCC 148.3. The group of the
+  top-level environment's test classes (their tasks are coroutines) took Clang 94.5 and GCC
+  54.5; the other six Clang 70.0 and GCC 93.8. The whole build with Clang: 666 CPU-s (562
+  user, 104 system; Verilator 56), ``top_hub`` then ran in 20.4 CPU-s and passed.
+* Sensor-hub network bench (``network_traffic_hub``): GCC, ungrouped, without the
+  control file: 323 CPU-s of C++ (Verilator 30); Clang, grouped into 8, with the control
+  file: 238 (Verilator 28). The simulation took 5.6 and 5.8 CPU-s.
+* Edge network bench simulation (``network_traffic_edge_xy``): 119 CPU-s built with GCC,
+  123 with Clang; with everything at ``-O0`` (GCC) it had not ended after 1,800 s of wall time
+  and 351 CPU-s, so the per-cycle code stays at ``-O1``. Its C++ build with everything at
+  ``-O0``: 434 CPU-s, against 678 with the run-once code only.
+* ``--x-assign fast`` instead of ``unique``: 141 instead of 142 MB of C++ for the edge network
+  bench; not kept.
+
+The measurements below are earlier ones, kept for the reasoning they record.
 
 Measured on this machine (8 cores shared with other work; load average between 25 and 37
 during most measurements, so wall times are inflated several times and CPU times are the

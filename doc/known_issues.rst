@@ -359,7 +359,19 @@ Verification gaps
   simulation 13.4 to 21.7 CPU-s; not kept on the edge, where the compile fell only 1,054 to
   1,028 CPU-s). The budget is lost in the builds (the network, end-to-end and edge top-level
   builds take 500 to 1,200 CPU-s each with coverage) and in the tests added here (about 40,
-  with their own builds). Not measured: ``-j`` and output splitting. The largest sampled
+  with their own builds). Since that run the simulators are built with Clang 14 and their
+  generated files concatenated into 16 (``dv/run_test.sh``; figures in the integration
+  guide, CI run time): the large generated files of the network and top-level builds compile
+  two to five times faster than with GCC 12, but the top-level environment's test classes
+  (coroutines) compile about 1.7 times slower, so a build made mostly of testbench classes
+  (the sensor-hub top level: about 10 % more in a sample of its files) gains nothing or
+  loses; the compiler is not chosen per file or per build. Neither ``make test`` nor
+  ``.ci/run`` was run whole after the change, and the budget is still expected to be missed
+  (builds of the network, end-to-end and top-level benches remain several hundred CPU-s
+  each). Not kept, measured: everything at ``-O0`` (the edge network bench simulated more
+  than three times slower), ``--x-assign fast`` (under 1 % less code), the control file of
+  units kept out of inlining on the sensor-hub network bench (435 instead of 120 generated
+  files; with GCC 502 instead of 294 CPU-s of user time, under a higher load). Not measured: ``-j`` and output splitting. The largest sampled
   assertion inputs (copies per cycle) are in ``ori_err_log_inj`` (the injection arm, about
   15.6 kbits), ``ori_router`` (the link valids), ``ori_link_tx``, ``ori_cnt_acc``
   (``$stable``/``$past`` of the counters), ``ori_ni_inject``, ``ori_ni_flit_port`` and

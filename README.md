@@ -231,6 +231,8 @@ formal and mutants side by side with `make test COVERAGE=1` and the coverage rep
 same runs; the HDL tools (Verilator, slang, Verible, Yosys, SymbiYosys, eqy) and the OpenROAD
 flow's ASAP7 platform (whose macro and cell liberty files `make elab` reads) come with the
 machine. It prints each target's wall and CPU time and status at the end, and the total.
+The simulators are built with Clang 14 (`ORI_CXX=g++` selects GCC), which compiles the large
+generated files of the network and top-level builds faster (integration guide, CI run time).
 In a fresh clone on this 8-core machine with an empty HOME the whole run passed in 38 min 36 s
 (191 tests: 186 passed, 5 listed as known failing; coverage 91.1 % of lines and 97.1 % of
 branches in total, 8 units below 90 % listed as known below target; mutants 28 killed, 1
