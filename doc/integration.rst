@@ -896,6 +896,13 @@ after the other under the same load, are the ones to compare):
   top-level environment's test classes (their tasks are coroutines) took Clang 94.5 and GCC
   54.5; the other six Clang 70.0 and GCC 93.8. The whole build with Clang: 666 CPU-s (562
   user, 104 system; Verilator 56), ``top_hub`` then ran in 20.4 CPU-s and passed.
+* Edge top-level build (``top_random_edge``) with Clang, grouped: 1,022 CPU-s (992 user, 30
+  system), of which Verilator about 141 (measured in a separate run); ``top_random_edge``
+  then ran in 83.3 CPU-s and passed. Not rebuilt with GCC under the same load; the last CI
+  run's edge top-level builds took 1,000 to 1,200 CPU-s each with GCC, so the gain on the
+  whole build is small, far below the ratio of its largest files.
+* MI bench (``mi_random_edge``) with Clang: build 221 CPU-s, run 1.3, passed (not compared
+  with GCC).
 * Sensor-hub network bench (``network_traffic_hub``): GCC, ungrouped, without the
   control file: 323 CPU-s of C++ (Verilator 30); Clang, grouped into 8, with the control
   file: 238 (Verilator 28). The simulation took 5.6 and 5.8 CPU-s.

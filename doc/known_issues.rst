@@ -361,11 +361,13 @@ Verification gaps
   builds take 500 to 1,200 CPU-s each with coverage) and in the tests added here (about 40,
   with their own builds). Since that run the simulators are built with Clang 14 and their
   generated files concatenated into 16 (``dv/run_test.sh``; figures in the integration
-  guide, CI run time): the large generated files of the network and top-level builds compile
-  two to five times faster than with GCC 12, but the top-level environment's test classes
-  (coroutines) compile about 1.7 times slower, so a build made mostly of testbench classes
-  (the sensor-hub top level: about 10 % more in a sample of its files) gains nothing or
-  loses; the compiler is not chosen per file or per build. Neither ``make test`` nor
+  guide, CI run time): the largest generated files of the network and top-level builds
+  compile two to five times faster than with GCC 12, but most files gain less, and the
+  top-level environment's test classes (coroutines) compile about 1.7 times slower. Measured
+  on whole builds: the edge top-level build 1,022 CPU-s (the last CI run's, with GCC: 1,000
+  to 1,200), a sample of the edge network bench's files 19 % less, a sample of the sensor-hub
+  top-level build's files 11 % more; the simulation of the edge network bench 3 % slower.
+  The compiler is not chosen per file or per build. Neither ``make test`` nor
   ``.ci/run`` was run whole after the change, and the budget is still expected to be missed
   (builds of the network, end-to-end and top-level benches remain several hundred CPU-s
   each). Not kept, measured: everything at ``-O0`` (the edge network bench simulated more
