@@ -3,6 +3,8 @@
 // while all credits are home). The properties, the loop rules and the count model are those of
 // ori_credit_counter_sva_chk, instantiated here in their immediate form, so that the proof and
 // the simulation bench check the same statements.
+`include "ori_fv_prop.svh"
+
 module ori_credit_counter_fv #(
     parameter int unsigned Depth = 6
 ) (
@@ -31,13 +33,7 @@ module ori_credit_counter_fv #(
   );
 
 `ifdef FORMAL
-  // Reset in the first cycle: init_q is the harness's only register with an initial value
-  // (the formal initial state), hence the lint waiver.
-  /* verilator lint_off PROCASSINIT */
-  logic init_q = 1'b1;
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  always_comb if (init_q) assume (!rst_ni);
+  `ORI_FV_RESET_FIRST(clk_i, rst_ni)
 
   ori_credit_counter_sva_chk #(
       .Depth(Depth)

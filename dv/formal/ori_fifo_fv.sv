@@ -2,6 +2,8 @@
 // time); the only assumption is a reset in the first cycle. The properties and their model are
 // those of ori_fifo_sva_chk, instantiated here in their immediate form, so that the proof and
 // the simulation benches check the same statements.
+`include "ori_fv_prop.svh"
+
 module ori_fifo_fv #(
     parameter int unsigned Depth = 4,
     parameter int unsigned DataW = 2
@@ -40,13 +42,7 @@ module ori_fifo_fv #(
   );
 
 `ifdef FORMAL
-  // Reset in the first cycle: init_q is the harness's only register with an initial value
-  // (the formal initial state), hence the lint waiver.
-  /* verilator lint_off PROCASSINIT */
-  logic init_q = 1'b1;
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  always_comb if (init_q) assume (!rst_ni);
+  `ORI_FV_RESET_FIRST(clk_i, rst_ni)
 
   ori_fifo_sva_chk #(
       .Depth(Depth),

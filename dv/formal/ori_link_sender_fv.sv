@@ -6,6 +6,7 @@
 // follows the grant by Lookahead - 1 cycles (built here). A reset in the first cycle. The
 // properties are those of ori_link_sender_sva_chk in their immediate form.
 `include "ori_typedef.svh"
+`include "ori_fv_prop.svh"
 
 module ori_link_sender_fv #(
     parameter int unsigned CfgIdx    = 2,
@@ -84,13 +85,7 @@ module ori_link_sender_fv #(
   );
 
 `ifdef FORMAL
-  // Reset in the first cycle: init_q is the harness's only register with an initial value
-  // (the formal initial state), hence the lint waiver.
-  /* verilator lint_off PROCASSINIT */
-  logic init_q = 1'b1;
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  always_comb if (init_q) assume (!rst_ni);
+  `ORI_FV_RESET_FIRST(clk_i, rst_ni)
 
   logic [3:0][FlitW-1:0] rb_flit;
   logic [3:0][      2:0] rb_vc;

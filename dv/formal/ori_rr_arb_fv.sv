@@ -2,6 +2,8 @@
 // a reset in the first cycle. The properties and their pointer model are those of
 // ori_rr_arb_sva_chk, instantiated here in their immediate form, so that the proof and the
 // simulation benches check the same statements.
+`include "ori_fv_prop.svh"
+
 module ori_rr_arb_fv #(
     parameter int unsigned NumReq    = 4,
     parameter int unsigned NumLevels = 1
@@ -34,13 +36,7 @@ module ori_rr_arb_fv #(
   );
 
 `ifdef FORMAL
-  // Reset in the first cycle: init_q is the harness's only register with an initial value
-  // (the formal initial state), hence the lint waiver.
-  /* verilator lint_off PROCASSINIT */
-  logic init_q = 1'b1;
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  always_comb if (init_q) assume (!rst_ni);
+  `ORI_FV_RESET_FIRST(clk_i, rst_ni)
 
   ori_rr_arb_sva_chk #(
       .NumReq   (NumReq),
