@@ -691,7 +691,7 @@ Subordinate interface (SI)
 Bench ``dv/tb/si`` (top ``tb`` in ``tb_si.sv``, parameters ``CfgSel``, ``NodeId``, ``Lite``;
 plusarg ``+si_test=random|directed|reset|lite|wfull`` of ``ori_si_test``, ``pairing``
 (``ori_si_pairing_test``), ``fence`` (``ori_si_fence_test``), ``quiesce``
-(``ori_si_quiesce_test``)): ``ori_ni_si_node`` of the NI agent's shared harness (the SI, the AXI
+(``ori_si_quiesce_test``)): ``ori_ni_node`` (``IsMi`` 0) of the NI agent's shared harness (the SI, the AXI
 adapter, ``ori_axi_checker`` with every rule on). Its ejection inputs are driven by
 ``ori_si_flit_drv`` as the NI flit port's ejection buffers would present them (per class a queue
 of flits, a presented flit held until taken, random gaps, per-class hold), acting as every MI
@@ -836,8 +836,8 @@ End to end: MI to SI through the network
 
 Bench ``dv/tb/e2e`` (top ``tb`` in ``tb_e2e.sv``, parameter ``CfgSel``; plusarg
 ``+e2e_test=random|lite|timeout|fence``): the NI agent's shared harness: ``ori_ni_fabric``
-(``ori_network`` and a flit port per endpoint), at every MI router ``ori_ni_mi_node`` behind an
-AXI manager agent (AXI4-Lite manager on an MI-Lite), at every SI router ``ori_ni_si_node`` in
+(``ori_network`` and a flit port per endpoint), at every MI router ``ori_ni_node`` (an MI) behind an
+AXI manager agent (AXI4-Lite manager on an MI-Lite), at every SI router ``ori_ni_node`` (an SI) in
 front of a memory-backed subordinate agent (AXI4-Lite on an SI-Lite) answering by
 ``ori_si_resp_map``; the AXI checkers of the node harnesses (burst legality at the SIs only);
 ``ori_e2e_ovt_mon`` at each SI's flit port counts W packets offered before their AW was taken.
@@ -1604,7 +1604,7 @@ Benches ``dv/tb/mi/tb.sv`` (unit, top ``tb``, parameters ``CfgSel``, ``NodeId``,
 ``dv/tb/mi/tb_net.sv`` (in the network, parameter ``BgMask`` or plusarg ``+mi_bg_mask=HEX``
 besides), plusarg ``+mi_test=NAME``
 (``ori_mi_runner`` lists the names). Both benches instantiate the shared harness of the NI
-agent (``dv/agents/ni``): ``ori_ni_mi_node`` (the MI, the AXI adapter from the manager agent,
+agent (``dv/agents/ni``): ``ori_ni_node`` with ``IsMi`` 1 (the MI, the AXI adapter from the manager agent,
 ``ori_axi_checker`` on its AXI port with the burst-legality and WLAST rules off, since the tests
 break them on purpose, and the injection hold rule of the flit port), ``ori_ni_ctl_if`` (reset,
 the timeout timebase, a one-cycle tick every ``prescale + 1`` cycles with the limit in ticks,

@@ -43,6 +43,14 @@ module tb #(
       .node_rsp_o      (cif.node_rsp)
   );
 
+  // One case of the test selection: the test class cls on the bench interface and the model.
+  `define ORI_CNT_TEST(cls) \
+  begin                   \
+    cls x;                \
+    x = new(cif, m);      \
+    t = x;                \
+  end
+
   initial begin
     ori_cnt_model     m;
     ori_cnt_test_base t;
@@ -61,46 +69,14 @@ module tb #(
     if (!$value$plusargs("test=%s", name)) name = "count";
     m = new(PortEn, HasNi, HasMi, HasSi);
     case (name)
-      "count": begin
-        ori_cnt_test_count x;
-        x = new(cif, m);
-        t = x;
-      end
-      "sat": begin
-        ori_cnt_test_sat x;
-        x = new(cif, m);
-        t = x;
-      end
-      "freeze": begin
-        ori_cnt_test_freeze x;
-        x = new(cif, m);
-        t = x;
-      end
-      "clear": begin
-        ori_cnt_test_clear x;
-        x = new(cif, m);
-        t = x;
-      end
-      "enable": begin
-        ori_cnt_test_enable x;
-        x = new(cif, m);
-        t = x;
-      end
-      "absent": begin
-        ori_cnt_test_absent x;
-        x = new(cif, m);
-        t = x;
-      end
-      "unmapped": begin
-        ori_cnt_test_unmapped x;
-        x = new(cif, m);
-        t = x;
-      end
-      "fence": begin
-        ori_cnt_test_fence x;
-        x = new(cif, m);
-        t = x;
-      end
+      "count":    `ORI_CNT_TEST(ori_cnt_test_count)
+      "sat":      `ORI_CNT_TEST(ori_cnt_test_sat)
+      "freeze":   `ORI_CNT_TEST(ori_cnt_test_freeze)
+      "clear":    `ORI_CNT_TEST(ori_cnt_test_clear)
+      "enable":   `ORI_CNT_TEST(ori_cnt_test_enable)
+      "absent":   `ORI_CNT_TEST(ori_cnt_test_absent)
+      "unmapped": `ORI_CNT_TEST(ori_cnt_test_unmapped)
+      "fence":    `ORI_CNT_TEST(ori_cnt_test_fence)
       default: begin
         $error("unknown test %s", name);
         $display("TEST FAILED");
@@ -118,19 +94,11 @@ module tb #(
     t.check_all("after reset");
     t.run();
     $display("RESULT cnt_%s_cfg%0d_r%0d_checks %0d", name, CfgIdx, RouterId, t.checks);
-    if (t.errors == 0 && t.checks > 0) $display("TEST PASSED");
-    else begin
-      $error("%0d errors in %0d checks", t.errors, t.checks);
-      $display("TEST FAILED");
-    end
-    $finish;
+    if (t.checks == 0) $error("no check was made");
+    ori_tb_util_pkg::ori_tb_finish(t.errors + int'(t.checks == 0));
   end
+  `undef ORI_CNT_TEST
 
-  initial begin
-    repeat (MaxCycles) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", MaxCycles);
-    $display("TEST FAILED");
-    $finish;
-  end
+  initial ori_tb_util_pkg::ori_tb_watchdog(MaxCycles * 2ns);
 
 endmodule

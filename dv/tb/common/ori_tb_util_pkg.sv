@@ -1,4 +1,4 @@
-// ori_tb_util_pkg: end-of-test verdict shared by the common-cell benches.
+// ori_tb_util_pkg: end-of-test verdict and watchdog shared by the benches.
 package ori_tb_util_pkg;
 
   // Number of $error messages and failed assertions so far (dv/tb/common/ori_tb_error_count.cpp).
@@ -16,6 +16,15 @@ package ori_tb_util_pkg;
                checker_errors, sim_errors);
       $display("TEST FAILED");
     end
+    $finish;
+  endtask
+
+  // Ends a hung run: after limit of simulation time (a bench passes its cycle limit times its
+  // clock period), an error and TEST FAILED. Called from an initial block of the bench top.
+  task automatic ori_tb_watchdog(realtime limit);
+    #(limit);
+    $error("watchdog: no end after %0.0f ns", limit / 1ns);
+    $display("TEST FAILED");
     $finish;
   endtask
 

@@ -1,6 +1,6 @@
 // tb: end-to-end bench. ori_ni_fabric (ori_network and a flit port per endpoint) with, at every
-// MI router, ori_ni_mi_node behind an AXI manager agent, and at every SI router
-// ori_ni_si_node in front of a memory-backed subordinate agent (AXI4-Lite agents where the
+// MI router, ori_ni_node (an MI) behind an AXI manager agent, and at every SI router
+// ori_ni_node (an SI) in front of a memory-backed subordinate agent (AXI4-Lite agents where the
 // configuration has Lite interfaces); the node harnesses hold the AXI checkers (burst legality
 // only at the SIs: the managers send illegal bursts on purpose). ori_e2e_ovt_mon counts W
 // packets that reach an SI ahead of their AW. The timeout timebase and limits are set in
@@ -97,50 +97,32 @@ module tb #(
       u_ctl.ep_rst_n          = ctl.ep_rst_n[e];
     end
 
+    ori_pkg::mi_perf_t perf;
+    ori_ni_node #(
+        .Cfg      (Cfg),
+        .IsMi     (ori_pkg::is_mi(Kind)),
+        .NodeId   (Router),
+        .Lite     (IsLite),
+        .axi_req_t(ori_axi_req_t),
+        .axi_rsp_t(ori_axi_rsp_t),
+        .ni_flit_t(ori_ni_flit_t)
+    ) u_node (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .bus        (bus),
+        .ctl        (u_ctl),
+        .inj_valid_o(inj_valid[e]),
+        .inj_ready_i(inj_ready[e]),
+        .inj_flit_o (inj_flit[e]),
+        .ej_valid_i (ej_valid[e]),
+        .ej_ready_o (ej_ready[e]),
+        .ej_flit_i  (ej_flit[e]),
+        .perf_o     (perf)
+    );
+
     if (ori_pkg::is_mi(Kind)) begin : g_mi
-      ori_pkg::mi_perf_t perf;
-      ori_ni_mi_node #(
-          .Cfg      (Cfg),
-          .NodeId   (Router),
-          .Lite     (IsLite),
-          .axi_req_t(ori_axi_req_t),
-          .axi_rsp_t(ori_axi_rsp_t),
-          .ni_flit_t(ori_ni_flit_t)
-      ) u_mi (
-          .clk_i      (clk),
-          .rst_ni     (rst_n),
-          .bus        (bus),
-          .ctl        (u_ctl),
-          .inj_valid_o(inj_valid[e]),
-          .inj_ready_i(inj_ready[e]),
-          .inj_flit_o (inj_flit[e]),
-          .ej_valid_i (ej_valid[e]),
-          .ej_ready_o (ej_ready[e]),
-          .ej_flit_i  (ej_flit[e]),
-          .perf_o     (perf)
-      );
       assign overtakes[e] = 0;
     end else begin : g_si
-      ori_ni_si_node #(
-          .Cfg      (Cfg),
-          .NodeId   (Router),
-          .Lite     (IsLite),
-          .axi_req_t(ori_axi_req_t),
-          .axi_rsp_t(ori_axi_rsp_t),
-          .ni_flit_t(ori_ni_flit_t)
-      ) u_si (
-          .clk_i      (clk),
-          .rst_ni     (rst_n),
-          .bus        (bus),
-          .ctl        (u_ctl),
-          .inj_valid_o(inj_valid[e]),
-          .inj_ready_i(inj_ready[e]),
-          .inj_flit_o (inj_flit[e]),
-          .ej_valid_i (ej_valid[e]),
-          .ej_ready_o (ej_ready[e]),
-          .ej_flit_i  (ej_flit[e])
-      );
-
       ori_e2e_ovt_mon #(
           .NodeW(NodeW)
       ) u_ovt (
@@ -219,20 +201,9 @@ module tb #(
       $error("no W packet reached an SI ahead of its AW");
       errors++;
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("%0d check(s) failed", errors);
-      $display("TEST FAILED");
-    end
-    $finish;
+    ori_tb_util_pkg::ori_tb_finish(errors);
   end
 
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WatchdogCycles);
-    $display("TEST FAILED");
-    $finish;
-  end
+  initial ori_tb_util_pkg::ori_tb_watchdog(WatchdogCycles * 2ns);
 
 endmodule

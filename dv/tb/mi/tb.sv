@@ -1,5 +1,5 @@
 // tb: unit bench of ori_ni_mi (AXI network interface specification, "Manager interface").
-// ori_ni_mi_node holds the MI, the AXI adapter from the manager agent, the AXI checker (burst
+// ori_ni_node (IsMi) holds the MI, the AXI adapter from the manager agent, the AXI checker (burst
 // and WLAST rules off: the tests break them on purpose) and the flit port rule; its class
 // channels go through ori_ni_if_adapter to the SI-side emulator (ori_mi_si_emu), which stands
 // for every destination. Reset, timebase, quiesce, node registers and event counts are in
@@ -50,8 +50,9 @@ module tb #(
 
   assign rst_n = ctl.rst_n;
 
-  ori_ni_mi_node #(
+  ori_ni_node #(
       .Cfg      (Cfg),
+      .IsMi     (1'b1),
       .NodeId   (NodeId),
       .Lite     (Lite),
       .axi_req_t(ori_axi_req_t),
@@ -105,11 +106,6 @@ module tb #(
     ori_tb_util_pkg::ori_tb_finish(errs);
   end
 
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: no verdict after %0d cycles", WatchdogCycles);
-    $display("TEST FAILED");
-    $finish;
-  end
+  initial ori_tb_util_pkg::ori_tb_watchdog(WatchdogCycles * 2ns);
 
 endmodule

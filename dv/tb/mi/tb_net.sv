@@ -1,6 +1,6 @@
 // tb: bench of ori_ni_mi in the network (AXI network interface specification, network
 // document). ori_ni_fabric holds ori_network and one ori_ni_flit_port per endpoint; the MI
-// under test (ori_ni_mi_node) sits at router NodeId; every other endpoint gets an ori_ni_if
+// under test (ori_ni_node, IsMi) sits at router NodeId; every other endpoint gets an ori_ni_if
 // through ori_ni_if_adapter, served by an SI-side emulator (network mode of ori_mi_si_emu) at
 // an SI router, or by a background traffic agent (ori_ni_source and ori_ni_sink, driven by
 // ori_mi_bg_traffic) at a router whose bit is set in BgMask and at the other MI routers.
@@ -85,8 +85,9 @@ module tb #(
   for (genvar e = 0; e < NumEp; e++) begin : gen_ep
     localparam int unsigned Router = ori_pkg::ep_router(Cfg, e);
     if (Router == NodeId) begin : gen_mi
-      ori_ni_mi_node #(
+      ori_ni_node #(
           .Cfg      (Cfg),
+          .IsMi     (1'b1),
           .NodeId   (NodeId),
           .Lite     (Lite),
           .axi_req_t(ori_axi_req_t),
@@ -158,11 +159,6 @@ module tb #(
     ori_tb_util_pkg::ori_tb_finish(errs);
   end
 
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: no verdict after %0d cycles", WatchdogCycles);
-    $display("TEST FAILED");
-    $finish;
-  end
+  initial ori_tb_util_pkg::ori_tb_watchdog(WatchdogCycles * 2ns);
 
 endmodule

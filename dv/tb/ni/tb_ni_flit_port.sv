@@ -136,13 +136,7 @@ module tb #(
       $error("unknown test %s", test);
       errors = 1;
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("%0d check(s) failed", errors);
-      $display("TEST FAILED");
-    end
-    $finish;
+    ori_tb_util_pkg::ori_tb_finish(errors);
   end
 
   // The idle side of the bench: the injection channels carry nothing in the ejection tests,
@@ -155,11 +149,6 @@ module tb #(
     inj_link.credit  = '0;
   end
 
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WatchdogCycles);
-    $display("TEST FAILED");
-    $finish;
-  end
+  initial ori_tb_util_pkg::ori_tb_watchdog(WatchdogCycles * 2ns);
 
 endmodule

@@ -65,20 +65,9 @@ module tb #(
              CheckDst);
     t = new("ni_link_rx", tb_if, link, CfgSel, NodeId, CheckDst);
     t.run();
-    if (t.errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("%0d check(s) failed", t.errors);
-      $display("TEST FAILED");
-    end
-    $finish;
+    ori_tb_util_pkg::ori_tb_finish(t.errors);
   end
 
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WatchdogCycles);
-    $display("TEST FAILED");
-    $finish;
-  end
+  initial ori_tb_util_pkg::ori_tb_watchdog(WatchdogCycles * 2ns);
 
 endmodule

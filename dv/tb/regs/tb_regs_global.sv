@@ -217,11 +217,6 @@ module tb;
     ori_tb_util_pkg::ori_tb_finish(mismatches);
   end
 
-  initial begin : watchdog
-    #(WatchdogNs * 1ns);
-    $error("watchdog: the test did not end within %0d ns", WatchdogNs);
-    $display("TEST FAILED");
-    $finish;
-  end
+  initial ori_tb_util_pkg::ori_tb_watchdog(WatchdogNs * 1ns);
 
 endmodule

@@ -1,5 +1,5 @@
-// tb: bench of ori_ni_si (AXI subordinate interface specification). ori_ni_si_node holds the
-// SI, the AXI adapter to a memory-backed subordinate agent and the AXI checker. The SI's
+// tb: bench of ori_ni_si (AXI subordinate interface specification). ori_ni_node (IsMi 0) holds
+// the SI, the AXI adapter to a memory-backed subordinate agent and the AXI checker. The SI's
 // ejection inputs are driven by ori_si_flit_drv through an ori_ni_if (as the NI flit port's
 // ejection buffers would present request and W packets from many sources), its injection
 // outputs go to an ori_ni_sink (B and R packets). Reset, timebase, subordinate timeout limit
@@ -71,8 +71,9 @@ module tb #(
       .ej_flit_i  (si_inj_flit)
   );
 
-  ori_ni_si_node #(
+  ori_ni_node #(
       .Cfg      (Cfg),
+      .IsMi     (1'b0),
       .NodeId   (NodeId),
       .Lite     (Lite),
       .axi_req_t(ori_axi_req_t),
@@ -88,7 +89,8 @@ module tb #(
       .inj_flit_o (si_inj_flit),
       .ej_valid_i (si_ej_valid),
       .ej_ready_o (si_ej_ready),
-      .ej_flit_i  (si_ej_flit)
+      .ej_flit_i  (si_ej_flit),
+      .perf_o     ()
   );
 
   initial begin
@@ -141,11 +143,6 @@ module tb #(
     ori_tb_util_pkg::ori_tb_finish(test.errors());
   end
 
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $error("watchdog: no end after %0d cycles", WatchdogCycles);
-    $display("TEST FAILED");
-    $finish;
-  end
+  initial ori_tb_util_pkg::ori_tb_watchdog(WatchdogCycles * 2ns);
 
 endmodule

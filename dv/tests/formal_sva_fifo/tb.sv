@@ -71,12 +71,7 @@ module tb #(
     forever #(ClkPeriod / 2) clk = ~clk;
   end
 
-  initial begin
-    #(ClkPeriod * (Cycles + 1000));
-    $error("watchdog: the bench did not finish");
-    $display("TEST FAILED");
-    $finish;
-  end
+  initial ori_tb_watchdog(ClkPeriod * (Cycles + 1000));
 
   initial begin
     int unsigned phase;

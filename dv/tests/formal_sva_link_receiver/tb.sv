@@ -113,12 +113,7 @@ module tb #(
     forever #(ClkPeriod / 2) clk = ~clk;
   end
 
-  initial begin
-    #(ClkPeriod * (Cycles + 1000));
-    $error("watchdog: the bench did not finish");
-    $display("TEST FAILED");
-    $finish;
-  end
+  initial ori_tb_watchdog(ClkPeriod * (Cycles + 1000));
 
   // The stimulus sender: send pointer snd, the oldest unacknowledged number base (from the
   // receiver's ACKs), generation sgen; a NACK of a new generation sends it back to the named

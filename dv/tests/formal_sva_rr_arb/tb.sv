@@ -78,13 +78,7 @@ module tb #(
     forever #(ClkPeriod / 2) clk = ~clk;
   end
 
-  // Watchdog.
-  initial begin
-    #(ClkPeriod * (Cycles + 1000));
-    $error("watchdog: the bench did not finish");
-    $display("TEST FAILED");
-    $finish;
-  end
+  initial ori_tb_watchdog(ClkPeriod * (Cycles + 1000));
 
   initial begin
     errors       = 0;
