@@ -4,6 +4,8 @@
 // configuration's ORI_TYPEDEF_AXI request and response structs, low bits first.
 // A transfer takes place on a channel in a cycle with valid and ready both high, sampled at
 // the rising edge that ends the cycle. cycle counts rising clock edges from time zero.
+`include "ori_axi_if_map.svh"
+
 interface ori_axi_if (
     input logic clk_i,
     input logic rst_ni
@@ -16,46 +18,22 @@ interface ori_axi_if (
   localparam int unsigned MaxUserW = 8;
 
   // Write address
-  logic                       aw_valid;
-  logic                       aw_ready;
-  logic        [  MaxIdW-1:0] aw_id;
-  logic        [MaxAddrW-1:0] aw_addr;
-  logic        [         7:0] aw_len;
-  logic        [         2:0] aw_size;
-  logic        [         1:0] aw_burst;
-  logic                       aw_lock;
-  logic        [         3:0] aw_cache;
-  logic        [         2:0] aw_prot;
-  logic        [         3:0] aw_qos;
-  logic        [         3:0] aw_region;
-  logic        [MaxUserW-1:0] aw_user;
+  `ORI_AXI_IF_AX_DECL(aw)
   // Write data
-  logic                       w_valid;
-  logic                       w_ready;
-  logic        [MaxDataW-1:0] w_data;
-  logic        [MaxStrbW-1:0] w_strb;
-  logic                       w_last;
-  logic        [MaxUserW-1:0] w_user;
+  logic                w_valid;
+  logic                w_ready;
+  logic [MaxDataW-1:0] w_data;
+  logic [MaxStrbW-1:0] w_strb;
+  logic                w_last;
+  logic [MaxUserW-1:0] w_user;
   // Write response
-  logic                       b_valid;
-  logic                       b_ready;
-  logic        [  MaxIdW-1:0] b_id;
-  logic        [         1:0] b_resp;
-  logic        [MaxUserW-1:0] b_user;
+  logic                b_valid;
+  logic                b_ready;
+  logic [  MaxIdW-1:0] b_id;
+  logic [         1:0] b_resp;
+  logic [MaxUserW-1:0] b_user;
   // Read address
-  logic                       ar_valid;
-  logic                       ar_ready;
-  logic        [  MaxIdW-1:0] ar_id;
-  logic        [MaxAddrW-1:0] ar_addr;
-  logic        [         7:0] ar_len;
-  logic        [         2:0] ar_size;
-  logic        [         1:0] ar_burst;
-  logic                       ar_lock;
-  logic        [         3:0] ar_cache;
-  logic        [         2:0] ar_prot;
-  logic        [         3:0] ar_qos;
-  logic        [         3:0] ar_region;
-  logic        [MaxUserW-1:0] ar_user;
+  `ORI_AXI_IF_AX_DECL(ar)
   // Read data
   logic                       r_valid;
   logic                       r_ready;

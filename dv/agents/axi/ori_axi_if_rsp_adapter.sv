@@ -2,6 +2,8 @@
 // e.g. ori_ni_si) onto an ori_axi_if whose subordinate side is an agent
 // (ori_axi_subordinate), and drives the response struct from the interface. Wires only.
 // AddrW and DataW are kept for symmetry with ori_axi_if_req_adapter (widths come from the casts).
+`include "ori_axi_if_map.svh"
+
 /* verilator lint_off UNUSEDPARAM */
 module ori_axi_if_rsp_adapter #(
     parameter int unsigned AddrW     = 32,
@@ -19,36 +21,14 @@ module ori_axi_if_rsp_adapter #(
     output axi_rsp_t  axi_rsp_o
 );
 
-  assign bus.aw_valid       = axi_req_i.aw_valid;
-  assign bus.aw_id          = bus.MaxIdW'(axi_req_i.aw.id);
-  assign bus.aw_addr        = bus.MaxAddrW'(axi_req_i.aw.addr);
-  assign bus.aw_len         = axi_req_i.aw.len;
-  assign bus.aw_size        = axi_req_i.aw.size;
-  assign bus.aw_burst       = axi_req_i.aw.burst;
-  assign bus.aw_lock        = axi_req_i.aw.lock;
-  assign bus.aw_cache       = axi_req_i.aw.cache;
-  assign bus.aw_prot        = axi_req_i.aw.prot;
-  assign bus.aw_qos         = axi_req_i.aw.qos;
-  assign bus.aw_region      = axi_req_i.aw.region;
-  assign bus.aw_user        = bus.MaxUserW'(axi_req_i.aw.user);
-  assign bus.w_valid        = axi_req_i.w_valid;
-  assign bus.w_data         = bus.MaxDataW'(axi_req_i.w.data);
-  assign bus.w_strb         = bus.MaxStrbW'(axi_req_i.w.strb);
-  assign bus.w_last         = axi_req_i.w.last;
-  assign bus.w_user         = bus.MaxUserW'(axi_req_i.w.user);
-  assign bus.b_ready        = axi_req_i.b_ready;
-  assign bus.ar_valid       = axi_req_i.ar_valid;
-  assign bus.ar_id          = bus.MaxIdW'(axi_req_i.ar.id);
-  assign bus.ar_addr        = bus.MaxAddrW'(axi_req_i.ar.addr);
-  assign bus.ar_len         = axi_req_i.ar.len;
-  assign bus.ar_size        = axi_req_i.ar.size;
-  assign bus.ar_burst       = axi_req_i.ar.burst;
-  assign bus.ar_lock        = axi_req_i.ar.lock;
-  assign bus.ar_cache       = axi_req_i.ar.cache;
-  assign bus.ar_prot        = axi_req_i.ar.prot;
-  assign bus.ar_qos         = axi_req_i.ar.qos;
-  assign bus.ar_region      = axi_req_i.ar.region;
-  assign bus.ar_user        = bus.MaxUserW'(axi_req_i.ar.user);
+  `ORI_AXI_AX_TO_IF(axi_req_i, aw)
+  assign bus.w_valid = axi_req_i.w_valid;
+  assign bus.w_data  = bus.MaxDataW'(axi_req_i.w.data);
+  assign bus.w_strb  = bus.MaxStrbW'(axi_req_i.w.strb);
+  assign bus.w_last  = axi_req_i.w.last;
+  assign bus.w_user  = bus.MaxUserW'(axi_req_i.w.user);
+  assign bus.b_ready = axi_req_i.b_ready;
+  `ORI_AXI_AX_TO_IF(axi_req_i, ar)
   assign bus.r_ready        = axi_req_i.r_ready;
 
   assign axi_rsp_o.aw_ready = bus.aw_ready;
