@@ -1,29 +1,32 @@
 // ori_fifo_fv: SymbiYosys harness of ori_fifo. Every input is free (resets and flushes at any
-// time); the only assumption is a reset in the first cycle. The properties and their model are
-// those of ori_fifo_sva_chk, instantiated here in their immediate form, so that the proof and
-// the simulation benches check the same statements.
+// time); the only assumption is a reset in the first cycle. ori_fifo and ori_fifo_sva_chk are
+// instantiated once, here, for the proof (FORMAL: immediate form) and the simulation benches
+// (concurrent form), so that both check the same statements; the outputs give a bench the
+// FIFO's outputs and the checker's counts (zero under FORMAL).
 `include "ori_fv_prop.svh"
 
 module ori_fifo_fv #(
-    parameter int unsigned Depth = 4,
-    parameter int unsigned DataW = 2
+    parameter  int unsigned Depth  = 4,
+    parameter  int unsigned DataW  = 2,
+    // Derived width, not set by the instance.
+    localparam int unsigned LevelW = $clog2(Depth + 1)
 ) (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic             clr_i,
-    input logic             wr_valid_i,
-    input logic [DataW-1:0] wr_data_i,
-    input logic             rd_ready_i,
-    input logic             track_a_i,   // track the word written in this cycle as A
-    input logic             track_b_i    // track the word written in this cycle as B
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     clr_i,
+    input  logic                     wr_valid_i,
+    input  logic        [ DataW-1:0] wr_data_i,
+    input  logic                     rd_ready_i,
+    input  logic                     track_a_i,   // track the word written in this cycle as A
+    input  logic                     track_b_i,   // track the word written in this cycle as B
+    // FIFO outputs and checker counts
+    output logic                     wr_ready_o,
+    output logic        [ DataW-1:0] rd_data_o,
+    output logic                     rd_valid_o,
+    output logic        [LevelW-1:0] level_o,
+    output int unsigned              reads_a_o,
+    output int unsigned              reads_b_o
 );
-
-  localparam int unsigned LevelW = $clog2(Depth + 1);
-
-  logic              wr_ready;
-  logic              rd_valid;
-  logic [ DataW-1:0] rd_data;
-  logic [LevelW-1:0] level;
 
   ori_fifo #(
       .Depth (Depth),
@@ -33,16 +36,17 @@ module ori_fifo_fv #(
       .rst_ni,
       .clr_i,
       .wr_valid_i,
-      .wr_ready_o(wr_ready),
+      .wr_ready_o,
       .wr_data_i,
-      .rd_valid_o(rd_valid),
+      .rd_valid_o,
       .rd_ready_i,
-      .rd_data_o (rd_data),
-      .level_o   (level)
+      .rd_data_o,
+      .level_o
   );
 
 `ifdef FORMAL
   `ORI_FV_RESET_FIRST(clk_i, rst_ni)
+`endif
 
   ori_fifo_sva_chk #(
       .Depth(Depth),
@@ -52,17 +56,16 @@ module ori_fifo_fv #(
       .rst_ni,
       .clr_i,
       .wr_valid_i,
-      .wr_ready_i(wr_ready),
+      .wr_ready_i(wr_ready_o),
       .wr_data_i,
-      .rd_valid_i(rd_valid),
+      .rd_valid_i(rd_valid_o),
       .rd_ready_i,
-      .rd_data_i (rd_data),
-      .level_i   (level),
+      .rd_data_i (rd_data_o),
+      .level_i   (level_o),
       .track_a_i,
       .track_b_i,
-      .reads_a_o (),
-      .reads_b_o ()
+      .reads_a_o,
+      .reads_b_o
   );
-`endif
 
 endmodule

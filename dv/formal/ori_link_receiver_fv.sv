@@ -2,20 +2,30 @@
 // configuration with link_retry = 1 (Depth 4). Every input is free: the arriving word (any
 // control codeword, any flit), hdr_bad_i, leave_i, disc_i and the injection; the only
 // assumption is a reset in the first cycle. The properties are those of
-// ori_link_receiver_sva_chk, instantiated here in their immediate form, so that the proof and
-// the simulation bench check the same statements.
+// ori_link_receiver_sva_chk. The receiver and the checker are instantiated once, here, for the
+// proof (FORMAL: immediate form) and the simulation bench (concurrent form), so that both check
+// the same statements; the outputs give a bench the receiver's outputs (the backward codeword
+// in the low bits of bwd_lnk_o) and the checker's counts (zero under FORMAL).
 `include "ori_typedef.svh"
 `include "ori_fv_prop.svh"
 
 module ori_link_receiver_fv (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic               [11:0] fwd_ctrl_i,
-    input logic               [54:0] fwd_flit_i,
-    input logic                      hdr_bad_i,
-    input logic               [ 2:0] leave_i,
-    input logic               [ 2:0] disc_i,
-    input ori_pkg::link_inj_t        inj_i
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic               [11:0] fwd_ctrl_i,
+    input  logic               [54:0] fwd_flit_i,
+    input  logic                      hdr_bad_i,
+    input  logic               [ 2:0] leave_i,
+    input  logic               [ 2:0] disc_i,
+    input  ori_pkg::link_inj_t        inj_i,
+    // Receiver outputs and checker counts
+    output logic                      acc_o,
+    output logic               [31:0] bwd_lnk_o,
+    output logic                      fire_o,
+    output ori_pkg::link_evt_t        evt_o,
+    output logic                      busy_o,
+    output int unsigned               accepted_o,
+    output int unsigned               nacks_o
 );
 
   function automatic ori_pkg::cfg_t retry_cfg();
@@ -33,14 +43,10 @@ module ori_link_receiver_fv (
   localparam int unsigned CtrlW = $bits(fv_link_fwd_t) - FlitW;
   localparam int unsigned BwdW = $bits(fv_link_bwd_t) - 3;
 
-  fv_link_fwd_t       fwd;
-  fv_link_bwd_t       bwd;
-  logic               acc;
-  logic               fire;
-  ori_pkg::link_evt_t evt;
-  logic               busy;
-  int unsigned        accepted;
-  int unsigned        nacks;
+  fv_link_fwd_t fwd;
+  fv_link_bwd_t bwd;
+
+  assign bwd_lnk_o = 32'(bwd.lnk);
 
   always_comb begin : fwd_word
     fwd                  = '0;
@@ -59,18 +65,19 @@ module ori_link_receiver_fv (
       .rst_ni         (rst_ni),
       .in_fwd_i       (fwd),
       .hdr_bad_i      (hdr_bad_i),
-      .acc_o          (acc),
+      .acc_o,
       .leave_i        (leave_i),
       .disc_i         (disc_i),
       .in_bwd_o       (bwd),
       .link_inj_i     (inj_i),
-      .link_inj_fire_o(fire),
-      .evt_o          (evt),
-      .busy_o         (busy)
+      .link_inj_fire_o(fire_o),
+      .evt_o,
+      .busy_o
   );
 
 `ifdef FORMAL
   `ORI_FV_RESET_FIRST(clk_i, rst_ni)
+`endif
 
   ori_link_receiver_sva_chk #(
       .NumVc(3),
@@ -86,16 +93,15 @@ module ori_link_receiver_fv (
       .fwd_ctrl_i(fwd_ctrl_i[CtrlW-1:0]),
       .fwd_flit_i(fwd.flit),
       .hdr_bad_i (hdr_bad_i),
-      .acc_i     (acc),
+      .acc_i     (acc_o),
       .leave_i   (leave_i),
       .disc_i    (disc_i),
       .bwd_i     (bwd.lnk),
       .bwd_arm_i (inj_i.bwd_arm),
-      .bwd_fire_i(fire),
-      .evt_i     (evt),
-      .accepted_o(accepted),
-      .nacks_o   (nacks)
+      .bwd_fire_i(fire_o),
+      .evt_i     (evt_o),
+      .accepted_o,
+      .nacks_o
   );
-`endif
 
 endmodule

@@ -1,8 +1,8 @@
-// Bench of ori_credit_counter_sva_chk: the concurrent-assertion form of the
-// ori_credit_counter formal properties. A random sender consumes only with avail_o (also on
-// the zero-bubble return) and a random receiver returns credits only while some are
-// outstanding, with resets under traffic. The bench fails unless the count reached both 0 and
-// Depth and a consume was taken on a same-cycle return at count 0.
+// Bench of ori_credit_counter_sva_chk in the harness ori_credit_counter_fv: the
+// concurrent-assertion form of the ori_credit_counter formal properties. A random sender consumes
+// only with avail_o (also on the zero-bubble return) and a random receiver returns credits only
+// while some are outstanding, with resets under traffic. The bench fails unless the count reached
+// both 0 and Depth and a consume was taken on a same-cycle return at count 0.
 module tb #(
     parameter int unsigned Depth  = 6,
     parameter int unsigned Cycles = 20000
@@ -24,9 +24,9 @@ module tb #(
   int unsigned              seen_full;
   int unsigned              seen_zero_bubble;
 
-  ori_credit_counter #(
+  ori_credit_counter_fv #(
       .Depth(Depth)
-  ) u_dut (
+  ) u_fv (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .consume_i(consume),
@@ -34,18 +34,6 @@ module tb #(
       .avail_o  (avail),
       .full_o   (full),
       .count_o  (count)
-  );
-
-  ori_credit_counter_sva_chk #(
-      .Depth(Depth)
-  ) u_chk (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .consume_i(consume),
-      .return_i (ret),
-      .avail_i  (avail),
-      .full_i   (full),
-      .count_i  (count)
   );
 
   initial begin

@@ -5,6 +5,7 @@ dv/tb/common/ori_tb_error_count.cpp
 dv/tb/common/ori_tb_util_pkg.sv
 +incdir+dv/formal
 dv/formal/ori_credit_counter_sva_chk.sv
+dv/formal/ori_credit_counter_fv.sv
 dv/tests/formal_sva_credit_counter/tb.sv
 -GDepth=6
 --top-module tb

@@ -1,7 +1,8 @@
-// Bench of ori_fifo_sva_chk: the concurrent-assertion form of the ori_fifo formal properties,
-// on random writes, reads, flushes and resets under traffic, with phases that fill and drain
-// the FIFO. The tracked words are chosen at random writes. The bench fails unless the FIFO was
-// seen full and empty and tracked words A and B were both read and checked.
+// Bench of ori_fifo_sva_chk in the harness ori_fifo_fv: the concurrent-assertion form of the
+// ori_fifo formal properties, on random writes, reads, flushes and resets under traffic, with
+// phases that fill and drain the FIFO. The tracked words are chosen at random writes. The bench
+// fails unless the FIFO was seen full and empty and tracked words A and B were both read and
+// checked.
 module tb #(
     parameter int unsigned Depth  = 4,
     parameter int unsigned DataW  = 8,
@@ -30,38 +31,22 @@ module tb #(
   int unsigned              seen_full;
   int unsigned              seen_empty;
 
-  ori_fifo #(
-      .Depth (Depth),
-      .data_t(logic [DataW-1:0])
-  ) u_dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .clr_i     (clr),
-      .wr_valid_i(wr_valid),
-      .wr_ready_o(wr_ready),
-      .wr_data_i (wr_data),
-      .rd_valid_o(rd_valid),
-      .rd_ready_i(rd_ready),
-      .rd_data_o (rd_data),
-      .level_o   (level)
-  );
-
-  ori_fifo_sva_chk #(
+  ori_fifo_fv #(
       .Depth(Depth),
       .DataW(DataW)
-  ) u_chk (
+  ) u_fv (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .clr_i     (clr),
       .wr_valid_i(wr_valid),
-      .wr_ready_i(wr_ready),
       .wr_data_i (wr_data),
-      .rd_valid_i(rd_valid),
       .rd_ready_i(rd_ready),
-      .rd_data_i (rd_data),
-      .level_i   (level),
       .track_a_i (track_a),
       .track_b_i (track_b),
+      .wr_ready_o(wr_ready),
+      .rd_data_o (rd_data),
+      .rd_valid_o(rd_valid),
+      .level_o   (level),
       .reads_a_o (reads_a),
       .reads_b_o (reads_b)
   );

@@ -5,6 +5,7 @@ dv/tb/common/ori_tb_error_count.cpp
 dv/tb/common/ori_tb_util_pkg.sv
 +incdir+dv/formal
 dv/formal/ori_fifo_sva_chk.sv
+dv/formal/ori_fifo_fv.sv
 dv/tests/formal_sva_fifo/tb.sv
 -GDepth=3
 --top-module tb

@@ -1,12 +1,12 @@
-// Bench of ori_link_receiver_sva_chk: the concurrent-assertion form of the ori_link_receiver
-// formal properties, on the sensor-hub configuration with link_retry = 1 (depth 4). A random
-// stimulus plays the sender: it keeps its own send pointer and generation, answers the
-// receiver's NACKs (read from the backward word) by going back to the named number with the
-// new generation after a random delay, sends flits and idle words with correct codewords, and
-// flips random bits of the forward control codeword (1 to 3), the payload (2 bits) and
-// hdr_bad_i in a few cycles; leave_i and disc_i are random; link_inj_i.bwd_arm is set in a few
-// cycles. Resets under traffic. Fails unless flits were accepted, NACKs were issued, every
-// event kind of the receiver was seen, and no assertion failed.
+// Bench of ori_link_receiver_sva_chk in the harness ori_link_receiver_fv: the concurrent-assertion
+// form of the ori_link_receiver formal properties, on the sensor-hub configuration with link_retry
+// = 1 (depth 4). A random stimulus plays the sender: it keeps its own send pointer and generation,
+// answers the receiver's NACKs (read from the backward word) by going back to the named number with
+// the new generation after a random delay, sends flits and idle words with correct codewords, and
+// flips random bits of the forward control codeword (1 to 3), the payload (2 bits) and hdr_bad_i in
+// a few cycles; leave_i and disc_i are random; link_inj_i.bwd_arm is set in a few cycles. Resets
+// under traffic. Fails unless flits were accepted, NACKs were issued, every event kind of the
+// receiver was seen, and no assertion failed.
 `include "ori_typedef.svh"
 `include "ori_link_code.svh"
 
@@ -38,7 +38,7 @@ module tb #(
   logic                           clk;
   logic                           rst_n;
   tb_link_fwd_t                   fwd;
-  tb_link_bwd_t                   bwd;
+  logic               [     31:0] bwd_lnk;
   logic                           hdr_bad;
   logic                           acc;
   logic               [NumVc-1:0] leave;
@@ -51,48 +51,22 @@ module tb #(
   int unsigned                    nacks;
   int unsigned                    kinds_seen[8];
 
-  ori_link_receiver #(
-      .Cfg       (Cfg),
-      .Depth     (Cfg.vc_depth),
-      .flit_t    (tb_flit_t),
-      .link_fwd_t(tb_link_fwd_t),
-      .link_bwd_t(tb_link_bwd_t)
-  ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .in_fwd_i       (fwd),
-      .hdr_bad_i      (hdr_bad),
-      .acc_o          (acc),
-      .leave_i        (leave),
-      .disc_i         (disc),
-      .in_bwd_o       (bwd),
-      .link_inj_i     (inj),
-      .link_inj_fire_o(fire),
-      .evt_o          (evt),
-      .busy_o         (busy)
-  );
-
-  ori_link_receiver_sva_chk #(
-      .NumVc(NumVc),
-      .SeqW (3),
-      .CredW(3),
-      .PlK  (PlK),
-      .FlitW(FlitW),
-      .CtrlW(CtrlW),
-      .BwdW (BwdW)
-  ) u_chk (
+  // The word on the wire: the control codeword {lnk, valid} and the flit, as the harness takes
+  // them.
+  ori_link_receiver_fv u_fv (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .fwd_ctrl_i({fwd.lnk, fwd.valid}),
-      .fwd_flit_i(fwd.flit),
+      .fwd_ctrl_i(12'({fwd.lnk, fwd.valid})),
+      .fwd_flit_i(55'(fwd.flit)),
       .hdr_bad_i (hdr_bad),
-      .acc_i     (acc),
       .leave_i   (leave),
       .disc_i    (disc),
-      .bwd_i     (bwd.lnk),
-      .bwd_arm_i (inj.bwd_arm),
-      .bwd_fire_i(fire),
-      .evt_i     (evt),
+      .inj_i     (inj),
+      .acc_o     (acc),
+      .bwd_lnk_o (bwd_lnk),
+      .fire_o    (fire),
+      .evt_o     (evt),
+      .busy_o    (busy),
       .accepted_o(accepted),
       .nacks_o   (nacks)
   );
@@ -149,10 +123,10 @@ module tb #(
       if (rst_n && !$isunknown(evt.kind)) kinds_seen[int'(evt.kind)]++;
       // NACK from the backward word of the cycle that ended
       // (a backward word loaded with an injected flip is not trusted)
-      if (rst_n && !arm_q && bwd.lnk[12] && bwd.lnk[13] != sgen && nack_wait < 0) begin
+      if (rst_n && !arm_q && bwd_lnk[12] && bwd_lnk[13] != sgen && nack_wait < 0) begin
         nack_wait = $urandom_range(3);
-        nack_seq  = bwd.lnk[11:9];
-        nack_gen  = bwd.lnk[13];
+        nack_seq  = bwd_lnk[11:9];
+        nack_gen  = bwd_lnk[13];
       end
       arm_q = inj.bwd_arm;
       #(ClkPeriod / 4);

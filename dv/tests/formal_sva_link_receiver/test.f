@@ -5,5 +5,6 @@ dv/tb/common/ori_tb_error_count.cpp
 dv/tb/common/ori_tb_util_pkg.sv
 +incdir+dv/formal
 dv/formal/ori_link_receiver_sva_chk.sv
+dv/formal/ori_link_receiver_fv.sv
 dv/tests/formal_sva_link_receiver/tb.sv
 --top-module tb

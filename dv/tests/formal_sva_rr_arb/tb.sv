@@ -1,7 +1,8 @@
-// Bench of ori_rr_arb_sva_chk: the concurrent-assertion form of the ori_rr_arb formal
-// properties, on random requests, priorities and updates, with resets under traffic. Requests
-// are held for runs of cycles so that the fairness bound is reached; the bench fails if it is
-// not (GntFair would then be vacuous). Verdict from the simulator's count of failed assertions.
+// Bench of ori_rr_arb_sva_chk in the harness ori_rr_arb_fv: the concurrent-assertion form of the
+// ori_rr_arb formal properties, on random requests, priorities and updates, with resets under
+// traffic. Requests are held for runs of cycles so that the fairness bound is reached; the bench
+// fails if it is not (GntFair would then be vacuous). Verdict from the simulator's count of
+// failed assertions.
 module tb #(
     parameter int unsigned NumReq    = 4,
     parameter int unsigned NumLevels = 1,
@@ -27,10 +28,10 @@ module tb #(
   int unsigned                         used_grants;
   int unsigned                         mixed_levels;
 
-  ori_rr_arb #(
+  ori_rr_arb_fv #(
       .NumReq   (NumReq),
       .NumLevels(NumLevels)
-  ) u_dut (
+  ) u_fv (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .req_i      (req),
@@ -38,21 +39,7 @@ module tb #(
       .update_i   (update),
       .gnt_o      (gnt),
       .gnt_idx_o  (gnt_idx),
-      .gnt_valid_o(gnt_valid)
-  );
-
-  ori_rr_arb_sva_chk #(
-      .NumReq   (NumReq),
-      .NumLevels(NumLevels)
-  ) u_chk (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .req_i      (req),
-      .prio_i     (prio),
-      .update_i   (update),
-      .gnt_i      (gnt),
-      .gnt_idx_i  (gnt_idx),
-      .gnt_valid_i(gnt_valid),
+      .gnt_valid_o(gnt_valid),
       .max_wait_o (max_wait)
   );
 

@@ -5,6 +5,7 @@ dv/tb/common/ori_tb_error_count.cpp
 dv/tb/common/ori_tb_util_pkg.sv
 +incdir+dv/formal
 dv/formal/ori_rr_arb_sva_chk.sv
+dv/formal/ori_rr_arb_fv.sv
 dv/tests/formal_sva_rr_arb/tb.sv
 -GNumReq=4
 -GNumLevels=1
