@@ -185,6 +185,11 @@ module tb #(
     ori_tb_util_pkg::ori_tb_finish(mismatches);
   end
 
-  initial ori_tb_util_pkg::ori_tb_watchdog(WatchdogNs * 1ns);
+  initial begin : watchdog
+    #(WatchdogNs * 1ns);
+    $error("watchdog: the test did not end within %0d ns", WatchdogNs);
+    $display("TEST FAILED");
+    $finish;
+  end
 
 endmodule

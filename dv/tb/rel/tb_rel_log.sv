@@ -75,6 +75,11 @@ module tb #(
     ori_tb_util_pkg::ori_tb_finish(t.errors);
   end
 
-  initial ori_tb_util_pkg::ori_tb_watchdog(MaxCycles * 2ns);
+  initial begin
+    repeat (MaxCycles) @(posedge clk);
+    $error("watchdog: no end after %0d cycles", MaxCycles);
+    $display("TEST FAILED");
+    $finish;
+  end
 
 endmodule

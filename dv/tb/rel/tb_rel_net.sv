@@ -125,6 +125,11 @@ module tb #(
     ori_tb_util_pkg::ori_tb_finish(t.errors);
   end
 
-  initial ori_tb_util_pkg::ori_tb_watchdog(MaxCycles * 2ns);
+  initial begin
+    repeat (MaxCycles) @(posedge clk);
+    $error("watchdog: %0d cycles without the end of the test", MaxCycles);
+    $display("TEST FAILED");
+    $finish;
+  end
 
 endmodule

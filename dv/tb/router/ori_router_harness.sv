@@ -135,6 +135,11 @@ module ori_router_harness #(
     end
   end
 
-  initial ori_tb_util_pkg::ori_tb_watchdog(MaxCycles * 2ns);
+  initial begin
+    repeat (MaxCycles) @(posedge clk);
+    $error("watchdog: no end after %0d cycles", MaxCycles);
+    $display("TEST FAILED");
+    $finish;
+  end
 
 endmodule
