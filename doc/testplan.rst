@@ -1840,7 +1840,11 @@ property an immediate assertion (or assumption) under ```ifdef FORMAL`` (``read_
 no implication or sequence) and a concurrent assertion in simulation, where the same module
 runs under Verilator in the ``formal_sva_*`` tests on random stimulus (the cells' own
 assertions run there too; the credit-loop assumptions of the formal harness are assertions
-there). ``read_slang`` defines ``SYNTHESIS``, so the cells' own ```ORI_ASSERT`` checks are
+there). The FIFO, credit-counter, arbiter and link-receiver benches instantiate the harness
+itself (cell and checker, outputs for the bench), so that the proof and the bench share one
+instance of each; only the first-cycle reset assumption (```ORI_FV_RESET_FIRST``) is under
+```ifdef FORMAL`` alone. The clock-crossing FIFO bench instantiates the cell and the checker
+itself, with its own per-side reset flops. ``read_slang`` defines ``SYNTHESIS``, so the cells' own ```ORI_ASSERT`` checks are
 empty in the proofs. Each simulation bench also fails if its stimulus did not reach the
 states that make the properties non-vacuous.
 

@@ -2,7 +2,9 @@
 // constant function, for the link-layer property checkers: column i of the code with k data
 // bits (data bit i < k: the i-th value of odd population count >= 3 of r bits, by count, then
 // value; check bit k + j: the unit vector of row j). Written from the specification, not taken
-// from the RTL encoder.
+// from the RTL encoder. `ORI_FV_COLS(name, k, r, n) declares name_col[n], the first n columns
+// (r bits each) of the code with k data bits, as constants of the elaboration (one generate
+// block per column).
 `ifndef ORI_LINK_CODE_SVH
 `define ORI_LINK_CODE_SVH
 
@@ -31,5 +33,12 @@ function automatic int unsigned ori_fv_col(input int unsigned k, input int unsig
   end
   return col;
 endfunction
+
+`define ORI_FV_COLS(name, k, r, n)                         \
+  logic [r-1:0] name``_col[n];                               \
+  for (genvar i = 0; i < n; i++) begin : g_``name``_col      \
+    localparam logic [r-1:0] Col = r'(ori_fv_col(k, i));    \
+    assign name``_col[i] = Col;                              \
+  end
 
 `endif

@@ -66,22 +66,9 @@ module ori_link_receiver_sva_chk #(
   // ------------------------------------------------------------------------------------------
   // Codes
   // ------------------------------------------------------------------------------------------
-  // Columns as constants of the elaboration (one generate block per codeword bit).
-  logic [FwdR-1:0] fwd_col[ FwdK];
-  logic [BwdR-1:0] bwd_col[ BwdK];
-  logic [ PlR-1:0] pl_col [PlCwW];
-  for (genvar i = 0; i < FwdK; i++) begin : g_fwd_col
-    localparam logic [FwdR-1:0] Col = FwdR'(ori_fv_col(FwdK, i));
-    assign fwd_col[i] = Col;
-  end
-  for (genvar i = 0; i < BwdK; i++) begin : g_bwd_col
-    localparam logic [BwdR-1:0] Col = BwdR'(ori_fv_col(BwdK, i));
-    assign bwd_col[i] = Col;
-  end
-  for (genvar i = 0; i < PlCwW; i++) begin : g_pl_col
-    localparam logic [PlR-1:0] Col = PlR'(ori_fv_col(PlK, i));
-    assign pl_col[i] = Col;
-  end
+  `ORI_FV_COLS(fwd, FwdK, FwdR, FwdK)
+  `ORI_FV_COLS(bwd, BwdK, BwdR, BwdK)
+  `ORI_FV_COLS(pl, PlK, PlR, PlCwW)
 
   logic [FwdR-1:0] fwd_syn;
   logic [BwdR-1:0] bwd_syn;

@@ -79,16 +79,8 @@ module ori_link_sender_sva_chk #(
   localparam int unsigned IdxW = $clog2(RbDepth);
   localparam int unsigned SeqLo = NumVc * CredW;
 
-  logic [FwdR-1:0] fwd_col[FwdK];
-  logic [BwdR-1:0] bwd_col[BwdK];
-  for (genvar i = 0; i < FwdK; i++) begin : g_fwd_col
-    localparam logic [FwdR-1:0] Col = FwdR'(ori_fv_col(FwdK, i));
-    assign fwd_col[i] = Col;
-  end
-  for (genvar i = 0; i < BwdK; i++) begin : g_bwd_col
-    localparam logic [BwdR-1:0] Col = BwdR'(ori_fv_col(BwdK, i));
-    assign bwd_col[i] = Col;
-  end
+  `ORI_FV_COLS(fwd, FwdK, FwdR, FwdK)
+  `ORI_FV_COLS(bwd, BwdK, BwdR, BwdK)
 
   // ------------------------------------------------------------------------------------------
   // Shadow state
