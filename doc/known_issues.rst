@@ -102,8 +102,29 @@ Features not yet built
   only with ``link_retry = 1``. The top bench cannot take a configuration with the link
   layer on (``ori_noc_hub`` and ``ori_noc_edge`` fix their configurations).
 - The testbench's size: ``dv/`` holds more SystemVerilog than 1.25 times the hand-written
-  RTL and copied runs of 12 or more lines remain (the bench harnesses, agents, adapters and
-  the test.f files); not reduced.
+  RTL. Counted with ``wc -l`` over every ``.sv`` and ``.svh`` file: ``dv/`` 42,225 lines,
+  ``rtl/`` ``.sv`` files without the generated register block (``ori_regs.sv``,
+  ``ori_regs_pkg.sv``) 20,476 lines, a ratio of 2.06 (the limit, 1.25, allows 25,595 lines).
+  The NI node harnesses, the formal benches and harnesses, the AXI address-channel maps, the
+  bench watchdogs and the test selection of the counter and link-pair benches were merged
+  (42,513 lines before); what remains is not copied code but separate benches and tests, so
+  the limit is not met by removing copies alone.
+- Copied runs of 12 or more lines remain in ``dv/`` (the ``duplicates`` tool over ``dv/``:
+  140 pairs, 151 before): 102 between ``dv/tests/*/test.f`` lists, which the build sharing
+  keys on and which were left as they are; 15 in the top-level, clock-crossing, netlist and
+  technology benches, not reworked; 23 in the other benches, most of them port lists of
+  different modules that match by shape only, and two of the same text: the fabric
+  declarations of the end-to-end and MI network benches, and the MI node instance of the MI
+  unit and network benches (separate top modules with separate file lists).
+- The router, error-log, reliability, link-router and register benches keep their own
+  watchdog blocks; the shared ``ori_tb_watchdog`` is used only by the benches whose tests
+  were rerun with it.
+- The AXI address-channel map (``ori_axi_if_map.svh``) is also compiled into the top-level
+  and clock-crossing AXI benches. After the change the 16 tests of the ``top_random_edge``
+  build, the 15 of the ``top_hub`` build and the seven clock-crossing AXI tests were rerun,
+  with pass and fail as in ``dv/tests/known_failing.txt``; ``top_random_edge_macro`` and
+  ``top_random_edge_yx`` (their own build) were not rerun, and the RESULT lines of the
+  top-level and clock-crossing tests were not compared with a run before the change.
 - Second-release features: torus, online route-table reconfiguration, AXI QoS regulators,
   AXI5 poison and data-check parity.
 - The SDC has no clock-gating constraints of its own: ``ori_tech_clkgate`` maps onto the
