@@ -697,7 +697,7 @@ Subordinate interface (SI)
 Bench ``dv/tb/si`` (top ``tb`` in ``tb_si.sv``, parameters ``CfgSel``, ``NodeId``, ``Lite``;
 plusarg ``+si_test=random|directed|reset|lite|wfull`` of ``ori_si_test``, ``pairing``
 (``ori_si_pairing_test``), ``fence`` (``ori_si_fence_test``), ``quiesce``
-(``ori_si_quiesce_test``)): ``ori_ni_si_node`` of the NI agent's shared harness (the SI, the AXI
+(``ori_si_quiesce_test``)): ``ori_ni_node`` (``IsMi`` 0) of the NI agent's shared harness (the SI, the AXI
 adapter, ``ori_axi_checker`` with every rule on). Its ejection inputs are driven by
 ``ori_si_flit_drv`` as the NI flit port's ejection buffers would present them (per class a queue
 of flits, a presented flit held until taken, random gaps, per-class hold), acting as every MI
@@ -871,8 +871,8 @@ End to end: MI to SI through the network
 
 Bench ``dv/tb/e2e`` (top ``tb`` in ``tb_e2e.sv``, parameter ``CfgSel``; plusarg
 ``+e2e_test=random|lite|timeout|fence``): the NI agent's shared harness: ``ori_ni_fabric``
-(``ori_network`` and a flit port per endpoint), at every MI router ``ori_ni_mi_node`` behind an
-AXI manager agent (AXI4-Lite manager on an MI-Lite), at every SI router ``ori_ni_si_node`` in
+(``ori_network`` and a flit port per endpoint), at every MI router ``ori_ni_node`` (an MI) behind an
+AXI manager agent (AXI4-Lite manager on an MI-Lite), at every SI router ``ori_ni_node`` (an SI) in
 front of a memory-backed subordinate agent (AXI4-Lite on an SI-Lite) answering by
 ``ori_si_resp_map``; the AXI checkers of the node harnesses (burst legality at the SIs only);
 ``ori_e2e_ovt_mon`` at each SI's flit port counts W packets offered before their AW was taken.
@@ -1684,7 +1684,7 @@ Benches ``dv/tb/mi/tb.sv`` (unit, top ``tb``, parameters ``CfgSel``, ``NodeId``,
 ``dv/tb/mi/tb_net.sv`` (in the network, parameter ``BgMask`` or plusarg ``+mi_bg_mask=HEX``
 besides), plusarg ``+mi_test=NAME``
 (``ori_mi_runner`` lists the names). Both benches instantiate the shared harness of the NI
-agent (``dv/agents/ni``): ``ori_ni_mi_node`` (the MI, the AXI adapter from the manager agent,
+agent (``dv/agents/ni``): ``ori_ni_node`` with ``IsMi`` 1 (the MI, the AXI adapter from the manager agent,
 ``ori_axi_checker`` on its AXI port with the burst-legality and WLAST rules off, since the tests
 break them on purpose, and the injection hold rule of the flit port), ``ori_ni_ctl_if`` (reset,
 the timeout timebase, a one-cycle tick every ``prescale + 1`` cycles with the limit in ticks,
@@ -1936,7 +1936,11 @@ property an immediate assertion (or assumption) under ```ifdef FORMAL`` (``read_
 no implication or sequence) and a concurrent assertion in simulation, where the same module
 runs under Verilator in the ``formal_sva_*`` tests on random stimulus (the cells' own
 assertions run there too; the credit-loop assumptions of the formal harness are assertions
-there). ``read_slang`` defines ``SYNTHESIS``, so the cells' own ```ORI_ASSERT`` checks are
+there). The FIFO, credit-counter, arbiter and link-receiver benches instantiate the harness
+itself (cell and checker, outputs for the bench), so that the proof and the bench share one
+instance of each; only the first-cycle reset assumption (```ORI_FV_RESET_FIRST``) is under
+```ifdef FORMAL`` alone. The clock-crossing FIFO bench instantiates the cell and the checker
+itself, with its own per-side reset flops. ``read_slang`` defines ``SYNTHESIS``, so the cells' own ```ORI_ASSERT`` checks are
 empty in the proofs. Each simulation bench also fails if its stimulus did not reach the
 states that make the properties non-vacuous.
 
