@@ -9,6 +9,7 @@ dv/tb/network/ori_net_mon_if.sv
 dv/tb/network/ori_net_gate_if.sv
 dv/tb/network/ori_net_tb_pkg.sv
 dv/tb/network/ori_net_harness.sv
+dv/tb/network/ori_net_err_inj.sv
 dv/tb/network/tb.sv
 dv/model/ori_model.cpp
 dv/model/ori_model_dpi.cpp

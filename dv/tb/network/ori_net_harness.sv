@@ -5,7 +5,8 @@
 // ori_net_mon_if (mon) for the credit balance check: without the link layer the credit bits,
 // with it (Cfg.link_retry) the increase of each VC's cumulative count in the backward word over
 // the previous cycle's word (link document, "Cumulative credits"; the bench is fault-free, so
-// every backward word is good, and a link event is reported by the bench as an error). Node
+// every backward word is good, and a link event is reported by the bench as an error; words
+// that carry a replayed flit are not counted as sent). Node
 // register ports are idle. Error injection, error events, clock-gate enables and performance
 // events of the routers (indexed by router) and of the NI flit ports (indexed by endpoint), and
 // the link-layer events and counter events of both, are ports of the harness.
@@ -161,8 +162,11 @@ module ori_net_harness #(
 
     initial ni_bus[e] = u_bus;
 
-    assign mon.inj_valid[e] = ni_to_net_fwd[e].valid;
-    assign mon.ej_valid[e]  = net_to_ni_fwd[e].valid;
+    // A flit sent again from the replay buffer (link_perf_t.replay, in the cycle the link
+    // register holds it) took its credit at its first sending: only first sendings count.
+    assign mon.inj_valid[e] = ni_to_net_fwd[e].valid & {NumVc{~ni_link_perf_o[e].replay}};
+    assign mon.ej_valid[e] = net_to_ni_fwd[e].valid &
+        {NumVc{~net_link_perf_o[ep_router(Cfg, e)][PortLocal].replay}};
 
     if (Cfg.link_retry) begin : gen_cum
       // Cumulative count of VC v: bits [CredW*v +: CredW] of the backward codeword (link

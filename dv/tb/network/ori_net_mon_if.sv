@@ -6,7 +6,8 @@
 // minus credits returned on each direction, and the number of cycles since a flit last moved
 // on any endpoint link. Balances and counters restart while rst_ni is low. After a drain every
 // balance must be zero: every credit is home.
-// rst_req is driven by the test classes: high asks the bench for a reset.
+// rst_req is driven by the test classes: high asks the bench for a reset; inj_en (default 1)
+// lets the bench's link error injection (+NET_INJ_PER) arm new injections.
 interface ori_net_mon_if (
     input logic clk_i,
     input logic rst_ni
@@ -27,6 +28,7 @@ interface ori_net_mon_if (
 
   // Driven by the test classes
   logic rst_req;
+  logic inj_en;
 
   // Kept here
   int inj_balance[MaxEp][NumVc];
@@ -38,6 +40,7 @@ interface ori_net_mon_if (
     cycle       = 0;
     idle_cycles = 0;
     rst_req     = 1'b0;
+    inj_en      = 1'b1;
     for (int unsigned e = 0; e < MaxEp; e++) begin
       for (int unsigned v = 0; v < NumVc; v++) begin
         inj_balance[e][v] = 0;

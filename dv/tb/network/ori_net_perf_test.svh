@@ -16,6 +16,11 @@
 // latency, then bisection between the last point below and the first above; the saturation
 // throughput is the accepted throughput of the highest rate whose latency stays at or below
 // three times zero-load.
+// With the bench's link error injection (+NET_INJ_PER=n, link layer on) the zero-load head
+// pass runs without errors (injection held off) and every load point, the zero-load reference
+// at 0.01 included, with errors; the figures are then printed as RESULT lines of their own
+// (prefix link_err_), reported against the error-free targets without failing the test on
+// them, since the requirements give no target under errors.
 class ori_net_perf_test;
 
   localparam int unsigned PktLen = 4;
@@ -26,6 +31,8 @@ class ori_net_perf_test;
   int unsigned drain_limit;
   int unsigned errors;
   real         zero_load;
+  bit          with_errors;
+  string       prefix;
   real         sweep_rate  [$];
   real         sweep_acc   [$];
   real         sweep_lat   [$];
@@ -39,6 +46,12 @@ class ori_net_perf_test;
     errors      = 0;
     zero_load   = 0.0;
     void'($value$plusargs("NET_WINDOW=%d", window));
+    with_errors = 1'b0;
+    begin
+      int unsigned per;
+      if ($value$plusargs("NET_INJ_PER=%d", per)) with_errors = (per != 0);
+    end
+    prefix = with_errors ? "link_err_" : "";
   endfunction
 
   protected function void fail(string msg);
@@ -193,8 +206,10 @@ class ori_net_perf_test;
     real         best_rate;
     int unsigned past;
     int unsigned i_0p1;
+    env.mon.inj_en = 1'b0;
     zero_load_heads(corner);
     if (corner > 18) fail($sformatf("corner-to-corner head latency %0d > 18", corner));
+    env.mon.inj_en = 1'b1;
 
     load_point(0.01, 4 * window, acc, lat, sat);
     zero_load = lat;
@@ -243,14 +258,18 @@ class ori_net_perf_test;
     end
     $display("zero-load reference latency %0.2f cycles; knee between rates %0.4f and %0.4f",
              zero_load, lo, hi);
-    $display("RESULT avg_latency_0p1 %0.2f cycles target <= 1.25 * zero_load %0.2f", lat_0p1,
-             zero_load);
-    $display("RESULT saturation_throughput %0.3f flits/node/cycle target >= 0.30", best_acc);
-    if (lat_0p1 > 1.25 * zero_load) begin
+    $display("RESULT %savg_latency_0p1 %0.2f cycles target <= 1.25 * zero_load %0.2f%s", prefix,
+             lat_0p1, zero_load, with_errors ? " (reported)" : "");
+    $display("RESULT %szero_load_reference %0.2f cycles (at offered 0.01)", prefix, zero_load);
+    $display("RESULT %ssaturation_throughput %0.3f flits/node/cycle target >= 0.30%s", prefix,
+             best_acc, with_errors ? " (reported)" : "");
+    if (with_errors) begin
+      // No target under errors: reported only.
+    end else if (lat_0p1 > 1.25 * zero_load) begin
       fail($sformatf(
            "average latency at 0.1 flits/node/cycle %0.2f > 1.25 * %0.2f", lat_0p1, zero_load));
     end
-    if (best_acc < 0.30) begin
+    if (!with_errors && best_acc < 0.30) begin
       fail($sformatf("saturation throughput %0.3f < 0.30 flits/node/cycle", best_acc));
     end
     env.check_quiescent("load sweep");

@@ -7,7 +7,10 @@
 // Node register ports are idle. Plusargs: +NET_TEST=traffic|saturate|perf|gating selects the
 // test; +NET_MAX_CYCLES=n the global watchdog (default 2,000,000 cycles), after which the test
 // fails; +NET_CLKGATE sets every router's clkgate_en_i (clock gates may switch off; default
-// off), and the bench then prints the cycles each router's clock was gated off.
+// off), and the bench then prints the cycles each router's clock was gated off;
+// +NET_INJ_PER=n injects uncorrectable errors on every link, one per n flits on average
+// (ori_net_err_inj; with the link layer on: every one must end in a replay, and the errors,
+// replays and the rate are printed).
 module tb #(
     parameter int unsigned CfgSel = 0
 );
@@ -103,21 +106,41 @@ module tb #(
     end
   end
 
+  // Link error injection (+NET_INJ_PER; off without it).
+  inj_t            [NumRouters-1:0][NumPorts-1:0] net_inj;
+  logic            [NumRouters-1:0][NumPorts-1:0] net_fire;
+  inj_t            [     NumEp-1:0]               ni_inj;
+  logic            [     NumEp-1:0]               ni_fire;
+
+  ori_net_err_inj #(
+      .Cfg(Cfg)
+  ) u_err_inj (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .en_i      (u_mon.inj_en),
+      .net_perf_i(net_perf),
+      .net_inj_o (net_inj),
+      .net_fire_i(net_fire),
+      .ni_perf_i (ni_perf),
+      .ni_inj_o  (ni_inj),
+      .ni_fire_i (ni_fire)
+  );
+
   ori_net_harness #(
       .CfgSel(CfgSel)
   ) h (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .mon              (u_mon),
-      .net_inj_i        ('0),
-      .net_fire_o       (),
+      .net_inj_i        (net_inj),
+      .net_fire_o       (net_fire),
       .net_hdr_err_o    (net_hdr_err),
       .net_pl_err_o     (net_pl_err),
       .clkgate_en_i     ({NumRouters{clkgate_en}}),
       .gated_o          (gated),
       .net_perf_o       (net_perf),
-      .ni_inj_i         ('0),
-      .ni_fire_o        (),
+      .ni_inj_i         (ni_inj),
+      .ni_fire_o        (ni_fire),
       .ni_hdr_err_o     (ni_hdr_err),
       .ni_pl_err_o      (ni_pl_err),
       .ni_perf_o        (ni_perf),
@@ -168,6 +191,74 @@ module tb #(
         && !perf.failed;
   endfunction
 
+  // With the link error injection on, the events an injected error causes are counted here,
+  // not reported: an uncorrectable header or payload at a receiver, a replay started and the
+  // flits sent again at a sender (retries and replays per sending port, u_err_inj's index).
+  // Every other link event stays an error.
+  longint unsigned link_hdr_evts;
+  longint unsigned link_pl_evts;
+  longint unsigned link_retries[NumRouters*NumPorts+NumEp];
+  longint unsigned link_replays[NumRouters*NumPorts+NumEp];
+
+  initial begin
+    link_hdr_evts = 0;
+    link_pl_evts  = 0;
+    foreach (link_retries[s]) begin
+      link_retries[s] = 0;
+      link_replays[s] = 0;
+    end
+  end
+
+  // Counts the expected part of one port's link events; 1 when nothing else is left.
+  function automatic bit link_expected(link_evt_t rx, link_evt_t tx, link_perf_t perf,
+                                       int unsigned s);
+    if (u_err_inj.per == 0) return link_quiet(rx, tx, perf);
+    if (rx.kind == LinkErrHdr) link_hdr_evts++;
+    if (rx.kind == LinkErrPl) link_pl_evts++;
+    if (perf.retry) link_retries[s]++;
+    if (perf.replay) link_replays[s]++;
+    return (rx.kind inside {LinkErrNone, LinkErrHdr, LinkErrPl}) && tx.kind == LinkErrNone &&
+        !perf.failed;
+  endfunction
+
+  // End of test with injection: each fired injection is one uncorrectable event of its class
+  // at the receiver and one replay started by its sender, which sends at least that flit again.
+  function automatic int unsigned inj_check();
+    int unsigned     fails;
+    longint unsigned retries;
+    longint unsigned replays;
+    fails   = 0;
+    retries = 0;
+    replays = 0;
+    foreach (link_retries[s]) begin
+      retries += link_retries[s];
+      replays += link_replays[s];
+      if (link_retries[s] != u_err_inj.fires_q[s] || link_replays[s] < link_retries[s]) begin
+        fails++;
+        $error("sending port %0d: %0d injections fired, %0d replays started, %0d flits replayed",
+               s, u_err_inj.fires_q[s], link_retries[s], link_replays[s]);
+      end
+    end
+    if (link_hdr_evts != u_err_inj.n_hdr || link_pl_evts != u_err_inj.n_fired - u_err_inj.n_hdr)
+    begin
+      fails++;
+      $error("receivers: %0d header and %0d payload errors seen, %0d and %0d injected",
+             link_hdr_evts, link_pl_evts, u_err_inj.n_hdr, u_err_inj.n_fired - u_err_inj.n_hdr);
+    end
+    $display("network bench: link error injection, one per %0d flits and link on average:",
+             u_err_inj.per);
+    $display("network bench: %0d flits sent, %0d injections fired (%0d header, %0d payload)",
+             u_err_inj.n_flits, u_err_inj.n_fired, u_err_inj.n_hdr,
+             u_err_inj.n_fired - u_err_inj.n_hdr);
+    $display("network bench: %0d replays started, %0d flits sent again", retries, replays);
+    if (u_err_inj.n_flits > 0) begin
+      $display("RESULT link_error_rate_per_1000_flits %0.3f (one uncorrectable error per %0d flits %s",
+               1000.0 * real'(u_err_inj.n_fired) / real'(u_err_inj.n_flits), u_err_inj.per,
+               "and link asked)");
+    end
+    return fails;
+  endfunction
+
   initial u_mon.err_count = 0;
 
   always @(posedge clk) begin
@@ -184,7 +275,8 @@ module tb #(
             $error("cycle %0d: router %0d port %0d payload event %s", u_mon.cycle, r, p, evt_text(
                    net_pl_err[r][p]));
           end
-          if (!link_quiet(net_link_rx_evt[r][p], net_link_tx_evt[r][p], net_link_perf[r][p])) begin
+          if (!link_expected(net_link_rx_evt[r][p], net_link_tx_evt[r][p], net_link_perf[r][p],
+                             r * NumPorts + p)) begin
             u_mon.err_count <= u_mon.err_count + 1;
             $error("cycle %0d: router %0d port %0d link layer: receiver %s; sender %s",
                    u_mon.cycle, r, p, net_link_rx_evt[r][p].kind.name(), link_text(
@@ -198,7 +290,8 @@ module tb #(
           $error("cycle %0d: NI %0d ejection events: header %s, payload %s", u_mon.cycle,
                  ep_router(Cfg, e), evt_text(ni_hdr_err[e]), evt_text(ni_pl_err[e]));
         end
-        if (!link_quiet(ni_link_rx_evt[e], ni_link_tx_evt[e], ni_link_perf[e])) begin
+        if (!link_expected(ni_link_rx_evt[e], ni_link_tx_evt[e], ni_link_perf[e],
+                           NumRouters * NumPorts + e)) begin
           u_mon.err_count <= u_mon.err_count + 1;
           $error("cycle %0d: NI %0d link layer: receiver %s; sender %s", u_mon.cycle, ep_router(
                  Cfg, e), ni_link_rx_evt[e].kind.name(), link_text(ni_link_tx_evt[e],
@@ -264,6 +357,7 @@ module tb #(
     endcase
     repeat (10) @(posedge clk);
     failures += env.errors + env.sb.errors + u_mon.err_count + u_gate.probe_errors;
+    if (u_err_inj.per != 0) failures += inj_check();
     $display(
         "network bench: %0d packets checked, failures: %0d env, %0d scoreboard, %0d error events",
         env.sb.matched, env.errors, env.sb.errors, u_mon.err_count);
