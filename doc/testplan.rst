@@ -1490,7 +1490,10 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   uncorrectable injection explains exactly one transaction, every fired injection counted at
   its receiving router and port (injected = corrected + uncorrectable per router and port,
   every counter read through the driver), every capture a prediction (``RESULT
-  soak_transactions``, target >= 20,000).
+  top_err_soak_edge_transactions``, ``RESULT top_err_soak_hub_transactions``, target >=
+  20,000). With the link layer on (``cfg.link_retry``) an uncorrectable injection must end in
+  a replay instead: no error response and no timeout may follow from it, and the link
+  counters are checked against the model as in ``top_link_soak_edge``.
 
 Results of the top-level error tests (seed 1, ``dv/run_test.sh``, on main before the network
 interfaces' redesign and before the router hooks were merged; the edge, edge YX and soak runs
@@ -1502,6 +1505,115 @@ and injection code; ``top_err_header_hub`` fails: after R1's request is lost and
 the next write of that MI (another AXI ID) gets the freed tag while the tag's pending drop is
 still armed, and its B is dropped as the late response, so that write times out too (known-
 issues list; the redesigned MI tells responses apart by slot and epoch).
+
+Top level: link layer with retry
+--------------------------------
+
+Tests of the link document and the reliability specification, "Link-layer log", on the whole
+``ori_noc_edge`` with ``link_retry = 1`` in the top-level bench above, every register access
+through the fabric's C driver over DPI (the link-layer log's registers through the driver's
+node access, ``ori_noc_node_read`` and ``_write``, at the offsets and fields of the
+specification). The three tests share the build of the other edge top-level tests and differ
+in plusargs only. What an injection adds to the link-layer log comes from the reference
+model's link pair (``ori_top_link_pred``): the model runs the same injection, same kind and
+same mask, in isolation on one link of the fabric's configuration (flits of one VC streaming
+at full rate, the arm set as the node sets it, the link run until it settled), and its totals
+are the prediction of that injection (control-check, sequence, header and payload events at
+the receiver, backward-word events and failures at the sender, replays started). The number
+of flits sent again depends on what else the link carried when the replay started, so it is
+checked against a range: at least the replays started and at most ``LinkReplayDepth`` (4)
+times that. The error scoreboard (``ori_top_err_sb``) sums the predictions per node and log
+port; at the end every link counter of every present port and LINK_FAILED of every node are
+read through the driver and compared.
+
+``top_link_soak_edge``
+  Requirement: architecture, "Link layer with retry" (an uncorrectable error on a link ends in
+  a replay, not in a poisoned or lost packet; control words and backward words are checked);
+  link document, "Receiver", "Sender", "Lost NACK", "Cumulative credits". The error soak
+  (``ori_top_err_soak_test``, the machinery of ``top_err_soak_edge``) with
+  ``+top_link_pct=50``: random traffic of every MI to every SI (2 % DECERR, 2 % illegal
+  bursts), 250 transactions per MI, an injection every 200 NoC cycles (at most four armed,
+  one per link): half of them flit injections (header or payload, one bit 60 %, two bits
+  40 %), half single-bit control-wire injections of the link-layer log, in turn on the forward
+  control codeword of the next flit word of a link that carries flits (valid, sequence,
+  generation and check bits) and on the next backward word of a link's receiver (cumulative
+  credits, the ACK or NACK sequence number, the NACK and generation bits, check bits); the
+  reuse gap keeps two injections off one link for 3,000 cycles. Checks: no transaction ends in
+  an error response that the model does not predict (DECERR, illegal bursts), none in SLVERR
+  or a timeout because of an injection (no timeout is expected); every response, beat and
+  byte checked (each packet delivered once and in order: a lost, duplicated or reordered flit
+  shows as wrong data, a wrong beat count or a wrong order per ID at the scoreboard); single-
+  bit flit errors counted as corrected at their receiving port (ERR_CNT), uncorrectable ones
+  at no ERR_CNT; every link counter equal to the model's predictions; every interrupt
+  service's link-log record at a node where a fired injection reports its event; no link
+  failed.
+  Not checked: errors of two or more bits in a control word; two errors on one link within a
+  replay (the reuse gap keeps them apart; the link-pair bench covers them); the LINK_CAP
+  fields of the service's records (the driver's DPI way gives the records' LINK_STATUS only;
+  ``top_link_regs_edge`` checks LINK_CAP); the number of flits sent again exactly.
+
+``top_link_stuck_edge``
+  Requirement: link document, "Link failure"; architecture, "Link layer with retry" (a link
+  that fails a bounded number of replays in a row is reported failed: event, error log,
+  interrupt). The link from router 5 East to router 6 (``+top_stuck_router``,
+  ``+top_stuck_port``): every (MI, SI) pair whose request, write or response packets cross it
+  (model routes) is left out of the traffic; the other pairs run random traffic, 60
+  transactions per MI. With the error interrupt disabled, a backward-word injection with the
+  every bit is armed at the link's receiver (one random bit of the backward codeword).
+  Checks: the sender's LINK_STATUS shows failed and captured (polled through the driver),
+  LINK_FAILED the sender's log port, LINK_CAP kind ``LinkErrBwd``, the sender's log port,
+  expected sequence number 0 and received number the mask's bits of the sequence field (the
+  link has carried no flit), at least ``LinkRetryLimit - 1`` backward-word errors counted,
+  ERR_STATUS.link and the ERR_GROUP bit set, the receiver's LINK_STATUS zero; the model's link
+  pair, run with the same stuck word, reports ``LinkErrFail`` too. Then the injection is
+  disarmed and the error interrupt enabled: the driver's service reads the node's link log
+  (a record with the failed bit) and clears it, LINK_FAILED stays set. The traffic of the
+  other pairs completes without error response or timeout; last, 10 transactions per MI of
+  the pairs that cross the link complete too (a failed link keeps carrying traffic once its
+  backward path works).
+  Not checked: a forward path stuck in every cycle (the failure by replays without progress,
+  ``rcnt``; covered on the link-pair bench by ``link_retry_fail_*``); transactions stalled
+  behind a dead link and answered by the MI timeout.
+
+``top_link_regs_edge``
+  Requirement: reliability specification, "Link-layer log" (registers, capture, counters,
+  write-1-to-clear, injection registers); link document, "Receiver" (events and their sequence
+  numbers). With the error interrupt disabled: reset state of every node (LINK_STATUS,
+  LINK_FAILED, LINK_CAP, every counter zero); LINK_INJ_FWD and _BWD store all 32 bits,
+  LINK_INJ_CTRL its every bits; an absent port's registers read zero after a write; unmapped
+  offsets and a write to LINK_FAILED answer an error. On the link from router 0 East to
+  router 1 (``+top_link_router``, ``+top_link_port``), which has carried no flit: a single-bit
+  forward control-word injection and one write across it: the receiver captures
+  ``LinkErrCtrl`` at its log port with expected and received sequence numbers 0, ERR_STATUS
+  reads the link bit only, ERR_GROUP has the node, one control-check error counted, one
+  replay started at the sender, the write completes OKAY. Write-1-to-clear: writing 0 or the
+  overflow bit leaves the capture, LINK_CLEAR zeroes the node's counters and leaves
+  LINK_STATUS, writing captured releases LINK_CAP and clears ERR_STATUS.link. A backward-word
+  injection of one bit of the sequence field, armed while the link is idle: the sender
+  captures ``LinkErrBwd`` at its log port, the received number being the expected one with
+  that bit flipped. A two-bit payload injection (flit injection) on a read's request: the
+  receiver captures ``LinkErrPl`` with received = expected, and the read completes OKAY with
+  its data. The base test's end compares every error and link counter with the model.
+  Not checked: LINK_STATUS.counter overflow (65,535 events); overflow between two ports of
+  one node in one cycle.
+
+``network_perf_edge_retry_err``
+  Requirement: the figures of ``network_perf_edge`` with the link layer on under errors: one
+  uncorrectable error per 1,000 flits on every link (reported, no target). Network bench
+  configuration 4 with ``+NET_INJ_PER=1000`` (``ori_net_err_inj``): per sending port (every
+  router output port and NI injection port) a next-flit flit injection of two random bits of
+  the header or the payload codeword of a random VC is armed after a gap of 500 to 1,500
+  flits that left the port, and held until it fired. The zero-load head pass runs without
+  errors; every load point, the zero-load reference at 0.01 included, with them. Checks:
+  every packet delivered once, in order and unchanged (the bench's scoreboard), credit
+  balances zero after every drain (flits sent again from the replay buffer are not counted as
+  sent), per sending port as many replays started as injections fired and at least as many
+  flits sent again, at the receivers as many header and payload events as injected of each,
+  no other link-layer event. ``RESULT link_err_avg_latency_0p1``,
+  ``link_err_saturation_throughput``, ``link_err_zero_load_reference`` and
+  ``link_error_rate_per_1000_flits`` (the rate as injected).
+  Not checked: control-wire errors on this bench (no link-layer log here); the figures
+  against targets (the requirements give none under errors).
 
 Top level: bring-up and power hooks
 -----------------------------------

@@ -30,6 +30,10 @@ class ori_top_cfg;
   int unsigned routing;
   bit [4:0] port_en[ori_pkg::MaxRouters];  // router ports present (configuration)
   ori_tb_flit_pkg::tb_cfg_t flit;  // flit widths, from the flit document's formulas
+  bit link_retry;  // link layer with retry on every link (link document)
+  int unsigned link_fwd_cw_w;  // forward control codeword width (link document, "Link words")
+  int unsigned link_bwd_cw_w;  // backward codeword width
+  int unsigned link_cred_w;  // width of one cumulative credit count
   // Ports
   virtual ori_axi_if mi_vif[MaxPorts];
   virtual ori_axi_if si_vif[MaxPorts];
@@ -76,6 +80,10 @@ class ori_top_cfg;
     topo           = int'(cfg.topo);
     routing        = int'(cfg.routing);
     flit           = ori_tb_flit_pkg::tb_cfg(model_cfg);
+    link_retry     = cfg.link_retry;
+    link_fwd_cw_w  = ori_pkg::link_fwd_cw_w(cfg);
+    link_bwd_cw_w  = ori_pkg::link_bwd_cw_w(cfg);
+    link_cred_w    = ori_pkg::link_cred_w(cfg);
     m              = 0;
     s              = 0;
     e              = 0;

@@ -23,6 +23,9 @@
 //   route_entry_restore         the entry of the driver's last bring-up written back
 //   timeout_set                 ori_noc_timeout_set: TIMEOUT_LIMIT, TIMEOUT_PRESCALE and
 //                               SI_TIMEOUT_LIMIT, each read back
+//   link_inj_arm, link_inj_ctrl, the link-layer log's injection registers and counters by
+//   link_inj_disarm, link_counts  the driver's node access (ori_noc_node_read / _write), in
+//                               the order of ori_noc_link_inject_arm
 // timeout_setup writes TIMEOUT_PRESCALE and TIMEOUT_LIMIT only, with the APB agent directly,
 // and leaves SI_TIMEOUT_LIMIT as it is (its reset value, 512 ticks, unless a test set it).
 class ori_top_drv;
@@ -84,6 +87,14 @@ class ori_top_drv;
     call(OriDrvCmdNodeRead, node, offset, 0, 0, 0, 0, rc, outs);
     value = outs[0];
     check(rc, $sformatf("node %0d read 0x%03h", node, offset));
+  endtask
+
+  // A node access whose error is the caller's to judge: rc as the driver returns it.
+  task node_access(input bit write, input int node, input int offset, input int wdata,
+                   output int rdata, output int rc);
+    int outs[4];
+    call(write ? OriDrvCmdNodeWrite : OriDrvCmdNodeRead, node, offset, wdata, 0, 0, 0, rc, outs);
+    rdata = outs[0];
   endtask
 
   task node_write(input int node, input int offset, input int value);
@@ -153,6 +164,8 @@ class ori_top_drv;
       rec.src      = ori_drv_rec(i, OriDrvRecSrc);
       rec.dst      = ori_drv_rec(i, OriDrvRecDst);
       rec.ni       = 8'(ori_drv_rec(i, OriDrvRecNiEvt));
+      rec.has_link = ori_drv_rec(i, OriDrvRecHasLink) != 0;
+      rec.link_status = 32'(ori_drv_rec(i, OriDrvRecLinkStatus));
       rec.cycle    = cycle;
       recs.push_back(rec);
     end
@@ -218,6 +231,60 @@ class ori_top_drv;
     call(OriDrvCmdNiEvtCount, router, k, 0, 0, 0, 0, rc, outs);
     value = outs[0];
     check(rc, $sformatf("ni_evt_count router %0d event %0d", router, k));
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Link-layer log (reliability specification, "Link-layer log"), through the driver's node
+  // access (ori_noc_node_read / _write): offsets and fields of the specification.
+  // ------------------------------------------------------------------------------------------
+  localparam int LinkStatus = 'hC00;
+  localparam int LinkFailed = 'hC04;
+  localparam int LinkCap = 'hC08;
+  localparam int LinkClear = 'hC0C;
+  localparam int LinkCntBase = 'hC40;
+  localparam int LinkInjBase = 'hD00;
+
+  // Arm the control-wire injection of log port `port` of `router` as the driver document
+  // gives it: LINK_INJ_CTRL 0, both masks, the masks read back, then LINK_INJ_CTRL with each
+  // side's arm and every bit (fwd_mode, bwd_mode: 0 off, 1 once, 2 every).
+  task link_inj_arm(input int unsigned router, input int unsigned port, input int unsigned fwd_mode,
+                    input bit [31:0] fwd_mask, input int unsigned bwd_mode,
+                    input bit [31:0] bwd_mask);
+    int base;
+    int v;
+    int ctrl;
+    base = LinkInjBase + 16 * int'(port);
+    node_write(router, base, 0);
+    node_write(router, base + 4, int'(fwd_mask));
+    node_write(router, base + 8, int'(bwd_mask));
+    node_read(router, base + 4, v);
+    if (32'(v) != fwd_mask) fail($sformatf("LINK_INJ_FWD router %0d port %0d reads 0x%0h", router,
+                                           port, v));
+    node_read(router, base + 8, v);
+    if (32'(v) != bwd_mask) fail($sformatf("LINK_INJ_BWD router %0d port %0d reads 0x%0h", router,
+                                           port, v));
+    ctrl = (fwd_mode != 0 ? 1 : 0) | (fwd_mode == 2 ? 2 : 0) | (bwd_mode != 0 ? 4 : 0) |
+        (bwd_mode == 2 ? 8 : 0);
+    node_write(router, base, ctrl);
+  endtask
+
+  task link_inj_ctrl(input int unsigned router, input int unsigned port, output int value);
+    node_read(router, LinkInjBase + 16 * int'(port), value);
+  endtask
+
+  task link_inj_disarm(input int unsigned router, input int unsigned port);
+    node_write(router, LinkInjBase + 16 * int'(port), 0);
+  endtask
+
+  // Every link counter of a node: cnt[log port][k], k = 0 control, 1 sequence, 2 header,
+  // 3 payload, 4 backward word, 5 retries, 6 replayed flits.
+  task link_counts(input int unsigned router, input bit [5:0] ports, output int cnt[6][7]);
+    for (int p = 0; p < 6; p++) begin
+      for (int k = 0; k < 7; k++) begin
+        cnt[p][k] = 0;
+        if (ports[p]) node_read(router, LinkCntBase + 32 * p + 4 * k, cnt[p][k]);
+      end
+    end
   endtask
 
   task route_parity_inject(input int router, input int dst, input int phase, output int rc);

@@ -8,6 +8,7 @@
 //   ori_top_err_rec        one record of the interrupt service
 //   ori_top_drv            the C driver over DPI, serialized; service, injection, counters
 //   ori_top_inj            one error injection with its prediction
+//   ori_top_link_pred      the model's link pair: what a link-layer injection adds to the log
 //   ori_top_err_sb         error scoreboard: counters, captures, affected transactions
 //   ori_top_scoreboard     end-to-end scoreboard (model's address map, reference memories)
 //   ori_top_irq_agent      interrupt agent: services irq_error_o and irq_timeout_o
@@ -16,7 +17,7 @@
 //   ori_top_inj_seq        error-injection sequence
 //   tests/ori_top_*_test   one test class per file, chosen by +top_test=<name>
 // Needs ori_axi_agent_pkg, ori_apb_agent_pkg, ori_model_axi_dpi_pkg, ori_model_dpi_pkg,
-// ori_drv_dpi_pkg, ori_model_rel_dpi_pkg, ori_tb_flit_pkg and the interfaces ori_axi_if,
+// ori_drv_dpi_pkg, ori_model_rel_dpi_pkg, ori_model_link_dpi_pkg, ori_tb_flit_pkg and the interfaces ori_axi_if,
 // ori_apb_if and ori_top_ctl_if compiled first (dv/env/top_env.f). The bench's modules
 // publish their interfaces in g_mi_vif, g_si_vif, g_apb_vif and g_ctl_vif.
 package ori_top_env_pkg;
@@ -52,6 +53,7 @@ package ori_top_env_pkg;
   `include "ori_top_err_rec.svh"
   `include "ori_top_drv.svh"
   `include "ori_top_inj.svh"
+  `include "ori_top_link_pred.svh"
   `include "ori_top_err_sb.svh"
   `include "ori_top_scoreboard.svh"
   `include "ori_top_irq_agent.svh"
@@ -79,6 +81,8 @@ package ori_top_env_pkg;
   `include "tests/ori_top_gating_test.svh"
   `include "tests/ori_top_scan_test.svh"
   `include "tests/ori_top_irq_group_test.svh"
+  `include "tests/ori_top_link_stuck_test.svh"
+  `include "tests/ori_top_link_regs_test.svh"
 
   // One rising edge of the clock of MI (is_mi) or SI port idx, called by that port's clock
   // process (ori_top_port): the port's agent and monitor take the edge (ori_top_env::port_edge)
@@ -109,6 +113,8 @@ package ori_top_env_pkg;
     ori_top_gating_test        t_gating;
     ori_top_scan_test          t_scan;
     ori_top_irq_group_test     t_group;
+    ori_top_link_stuck_test    t_stuck;
+    ori_top_link_regs_test     t_link_regs;
     case (name)
       "top_ref_placement": begin
         t_ref = new(cfg);
@@ -162,7 +168,7 @@ package ori_top_env_pkg;
         t_saturate = new(cfg, name);
         return t_saturate;
       end
-      "top_err_soak_edge", "top_err_soak_hub": begin
+      "top_err_soak_edge", "top_err_soak_hub", "top_link_soak_edge": begin
         t_soak = new(cfg, name);
         return t_soak;
       end
@@ -185,6 +191,14 @@ package ori_top_env_pkg;
       "top_irq_group_hub": begin
         t_group = new(cfg, name);
         return t_group;
+      end
+      "top_link_stuck_edge": begin
+        t_stuck = new(cfg, name);
+        return t_stuck;
+      end
+      "top_link_regs_edge": begin
+        t_link_regs = new(cfg, name);
+        return t_link_regs;
       end
       default: return null;
     endcase

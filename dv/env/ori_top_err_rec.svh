@@ -1,7 +1,8 @@
 // ori_top_err_rec: one error record as the interrupt service returns it for a node whose
 // ERR_STATUS flags an error or a timeout (reliability specification, "Error log node"): the
 // status, the first-error capture (kind, log port, VC, syndrome, SrcID, DestID, NI event
-// bits) and when the service read it.
+// bits), the link-layer log's status where ERR_STATUS.link was set, and when the service read
+// it.
 class ori_top_err_rec;
 
   int unsigned router;
@@ -13,11 +14,13 @@ class ori_top_err_rec;
   int unsigned src;
   int unsigned dst;
   bit [7:0] ni;  // ni_evt_t bits of an NI capture
+  bit has_link;  // ERR_STATUS[4] was set: the service read the link-layer log
+  bit [31:0] link_status;  // LINK_STATUS as read (reliability specification, "Link-layer log")
   int unsigned cycle;  // NoC cycle of the service
 
   function string sprint();
     return $sformatf(
-        "router %0d status 0x%0h kind %0d port %0d vc %0d syndrome 0x%02h src %0d dst %0d %s0x%02h",
+        "router %0d status 0x%0h kind %0d port %0d vc %0d syndrome 0x%02h src %0d dst %0d %s0x%02h%s",
         router,
         status,
         kind,
@@ -27,7 +30,8 @@ class ori_top_err_rec;
         src,
         dst,
         "ni ",
-        ni
+        ni,
+        has_link ? $sformatf(" link status 0x%0h", link_status) : ""
     );
   endfunction
 

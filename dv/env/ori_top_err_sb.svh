@@ -17,7 +17,21 @@
 //     one, and every single-bit injection none.
 // Route-table parity errors and timeouts that a test provokes are announced with
 // expect_route() and expect_timeouts().
+// With the link layer with retry (cfg.link_retry; link document) an uncorrectable flit
+// injection on a link is replayed instead: it adds no ERR_CNT count, no capture and no
+// affected transaction, and a control-wire injection of the link-layer log (make_link) adds
+// link-layer events. What each fired injection adds to the link counters (LINK_CNT of the
+// receiving and the sending node) is the reference model's (ori_top_link_pred: the model's
+// link pair runs the same injection in isolation); at the end every link counter of every
+// present port is read through the driver and must equal the sum of the predictions, except
+// replayed flits, which depend on what else the link carried when the replay started and
+// must lie between the predicted replays started and LinkReplayDepth (4) times that number.
+// LINK_FAILED must read zero except at a link announced with expect_stuck(). A link-log record
+// of the interrupt service is accepted at a node where a fired injection (or the announced
+// stuck link) reports link-layer events, with the failed bit only at the stuck link's node.
 class ori_top_err_sb;
+
+  localparam int unsigned LinkReplayDepth = 4;
 
   ori_top_cfg     cfg;
   ori_top_cov     cov;
@@ -37,6 +51,15 @@ class ori_top_err_sb;
   int unsigned    route_seen;
   bit             timeouts_expected;
   ori_top_err_rec recs                                                                    [$];
+  // Link layer
+  ori_top_link_pred pred;
+  int unsigned    exp_link[int][int][int];  // [router][log port][LINK_CNT kind 0..5]
+  int unsigned    n_link_records;
+  int unsigned    n_link_fired;
+  bit             stuck_set;
+  int unsigned    stuck_router;  // sender of the stuck link: its node and log port
+  int unsigned    stuck_port;
+  int unsigned    n_stuck_records;
 
   function new(ori_top_cfg cfg, ori_top_cov cov, ori_top_drv drv);
     this.cfg          = cfg;
@@ -49,6 +72,11 @@ class ori_top_err_sb;
     route_expected    = 0;
     route_seen        = 0;
     timeouts_expected = 1'b0;
+    n_link_records    = 0;
+    n_link_fired      = 0;
+    stuck_set         = 1'b0;
+    n_stuck_records   = 0;
+    pred              = new(cfg.model_cfg, int'(cfg.vc_depth), int'(cfg.link_cred_w));
   endfunction
 
   function void fail(string msg);
@@ -81,6 +109,25 @@ class ori_top_err_sb;
       n         = ori_model_neighbor(cfg.model_cfg, router, port);
       rx_router = int'(n);
       rx_port   = facing(n, router);
+    end
+  endfunction
+
+  // The sender of the link that input port rx_port of rx_router receives (log port 5: the NI
+  // ejection side, whose sender is the router's Local output 0; input 0: the NI injection
+  // port, log port 5 of the same node).
+  function void link_tx(int unsigned rx_router, int unsigned rx_port, output int unsigned tx_router,
+                        output int unsigned tx_port);
+    int n;
+    if (rx_port == 5) begin
+      tx_router = rx_router;
+      tx_port   = 0;
+    end else if (rx_port == 0) begin
+      tx_router = rx_router;
+      tx_port   = 5;
+    end else begin
+      n         = ori_model_neighbor(cfg.model_cfg, rx_router, rx_port);
+      tx_router = int'(n);
+      tx_port   = facing(n, rx_router);
     end
   endfunction
 
@@ -183,6 +230,11 @@ class ori_top_err_sb;
       fail($sformatf(
            "syndrome of mask 0x%0h (k %0d): model 0x%02h, bench 0x%02h", mask, k, x.syndrome, syn));
     end
+    x.retry     = cfg.link_retry;
+    x.tx_router = router;
+    x.tx_port   = port;
+    x.link_kind = ori_top_inj::LinkNone;
+    x.link_evt  = (cfg.link_retry && dbl) ? (hdr ? 3 : 4) : 0;
     for (int unsigned m = 0; m < cfg.num_mi; m++) begin
       for (int unsigned s = 0; s < cfg.num_si; s++) begin
         if (vc == 0) begin
@@ -195,6 +247,97 @@ class ori_top_err_sb;
     end
     inj.push_back(x);
     return x;
+  endfunction
+
+  // A new control-wire injection of the link-layer log with its prediction (not armed yet):
+  // kind LinkFwd at output port `port` of `router` (a link that carries flits), LinkBwd at
+  // input port `port` (log port 5: the NI ejection side) of `router`. mask: the bits of the
+  // codeword to flip (link document, "Link words").
+  function ori_top_inj make_link(int unsigned router, int unsigned port, int unsigned kind,
+                                 bit [31:0] mask);
+    ori_top_inj x;
+    x           = new();
+    x.id        = inj.size();
+    x.router    = router;
+    x.port      = port;
+    x.vc        = 3;
+    x.retry     = 1'b1;
+    x.link_kind = kind;
+    x.link_mask = mask;
+    if (kind == ori_top_inj::LinkFwd) begin
+      x.tx_router = router;
+      x.tx_port   = port;
+      x.rx_router = ori_model_err_site(cfg.model_cfg, router, port, 0);
+      x.rx_port   = ori_model_err_site(cfg.model_cfg, router, port, 1);
+      x.link_evt  = 1;  // LinkErrCtrl at the receiver
+    end else begin
+      x.rx_router = router;
+      x.rx_port   = port;
+      link_tx(router, port, x.tx_router, x.tx_port);
+      x.link_evt = 5;  // LinkErrBwd at the sender
+    end
+    inj.push_back(x);
+    return x;
+  endfunction
+
+  // A random one-bit mask inside a codeword of n bits.
+  function bit [31:0] rand_bit(int unsigned n);
+    bit [31:0] m;
+    m                          = '0;
+    m[$urandom_range(n - 1)] = 1'b1;
+    return m;
+  endfunction
+
+  // The model's prediction of a fired injection on the link counters.
+  function void predict_link(ori_top_inj x);
+    int          kind;
+    int unsigned rx;
+    int unsigned rp;
+    int unsigned tx;
+    int unsigned tp;
+    case (x.link_kind)
+      ori_top_inj::LinkFwd: kind = ori_top_link_pred::KindFwd;
+      ori_top_inj::LinkBwd: kind = ori_top_link_pred::KindBwd;
+      default: kind = x.hdr ? ori_top_link_pred::KindHdr : ori_top_link_pred::KindPl;
+    endcase
+    pred.isolated(kind, x.link_kind != ori_top_inj::LinkNone ? x.link_mask : x.hdr_mask,
+                  x.pl_mask[95:0]);
+    rx = x.rx_router;
+    rp = x.rx_port;
+    tx = x.tx_router;
+    tp = x.tx_port;
+    for (int k = 1; k <= 4; k++) add_link(rx, rp, k - 1, pred.rx_evt[k]);
+    add_link(tx, tp, 4, pred.tx_evt[5]);
+    add_link(tx, tp, 5, pred.retries);
+    if (pred.tx_evt[6] != 0) fail($sformatf("%s: the model predicts a link failure", x.sprint()));
+    // The event the link document gives for the injection must be the model's.
+    if (x.link_evt != 0 && (x.link_evt <= 4 ? pred.rx_evt[x.link_evt] : pred.tx_evt[x.link_evt])
+        != 1) begin
+      fail($sformatf("%s: model predicts %s", x.sprint(), pred.sprint()));
+    end
+    if (x.replays() != (pred.retries == 1)) begin
+      fail($sformatf("%s: model predicts %s", x.sprint(), pred.sprint()));
+    end
+  endfunction
+
+  function void add_link(int unsigned r, int unsigned p, int unsigned k, int n);
+    if (n == 0) return;
+    if (!exp_link.exists(r) || !exp_link[r].exists(p) || !exp_link[r][p].exists(k)) begin
+      exp_link[r][p][k] = 0;
+    end
+    exp_link[r][p][k] += n;
+  endfunction
+
+  // LINK_CLEAR of a node was written: its link counters restart from zero.
+  function void link_cleared(int unsigned router);
+    if (exp_link.exists(router)) exp_link.delete(router);
+  endfunction
+
+  // The stuck link of the stuck-link test: its sender's node and log port.
+  function void expect_stuck(int unsigned tx_router, int unsigned tx_port);
+    stuck_set    = 1'b1;
+    stuck_router = tx_router;
+    stuck_port   = tx_port;
   endfunction
 
   // A random one- or two-bit mask inside the codeword of n bits.
@@ -218,6 +361,16 @@ class ori_top_err_sb;
     int k;
     x.fired  = 1'b1;
     x.t_fire = cycle;
+    if (cfg.link_retry) predict_link(x);
+    if (x.link_kind != ori_top_inj::LinkNone) begin
+      n_link_fired++;
+      return;
+    end
+    if (x.poisons() == 0 && x.dbl) begin
+      // Replayed by the link layer: no error-log count.
+      cov.sample_err(x.cls(), x.rx_port, x.vc);
+      return;
+    end
     r        = int'(x.rx_router);
     p        = int'(x.rx_port);
     k        = int'(x.cls());
@@ -231,7 +384,7 @@ class ori_top_err_sb;
   function int unsigned n_uncorr_fired();
     int unsigned n;
     n = 0;
-    foreach (inj[i]) if (inj[i].fired && inj[i].dbl) n++;
+    foreach (inj[i]) if (inj[i].fired && inj[i].poisons()) n++;
     return n;
   endfunction
 
@@ -244,7 +397,7 @@ class ori_top_err_sb;
     // Fired injections first, then armed ones whose firing was not polled yet.
     for (int pass = 0; pass < 2; pass++) begin
       foreach (inj[i]) begin
-        if (!inj[i].dbl || inj[i].claims > 0 || (pass == 0 && !inj[i].fired)) continue;
+        if (!inj[i].poisons() || inj[i].claims > 0 || (pass == 0 && !inj[i].fired)) continue;
         if ((inj[i].vc == 2 && inj[i].has_pair(
                 mi_router, si_router
             )) || (inj[i].vc == 1 && is_write && inj[i].has_pair(
@@ -297,9 +450,10 @@ class ori_top_err_sb;
       recs.push_back(r[i]);
       n_records++;
       if (r[i].status[3]) n_timeout_flags++;
+      if (r[i].status[4] || r[i].has_link) link_record(r[i]);
       if (!r[i].status[0]) begin
-        if (!r[i].status[3])
-          fail($sformatf("record without capture or timeout: %s", r[i].sprint()));
+        if (!r[i].status[3] && !r[i].status[4])
+          fail($sformatf("record without capture, timeout or link status: %s", r[i].sprint()));
         else if (!timeouts_expected) fail($sformatf("unexpected timeout flag: %s", r[i].sprint()));
         continue;
       end
@@ -307,7 +461,7 @@ class ori_top_err_sb;
         2, 4: begin
           found = 1'b0;
           foreach (inj[k]) begin
-            if (found || !inj[k].dbl || inj[k].rx_router != r[i].router ||
+            if (found || !inj[k].poisons() || inj[k].rx_router != r[i].router ||
                 inj[k].rx_port != r[i].port || inj[k].vc != r[i].vc ||
                 inj[k].hdr != (r[i].kind == 2) || inj[k].syndrome != r[i].syndrome)
               continue;
@@ -349,6 +503,95 @@ class ori_top_err_sb;
     end
   endfunction
 
+  // A record with the link-layer log: some fired injection reports link events at this node
+  // (or the stuck link's sender is here); the failed bit only at the stuck link's node.
+  function void link_record(ori_top_err_rec rec);
+    bit found;
+    n_link_records++;
+    if (!cfg.link_retry) begin
+      fail($sformatf("link-layer record on a fabric without the link layer: %s", rec.sprint()));
+      return;
+    end
+    if (!rec.has_link || !rec.status[4]) begin
+      fail($sformatf("ERR_STATUS.link and the link log read disagree: %s", rec.sprint()));
+    end
+    if (rec.link_status[3] && !(stuck_set && rec.router == stuck_router)) begin
+      fail($sformatf("link failed outside the stuck link: %s", rec.sprint()));
+    end
+    found = stuck_set && rec.router == stuck_router;
+    if (found) n_stuck_records++;
+    foreach (inj[k]) begin
+      if (inj[k].link_evt == 0) continue;
+      if ((inj[k].link_evt <= 4 ? inj[k].rx_router : inj[k].tx_router) != rec.router) continue;
+      inj[k].link_captured = 1'b1;
+      found = 1'b1;
+    end
+    if (!found) fail($sformatf("link-layer record matches no injection: %s", rec.sprint()));
+    if (rec.link_status[0] == 0 && rec.link_status[3] == 0 && rec.link_status[1] == 0 &&
+        rec.link_status[2] == 0) begin
+      fail($sformatf("link-layer record with LINK_STATUS zero: %s", rec.sprint()));
+    end
+  endfunction
+
+  // Link counters of every present port of every node through the driver, against the sum of
+  // the model's predictions (header comment); LINK_FAILED zero except at the stuck link.
+  task link_final_check();
+    int          cnt        [6][7];
+    int          v;
+    int unsigned exp;
+    int unsigned retries;
+    bit   [ 5:0] ports;
+    int unsigned n_checked;
+    n_checked = 0;
+    for (int unsigned r = 0; r < cfg.num_routers; r++) begin
+      for (int unsigned p = 0; p < 6; p++) begin
+        ports[p] = (p < 5) ? cfg.port_en[r][p] : (cfg.ep_kind[r] != 0);
+      end
+      drv.link_counts(r, ports, cnt);
+      for (int unsigned p = 0; p < 6; p++) begin
+        if (!ports[p]) continue;
+        for (int unsigned k = 0; k < 6; k++) begin
+          if (stuck_set && r == stuck_router && p == stuck_port && k == 4) continue;
+          exp = (exp_link.exists(r) && exp_link[r].exists(p) && exp_link[r][p].exists(k)) ?
+              exp_link[r][p][k] : 0;
+          n_checked += exp;
+          if (cnt[p][k] != int'(exp)) begin
+            fail($sformatf(
+                 "LINK_CNT router %0d port %0d kind %0d reads %0d, the model predicts %0d",
+                 r,
+                 p,
+                 k,
+                 cnt[p][k],
+                 exp
+                 ));
+          end
+        end
+        retries = (exp_link.exists(r) && exp_link[r].exists(p) && exp_link[r][p].exists(5)) ?
+            exp_link[r][p][5] : 0;
+        if (cnt[p][6] < int'(retries) || cnt[p][6] > int'(LinkReplayDepth * retries)) begin
+          fail($sformatf(
+               "LINK_CNT router %0d port %0d replayed flits %0d, %0d replays predicted",
+               r,
+               p,
+               cnt[p][6],
+               retries
+               ));
+        end
+      end
+      drv.node_read(r, ori_top_drv::LinkFailed, v);
+      if (v != ((stuck_set && r == stuck_router) ? (1 << stuck_port) : 0)) begin
+        fail($sformatf("LINK_FAILED router %0d reads 0x%0h", r, v));
+      end
+    end
+    foreach (inj[i]) begin
+      if (inj[i].fired && inj[i].link_evt != 0 && !inj[i].link_captured) begin
+        fail($sformatf("%s: fired, no link-layer record of its node", inj[i].sprint()));
+      end
+    end
+    $display("ERRSB link layer: %0d control-wire injections fired, %0d predicted events checked, %0d link records",
+             n_link_fired, n_checked, n_link_records);
+  endtask
+
   // ------------------------------------------------------------------------------------------
   // End of test: counters of every present port through the driver, attributions, captures
   // ------------------------------------------------------------------------------------------
@@ -384,7 +627,7 @@ class ori_top_err_sb;
       end
       if (!inj[i].fired) continue;
       n_fired++;
-      if (inj[i].dbl) begin
+      if (inj[i].poisons()) begin
         node_uncorr[inj[i].rx_router] = 1;
         if (check_claims && inj[i].claims != 1) begin
           fail($sformatf(
@@ -392,6 +635,13 @@ class ori_top_err_sb;
         end
       end
     end
+    foreach (inj[i]) begin
+      if (inj[i].fired && !inj[i].poisons() && inj[i].claims != 0) begin
+        fail($sformatf("%s: %0d transactions attributed, expected none", inj[i].sprint(),
+                       inj[i].claims));
+      end
+    end
+    if (cfg.link_retry) link_final_check();
     foreach (recs[i]) node_rec[recs[i].router] = 1'b1;
     foreach (node_uncorr[r]) begin
       if (!node_rec.exists(r)) fail($sformatf("router %0d: uncorrectable errors, no record", r));

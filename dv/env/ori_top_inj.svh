@@ -4,8 +4,20 @@
 // input port, or log port 5 of the NI flit port that ejects it), the syndrome the check must
 // compute (the bench's SECDED code, ori_tb_flit_pkg, from the flit document), and the
 // (source, destination) router pairs whose packets of that VC cross the link (the model's
-// routes). An uncorrectable injection must show as exactly one affected transaction.
+// routes). An uncorrectable injection must show as exactly one affected transaction, unless
+// the fabric has the link layer with retry: then it must end in a replay and affect none.
+// With the link layer an injection may also be a control-wire injection of the link-layer
+// log (link_kind): the forward control codeword of the next flit word sent at (router,
+// port), or the next backward word that input port port of router sends; each has the
+// link's sender (tx_router, tx_port: the log port whose sender counts retries and
+// backward-word errors) and receiver (rx_router, rx_port), and the link-layer event the
+// model predicts (link_evt, ori_pkg::link_err_e) at the node that reports it.
 class ori_top_inj;
+
+  // link_kind
+  localparam int LinkNone = 0;  // flit injection (INJ_*)
+  localparam int LinkFwd = 1;  // LINK_INJ_FWD at output port `port` of `router`
+  localparam int LinkBwd = 2;  // LINK_INJ_BWD at input port `port` of `router`
 
   int unsigned         id;
   int unsigned         router;
@@ -24,11 +36,29 @@ class ori_top_inj;
   bit                  fired;
   int unsigned         claims;  // transactions attributed to it
   bit                  captured;
+  // Link layer
+  bit                  retry;  // the fabric has the link layer: no poison, a replay instead
+  int unsigned         link_kind;
+  bit          [ 31:0] link_mask;
+  int unsigned         tx_router;
+  int unsigned         tx_port;
+  int unsigned         link_evt;  // link_err_e predicted (0: none)
+  bit                  link_captured;  // a link-log record of its node was read after it fired
 
   // Error class at the receiving port: 0 header corrected, 1 header uncorrectable, 2 payload
   // corrected, 3 payload uncorrectable (ERR_CNT kind, err_type_e - 1).
   function int unsigned cls();
     return (hdr ? 0 : 2) + (dbl ? 1 : 0);
+  endfunction
+
+  // The injection poisons or discards a packet (no link layer to replay it).
+  function bit poisons();
+    return dbl && link_kind == LinkNone && !retry;
+  endfunction
+
+  // The injection starts one replay at its sender.
+  function bit replays();
+    return link_kind == LinkFwd || (link_kind == LinkNone && dbl && retry);
   endfunction
 
   function bit has_pair(int unsigned src, int unsigned dst);
@@ -37,6 +67,21 @@ class ori_top_inj;
   endfunction
 
   function string sprint();
+    if (link_kind != LinkNone) begin
+      return $sformatf(
+          "inj %0d router %0d port %0d %s mask 0x%0h (sender %0d/%0d, receiver %0d/%0d, event %0d)",
+          id,
+          router,
+          port,
+          link_kind == LinkFwd ? "forward control word" : "backward word",
+          link_mask,
+          tx_router,
+          tx_port,
+          rx_router,
+          rx_port,
+          link_evt
+      );
+    end
     return $sformatf(
         "inj %0d router %0d port %0d vc %0d %s %s (rx router %0d port %0d, syndrome 0x%02h)",
         id,

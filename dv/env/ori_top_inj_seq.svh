@@ -8,6 +8,13 @@
 // cycles of its last firing, so two injections never hit one packet at one input (the case
 // of a flit discarded before its check is thereby avoided). stop ends the loop; finish()
 // disarms what never fired (traffic stopped: nothing can fire during the disarm).
+// With the link layer (cfg.link_retry) link_pct percent of the injections are single-bit
+// control-wire injections of the link-layer log instead, half on the forward control codeword
+// of the next flit word of a link that carries flits (valid, sequence and generation bits and
+// their check bits), half on the next backward word of a link's receiver (cumulative credits,
+// sequence number of the ACK or NACK, the NACK and generation bits and their check bits); a
+// fired one is seen as its LINK_INJ_CTRL arm bit cleared. The reuse gap then applies per link,
+// whatever the VC or the kind, so that two injections never meet on one link.
 class ori_top_inj_seq;
 
   ori_top_env  env;
@@ -18,6 +25,7 @@ class ori_top_inj_seq;
   int unsigned dbl_pct;
   int unsigned reuse_gap;
   bit          allow_ni;
+  int unsigned link_pct;
   bit          stop;
   ori_top_inj  armed                                  [$];
   int unsigned last_use[bit                                [15:0]];
@@ -34,18 +42,56 @@ class ori_top_inj_seq;
     dbl_pct   = 0;
     reuse_gap = 3000;
     allow_ni  = 1'b1;
+    link_pct  = 0;
     stop      = 1'b0;
     n_armed   = 0;
     n_fired   = 0;
     n_unfired = 0;
   endfunction
 
+  // Key of the reuse gap: (router, port, VC) of the flit injection; with the link layer the
+  // link's sender (router, port), for every VC.
+  function bit [15:0] use_key(int unsigned router, int unsigned port, int unsigned vc);
+    return env.cfg.link_retry ? {router[7:0], port[3:0], 4'hF} : {router[7:0], port[3:0], vc[3:0]};
+  endfunction
+
   function bit busy(int unsigned router, int unsigned port, int unsigned vc);
     bit [15:0] key;
-    key = {router[7:0], port[3:0], vc[3:0]};
-    foreach (armed[i]) if (armed[i].router == router && armed[i].port == port) return 1'b1;
+    key = use_key(router, port, vc);
+    foreach (armed[i]) begin
+      if (armed[i].tx_router == router && armed[i].tx_port == port) return 1'b1;
+      if (armed[i].router == router && armed[i].port == port) return 1'b1;
+    end
     return last_use.exists(key) && env.ctl.cycle - last_use[key] < reuse_gap;
   endfunction
+
+  // A control-wire injection on a random link that carries flits of some pair.
+  task arm_link_random();
+    ori_top_inj  x;
+    int unsigned r;
+    int unsigned p;
+    int unsigned rx_r;
+    int unsigned rx_p;
+    bit          fwd;
+    for (int tries = 0; tries < 50; tries++) begin
+      r = $urandom_range(env.cfg.num_routers - 1);
+      p = $urandom_range(allow_ni ? 5 : 4);
+      if (!env.esb.link_present(r, p) || busy(r, p, 0)) continue;
+      if (env.esb.n_pairs(r, p, 0) + env.esb.n_pairs(r, p, 1) + env.esb.n_pairs(r, p, 2) == 0)
+        continue;
+      fwd = ($urandom_range(1) == 0);
+      if (fwd) begin
+        x = env.esb.make_link(r, p, ori_top_inj::LinkFwd,
+                              env.esb.rand_bit(env.cfg.link_fwd_cw_w));
+      end else begin
+        env.esb.link_rx(r, p, rx_r, rx_p);
+        x = env.esb.make_link(rx_r, rx_p, ori_top_inj::LinkBwd,
+                              env.esb.rand_bit(env.cfg.link_bwd_cw_w));
+      end
+      arm(x);
+      return;
+    end
+  endtask
 
   task arm_random();
     ori_top_inj  x;
@@ -54,6 +100,10 @@ class ori_top_inj_seq;
     int unsigned vc;
     bit          hdr;
     bit          dbl;
+    if (env.cfg.link_retry && $urandom_range(99) < link_pct) begin
+      arm_link_random();
+      return;
+    end
     for (int tries = 0; tries < 50; tries++) begin
       r  = $urandom_range(env.cfg.num_routers - 1);
       p  = $urandom_range(allow_ni ? 5 : 4);
@@ -77,7 +127,11 @@ class ori_top_inj_seq;
 
   task arm(ori_top_inj x);
     x.t_arm = env.ctl.cycle;
-    env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask);
+    if (x.link_kind == ori_top_inj::LinkFwd) env.drv.link_inj_arm(x.router, x.port, 1, x.link_mask,
+                                                                  0, 0);
+    else if (x.link_kind == ori_top_inj::LinkBwd)
+      env.drv.link_inj_arm(x.router, x.port, 0, 0, 1, x.link_mask);
+    else env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask);
     armed.push_back(x);
     n_armed++;
   endtask
@@ -86,10 +140,16 @@ class ori_top_inj_seq;
   task poll();
     int v;
     for (int i = armed.size() - 1; i >= 0; i--) begin
-      env.drv.inj_ctrl(armed[i].router, armed[i].port, v);
+      if (armed[i].link_kind == ori_top_inj::LinkNone) begin
+        env.drv.inj_ctrl(armed[i].router, armed[i].port, v);
+      end else begin
+        // LINK_INJ_CTRL: fwd_arm bit 0, bwd_arm bit 2; a fired one reads its arm bit 0.
+        env.drv.link_inj_ctrl(armed[i].router, armed[i].port, v);
+        v = (v & 5) != 0 ? 1 : 0;
+      end
       if ((v & 1) == 0) begin
         env.esb.on_fire(armed[i], env.ctl.cycle);
-        last_use[{armed[i].router[7:0], armed[i].port[3:0], armed[i].vc[3:0]}] = env.ctl.cycle;
+        last_use[use_key(armed[i].tx_router, armed[i].tx_port, armed[i].vc)] = env.ctl.cycle;
         n_fired++;
         armed.delete(i);
       end
@@ -108,7 +168,9 @@ class ori_top_inj_seq;
   task finish();
     poll();
     foreach (armed[i]) begin
-      env.drv.inj_disarm(armed[i].router, armed[i].port);
+      if (armed[i].link_kind == ori_top_inj::LinkNone) env.drv.inj_disarm(armed[i].router,
+                                                                             armed[i].port);
+      else env.drv.link_inj_disarm(armed[i].router, armed[i].port);
       n_unfired++;
     end
     armed.delete();

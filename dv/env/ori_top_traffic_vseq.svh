@@ -4,12 +4,14 @@
 // 1 to 16 beats, narrow sizes, partial strobes), AXI IDs 0..id_max, destinations drawn from
 // the SIs the environment enables (the region programmed at bring-up for the last SI half of
 // the time), requests to an unmapped block (decerr_pct) and illegal bursts (slverr_pct, AXI4
-// MIs only). stop ends every thread after its current transaction.
+// MIs only). pair_allowed[m][s] (default every pair) restricts the SIs of manager m. stop ends
+// every thread after its current transaction.
 class ori_top_traffic_vseq;
 
   ori_top_env  env;
   bit          mi_active  [MaxPorts];
   bit          si_allowed [MaxPorts];
+  bit          pair_allowed[MaxPorts][MaxPorts];
   int unsigned txn_per_mi;
   int unsigned write_pct;
   int unsigned decerr_pct;
@@ -29,6 +31,9 @@ class ori_top_traffic_vseq;
     sent       = 0;
     for (int unsigned m = 0; m < MaxPorts; m++) mi_active[m] = (m < env.cfg.num_mi);
     for (int unsigned s = 0; s < MaxPorts; s++) si_allowed[s] = (s < env.cfg.num_si);
+    for (int unsigned m = 0; m < MaxPorts; m++) begin
+      for (int unsigned s = 0; s < MaxPorts; s++) pair_allowed[m][s] = 1'b1;
+    end
   endfunction
 
   function ori_axi_item gen(int unsigned m);
@@ -42,7 +47,7 @@ class ori_top_traffic_vseq;
     is_write = ($urandom_range(99) < write_pct);
     id       = env.cfg.mi_lite[m] ? 0 : $urandom_range(env.cfg.id_max);
     for (int unsigned k = 0; k < env.cfg.num_si; k++) begin
-      if (si_allowed[k] && env.si_enabled[k]) cand.push_back(k);
+      if (si_allowed[k] && env.si_enabled[k] && pair_allowed[m][k]) cand.push_back(k);
     end
     mgr.addr_base.delete();
     mgr.addr_span.delete();

@@ -7,6 +7,7 @@ dv/common/ori_model_axi_dpi_pkg.sv
 dv/common/ori_axi_checker.sv
 dv/common/ori_drv_dpi_pkg.sv
 dv/common/ori_model_rel_dpi_pkg.sv
+dv/common/ori_model_link_dpi_pkg.sv
 dv/common/ori_tb_flit_pkg.sv
 +incdir+dv/tb/regs
 dv/tb/common/ori_tb_util_pkg.sv
@@ -31,6 +32,8 @@ dv/model/ori_model_axi.cpp
 dv/model/ori_model_axi_dpi.cpp
 dv/model/ori_model_rel.cpp
 dv/model/ori_model_rel_dpi.cpp
+dv/model/ori_model_link.cpp
+dv/model/ori_model_link_dpi.cpp
 sw/ori_noc_drv.c
 sw/ori_noc_topo.c
 sw/ori_noc_rel.c

@@ -2,7 +2,8 @@
 // configuration object, starts the agents, applies the power-on reset, runs the driver's
 // bring-up over DPI (identification, configuration readback, up-down tables where the fabric
 // has them, address map programming), enables both interrupts (so that any error the test
-// did not provoke is serviced and fails in the error scoreboard), then the test's body(), and
+// did not provoke is serviced and fails in the error scoreboard; +top_clkgate_off clears
+// CTRL.clkgate_en first), then the test's body(), and
 // ends with the interrupt agent settled, the error scoreboard's check of every error counter
 // of every present port through the driver (zero unless the test injected), the
 // scoreboard's and the agents' final checks and "TEST PASSED" or "TEST FAILED".
@@ -110,6 +111,15 @@ class ori_top_base_test;
     env.start();
     env.power_on_reset();
     env.bringup();
+    // +top_clkgate_off: CTRL.clkgate_en cleared (every clock gate kept on), for telling a
+    // clock-gating cause of a failure from others on the same build.
+    if ($test$plusargs("top_clkgate_off")) begin
+      int rc;
+      int outs[4];
+      env.drv.call(OriDrvCmdCtrlSet, 2, 0, 0, 0, 0, 0, rc, outs);
+      env.drv.check(rc, "ctrl_set");
+      $display("%0t CTRL.clkgate_en cleared (+top_clkgate_off)", $time);
+    end
     env.drv.irq_enable(1'b1, 1'b1);
     body();
     env.irq.settle(20000);

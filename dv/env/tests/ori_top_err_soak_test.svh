@@ -12,7 +12,16 @@
 // port read through the driver); every capture read by the interrupt service is a
 // prediction. The reuse gap of the injection sequence avoids the case that the reliability
 // specification leaves uncounted (a flit discarded before its check).
+// With the link layer with retry (cfg.link_retry) every uncorrectable injection must end in a
+// replay: no transaction may end in an error response or a timeout because of it (no timeout
+// is expected), and the link counters of every present port must equal the model's
+// predictions (ori_top_err_sb). +top_link_pct=n (top_link_soak_edge) makes n percent of the
+// injections single-bit control-wire injections of the link-layer log (ori_top_inj_seq);
+// +top_txn=n sets the transactions per manager and the minimum the test requires, and
+// +top_inj_period=n the injection period.
 class ori_top_err_soak_test extends ori_top_base_test;
+
+  int unsigned min_txn;
 
   function new(ori_top_cfg cfg, string name);
     super.new(name, cfg);
@@ -23,18 +32,24 @@ class ori_top_err_soak_test extends ori_top_base_test;
     cfg.decerr_pct  = 2;
     cfg.slverr_pct  = 2;
     cfg.txn_per_mi  = (20000 + cfg.num_mi - 1) / cfg.num_mi;
-    void'($value$plusargs("top_txn=%d", cfg.txn_per_mi));
+    min_txn         = 20000;
+    if ($value$plusargs("top_txn=%d", cfg.txn_per_mi)) min_txn = cfg.txn_per_mi * cfg.num_mi;
   endfunction
 
   virtual task body();
     ori_top_traffic_vseq vseq;
     ori_top_inj_seq      iseq;
     env.drv.timeout_setup(1024, 7);
-    env.esb.expect_timeouts();
+    // Without the link layer a lost packet ends in an MI timeout; with it nothing is lost.
+    if (!cfg.link_retry) env.esb.expect_timeouts();
     env.progress_limit = 20000;
     vseq               = new(env);
     iseq               = new(env);
     iseq.period        = 300;
+    void'($value$plusargs("top_inj_period=%d", iseq.period));
+    if ($value$plusargs("top_link_pct=%d", iseq.link_pct) && !cfg.link_retry) begin
+      fail("+top_link_pct on a fabric without the link layer (CFG_EP.link_retry 0)");
+    end
     iseq.count         = 1000000;
     iseq.dbl_pct       = 40;
     iseq.hdr_pct       = 50;
@@ -47,8 +62,8 @@ class ori_top_err_soak_test extends ori_top_base_test;
     join
     drain(600000);
     iseq.finish();
-    $display("RESULT soak_transactions %0d target >= 20000", env.sb.n_txn);
-    if (env.sb.n_txn < 20000) fail("fewer than 20,000 transactions");
+    $display("RESULT %s_transactions %0d target >= %0d", name, env.sb.n_txn, min_txn);
+    if (env.sb.n_txn < min_txn) fail($sformatf("fewer than %0d transactions", min_txn));
   endtask
 
 endclass
