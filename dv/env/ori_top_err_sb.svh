@@ -28,7 +28,9 @@
 // must lie between the predicted replays started and LinkReplayDepth (4) times that number.
 // LINK_FAILED must read zero except at a link announced with expect_stuck(). A link-log record
 // of the interrupt service is accepted at a node where a fired injection (or the announced
-// stuck link) reports link-layer events, with the failed bit only at the stuck link's node.
+// stuck link) reports link-layer events, with the failed bit only at the stuck link's node,
+// and its capture (kind, log port, sequence numbers) must be one that such an injection
+// predicts there.
 class ori_top_err_sb;
 
   localparam int unsigned LinkReplayDepth = 4;
@@ -507,6 +509,7 @@ class ori_top_err_sb;
   // (or the stuck link's sender is here); the failed bit only at the stuck link's node.
   function void link_record(ori_top_err_rec rec);
     bit found;
+    bit cap_ok;
     n_link_records++;
     if (!cfg.link_retry) begin
       fail($sformatf("link-layer record on a fabric without the link layer: %s", rec.sprint()));
@@ -520,15 +523,30 @@ class ori_top_err_sb;
     end
     found = stuck_set && rec.router == stuck_router;
     if (found) n_stuck_records++;
+    // The capture: an event an injection predicts at this node and log port, with the
+    // sequence numbers the link document gives (a control-check error reports received 0; a
+    // header or payload error is on a flit in sequence: received = expected), or the stuck
+    // link's backward-word error or failure.
+    cap_ok = !rec.link_status[0] || (found && rec.link_port == stuck_port &&
+                                     rec.link_kind inside {5, 6});
     foreach (inj[k]) begin
+      int unsigned node;
+      int unsigned port;
       if (inj[k].link_evt == 0) continue;
-      if ((inj[k].link_evt <= 4 ? inj[k].rx_router : inj[k].tx_router) != rec.router) continue;
+      node = (inj[k].link_evt <= 4) ? inj[k].rx_router : inj[k].tx_router;
+      port = (inj[k].link_evt <= 4) ? inj[k].rx_port : inj[k].tx_port;
+      if (node != rec.router) continue;
       inj[k].link_captured = 1'b1;
       found = 1'b1;
+      if (rec.link_status[0] && rec.link_kind == inj[k].link_evt && rec.link_port == port &&
+          (rec.link_kind != 1 || rec.link_rcv_seq == 0) &&
+          (!(rec.link_kind inside {3, 4}) || rec.link_rcv_seq == rec.link_exp_seq)) begin
+        cap_ok = 1'b1;
+      end
     end
     if (!found) fail($sformatf("link-layer record matches no injection: %s", rec.sprint()));
-    if (rec.link_status[0] == 0 && rec.link_status[3] == 0 && rec.link_status[1] == 0 &&
-        rec.link_status[2] == 0) begin
+    else if (!cap_ok) fail($sformatf("link capture matches no injection: %s", rec.sprint()));
+    if (rec.link_status == 0) begin
       fail($sformatf("link-layer record with LINK_STATUS zero: %s", rec.sprint()));
     end
   endfunction
@@ -578,7 +596,7 @@ class ori_top_err_sb;
                ));
         end
       end
-      drv.node_read(r, ori_top_drv::LinkFailed, v);
+      drv.link_failed(r, v);
       if (v != ((stuck_set && r == stuck_router) ? (1 << stuck_port) : 0)) begin
         fail($sformatf("LINK_FAILED router %0d reads 0x%0h", r, v));
       end

@@ -7,12 +7,14 @@
 // a backward-word injection with the every bit at the receiver (one random bit of the backward
 // codeword), so that every backward word the sender sees is bad. Expected, from the model's
 // link pair (ori_top_link_pred::stuck): LinkErrFail after LinkRetryLimit bad words in a row;
-// the test polls the sender's LINK_STATUS through the driver until failed is set, then checks
-// LINK_FAILED (the sender's log port), LINK_CAP (kind LinkErrBwd, the sender's log port,
+// the test polls the sender's LINK_STATUS through the driver (ori_noc_link_status) until
+// failed is set, then checks LINK_FAILED (ori_noc_link_failed: the sender's log port), the
+// link log read without a clear (ori_noc_link_log_read: kind LinkErrBwd, the sender's log port,
 // expected sequence number = the sender's oldest unacknowledged number, received number = the
 // word's sequence field; both 0 on a link that has carried no flit, the received one with the
 // mask's bits of the sequence field applied), at least LinkRetryLimit - 1 backward-word events
-// counted, ERR_STATUS.link of the node and its ERR_GROUP bit, IRQ_STATUS.error. It then
+// counted and the port's failed bit (ori_noc_link_port_counts), ERR_STATUS.link of the node and
+// its ERR_GROUP bit. It then
 // disarms the injection and enables the error interrupt: the driver's service must read the
 // node's link log (record with LINK_STATUS.failed) and clear it; LINK_FAILED stays set (a level
 // until reset). The traffic of the other pairs must complete without error or timeout while
@@ -44,7 +46,7 @@ class ori_top_link_stuck_test extends ori_top_base_test;
 
   task automatic poll_failed(int unsigned router, int unsigned max_polls, output int status);
     for (int unsigned n = 0; n < max_polls; n++) begin
-      env.drv.node_read(router, ori_top_drv::LinkStatus, status);
+      env.drv.link_status(router, status);
       if ((status & 8) != 0) return;
       repeat (20) @(posedge env.ctl.clk_noc);
     end
@@ -67,6 +69,7 @@ class ori_top_link_stuck_test extends ori_top_base_test;
     int unsigned         seq_lo;
     int unsigned         exp_rcv;
     int unsigned         t0;
+    ori_top_err_rec      lrec;
     tx_r = 5;
     tx_p = 2;
     void'($value$plusargs("top_stuck_router=%d", tx_r));
@@ -129,25 +132,32 @@ class ori_top_link_stuck_test extends ori_top_base_test;
                  env.ctl.cycle - t0);
         if ((st & 8) == 0) fail($sformatf("link not reported failed: LINK_STATUS 0x%0h", st));
         if ((st & 1) == 0) fail($sformatf("nothing captured: LINK_STATUS 0x%0h", st));
-        env.drv.node_read(tx_r, ori_top_drv::LinkFailed, v);
+        env.drv.link_failed(tx_r, v);
         if (v != (1 << tx_p)) fail($sformatf("LINK_FAILED reads 0x%0h", v));
-        env.drv.node_read(tx_r, ori_top_drv::LinkCap, cap);
-        if ((cap & 7) != 5 || ((cap >> 4) & 7) != int'(tx_p) || ((cap >> 16) & 8'hFF) != 0 ||
-            ((cap >> 24) & 8'hFF) != int'(exp_rcv)) begin
+        env.drv.link_log_read(tx_r, OriDrvLogNoClear, lrec, env.ctl.cycle);
+        $display("%0t STUCK link log read (no clear): %s", $time, lrec.sprint());
+        if (lrec.link_kind != 5 || lrec.link_port != tx_p || lrec.link_exp_seq != 0 ||
+            lrec.link_rcv_seq != exp_rcv || lrec.link_failed != (1 << tx_p)) begin
           fail($sformatf(
-               "LINK_CAP 0x%08h, expected kind 5 (backward word) port %0d exp 0 rcv %0d",
-               cap,
+               "link log %s, expected kind 5 (backward word) port %0d exp 0 rcv %0d",
+               lrec.sprint(),
                tx_p,
                exp_rcv
                ));
         end
-        env.drv.node_read(tx_r, ori_top_drv::LinkCntBase + 32 * int'(tx_p) + 16, v);
-        if (v < LinkRetryLimit - 1) fail($sformatf("%0d backward-word errors counted", v));
+        begin
+          int c[8];
+          env.drv.link_port_counts(tx_r, tx_p, c);
+          if (c[OriDrvLinkCntBwd] < LinkRetryLimit - 1 || c[7] != 1) begin
+            fail($sformatf("%0d backward-word errors counted, failed bit %0d", c[OriDrvLinkCntBwd],
+                           c[7]));
+          end
+        end
         env.drv.node_read(tx_r, 'h200, v);
         if ((v & 'h10) == 0) fail($sformatf("ERR_STATUS 0x%0h without the link bit", v));
         env.drv.err_group(group);
         if (((group >> tx_r) & 1) == 0) fail($sformatf("ERR_GROUP 0x%0h", group));
-        env.drv.node_read(rx_r, ori_top_drv::LinkStatus, v);
+        env.drv.link_status(rx_r, v);
         if (v != 0) fail($sformatf("receiver's LINK_STATUS (router %0d) reads 0x%0h", rx_r, v));
         env.drv.link_inj_disarm(rx_r, rx_p);
         // The service: the failed link's record.
@@ -159,9 +169,9 @@ class ori_top_link_stuck_test extends ori_top_base_test;
         end
         if (env.esb.n_stuck_records == 0) fail("the interrupt service read no record of the link");
         env.irq.settle(20000);
-        env.drv.node_read(tx_r, ori_top_drv::LinkStatus, v);
+        env.drv.link_status(tx_r, v);
         if (v != 0) fail($sformatf("LINK_STATUS 0x%0h after the service", v));
-        env.drv.node_read(tx_r, ori_top_drv::LinkFailed, v);
+        env.drv.link_failed(tx_r, v);
         if (v != (1 << tx_p)) fail($sformatf("LINK_FAILED reads 0x%0h after the service", v));
       end
     join
