@@ -106,9 +106,11 @@ the tests that check it; the sections below give what each test checks and what 
        "Link layer with retry"; link document)
      - ``link_retry_*`` (one link pair, both flit widths), ``link_router_retry_*`` (a router
        with the link layer on every port), ``formal_sva_link_receiver``, ``make formal``
-       (``link_sender``, ``link_receiver``)
-     - the NI flit port, the network and the top level with ``link_retry = 1`` (no shipped
-       configuration has it on); errors of four or more bits in one codeword
+       (``link_sender``, ``link_receiver``); the network with errors:
+       ``network_perf_edge_retry_err``; the top level through the driver:
+       ``top_link_soak_edge``, ``top_link_stuck_edge``, ``top_link_regs_edge``
+     - the sensor hub at the top level with ``link_retry = 1``; errors of four or more bits in
+       one codeword; a forward path stuck in every cycle at the top level
 
 Router
 ------
