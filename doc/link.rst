@@ -413,6 +413,17 @@ saturation throughput (>= 0.30 flits/node/cycle)    0.597                 0.595
 test                                                ``network_perf_edge``  ``network_perf_edge_retry``
 ==================================================  ====================  ====================
 
+Under errors, ``network_perf_edge_retry_err`` (run by ``make test``; the network bench's
+``+NET_INJ_PER=1000``: a two-bit header or payload flip on a random VC after every 500 to
+1,500 flits on every sending port, 0.963 per 1,000 flits as injected, the zero-load head pass
+without errors) measured 14.12 cycles at offered load 0.1 (zero-load reference 13.34 under the
+same errors) and 0.599 flits/node/cycle at saturation, with every one of the 1,324 errors
+ended by one replay (3,498 flits sent again) and all 73,495 packets checked delivered once,
+in order and unchanged. The two runs draw different random traffic (73,464 packets in the
+error-free run, 73,495 here; accepted 0.0977 and 0.0979 at offered 0.1), and the figures
+differ by less than that variation can explain, so they show no cost of the errors beyond
+it; they have no target (the requirements give none under errors).
+
 The ``link_retry = 1`` column is the shipped edge fabric (bench configuration 4); the
 ``link_retry = 0`` column is the same fabric with the link layer off, a bench configuration
 of the VC and credit layer alone (network bench configurations 0 and 1). The unit benches

@@ -138,6 +138,7 @@ Measured by `make test` (fixed seeds, Verilator); targets are the requirements'.
 | zero-load head-flit latency, corner to corner (edge, XY, link layer on as shipped) | 17 cycles | <= 18 | `network_perf_edge_retry` |
 | average latency, uniform random 4-flit packets at 0.1 flits/node/cycle (link layer on) | 14.20 cycles | within 25 % of zero load | `network_perf_edge_retry` |
 | accepted throughput when average latency passes 3x zero load (link layer on) | 0.595 flits/node/cycle | >= 0.30 | `network_perf_edge_retry` |
+| the same two with one uncorrectable error per 1,000 flits on every link (0.963 injected; every one replayed, 73,495 packets checked) | 14.12 cycles (zero load 13.34) / 0.599 flits/node/cycle | reported (no target under errors) | `network_perf_edge_retry_err` |
 | the three with the link layer off (bench configuration of the VC and credit layer) | 17 cycles / 14.20 (zero load 13.34) / 0.597 | <= 18 / within 25 % / >= 0.30 | `network_perf_edge` |
 | zero-load corner to corner with every router's clock gate on (link layer off) | 17 cycles | <= 18 | `network_gating_edge` |
 | one manager streaming 16-beat reads, 8 outstanding, zero-wait subordinate (response reservation on) | 100.0 % data-channel utilization | >= 90 % | `top_perf_edge` |
