@@ -420,9 +420,11 @@ without errors) measured 14.12 cycles at offered load 0.1 (zero-load reference 1
 same errors) and 0.599 flits/node/cycle at saturation, with every one of the 1,324 errors
 ended by one replay (3,498 flits sent again) and all 73,495 packets checked delivered once,
 in order and unchanged. The two runs draw different random traffic (73,464 packets in the
-error-free run, 73,495 here; accepted 0.0977 and 0.0979 at offered 0.1), and the figures
-differ by less than that variation can explain, so they show no cost of the errors beyond
-it; they have no target (the requirements give none under errors).
+error-free run, 73,495 here; accepted 0.0977 and 0.0979 at offered 0.1): the latency under
+errors is 0.08 cycles below the error-free run's and the saturation throughput 0.004 above,
+so the cost of the errors is smaller than the difference the traffic alone makes, which was
+not measured separately (one seed each). The figures have no target (the requirements give
+none under errors).
 
 The ``link_retry = 1`` column is the shipped edge fabric (bench configuration 4); the
 ``link_retry = 0`` column is the same fabric with the link layer off, a bench configuration
