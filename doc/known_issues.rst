@@ -25,6 +25,13 @@ it; it must always match this section. Each stays in the suite:
   (router 4, port 4) below the model's. Likely a test fault (a new injection sequence per
   phase loses the link reuse gap, so two injections can hit one packet); not confirmed.
 
+- ``top_link_soak_edge``, ``top_link_stuck_edge``, ``top_link_regs_edge`` (link layer with
+  retry at the top level, test plan "Top level: link layer with retry"): written and built
+  (Verilator's elaboration and C++ generation of the edge top-level bench passed with them),
+  but not run to completion when this was written: the edge top-level simulator build had
+  not finished on the shared machine (status below in "Verification gaps"). Until a run
+  passes they stay listed; a check that has not run is not a pass.
+
 - ``top_err_soak_hub``: two responses answered SLVERR (a W and a 16-beat R, "response before
   the SI finished the transfer") that no injection explains, and two error-log records with
   only the overflow bit set and no capture ("record without capture or timeout"); it passed
@@ -89,10 +96,19 @@ Features not yet built
 - Link layer with retry at the top level: on in the edge-compute fabric (``EdgeCfg``,
   ``EdgeYxCfg``), off on the sensor hub (``HubCfg``: its area is kept for the layout gate; a
   hub with the link layer is not offered). The driver has the link-layer functions and the top
-  bench their DPI commands and tasks, but no top-level test uses them yet: no soak with link
-  errors, no stuck-link test, no top-level test of the link-layer log, counters, failure and
-  control-wire injection. The edge top-level smoke tests run with the link layer on (results
-  under "Failing tests" and in the test plan).
+  bench their DPI commands and tasks; the top-level tests of link errors, the stuck link and
+  the link-layer log (``top_link_soak_edge``, ``top_link_stuck_edge``,
+  ``top_link_regs_edge``) exist but have not run yet ("Failing tests"). The edge top-level
+  smoke tests run with the link layer on (results under "Failing tests" and in the test
+  plan).
+- ``top_err_payload_edge`` and ``top_err_header_edge`` (found by reasoning, not run here):
+  with the link layer on in the edge fabric, their two-bit flit injections on a link end in a
+  replay (link document, "Receiver"), so the poisoned W and R beats and the discarded header
+  they are written to provoke cannot be reached on the edge top level, and their expectations
+  (SLVERR, the capture of ``ErrPlUncorr`` or ``ErrHdrUncorr``) no longer hold there; the error
+  scoreboard now predicts a replay for such an injection (no error response, link counters
+  from the model). Poison and drain remain for errors inside a router's buffers, which no
+  injection reaches, and are tested at the top level on the sensor hub only.
 - The testbench's size: ``dv/`` holds more SystemVerilog than 1.25 times the hand-written
   RTL and copied runs of 12 or more lines remain (the bench harnesses, agents, adapters and
   the test.f files); not reduced.
@@ -327,6 +343,25 @@ Verification gaps
   (``top_err_payload_hub`` got one). The counter test prints wall time through
   ``$system("date")``. The indirect window's overrun and address checks went with those
   registers; a misaligned node offset can no longer reach a node.
+- Link layer with retry at the top level (``top_link_*``, ``top_err_soak_edge``, by their
+  design; none has run yet): what an injection adds to the link-layer log is predicted by the
+  model's link pair running the same injection in isolation (``ori_top_link_pred``), not by a
+  model of every link cycle by cycle, so the prediction holds only while the reuse gap keeps
+  injections of one link apart (3,000 cycles; two errors within one replay are tested on the
+  link-pair bench only); the flits sent again are checked against a range (replays started to
+  4 times that), not exactly; the control-wire injections flip one bit; a record's LINK_CAP is
+  checked for kind, log port and the sequence-number relation of its kind (received 0 for a
+  control-check error, received = expected for a header or payload error), not the absolute
+  numbers, except in ``top_link_regs_edge`` and ``top_link_stuck_edge`` on links that carried
+  no flit before; the stuck link is stuck on its backward path only (a forward path stuck in
+  every cycle fails by replays without progress, tested on the link-pair bench only);
+  transactions held behind a dead link and answered by the MI timeout are not tested; only
+  the edge fabric, one seed each.
+- Network bench link errors (``network_perf_edge_retry_err``, ``+NET_INJ_PER``): only flit
+  injections (two bits of the header or payload codeword); no control-wire errors (the bench
+  has no link-layer log); two injections of one sending port are at least n/2 flits apart,
+  so overlapping errors and errors in replayed flits are not produced; the figures under
+  errors come from one seed and are compared with an error-free run of different traffic.
 - Link layer with retry: the link-pair, router and formal checks cover errors of up to three
   bits per codeword; the proofs cover the hub receiver, the hub sender with lookahead 1 and
   the edge sender with lookahead 2 at depth-4 k-induction, read internal signals, and assume
@@ -336,9 +371,10 @@ Verification gaps
   the gate closed only about 48 cycles of 30,000; ``busy_o`` is checked only in the two busy
   tests. The NI flit port with the link layer on is tested only inside the network bench
   (``network_traffic_hub_retry``, ``network_perf_edge_retry``) and the edge top-level tests;
-  the network bench reads the credits from the cumulative counts but has no link-layer error
-  injection and does not decode the backward word's check bits (a bad word shows as a
-  ``LinkErrBwd`` event, which fails it). The router, error-injection router and NI flit port
+  the network bench reads the credits from the cumulative counts (flits sent again from the
+  replay buffer are not counted as sent), has flit injections with the link layer on
+  (``+NET_INJ_PER``, above) but no control-wire injection, and does not decode the backward
+  word's check bits (a bad word shows as a ``LinkErrBwd`` event, which fails it). The router, error-injection router and NI flit port
   benches (link agents of the VC and credit layer) run the edge fabric with the link layer off
   (``ori_tb_cfg_pkg::vc_layer_cfg``), as do the network bench's configurations 0 and 1 (so
   ``network_perf_edge``, ``network_traffic_edge_*``, ``network_gating_edge`` and

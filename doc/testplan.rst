@@ -1530,6 +1530,10 @@ times that. The error scoreboard (``ori_top_err_sb``) sums the predictions per n
 port; at the end every link counter of every present port and LINK_FAILED of every node are
 read through the driver and compared.
 
+Status when this section was written: the three tests elaborate with the edge top-level bench
+(Verilator's elaboration and C++ generation passed) but none has run to completion; they are
+in the known-failing list until they do. ``network_perf_edge_retry_err`` ran and passed.
+
 ``top_link_soak_edge``
   Requirement: architecture, "Link layer with retry" (an uncorrectable error on a link ends in
   a replay, not in a poisoned or lost packet; control words and backward words are checked);
