@@ -35,33 +35,33 @@ class ori_top_err_sb;
 
   localparam int unsigned LinkReplayDepth = 4;
 
-  ori_top_cfg     cfg;
-  ori_top_cov     cov;
-  ori_top_drv     drv;
-  ori_top_inj     inj                                                                     [$];
-  int unsigned    exp_cnt[int][int][int];  // [router][log port][class]
-  int unsigned    errors;
-  int unsigned    n_records;
-  int unsigned    n_claims;
-  int unsigned    n_timeout_flags;
-  int unsigned    route_router;  // expected route error: router, input port, VC, src, dst
-  int unsigned    route_port;
-  int unsigned    route_vc;
-  int unsigned    route_src;
-  int unsigned    route_dst;
-  int unsigned    route_expected;
-  int unsigned    route_seen;
-  bit             timeouts_expected;
-  ori_top_err_rec recs                                                                    [$];
+  ori_top_cfg       cfg;
+  ori_top_cov       cov;
+  ori_top_drv       drv;
+  ori_top_inj       inj                                                                     [$];
+  int unsigned      exp_cnt[int][int][int];  // [router][log port][class]
+  int unsigned      errors;
+  int unsigned      n_records;
+  int unsigned      n_claims;
+  int unsigned      n_timeout_flags;
+  int unsigned      route_router;  // expected route error: router, input port, VC, src, dst
+  int unsigned      route_port;
+  int unsigned      route_vc;
+  int unsigned      route_src;
+  int unsigned      route_dst;
+  int unsigned      route_expected;
+  int unsigned      route_seen;
+  bit               timeouts_expected;
+  ori_top_err_rec   recs                                                                    [$];
   // Link layer
   ori_top_link_pred pred;
-  int unsigned    exp_link[int][int][int];  // [router][log port][LINK_CNT kind 0..5]
-  int unsigned    n_link_records;
-  int unsigned    n_link_fired;
-  bit             stuck_set;
-  int unsigned    stuck_router;  // sender of the stuck link: its node and log port
-  int unsigned    stuck_port;
-  int unsigned    n_stuck_records;
+  int unsigned      exp_link[int][int][int];  // [router][log port][LINK_CNT kind 0..5]
+  int unsigned      n_link_records;
+  int unsigned      n_link_fired;
+  bit               stuck_set;
+  int unsigned      stuck_router;  // sender of the stuck link: its node and log port
+  int unsigned      stuck_port;
+  int unsigned      n_stuck_records;
 
   function new(ori_top_cfg cfg, ori_top_cov cov, ori_top_drv drv);
     this.cfg          = cfg;
@@ -285,8 +285,8 @@ class ori_top_err_sb;
   // A random one-bit mask inside a codeword of n bits.
   function bit [31:0] rand_bit(int unsigned n);
     bit [31:0] m;
-    m                          = '0;
-    m[$urandom_range(n - 1)] = 1'b1;
+    m                      = '0;
+    m[$urandom_range(n-1)] = 1'b1;
     return m;
   endfunction
 
@@ -300,7 +300,7 @@ class ori_top_err_sb;
     case (x.link_kind)
       ori_top_inj::LinkFwd: kind = ori_top_link_pred::KindFwd;
       ori_top_inj::LinkBwd: kind = ori_top_link_pred::KindBwd;
-      default: kind = x.hdr ? ori_top_link_pred::KindHdr : ori_top_link_pred::KindPl;
+      default:              kind = x.hdr ? ori_top_link_pred::KindHdr : ori_top_link_pred::KindPl;
     endcase
     pred.isolated(kind, x.link_kind != ori_top_inj::LinkNone ? x.link_mask : x.hdr_mask,
                   x.pl_mask[95:0]);
@@ -373,9 +373,9 @@ class ori_top_err_sb;
       cov.sample_err(x.cls(), x.rx_port, x.vc);
       return;
     end
-    r        = int'(x.rx_router);
-    p        = int'(x.rx_port);
-    k        = int'(x.cls());
+    r = int'(x.rx_router);
+    p = int'(x.rx_port);
+    k = int'(x.cls());
     if (!exp_cnt.exists(r) || !exp_cnt[r].exists(p) || !exp_cnt[r][p].exists(k)) begin
       exp_cnt[r][p][k] = 0;
     end
@@ -537,7 +537,7 @@ class ori_top_err_sb;
       port = (inj[k].link_evt <= 4) ? inj[k].rx_port : inj[k].tx_port;
       if (node != rec.router) continue;
       inj[k].link_captured = 1'b1;
-      found = 1'b1;
+      found                = 1'b1;
       if (rec.link_status[0] && rec.link_kind == inj[k].link_evt && rec.link_port == port &&
           (rec.link_kind != 1 || rec.link_rcv_seq == 0) &&
           (!(rec.link_kind inside {3, 4}) || rec.link_rcv_seq == rec.link_exp_seq)) begin
@@ -554,12 +554,12 @@ class ori_top_err_sb;
   // Link counters of every present port of every node through the driver, against the sum of
   // the model's predictions (header comment); LINK_FAILED zero except at the stuck link.
   task link_final_check();
-    int          cnt        [6][7];
-    int          v;
-    int unsigned exp;
-    int unsigned retries;
-    bit   [ 5:0] ports;
-    int unsigned n_checked;
+    int                cnt       [6][7];
+    int                v;
+    int unsigned       exp;
+    int unsigned       retries;
+    bit          [5:0] ports;
+    int unsigned       n_checked;
     n_checked = 0;
     for (int unsigned r = 0; r < cfg.num_routers; r++) begin
       for (int unsigned p = 0; p < 6; p++) begin
@@ -606,8 +606,8 @@ class ori_top_err_sb;
         fail($sformatf("%s: fired, no link-layer record of its node", inj[i].sprint()));
       end
     end
-    $display("ERRSB link layer: %0d control-wire injections fired, %0d predicted events checked, %0d link records",
-             n_link_fired, n_checked, n_link_records);
+    $display("ERRSB link layer: %0d control-wire injections fired, %0d predicted events %s%0d",
+             n_link_fired, n_checked, "checked, link records ", n_link_records);
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -655,8 +655,8 @@ class ori_top_err_sb;
     end
     foreach (inj[i]) begin
       if (inj[i].fired && !inj[i].poisons() && inj[i].claims != 0) begin
-        fail($sformatf("%s: %0d transactions attributed, expected none", inj[i].sprint(),
-                       inj[i].claims));
+        fail($sformatf(
+             "%s: %0d transactions attributed, expected none", inj[i].sprint(), inj[i].claims));
       end
     end
     if (cfg.link_retry) link_final_check();

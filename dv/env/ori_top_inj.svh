@@ -19,31 +19,31 @@ class ori_top_inj;
   localparam int LinkFwd = 1;  // LINK_INJ_FWD at output port `port` of `router`
   localparam int LinkBwd = 2;  // LINK_INJ_BWD at input port `port` of `router`
 
-  int unsigned         id;
-  int unsigned         router;
-  int unsigned         port;
-  int unsigned         vc;
-  bit                  hdr;  // header codeword (1) or payload codeword (0)
-  bit                  dbl;  // two bits: uncorrectable
-  bit          [ 31:0] hdr_mask;
-  bit          [127:0] pl_mask;
-  int unsigned         rx_router;
-  int unsigned         rx_port;
-  int unsigned         syndrome;
-  bit          [ 15:0] pairs                                               [$];  // {src, dst}
-  int unsigned         t_arm;
-  int unsigned         t_fire;
-  bit                  fired;
-  int unsigned         claims;  // transactions attributed to it
-  bit                  captured;
+  int unsigned id;
+  int unsigned router;
+  int unsigned port;
+  int unsigned vc;
+  bit hdr;  // header codeword (1) or payload codeword (0)
+  bit dbl;  // two bits: uncorrectable
+  bit [31:0] hdr_mask;
+  bit [127:0] pl_mask;
+  int unsigned rx_router;
+  int unsigned rx_port;
+  int unsigned syndrome;
+  bit [15:0] pairs[$];  // {src, dst}
+  int unsigned t_arm;
+  int unsigned t_fire;
+  bit fired;
+  int unsigned claims;  // transactions attributed to it
+  bit captured;
   // Link layer
-  bit                  retry;  // the fabric has the link layer: no poison, a replay instead
-  int unsigned         link_kind;
-  bit          [ 31:0] link_mask;
-  int unsigned         tx_router;
-  int unsigned         tx_port;
-  int unsigned         link_evt;  // link_err_e predicted (0: none)
-  bit                  link_captured;  // a link-log record of its node was read after it fired
+  bit retry;  // the fabric has the link layer: no poison, a replay instead
+  int unsigned link_kind;
+  bit [31:0] link_mask;
+  int unsigned tx_router;
+  int unsigned tx_port;
+  int unsigned link_evt;  // link_err_e predicted (0: none)
+  bit link_captured;  // a link-log record of its node was read after it fired
 
   // Error class at the receiving port: 0 header corrected, 1 header uncorrectable, 2 payload
   // corrected, 3 payload uncorrectable (ERR_CNT kind, err_type_e - 1).

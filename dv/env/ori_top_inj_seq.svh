@@ -81,8 +81,7 @@ class ori_top_inj_seq;
         continue;
       fwd = ($urandom_range(1) == 0);
       if (fwd) begin
-        x = env.esb.make_link(r, p, ori_top_inj::LinkFwd,
-                              env.esb.rand_bit(env.cfg.link_fwd_cw_w));
+        x = env.esb.make_link(r, p, ori_top_inj::LinkFwd, env.esb.rand_bit(env.cfg.link_fwd_cw_w));
       end else begin
         env.esb.link_rx(r, p, rx_r, rx_p);
         x = env.esb.make_link(rx_r, rx_p, ori_top_inj::LinkBwd,
@@ -127,8 +126,8 @@ class ori_top_inj_seq;
 
   task arm(ori_top_inj x);
     x.t_arm = env.ctl.cycle;
-    if (x.link_kind == ori_top_inj::LinkFwd) env.drv.link_inj_arm(x.router, x.port, 1, x.link_mask,
-                                                                  0, 0);
+    if (x.link_kind == ori_top_inj::LinkFwd)
+      env.drv.link_inj_arm(x.router, x.port, 1, x.link_mask, 0, 0);
     else if (x.link_kind == ori_top_inj::LinkBwd)
       env.drv.link_inj_arm(x.router, x.port, 0, 0, 1, x.link_mask);
     else env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask);
@@ -168,8 +167,8 @@ class ori_top_inj_seq;
   task finish();
     poll();
     foreach (armed[i]) begin
-      if (armed[i].link_kind == ori_top_inj::LinkNone) env.drv.inj_disarm(armed[i].router,
-                                                                             armed[i].port);
+      if (armed[i].link_kind == ori_top_inj::LinkNone)
+        env.drv.inj_disarm(armed[i].router, armed[i].port);
       else env.drv.link_inj_disarm(armed[i].router, armed[i].port);
       n_unfired++;
     end

@@ -123,8 +123,8 @@ class ori_top_link_pred;
           0
       );
       if (rc < 0) begin
-        fail($sformatf("model pair rule broken: %s", ori_model_link_dpi_pkg::ori_model_link_error(
-                       h)));
+        fail($sformatf("model pair rule broken: %s", ori_model_link_dpi_pkg::ori_model_link_error(h)
+             ));
         return;
       end
       if (offer_id >= 0) sent++;
@@ -152,8 +152,8 @@ class ori_top_link_pred;
     replayed = ori_model_link_dpi_pkg::ori_model_link_stat(h, ori_model_link_dpi_pkg::LsReplayed);
     accepted = ori_model_link_dpi_pkg::ori_model_link_stat(h, ori_model_link_dpi_pkg::LsAccepted);
     if (!bwd_every && accepted != n_flits) begin
-      fail($sformatf("kind %0d mask 0x%0h: %0d of %0d flits accepted", kind, mask, accepted,
-                     n_flits));
+      fail($sformatf("kind %0d mask 0x%0h: %0d of %0d flits accepted", kind, mask, accepted, n_flits
+           ));
     end
   endfunction
 

@@ -9,9 +9,9 @@
 class ori_top_traffic_vseq;
 
   ori_top_env  env;
-  bit          mi_active  [MaxPorts];
-  bit          si_allowed [MaxPorts];
-  bit          pair_allowed[MaxPorts][MaxPorts];
+  bit          mi_active   [MaxPorts];
+  bit          si_allowed  [MaxPorts];
+  bit          pair_allowed[MaxPorts] [MaxPorts];
   int unsigned txn_per_mi;
   int unsigned write_pct;
   int unsigned decerr_pct;

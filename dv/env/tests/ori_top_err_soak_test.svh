@@ -50,9 +50,9 @@ class ori_top_err_soak_test extends ori_top_base_test;
     if ($value$plusargs("top_link_pct=%d", iseq.link_pct) && !cfg.link_retry) begin
       fail("+top_link_pct on a fabric without the link layer (CFG_EP.link_retry 0)");
     end
-    iseq.count         = 1000000;
-    iseq.dbl_pct       = 40;
-    iseq.hdr_pct       = 50;
+    iseq.count   = 1000000;
+    iseq.dbl_pct = 40;
+    iseq.hdr_pct = 50;
     fork
       begin
         vseq.run();

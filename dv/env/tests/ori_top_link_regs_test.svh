@@ -45,16 +45,19 @@ class ori_top_link_regs_test extends ori_top_base_test;
   task automatic expect_read(int unsigned r, int offset, int exp, string what);
     int v;
     env.drv.node_read(r, offset, v);
-    if (v != exp) fail($sformatf("%s: router %0d offset 0x%03h reads 0x%0h, expected 0x%0h", what, r,
-                                 offset, v, exp));
+    if (v != exp)
+      fail($sformatf(
+           "%s: router %0d offset 0x%03h reads 0x%0h, expected 0x%0h", what, r, offset, v, exp));
   endtask
 
   task automatic expect_err(int unsigned r, bit write, int offset, string what);
     int v;
     int rc;
     env.drv.node_access(write, r, offset, 32'h5A5A_5A5A, v, rc);
-    if (rc == 0) fail($sformatf("%s: router %0d %s 0x%03h answered no error", what, r,
-                                write ? "write" : "read", offset));
+    if (rc == 0)
+      fail($sformatf(
+           "%s: router %0d %s 0x%03h answered no error", what, r, write ? "write" : "read", offset
+           ));
   endtask
 
   // Waits until the injection of log port p of router r has fired (its arm bits read 0).
@@ -69,21 +72,21 @@ class ori_top_link_regs_test extends ori_top_base_test;
   endtask
 
   virtual task body();
-    int unsigned tx_r;
-    int unsigned tx_p;
-    int unsigned rx_r;
-    int unsigned rx_p;
-    int unsigned si;
-    int unsigned mi;
-    int          cnt         [6][7];
-    int          v;
-    int          cap;
-    int          seq_lo;
-    int unsigned absent;
+    int unsigned        tx_r;
+    int unsigned        tx_p;
+    int unsigned        rx_r;
+    int unsigned        rx_p;
+    int unsigned        si;
+    int unsigned        mi;
+    int                 cnt    [6][7];
+    int                 v;
+    int                 cap;
+    int                 seq_lo;
+    int unsigned        absent;
     bit          [31:0] mask;
-    bit          found;
-    ori_top_inj  x;
-    ori_axi_item it;
+    bit                 found;
+    ori_top_inj         x;
+    ori_axi_item        it;
     tx_r = 0;
     tx_p = 2;
     void'($value$plusargs("top_link_router=%d", tx_r));
@@ -101,8 +104,8 @@ class ori_top_link_regs_test extends ori_top_base_test;
       env.drv.link_counts(r, ports_of(r), cnt);
       for (int p = 0; p < 6; p++) begin
         for (int k = 0; k < 7; k++) begin
-          if (cnt[p][k] != 0) fail($sformatf("reset: LINK_CNT %0d/%0d/%0d reads %0d", r, p, k,
-                                             cnt[p][k]));
+          if (cnt[p][k] != 0)
+            fail($sformatf("reset: LINK_CNT %0d/%0d/%0d reads %0d", r, p, k, cnt[p][k]));
         end
       end
     end
@@ -112,7 +115,7 @@ class ori_top_link_regs_test extends ori_top_base_test;
       if (r != 0 && r != 5 && r != cfg.num_routers - 1) continue;
       for (int p = 0; p < 6; p++) begin
         bit [31:0] pat;
-        if (!ports_of(r)[p]) continue;
+        if (!ports_of(r) [p]) continue;
         for (int k = 0; k < 2; k++) begin
           pat = (k == 0) ? 32'hA5C3_0F96 ^ (32'(r) << 8) ^ 32'(p) : ~(32'h1234_5678 + 32'(p));
           env.drv.node_write(r, ori_top_drv::LinkInjBase + 16 * p + 4, int'(pat));
@@ -130,7 +133,7 @@ class ori_top_link_regs_test extends ori_top_base_test;
     absent = 0;
     for (int unsigned r = 0; r < cfg.num_routers && absent == 0; r++) begin
       for (int p = 1; p < 5; p++) begin
-        if (ports_of(r)[p]) continue;
+        if (ports_of(r) [p]) continue;
         env.drv.node_write(r, ori_top_drv::LinkInjBase + 16 * p + 4, 'hFFFF);
         env.drv.node_write(r, ori_top_drv::LinkInjBase + 16 * p, 'h5);
         expect_read(r, ori_top_drv::LinkInjBase + 16 * p + 4, 0, "absent port LINK_INJ_FWD");
@@ -156,8 +159,9 @@ class ori_top_link_regs_test extends ori_top_base_test;
     found = 1'b0;
     for (int unsigned m = 0; m < cfg.num_mi && !found; m++) begin
       for (int unsigned s = 0; s < cfg.num_si && !found; s++) begin
-        if (env.esb.path_uses(cfg.mi_router[m], cfg.si_router[s], tx_r, tx_p) &&
-            !cfg.mi_lite[m]) begin
+        if (env.esb.path_uses(
+                cfg.mi_router[m], cfg.si_router[s], tx_r, tx_p
+            ) && !cfg.mi_lite[m]) begin
           mi    = m;
           si    = s;
           found = 1'b1;
@@ -201,7 +205,8 @@ class ori_top_link_regs_test extends ori_top_base_test;
     env.esb.link_cleared(rx_r);
     env.drv.link_counts(rx_r, ports_of(rx_r), cnt);
     foreach (cnt[p, k]) begin
-      if (cnt[p][k] != 0) fail($sformatf("LINK_CLEAR: LINK_CNT %0d/%0d reads %0d", p, k, cnt[p][k]));
+      if (cnt[p][k] != 0)
+        fail($sformatf("LINK_CLEAR: LINK_CNT %0d/%0d reads %0d", p, k, cnt[p][k]));
     end
     expect_read(rx_r, ori_top_drv::LinkStatus, 1, "LINK_CLEAR leaves LINK_STATUS");
     env.drv.node_write(rx_r, ori_top_drv::LinkStatus, 1);

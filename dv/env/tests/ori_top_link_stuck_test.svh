@@ -35,13 +35,9 @@ class ori_top_link_stuck_test extends ori_top_base_test;
 
   // The pair (m, s) has a packet on (router, port): request and write data from the MI, the
   // response from the SI.
-  function bit pair_crosses(int unsigned m, int unsigned s, int unsigned router,
-                            int unsigned port);
-    return env.esb.path_uses(
-        cfg.mi_router[m], cfg.si_router[s], router, port
-    ) || env.esb.path_uses(
-        cfg.si_router[s], cfg.mi_router[m], router, port
-    );
+  function bit pair_crosses(int unsigned m, int unsigned s, int unsigned router, int unsigned port);
+    return env.esb.path_uses(cfg.mi_router[m], cfg.si_router[s], router, port) ||
+        env.esb.path_uses(cfg.si_router[s], cfg.mi_router[m], router, port);
   endfunction
 
   task automatic poll_failed(int unsigned router, int unsigned max_polls, output int status);
@@ -53,23 +49,23 @@ class ori_top_link_stuck_test extends ori_top_base_test;
   endtask
 
   virtual task body();
-    ori_top_traffic_vseq vseq;
-    ori_top_traffic_vseq vseq2;
-    int unsigned         tx_r;
-    int unsigned         tx_p;
-    int unsigned         rx_r;
-    int unsigned         rx_p;
-    int unsigned         n_left;
-    int unsigned         n_run;
-    bit          [ 31:0] mask;
-    int                  v;
-    int                  st;
-    int                  cap;
-    int                  group;
-    int unsigned         seq_lo;
-    int unsigned         exp_rcv;
-    int unsigned         t0;
-    ori_top_err_rec      lrec;
+    ori_top_traffic_vseq        vseq;
+    ori_top_traffic_vseq        vseq2;
+    int unsigned                tx_r;
+    int unsigned                tx_p;
+    int unsigned                rx_r;
+    int unsigned                rx_p;
+    int unsigned                n_left;
+    int unsigned                n_run;
+    bit                  [31:0] mask;
+    int                         v;
+    int                         st;
+    int                         cap;
+    int                         group;
+    int unsigned                seq_lo;
+    int unsigned                exp_rcv;
+    int unsigned                t0;
+    ori_top_err_rec             lrec;
     tx_r = 5;
     tx_p = 2;
     void'($value$plusargs("top_stuck_router=%d", tx_r));
@@ -106,8 +102,9 @@ class ori_top_link_stuck_test extends ori_top_base_test;
     vseq2.decerr_pct = 0;
     vseq2.slverr_pct = 0;
     vseq2.txn_per_mi = 10;
-    $display("%0t STUCK link router %0d port %0d -> router %0d port %0d: %0d pairs cross it, %0d %s",
-             $time, tx_r, tx_p, rx_r, rx_p, n_left, n_run, "run during the failure");
+    $display(
+        "%0t STUCK link router %0d port %0d -> router %0d port %0d: %0d pairs cross it, %0d %s",
+        $time, tx_r, tx_p, rx_r, rx_p, n_left, n_run, "run during the failure");
     if (n_left == 0 || n_run == 0) fail("the link is crossed by no pair or by every pair");
     // The model: the backward word bad in every cycle.
     mask = env.esb.rand_bit(cfg.link_bwd_cw_w);
@@ -149,8 +146,8 @@ class ori_top_link_stuck_test extends ori_top_base_test;
           int c[8];
           env.drv.link_port_counts(tx_r, tx_p, c);
           if (c[OriDrvLinkCntBwd] < LinkRetryLimit - 1 || c[7] != 1) begin
-            fail($sformatf("%0d backward-word errors counted, failed bit %0d", c[OriDrvLinkCntBwd],
-                           c[7]));
+            fail($sformatf(
+                 "%0d backward-word errors counted, failed bit %0d", c[OriDrvLinkCntBwd], c[7]));
           end
         end
         env.drv.node_read(tx_r, 'h200, v);

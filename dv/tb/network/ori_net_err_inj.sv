@@ -39,10 +39,10 @@ module ori_net_err_inj #(
   localparam int unsigned PlCwW = Cfg.flit_data_w + pl_chk_w(Cfg);
 
   int unsigned     per;
-  inj_t            inj_q     [NumSenders];
-  int unsigned     gap_q     [NumSenders];
-  bit              present   [NumSenders];
-  longint unsigned fires_q   [NumSenders];
+  inj_t            inj_q   [NumSenders];
+  int unsigned     gap_q   [NumSenders];
+  bit              present [NumSenders];
+  longint unsigned fires_q [NumSenders];
   longint unsigned n_fired;
   longint unsigned n_hdr;
   longint unsigned n_flits;
@@ -82,8 +82,7 @@ module ori_net_err_inj #(
     for (int unsigned s = 0; s < NumSenders; s++) begin
       inj_q[s]   = '0;
       fires_q[s] = 0;
-      present[s] = (s >= NumRouters * NumPorts) ||
-          port_en(Cfg, s / NumPorts)[s % NumPorts];
+      present[s] = (s >= NumRouters * NumPorts) || port_en(Cfg, s / NumPorts) [s%NumPorts];
       gap_q[s]   = (per == 0) ? 0 : draw_gap();
     end
   end

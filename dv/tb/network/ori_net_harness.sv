@@ -165,8 +165,9 @@ module ori_net_harness #(
     // A flit sent again from the replay buffer (link_perf_t.replay, in the cycle the link
     // register holds it) took its credit at its first sending: only first sendings count.
     assign mon.inj_valid[e] = ni_to_net_fwd[e].valid & {NumVc{~ni_link_perf_o[e].replay}};
-    assign mon.ej_valid[e] = net_to_ni_fwd[e].valid &
-        {NumVc{~net_link_perf_o[ep_router(Cfg, e)][PortLocal].replay}};
+    assign mon.ej_valid[e] = net_to_ni_fwd[e].valid & {NumVc{~net_link_perf_o[ep_router(
+        Cfg, e
+    )][PortLocal].replay}};
 
     if (Cfg.link_retry) begin : gen_cum
       // Cumulative count of VC v: bits [CredW*v +: CredW] of the backward codeword (link

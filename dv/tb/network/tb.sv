@@ -107,10 +107,10 @@ module tb #(
   end
 
   // Link error injection (+NET_INJ_PER; off without it).
-  inj_t            [NumRouters-1:0][NumPorts-1:0] net_inj;
-  logic            [NumRouters-1:0][NumPorts-1:0] net_fire;
-  inj_t            [     NumEp-1:0]               ni_inj;
-  logic            [     NumEp-1:0]               ni_fire;
+  inj_t [NumRouters-1:0][NumPorts-1:0] net_inj;
+  logic [NumRouters-1:0][NumPorts-1:0] net_fire;
+  inj_t [     NumEp-1:0]               ni_inj;
+  logic [     NumEp-1:0]               ni_fire;
 
   ori_net_err_inj #(
       .Cfg(Cfg)
@@ -197,8 +197,8 @@ module tb #(
   // Every other link event stays an error.
   longint unsigned link_hdr_evts;
   longint unsigned link_pl_evts;
-  longint unsigned link_retries[NumRouters*NumPorts+NumEp];
-  longint unsigned link_replays[NumRouters*NumPorts+NumEp];
+  longint unsigned link_retries  [NumRouters*NumPorts+NumEp];
+  longint unsigned link_replays  [NumRouters*NumPorts+NumEp];
 
   initial begin
     link_hdr_evts = 0;
@@ -252,9 +252,10 @@ module tb #(
              u_err_inj.n_fired - u_err_inj.n_hdr);
     $display("network bench: %0d replays started, %0d flits sent again", retries, replays);
     if (u_err_inj.n_flits > 0) begin
-      $display("RESULT link_error_rate_per_1000_flits %0.3f (one uncorrectable error per %0d flits %s",
-               1000.0 * real'(u_err_inj.n_fired) / real'(u_err_inj.n_flits), u_err_inj.per,
-               "and link asked)");
+      $display(
+          "RESULT link_error_rate_per_1000_flits %0.3f (one uncorrectable error per %0d flits %s",
+          1000.0 * real'(u_err_inj.n_fired) / real'(u_err_inj.n_flits), u_err_inj.per,
+          "and link asked)");
     end
     return fails;
   endfunction
@@ -275,8 +276,12 @@ module tb #(
             $error("cycle %0d: router %0d port %0d payload event %s", u_mon.cycle, r, p, evt_text(
                    net_pl_err[r][p]));
           end
-          if (!link_expected(net_link_rx_evt[r][p], net_link_tx_evt[r][p], net_link_perf[r][p],
-                             r * NumPorts + p)) begin
+          if (!link_expected(
+                  net_link_rx_evt[r][p],
+                  net_link_tx_evt[r][p],
+                  net_link_perf[r][p],
+                  r * NumPorts + p
+              )) begin
             u_mon.err_count <= u_mon.err_count + 1;
             $error("cycle %0d: router %0d port %0d link layer: receiver %s; sender %s",
                    u_mon.cycle, r, p, net_link_rx_evt[r][p].kind.name(), link_text(
@@ -290,8 +295,9 @@ module tb #(
           $error("cycle %0d: NI %0d ejection events: header %s, payload %s", u_mon.cycle,
                  ep_router(Cfg, e), evt_text(ni_hdr_err[e]), evt_text(ni_pl_err[e]));
         end
-        if (!link_expected(ni_link_rx_evt[e], ni_link_tx_evt[e], ni_link_perf[e],
-                           NumRouters * NumPorts + e)) begin
+        if (!link_expected(
+                ni_link_rx_evt[e], ni_link_tx_evt[e], ni_link_perf[e], NumRouters * NumPorts + e
+            )) begin
           u_mon.err_count <= u_mon.err_count + 1;
           $error("cycle %0d: NI %0d link layer: receiver %s; sender %s", u_mon.cycle, ep_router(
                  Cfg, e), ni_link_rx_evt[e].kind.name(), link_text(ni_link_tx_evt[e],
