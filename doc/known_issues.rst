@@ -25,12 +25,24 @@ it; it must always match this section. Each stays in the suite:
   (router 4, port 4) below the model's. Likely a test fault (a new injection sequence per
   phase loses the link reuse gap, so two injections can hit one packet); not confirmed.
 
-- ``top_link_soak_edge``, ``top_link_stuck_edge``, ``top_link_regs_edge`` (link layer with
-  retry at the top level, test plan "Top level: link layer with retry"): written and built
-  (Verilator's elaboration and C++ generation of the edge top-level bench passed with them),
-  but not run to completion when this was written: the edge top-level simulator build had
-  not finished on the shared machine (status below in "Verification gaps"). Until a run
-  passes they stay listed; a check that has not run is not a pass.
+- ``top_link_regs_edge`` finds an RTL fault in the link-layer log's decode: every access of
+  LINK_INJ_CTRL, LINK_INJ_FWD and LINK_INJ_BWD (node offsets 0xD00 + 16p, + 4, + 8 by the
+  reliability specification, "Link-layer log", and by the driver's
+  ``ORI_NOC_LINK_INJ_BASE``) answers the node error. First seen at 96.42 us of simulated time
+  (NoC cycle about 48,210), the test's first write of LINK_INJ_FWD at router 0 (offset 0xD04):
+  the driver returns -7 (node access answered with an error) and the read-back gives 0; the
+  same at every port of routers 0 and 5. By reading: ``ori_rel_pkg::LinkBlockInj0`` is
+  ``6'h30``, compared with offset[9:4] in ``ori_link_log`` (``acc_inj_block``, ``hit_inj``),
+  which decodes the injection blocks at 0xF00 + 16p; the specification's 0xD00 is offset[9:4]
+  = ``6'h10``. The reset-state reads of LINK_STATUS, LINK_FAILED, LINK_CAP and every link
+  counter (``ori_noc_link_port_counts``) passed before it on every node. Not fixed (RTL);
+  with it no control-wire injection can be armed through the driver, so the control-wire
+  parts of ``top_link_soak_edge`` and ``top_link_stuck_edge`` cannot pass either. No unit
+  test of the link-layer log's registers exists that would have found it.
+- ``top_link_soak_edge``, ``top_link_stuck_edge`` (link layer with retry at the top level,
+  test plan "Top level: link layer with retry"): they arm control-wire injections through
+  the driver, which the decode fault above refuses; results of their runs on this tree are in
+  the test plan.
 
 - ``top_err_soak_hub``: two responses answered SLVERR (a W and a 16-beat R, "response before
   the SI finished the transfer") that no injection explains, and two error-log records with
@@ -98,7 +110,8 @@ Features not yet built
   hub with the link layer is not offered). The driver has the link-layer functions and the top
   bench their DPI commands and tasks; the top-level tests of link errors, the stuck link and
   the link-layer log (``top_link_soak_edge``, ``top_link_stuck_edge``,
-  ``top_link_regs_edge``) exist but have not run yet ("Failing tests"). The edge top-level
+  ``top_link_regs_edge``) exist and fail on the link-layer log's injection decode ("Failing
+  tests"). The edge top-level
   smoke tests run with the link layer on (results under "Failing tests" and in the test
   plan).
 - ``top_err_payload_edge`` and ``top_err_header_edge`` (found by reasoning, not run here):
@@ -344,7 +357,7 @@ Verification gaps
   ``$system("date")``. The indirect window's overrun and address checks went with those
   registers; a misaligned node offset can no longer reach a node.
 - Link layer with retry at the top level (``top_link_*``, ``top_err_soak_edge``, by their
-  design; none has run yet): what an injection adds to the link-layer log is predicted by the
+  design): what an injection adds to the link-layer log is predicted by the
   model's link pair running the same injection in isolation (``ori_top_link_pred``), not by a
   model of every link cycle by cycle, so the prediction holds only while the reuse gap keeps
   injections of one link apart (3,000 cycles; two errors within one replay are tested on the
