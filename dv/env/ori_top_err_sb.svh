@@ -456,7 +456,8 @@ class ori_top_err_sb;
       if (!r[i].status[0]) begin
         if (!r[i].status[3] && !r[i].status[4])
           fail($sformatf("record without capture, timeout or link status: %s", r[i].sprint()));
-        else if (!timeouts_expected) fail($sformatf("unexpected timeout flag: %s", r[i].sprint()));
+        else if (r[i].status[3] && !timeouts_expected)
+          fail($sformatf("unexpected timeout flag: %s", r[i].sprint()));
         continue;
       end
       case (r[i].kind)
