@@ -1540,7 +1540,7 @@ in the known-failing list until they do. ``network_perf_edge_retry_err`` ran and
   link document, "Receiver", "Sender", "Lost NACK", "Cumulative credits". The error soak
   (``ori_top_err_soak_test``, the machinery of ``top_err_soak_edge``) with
   ``+top_link_pct=50``: random traffic of every MI to every SI (2 % DECERR, 2 % illegal
-  bursts), 250 transactions per MI, an injection every 200 NoC cycles (at most four armed,
+  bursts), 600 transactions per MI, an injection every 100 NoC cycles (at most four armed,
   one per link): half of them flit injections (header or payload, one bit 60 %, two bits
   40 %), half single-bit control-wire injections of the link-layer log, in turn on the forward
   control codeword of the next flit word of a link that carries flits (valid, sequence,
@@ -1565,7 +1565,7 @@ in the known-failing list until they do. ``network_perf_edge_retry_err`` ran and
   that fails a bounded number of replays in a row is reported failed: event, error log,
   interrupt). The link from router 5 East to router 6 (``+top_stuck_router``,
   ``+top_stuck_port``): every (MI, SI) pair whose request, write or response packets cross it
-  (model routes) is left out of the traffic; the other pairs run random traffic, 60
+  (model routes) is left out of the traffic; the other pairs run random traffic, 40
   transactions per MI. With the error interrupt disabled, a backward-word injection with the
   every bit is armed at the link's receiver (one random bit of the backward codeword).
   Checks: the sender's LINK_STATUS shows failed and captured (polled through the driver),
