@@ -39,10 +39,22 @@ it; it must always match this section. Each stays in the suite:
   with it no control-wire injection can be armed through the driver, so the control-wire
   parts of ``top_link_soak_edge`` and ``top_link_stuck_edge`` cannot pass either. No unit
   test of the link-layer log's registers exists that would have found it.
-- ``top_link_soak_edge``, ``top_link_stuck_edge`` (link layer with retry at the top level,
-  test plan "Top level: link layer with retry"): they arm control-wire injections through
-  the driver, which the decode fault above refuses; results of their runs on this tree are in
-  the test plan.
+  A run of the same build with a higher error limit (not the test's own run) showed every
+  later failure to follow from it (the control-word and backward-word injections never
+  armed, so no capture, count or replay where the model predicts one); its last step passed:
+  a two-bit payload injection on a read's request across router 0 East was captured at
+  router 1 as ``LinkErrPl``, log port 4, expected = received = 7, replayed once, read by the
+  driver's service, and the read completed OKAY with its data.
+- ``top_link_soak_edge`` (4,800 transactions, 87 CPU-s, above the 60 CPU-s aimed at) and
+  ``top_link_stuck_edge`` (57 CPU-s): they arm control-wire injections through the driver,
+  which the decode fault above refuses (``link_inject_arm`` returns -7), and fail on that and
+  on its consequences: the predicted control-check and backward-word events, replays and
+  link-log records are missing, and the stuck link never fails. The rest passed in these
+  runs: in the soak, the fired flit injections (two uncorrectable headers among them,
+  captured at routers 15 and 10 as ``LinkErrHdr`` with expected = received and replayed) led
+  to no error response, no timeout and no wrong data over 4,800 checked transactions; in the
+  stuck-link test, the 320 transactions of the pairs that do not cross the link and the 20 of
+  the pairs that do completed without an error response or timeout.
 
 - ``top_err_soak_hub``: two responses answered SLVERR (a W and a 16-beat R, "response before
   the SI finished the transfer") that no injection explains, and two error-log records with
