@@ -382,6 +382,12 @@ Verification gaps
   every cycle fails by replays without progress, tested on the link-pair bench only);
   transactions held behind a dead link and answered by the MI timeout are not tested; only
   the edge fabric, one seed each.
+- The error scoreboard's and injection sequence's link-layer changes were not run on the
+  sensor hub or with the link layer off (``top_err_*_hub``, ``top_irq_group_hub``,
+  ``top_err_soak_hub``, the ``rel_*`` network runs with the harness change): by reading, their
+  predictions without the link layer are the ones before; the soak's RESULT line is now named
+  after the test (``top_err_soak_hub_transactions``). ``top_err_soak_edge`` and
+  ``top_err_single_edge`` were not run with the link layer on either.
 - Network bench link errors (``network_perf_edge_retry_err``, ``+NET_INJ_PER``): only flit
   injections (two bits of the header or payload codeword); no control-wire errors (the bench
   has no link-layer log); two injections of one sending port are at least n/2 flits apart,
