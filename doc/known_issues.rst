@@ -10,6 +10,28 @@ Failing tests
 ``dv/tests/known_failing.txt`` lists the tests that may fail ``make test`` without failing
 it; it must always match this section. Each stays in the suite:
 
+- ``top_err_soak_edge`` (edge fabric, which now ships with the link layer): the error
+  scoreboard fails every interrupt-service record that carries only the link-layer log
+  ("record without capture or timeout": ERR_STATUS.link set, a ``LinkErrHdr`` or
+  ``LinkErrPl`` capture in LINK_CAP; 8 such failures, the only ones of the run). With
+  the link layer an uncorrectable flit injected on a link is rejected by the receiver and
+  replayed (link document, "Receiver"), reported as a link event, not as a router error, and
+  no error response follows; the test's checks (every uncorrectable injection explains one
+  transaction answered SLVERR, injected = corrected + uncorrectable in each port's error
+  counters, every record a predicted capture) are those of the fabric without the link layer.
+  A test expectation, not an RTL fault: the error scoreboard and the injection sequence do not
+  know the link layer. ``top_err_header_edge`` and ``top_err_payload_edge`` make the same
+  predictions and are listed for the same reason (``top_err_payload_edge`` was run: "W case: W1 not
+  SLVERR", "beat 5 written with WSTRB 0xff, expected 0", link-only records, error counters
+  of the NI ports reading 0 for the double-bit payload injections it made and those
+  injections unexplained, the damaged flits having been replayed clean; ``top_err_header_edge`` was not run with the link layer
+  on). ``top_err_single_edge`` (single-bit errors, corrected in place also with the link
+  layer) passed with it. Since then the error scoreboard and the injection sequence predict
+  the link layer (a replay, link counters from the model's link pair, link-log records
+  accepted; the machinery of ``top_link_soak_edge``); ``top_err_soak_edge`` has not been rerun
+  with them and stays listed; the poison and discard that ``top_err_header_edge`` and
+  ``top_err_payload_edge`` are written to provoke cannot be reached by a link injection with
+  the link layer on, whatever the scoreboard predicts.
 - ``cdc_axi_si``: the bench's AW channel fills 2 of its 8 entries in the depth phase, because
   its bench manager lets AWs lead their W bursts by at most 24 bursts and that lead is nearly
   used when the phase begins (a bench limit; the AW FIFO is the same cell as the other four
@@ -99,7 +121,11 @@ Not measured:
   synthesized netlist after the SI and MI timing fixes, measured with the flow's synthesis
   step and a timing script of the report's settings). Hold at BC: -1.9 ps on the edge at a
   register-file macro's write-data pin before clock-tree synthesis and hold repair.
-  ``make synth`` has not been rerun on the changed RTL.
+  ``make synth`` has not been rerun on the changed RTL, nor on the edge fabric with the link
+  layer, which adds 12,720 cells to each router (52,141 to 64,861 for router 5,
+  ``make synth-router``; the other routers and the 16 link-layer logs, NI senders and
+  receivers not measured): its area, and the timing of the link layer's paths (the receiver's
+  checks beside stage 1, the gate enable's wake-up compares), are not known.
 
 Features not yet built
 ----------------------
@@ -126,14 +152,6 @@ Features not yet built
   tests"). The edge top-level
   smoke tests run with the link layer on (results under "Failing tests" and in the test
   plan).
-- ``top_err_payload_edge`` and ``top_err_header_edge`` (found by reasoning, not run here):
-  with the link layer on in the edge fabric, their two-bit flit injections on a link end in a
-  replay (link document, "Receiver"), so the poisoned W and R beats and the discarded header
-  they are written to provoke cannot be reached on the edge top level, and their expectations
-  (SLVERR, the capture of ``ErrPlUncorr`` or ``ErrHdrUncorr``) no longer hold there; the error
-  scoreboard now predicts a replay for such an injection (no error response, link counters
-  from the model). Poison and drain remain for errors inside a router's buffers, which no
-  injection reaches, and are tested at the top level on the sensor hub only.
 - The testbench's size: ``dv/`` holds more SystemVerilog than 1.25 times the hand-written
   RTL and copied runs of 12 or more lines remain (the bench harnesses, agents, adapters and
   the test.f files); not reduced.
@@ -282,8 +300,9 @@ Register unit, counters and driver:
   (a once-injection may have fired); an absent port armed with zero masks is not detected.
   Quiesce and injection waits are bounded by counts of register reads, not by time. The
   link-layer log (node offsets 0xC00 - 0xFFF) is built only with ``link_retry = 1``, now on
-  the edge fabric; no unit bench and no top-level test reads it (``make lint`` and
-  ``make elab`` of the edge were not rerun after the change); it stores 32-bit masks and 8-bit
+  the edge fabric; no unit bench and no top-level test reads it (Verilator ``-Wall`` and
+  slang lint of the edge configuration, ``make lint-verilator-0 lint-slang-0``, passed with
+  it; ``make elab`` was not rerun); it stores 32-bit masks and 8-bit
   sequence numbers where the link document's codewords are 12 and 20 bits with 3-bit
   sequences (about 50 flops per port). The driver's link-word layout takes the credit-count
   width from ``vc_depth`` (it reads no NI buffer depth): on a configuration whose NI depth
@@ -387,7 +406,7 @@ Verification gaps
   ``top_err_soak_hub``, the ``rel_*`` network runs with the harness change): by reading, their
   predictions without the link layer are the ones before; the soak's RESULT line is now named
   after the test (``top_err_soak_hub_transactions``). ``top_err_soak_edge`` and
-  ``top_err_single_edge`` were not run with the link layer on either.
+  ``top_err_single_edge`` were not run with these changes.
 - Network bench link errors (``network_perf_edge_retry_err``, ``+NET_INJ_PER``): only flit
   injections (two bits of the header or payload codeword); no control-wire errors (the bench
   has no link-layer log); two injections of one sending port are at least n/2 flits apart,
@@ -417,6 +436,26 @@ Verification gaps
   ``BusyCovered`` and the gated router runs ``link_router_retry_gating_*``; the link-pair
   bench does not check ``wake_o`` itself, and no network run with the link layer enables the
   routers' clock gates.
+- The change that put the link layer on the edge fabric (and its clock-gate wake-up, the
+  unit benches' link-off configuration, the driver's link-layer API) was tested with these
+  tests only, each passing unless said: ``network_perf_edge_retry`` (17 cycles, 14.20, 0.595),
+  ``network_perf_edge`` (17, 14.20, 0.597), ``network_traffic_hub_retry``,
+  ``link_router_retry_gating_edge_r5``, ``link_router_retry_gating_hub_r5``,
+  ``link_router_retry_gating_late_edge_r5``, ``link_retry_busy_edge``,
+  ``router_perf_gating_edge_r5``, ``ni_inject_edge``, ``rel_inject_router_edge_r5``,
+  ``e2e_random_edge``, ``si_directed_edge``, ``regs_global`` (after its expected CFG_EP
+  gained the link bit), ``regs_chain_n16``, ``top_perf_edge`` (100.0 % / 100.0 %, 47 / 51
+  cycles), ``top_random_edge``, ``top_gating_edge``, ``top_err_single_edge``, and
+  ``top_err_soak_edge`` and ``top_err_payload_edge`` (failing, "Failing tests"), with
+  ``make sw``, ``make lint-verilator-0`` and ``make lint-slang-0``. The rest of the suite
+  (the other router, NI, network, reliability, counter, MI and SI tests, the other edge and
+  every hub top-level test, ``top_random_edge_yx`` and ``top_random_edge_macro`` on the YX
+  configuration), ``make elab``, ``make formal``, ``make mutants`` and ``make coverage`` were
+  not rerun after it.
+- ``dv/run_test.sh`` writes every test's results and simulator builds under ``build/``
+  whatever ``BUILD`` the Makefile was given, so ``make test BUILD=<other>`` reports every
+  test failed (it reads ``<other>/tests``) and two concurrent ``make test`` runs in one
+  worktree remove each other's builds and results at their start.
 - ``make seeds`` (reset levels in every bench) ran on part of its list: 20 of 20 further seeds
   passed for ``cdc_apb_100_500``, ``cdc_fifo_400_500``, ``fifo_random``,
   ``network_traffic_hub``, ``router_random_edge_r0``, ``router_random_edge_r5``,

@@ -141,7 +141,7 @@ Measured by `make test` (fixed seeds, Verilator); targets are the requirements'.
 | the same two with one uncorrectable error per 1,000 flits on every link (0.963 injected; every one replayed, 73,495 packets checked) | 14.12 cycles (zero load 13.34) / 0.599 flits/node/cycle | reported (no target under errors) | `network_perf_edge_retry_err` |
 | the three with the link layer off (bench configuration of the VC and credit layer) | 17 cycles / 14.20 (zero load 13.34) / 0.597 | <= 18 / within 25 % / >= 0.30 | `network_perf_edge` |
 | zero-load corner to corner with every router's clock gate on (link layer off) | 17 cycles | <= 18 | `network_gating_edge` |
-| one manager streaming 16-beat reads, 8 outstanding, zero-wait subordinate (response reservation on) | 100.0 % data-channel utilization | >= 90 % | `top_perf_edge` |
+| one manager streaming 16-beat reads, 8 outstanding, zero-wait subordinate (response reservation on; edge fabric with the link layer) | 100.0 % data-channel utilization | >= 90 % | `top_perf_edge` |
 | the same for writes | 100.0 % | >= 90 % | `top_perf_edge` |
 | AXI-level zero-load latency, single read / single write (MI at router 0 to SI at 15) | 47 / 51 endpoint cycles | reported | `top_perf_edge` |
 | RTL coverage, lines / branches, in total (`make coverage`; 8 units below, listed) | 91.1 % / 97.1 % | >= 90 % in total and per unit | all tests |
@@ -175,7 +175,11 @@ The zero-load reference of the sweep is 13.34 cycles (packet creation to tail ej
 measure from ingress to egress interface: 2 cycles per router plus 3.
 
 The synthesis figures below predate the crossing, region, memory and clock-gate changes and the
-link layer (`make synth` has not been rerun on them; known-issues list).
+link layer (`make synth` has not been rerun on them; known-issues list). One edge-compute
+router alone (router 5, `make synth-router`: the stock flow's synthesis step, flat, on a
+router wrapper; integration guide, "Router area with the link layer"): 52,141 cells and
+7,883.1 um2 with the link layer off, 64,861 cells and 9,659.0 um2 with it on as shipped
+(+24.4 % cells).
 Synthesis and timing on ASAP7, measured by `make synth` (stock OpenROAD flow, hierarchical
 Yosys synthesis, then static timing at the WC and BC corners; before placement, so no wire
 delay and ideal clocks, data pins only). The sensor hub was timed on its floorplan; the edge
@@ -229,7 +233,8 @@ make lint test elab coverage formal mutants
 - `make mutants`: the 30 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs,
   drawn once at a fixed seed) applied to a copy of `rtl/` behind a run-time select and run
   against their units' tests; fails on a survivor that is neither killed, proved nor waived.
-- Outside CI: `make seeds` (the random tests on 20 further seeds), `make synth`, `make pnr`,
+- Outside CI: `make seeds` (the random tests on 20 further seeds), `make synth`,
+  `make synth-router` (one edge router with the link layer off and on), `make pnr`,
   `make tables`, `make regs` (regenerate the up-down table package and the register block).
 
 `.ci/run` installs the Python packages (NumPy, PeakRDL) and runs the same command, lint, elab,
