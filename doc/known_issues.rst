@@ -10,8 +10,9 @@ Failing tests
 ``dv/tests/known_failing.txt`` lists the tests that may fail ``make test`` without failing
 it; it must always match this section. Each stays in the suite:
 
-- ``top_err_soak_edge`` (edge fabric, which now ships with the link layer): the error
-  scoreboard fails every interrupt-service record that carries only the link-layer log
+- ``top_err_header_edge``, ``top_err_payload_edge`` (edge fabric, which now ships with the
+  link layer; history with ``top_err_soak_edge``, which no longer fails): before the error
+  scoreboard knew the link layer, ``top_err_soak_edge`` failed every interrupt-service record that carries only the link-layer log
   ("record without capture or timeout": ERR_STATUS.link set, a ``LinkErrHdr`` or
   ``LinkErrPl`` capture in LINK_CAP; 8 such failures, the only ones of the run). With
   the link layer an uncorrectable flit injected on a link is rejected by the receiver and
@@ -28,8 +29,11 @@ it; it must always match this section. Each stays in the suite:
   on). ``top_err_single_edge`` (single-bit errors, corrected in place also with the link
   layer) passed with it. Since then the error scoreboard and the injection sequence predict
   the link layer (a replay, link counters from the model's link pair, link-log records
-  accepted; the machinery of ``top_link_soak_edge``); ``top_err_soak_edge`` has not been rerun
-  with them and stays listed; the poison and discard that ``top_err_header_edge`` and
+  accepted; the machinery of ``top_link_soak_edge``), and ``top_err_soak_edge`` passes with
+  them (seed 1, 175 CPU-s: 20,000 transactions, 38 injections fired, the 16 uncorrectable ones
+  each replayed, predicted by the model and seen in a link-log record, the 22 single-bit ones
+  counted as corrected, no error response or timeout from any) and has left the known-failing
+  list; the poison and discard that ``top_err_header_edge`` and
   ``top_err_payload_edge`` are written to provoke cannot be reached by a link injection with
   the link layer on, whatever the scoreboard predicts.
 - ``cdc_axi_si``: the bench's AW channel fills 2 of its 8 entries in the depth phase, because
@@ -405,8 +409,8 @@ Verification gaps
   sensor hub or with the link layer off (``top_err_*_hub``, ``top_irq_group_hub``,
   ``top_err_soak_hub``, the ``rel_*`` network runs with the harness change): by reading, their
   predictions without the link layer are the ones before; the soak's RESULT line is now named
-  after the test (``top_err_soak_hub_transactions``). ``top_err_soak_edge`` and
-  ``top_err_single_edge`` were not run with these changes.
+  after the test (``top_err_soak_hub_transactions``). ``top_err_single_edge`` was not run with
+  these changes.
 - Network bench link errors (``network_perf_edge_retry_err``, ``+NET_INJ_PER``): only flit
   injections (two bits of the header or payload codeword); no control-wire errors (the bench
   has no link-layer log); two injections of one sending port are at least n/2 flits apart,

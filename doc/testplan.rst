@@ -1497,7 +1497,10 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   top_err_soak_edge_transactions``, ``RESULT top_err_soak_hub_transactions``, target >=
   20,000). With the link layer on (``cfg.link_retry``) an uncorrectable injection must end in
   a replay instead: no error response and no timeout may follow from it, and the link
-  counters are checked against the model as in ``top_link_soak_edge``.
+  counters are checked against the model as in ``top_link_soak_edge``. Run on the edge fabric
+  with the link layer (seed 1): passed, 20,000 transactions, 38 injections fired, the 16
+  uncorrectable ones replayed (32 predicted link events checked, 16 link-log records), 175
+  CPU-s.
 
 Results of the top-level error tests (seed 1, ``dv/run_test.sh``, on main before the network
 interfaces' redesign and before the router hooks were merged; the edge, edge YX and soak runs
