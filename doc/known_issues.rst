@@ -10,8 +10,9 @@ Failing tests
 ``dv/tests/known_failing.txt`` lists the tests that may fail ``make test`` without failing
 it; it must always match this section. Each stays in the suite:
 
-- ``top_err_soak_edge`` (edge fabric, which now ships with the link layer): the error
-  scoreboard fails every interrupt-service record that carries only the link-layer log
+- ``top_err_header_edge``, ``top_err_payload_edge`` (edge fabric, which now ships with the
+  link layer; history with ``top_err_soak_edge``, which no longer fails): before the error
+  scoreboard knew the link layer, ``top_err_soak_edge`` failed every interrupt-service record that carries only the link-layer log
   ("record without capture or timeout": ERR_STATUS.link set, a ``LinkErrHdr`` or
   ``LinkErrPl`` capture in LINK_CAP; 8 such failures, the only ones of the run). With
   the link layer an uncorrectable flit injected on a link is rejected by the receiver and
@@ -25,11 +26,47 @@ it; it must always match this section. Each stays in the suite:
   predictions and fail for the same reason (``top_err_payload_edge`` was run: "W case: W1 not
   SLVERR", "beat 5 written with WSTRB 0xff, expected 0", link-only records, error counters
   of the NI ports reading 0 for the double-bit payload injections it made and those
-  injections unexplained, the damaged flits having been replayed clean;
-  ``top_err_header_edge`` likewise: header counters of the receiving ports reading 0 for its
-  double-bit header injections, those injections unexplained and link-only records).
-  ``top_err_single_edge`` (single-bit errors, corrected in place also with the link layer)
-  and ``top_counters_edge`` passed with it.
+  injections unexplained, the damaged flits having been replayed clean; ``top_err_header_edge`` was not run with the link layer
+  on). ``top_err_single_edge`` (single-bit errors, corrected in place also with the link
+  layer) passed with it. Since then the error scoreboard and the injection sequence predict
+  the link layer (a replay, link counters from the model's link pair, link-log records
+  accepted; the machinery of ``top_link_soak_edge``), and ``top_err_soak_edge`` passes with
+  them (seed 1, 175 CPU-s: 20,000 transactions, 38 injections fired, the 16 uncorrectable ones
+  each replayed, predicted by the model and seen in a link-log record, the 22 single-bit ones
+  counted as corrected, no error response or timeout from any) and has left the known-failing
+  list; the poison and discard that ``top_err_header_edge`` and
+  ``top_err_payload_edge`` are written to provoke cannot be reached by a link injection with
+  the link layer on, whatever the scoreboard predicts.
+- ``top_link_regs_edge`` finds an RTL fault in the link-layer log's decode: every access of
+  LINK_INJ_CTRL, LINK_INJ_FWD and LINK_INJ_BWD (node offsets 0xD00 + 16p, + 4, + 8 by the
+  reliability specification, "Link-layer log", and by the driver's
+  ``ORI_NOC_LINK_INJ_BASE``) answers the node error. First seen at 96.42 us of simulated time
+  (NoC cycle about 48,210), the test's first write of LINK_INJ_FWD at router 0 (offset 0xD04):
+  the driver returns -7 (node access answered with an error) and the read-back gives 0; the
+  same at every port of routers 0 and 5. By reading: ``ori_rel_pkg::LinkBlockInj0`` is
+  ``6'h30``, compared with offset[9:4] in ``ori_link_log`` (``acc_inj_block``, ``hit_inj``),
+  which decodes the injection blocks at 0xF00 + 16p; the specification's 0xD00 is offset[9:4]
+  = ``6'h10``. The reset-state reads of LINK_STATUS, LINK_FAILED, LINK_CAP and every link
+  counter (``ori_noc_link_port_counts``) passed before it on every node. Not fixed (RTL);
+  with it no control-wire injection can be armed through the driver, so the control-wire
+  parts of ``top_link_soak_edge`` and ``top_link_stuck_edge`` cannot pass either. No unit
+  test of the link-layer log's registers exists that would have found it.
+  A run of the same build with a higher error limit (not the test's own run) showed every
+  later failure to follow from it (the control-word and backward-word injections never
+  armed, so no capture, count or replay where the model predicts one); its last step passed:
+  a two-bit payload injection on a read's request across router 0 East was captured at
+  router 1 as ``LinkErrPl``, log port 4, expected = received = 7, replayed once, read by the
+  driver's service, and the read completed OKAY with its data.
+- ``top_link_soak_edge`` (4,800 transactions, 87 CPU-s, above the 60 CPU-s aimed at) and
+  ``top_link_stuck_edge`` (57 CPU-s): they arm control-wire injections through the driver,
+  which the decode fault above refuses (``link_inject_arm`` returns -7), and fail on that and
+  on its consequences: the predicted control-check and backward-word events, replays and
+  link-log records are missing, and the stuck link never fails. The rest passed in these
+  runs: in the soak, the fired flit injections (two uncorrectable headers among them,
+  captured at routers 15 and 10 as ``LinkErrHdr`` with expected = received and replayed) led
+  to no error response, no timeout and no wrong data over 4,800 checked transactions; in the
+  stuck-link test, the 320 transactions of the pairs that do not cross the link and the 20 of
+  the pairs that do completed without an error response or timeout.
 
 Missed targets
 --------------
@@ -95,10 +132,12 @@ Features not yet built
 - Link layer with retry at the top level: on in the edge-compute fabric (``EdgeCfg``,
   ``EdgeYxCfg``), off on the sensor hub (``HubCfg``: its area is kept for the layout gate; a
   hub with the link layer is not offered). The driver has the link-layer functions and the top
-  bench their DPI commands and tasks, but no top-level test uses them yet: no soak with link
-  errors, no stuck-link test, no top-level test of the link-layer log, counters, failure and
-  control-wire injection. The edge top-level smoke tests run with the link layer on (results
-  under "Failing tests" and in the test plan).
+  bench their DPI commands and tasks; the top-level tests of link errors, the stuck link and
+  the link-layer log (``top_link_soak_edge``, ``top_link_stuck_edge``,
+  ``top_link_regs_edge``) exist and fail on the link-layer log's injection decode ("Failing
+  tests"). The edge top-level
+  smoke tests run with the link layer on (results under "Failing tests" and in the test
+  plan).
 - The testbench's size: ``dv/`` holds more SystemVerilog than 1.25 times the hand-written
   RTL. Counted with ``wc -l`` over every ``.sv`` and ``.svh`` file: ``dv/`` 42,225 lines,
   ``rtl/`` ``.sv`` files without the generated register block (``ori_regs.sv``,
@@ -368,6 +407,31 @@ Verification gaps
   (``top_err_payload_hub`` got one). The counter test prints wall time through
   ``$system("date")``. The indirect window's overrun and address checks went with those
   registers; a misaligned node offset can no longer reach a node.
+- Link layer with retry at the top level (``top_link_*``, ``top_err_soak_edge``, by their
+  design): what an injection adds to the link-layer log is predicted by the
+  model's link pair running the same injection in isolation (``ori_top_link_pred``), not by a
+  model of every link cycle by cycle, so the prediction holds only while the reuse gap keeps
+  injections of one link apart (3,000 cycles; two errors within one replay are tested on the
+  link-pair bench only); the flits sent again are checked against a range (replays started to
+  4 times that), not exactly; the control-wire injections flip one bit; a record's LINK_CAP is
+  checked for kind, log port and the sequence-number relation of its kind (received 0 for a
+  control-check error, received = expected for a header or payload error), not the absolute
+  numbers, except in ``top_link_regs_edge`` and ``top_link_stuck_edge`` on links that carried
+  no flit before; the stuck link is stuck on its backward path only (a forward path stuck in
+  every cycle fails by replays without progress, tested on the link-pair bench only);
+  transactions held behind a dead link and answered by the MI timeout are not tested; only
+  the edge fabric, one seed each.
+- The error scoreboard's and injection sequence's link-layer changes were not run on the
+  sensor hub or with the link layer off (``top_err_*_hub``, ``top_irq_group_hub``,
+  ``top_err_soak_hub``, the ``rel_*`` network runs with the harness change): by reading, their
+  predictions without the link layer are the ones before; the soak's RESULT line is now named
+  after the test (``top_err_soak_hub_transactions``). ``top_err_single_edge`` was not run with
+  these changes.
+- Network bench link errors (``network_perf_edge_retry_err``, ``+NET_INJ_PER``): only flit
+  injections (two bits of the header or payload codeword); no control-wire errors (the bench
+  has no link-layer log); two injections of one sending port are at least n/2 flits apart,
+  so overlapping errors and errors in replayed flits are not produced; the figures under
+  errors come from one seed and are compared with an error-free run of different traffic.
 - Link layer with retry: the link-pair, router and formal checks cover errors of up to three
   bits per codeword; the proofs cover the hub receiver, the hub sender with lookahead 1 and
   the edge sender with lookahead 2 at depth-4 k-induction, read internal signals, and assume
@@ -377,9 +441,10 @@ Verification gaps
   the gate closed only about 48 cycles of 30,000; ``busy_o`` is checked only in the two busy
   tests. The NI flit port with the link layer on is tested only inside the network bench
   (``network_traffic_hub_retry``, ``network_perf_edge_retry``) and the edge top-level tests;
-  the network bench reads the credits from the cumulative counts but has no link-layer error
-  injection and does not decode the backward word's check bits (a bad word shows as a
-  ``LinkErrBwd`` event, which fails it). The router, error-injection router and NI flit port
+  the network bench reads the credits from the cumulative counts (flits sent again from the
+  replay buffer are not counted as sent), has flit injections with the link layer on
+  (``+NET_INJ_PER``, above) but no control-wire injection, and does not decode the backward
+  word's check bits (a bad word shows as a ``LinkErrBwd`` event, which fails it). The router, error-injection router and NI flit port
   benches (link agents of the VC and credit layer) run the edge fabric with the link layer off
   (``ori_tb_cfg_pkg::vc_layer_cfg``), as do the network bench's configurations 0 and 1 (so
   ``network_perf_edge``, ``network_traffic_edge_*``, ``network_gating_edge`` and

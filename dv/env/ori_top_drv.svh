@@ -32,6 +32,8 @@
 //   link_failed, link_status    LINK_FAILED, LINK_STATUS (nothing cleared)
 // service also fills each record's link fields and keeps the link accounting of the last
 // call in last_link_recs, last_link_captures and last_link_failed.
+//   link_counts                 link_port_counts of every present log port of a node
+//   node_access                 a node read or write whose result code the caller judges
 // timeout_setup writes TIMEOUT_PRESCALE and TIMEOUT_LIMIT only, with the APB agent directly,
 // and leaves SI_TIMEOUT_LIMIT as it is (its reset value, 512 ticks, unless a test set it).
 class ori_top_drv;
@@ -349,6 +351,35 @@ class ori_top_drv;
     call(OriDrvCmdLinkStatus, router, 0, 0, 0, 0, 0, rc, outs);
     value = outs[0];
     check(rc, $sformatf("link_status router %0d", router));
+  endtask
+
+  // Link-layer log offsets (reliability specification, "Link-layer log"), for the register
+  // tests' node accesses.
+  localparam int LinkStatus = 'hC00;
+  localparam int LinkFailed = 'hC04;
+  localparam int LinkCap = 'hC08;
+  localparam int LinkClear = 'hC0C;
+  localparam int LinkCntBase = 'hC40;
+  localparam int LinkInjBase = 'hD00;
+
+  // Every link counter of a node through link_port_counts: cnt[log port][k] (k as
+  // OriDrvLinkCnt*), ports absent from `ports` read as zero without an access.
+  task link_counts(input int unsigned router, input bit [5:0] ports, output int cnt[6][7]);
+    int c[8];
+    for (int p = 0; p < 6; p++) begin
+      for (int k = 0; k < 7; k++) cnt[p][k] = 0;
+      if (!ports[p]) continue;
+      link_port_counts(router, p, c);
+      for (int k = 0; k < 7; k++) cnt[p][k] = c[k];
+    end
+  endtask
+
+  // A node access whose error is the caller's to judge: rc as the driver returns it.
+  task node_access(input bit write, input int node, input int offset, input int wdata,
+                   output int rdata, output int rc);
+    int outs[4];
+    call(write ? OriDrvCmdNodeWrite : OriDrvCmdNodeRead, node, offset, wdata, 0, 0, 0, rc, outs);
+    rdata = outs[0];
   endtask
 
   task route_entry_restore(input int router, input int dst, input int phase);
