@@ -140,7 +140,7 @@ package ori_rel_pkg;
   localparam int unsigned LinkInjBlockW = 6;  // offset[9:4]
   localparam int unsigned LinkInjWordW = 2;  // offset[3:2]
   localparam int unsigned LinkInjBlockLsb = 4;
-  localparam logic [LinkInjBlockW-1:0] LinkBlockInj0 = 6'h30;  // 0xD00 + 16p
+  localparam logic [LinkInjBlockW-1:0] LinkBlockInj0 = 6'h10;  // 0xD00 + 16p
   localparam logic [LinkInjWordW-1:0] LinkWordInjCtrl = 2'd0;  // LINK_INJ_CTRL
   localparam logic [LinkInjWordW-1:0] LinkWordInjFwd = 2'd1;  // LINK_INJ_FWD
   localparam logic [LinkInjWordW-1:0] LinkWordInjBwd = 2'd2;  // LINK_INJ_BWD
