@@ -39,7 +39,7 @@ pnr-tools:
 	@for t in yosys openroad python3 verilator; do \
 	  command -v $$t > /dev/null || { echo "pnr: missing tool $$t"; exit 1; }; done
 
-pnr-part-%: pnr-tools
+$(addprefix pnr-part-,$(PNR_PARTS)): pnr-part-%: pnr-tools
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(call PNR_REPORTS,$*)/ori_signoff.txt
 	@echo "pnr $*: flow to the routed layout (log: $(PNR_DIR)/$*.flow.log)"
