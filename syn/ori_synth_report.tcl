@@ -4,6 +4,8 @@
 #   units     cells and area per top-level unit, from the instance names of the floorplan
 #             netlist (tap and fill cells of the floorplan left out), checked against the
 #             synthesis totals of the flow's synth_stat.txt
+#   unit instances  cells and area of each instance of a unit that has an index (router,
+#             MI, SI, crossing, NI flit port, chain stop, error log, counter node)
 #   macros    memory macro instances and their masters
 #   setup     worst setup slack per clock at WC; hold: worst hold slack per clock at BC.
 #             Data pins only: before placement the reset trees are unbuffered, so recovery
@@ -58,6 +60,8 @@ set um2 [expr { double($dbu) * $dbu }]
 array set cells {}
 array set area {}
 array set idx {}
+array set icells {}
+array set iarea {}
 set macros {}
 set skipped 0
 foreach inst [$block getInsts] {
@@ -77,7 +81,15 @@ foreach inst [$block getInsts] {
   foreach { u pat } $unit_rules {
     if { [regexp $pat $name all sub] } {
       set unit $u
-      if { [info exists sub] && $sub ne "" } { set idx($u,$sub) 1 }
+      if { [info exists sub] && $sub ne "" } {
+        set idx($u,$sub) 1
+        if { ![info exists icells($u,$sub)] } {
+          set icells($u,$sub) 0
+          set iarea($u,$sub) 0.0
+        }
+        incr icells($u,$sub)
+        set iarea($u,$sub) [expr { $iarea($u,$sub) + $a }]
+      }
       unset -nocomplain sub
       break
     }
@@ -106,6 +118,19 @@ foreach { u pat } $unit_rules {
 emit [format "%-15s %9s %9d %13.1f" total "" $tot_cells $tot_area]
 foreach u {router mi si axi_cdc register_unit chain_stop error_log counter_node} {
   if { ![info exists cells($u)] } { ori_fail "no cells of unit $u" }
+}
+
+# Each indexed instance: the router index after g_router, the position index after g_node,
+# the endpoint index after g_ep.
+emit ""
+emit "== unit instances (index: router for router, chain stop, error log, counter node;"
+emit "   endpoint for MI, SI, crossing, NI flit port and NI glue)"
+emit [format "%-15s %6s %9s %13s" unit index cells area_um2]
+foreach { u pat } $unit_rules {
+  foreach key [lsort -dictionary [array names icells "$u,*"]] {
+    set i [lindex [split $key ,] 1]
+    emit [format "%-15s %6s %9d %13.1f" $u $i $icells($key) $iarea($key)]
+  }
 }
 
 # Synthesis totals of the flow's report: the last "Chip area" line is the top's.

@@ -6,8 +6,11 @@
 # Per configuration the stock OpenROAD flow ($(FLOW_HOME)) with syn/config_<d>.mk takes the
 # design through synthesis and floorplan in build/synth/<d>; syn/ori_synth_report.tcl then
 # loads the floorplan with its SDC, times it at the WC and BC corners and writes
-# build/synth/<d>/synth_report.txt (cells and area per unit, macros, worst slack per clock,
-# the ten worst paths). The target fails when the flow fails or a report section is missing.
+# build/synth/<d>/synth_report.txt (cells and area per unit and per unit instance, macros,
+# worst slack per clock, the ten worst paths), and syn/ori_synth_units.py writes
+# build/synth/<d>/synth_units.txt from the coarse netlist of the synthesis step (flop,
+# memory, multiplexer, compare and adder bits per unit instance and its largest sub-blocks).
+# The target fails when the flow fails or a report section is missing.
 SYNTH_DESIGNS ?= edge hub
 # The flow stage that is timed: 2_floorplan (the default) or 1_synth (synthesis only).
 SYNTH_STAGE ?= 2_floorplan
@@ -26,7 +29,7 @@ synth: $(addprefix synth-,$(SYNTH_DESIGNS))
 synth-tools:
 	@[[ -n "$(FLOW_HOME)" && -f "$(FLOW_HOME)/Makefile" ]] \
 	  || { echo "synth: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
-	@for t in yosys openroad; do \
+	@for t in yosys openroad python3; do \
 	  command -v $$t > /dev/null || { echo "synth: missing tool $$t"; exit 1; }; done
 
 synth-%: synth-tools
@@ -42,4 +45,10 @@ synth-%: synth-tools
 	  || { tail -20 $(SYNTH_DIR)/$*/report.log; echo "synth $*: report failed"; exit 1; }
 	@grep -q '^end of report' $(SYNTH_DIR)/$*/synth_report.txt \
 	  || { echo "synth $*: report incomplete"; exit 1; }
+	@python3 syn/ori_synth_units.py \
+	  $(SYNTH_DIR)/$*/results/asap7/ori_noc_$*/base/mem.json ori_noc_$* \
+	  $(SYNTH_DIR)/$*/synth_units.txt > /dev/null \
+	  || { echo "synth $*: unit contributors failed"; exit 1; }
+	@grep -q '^end of unit contributors' $(SYNTH_DIR)/$*/synth_units.txt \
+	  || { echo "synth $*: unit contributors incomplete"; exit 1; }
 	@cat $(SYNTH_DIR)/$*/synth_report.txt
