@@ -697,27 +697,173 @@ changed:
      - enable through the NI's and the router's idle terms
      - enable from registers only (see "Clock gating"); no area change intended
 
-What was run for the after figures: ``make synth SYNTH_DESIGNS=hub SYNTH_STAGE=1_synth`` on
-this RTL was started; it had not finished when this section was written (on a machine with a
-load average of about 32 on 8 cores the synthesis step had reached the technology mapping of
-the error-log modules after 80 minutes), so there are no measured cells after the change yet,
-and whether the targets above are met is not known. A run of the same target on the earlier
-RTL, for a before figure at the synthesis stage, was started first and stopped unfinished for
-the same reason; the before column is the floorplan-stage figure of the earlier run above.
+Figures after the change. What was run: ``make synth SYNTH_DESIGNS=hub SYNTH_STAGE=1_synth``
+completed on the RTL of the area changes (54 min of Yosys, 1.46 GB peak, on the shared
+machine; the report times the synthesized netlist, not a floorplan, so its figures sit one
+stage earlier than the before column, which is the floorplan-stage run above). That run
+predates the counter change below. Cells per unit instance (report section "unit
+instances"), the targets of this change beside them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit (hub instances)
+     - cells before (``make synth``, floorplan, above)
+     - cells after (``make synth SYNTH_STAGE=1_synth``)
+     - target
+     - result
+   * - MI AXI4 (endpoints 0, 1)
+     - about 53,800 each
+     - 40,597 and 40,621
+     - below 40,000 each
+     - missed, by 597 and 621 cells
+   * - MI AXI4-Lite (endpoint 3)
+     - about 53,800
+     - 39,614
+     - below 40,000
+     - met
+   * - SI AXI4-Lite (endpoint 2)
+     - about 52,100
+     - 32,059
+     - below 40,000
+     - met
+   * - SI AXI4 (endpoints 4, 5)
+     - about 52,100 each
+     - 28,478 and 28,540
+     - below 40,000 each
+     - met
+   * - AXI crossing (6)
+     - about 15,300 each (91,898)
+     - 10,168 to 10,675 (62,677)
+     - below 40,000 each
+     - met
+   * - router (8)
+     - about 17,300 each (138,039)
+     - 17,008 to 17,300 (137,307)
+     - below 40,000 each
+     - met
+   * - error log (8)
+     - 62,334 in all
+     - 6,257 to 8,230 (61,581)
+     - below 40,000 each
+     - met
+   * - counter node (8)
+     - 36,883 in all
+     - 2,471 to 5,399 (32,119)
+     - below 40,000 each
+     - met
+   * - NI flit port (6)
+     - 14,083 in all
+     - 3,431 to 3,553 (20,846)
+     - below 40,000 each
+     - met
+   * - register unit, APB crossing
+     - 793
+     - 1,336 and 225
+     - below 40,000
+     - met
+   * - chain stops (8), top-level logic
+     - 1,240 and 13,369
+     - 1,168 and 13,743
+     - (not units of their own)
+     -
+   * - hub
+     - 676,672 (92,706 um2)
+     - 540,975 (75,877 um2 synthesis area, 41 % sequential)
+     - at most 338,000
+     - missed, by 202,975 cells
+
+The cells of a unit are counted from the instance names of the synthesized netlist. The
+synthesis keeps the hierarchy of modules above 2,000 NAND2 equivalents and names the mapped
+cells of the flattened modules by the module that holds them, so the chain stops (146 cells,
+their flops only) and the NI flit ports' injection side (its flops) lose their combinational
+cells to the top-level logic; the two before columns were counted the same way.
+
+Other figures of the same run: 21 register-file macros (``fakeregfile_32x46``: per MI the R
+buffer and the W buffer data, per SI the R beat queue and four for the write store); worst
+setup slack at WC: clk_noc +290.5 ps (from SI 4's crossing R FIFO read pointer into its NI
+clock gate's hysteresis register), endpoint clocks +1,346.4 ps or more, clk_cfg +6,790.9 ps;
+worst hold slack at BC: clk_noc +1.4 ps at a write-data pin of SI 2's write-store macro (before
+clock-tree synthesis and hold repair), +30.8 ps on the other clocks. The edge fabric was not
+synthesized again: with the memory of the shared machine at 1 to 4 GB free during this run and
+its earlier synthesis at 2 h 38 min and 4.6 GB, it could not finish in the time available.
+
+Largest contributors per unit: cells of the modules that synthesis keeps (``synth_stat.txt`` of
+the run above; a module's own cells, without its kept submodules) and, for flops, multiplexers
+and compares, the word-level counts of ``syn/ori_synth_units.py`` (which ``make synth`` now
+runs as its last step, writing ``build/synth/<d>/synth_units.txt``; for this run it was run by
+hand on that run's coarse netlist). Multiplexer bits are two-input multiplexer bits before
+technology mapping, so constant inputs (absent ports, unmapped register words) still count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit (cells)
+     - largest contributors (cells of kept modules)
+     - flops, multiplexers, compares (coarse netlist)
+   * - MI AXI4, endpoint 0 (40,597)
+     - tag table 8,803; address decoder 7,848; MI logic outside kept modules (packers, issue,
+       W packer, events, quiesce) 6,836; response merge 4,698; timeout unit 4,370; W buffer
+       4,242; request front end 3,010; R buffer control 790
+     - 3,229 flop bits and 1,970 array bits in flops; 11,310 mux bits, of them 6,084 in the tag
+       table and 2,894 in the W path; 430 equality compares; 2,899 adder and magnitude-compare
+       bits (the decoder's 64 bound compares of 20 bits among them)
+   * - SI AXI4, endpoint 4 (28,478)
+     - SI logic outside kept modules 7,734; write store 6,080 (its four macros and 472 cells of
+       tiling); read tracker 4,855 and its timer 2,106; write-response tracker 4,099 and its
+       timer 2,106; R buffer control 1,026
+     - 3,153 flop bits, 1,402 array bits; 5,218 mux bits (write store 1,704, read tracker
+       1,521, write-response tracker 1,206); 210 equality compares
+   * - AXI crossing, endpoint 0 (10,636)
+     - five CDC FIFOs of 8 entries (no kept submodule)
+     - 1,864 FIFO storage bits and 199 pointer and synchronizer flops
+   * - router 1 (17,292)
+     - three input units 4,723, 4,802 and 4,753; allocators, crossbar, output units, route
+       table and clock gate 3,014
+     - 3,107 flop bits: 904 per input unit (732 of them VC buffers, 3 VCs x 4 x 61 bits), 88
+       route table; 6,108 mux bits, 1,670 per input unit; 271 equality compares
+   * - error log 1 (8,230)
+     - counters 3,749 (32 counters of 16 bits); event entry registers, injection registers,
+       capture and read multiplexer 4,481
+     - 1,048 flop bits (counters 514, entry registers 261, injection 236, capture 37); 3,491
+       mux bits, 1,607 of them the register read multiplexer
+   * - counter node 1 (5,278)
+     - 22 counters of 32 bits with the read multiplexer (no kept submodule)
+     - 781 flop bits; 2,790 mux bits, 2,048 of them the 64-word read multiplexer
+   * - NI flit port, endpoint 0 (3,431)
+     - ejection side 3,127 (ejection buffers, SECDED check); injection side: its 82 flops
+     - 139 flop bits, 684 array bits; 478 mux bits
+
+Area cut after the breakdown: the counters of the counter node (``ori_cnt_acc``) and of the
+error log (``ori_err_log_cnt``) load every cycle instead of through a load enable: an add of
+zero (no event, or a saturated accumulator whose addend is gated off) holds the count, so the
+enable multiplexer in front of each counter flop goes, with the same counts in the same
+cycles. Tests run: the counter-node and error-log unit tests (``cnt_absent_edge_r12``,
+``cnt_absent_hub_r0``, ``cnt_clear_edge_r5``, ``cnt_count_edge_r5``, ``cnt_enable_edge_r5``,
+``cnt_fence_edge_r12``, ``cnt_fence_edge_r5``, ``cnt_freeze_edge_r5``, ``cnt_sat_edge_r5``,
+``cnt_unmapped_edge_r5``, ``cnt_unmapped_hub_r0``, ``rel_log_edge_r5``, ``rel_log_hub_r0``,
+``rel_log_race_edge_r5``, ``rel_log_sat_edge_r5``: 15 passed) and ``make lint-verilator-2
+lint-slang-2`` (the hub); the top-level tests were not run on it. Measured with the flow's
+synthesis step and the ``router_node`` partition settings (as ``make pnr-part-router_node``
+runs it, in a scratch work folder): the partition from 31,126 to 30,706 cells (4,331.9 to
+4,314.0 um2), the counter node from 5,212 to 4,913, the error-log counters from 3,737 to 3,586.
+On the hub that is about 3,000 cells (estimated from the partition; ``make synth`` not rerun).
+Two synthesis settings were tried on the same partition and not kept: ABC's area script
+(``ABC_AREA = 1``) gave 35,547 cells instead of 31,126, and dropping the flow's Kogge-Stone
+adder map gave 31,129.
+
+What the figures say about the targets: every unit except the two AXI4 MIs is below 40,000
+cells; the AXI4 MIs are 1.5 % above, with the tag table, the address decoder and the MI's own
+logic as the largest parts. The hub, at 540,975 cells, is 60 % above the 338,000-cell target;
+the routers (137,307), MIs (120,832) and SIs (89,077) are 64 % of it, the status nodes (error
+logs, counter nodes, chain stops: 94,868) another 18 %. No cut that keeps every feature, check
+and latency cycle closes that gap; reaching it needs changes of the specification (fewer
+outstanding transactions, fewer address regions, narrower counters) or of the router's and
+NIs' structure, which are not made here (known-issues list).
 
 Layout plan for the sensor hub (the layout gate, ``make pnr``): the gate takes the hub whole if
 its synthesized cell count is at most 40,000, otherwise in partitions of at most 40,000 cells
-each. At 676,672 cells it goes in partitions, cut at the registered links and at the clock
-crossings, whose paths are bounded in the SDC: the routers two by two (four partitions of
-about 34,600 cells), each crossing with its NI flit port (six of about 17,600, or three of two
-endpoints each), the error logs, counter nodes and chain stops of two router positions
-together (four of about 25,100), the register unit with the top-level logic (one of about
-14,000). An MI (about 53,800) and an SI (about 52,100) are each above the limit on their own,
-so each needs two partitions (MI: request side with decoder and tag table, response side with
-response merge and buffers; SI: pending-write store, and the rest), or a smaller unit: the
-SI's store and the crossings' FIFOs are candidates for the register-file macros, and the MI's
-address decoder is larger than its function needs. That is about 26 partitions; reducing the
-NIs first is the better route, and is not done.
+each; at 540,975 cells it goes in partitions (see "Layout", "Partitions").
 
 Layout
 ------
@@ -781,8 +927,9 @@ endpoint's clock for the quiesce pins).
 
 Memory macros: none of the partitions laid out holds an array that the architecture
 ("Memories") maps to a macro: VC buffers, clock-crossing FIFOs, route tables and registers
-stay in flops. The arrays it maps (SI pending-write stores, MI R buffers) are in the NIs,
-which are not laid out; ``make synth`` on the hub finds no macro in them either.
+stay in flops. The arrays it maps (SI pending-write stores and R beat queues, MI R buffers
+and W buffer data) are in the NIs, which are not laid out; ``make synth`` on the hub
+instantiates 21 ``fakeregfile_32x46`` for them (see "Synthesis and timing").
 
 Distinct partitions. Instances share a layout only where their modules are equal. In the RTL
 as it is, ``RouterId`` (router and status node) and ``NodeId`` (MI, SI) are parameters, so

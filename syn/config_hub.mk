@@ -4,9 +4,11 @@
 # (make synth in syn/synth.mk does this in build/synth).
 # The sources are the list of rtl/ori_noc.f, expanded here; the clocks and every timing
 # exception are in syn/ori_noc.sdc (picoseconds, the ASAP7 liberty unit).
-# The sensor hub has no array above 4,096 bits, so every RAM wrapper stays in flops; the macro
-# kinds the wrappers choose from are given to the flow all the same (syn/macros.mk), so that
-# a change of a depth or width that crosses 4,096 bits still synthesizes.
+# Memory macros: the RAM wrappers tile the arrays of at least 1,024 bits whose macro tiling
+# is smaller than flops from the platform's register files (architecture, "Memories"; on the
+# hub the SI write stores and R beat queues and the MI R buffers and W buffer data); every
+# macro kind the wrappers choose from is given to the flow (syn/macros.mk), and synthesis
+# keeps only those instantiated.
 
 ORI_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # rtl/ori_noc.f expanded: nested -f lists followed, +incdir lines dropped (include directory
