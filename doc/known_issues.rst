@@ -63,21 +63,33 @@ Missed targets
   counts a point per block of statements, so the point counts are small. Cover points of the
   test plan: route, resp and irq fully hit, shape 208 of 232 bins, occupancy 1,038 of 1,711,
   error class 77 of 123; ``OrderFifoFull`` of the SI write store never hit.
-- Sensor-hub area: every unit below 40,000 cells and the hub at most 338,000 cells after the
-  interface, crossing and memory changes: not measured on the changed RTL (see "Sensor-hub
-  layout" below); the routers, error logs, counter nodes and flit ports, about 265,000 cells
-  before, are not reduced, so the 338,000-cell target is likely missed.
+- Sensor-hub area (``make synth SYNTH_DESIGNS=hub SYNTH_STAGE=1_synth``, after the interface,
+  crossing, memory and clock-gate changes): the hub is 540,975 cells against the target of at
+  most 338,000 (60 % above), and the two AXI4 MIs are 40,597 and 40,621 cells against the
+  target of every unit below 40,000 (their tag table 8,803, address decoder 7,848 and own
+  logic 6,836 are the largest parts); every other unit is below 40,000 (per unit instance in
+  the integration guide, "Synthesis and timing"). The routers (137,307), MIs (120,832) and
+  SIs (89,077) are 64 % of the hub, the status nodes (94,868) 18 %. The counter load-enable
+  cut after that run saves about 420 cells per router position (measured on the router
+  partition's synthesis, not by ``make synth`` on the hub). No cut that keeps every feature,
+  check and latency cycle closes the gap; it needs a change of the specification (outstanding
+  transactions, address regions, counter widths) or of the router's and NIs' structure.
+- The unit cells of ``make synth`` come from instance names: the combinational cells of the
+  chain stops and of the NI flit ports' injection side are counted as top-level logic
+  (13,743 cells), so those two units read low.
+- ``make synth`` of the edge fabric was not rerun on the changed RTL (its figures are of the
+  earlier RTL): the shared machine had 1 to 4 GB of memory free during the hub's run, and the
+  edge's earlier synthesis took 2 h 38 min at 4.6 GB.
 
 Not measured:
 
-- Timing after layout. ``make synth`` timed both configurations before placement (no wire
-  delay, ideal clocks) on the RTL before the interface, crossing, memory and clock-gate
-  changes: every clock met its period at WC (clk_noc: edge +174.8 ps on the synthesized
-  netlist, its floorplan not finished; hub +2.9 ps on the floorplan, +327.0 ps on the
-  synthesized netlist after the SI and MI timing fixes, measured with the flow's synthesis
-  step and a timing script of the report's settings). Hold at BC: -1.9 ps on the edge at a
-  register-file macro's write-data pin before clock-tree synthesis and hold repair.
-  ``make synth`` has not been rerun on the changed RTL.
+- Timing after layout of the whole hub. ``make synth`` timed the hub's synthesized netlist
+  after the interface, crossing, memory and clock-gate changes (no wire delay, ideal clocks):
+  clk_noc +290.5 ps at WC (SI 4's crossing R FIFO read pointer into its NI clock gate's
+  hysteresis register), endpoint clocks +1,346.4 ps or more, clk_cfg +6,790.9 ps; hold at BC
+  +1.4 ps at a register-file macro's write-data pin of SI 2's write store (before clock-tree
+  synthesis and hold repair), +30.8 ps elsewhere. The edge: the earlier RTL only (+174.8 ps;
+  hold -1.9 ps at a macro pin). Only the partitions of ``make pnr`` are timed after layout.
 
 Features not yet built
 ----------------------

@@ -168,35 +168,36 @@ The zero-load reference of the sweep is 13.34 cycles (packet creation to tail ej
 0.01). The corner-to-corner figure of the first table is the reference paper's head-flit
 measure from ingress to egress interface: 2 cycles per router plus 3.
 
-The synthesis figures below predate the crossing, region, memory and clock-gate changes and the
-link layer (`make synth` has not been rerun on them; known-issues list).
 Synthesis and timing on ASAP7, measured by `make synth` (stock OpenROAD flow, hierarchical
 Yosys synthesis, then static timing at the WC and BC corners; before placement, so no wire
-delay and ideal clocks, data pins only). The sensor hub was timed on its floorplan; the edge
-fabric on its synthesized netlist (`make synth SYNTH_STAGE=1_synth`), since its
-floorplan run had not finished:
+delay and ideal clocks, data pins only). The sensor hub after the crossing, region, memory
+and clock-gate changes: `make synth SYNTH_DESIGNS=hub SYNTH_STAGE=1_synth` (its synthesized
+netlist timed; before the counter load-enable change, which the integration guide measures on
+the router partition). The edge fabric: the earlier RTL (before those changes and the link
+layer), timed on its synthesized netlist; it was not synthesized again. The earlier hub
+figures (floorplan stage) are in the integration guide:
 
-| figure | edge fabric (`ori_noc_edge`, XY) | sensor hub (`ori_noc_hub`) | target |
+| figure | edge fabric (`ori_noc_edge`, XY; earlier RTL) | sensor hub (`ori_noc_hub`) | target |
 |---|---|---|---|
-| cells | 2,281,630 | 676,672 | hub: layout in partitions of at most 40,000 cells |
-| area (synthesis) | 329,502 um2, 44 % sequential | 92,706 um2, 44 % sequential | |
-| memory macros | 32 (fakeregfile_128x64: MI R buffers, SI write stores) | none | |
-| worst setup slack, clk_noc at WC | +174.8 ps | +2.9 ps | >= 0 at 2,000 ps |
-| worst setup slack, endpoint clocks at WC | +1,346 ps | +1,341 ps | >= 0 at 2,500 ps |
-| worst setup slack, clk_cfg at WC | +6,784 ps | +6,784 ps | >= 0 at 10,000 ps |
-| worst hold slack at BC | -1.9 ps (clk_noc, a macro's write-data pin; others +30.8) | +28.3 ps | >= 0 |
+| cells | 2,281,630 | 540,975 (earlier RTL: 676,672) | hub: at most 338,000; every unit below 40,000 |
+| largest unit | router, about 41,700 | MI AXI4, 40,621 | below 40,000 |
+| area (synthesis) | 329,502 um2, 44 % sequential | 75,877 um2, 41 % sequential | |
+| memory macros | 32 (fakeregfile_128x64: MI R buffers, SI write stores) | 21 (fakeregfile_32x46: MI R and W buffers, SI write stores and R beat queues) | |
+| worst setup slack, clk_noc at WC | +174.8 ps | +290.5 ps | >= 0 at 2,000 ps |
+| worst setup slack, endpoint clocks at WC | +1,346 ps | +1,346.4 ps | >= 0 at 2,500 ps |
+| worst setup slack, clk_cfg at WC | +6,784 ps | +6,790.9 ps | >= 0 at 10,000 ps |
+| worst hold slack at BC | -1.9 ps (clk_noc, a macro's write-data pin; others +30.8) | +1.4 ps (clk_noc, a macro's write-data pin; others +30.8) | >= 0 |
 
-Cells per unit, edge (hub): routers 667,697 for 16 (138,039 for 8), MIs 402,739 for 8
-(161,473 for 3), SIs 417,261 for 8 (156,436 for 3), AXI crossings 370,565 for 16 (91,898 for
-6), NI flit ports 167,014 (14,083), error logs 160,054 (62,334), counter nodes 82,785
-(36,883), the rest 13,515 (15,526). The worst setup paths of the edge end at the NI clock
-gates' enables (from the SI crossings' R FIFO pointers), those of the hub in the AXI4-Lite
-SI's read-tracker timer. The hub's figures were measured before the RTL fixes of the SI
-timers, the SI R path, the AXI4-Lite order FIFO and the MI tag lookup; after them its
-synthesized netlist has +327.0 ps on clk_noc at WC (measured with the flow's synthesis step
-and a timing script of the same settings, not yet by `make synth`; known-issues list). Both
-are before placement; the layout of the sensor hub is not done
-(no `make pnr`; partition plan in the integration guide).
+Both hub targets are missed: the hub is 60 % above 338,000 cells, and the two AXI4 MIs
+(40,597 and 40,621) are above 40,000; every other unit is below (per unit instance in the
+integration guide, "Synthesis and timing"; known-issues list). Cells per unit of the hub:
+routers 137,307 (8), MIs 120,832 (3), SIs 89,077 (3), AXI crossings 62,677 (6), error logs
+61,581 (8), counter nodes 32,119 (8), NI flit ports 20,846 (6), the rest 16,536. Edge, earlier
+RTL: routers 667,697 (16), MIs 402,739 (8), SIs 417,261 (8), AXI crossings 370,565 (16), NI
+flit ports 167,014, error logs 160,054, counter nodes 82,785, the rest 13,515. The worst setup
+paths of the hub end at an SI's NI clock-gate hysteresis register (from its crossing's R FIFO
+read pointer) and at the MI tag table's counters; those of the edge at the NI clock gates'
+enables. All are before placement; the layout figures are below.
 
 ## Build and test
 
