@@ -1006,9 +1006,12 @@ Not yet laid out
 
 * The top level: ``pnr-top`` fails. It needs each partition as a module of the RTL (a router
   with its status node; the register block with its APB crossing), strap inputs where
-  instances should share a layout (above), and NIs within the limit.
-* The MIs (about 53,800 cells) and SIs (about 52,100) of ``make synth``: above the partition
-  limit of 40,000 cells; the NIs are being reduced in the RTL.
+  instances should share a layout (above), and NIs within the limit. None of the three is
+  done: the restructuring of ``ori_network`` and ``ori_noc`` around a router-with-node module
+  touches every top-level test and did not fit in the time of this change.
+* The AXI4 MIs (40,597 and 40,621 cells, ``make synth``, "Synthesis and timing"): above the
+  partition limit of 40,000 cells. The AXI4-Lite MI (39,614) and the SIs (28,478 to 32,059)
+  are within it but have no partition configuration yet.
 * The other router positions (0, 2 to 7) and crossings (MI AXI4-Lite, SI AXI4-Lite, SI
   AXI4): no configuration yet; each is one more folder in ``syn/pnr`` like those above.
 * Timing across partition boundaries (the 30 % / 70 % budget), the whole-hub smoke test

@@ -65,6 +65,6 @@ pnr-smoke: pnr-tools
 
 pnr-top: pnr-tools
 	@echo "pnr top: ori_noc_hub is not laid out: the RTL has no module per partition"
-	@echo "pnr top: (router with status node, register unit) and the MI and SI exceed the"
+	@echo "pnr top: (router with status node, register unit) and the AXI4 MIs exceed the"
 	@echo "pnr top: partition limit of 40,000 cells (integration guide, \"Layout\")"
 	@exit 1
