@@ -949,32 +949,49 @@ share one each: 16 partitions. (From the modules' parameters as read; not checke
 Figures
 ~~~~~~~
 
-Measured by ``make pnr``'s partition steps (``pnr-part-<p>``, started one at a time as far as
-the 15,000-cell rule allowed, on a machine shared with other work: load average 30 to 56 on
-8 cores, so wall times are inflated several times). Cells and area after the flow's
-synthesis step (``synth_stat.txt``):
+Second run of ``make pnr-part-router_node PNR_PARTS=router_node PNR_CORES=2`` (started at
+18:36 UTC on the RTL before the counter load-enable change, with the static pattern rule of
+``syn/pnr.mk``; one layout on the machine at a time; the machine shared with six other
+engineers' builds, load average 20 to 32 on 8 cores and 1 to 10 GB of memory free, so wall
+times are inflated several times). Figures from the flow's own step logs and reports:
 
-===============  =======  =========  ==================================================
-partition        cells    area um2   state at the time of writing
-===============  =======  =========  ==================================================
-``router_node``  31,136   4,335.7    in global routing; after clock-tree synthesis
-                                     the flow's own report gave a worst setup slack of
-                                     +317.7 ps and no negative slack (WC)
-``axi_cdc_mi``   15,757   2,173.5    synthesized only; its layout waits for
-                                     ``router_node`` (one layout above 15,000 cells at
-                                     a time)
-``cfg``          2,348    357.2      failed: detailed routing was killed by the
-                                     machine's out-of-memory killer (memory of the
-                                     shared machine full) after 1 h 37 min, at 3.1 GB,
-                                     with 2 violations left in its third iteration
-===============  =======  =========  ==================================================
+=====================================  ==============================================
+step of ``router_node``                figure
+=====================================  ==============================================
+synthesis (``synth_stat.txt``)         31,126 cells, 4,331.9 um2 (43 % sequential),
+                                       1 min 41 s, 0.2 GB
+floorplan, placement                   1 min 43 s and 11 min 27 s, peak 0.9 GB
+clock-tree synthesis                   3 min 36 s, 0.8 GB; worst setup slack +276.9 ps,
+                                       no negative slack (flow's report, WC)
+global routing with its repair         44 min 53 s, 1.1 GB; worst setup slack +199.4 ps,
+                                       no negative setup slack (WC), worst hold slack
+                                       +33.1 ps (BC), both on the flow's estimated
+                                       parasitics
+detailed routing                       running when this was written (20:25 UTC): its first
+                                       iteration at 20 % after 13 min 34 s with no
+                                       violation so far, at 6.0 GB by the router's
+                                       own count and 7.2 GB resident, the largest
+                                       process on a machine with less than 0.1 GB
+                                       free
+=====================================  ==============================================
 
-No partition has reached sign-off, so ``pnr-table`` has no row to show and fails. Step times
-from the flow's logs: ``cfg`` 14 min from synthesis through global routing, then the 1 h 37
-min of detailed routing above; ``router_node`` 2 min synthesis, 4 min floorplan, 41 min
-placement, 11 min clock-tree synthesis and more than 55 min of global routing with its
-timing repair (still running), peak 0.7 GB up to clock-tree synthesis. The flow's
-"about 30,000 cells in an hour" did not hold on this loaded machine.
+No partition has reached sign-off, so the best slack after routing, the DRC count, the
+sign-off timing at WC and BC, ``pnr-table`` (which has no row and fails) and ``pnr-smoke`` on
+the routed netlist are not measured. The machine's out-of-memory killer had already ended
+another engineer's compiler at about 19:30; the first run of this partition was ended by it
+in global routing. The detailed router's memory grew from 3.2 GB at 10 % of its first
+iteration to 6.0 GB at 20 %, far above the 1.1 GB of global routing; why was not examined.
+The other two partitions were synthesized only, by the flow's synthesis step with their
+partition settings, on the RTL before the counter change: ``axi_cdc_mi`` 10,300 cells,
+1,476.6 um2 (15,757 before the crossing changes; ``make synth`` counts 10,636 for the same
+crossing inside the hub), ``cfg`` 2,684 cells, 397.6 um2. Their layouts were not started: one
+layout at a time, and a layout started after the router's could not end by the time this was
+written. Total run time of ``router_node`` so far: 1 h 4 min of flow steps through global
+routing, then the detailed routing above; peak memory 7.2 GB (detailed routing).
+
+The layout of ``router_node`` is of the RTL before the counter load-enable change ("Synthesis
+and timing"); after the change the partition synthesizes to 30,706 cells.
+
 
 Netlist smoke test
 ~~~~~~~~~~~~~~~~~~
@@ -987,17 +1004,19 @@ reads of eight route-table entries over the status chain, and single-flit packet
 present input port to every destination the reset-default table routes, on all three VCs,
 with the clock gate off and then on. It checks on the netlist that each flit leaves at the
 table's port with its fields and payload and clean codewords, and against the RTL, every
-cycle, that all outputs are equal (data fields while their valid bit is set). State: not
-passed, and not yet run on a routed netlist (none exists yet). A build against the
-synthesized netlist ran and failed on bench faults (driving and counting from several
-processes), which are fixed. The fixed bench, run with the RTL in place of the netlist,
-fails: the eight chain reads and 69 of the 72 flits pass, and the first flit on each input
-port after an idle gap of 40 cycles with the clock gate enabled (``clkgate_en_i`` = 1) never
-leaves the router (three flits, all on VC0; inputs driven at the falling clock edge, while
-the clock gate's latch is open). The bench now drives its inputs 100 ps after the rising
-edge, as a neighbour's register would; that version had not finished building when this was
-written, so whether the loss was the bench's driving or the router's clock-gate wake-up is
-not determined, and it is in the known-issues list. The build of the
+cycle, that all outputs are equal (data fields while their valid bit is set). State: not run
+on a routed netlist (none exists yet; see "Figures"), so not passed. A build against the
+synthesized netlist ran earlier and failed on bench faults (driving and counting from several
+processes), which are fixed. With the RTL in place of the netlist, the bench failed while it
+drove its inputs at the falling clock edge: the first flit on each input port after an idle
+gap of 40 cycles with the clock gate enabled (``clkgate_en_i`` = 1) never left the router
+(three flits, all on VC0). The bench now drives its inputs 100 ps after the rising edge, as a
+neighbour's register would; run that way with the RTL in place of the netlist (a scratch copy
+of the partition wrapper under the netlist's module name, the bench and build options of
+``run_netlist_smoke.sh``), it passes: 72 flits sent and 72 received, 8 chain reads, 362 cycles
+compared, 743 ns simulated. Why falling-edge driving lost the flit (the bench's input change
+while the clock gate's latch is open, or the gate's wake-up) was not analysed; it is in the
+known-issues list. The build of the
 flattened netlist with the cell models took about 15 minutes of C++ compilation at ``-O0``
 here, and its run at ``-O0`` about 75 ns of simulated time per second.
 

@@ -94,19 +94,29 @@ Not measured:
 Features not yet built
 ----------------------
 
-- Sensor-hub layout (``make pnr``): the flow, its partition settings and SDCs, the sign-off
-  script, the report table and a netlist smoke bench exist for three partitions (a router
-  with its status node, the AXI4 MI crossing, the register unit with its APB crossing); no
-  partition has reached sign-off. The register unit's detailed routing was stopped by the
-  machine's out-of-memory killer after 1 h 37 min (2 violations left), the router partition
-  (31,136 cells) after about 1 h 40 min in global routing, on a machine shared by several
-  builds; the MI crossing was synthesized only (15,757 cells). The top level is not laid out:
-  ``ori_noc_hub`` has no module per partition (the router with its status node, the register
-  block with its APB crossing), so the BLOCKS top cannot be built, and the MIs and SIs were
-  above 40,000 cells before the area changes. Position constants (route-table reset entries,
-  input-port phases, coordinates, node and chain indices) are parameters, so the hub has 19
-  distinct partitions; as strap inputs, 16. The smoke test through the C driver on the hub's
-  netlist, and the release, wait on the layout.
+- Sensor-hub layout (``make pnr``): not passed; no partition has reached sign-off. The second
+  run of the router partition (router 1 with its status node; ``make pnr-part-router_node
+  PNR_PARTS=router_node PNR_CORES=2``, the largest partition, 31,126 cells and 4,331.9 um2 at
+  synthesis) passed clock-tree synthesis (worst setup slack +276.9 ps, WC) and global routing
+  (44 min 53 s, 1.1 GB; +199.4 ps setup at WC and +33.1 ps hold at BC on estimated parasitics)
+  and was in detailed routing when this was written (20:25 UTC; first iteration at 20 % after
+  13 min 34 s, no violation so far, 7.2 GB resident and growing, with less than 0.1 GB free
+  on the shared machine, whose out-of-memory killer had ended the first run). Best slack
+  after routing, DRC count and sign-off at WC and BC: not measured. Run time through global
+  routing 1 h 4 min; peak memory 7.2 GB (detailed routing). That layout is of the RTL before
+  the counter load-enable change. The MI crossing (10,300 cells) and the register unit (2,684)
+  were synthesized only, their layouts not started (one layout at a time). The top level is
+  not laid out: ``ori_noc_hub`` has no module per partition (the router with its status node,
+  the register block with its APB crossing), so the BLOCKS top cannot be built, and the AXI4
+  MIs are above 40,000 cells. Position constants (route-table reset entries, input-port
+  phases, coordinates, node and chain indices) are parameters, so the hub has 19 distinct
+  partitions; as strap inputs, 16. The smoke test through the C driver on the hub's netlist,
+  and the release, wait on the layout.
+- Netlist smoke test (``pnr-smoke``): not run on a routed netlist (none exists). With the RTL
+  in place of the netlist and the inputs driven 100 ps after the rising edge the bench passes
+  (72 of 72 flits); driven at the falling edge it had lost the first flit on each input port
+  after an idle gap with the router's clock gate enabled. Whether that was the bench's input
+  change while the gate's latch is open or the gate's wake-up was not analysed.
 - Link layer with retry at the top level: built and wired (link document), off in every
   shipped configuration (``link_retry = 0``) until the clock-gate wake-up above is fixed and
   the top-level tests with it on exist: no soak with link errors, no stuck-link test, no
