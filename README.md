@@ -197,7 +197,15 @@ RTL: routers 667,697 (16), MIs 402,739 (8), SIs 417,261 (8), AXI crossings 370,5
 flit ports 167,014, error logs 160,054, counter nodes 82,785, the rest 13,515. The worst setup
 paths of the hub end at an SI's NI clock-gate hysteresis register (from its crossing's R FIFO
 read pointer) and at the MI tag table's counters; those of the edge at the NI clock gates'
-enables. All are before placement; the layout figures are below.
+enables. All are before placement.
+
+Layout (`make pnr`, the release gate on the sensor hub): not passed. The router partition
+(router 1 with its status node, 31,126 cells at synthesis, the largest partition) went through
+clock-tree synthesis (+276.9 ps at WC) and global routing (+199.4 ps setup at WC, +33.1 ps hold
+at BC, on estimated parasitics) by `make pnr-part-router_node`, and was in detailed routing at
+the time of writing; no partition has reached sign-off, so there is no routed slack, DRC count
+or `pnr-table` row yet, and the top level is not laid out (integration guide, "Layout";
+known-issues list).
 
 ## Build and test
 
