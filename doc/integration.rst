@@ -967,27 +967,31 @@ global routing with its repair         44 min 53 s, 1.1 GB; worst setup slack +1
                                        no negative setup slack (WC), worst hold slack
                                        +33.1 ps (BC), both on the flow's estimated
                                        parasitics
-detailed routing                       running when this was written (20:25 UTC): its first
-                                       iteration at 20 % after 13 min 34 s with no
-                                       violation so far, at 6.0 GB by the router's
-                                       own count and 7.2 GB resident, the largest
+detailed routing                       failed: killed by the machine's out-of-memory
+                                       killer after 48 min 42 s at 7.25 GB (20:29
+                                       UTC), in its first iteration at 20 % with no
+                                       violation so far (3.2 GB at 10 %, 6.0 GB at
+                                       20 % by the router's own count), the largest
                                        process on a machine with less than 0.1 GB
                                        free
 =====================================  ==============================================
 
-No partition has reached sign-off, so the best slack after routing, the DRC count, the
-sign-off timing at WC and BC, ``pnr-table`` (which has no row and fails) and ``pnr-smoke`` on
-the routed netlist are not measured. The machine's out-of-memory killer had already ended
-another engineer's compiler at about 19:30; the first run of this partition was ended by it
-in global routing. The detailed router's memory grew from 3.2 GB at 10 % of its first
-iteration to 6.0 GB at 20 %, far above the 1.1 GB of global routing; why was not examined.
+So ``make pnr-part-router_node`` failed, like the first run (ended by the same killer in
+global routing), and no router partition has reached sign-off: the best slack after routing,
+the DRC count, the sign-off timing at WC and BC, its ``pnr-table`` row and ``pnr-smoke`` on
+the routed netlist are not measured (``make pnr-smoke`` ran and failed: no netlist). The
+killer had also ended another engineer's compiler at about 19:30. The detailed router's memory
+grew from 3.2 GB at 10 % of its first iteration to 7.25 GB, far above the 1.1 GB of global
+routing and the tool notes' figure for this size; why was not examined. A rerun would start
+again from synthesis (the RTL has changed since) and needs that memory free.
 The other two partitions were synthesized only, by the flow's synthesis step with their
 partition settings, on the RTL before the counter change: ``axi_cdc_mi`` 10,300 cells,
 1,476.6 um2 (15,757 before the crossing changes; ``make synth`` counts 10,636 for the same
 crossing inside the hub), ``cfg`` 2,684 cells, 397.6 um2. Their layouts were not started: one
 layout at a time, and a layout started after the router's could not end by the time this was
-written. Total run time of ``router_node`` so far: 1 h 4 min of flow steps through global
-routing, then the detailed routing above; peak memory 7.2 GB (detailed routing).
+written. Total run time of ``router_node``: 1 h 4 min of flow steps through global routing
+and 48 min 42 s of detailed routing until it was killed, 1 h 52 min in all; peak memory
+7.25 GB (detailed routing).
 
 The layout of ``router_node`` is of the RTL before the counter load-enable change ("Synthesis
 and timing"); after the change the partition synthesizes to 30,706 cells.

@@ -99,12 +99,14 @@ Features not yet built
   PNR_PARTS=router_node PNR_CORES=2``, the largest partition, 31,126 cells and 4,331.9 um2 at
   synthesis) passed clock-tree synthesis (worst setup slack +276.9 ps, WC) and global routing
   (44 min 53 s, 1.1 GB; +199.4 ps setup at WC and +33.1 ps hold at BC on estimated parasitics)
-  and was in detailed routing when this was written (20:25 UTC; first iteration at 20 % after
-  13 min 34 s, no violation so far, 7.2 GB resident and growing, with less than 0.1 GB free
-  on the shared machine, whose out-of-memory killer had ended the first run). Best slack
-  after routing, DRC count and sign-off at WC and BC: not measured. Run time through global
-  routing 1 h 4 min; peak memory 7.2 GB (detailed routing). That layout is of the RTL before
-  the counter load-enable change. The MI crossing (10,300 cells) and the register unit (2,684)
+  and then failed: its detailed routing was killed by the machine's out-of-memory killer at
+  20:29 UTC after 48 min 42 s at 7.25 GB (first iteration at 20 %, no violation so far; less
+  than 0.1 GB free on the shared machine), as the first run was in global routing. The
+  detailed router's memory (3.2 GB at 10 %, 7.25 GB at 20 % of its first iteration, against
+  1.1 GB in global routing) was not examined. Best slack after routing, DRC count, sign-off at
+  WC and BC and ``pnr-smoke`` on the routed netlist: not measured (``make pnr-smoke`` fails: no
+  netlist). Run time 1 h 52 min in all (1 h 4 min through global routing); peak memory 7.25 GB.
+  That layout was of the RTL before the counter load-enable change. The MI crossing (10,300 cells) and the register unit (2,684)
   were synthesized only, their layouts not started (one layout at a time). The top level is
   not laid out: ``ori_noc_hub`` has no module per partition (the router with its status node,
   the register block with its APB crossing), so the BLOCKS top cannot be built, and the AXI4

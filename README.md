@@ -202,10 +202,10 @@ enables. All are before placement.
 Layout (`make pnr`, the release gate on the sensor hub): not passed. The router partition
 (router 1 with its status node, 31,126 cells at synthesis, the largest partition) went through
 clock-tree synthesis (+276.9 ps at WC) and global routing (+199.4 ps setup at WC, +33.1 ps hold
-at BC, on estimated parasitics) by `make pnr-part-router_node`, and was in detailed routing at
-the time of writing; no partition has reached sign-off, so there is no routed slack, DRC count
-or `pnr-table` row yet, and the top level is not laid out (integration guide, "Layout";
-known-issues list).
+at BC, on estimated parasitics) by `make pnr-part-router_node`; its detailed routing was then
+killed by the shared machine's out-of-memory killer after 48 min at 7.25 GB. No partition has
+reached sign-off, so there is no routed slack, DRC count or `pnr-table` row yet, and the top
+level is not laid out (integration guide, "Layout"; known-issues list).
 
 ## Build and test
 
