@@ -1020,9 +1020,24 @@ of the partition wrapper under the netlist's module name, the bench and build op
 ``run_netlist_smoke.sh``), it passes: 72 flits sent and 72 received, 8 chain reads, 362 cycles
 compared, 743 ns simulated. Why falling-edge driving lost the flit (the bench's input change
 while the clock gate's latch is open, or the gate's wake-up) was not analysed; it is in the
-known-issues list. The build of the
-flattened netlist with the cell models took about 15 minutes of C++ compilation at ``-O0``
-here, and its run at ``-O0`` about 75 ns of simulated time per second.
+known-issues list.
+
+Run on the synthesized netlist instead (the flow's ``1_2_yosys.v`` of the ``router_node``
+partition, RTL before the counter change, against the RTL after it; ``run_netlist_smoke.sh``
+called by hand with that netlist, since ``make pnr-smoke`` takes the routed one): built in
+about 10 minutes, run 727 ns; it fails with 253 errors. The eight chain reads return the
+value of the read before and ``chain_o.valid`` differs from the RTL by a cycle; flits leave the
+netlist a cycle apart from the RTL, some with codeword errors, and 44 or more expected flits
+are not matched (72 sent, 72 counted received). A shift of one cycle on every path through the
+router is what a zero-delay simulation gives when the flops behind the clock-gate cell (the
+router's gated clock) take their edge a delta after the flops on the ungated clock (the
+status node's) and so capture values already updated in that edge; that reading is not
+verified, and a fault of the netlist is not excluded. The bench needs either timing (cell
+delays from the liberty files) or a netlist whose gated and ungated flops sample in the same
+delta before its result says anything about the netlist; neither is done. Earlier figures:
+the build of the flattened netlist with the cell models took about 15 minutes of C++
+compilation at ``-O0`` here, and its run at ``-O0`` about 75 ns of simulated time per
+second.
 
 Not yet laid out
 ~~~~~~~~~~~~~~~~

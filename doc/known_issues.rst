@@ -118,7 +118,12 @@ Features not yet built
   in place of the netlist and the inputs driven 100 ps after the rising edge the bench passes
   (72 of 72 flits); driven at the falling edge it had lost the first flit on each input port
   after an idle gap with the router's clock gate enabled. Whether that was the bench's input
-  change while the gate's latch is open or the gate's wake-up was not analysed.
+  change while the gate's latch is open or the gate's wake-up was not analysed. On the
+  partition's synthesized netlist (run by hand) the bench fails with 253 errors: chain
+  responses and flits a cycle apart from the RTL, some flits with codeword errors. Probably a
+  zero-delay race between the flops behind the clock-gate cell and those on the ungated clock
+  in the cell-model simulation (not verified; a netlist fault is not excluded), so the bench
+  cannot yet judge a netlist.
 - Link layer with retry at the top level: built and wired (link document), off in every
   shipped configuration (``link_retry = 0``) until the clock-gate wake-up above is fixed and
   the top-level tests with it on exist: no soak with link errors, no stuck-link test, no
