@@ -48,7 +48,7 @@ $(addprefix pnr-part-,$(PNR_PARTS)): pnr-part-%: pnr-tools
 	@echo "pnr $*: sign-off timing at WC and BC"
 	@ORI_REPORT=$(abspath $(call PNR_REPORTS,$*))/ori_signoff.txt \
 	  /usr/bin/time -f "$(PNR_TIME_FORMAT)" -o $(call PNR_LOGS,$*)/ori_signoff_time.log \
-	  $(ORI_PNR_FLOW) run \
+	  env $(ORI_PNR_FLOW) run \
 	  RUN_SCRIPT=$(abspath syn/ori_pnr_signoff.tcl) RUN_LOG_NAME_STEM=ori_signoff \
 	  > $(PNR_DIR)/$*.signoff.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*.signoff.log; echo "pnr $*: sign-off failed"; exit 1; }
