@@ -984,14 +984,32 @@ killer had also ended another engineer's compiler at about 19:30. The detailed r
 grew from 3.2 GB at 10 % of its first iteration to 7.25 GB, far above the 1.1 GB of global
 routing and the tool notes' figure for this size; why was not examined. A rerun would start
 again from synthesis (the RTL has changed since) and needs that memory free.
-The other two partitions were synthesized only, by the flow's synthesis step with their
-partition settings, on the RTL before the counter change: ``axi_cdc_mi`` 10,300 cells,
-1,476.6 um2 (15,757 before the crossing changes; ``make synth`` counts 10,636 for the same
-crossing inside the hub), ``cfg`` 2,684 cells, 397.6 um2. Their layouts were not started: one
-layout at a time, and a layout started after the router's could not end by the time this was
+
+The register unit ``cfg`` was laid out next (``make pnr-part-cfg PNR_PARTS=cfg
+PNR_CORES=2``, started when the router's run had failed; 2,684 cells at synthesis). Its flow
+ran through detailed routing (715 violations after the first iteration, 3 after the fifth, 0
+at the end) and its final report; the sign-off step then failed on a fault of ``syn/pnr.mk``
+(``/usr/bin/time`` was handed the variable assignment that starts the flow command, so it
+could not start it; this fault stopped every partition's sign-off), fixed, and the same target
+rerun for the sign-off alone. ``make pnr-table PNR_PARTS=cfg``:
+
+=========  =====  ========  ======  ========  ======  =======  ===  ========  ========  ====
+partition  cells  area um2  util %  WNS WC    TNS WC  hold BC  DRC  unrouted  run time  peak
+=========  =====  ========  ======  ========  ======  =======  ===  ========  ========  ====
+``cfg``    2,760  409.8     31.6    +1,050.4  0.0     +27.4    0    0         0:25:17   3.2
+=========  =====  ========  ======  ========  ======  =======  ===  ========  ========  ====
+
+Slack in ps; run time h:mm:ss, the sum of the flow's steps and the sign-off; peak memory in
+GiB (the detailed routing's 3,355,352 KB). From ``ori_signoff.txt``: hold at WC +60.3 ps, setup at BC
++1,242.2 ps, worst setup slack per clock at WC clk_noc +1,179.3 ps and clk_cfg +7,058.4 ps,
+every port with a delay, every signal net routed. The register unit meets the gate's
+conditions as a partition. The MI crossing (``axi_cdc_mi``: 10,300 cells and 1,476.6 um2 at
+the partition's synthesis, on the RTL before the counter change; 15,757 before the crossing
+changes; ``make synth`` counts 10,636 for the same crossing inside the hub) was synthesized
+only: its layout was not started, since it could not end by the time this was
 written. Total run time of ``router_node``: 1 h 4 min of flow steps through global routing
 and 48 min 42 s of detailed routing until it was killed, 1 h 52 min in all; peak memory
-7.25 GB (detailed routing).
+7,250,688 KB (detailed routing).
 
 The layout of ``router_node`` is of the RTL before the counter load-enable change ("Synthesis
 and timing"); after the change the partition synthesizes to 30,706 cells.

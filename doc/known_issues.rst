@@ -94,7 +94,12 @@ Not measured:
 Features not yet built
 ----------------------
 
-- Sensor-hub layout (``make pnr``): not passed; no partition has reached sign-off. The second
+- Sensor-hub layout (``make pnr``): not passed. One partition passed its sign-off: the register
+  unit (``make pnr-part-cfg PNR_PARTS=cfg``, then ``make pnr-table PNR_PARTS=cfg``: 2,760
+  cells, 409.8 um2, worst setup slack +1,050.4 ps at WC and +1,242.2 ps at BC, worst hold
+  slack +27.4 ps at BC and +60.3 ps at WC, no router DRC violation, no unrouted net, 25 min
+  17 s, 3.2 GiB peak), after a fault of ``syn/pnr.mk`` that stopped every sign-off step
+  (``/usr/bin/time`` handed a variable assignment) was fixed. The second
   run of the router partition (router 1 with its status node; ``make pnr-part-router_node
   PNR_PARTS=router_node PNR_CORES=2``, the largest partition, 31,126 cells and 4,331.9 um2 at
   synthesis) passed clock-tree synthesis (worst setup slack +276.9 ps, WC) and global routing
@@ -106,8 +111,9 @@ Features not yet built
   1.1 GB in global routing) was not examined. Best slack after routing, DRC count, sign-off at
   WC and BC and ``pnr-smoke`` on the routed netlist: not measured (``make pnr-smoke`` fails: no
   netlist). Run time 1 h 52 min in all (1 h 4 min through global routing); peak memory 7.25 GB.
-  That layout was of the RTL before the counter load-enable change. The MI crossing (10,300 cells) and the register unit (2,684)
-  were synthesized only, their layouts not started (one layout at a time). The top level is
+  That layout was of the RTL before the counter load-enable change. The MI crossing (10,300
+  cells) was synthesized only, its layout not started (it could not end in the time, one
+  layout at a time). The top level is
   not laid out: ``ori_noc_hub`` has no module per partition (the router with its status node,
   the register block with its APB crossing), so the BLOCKS top cannot be built, and the AXI4
   MIs are above 40,000 cells. Position constants (route-table reset entries, input-port

@@ -203,9 +203,12 @@ Layout (`make pnr`, the release gate on the sensor hub): not passed. The router 
 (router 1 with its status node, 31,126 cells at synthesis, the largest partition) went through
 clock-tree synthesis (+276.9 ps at WC) and global routing (+199.4 ps setup at WC, +33.1 ps hold
 at BC, on estimated parasitics) by `make pnr-part-router_node`; its detailed routing was then
-killed by the shared machine's out-of-memory killer after 48 min at 7.25 GB. No partition has
-reached sign-off, so there is no routed slack, DRC count or `pnr-table` row yet, and the top
-level is not laid out (integration guide, "Layout"; known-issues list).
+killed by the shared machine's out-of-memory killer after 48 min at 7.25 GB, so it has no
+routed slack, DRC count or sign-off. The register unit passed its partition sign-off
+(`make pnr-part-cfg`, `make pnr-table PNR_PARTS=cfg`): 2,760 cells, worst setup slack
++1,050.4 ps at WC, worst hold slack +27.4 ps at BC, no DRC violation, every net routed, 25 min.
+The MI crossing was synthesized only, and the top level is not laid out (integration guide,
+"Layout"; known-issues list).
 
 ## Build and test
 
