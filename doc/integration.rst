@@ -982,8 +982,8 @@ the DRC count, the sign-off timing at WC and BC, its ``pnr-table`` row and ``pnr
 the routed netlist are not measured (``make pnr-smoke`` ran and failed: no netlist). The
 killer had also ended another engineer's compiler at about 19:30. The detailed router's memory
 grew from 3.2 GB at 10 % of its first iteration to 7.25 GB, far above the 1.1 GB of global
-routing and the tool notes' figure for this size; why was not examined. A rerun would start
-again from synthesis (the RTL has changed since) and needs that memory free.
+routing and the tool notes' figure for this size; why was not examined. A rerun by that target
+would start again from synthesis (the RTL has changed since) and needs that memory free.
 
 The register unit ``cfg`` was laid out next (``make pnr-part-cfg PNR_PARTS=cfg
 PNR_CORES=2``, started when the router's run had failed; 2,684 cells at synthesis). Its flow
