@@ -93,22 +93,34 @@ Missed targets
   not hit yet and ``top_route_parity_sweep_hub`` provokes route errors at 9 of the 14 route
   bins in the plan (neither yet measured in a whole-suite run); the route bins of VC1 (a W
   head that reaches a corrupted entry before its AW) are not provoked by any test.
-- Sensor-hub area: every unit below 40,000 cells and the hub at most 338,000 cells after the
-  interface, crossing and memory changes: not measured on the changed RTL (see "Sensor-hub
-  layout" below); the routers, error logs, counter nodes and flit ports, about 265,000 cells
-  before, are not reduced, so the 338,000-cell target is likely missed.
+- Sensor-hub area (``make synth SYNTH_DESIGNS=hub SYNTH_STAGE=1_synth``, after the interface,
+  crossing, memory and clock-gate changes): the hub is 540,975 cells against the target of at
+  most 338,000 (60 % above), and the two AXI4 MIs are 40,597 and 40,621 cells against the
+  target of every unit below 40,000 (their tag table 8,803, address decoder 7,848 and own
+  logic 6,836 are the largest parts); every other unit is below 40,000 (per unit instance in
+  the integration guide, "Synthesis and timing"). The routers (137,307), MIs (120,832) and
+  SIs (89,077) are 64 % of the hub, the status nodes (94,868) 18 %. The counter load-enable
+  cut after that run saves about 420 cells per router position (measured on the router
+  partition's synthesis, not by ``make synth`` on the hub). No cut that keeps every feature,
+  check and latency cycle closes the gap; it needs a change of the specification (outstanding
+  transactions, address regions, counter widths) or of the router's and NIs' structure.
+- The unit cells of ``make synth`` come from instance names: the combinational cells of the
+  chain stops and of the NI flit ports' injection side are counted as top-level logic
+  (13,743 cells), so those two units read low.
+- ``make synth`` of the edge fabric was not rerun on the changed RTL (its figures are of the
+  earlier RTL): the shared machine had 1 to 4 GB of memory free during the hub's run, and the
+  edge's earlier synthesis took 2 h 38 min at 4.6 GB.
 
 Not measured:
 
-- Timing after layout. ``make synth`` timed both configurations before placement (no wire
-  delay, ideal clocks) on the RTL before the interface, crossing, memory and clock-gate
-  changes: every clock met its period at WC (clk_noc: edge +174.8 ps on the synthesized
-  netlist, its floorplan not finished; hub +2.9 ps on the floorplan, +327.0 ps on the
-  synthesized netlist after the SI and MI timing fixes, measured with the flow's synthesis
-  step and a timing script of the report's settings). Hold at BC: -1.9 ps on the edge at a
-  register-file macro's write-data pin before clock-tree synthesis and hold repair.
-  ``make synth`` has not been rerun on the changed RTL, nor on the edge fabric with the link
-  layer, which adds 12,720 cells to each router (52,141 to 64,861 for router 5,
+- Timing after layout of the whole hub. ``make synth`` timed the hub's synthesized netlist
+  after the interface, crossing, memory and clock-gate changes (no wire delay, ideal clocks):
+  clk_noc +290.5 ps at WC (SI 4's crossing R FIFO read pointer into its NI clock gate's
+  hysteresis register), endpoint clocks +1,346.4 ps or more, clk_cfg +6,790.9 ps; hold at BC
+  +1.4 ps at a register-file macro's write-data pin of SI 2's write store (before clock-tree
+  synthesis and hold repair), +30.8 ps elsewhere. The edge: the earlier RTL only (+174.8 ps;
+  hold -1.9 ps at a macro pin). Only the partitions of ``make pnr`` are timed after layout.
+- ``make synth`` has not been run on the edge fabric with the link layer, which adds 12,720 cells to each router (52,141 to 64,861 for router 5,
   ``make synth-router``; the other routers and the 16 link-layer logs, NI senders and
   receivers not measured): its area, and the timing of the link layer's paths (the receiver's
   checks beside stage 1, the gate enable's wake-up compares), are not known.
@@ -116,19 +128,42 @@ Not measured:
 Features not yet built
 ----------------------
 
-- Sensor-hub layout (``make pnr``): the flow, its partition settings and SDCs, the sign-off
-  script, the report table and a netlist smoke bench exist for three partitions (a router
-  with its status node, the AXI4 MI crossing, the register unit with its APB crossing); no
-  partition has reached sign-off. The register unit's detailed routing was stopped by the
-  machine's out-of-memory killer after 1 h 37 min (2 violations left), the router partition
-  (31,136 cells) after about 1 h 40 min in global routing, on a machine shared by several
-  builds; the MI crossing was synthesized only (15,757 cells). The top level is not laid out:
-  ``ori_noc_hub`` has no module per partition (the router with its status node, the register
-  block with its APB crossing), so the BLOCKS top cannot be built, and the MIs and SIs were
-  above 40,000 cells before the area changes. Position constants (route-table reset entries,
-  input-port phases, coordinates, node and chain indices) are parameters, so the hub has 19
-  distinct partitions; as strap inputs, 16. The smoke test through the C driver on the hub's
-  netlist, and the release, wait on the layout.
+- Sensor-hub layout (``make pnr``): not passed. One partition passed its sign-off: the register
+  unit (``make pnr-part-cfg PNR_PARTS=cfg``, then ``make pnr-table PNR_PARTS=cfg``: 2,760
+  cells, 409.8 um2, worst setup slack +1,050.4 ps at WC and +1,242.2 ps at BC, worst hold
+  slack +27.4 ps at BC and +60.3 ps at WC, no router DRC violation, no unrouted net, 25 min
+  17 s, 3.2 GiB peak), after a fault of ``syn/pnr.mk`` that stopped every sign-off step
+  (``/usr/bin/time`` handed a variable assignment) was fixed. The second
+  run of the router partition (router 1 with its status node; ``make pnr-part-router_node
+  PNR_PARTS=router_node PNR_CORES=2``, the largest partition, 31,126 cells and 4,331.9 um2 at
+  synthesis) passed clock-tree synthesis (worst setup slack +276.9 ps, WC) and global routing
+  (44 min 53 s, 1.1 GB; +199.4 ps setup at WC and +33.1 ps hold at BC on estimated parasitics)
+  and then failed: its detailed routing was killed by the machine's out-of-memory killer at
+  20:29 UTC after 48 min 42 s at 7.25 GB (first iteration at 20 %, no violation so far; less
+  than 0.1 GB free on the shared machine), as the first run was in global routing. The
+  detailed router's memory (3.2 GB at 10 %, 7.25 GB at 20 % of its first iteration, against
+  1.1 GB in global routing) was not examined. Best slack after routing, DRC count, sign-off at
+  WC and BC and ``pnr-smoke`` on the routed netlist: not measured (``make pnr-smoke`` fails: no
+  netlist). Run time 1 h 52 min in all (1 h 4 min through global routing); peak memory 7.25 GB.
+  That layout was of the RTL before the counter load-enable change. The MI crossing (10,300
+  cells) was synthesized only, its layout not started (it could not end in the time, one
+  layout at a time). The top level is
+  not laid out: ``ori_noc_hub`` has no module per partition (the router with its status node,
+  the register block with its APB crossing), so the BLOCKS top cannot be built, and the AXI4
+  MIs are above 40,000 cells. Position constants (route-table reset entries, input-port
+  phases, coordinates, node and chain indices) are parameters, so the hub has 19 distinct
+  partitions; as strap inputs, 16. The smoke test through the C driver on the hub's netlist,
+  and the release, wait on the layout.
+- Netlist smoke test (``pnr-smoke``): not run on a routed netlist (none exists). With the RTL
+  in place of the netlist and the inputs driven 100 ps after the rising edge the bench passes
+  (72 of 72 flits); driven at the falling edge it had lost the first flit on each input port
+  after an idle gap with the router's clock gate enabled. Whether that was the bench's input
+  change while the gate's latch is open or the gate's wake-up was not analysed. On the
+  partition's synthesized netlist (run by hand) the bench fails with 253 errors: chain
+  responses and flits a cycle apart from the RTL, some flits with codeword errors. Probably a
+  zero-delay race between the flops behind the clock-gate cell and those on the ungated clock
+  in the cell-model simulation (not verified; a netlist fault is not excluded), so the bench
+  cannot yet judge a netlist.
 - Link layer with retry at the top level: on in the edge-compute fabric (``EdgeCfg``,
   ``EdgeYxCfg``), off on the sensor hub (``HubCfg``: its area is kept for the layout gate; a
   hub with the link layer is not offered). The driver has the link-layer functions and the top

@@ -39,7 +39,7 @@ pnr-tools:
 	@for t in yosys openroad python3 verilator; do \
 	  command -v $$t > /dev/null || { echo "pnr: missing tool $$t"; exit 1; }; done
 
-pnr-part-%: pnr-tools
+$(addprefix pnr-part-,$(PNR_PARTS)): pnr-part-%: pnr-tools
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(call PNR_REPORTS,$*)/ori_signoff.txt
 	@echo "pnr $*: flow to the routed layout (log: $(PNR_DIR)/$*.flow.log)"
@@ -48,7 +48,7 @@ pnr-part-%: pnr-tools
 	@echo "pnr $*: sign-off timing at WC and BC"
 	@ORI_REPORT=$(abspath $(call PNR_REPORTS,$*))/ori_signoff.txt \
 	  /usr/bin/time -f "$(PNR_TIME_FORMAT)" -o $(call PNR_LOGS,$*)/ori_signoff_time.log \
-	  $(ORI_PNR_FLOW) run \
+	  env $(ORI_PNR_FLOW) run \
 	  RUN_SCRIPT=$(abspath syn/ori_pnr_signoff.tcl) RUN_LOG_NAME_STEM=ori_signoff \
 	  > $(PNR_DIR)/$*.signoff.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*.signoff.log; echo "pnr $*: sign-off failed"; exit 1; }
@@ -65,6 +65,6 @@ pnr-smoke: pnr-tools
 
 pnr-top: pnr-tools
 	@echo "pnr top: ori_noc_hub is not laid out: the RTL has no module per partition"
-	@echo "pnr top: (router with status node, register unit) and the MI and SI exceed the"
+	@echo "pnr top: (router with status node, register unit) and the AXI4 MIs exceed the"
 	@echo "pnr top: partition limit of 40,000 cells (integration guide, \"Layout\")"
 	@exit 1
