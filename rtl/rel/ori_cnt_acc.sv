@@ -3,9 +3,6 @@
 // add_i adds inc_i this cycle. The carry-out of the add goes to a saturation flag instead of
 // selecting the all-ones value, so the accumulator loop is one add and the clear multiplexer;
 // cnt_o = acc | {saturated}, all ones from the add that carries past 0xFFFFFFFF until a clear.
-// The addend is inc_i gated by add_i and not saturated, and the accumulator loads every
-// cycle (adding zero holds it), so the register needs no load enable (on the ASAP7 cells a
-// 2-to-1 multiplexer per bit in front of the flop); the gating costs IncW AND gates.
 // clr_i zeroes the accumulator and the flag; an add in the clear cycle counts from zero.
 // Latency: an add in cycle t is in cnt_o from cycle t+1. No handshake.
 `include "ori_assert.svh"
@@ -29,17 +26,16 @@ module ori_cnt_acc #(
 
   logic [CntW-1:0] acc_q;
   logic [CntW-1:0] acc_d;
-  logic [IncW-1:0] addend;
+  logic            acc_en;
   logic            sat_q;
   logic            sat_d;
   logic [  CntW:0] sum;
 
-  // A saturated accumulator adds nothing, so it holds as with a disabled load.
-  assign addend = (add_i && !sat_q) ? inc_i : '0;
-  assign sum    = {1'b0, acc_q} + (CntW + 1)'(addend);
+  assign sum = {1'b0, acc_q} + (CntW + 1)'(inc_i);
 
   always_comb begin : acc_next
-    acc_d = sum[CntW-1:0];
+    acc_en = clr_i || (add_i && !sat_q);
+    acc_d  = sum[CntW-1:0];
     if (clr_i) acc_d = add_i ? CntW'(inc_i) : '0;
   end
 
@@ -51,7 +47,7 @@ module ori_cnt_acc #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : acc_reg
     if (!rst_ni) begin
       acc_q <= '0;
-    end else begin
+    end else if (acc_en) begin
       acc_q <= acc_d;
     end
   end

@@ -5,9 +5,6 @@
 // NI's pulses (present with NiEvtEn).
 // Every counter counts all its events of a cycle in that cycle and saturates at 0xFFFF.
 // clr_i zeroes every counter; the events of the clear cycle count from zero, so none is lost.
-// A counter register loads its next value every cycle: without an event the saturating add
-// of zero gives the same count, so the register needs no load enable (on the ASAP7 cells an
-// enable is a 2-to-1 multiplexer per bit in front of the flop).
 // Counters of absent ports are not built and read zero.
 // Counter overflow flag ovf_o (ERR_STATUS counter overflow): set when the node goes from no
 // counter at 0xFFFF to some counter at 0xFFFF, so saturation raises it once until the counters
@@ -66,17 +63,19 @@ module ori_err_log_cnt #(
         logic [IncW-1:0] inc;
         logic [CntW-1:0] cnt_q;
         logic [CntW-1:0] cnt_d;
+        logic            cnt_en;
 
         always_comb begin : cnt_next
           inc = IncW'(hdr_kind_i[p] == ori_rel_pkg::cnt_kind(k)) +
               IncW'(pl_kind_i[p] == ori_rel_pkg::cnt_kind(k));
+          cnt_en = clr_i || (inc != '0);
           cnt_d = clr_i ? CntW'(inc) : sat_add(cnt_q, inc);
         end
 
         always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
           if (!rst_ni) begin
             cnt_q <= '0;
-          end else begin
+          end else if (cnt_en) begin
             cnt_q <= cnt_d;
           end
         end
@@ -103,15 +102,17 @@ module ori_err_log_cnt #(
     for (genvar k = 0; k < NumNiEvt; k++) begin : g_evt
       logic [CntW-1:0] cnt_q;
       logic [CntW-1:0] cnt_d;
+      logic            cnt_en;
 
       always_comb begin : cnt_next
-        cnt_d = clr_i ? CntW'(ni_evt_bits[k]) : sat_add(cnt_q, IncW'(ni_evt_bits[k]));
+        cnt_en = clr_i || ni_evt_bits[k];
+        cnt_d  = clr_i ? CntW'(ni_evt_bits[k]) : sat_add(cnt_q, IncW'(ni_evt_bits[k]));
       end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
         if (!rst_ni) begin
           cnt_q <= '0;
-        end else begin
+        end else if (cnt_en) begin
           cnt_q <= cnt_d;
         end
       end
