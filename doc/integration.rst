@@ -837,20 +837,13 @@ technology mapping, so constant inputs (absent ports, unmapped register words) s
      - ejection side 3,127 (ejection buffers, SECDED check); injection side: its 82 flops
      - 139 flop bits, 684 array bits; 478 mux bits
 
-Area cut after the breakdown: the counters of the counter node (``ori_cnt_acc``) and of the
-error log (``ori_err_log_cnt``) load every cycle instead of through a load enable: an add of
-zero (no event, or a saturated accumulator whose addend is gated off) holds the count, so the
-enable multiplexer in front of each counter flop goes, with the same counts in the same
-cycles. Tests run: the counter-node and error-log unit tests (``cnt_absent_edge_r12``,
-``cnt_absent_hub_r0``, ``cnt_clear_edge_r5``, ``cnt_count_edge_r5``, ``cnt_enable_edge_r5``,
-``cnt_fence_edge_r12``, ``cnt_fence_edge_r5``, ``cnt_freeze_edge_r5``, ``cnt_sat_edge_r5``,
-``cnt_unmapped_edge_r5``, ``cnt_unmapped_hub_r0``, ``rel_log_edge_r5``, ``rel_log_hub_r0``,
-``rel_log_race_edge_r5``, ``rel_log_sat_edge_r5``: 15 passed) and ``make lint-verilator-2
-lint-slang-2`` (the hub); the top-level tests were not run on it. Measured with the flow's
-synthesis step and the ``router_node`` partition settings (as ``make pnr-part-router_node``
-runs it, in a scratch work folder): the partition from 31,126 to 30,706 cells (4,331.9 to
-4,314.0 um2), the counter node from 5,212 to 4,913, the error-log counters from 3,737 to 3,586.
-On the hub that is about 3,000 cells (estimated from the partition; ``make synth`` not rerun).
+Area cut measured and not kept: loading the counters of the counter node (``ori_cnt_acc``)
+and of the error log (``ori_err_log_cnt``) every cycle instead of through a load enable (an
+add of zero holds the count) removes the enable multiplexer in front of each counter flop:
+with the flow's synthesis step and the ``router_node`` partition settings the partition went
+from 31,126 to 30,706 cells (4,331.9 to 4,314.0 um2; counter node 5,212 to 4,913, error-log
+counters 3,737 to 3,586), about 1.3 %. It is not in the RTL: the coding standard gives
+datapath registers an enable, and the saving does not change whether any target is met.
 Two synthesis settings were tried on the same partition and not kept: ABC's area script
 (``ABC_AREA = 1``) gave 35,547 cells instead of 31,126, and dropping the flow's Kogge-Stone
 adder map gave 31,129.
@@ -983,7 +976,7 @@ Figures
 ~~~~~~~
 
 Second run of ``make pnr-part-router_node PNR_PARTS=router_node PNR_CORES=2`` (started at
-18:36 UTC on the RTL before the counter load-enable change, with the static pattern rule of
+18:36 UTC, with the static pattern rule of
 ``syn/pnr.mk``; one layout on the machine at a time; the machine shared with six other
 engineers' builds, load average 20 to 32 on 8 cores and 1 to 10 GB of memory free, so wall
 times are inflated several times). Figures from the flow's own step logs and reports:
@@ -1044,8 +1037,6 @@ written. Total run time of ``router_node``: 1 h 4 min of flow steps through glob
 and 48 min 42 s of detailed routing until it was killed, 1 h 52 min in all; peak memory
 7,250,688 KB (detailed routing).
 
-The layout of ``router_node`` is of the RTL before the counter load-enable change ("Synthesis
-and timing"); after the change the partition synthesizes to 30,706 cells.
 
 
 Netlist smoke test

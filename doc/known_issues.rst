@@ -99,9 +99,7 @@ Missed targets
   target of every unit below 40,000 (their tag table 8,803, address decoder 7,848 and own
   logic 6,836 are the largest parts); every other unit is below 40,000 (per unit instance in
   the integration guide, "Synthesis and timing"). The routers (137,307), MIs (120,832) and
-  SIs (89,077) are 64 % of the hub, the status nodes (94,868) 18 %. The counter load-enable
-  cut after that run saves about 420 cells per router position (measured on the router
-  partition's synthesis, not by ``make synth`` on the hub). No cut that keeps every feature,
+  SIs (89,077) are 64 % of the hub, the status nodes (94,868) 18 %. No cut that keeps every feature,
   check and latency cycle closes the gap; it needs a change of the specification (outstanding
   transactions, address regions, counter widths) or of the router's and NIs' structure.
 - The unit cells of ``make synth`` come from instance names: the combinational cells of the
@@ -145,7 +143,7 @@ Features not yet built
   1.1 GB in global routing) was not examined. Best slack after routing, DRC count, sign-off at
   WC and BC and ``pnr-smoke`` on the routed netlist: not measured (``make pnr-smoke`` fails: no
   netlist). Run time 1 h 52 min in all (1 h 4 min through global routing); peak memory 7.25 GB.
-  That layout was of the RTL before the counter load-enable change. The MI crossing (10,300
+  The MI crossing (10,300
   cells) was synthesized only, its layout not started (it could not end in the time, one
   layout at a time). The top level is
   not laid out: ``ori_noc_hub`` has no module per partition (the router with its status node,

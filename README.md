@@ -183,8 +183,7 @@ Synthesis and timing on ASAP7, measured by `make synth` (stock OpenROAD flow, hi
 Yosys synthesis, then static timing at the WC and BC corners; before placement, so no wire
 delay and ideal clocks, data pins only). The sensor hub after the crossing, region, memory
 and clock-gate changes: `make synth SYNTH_DESIGNS=hub SYNTH_STAGE=1_synth` (its synthesized
-netlist timed; before the counter load-enable change, which the integration guide measures on
-the router partition). The edge fabric: the earlier RTL (before those changes and the link
+netlist timed). The edge fabric: the earlier RTL (before those changes and the link
 layer), timed on its synthesized netlist; it was not synthesized again. The earlier hub
 figures (floorplan stage) are in the integration guide:
 
