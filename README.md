@@ -174,11 +174,11 @@ The zero-load reference of the sweep is 13.34 cycles (packet creation to tail ej
 0.01). The corner-to-corner figure of the first table is the reference paper's head-flit
 measure from ingress to egress interface: 2 cycles per router plus 3.
 
-One edge-compute
-router alone (router 5, `make synth-router`: the stock flow's synthesis step, flat, on a
-router wrapper; integration guide, "Router area with the link layer"): 52,141 cells and
-7,883.1 um2 with the link layer off, 64,861 cells and 9,659.0 um2 with it on as shipped
+One edge-compute router alone (router 5, `make synth-router`: the stock flow's synthesis step,
+flat, on a router wrapper; integration guide, "Router area with the link layer"): 52,141 cells
+and 7,883.1 um2 with the link layer off, 64,861 cells and 9,659.0 um2 with it on as shipped
 (+24.4 % cells).
+
 Synthesis and timing on ASAP7, measured by `make synth` (stock OpenROAD flow, hierarchical
 Yosys synthesis, then static timing at the WC and BC corners; before placement, so no wire
 delay and ideal clocks, data pins only). The sensor hub after the crossing, region, memory
