@@ -37,36 +37,7 @@ it; it must always match this section. Each stays in the suite:
   list; the poison and discard that ``top_err_header_edge`` and
   ``top_err_payload_edge`` are written to provoke cannot be reached by a link injection with
   the link layer on, whatever the scoreboard predicts.
-- ``top_link_regs_edge`` finds an RTL fault in the link-layer log's decode: every access of
-  LINK_INJ_CTRL, LINK_INJ_FWD and LINK_INJ_BWD (node offsets 0xD00 + 16p, + 4, + 8 by the
-  reliability specification, "Link-layer log", and by the driver's
-  ``ORI_NOC_LINK_INJ_BASE``) answers the node error. First seen at 96.42 us of simulated time
-  (NoC cycle about 48,210), the test's first write of LINK_INJ_FWD at router 0 (offset 0xD04):
-  the driver returns -7 (node access answered with an error) and the read-back gives 0; the
-  same at every port of routers 0 and 5. By reading: ``ori_rel_pkg::LinkBlockInj0`` is
-  ``6'h30``, compared with offset[9:4] in ``ori_link_log`` (``acc_inj_block``, ``hit_inj``),
-  which decodes the injection blocks at 0xF00 + 16p; the specification's 0xD00 is offset[9:4]
-  = ``6'h10``. The reset-state reads of LINK_STATUS, LINK_FAILED, LINK_CAP and every link
-  counter (``ori_noc_link_port_counts``) passed before it on every node. Not fixed (RTL);
-  with it no control-wire injection can be armed through the driver, so the control-wire
-  parts of ``top_link_soak_edge`` and ``top_link_stuck_edge`` cannot pass either. No unit
-  test of the link-layer log's registers exists that would have found it.
-  A run of the same build with a higher error limit (not the test's own run) showed every
-  later failure to follow from it (the control-word and backward-word injections never
-  armed, so no capture, count or replay where the model predicts one); its last step passed:
-  a two-bit payload injection on a read's request across router 0 East was captured at
-  router 1 as ``LinkErrPl``, log port 4, expected = received = 7, replayed once, read by the
-  driver's service, and the read completed OKAY with its data.
-- ``top_link_soak_edge`` (4,800 transactions, 87 CPU-s, above the 60 CPU-s aimed at) and
-  ``top_link_stuck_edge`` (57 CPU-s): they arm control-wire injections through the driver,
-  which the decode fault above refuses (``link_inject_arm`` returns -7), and fail on that and
-  on its consequences: the predicted control-check and backward-word events, replays and
-  link-log records are missing, and the stuck link never fails. The rest passed in these
-  runs: in the soak, the fired flit injections (two uncorrectable headers among them,
-  captured at routers 15 and 10 as ``LinkErrHdr`` with expected = received and replayed) led
-  to no error response, no timeout and no wrong data over 4,800 checked transactions; in the
-  stuck-link test, the 320 transactions of the pairs that do not cross the link and the 20 of
-  the pairs that do completed without an error response or timeout.
+
 
 Missed targets
 --------------
@@ -162,15 +133,13 @@ Features not yet built
   zero-delay race between the flops behind the clock-gate cell and those on the ungated clock
   in the cell-model simulation (not verified; a netlist fault is not excluded), so the bench
   cannot yet judge a netlist.
-- Link layer with retry at the top level: on in the edge-compute fabric (``EdgeCfg``,
-  ``EdgeYxCfg``), off on the sensor hub (``HubCfg``: its area is kept for the layout gate; a
-  hub with the link layer is not offered). The driver has the link-layer functions and the top
-  bench their DPI commands and tasks; the top-level tests of link errors, the stuck link and
-  the link-layer log (``top_link_soak_edge``, ``top_link_stuck_edge``,
-  ``top_link_regs_edge``) exist and fail on the link-layer log's injection decode ("Failing
-  tests"). The edge top-level
-  smoke tests run with the link layer on (results under "Failing tests" and in the test
-  plan).
+- Link layer with retry on the sensor hub: off (``HubCfg``: its area is kept for the layout
+  gate; a hub with the link layer is not offered), so the hub's error soak and interrupt tests
+  run without it and only the edge-compute fabric's top-level tests (``top_err_soak_edge``,
+  ``top_link_soak_edge``, ``top_link_stuck_edge``, ``top_link_regs_edge``) exercise the link
+  layer at the top level. The link-layer log's injection registers were decoded at node
+  offset 0xF00 + 16p instead of the specification's 0xD00 + 16p (``LinkBlockInj0``), found by
+  ``top_link_regs_edge`` and fixed; no unit test of the link-layer log's registers exists.
 - The testbench's size: ``dv/`` holds more SystemVerilog than 1.25 times the hand-written
   RTL. Counted with ``wc -l`` over every ``.sv`` and ``.svh`` file: ``dv/`` 42,225 lines,
   ``rtl/`` ``.sv`` files without the generated register block (``ori_regs.sv``,
