@@ -1609,16 +1609,12 @@ times that. The error scoreboard (``ori_top_err_sb``) sums the predictions per n
 port; at the end every link counter of every present port and LINK_FAILED of every node are
 read through the driver and compared.
 
-Status when this section was written (seed 1, ``dv/run_test.sh``): the three tests fail on an
-RTL fault they found, the link-layer log's decode of LINK_INJ_* (node offsets 0xD00 + 16p
-answer the node error; known-issues list), so that no control-wire injection can be armed
-through the driver; every failure they report follows from it. ``top_link_regs_edge`` (20
-CPU-s) stops at Verilator's error limit in its step 2; in a run with a higher limit its
-reset-state, unmapped-offset and payload-error steps passed. ``top_link_soak_edge`` (87
-CPU-s) ran its 4,800 transactions with no error response, timeout or wrong data, its flit
-injections replayed and their link-log records matched. ``top_link_stuck_edge`` (57 CPU-s)
-completed the traffic of both groups of pairs. ``network_perf_edge_retry_err`` (60 CPU-s) ran
-and passed.
+Status (seed 1, ``make test TESTS=...``, after the fix of the link-layer log's LINK_INJ_*
+decode that these tests found: the injection blocks were decoded at node offset 0xF00 + 16p
+instead of 0xD00 + 16p): ``top_link_regs_edge``, ``top_link_soak_edge`` and
+``top_link_stuck_edge`` pass (runs of 56.6, 68.5 and 39.1 CPU-s on one edge top-level
+simulator built in 913 CPU-s), as do ``top_err_soak_edge`` (146.8 CPU-s) and
+``network_perf_edge_retry_err`` (31.4 CPU-s).
 
 ``top_link_soak_edge``
   Requirement: architecture, "Link layer with retry" (an uncorrectable error on a link ends in
