@@ -13,7 +13,8 @@
 //     (ori_model_table_entry) with its parity bit, write and read back, the parity-injection
 //     bit (inverted parity, parity error flag), entry restored; entries beyond the router
 //     count answered err. Dimension-order fabrics: table offsets answered err at every router
-//   NI offsets at SI routers and routers without an endpoint, offsets from 0xC00 up, and
+//   NI offsets at SI routers and routers without an endpoint, offsets from 0xC00 up (with the
+//     link layer: the link-layer log's unmapped offsets), and
 //     node indices with no stop (the request returns unanswered) answered err
 //   the new global registers through the crossing: SI_TIMEOUT_LIMIT, CNT_CTRL, QUIESCE_REQ
 //     and QUIESCE_ACK reset values and read/write (QUIESCE_ACK ignores writes)
@@ -239,9 +240,15 @@ class ori_tb_top_test;
         acc(r, 12'h008, 1'b1, 32'h1, 1'b1, 1'b0, 0, rdata);
         acc(r, 12'h0F4, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
       end
-      acc(r, 12'hC00, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
-      acc(r, 12'hC00, 1'b1, 32'h1, 1'b1, 1'b0, 0, rdata);
-      acc(r, 12'(12'hC00 + 4 * $urandom_range(255)), 1'b0, 0, 1'b1, 1'b0, 0, rdata);
+      if (exp.link_retry) begin
+        // The link-layer log answers 0xC00 - 0xFFF: err at its unmapped offsets only.
+        acc(r, 12'hC10, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
+        acc(r, 12'hC3C, 1'b1, 32'h1, 1'b1, 1'b0, 0, rdata);
+      end else begin
+        acc(r, 12'hC00, 1'b0, 0, 1'b1, 1'b0, 0, rdata);
+        acc(r, 12'hC00, 1'b1, 32'h1, 1'b1, 1'b0, 0, rdata);
+        acc(r, 12'(12'hC00 + 4 * $urandom_range(255)), 1'b0, 0, 1'b1, 1'b0, 0, rdata);
+      end
       acc(r, 12'hFFC, 1'b1, 32'h1, 1'b1, 1'b0, 0, rdata);
     end
     for (int unsigned node = n; node < 32; node += (32 - n) / 3 + 1) begin
@@ -471,7 +478,8 @@ class ori_tb_top_test;
   // kind: MI region registers (written and read back in the next transfer), the error-log
   // node's ERR_STATUS (0 on the idle fabric) and a counter, the route table (up-down fabrics:
   // an entry written and read back; dimension order: err), the counter node's NI_STATUS, the
-  // link-log range (err: the shipped configurations have no link layer), a counter-node
+  // link-log range (err: from the stop without the link layer, from the link-layer log at its
+  // unmapped offsets with it), a counter-node
   // offset that is no register (err) and node indices with no stop (err, unanswered). Each
   // transfer's PREADY-low cycles (clk_cfg) are measured against those of a global register
   // (ID) read in the same run: the window adds the chain access, whose busy count the
@@ -548,8 +556,14 @@ class ori_tb_top_test;
       end
       win_acc("cnt", r, CntNiStatus, 1'b0, 0, 1'b0, 1'b1, 32'h0, n + 3, n + 3);
       win_acc("cnt_err", r, 12'h854, 1'b0, 0, 1'b1, 1'b0, 0, n + 3, n + 3);
-      win_acc("stop_err", r, 12'hC00, 1'b0, 0, 1'b1, 1'b0, 0, n + 1, n + 1);
-      win_acc("stop_err", r, 12'hFFC, 1'b1, $urandom(), 1'b1, 1'b0, 0, n + 1, n + 1);
+      if (exp.link_retry) begin
+        // Unmapped offsets of the link-layer log: err from the node, not the stop.
+        win_acc("link_err", r, 12'hC10, 1'b0, 0, 1'b1, 1'b0, 0, n + 3, n + 3);
+        win_acc("link_err", r, 12'hFFC, 1'b1, $urandom(), 1'b1, 1'b0, 0, n + 3, n + 3);
+      end else begin
+        win_acc("stop_err", r, 12'hC00, 1'b0, 0, 1'b1, 1'b0, 0, n + 1, n + 1);
+        win_acc("stop_err", r, 12'hFFC, 1'b1, $urandom(), 1'b1, 1'b0, 0, n + 1, n + 1);
+      end
     end
     for (int unsigned k = n; k < 32; k += 5) begin
       win_acc("unanswered", k, RouterBase, 1'b0, 0, 1'b1, 1'b0, 0, n + 1, n + 1);
