@@ -43,26 +43,27 @@ Missed targets
 --------------
 
 - CI budget: the whole ``.ci/run`` within 100 CPU-minutes and 75 minutes of wall time on two
-  CPUs. Not measured on two CPUs; the figures of the latest run are in "Verification gaps",
-  CI time.
-- ``make mutants`` within about 15 CPU-minutes: 1,367 CPU-s (about 23 CPU-minutes) from an
-  empty build folder on this machine, mostly simulator builds (the sensor-hub top-level build
-  for the one mutant that only a top-level test reaches is the largest).
-- Coverage, 90 % of lines and branches in total and per unit (``make coverage``, from the
-  runs of ``make test``): the last whole-suite run had 91.1 % of lines (811 of 890 points) and
-  97.1 % of branches (1,161 of 1,196) in total, with eight units below 90 %. Since then the
-  constant functions evaluated only at elaboration and one unreachable case arm are excluded
-  (``dv/coverage/exclusions``) and tests reach the other points of those units; on a subset
-  of 23 tests all eight have 100 % of their lines and at least 97.6 % of their branches
-  (figures in the test plan, "Coverage"; ``make coverage-report``) and ``dv/coverage/known_below.txt`` lists no unit. Not measured: the whole
-  suite with these changes (the next ``make coverage``).
-- Coverage, the test plan's cover points (no threshold in this release; last whole-suite run):
-  occupancy 1,038 of 1,711 bins, of which at most 1,282 are in the plan; the per-link
+  CPUs: missed after a second round of build-cost work. Best figure: about 331 CPU-minutes
+  (``.ci/run`` in a fresh clone, 8 cores, empty HOME: 45 min 12 s; test 16,672 CPU-s, of
+  which 13,594 in 71 simulator builds; mutants 2,345; elab 350; lint 339; formal 140;
+  coverage report 14). The run before this round took about 285 CPU-minutes on a smaller
+  suite (191 tests, the edge fabric without the link layer); the link layer on the edge
+  fabric makes every edge network and top-level build larger, and Clang's gain on the
+  generated RTL files is offset by its slower compile of the test classes. Not measured on
+  two CPUs: at about 331 CPU-minutes such a run would take over two and a half hours, beyond
+  the two-hour limit of such a machine. Details in "Verification gaps", CI time.
+- ``make mutants`` within about 15 CPU-minutes: 2,345 CPU-s (about 39 CPU-minutes) in the
+  last ``.ci/run``, mostly simulator builds of the mutated copy (the sensor-hub top-level
+  build for the one mutant that only a top-level test reaches is the largest).
+- Coverage, the test plan's cover points (no threshold in this release; last ``.ci/run``:
+  route 80 of 80, resp 11 of 11, irq 2 of 2, shape 208 of 232 bins, of which the 24 WRAP
+  bins of illegal lengths are out of the plan; ``OrderFifoFull`` hit in the SI unit bench,
+  not at the top level): occupancy 1,039 of 1,711 bins, of which at most 1,282 are in the plan; the per-link
   analysis of which VCs the routes carry, and of which levels each fills to, is not done, so
   the reachable bins and the tests that would reach the missed ones are not known. Error
-  class 77 of 123, 102 in the plan: the single-bit error tests now prefer injections for bins
+  class 87 of 123, 102 in the plan: the single-bit error tests now prefer injections for bins
   not hit yet and ``top_route_parity_sweep_hub`` provokes route errors at 9 of the 14 route
-  bins in the plan (neither yet measured in a whole-suite run); the route bins of VC1 (a W
+  bins in the plan; the route bins of VC1 (a W
   head that reaches a corrupted entry before its AW) are not provoked by any test.
 - Sensor-hub area (``make synth SYNTH_DESIGNS=hub SYNTH_STAGE=1_synth``, after the interface,
   crossing, memory and clock-gate changes): the hub is 540,975 cells against the target of at
@@ -141,13 +142,17 @@ Features not yet built
   offset 0xF00 + 16p instead of the specification's 0xD00 + 16p (``LinkBlockInj0``), found by
   ``top_link_regs_edge`` and fixed; no unit test of the link-layer log's registers exists.
 - The testbench's size: ``dv/`` holds more SystemVerilog than 1.25 times the hand-written
-  RTL. Counted with ``wc -l`` over every ``.sv`` and ``.svh`` file: ``dv/`` 42,225 lines,
+  RTL. Counted with ``wc -l`` over every ``.sv`` and ``.svh`` file: ``dv/`` 44,569 lines,
   ``rtl/`` ``.sv`` files without the generated register block (``ori_regs.sv``,
-  ``ori_regs_pkg.sv``) 20,476 lines, a ratio of 2.06 (the limit, 1.25, allows 25,595 lines).
+  ``ori_regs_pkg.sv``) 20,539 lines, a ratio of 2.17 (the limit, 1.25, allows 25,674 lines).
   The NI node harnesses, the formal benches and harnesses, the AXI address-channel maps, the
   bench watchdogs and the test selection of the counter and link-pair benches were merged
-  (42,513 lines before); what remains is not copied code but separate benches and tests, so
-  the limit is not met by removing copies alone.
+  (42,513 lines before, 42,225 after the merges; the tests of the link layer at the top
+  level, the coverage tests and the error scoreboard's matching then added about 2,300);
+  copied runs of 12 or more lines (``duplicates --min-lines 12``) went from 151 pairs to 140
+  at the merges, 102 of them between the ``dv/tests/*/test.f`` lists, which the build sharing
+  compares; what remains is not copied code but separate benches and tests, so the limit is
+  not met by removing copies alone.
 - Copied runs of 12 or more lines remain in ``dv/`` (the ``duplicates`` tool over ``dv/``:
   140 pairs, 151 before): 102 between ``dv/tests/*/test.f`` lists, which the build sharing
   keys on and which were left as they are; 15 in the top-level, clock-crossing, netlist and
@@ -509,11 +514,12 @@ Verification gaps
 - The cells' own concurrent assertions are not part of the formal proofs (Yosys reads them
   with ``SYNTHESIS`` defined); the harnesses restate the properties.
 - CI time: the budget of 100 CPU-minutes (75 minutes of wall time on two CPUs) is missed.
-  The last ``.ci/run`` in a fresh clone on this 8-core machine with an empty HOME passed in
-  38 min 36 s wall and about 285 CPU-minutes: test (with coverage) 2,304 s wall, 14,940
-  CPU-s, 191 tests in 70 simulator builds; mutants 637 s, 1,419 CPU-s; formal 335 s, 146
-  CPU-s; elab 315 s, 302 CPU-s; lint 321 s, 302 CPU-s; coverage report 12 s. It was not
-  measured on two CPUs. Measured changes: Verilator's run-time library compiled once per set
+  The last ``.ci/run`` in a fresh clone on this 8-core machine with an empty HOME took 45 min
+  12 s wall and about 331 CPU-minutes (test 16,672 CPU-s with 71 simulator builds, mutants
+  2,345, elab 350, lint 339, formal 140, coverage 14; "Missed targets"); the run before it,
+  38 min 36 s and about 285 CPU-minutes (test with coverage 2,304 s wall, 14,940 CPU-s, 191
+  tests in 70 simulator builds; mutants 1,419; formal 146; elab 302; lint 302; coverage
+  report 12). It was not measured on two CPUs. Measured changes: Verilator's run-time library compiled once per set
   of options (a small build from 34.9 to 12.7 CPU-s), one simulator for the status-chain and
   macro tests with the top-level tests and for the two MI network benches, endpoint clocks in
   one shared phase except in the tests where the crossings are the point (``top_hub`` from
@@ -530,10 +536,7 @@ Verification gaps
   on whole builds: the edge top-level build 1,022 CPU-s (the last CI run's, with GCC: 1,000
   to 1,200), a sample of the edge network bench's files 19 % less, a sample of the sensor-hub
   top-level build's files 11 % more; the simulation of the edge network bench 3 % slower.
-  The compiler is not chosen per file or per build. Neither ``make test`` nor
-  ``.ci/run`` was run whole after the change, and the budget is still expected to be missed
-  (builds of the network, end-to-end and top-level benches remain several hundred CPU-s
-  each). Not kept, measured: everything at ``-O0`` (the edge network bench simulated more
+  The compiler is not chosen per file or per build. The last ``.ci/run`` (above) ran with it. Not kept, measured: everything at ``-O0`` (the edge network bench simulated more
   than three times slower), ``--x-assign fast`` (under 1 % less code), the control file of
   units kept out of inlining on the sensor-hub network bench (435 instead of 120 generated
   files; with GCC 502 instead of 294 CPU-s of user time, under a higher load). Not measured: ``-j`` and output splitting. The largest sampled

@@ -2540,6 +2540,17 @@ point of this test plan without data. Exclusions are in ``dv/coverage/exclusions
 range, reason: only code unreachable by design). The report counts a point once for every
 instance and configuration, so an exclusion (a file and a line range) holds for all of them.
 
+Result of the last whole suite (``.ci/run`` in a fresh clone: ``make test COVERAGE=1`` on
+200 tests, then ``make coverage-report``): 809 of 826 line points (97.9 %) and 1,185 of
+1,202 branches (98.6 %) in total, 139 points excluded; every unit at or above 90 %, the
+lowest ``rtl/ni/ori_ni_mi_rsp_unpack`` (91.2 % of lines, 93.5 % of branches), ``rtl/router``
+(91.8 %, 91.3 %), ``rtl/cdc`` (94.4 %, 97.7 %) and ``rtl/ni/ori_ni_si_lite`` (branches 90.0 %);
+``dv/coverage/known_below.txt`` lists no unit. Cover points: route 80 of 80 bins, resp 11 of
+11, irq 2 of 2, shape 208 of 232, occupancy 1,039 of 1,711, error class 87 of 123 (bins out of
+the plan below); ``w_ahead`` and ``to_late`` hit; ``OrderFifoFull`` hit in the SI unit bench.
+The run before the exclusions and the tests of this section: 91.1 % of lines and 97.1 % of
+branches, eight units below 90 %.
+
 Exclusions (``dv/coverage/exclusions``, each with its reason there):
 
 * Constant functions that the RTL evaluates only at elaboration, for localparams and

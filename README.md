@@ -144,7 +144,7 @@ Measured by `make test` (fixed seeds, Verilator); targets are the requirements'.
 | one manager streaming 16-beat reads, 8 outstanding, zero-wait subordinate (response reservation on; edge fabric with the link layer) | 100.0 % data-channel utilization | >= 90 % | `top_perf_edge` |
 | the same for writes | 100.0 % | >= 90 % | `top_perf_edge` |
 | AXI-level zero-load latency, single read / single write (MI at router 0 to SI at 15) | 47 / 51 endpoint cycles | reported | `top_perf_edge` |
-| RTL coverage, lines / branches, in total (`make coverage`; 8 units below, listed) | 91.1 % / 97.1 % | >= 90 % in total and per unit | all tests |
+| RTL coverage, lines / branches, in total (`make coverage`; every unit at or above 90 %) | 97.9 % / 98.6 % | >= 90 % in total and per unit | all tests |
 | mutants killed, proved or waived (`make mutants`) | 30 of 30 (28 / 1 / 1) | every one; at most 2 waived | unit tests |
 | router zero-load latency, clock gate on and off | 2 cycles | <= 2 | `router_perf_gating_*` |
 
@@ -256,13 +256,17 @@ flow's ASAP7 platform (whose macro and cell liberty files `make elab` reads) com
 machine. It prints each target's wall and CPU time and status at the end, and the total.
 The simulators are built with Clang 14 (`ORI_CXX=g++` selects GCC), which compiles the large
 generated files of the network and top-level builds faster (integration guide, CI run time).
-In a fresh clone on this 8-core machine with an empty HOME the whole run passed in 38 min 36 s
-(191 tests: 186 passed, 5 listed as known failing; coverage 91.1 % of lines and 97.1 % of
-branches in total, 8 units below 90 % listed as known below target; mutants 28 killed, 1
-proved, 1 waived, none survived) and about 285 CPU-minutes: test 14,940 CPU-s, mutants
-1,419, elab 302, lint 302, formal 146, coverage report 12. That is nearly three times the
-budget of 100 CPU-minutes, so a two-core machine would need well over two hours
-(known-issues list).
+In a fresh clone on this 8-core machine with an empty HOME the whole run took 45 min 12 s and
+about 331 CPU-minutes: test (with coverage) 16,672 CPU-s (200 tests, 71 simulator builds:
+builds 13,594 CPU-s, runs 2,949), mutants 2,345, elab 350, lint 339, formal 140, coverage
+report 14. Lint, elab, formal, mutants (28 killed, 1 proved, 1 waived, none survived) and
+coverage (97.9 % of lines and 98.6 % of branches in total, every unit at or above 90 %)
+passed; make test had 197 passed and 3 failed: the two listed as known failing and
+`regs_chain_top_edge`, whose register bench still expected the link-layer log's offsets to
+answer err on the edge fabric; its bench was corrected after that run and the test passed
+alone (`make test TESTS=regs_chain_top_edge`: build 922, run 106 CPU-s); the whole run was
+not repeated. That is more than three times the budget of 100 CPU-minutes, so a two-core
+machine would need well over two hours; it was not measured on two CPUs (known-issues list).
 `make test` counts the tests listed in `dv/tests/known_failing.txt` (each also in the
 known-issues list) as failed without failing the target; `make coverage` likewise reports the
 units of `dv/coverage/known_below.txt` as known below target.
