@@ -2713,3 +2713,17 @@ the test's simulator with ``+verilator+seed``, not through ``make seeds``);
 lift at a reset release, the same before the bench change); ``top_hub``: committed seed passed, seed 101 ended by the
 time limit (1,800 s, the committed seed ends in 246 s), undecided. Not run (time): every other
 random test of ``SEED_TESTS``, the edge top-level ones among them.
+
+A second ``make seeds`` (``JOBS=2`` at ``nice -n 19`` on a machine shared with the other
+builds, on the tree before the bench fixes above and before the link layer was turned on in
+the edge fabric; results from its per-run lines, as far as it had run at the time of writing):
+committed seed and seeds 101 to 120 passed (21 of 21) for ``cdc_apb_100_500``,
+``cdc_fifo_400_500``, ``credit_counter_random``, ``e2e_random_hub``, ``fifo_random``,
+``mi_lite_random_hub``, ``mi_net_random_edge``, ``mi_random_edge``, ``mi_random_hub``,
+``router_random_edge_r0``, ``router_random_edge_r5``, ``router_random_edgeyx_r6``,
+``router_random_hub_r0``, ``router_random_hub_r4``, ``router_random_hub_r5``,
+``rr_arb_random``, ``si_random_edge`` and ``si_random_hub``; ``e2e_random_edge`` 11 of 11 run;
+``cdc_axi_mi`` 7 of 21 and ``cdc_axi_si`` 14 of 21 (the committed seed among the failures),
+the AW depth fault of the bench fixed since (above: 20 of 20 each on the fixed bench). Not
+reached by it: ``cdc_quiesce_mi_mixed``, ``cdc_quiesce_si_mixed``, the network tests and
+every top-level test on further seeds.
