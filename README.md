@@ -144,6 +144,7 @@ Measured by `make test` (fixed seeds, Verilator); targets are the requirements'.
 | one manager streaming 16-beat reads, 8 outstanding, zero-wait subordinate (response reservation on; edge fabric with the link layer) | 100.0 % data-channel utilization | >= 90 % | `top_perf_edge` |
 | the same for writes | 100.0 % | >= 90 % | `top_perf_edge` |
 | AXI-level zero-load latency, single read / single write (MI at router 0 to SI at 15) | 47 / 51 endpoint cycles | reported | `top_perf_edge` |
+| interrupt service on the sensor hub after one uncorrectable injection: on the error group status / visiting every node (the time is mostly the records read and cleared, which differ between the two calls; the service before the group status and the memory-mapped node window was not measured on this RTL) | 1,239 NoC cycles (4 ERR_STATUS reads) / 1,144 (8 reads) | reported | `top_irq_group_hub` |
 | RTL coverage, lines / branches, in total (`make coverage`; every unit at or above 90 %) | 97.9 % / 98.6 % | >= 90 % in total and per unit | all tests |
 | mutants killed, proved or waived (`make mutants`) | 30 of 30 (28 / 1 / 1) | every one; at most 2 waived | unit tests |
 | router zero-load latency, clock gate on and off | 2 cycles | <= 2 | `router_perf_gating_*` |
