@@ -1030,12 +1030,17 @@ GiB (the detailed routing's 3,355,352 KB). From ``ori_signoff.txt``: hold at WC 
 +1,242.2 ps, worst setup slack per clock at WC clk_noc +1,179.3 ps and clk_cfg +7,058.4 ps,
 every port with a delay, every signal net routed. The register unit meets the gate's
 conditions as a partition. The MI crossing (``axi_cdc_mi``: 10,300 cells and 1,476.6 um2 at
-the partition's synthesis, on the RTL before the counter change; 15,757 before the crossing
+the partition's synthesis; 15,757 before the crossing
 changes; ``make synth`` counts 10,636 for the same crossing inside the hub) was synthesized
 only: its layout was not started, since it could not end by the time this was
 written. Total run time of ``router_node``: 1 h 4 min of flow steps through global routing
 and 48 min 42 s of detailed routing until it was killed, 1 h 52 min in all; peak memory
-7,250,688 KB (detailed routing).
+7,250,688 KB (detailed routing). Detailed routing was then resumed from the global-routed
+database with the flow's step targets (``do-5_2_route``): a first resumption was killed by the
+out-of-memory killer at 10.6 GB in its second iteration while a CI run shared the machine; a
+second, with 8 threads, ended its first iteration after 25 min 59 s (1 h 19 min of CPU, peak
+10.6 GB) with 9,690 violations, 140,198 um of wire and 321,863 vias, and was stopped in its
+second iteration to leave the machine to a CI run. No routed database of the partition exists.
 
 
 

@@ -112,7 +112,13 @@ Features not yet built
   20:29 UTC after 48 min 42 s at 7.25 GB (first iteration at 20 %, no violation so far; less
   than 0.1 GB free on the shared machine), as the first run was in global routing. The
   detailed router's memory (3.2 GB at 10 %, 7.25 GB at 20 % of its first iteration, against
-  1.1 GB in global routing) was not examined. Best slack after routing, DRC count, sign-off at
+  1.1 GB in global routing) was not examined. Detailed routing was resumed twice from the
+  global-routed database with the flow's step targets: once killed by the out-of-memory
+  killer at 10.6 GB in its second iteration while a CI run shared the machine, once with 8
+  threads, where the first iteration ended after 25 min 59 s (1 h 19 min of CPU, peak 10.6 GB)
+  with 9,690 violations (mostly M2 end-of-line keep-out, spacing and shorts, normal for a first
+  iteration) and the run was stopped in its second iteration so that the confirmation CI run
+  could finish before the session's end. Best slack after routing, DRC count, sign-off at
   WC and BC and ``pnr-smoke`` on the routed netlist: not measured (``make pnr-smoke`` fails: no
   netlist). Run time 1 h 52 min in all (1 h 4 min through global routing); peak memory 7.25 GB.
   The MI crossing (10,300
