@@ -44,6 +44,8 @@ Missed targets
 
 - CI budget: the whole ``.ci/run`` within 100 CPU-minutes and 75 minutes of wall time on two
   CPUs: missed after a second round of build-cost work. Best figure: about 331 CPU-minutes
+  (twice: the confirmation run on the landed tree, all six targets passing, took 55 min 7 s
+  on 8 cores shared with a layout run and 19,870 CPU-s; the first, below, 19,860)
   (``.ci/run`` in a fresh clone, 8 cores, empty HOME: 45 min 12 s; test 16,672 CPU-s, of
   which 13,594 in 71 simulator builds; mutants 2,345; elab 350; lint 339; formal 140;
   coverage report 14). The run before this round took about 285 CPU-minutes on a smaller

@@ -265,8 +265,12 @@ coverage (97.9 % of lines and 98.6 % of branches in total, every unit at or abov
 passed; make test had 197 passed and 3 failed: the two listed as known failing and
 `regs_chain_top_edge`, whose register bench still expected the link-layer log's offsets to
 answer err on the edge fabric; its bench was corrected after that run and the test passed
-alone (`make test TESTS=regs_chain_top_edge`: build 922, run 106 CPU-s); the whole run was
-not repeated. That is more than three times the budget of 100 CPU-minutes, so a two-core
+alone (`make test TESTS=regs_chain_top_edge`: build 922, run 106 CPU-s). The confirmation
+run on the corrected tree (fresh clone, empty HOME, 8 cores shared with a layout run for its
+first 35 minutes) passed with all six targets: 55 min 7 s and about 331 CPU-minutes (test
+17,325 CPU-s: 200 tests, 198 passed and the 2 known failing, 71 builds 13,850 CPU-s, runs
+3,352; mutants 1,879; elab 278; lint 271; formal 103; coverage 14; coverage 97.9 % / 98.6 %,
+mutants 28 killed, 1 proved, 1 waived). That is more than three times the budget of 100 CPU-minutes, so a two-core
 machine would need well over two hours; it was not measured on two CPUs (known-issues list).
 `make test` counts the tests listed in `dv/tests/known_failing.txt` (each also in the
 known-issues list) as failed without failing the target; `make coverage` likewise reports the
