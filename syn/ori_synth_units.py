@@ -2,6 +2,7 @@
 """Largest contributors per unit instance, from the coarse netlist of make synth.
 
     syn/ori_synth_units.py MEM_JSON TOP OUT
+    syn/ori_synth_units.py --cells SYNTH_STAT TOP OUT
 
 MEM_JSON is the design that the flow's synthesis step writes after its coarse pass
 (results/.../mem.json: word-level cells, kept modules named <type>$<instance path>, cells
@@ -25,6 +26,15 @@ the most mux bits. These are word-level counts before technology mapping, so the
 contributors; the cells and area of a unit are the report's (synth_report.txt). Fails on a
 missing or unreadable file, a module name without an instance path below the top, or a cell
 that no rule assigns.
+
+With --cells, SYNTH_STAT is the statistics file of a hierarchical synthesis run
+(reports/.../synth_stat.txt, Yosys stat with a liberty: one section per kept module,
+"=== <type>$<instance path> ===" with its own mapped cells on the "<count> <area> cells"
+line, then the design hierarchy with the total). OUT gets one row per kept module (instance
+path below TOP, its own cells and area, without its kept submodules; cells of flattened
+submodules are counted in the module that holds them), the subtotal per unit instance by
+the same unit rules, and the total. Fails on a missing file, a section without its cells
+line, or a total that is not the sum of the modules.
 """
 import collections
 import json
@@ -48,6 +58,10 @@ UNIT_RULES = [
     ("counter_node", r"g_node\[(\d+)\]\.u_node\.u_cnt_node(?:\.|$)"),
     ("node_glue", r"g_node\[(\d+)\]\.u_node(?:\.|$)"),
     ("reset_sync", r"u_rst_sync_[a-z]+(?:\.|$)()"),
+    # Synthesis wrapper of one MI with its flit port (syn/mi, make synth-mi); its top holds
+    # no logic of its own, so its own cells are the flit port's flattened injection side.
+    ("mi", r"^u_ni_mi(?:\.|$)()"),
+    ("ni_flit_port", r"^u_flit_port(?:\.|$)()"),
     ("top_glue", r"()"),
 ]
 RULES = [(u, re.compile(p)) for u, p in UNIT_RULES]
@@ -128,7 +142,65 @@ def classify(path):
     return None
 
 
+def cells_main(src, top, out):
+    """Cells per kept module of a hierarchical synth_stat.txt (see the module docstring)."""
+    try:
+        with open(src) as fh:
+            text = fh.read()
+    except OSError as e:
+        fail(f"cannot read {src}: {e}")
+    sections = re.split(r"^=== (.+) ===$", text, flags=re.M)
+    rows = []
+    total = None
+    for name, body in zip(sections[1::2], sections[2::2]):
+        m = re.search(r"^\s*(\d+)\s+([0-9.E+-]+)\s+cells$", body, flags=re.M)
+        if not m:
+            fail(f"section {name!r} has no cells line")
+        cells = int(m.group(1))
+        a = re.search(r"^\s*Chip area for (?:top )?module '.*': ([0-9.]+)$", body, flags=re.M)
+        area = float(a.group(1)) if a else float(m.group(2))
+        if name == "design hierarchy":
+            total = (cells, area)
+            continue
+        if name == top:
+            path = ""
+        elif "$" in name and name.split("$", 1)[1].startswith(top + "."):
+            path = name.split("$", 1)[1][len(top) + 1:]
+        else:
+            fail(f"module {name!r} has no instance path below {top}")
+        rows.append((path, cells, area))
+    if not rows:
+        fail(f"{src} holds no module sections")
+    if total is None:
+        if len(rows) != 1:
+            fail(f"{src} has no design hierarchy section")
+        total = rows[0][1:]
+    if sum(r[1] for r in rows) != total[0]:
+        fail(f"total {total[0]} is not the sum of the modules ({sum(r[1] for r in rows)})")
+    units = collections.Counter()
+    for path, cells, _ in rows:
+        unit, idx, _ = classify(path)
+        units[f"{unit} {idx}".strip()] += cells
+    lines = [f"== cells per kept module, own cells without kept submodules ({src})",
+             f"{'instance':60s} {'cells':>7s} {'area_um2':>9s}"]
+    for path, cells, area in sorted(rows):
+        lines.append(f"{(path or '(top: ' + top + ')'):60s} {cells:7d} {area:9.1f}")
+    lines.append("")
+    lines.append("== cells per unit instance")
+    for u, c in units.items():
+        lines.append(f"{u:60s} {c:7d}")
+    lines.append(f"{'total':60s} {total[0]:7d} {total[1]:9.1f}")
+    lines.append("")
+    lines.append("end of cells per module")
+    with open(out, "w") as fh:
+        fh.write("\n".join(lines) + "\n")
+    print("\n".join(lines))
+
+
 def main():
+    if len(sys.argv) == 5 and sys.argv[1] == "--cells":
+        cells_main(*sys.argv[2:])
+        return
     if len(sys.argv) != 4:
         fail("usage: ori_synth_units.py MEM_JSON TOP OUT")
     src, top, out = sys.argv[1:]

@@ -22,7 +22,7 @@ ORI_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config_$*.mk) WORK_HOME=$(abspath $(SYNTH_DIR)/$*) \
   NUM_CORES=$(SYNTH_CORES)
 
-.PHONY: synth synth-tools synth-router
+.PHONY: synth synth-tools synth-router synth-mi
 
 synth: $(addprefix synth-,$(SYNTH_DESIGNS))
 
@@ -74,3 +74,28 @@ synth-router: synth-tools
 	  [[ -n "$$c" && -n "$$a" ]] || { echo "synth-router: cells or area missing in $$f"; exit 1; }; \
 	  echo "router 5, link_retry $$r: $$c; $$a"; \
 	done
+
+# make synth-mi: the cells per submodule of one sensor-hub AXI4 MI with its NI flit port, the
+# cut of an NI layout partition (syn/mi: ori_ni_mi and ori_ni_flit_port of the hub at router
+# SYNTH_MI_NODE, 1 by default, in a wrapper; the stock flow's synthesis, hierarchical as in
+# make synth), about three minutes. Prints the cells and area of every kept module, per unit
+# and in all, and the word-level flop, multiplexer and compare bits per sub-block
+# (syn/ori_synth_units.py; build/synth/mi_r<node>/mi_cells.txt and mi_units.txt). The target
+# fails when the flow fails or a figure is missing.
+SYNTH_MI_NODE ?= 1
+synth-mi: synth-tools
+	@d=$(abspath $(SYNTH_DIR))/mi_r$(SYNTH_MI_NODE); mkdir -p $$d; \
+	  echo "synth-mi: router $(SYNTH_MI_NODE) (log: $$d/flow.log)"; \
+	  TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/mi/config.mk) ORI_MI_NODE=$(SYNTH_MI_NODE) WORK_HOME=$$d \
+	    NUM_CORES=$(SYNTH_CORES) synth > $$d/flow.log 2>&1 \
+	    || { tail -20 $$d/flow.log; echo "synth-mi: flow failed"; exit 1; }; \
+	  s=$$d/reports/asap7/ori_syn_mi_r$(SYNTH_MI_NODE)/base/synth_stat.txt; \
+	  j=$$d/results/asap7/ori_syn_mi_r$(SYNTH_MI_NODE)/base/mem.json; \
+	  python3 syn/ori_synth_units.py --cells $$s ori_syn_mi $$d/mi_cells.txt \
+	    || { echo "synth-mi: cells per module failed"; exit 1; }; \
+	  python3 syn/ori_synth_units.py $$j ori_syn_mi $$d/mi_units.txt \
+	    || { echo "synth-mi: unit contributors failed"; exit 1; }; \
+	  grep -q '^end of cells per module' $$d/mi_cells.txt \
+	    && grep -q '^end of unit contributors' $$d/mi_units.txt \
+	    || { echo "synth-mi: report incomplete"; exit 1; }

@@ -3,37 +3,38 @@
 // address whose page addr[AddrW-1:12] lies in [base, limit] of an enabled region maps to its
 // dest, and the lowest matching index wins. A legal AXI4 burst never crosses a 4 KiB page, so
 // the start address decides for every beat. The lookup is split in two for timing, with a
-// register between them in the caller: per direction a compare port (addr_i to the match
-// vector of the enabled regions holding it) and a select port (the stored match vector to hit
-// and dest, a priority select and a multiplexer).
+// register between them in the caller: one compare port, which the caller shares between the
+// write and read directions (addr_i to the match vector of the enabled regions holding it),
+// and per direction a select port (the stored match vector to hit and dest, a priority select
+// and a multiplexer).
 // Node registers: region i at 0x000 + 16 * i: +0 base page, +4 limit page (PageW bits, the
 // bits above read 0), +8 {enable[31], dest[4:0]}.
 // An access answers with ack one cycle after req; an unmapped address, a misaligned address or
 // a dest that is not a subordinate interface sets err and a write then changes nothing. The
 // driver reprograms regions only while the MI is quiet, so a stored match vector never sees a
-// region change. Latency: both lookup ports combinational; node access one cycle.
+// region change. Latency: compare and select ports combinational; node access one cycle.
 `include "ori_assert.svh"
 
 module ori_ni_mi_decode #(
     parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
-    localparam int unsigned   NumLookup  = 2,
+    localparam int unsigned   NumSelect  = 2,
     localparam int unsigned   NumRegions = ori_pkg::NumAddrRegions,
     localparam int unsigned   AddrW      = Cfg.axi_addr_w,
     localparam int unsigned   PageW      = AddrW - ori_pkg::RegionPageOffW,
     localparam int unsigned   NodeW      = ori_pkg::node_w(Cfg)
 ) (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
-    // Compare ports, combinational
-    input  logic               [NumLookup-1:0][     AddrW-1:0] addr_i,
-    output logic               [NumLookup-1:0][NumRegions-1:0] match_o,
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    // Compare port, combinational
+    input  logic               [     AddrW-1:0]                 addr_i,
+    output logic               [NumRegions-1:0]                 match_o,
     // Select ports, combinational
-    input  logic               [NumLookup-1:0][NumRegions-1:0] match_i,
-    output logic               [NumLookup-1:0]                 hit_o,
-    output logic               [NumLookup-1:0][     NodeW-1:0] dest_o,
+    input  logic               [ NumSelect-1:0][NumRegions-1:0] match_i,
+    output logic               [ NumSelect-1:0]                 hit_o,
+    output logic               [ NumSelect-1:0][     NodeW-1:0] dest_o,
     // Node registers
-    input  ori_pkg::node_req_t                                 node_req_i,
-    output ori_pkg::node_rsp_t                                 node_rsp_o
+    input  ori_pkg::node_req_t                                  node_req_i,
+    output ori_pkg::node_rsp_t                                  node_rsp_o
 );
 
   localparam int unsigned RegionW = $clog2(NumRegions);
@@ -73,20 +74,25 @@ module ori_ni_mi_decode #(
 
   // ------------------------------------------------------------------------------------------
   // Lookup: per region two PageW-bit comparators on the page number (compare port); the
-  // lowest matching index selects the destination (select port: a prefix-OR priority and a
+  // lowest matching index selects the destination (select ports: a prefix-OR priority and a
   // one-hot multiplexer).
   // ------------------------------------------------------------------------------------------
-  for (genvar p = 0; p < NumLookup; p++) begin : g_lookup
-    logic [     PageW-1:0] page;
-    logic [NumRegions-1:0] first;
+  logic [     PageW-1:0]               page;
 
-    assign page = addr_i[p][AddrW-1:ori_pkg::RegionPageOffW];
+  assign page = addr_i[AddrW-1:ori_pkg::RegionPageOffW];
 
-    always_comb begin : region_match
-      for (int unsigned i = 0; i < NumRegions; i++) begin
-        match_o[p][i] = enable_q[i] && (page >= base_q[i]) && (page <= limit_q[i]);
-      end
+  always_comb begin : region_match
+    for (int unsigned i = 0; i < NumRegions; i++) begin
+      match_o[i] = enable_q[i] && (page >= base_q[i]) && (page <= limit_q[i]);
     end
+  end
+
+  // The byte offset within the page does not take part (a burst stays in its page).
+  logic unused_page_off;
+  assign unused_page_off = ^addr_i[ori_pkg::RegionPageOffW-1:0];
+
+  for (genvar p = 0; p < NumSelect; p++) begin : g_select
+    logic [NumRegions-1:0] first;
 
     assign first = NumRegions'(ori_pkg::lowest_onehot(ori_pkg::OnehotFnW'(match_i[p])));
 

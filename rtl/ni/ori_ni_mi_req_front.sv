@@ -1,15 +1,20 @@
 // ori_ni_mi_req_front: request front end of the manager interface, for the write (index 0)
 // and read (index 1) address channels. With Lite = 1 a request is first taken as one beat of
 // the full data width, INCR, ID 0. The region compares (ori_ni_mi_decode) and the burst
-// legality check (ori_ni_mi_check) run on the request as it enters its two-entry queue
-// (ax_ready_o is the queue's registered not-full flag) and are stored with it as a match
-// vector and an illegal flag, with the handshake's time stamp. The decode stage then selects
-// the lowest matching region's destination and registers {request, dest, local, resp, stamp},
-// so no compare is in the AXI handshake path, the decode stage or the tag lookup. A miss is
-// local with DECERR, an illegal burst local with SLVERR (also where it misses). The decode
-// stage holds its request until issue_i; it reloads in the same cycle, so one request per
-// cycle and direction can pass.
-// Latency: a request accepted in cycle t is in the decode stage in cycle t+2.
+// legality check (ori_ni_mi_check) run on the request as it enters its two-entry queue and
+// are stored with it as a match vector and an illegal flag, with the handshake's time stamp.
+// The two directions share one compare port: a request taken alone is compared in its
+// handshake cycle; when AW and AR are taken in the same cycle the AR is compared and the AW
+// waits one cycle in a hold register, whose compare has the port to itself in the next cycle
+// (AxREADY of both channels is low while the hold register is full). AxREADY is the AND of
+// the queue's registered not-full flag and the hold register's empty flag. The decode stage
+// then selects the lowest matching region's destination and registers {request, dest, local,
+// resp, stamp}, so no compare is in the AXI handshake path, the decode stage or the tag
+// lookup. A miss is local with DECERR, an illegal burst local with SLVERR (also where it
+// misses). The decode stage holds its request until issue_i; it reloads in the same cycle, so
+// one request per cycle and direction can pass.
+// Latency: a request accepted in cycle t is in the decode stage in cycle t+2, an AW taken in
+// the same cycle as an AR in cycle t+3.
 `include "ori_assert.svh"
 
 module ori_ni_mi_req_front #(
@@ -53,17 +58,24 @@ module ori_ni_mi_req_front #(
     logic [StampW-1:0]     stamp;
   } entry_t;
 
-  ax_t    [NumDir-1:0]                 ax_in;
-  logic   [NumDir-1:0][     AddrW-1:0] in_addr;
-  logic   [NumDir-1:0][NumRegions-1:0] in_match;
-  logic   [NumDir-1:0]                 in_illegal;
-  entry_t [NumDir-1:0]                 in_entry;
-  logic   [NumDir-1:0]                 q_valid;
-  logic   [NumDir-1:0]                 q_pop;
-  entry_t [NumDir-1:0]                 q_entry;
+  // Hold register: an AW waiting for the compare port.
+  typedef struct packed {
+    ax_t               ax;
+    logic              illegal;
+    logic [StampW-1:0] stamp;
+  } hold_t;
 
-  ax_t    [NumDir-1:0]                 ax_axi;
-  logic   [NumDir-1:0]                 ax_valid;
+  ax_t    [NumDir-1:0] ax_in;
+  logic   [NumDir-1:0] in_illegal;
+  entry_t [NumDir-1:0] in_entry;
+  logic   [NumDir-1:0] q_wr_valid;
+  logic   [NumDir-1:0] q_wr_ready;
+  logic   [NumDir-1:0] q_valid;
+  logic   [NumDir-1:0] q_pop;
+  entry_t [NumDir-1:0] q_entry;
+
+  ax_t    [NumDir-1:0] ax_axi;
+  logic   [NumDir-1:0] ax_valid;
 
   // Address channels as the MI keeps them (AxREGION is not carried); index 0 AW, 1 AR.
   always_comb begin : ax_input
@@ -111,7 +123,6 @@ module ori_ni_mi_req_front #(
         ax_in[d].size  = ori_pkg::AxiSizeW'(MaxSize);
         ax_in[d].burst = ori_pkg::AxiBurstIncr;
       end
-      in_addr[d] = ax_in[d].addr;
     end
   end
 
@@ -127,10 +138,58 @@ module ori_ni_mi_req_front #(
     );
   end
 
+  // ------------------------------------------------------------------------------------------
+  // Shared compare port. A handshake in cycle t writes its queue at the edge ending t, except
+  // for an AW taken with an AR: the AR has the port, the AW goes to the hold register and
+  // writes its queue one cycle later with the port's match of that cycle. Its queue had room
+  // in cycle t and takes no other write before then (AxREADY low while the hold register is
+  // full), so that write always finds room. The AW keeps its handshake's time stamp.
+  // ------------------------------------------------------------------------------------------
+  logic  [    NumDir-1:0] ax_take;
+  logic                   both_take;
+  logic                   hold_valid_q;
+  hold_t                  hold_q;
+  logic  [     AddrW-1:0] port_addr;
+  logic  [NumRegions-1:0] port_match;
+
+  always_comb begin : port_select
+    for (int unsigned d = 0; d < NumDir; d++) begin
+      ax_ready_o[d] = q_wr_ready[d] && !hold_valid_q;
+      ax_take[d]    = ax_valid[d] && ax_ready_o[d];
+    end
+    both_take = &ax_take;
+    if (hold_valid_q) port_addr = hold_q.ax.addr;
+    else if (ax_take[1]) port_addr = ax_in[1].addr;
+    else port_addr = ax_in[0].addr;
+  end
+
   always_comb begin : entry_build
     for (int unsigned d = 0; d < NumDir; d++) begin
-      in_entry[d] = '{ax: ax_in[d], match: in_match[d], illegal: in_illegal[d], stamp: stamp_i};
+      in_entry[d] = '{ax: ax_in[d], match: port_match, illegal: in_illegal[d], stamp: stamp_i};
     end
+    // The hold register holds an AW only.
+    q_wr_valid[0] = hold_valid_q || (ax_take[0] && !ax_take[1]);
+    q_wr_valid[1] = ax_take[1];
+    if (hold_valid_q) begin
+      in_entry[0] = '{
+          ax: hold_q.ax,
+          match: port_match,
+          illegal: hold_q.illegal,
+          stamp: hold_q.stamp
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : hold_valid_reg
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else begin
+      hold_valid_q <= both_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : hold_data_reg
+    if (both_take) hold_q <= '{ax: ax_in[0], illegal: in_illegal[0], stamp: stamp_i};
   end
 
   for (genvar d = 0; d < NumDir; d++) begin : g_ax_queue
@@ -143,8 +202,8 @@ module ori_ni_mi_req_front #(
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .clr_i     (1'b0),
-        .wr_valid_i(ax_valid[d]),
-        .wr_ready_o(ax_ready_o[d]),
+        .wr_valid_i(q_wr_valid[d]),
+        .wr_ready_o(q_wr_ready[d]),
         .wr_data_i (in_entry[d]),
         .rd_valid_o(q_valid[d]),
         .rd_ready_i(q_pop[d]),
@@ -176,8 +235,8 @@ module ori_ni_mi_req_front #(
   ) u_decode (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .addr_i    (in_addr),
-      .match_o   (in_match),
+      .addr_i    (port_addr),
+      .match_o   (port_match),
       .match_i   (dec_match),
       .hit_o     (dec_hit),
       .dest_o    (dec_dest),
@@ -219,10 +278,13 @@ module ori_ni_mi_req_front #(
 
   assign dec_valid_o = dec_valid_q;
   assign dec_o       = dec_q;
-  assign empty_o     = !(|q_valid) && !(|dec_valid_q);
+  assign empty_o     = !(|q_valid) && !(|dec_valid_q) && !hold_valid_q;
 
   `ORI_ASSUME(AxValidHeld0, (ax_valid[0] && !ax_ready_o[0]) |=> ax_valid[0], clk_i, rst_ni)
   `ORI_ASSUME(AxValidHeld1, (ax_valid[1] && !ax_ready_o[1]) |=> ax_valid[1], clk_i, rst_ni)
   `ORI_ASSERT(IssueOnlyValid, (issue_i & ~dec_valid_q) == '0, clk_i, rst_ni)
+  `ORI_ASSERT(HoldWriteFindsRoom, hold_valid_q |-> q_wr_ready[0], clk_i, rst_ni)
+  `ORI_ASSERT(QueueWriteFindsRoom, (q_wr_valid & ~q_wr_ready) == '0, clk_i, rst_ni)
+  `ORI_ASSERT(NoTakeWhileHolding, hold_valid_q |-> (ax_take == '0), clk_i, rst_ni)
 
 endmodule
