@@ -6,10 +6,14 @@
 // free tag. Lookups see the table as registered; an allocation or completion in cycle t is seen
 // by a lookup in cycle t+1, so requests may issue back to back.
 // Outstanding table, Cfg.mi_outstanding slots: {direction, tag, sequence, len, local, W error,
-// W done, time stamp}; a new transaction takes the lowest free slot and the sequence
+// W done, time stamp, head}; a new transaction takes the lowest free slot and the sequence
 // head + count of its tag. Responses name their slot: a completion frees the named slot, which
 // is always the oldest of its tag (its sequence equals the tag's head sequence), and advances
-// the tag's head. Two completion ports (B and R) and one allocation per cycle. The timeout unit
+// the tag's head. A slot's head flag (oldest of its tag) is a register: set at allocation when
+// the tag has nothing else outstanding after this cycle's completions, and set when the slot
+// of the preceding sequence of its tag completes, so that no slot reads the head sequence of
+// its tag through a multiplexer. Two completion ports (B and R) and one allocation per
+// cycle. The timeout unit
 // (ori_ni_mi_timeout, inside) keeps the per-slot timers, epochs and delivered-beat counts and
 // answers expired or lost slots through the local responder and the same completion ports.
 `include "ori_assert.svh"
@@ -135,6 +139,8 @@ module ori_ni_mi_tags #(
   logic        [NumSlots-1:0]           slot_valid_d;
   logic        [NumSlots-1:0]           wdone_q;
   logic        [NumSlots-1:0]           wdone_d;
+  logic        [NumSlots-1:0]           head_q;
+  logic        [NumSlots-1:0]           head_d;
 
   always_comb begin : tag_state
     for (int unsigned t = 0; t < NumTags; t++) begin
@@ -193,11 +199,16 @@ module ori_ni_mi_tags #(
   logic [TagW-1:0] cpl_b_tag;
   logic [TagW-1:0] cpl_r_tag;
 
-  assign cpl_b_tag     = slot_q[cpl_b_slot_i].tag;
-  assign cpl_r_tag     = slot_q[cpl_r_slot_i].tag;
-  assign cpl_b_werr_o  = slot_q[cpl_b_slot_i].werr;
-  assign cpl_b_stamp_o = slot_q[cpl_b_slot_i].stamp;
-  assign cpl_r_stamp_o = slot_q[cpl_r_slot_i].stamp;
+  logic [SeqW-1:0] cpl_b_next_seq;
+  logic [SeqW-1:0] cpl_r_next_seq;
+
+  assign cpl_b_tag      = slot_q[cpl_b_slot_i].tag;
+  assign cpl_r_tag      = slot_q[cpl_r_slot_i].tag;
+  assign cpl_b_next_seq = slot_q[cpl_b_slot_i].seq + SeqW'(1);
+  assign cpl_r_next_seq = slot_q[cpl_r_slot_i].seq + SeqW'(1);
+  assign cpl_b_werr_o   = slot_q[cpl_b_slot_i].werr;
+  assign cpl_b_stamp_o  = slot_q[cpl_b_slot_i].stamp;
+  assign cpl_r_stamp_o  = slot_q[cpl_r_slot_i].stamp;
 
   always_comb begin : tag_count_next
     for (int unsigned t = 0; t < NumTags; t++) begin
@@ -246,15 +257,45 @@ module ori_ni_mi_tags #(
     slot_avail_o = !(&slot_valid_q);
   end
 
+  // Head flags. The completed slot is the oldest of its tag, so the slot of the next sequence
+  // of that tag (at most one: a tag has at most NumSlots sequences outstanding) becomes the
+  // oldest. A new slot is the oldest when its tag has no transaction left after this cycle's
+  // completions: a free tag, or one whose only outstanding slot completes in this cycle (a B
+  // and an R completion never name the same tag). The new slot is not valid yet, so the
+  // completion rule never reaches it.
+  logic [CntW-1:0] alloc_cnt;
+  logic            alloc_cpl;
+  logic            alloc_head;
+
+  assign alloc_cnt = cnt_q[alloc_tag_i];
+  assign alloc_cpl  = (cpl_b_i && (cpl_b_tag == alloc_tag_i)) ||
+      (cpl_r_i && (cpl_r_tag == alloc_tag_i));
+  assign alloc_head = (alloc_cnt == '0) || ((alloc_cnt == CntW'(1)) && alloc_cpl);
+
   always_comb begin : slot_valid_next
     slot_valid_d = slot_valid_q;
     wdone_d      = wdone_q;
-    if (cpl_b_i) slot_valid_d[cpl_b_slot_i] = 1'b0;
-    if (cpl_r_i) slot_valid_d[cpl_r_slot_i] = 1'b0;
+    head_d       = head_q;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (slot_valid_q[s] &&
+          ((cpl_b_i && (slot_q[s].tag == cpl_b_tag) && (slot_q[s].seq == cpl_b_next_seq)) ||
+           (cpl_r_i && (slot_q[s].tag == cpl_r_tag) && (slot_q[s].seq == cpl_r_next_seq)))) begin
+        head_d[s] = 1'b1;
+      end
+    end
+    if (cpl_b_i) begin
+      slot_valid_d[cpl_b_slot_i] = 1'b0;
+      head_d[cpl_b_slot_i]       = 1'b0;
+    end
+    if (cpl_r_i) begin
+      slot_valid_d[cpl_r_slot_i] = 1'b0;
+      head_d[cpl_r_slot_i]       = 1'b0;
+    end
     if (wdone_i) wdone_d[wdone_slot_i] = 1'b1;
     if (alloc_i) begin
       slot_valid_d[free_slot_o] = 1'b1;
       wdone_d[free_slot_o]      = 1'b0;
+      head_d[free_slot_o]       = alloc_head;
     end
   end
 
@@ -262,9 +303,11 @@ module ori_ni_mi_tags #(
     if (!rst_ni) begin
       slot_valid_q <= '0;
       wdone_q      <= '0;
+      head_q       <= '0;
     end else begin
       slot_valid_q <= slot_valid_d;
       wdone_q      <= wdone_d;
+      head_q       <= head_d;
     end
   end
 
@@ -285,7 +328,7 @@ module ori_ni_mi_tags #(
 
   always_comb begin : slot_fields
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      slot_head_o[s] = (slot_q[s].seq == head_seq_q[slot_q[s].tag]);
+      slot_head_o[s] = head_q[s];
       slot_net_o[s]  = !slot_q[s].local_rsp;
       slot_dir_o[s]  = slot_q[s].dir;
       slot_tag_o[s]  = slot_q[s].tag;
@@ -362,6 +405,13 @@ module ori_ni_mi_tags #(
   `ORI_ASSERT(CplROnOldestRead, cpl_r_i |-> cpl_r_ok, clk_i, rst_ni)
   `ORI_ASSERT(CplTagsDiffer, (cpl_b_i && cpl_r_i) |-> (cpl_b_tag != cpl_r_tag), clk_i, rst_ni)
   `ORI_ASSERT(WerrOnValidSlot, werr_set_i |-> slot_valid_q[werr_slot_i], clk_i, rst_ni)
+
+  // The head flag of a valid slot is what the sequences say: its sequence is its tag's head.
+  for (genvar s = 0; s < NumSlots; s++) begin : g_head_check
+    `ORI_ASSERT(HeadFlagIsHeadSeq,
+                slot_valid_q[s] |-> (head_q[s] == (slot_q[s].seq == head_seq_q[slot_q[s].tag])),
+                clk_i, rst_ni)
+  end
 
   for (genvar t = 0; t < NumTags; t++) begin : g_cnt_check
     `ORI_ASSERT(CountInRange, cnt_q[t] <= CntW'(NumSlots), clk_i, rst_ni)
