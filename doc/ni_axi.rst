@@ -398,7 +398,8 @@ below ``2^(LatW+4)`` cycles; a transaction that takes longer is reported modulo 
 ``fenced`` and ``fenced_rsp`` are 0 (SI fields).
 
 ``idle_o``: nothing outstanding or buffered and no timer running: no slot taken, W buffer,
-W order queue, request queues and decode stages, request packer, local responder, B and R
+W order queue, request queues, compare hold register and decode stages, request packer, local
+responder, B and R
 buffers and the parked B empty, no response packet in progress at the unpacker, no event
 pending, no AXI valid at the port; combinational from registers and the port's valid inputs. It
 is meant for the NI clock gate, which must also wake on a flit at the ejection channels; the
@@ -424,7 +425,9 @@ Throughput
 ----------
 
 No interface may limit one manager streaming 16-beat bursts with 8 outstanding: the packer and
-unpacker move one flit per NoC cycle, the address decode and tag lookup are pipelined, the W
+unpacker move one flit per NoC cycle, the address decode and tag lookup are pipelined (the
+decode's one compare port takes one request per cycle, as the issue stage does over both
+directions), the W
 buffer holds two whole bursts behind the crossing's ``Cfg.cdc_depth`` beats, and the R buffer
 holds the reservations of 8 bursts.
 
@@ -444,8 +447,9 @@ module                     function
 ``ori_ni_mi``              top: wiring of the units below, AXI4-Lite response mapping
 ``ori_ni_mi_req_front``    AXI4-Lite field mapping, per direction a two-entry AXI queue with
                            the region match vector, burst check and handshake time stamp, the
-                           registered decode stage
-``ori_ni_mi_decode``       16 address regions: compare ports, select ports, node registers
+                           compare hold register of an AW, the registered decode stage
+``ori_ni_mi_decode``       16 address regions: one compare port, two select ports, node
+                           registers
 ``ori_ni_mi_check``        burst legality, combinational
 ``ori_ni_mi_issue``        issue stage: lookup inputs, issue check, round robin, response
                            reservation (``ori_ni_mi_resv``), issue events
@@ -473,14 +477,29 @@ module                     function
 Request path
 ~~~~~~~~~~~~
 
-* AXI queue: an ``ori_fifo`` of two entries per direction; AxREADY is its not-full flag, a
-  register. AxREGION is dropped. With ``Lite = 1`` the entry is written with ID 0, AxLEN 0,
-  AxSIZE ``log2(StrbW)`` and INCR. The region compare (per region
-  ``base <= addr[AddrW-1:12] <= limit`` on ``PageW``-bit page numbers, and ``enable``) and the
-  burst check run on the request as it enters the queue; the entry stores the 16-bit match
-  vector, the illegal flag and the time stamp (the cycle counter of ``ori_ni_mi_perf`` in the
-  handshake cycle) with the request. The driver reprograms regions
+* AXI queue: an ``ori_fifo`` of two entries per direction; AxREADY is its not-full flag (a
+  register) AND the compare hold register's empty flag (a register). AxREGION is dropped. With
+  ``Lite = 1`` the entry is written with ID 0, AxLEN 0, AxSIZE ``log2(StrbW)`` and INCR. The
+  region compare (per region ``base <= addr[AddrW-1:12] <= limit`` on ``PageW``-bit page
+  numbers, and ``enable``) and the burst check run on the request as it enters the queue; the
+  entry stores the 16-bit match vector, the illegal flag and the time stamp (the cycle counter
+  of ``ori_ni_mi_perf`` in the handshake cycle) with the request. The driver reprograms regions
   only while the MI is quiet, so a stored vector is never stale.
+* Shared compare port: AW and AR share the decoder's one compare port (32 bound compares of
+  ``PageW`` bits instead of 64). A request taken alone on its channel is compared in its
+  handshake cycle, as before. When an AW and an AR are taken in the same cycle, the AR wins
+  the port (it is compared and enters its queue at once) and the AW waits one cycle in the
+  compare hold register (its request, illegal flag and handshake time stamp), which has the
+  port in the next cycle and then enters the AW queue. While the hold register is full, AxREADY
+  of both channels is low, so nothing competes with it: a held AW is compared in the very next
+  cycle, and neither channel can starve the other. Its queue had room in the handshake cycle
+  and takes no other entry before the held AW, so the AW always finds room (assertions
+  ``HoldWriteFindsRoom``, ``QueueWriteFindsRoom``, ``NoTakeWhileHolding``). Cost: the held AW
+  reaches its decode register one cycle later (``t+3``), and after such a collision neither
+  channel is ready for one cycle; since the issue stage grants one request per cycle over both
+  directions, two requests taken together issue in two consecutive cycles either way, and two
+  channels streaming together are taken at two requests per two cycles. The zero-load path (a
+  request alone on its channel) has no added cycle.
 * Decode stage: a priority select of the queue front's match vector gives the lowest matching
   region and its destination, registered with the request as ``{request, dest, local, resp}``.
   A request that fails the burst check is local with SLVERR, also where its address misses;
@@ -503,7 +522,8 @@ Request path
   slot's epoch, advanced by one if the slot's previous transaction was answered by the MI; both
   go into the request packet and the W order entry.
 * Zero-load latency: an AW or AR accepted in cycle ``t`` is in the decode register in ``t+2``,
-  issues in ``t+2`` and its first flit is offered to the flit port in ``t+3``. AR and AW are
+  issues in ``t+2`` and its first flit is offered to the flit port in ``t+3`` (an AW taken in
+  the same cycle as an AR: decode register in ``t+3``, see "Shared compare port"). AR and AW are
   both two flits on the edge fabric and three on the hub.
 
 Tag and outstanding tables
@@ -521,8 +541,14 @@ Tag and outstanding tables
 * Outstanding table, ``Cfg.mi_outstanding`` slots: valid, epoch and stale (reset); direction,
   tag, sequence, ``len``, local, W error, W done and the time stamp (written at allocation). A
   transaction takes the sequence ``head + count`` of its tag. A slot is the oldest of its tag
-  when its sequence equals the tag's head sequence (one comparator per slot); the response path
-  and the timeout unit read that flag.
+  when its sequence equals the tag's head sequence; that flag is a register per slot (head
+  flag, reset), so no slot reads its tag's head sequence through a 16-to-1 multiplexer. It is
+  set at allocation when the tag has no other transaction outstanding after this cycle's
+  completions (a free tag, or a count of one whose slot completes in this cycle), set when the
+  slot of the preceding sequence of its tag completes (one compare of tag and sequence per slot
+  and completion port), and cleared when the slot completes. An assertion
+  (``HeadFlagIsHeadSeq``) checks every valid slot's flag against the sequence compare in
+  simulation. The response path and the timeout unit read that flag.
 * Completion names the slot (from the response's slot field, or from the local answer); there
   are two completion ports per cycle (B and R), each frees its slot, decrements the tag's count
   and advances its head. A completion always names the oldest slot of its tag (asserted). A slot
@@ -703,7 +729,9 @@ Elaboration checks on every type parameter width, the configuration (``cfg_is_le
 reset address map fitting ``axi_addr_w`` and naming SIs, ``DataW`` a power-of-two multiple of
 ``FlitW`` with strobes fitting a flit, the request and response heads fitting their flits.
 Concurrent assertions on the tag lookup (one match), allocation on a free slot and a free or hit
-tag, completion of a valid slot that is the oldest of its tag, queue pushes only when ready, B
+tag, completion of a valid slot that is the oldest of its tag, the head flags, the compare hold
+register (no handshake while it is full, its queue write finding room), queue pushes only when
+ready, B
 and R buffers never full while a reservation is held, reservation counters within range, held
 valid on every output handshake, W buffer level and pop, a stored beat present at each beat
 fetch, the park register taken only when empty, decode-stage issue only when valid, node register
