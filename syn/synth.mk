@@ -75,19 +75,22 @@ synth-router: synth-tools
 	  echo "router 5, link_retry $$r: $$c; $$a"; \
 	done
 
-# make synth-mi: the cells per submodule of one sensor-hub AXI4 MI with its NI flit port, the
-# cut of an NI layout partition (syn/mi: ori_ni_mi and ori_ni_flit_port of the hub at router
-# SYNTH_MI_NODE, 1 by default, in a wrapper; the stock flow's synthesis, hierarchical as in
-# make synth), about three minutes. Prints the cells and area of every kept module, per unit
-# and in all, and the word-level flop, multiplexer and compare bits per sub-block
-# (syn/ori_synth_units.py; build/synth/mi_r<node>/mi_cells.txt and mi_units.txt). The target
-# fails when the flow fails or a figure is missing.
+# make synth-mi: the cells per submodule of one sensor-hub MI with its NI flit port, the cut
+# of an NI layout partition (syn/mi: ori_ni_mi and ori_ni_flit_port of the hub at router
+# SYNTH_MI_NODE in a wrapper: 1 (the default) or 2 for an AXI4 MI, 5 with SYNTH_MI_LITE=1 for
+# the AXI4-Lite MI; the stock flow's synthesis, hierarchical as in make synth), a few
+# minutes. Prints the cells and area of every kept module, per unit and in all, and the
+# word-level flop, multiplexer and compare bits per sub-block (syn/ori_synth_units.py;
+# build/synth/mi_r<node>/mi_cells.txt and mi_units.txt). The target fails when the flow
+# fails or a figure is missing.
 SYNTH_MI_NODE ?= 1
+SYNTH_MI_LITE ?= 0
 synth-mi: synth-tools
 	@d=$(abspath $(SYNTH_DIR))/mi_r$(SYNTH_MI_NODE); mkdir -p $$d; \
 	  echo "synth-mi: router $(SYNTH_MI_NODE) (log: $$d/flow.log)"; \
 	  TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(abspath syn/mi/config.mk) ORI_MI_NODE=$(SYNTH_MI_NODE) WORK_HOME=$$d \
+	    DESIGN_CONFIG=$(abspath syn/mi/config.mk) ORI_MI_NODE=$(SYNTH_MI_NODE) \
+	    ORI_MI_LITE=$(SYNTH_MI_LITE) WORK_HOME=$$d \
 	    NUM_CORES=$(SYNTH_CORES) synth > $$d/flow.log 2>&1 \
 	    || { tail -20 $$d/flow.log; echo "synth-mi: flow failed"; exit 1; }; \
 	  s=$$d/reports/asap7/ori_syn_mi_r$(SYNTH_MI_NODE)/base/synth_stat.txt; \
