@@ -87,15 +87,18 @@ port                                    domain          notes
 ``scan_mode_i``, ``scan_en_i``          static / scan   0 in functional mode
 ======================================  ==============  ====================================
 
-Inside: ``ori_cfg`` (register block, status-chain master, timeout timebase, interrupts) behind
-the APB crossing ``ori_apb_cdc``; the network ``ori_network``, every router with its own clock
-gate; per router position one ``ori_noc_node``: the chain stop, the error-log node (offsets
-0x000 - 0x3FF, passing 0x000 - 0x1FF on to the position's MI) and the counter node (0x800 -
-0xBFF), the router itself answering 0x400 - 0x7FF; per endpoint one ``ori_noc_ep``:
-``ori_axi_cdc`` (endpoint clock to NoC clock, resets of both sides and the quiesce handshake as
-the clock-crossing document says), ``ori_ni_mi`` or ``ori_ni_si`` with ``Lite`` from
-``Cfg.ep``, ``ori_ni_flit_port``, and the NI clock gate ``ori_ni_gate`` in front of both. The
-error-log nodes' summary chain ends at ``ori_cfg``.
+Inside, ``ori_noc`` is built from four partition modules ("Partitions and straps" below):
+the register unit ``ori_noc_cfg`` (the APB crossing ``ori_apb_cdc`` and ``ori_cfg``: register
+block, status-chain master, timeout timebase, interrupts); per router position one
+``ori_noc_router_node`` (``ori_router`` with its own clock gate and its status node
+``ori_noc_node``: the chain stop, the error-log node at offsets 0x000 - 0x3FF, passing 0x000 -
+0x1FF on to the position's MI, the counter node at 0x800 - 0xBFF and, with the link layer, the
+link-layer log at 0xC00 - 0xFFF; the router itself answers 0x400 - 0x7FF), joined to its
+neighbours; per endpoint the crossing ``ori_axi_cdc`` (endpoint clock to NoC clock, resets of
+both sides and the quiesce handshake as the clock-crossing document says) and the NI
+``ori_noc_ni`` (``ori_ni_mi`` or ``ori_ni_si`` with ``Lite`` from ``Cfg.ep``,
+``ori_ni_flit_port``, and the NI clock gate ``ori_ni_gate`` in front of both). The error-log
+nodes' summary chain ends at ``ori_cfg``.
 
 Clock gating
 ~~~~~~~~~~~~
@@ -375,22 +378,24 @@ Block diagram
 .. code-block:: text
 
    apb_req_i/apb_rsp_o (clk_cfg)
-     -> ori_apb_cdc -> ori_cfg (clk_noc) --chain[0]--> stop 0 -> stop 1 -> ... -> stop N-1
-                          ^                                                          |
-                          '---------------------- chain[N] -------------------------'
-   stop r: router port -> ori_network node_req_i[r] / node_rsp_o[r]
-           NI port     -> ori_ni_mi node_req_i / node_rsp_o   (router r has an MI)
-                          answered err by the stop             (otherwise)
+     -> ori_noc_cfg: ori_apb_cdc -> ori_cfg (clk_noc) --chain[0]--> node 0 -> ... -> node N-1
+                                      ^                                               |
+                                      '------------------- chain[N] -----------------'
+   node r (ori_noc_router_node, strap_i = ori_strap_pkg::router_strap(Cfg, r)):
+           ori_noc_node stop r: router port -> ori_router node_req_i / node_rsp_o
+                                NI port     -> error-log node -> MI of router r (if any)
+           ori_router links <-> neighbours' facing ports (ori_pkg::neighbor, neighbor_port)
 
    endpoint e at router r = ori_pkg::ep_router(Cfg, e):
-   MI:  mi_req_i[m] (clk_ep_i[e]) -> ori_axi_cdc (EpIsManager 1) -> ori_ni_mi (Lite)
-   SI:  si_req_o[s] (clk_ep_i[e]) <- ori_axi_cdc (EpIsManager 0) <- ori_ni_si (Lite)
-        -> ori_ni_flit_port (NodeId r) -> ep_fwd_i[e] / ep_bwd_o[e] -> ori_network, router r
-                                       <- ep_fwd_o[e] / ep_bwd_i[e] <-
+   MI:  mi_req_i[m] (clk_ep_i[e]) -> ori_axi_cdc (EpIsManager 1) -> ori_noc_ni (Kind, node_i r)
+   SI:  si_req_o[s] (clk_ep_i[e]) <- ori_axi_cdc (EpIsManager 0) <- ori_noc_ni (Kind, node_i r)
+        ori_noc_ni: ori_ni_mi / ori_ni_si -> ori_ni_flit_port -> Local port of node r
 
 ``m`` (``s``) is the number of MIs (SIs) at routers below ``r``; ``Lite`` is set for
 ``EpMiAxiLite`` and ``EpSiAxiLite``. Every instance is connected by name; ``ori_noc`` has no
-logic of its own beyond the reset synchronizers and wiring.
+logic of its own beyond the NoC reset synchronizer and wiring. The network of router nodes is
+built in ``ori_noc`` itself: ``ori_network`` is the network of routers alone, without status
+nodes, which the network bench and the NI agent's fabric use (network document).
 
 Types
 ~~~~~
@@ -408,6 +413,89 @@ channel types that ``ori_axi_cdc`` stores in its FIFOs. ``ori_noc`` declares the
 ``axi_rsp_t`` equal those of its own bundles; the units check the flit and link types. The
 APB bundles are checked against 32-bit address and data.
 
+Partitions and straps
+~~~~~~~~~~~~~~~~~~~~~
+
+The partitions that synthesis and layout see are modules of the RTL (architecture, "Physical
+design"); ``ori_noc`` holds nothing else but the NoC reset synchronizer and wires, on both
+configurations:
+
+=========================  ==========================================================  ==============
+module                     contents; boundary                                          clocks
+=========================  ==========================================================  ==============
+``ori_noc_router_node``    ``ori_router`` and ``ori_noc_node`` (chain stop, error-log  NoC
+                           node, counter node, link-layer log where the configuration
+                           has the link layer). Links out and input credits are the
+                           router's link registers; chain and summary words leave
+                           from the node's registers; every event, counter and
+                           NI-side input is registered on entry by the node.
+``ori_noc_ni``             ``ori_ni_mi`` or ``ori_ni_si``, ``ori_ni_flit_port``, the   NoC (gated)
+                           NI clock gate, the timeout timebase registers. The flit
+                           port's link register and credit register face the
+                           router; the crossing's FIFOs face the AXI side.
+``ori_axi_cdc``            the five clock-crossing FIFOs and reset synchronizers (as   endpoint, NoC
+                           before); FIFOs on both sides.
+``ori_noc_cfg``            ``ori_apb_cdc``, ``ori_cfg`` and the configuration          configuration,
+                           domain's reset synchronizer; every output toward the        NoC
+                           fabric is a register of ``ori_cfg``.
+=========================  ==========================================================  ==============
+
+Parameters of the partitions are their shape only: ``Cfg`` and the types everywhere; the port
+set ``PortEn`` (``ori_pkg::port_en(Cfg, r)``) and the endpoint kind ``Kind`` (``Cfg.ep[r]``)
+of a router node; the endpoint kind ``Kind`` of an NI; ``EpIsManager`` and ``Lite`` of a
+crossing. The position is not a parameter. A router node takes ``strap_i``
+(``ori_pkg::strap_t``): the node index (router index, the group bit of its error summary),
+the chain index, the mesh coordinates (dimension-order route computation), the phase label
+of each input port and the route table's reset entries (up-down). An NI takes ``node_i``, its
+router index (the source of its flits, the destination its ejection port checks). ``ori_noc``
+ties both from ``ori_strap_pkg::router_strap(Cfg, r)``, an elaboration-time function of the
+configuration and the router index, as do ``ori_network`` and every bench that instantiates a
+router, node or NI. The straps are quasi-static: tied to constants, never changing while the
+clock runs; assertions check that they are stable and in range (``StrapStable``,
+``StrapInMesh`` in the router; ``StrapNodeInRange``, ``StrapChainIsNode`` in the node;
+``NodeInRange`` in the error log, flit port and ejection check; ``NodeIsKind`` in the NI).
+Modules of equal shape are therefore one module: one layout for every instance, one generated
+class in the simulator where the module is kept out of inlining (``dv/sim/verilator_sim.vlt``).
+
+The route table's reset entries come in as straps; since a flop cannot reset to an input's
+value on this platform (no asynchronous-load flop), each entry has a written flag that is
+reset, and reads its strap until its first write (router document). The cost of the straps on
+the route computation's single-cycle stage 1 is the router document's ("Modules",
+``ori_router_route``).
+
+A router of a smaller port set is not built as the full five-port router with its unused
+ports tied: the router partition of the sensor hub (three ports) took 31,126 cells at
+synthesis ("Figures" under "Layout"), and a five-port router, with two more input units
+(the VC buffers are most of a router) and a five-by-five crossbar, would not stay within the
+partition limit of 40,000 cells; the port set stays a parameter. Distinct partitions of the
+sensor hub, from the parameters as tied in ``ori_noc``:
+
+==========================  ===============================================  ========
+partition module            instances (router: ports, endpoint kind)          count
+==========================  ===============================================  ========
+``ori_noc_router_node``     router 0 (East, South, West; none)                1
+``ori_noc_router_node``     routers 1 and 2 (Local, East, West; MI AXI4)      1
+``ori_noc_router_node``     router 3 (Local, East, West; SI AXI4-Lite)        1
+``ori_noc_router_node``     router 4 (North, East, West; none)                1
+``ori_noc_router_node``     router 5 (Local, North, West; MI AXI4-Lite)       1
+``ori_noc_router_node``     router 6 (Local, East, South; SI AXI4)            1
+``ori_noc_router_node``     router 7 (Local, South, West; SI AXI4)            1
+``ori_noc_ni``              MI AXI4 (routers 1, 2)                            1
+``ori_noc_ni``              MI AXI4-Lite (router 5)                           1
+``ori_noc_ni``              SI AXI4-Lite (router 3)                           1
+``ori_noc_ni``              SI AXI4 (routers 6, 7)                            1
+``ori_axi_cdc``             MI AXI4 (endpoints 0, 1)                          1
+``ori_axi_cdc``             MI AXI4-Lite (endpoint 2)                         1
+``ori_axi_cdc``             SI (endpoints 3, 4, 5; the SI crossing has no     1
+                            AXI4-Lite variant)
+``ori_noc_cfg``             the register unit                                 1
+==========================  ===============================================  ========
+
+15 partitions (19 before the straps). The aim of at most eight is not met: the hub's eight
+routers have six different port sets, and the NIs and crossings four and three kinds. Routers
+1 and 2 share one router partition; routers 1 and 3 differ only in the endpoint kind of their
+status node (MI or SI).
+
 Clock domains
 ~~~~~~~~~~~~~
 
@@ -416,8 +504,8 @@ unit                                   clock
 =====================================  ========================================================
 ``ori_apb_cdc``                        ``clk_cfg_i`` (APB4 side), ``clk_noc_i`` (register side)
 ``ori_cfg``, ``ori_chain_stop``        ``clk_noc_i``
-``ori_network``, ``ori_ni_flit_port``  ``clk_noc_i``
-``ori_ni_mi``, ``ori_ni_si``           ``clk_noc_i``
+``ori_noc_router_node``                ``clk_noc_i`` (router behind its clock gate)
+``ori_noc_ni``                         ``clk_noc_i`` (behind the NI clock gate)
 ``ori_axi_cdc`` of endpoint ``e``      ``clk_ep_i[e]`` (endpoint side), ``clk_noc_i`` (NI side)
 =====================================  ========================================================
 
@@ -427,9 +515,10 @@ No other logic runs in an endpoint clock, and no signal crosses between clocks o
 Reset tree
 ~~~~~~~~~~
 
-* ``rst_noc_ni`` -> ``ori_rst_sync`` in ``clk_noc_i`` -> ``ori_apb_cdc`` (register side),
-  ``ori_cfg``, every chain stop, ``ori_network``, every NI and NI flit port.
-* ``rst_cfg_ni`` -> ``ori_rst_sync`` in ``clk_cfg_i`` -> ``ori_apb_cdc`` (APB4 side).
+* ``rst_noc_ni`` -> ``ori_rst_sync`` in ``clk_noc_i`` (in ``ori_noc``) -> ``ori_noc_cfg``
+  (``ori_apb_cdc`` register side, ``ori_cfg``), every router node, every ``ori_noc_ni``.
+* ``rst_cfg_ni`` -> ``ori_rst_sync`` in ``clk_cfg_i`` (in ``ori_noc_cfg``) -> ``ori_apb_cdc``
+  (APB4 side).
 * ``rst_ep_ni[e]`` and ``rst_noc_ni`` -> ``ori_axi_cdc`` of endpoint ``e``, which synchronizes
   both pin resets into both of its clocks and resets each side of its FIFOs while either is
   asserted (clock-domain crossing document). An endpoint reset therefore empties that
@@ -449,7 +538,8 @@ Status-chain order
 
 ``chain[0]`` (``ori_cfg.chain_o``) enters the stop of router 0; the stop of router ``r``
 drives ``chain[r+1]``; ``chain[N]`` returns to ``ori_cfg.chain_i``. Each stop has
-``StopId = r``, ``HasRouter = 1`` and ``HasNi = 1`` only where router ``r`` has an MI (the
+its index on the strap ``chain = r`` (``ori_noc_node`` asserts that it equals the node
+index), ``HasRouter = 1`` and ``HasNi = 1`` only where router ``r`` has an MI (the
 only NI with node registers in this release), so an access to an SI or to a router without
 an endpoint at offsets ``0x000 - 0x3FF`` is answered ``err`` by the stop.
 
@@ -922,10 +1012,14 @@ background) is the layout gate on the sensor hub. Its steps, in this order and o
 Partitions
 ~~~~~~~~~~
 
-The RTL has no module that holds a router with its status node, or the register block with
-its APB crossing, and the flow's top module cannot take the type parameters of the units, so
-each partition is laid out from a wrapper in ``syn/pnr`` that connects the units as
-``ori_noc`` does and fixes the sensor hub's types. The wrappers have no logic of their own.
+The partitions are modules of the RTL: ``ori_noc_router_node``, ``ori_noc_ni``,
+``ori_axi_cdc`` and ``ori_noc_cfg`` ("Partitions and straps" under "Top-level
+microarchitecture"). The wrappers in ``syn/pnr`` below date from before those modules: they
+connect the units as ``ori_noc`` then did and fix the sensor hub's types, so they re-describe
+the hierarchy, and ``ori_pnr_router_node`` no longer elaborates (``ori_router`` and
+``ori_noc_node`` have no ``RouterId`` parameter any more; their position is a strap input).
+The layout settings are to name the RTL's partition modules instead; the flow's top module
+still cannot take type parameters, which the partition modules have.
 
 ===============  =========================  ===============================================
 partition        wrapper                    units; clocks
@@ -957,20 +1051,8 @@ stay in flops. The arrays it maps (SI pending-write stores and R beat queues, MI
 and W buffer data) are in the NIs, which are not laid out; ``make synth`` on the hub
 instantiates 21 ``fakeregfile_32x46`` for them (see "Synthesis and timing").
 
-Distinct partitions. Instances share a layout only where their modules are equal. In the RTL
-as it is, ``RouterId`` (router and status node) and ``NodeId`` (MI, SI) are parameters, so
-every router position is a module of its own: eight router partitions, six NIs, four
-crossings (MI AXI4 at endpoints 0 and 1, which share one; MI AXI4-Lite; SI AXI4-Lite; SI
-AXI4 at endpoints 4 and 5, which share one) and the register unit, 19 in all. The present
-ports (``ori_pkg::port_en``) differ between routers except routers 1, 2 and 3 (Local, East,
-West); routers 1 and 2 also have the same endpoint kind (AXI4 MI). Straps that would let
-instances share: in ``ori_router``, the reset values of the route table and the input-port
-phase labels (``ori_route_tbl_pkg``, selected by ``RouterId``); in ``ori_noc_node``, the
-chain-stop index and the router index in error records; in ``ori_ni_mi`` and ``ori_ni_si``
-and their flit port, ``NodeId`` (source ID of injected flits, destination check at
-ejection). With those as inputs tied at the top, routers 1 and 2
-share one router partition and the NIs at routers 1 and 2 (MI AXI4) and 6 and 7 (SI AXI4)
-share one each: 16 partitions. (From the modules' parameters as read; not checked further.)
+Distinct partitions: 15 on the sensor hub since the position straps (19 before), listed
+under "Partitions and straps".
 
 Figures
 ~~~~~~~
@@ -1089,11 +1171,9 @@ second.
 Not yet laid out
 ~~~~~~~~~~~~~~~~
 
-* The top level: ``pnr-top`` fails. It needs each partition as a module of the RTL (a router
-  with its status node; the register block with its APB crossing), strap inputs where
-  instances should share a layout (above), and NIs within the limit. None of the three is
-  done: the restructuring of ``ori_network`` and ``ori_noc`` around a router-with-node module
-  touches every top-level test and did not fit in the time of this change.
+* The top level: ``pnr-top`` fails. The RTL now holds each partition as a module of its own
+  with the position as straps ("Partitions and straps"); the layout settings do not name those
+  modules yet, and the AXI4 MIs are above the limit (below).
 * The AXI4 MIs (40,597 and 40,621 cells, ``make synth``, "Synthesis and timing"): above the
   partition limit of 40,000 cells. The AXI4-Lite MI (39,614) and the SIs (28,478 to 32,059)
   are within it but have no partition configuration yet.

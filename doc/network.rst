@@ -5,13 +5,20 @@ ori_network
 -----------
 
 ``ori_network`` (``rtl/network``) instantiates one ``ori_router`` per router of the
-configuration and joins every port that has a neighbour (``ori_pkg::neighbor`` and
+configuration, with its port set ``ori_pkg::port_en(Cfg, r)`` and its position straps
+``ori_strap_pkg::router_strap(Cfg, r)`` (router specification, "Parameters and ports"), and
+joins every port that has a neighbour (``ori_pkg::neighbor`` and
 ``ori_pkg::neighbor_port``) to the facing port of that neighbour: the output link of one is the
 input link of the other, in both directions. Topologies: X by Y mesh, ring of N (East toward
 router i+1, West toward i-1), and the ring-with-mesh hybrid of *TPNoC: An Efficient Topology
 Reconfigurable NoC Generator*, section 5 (ring routers ``0 .. ring_size-1``, mesh routers after
 them, id = ring_size + y * mesh_x + x; the bridge joins ring router 0's South port to the first
 mesh router's West port). A port without a neighbour or endpoint is absent in the router.
+
+``ori_network`` is the network of routers without their status nodes: the network bench
+(``dv/tb/network``) and the NI agent's fabric use it. ``ori_noc`` builds its own network of
+router nodes (``ori_noc_router_node``: router and status node, integration guide,
+"Partitions") with the same joins from the same functions.
 
 .. code-block:: systemverilog
 
@@ -66,13 +73,14 @@ The single boundary between a network interface's packer and unpacker and the ne
 
    module ori_ni_flit_port #(
      parameter ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
-     parameter int unsigned   NodeId     = 0,
      parameter type           hdr_t      = logic,
      parameter type           flit_t     = logic,
      parameter type           link_fwd_t = logic,
      parameter type           link_bwd_t = logic,
      parameter type           ni_flit_t  = logic
    ) (
+     // (clk_i, rst_ni, then) router index of this position: a strap, quasi-static
+     input  logic [ori_pkg::MaxNodeW-1:0] node_i,
      input  logic                                   clk_i,
      input  logic                                   rst_ni,
      // Injection from the packer, indexed by ori_pkg::msg_class_e
@@ -110,7 +118,7 @@ Injection:
   (head ... tail); packets of different classes may interleave at flit granularity on the link,
   since each class is a separate VC.
 * Each cycle a round-robin among classes whose queue front has a credit for its VC (VC =
-  class) picks one flit; its header ``{head, tail, poison 0, vc, dst = node, src = NodeId}`` and
+  class) picks one flit; its header ``{head, tail, poison 0, vc, dst = node, src = node_i}`` and
   payload are SECDED-encoded and written to the link register ``out_fwd_o`` with the one-hot
   ``valid`` of its VC. Credit counters start at ``Cfg.vc_depth`` (the router's input buffer).
 * Zero-load latency: a flit accepted in cycle ``t`` (``inj_valid_i && inj_ready_o``) is on
@@ -121,7 +129,7 @@ Ejection:
 
 * The flit on ``in_fwd_i`` is checked as a router input checks it: header correction or the
   arrival state machine with ``Drain`` and the rebuilt poisoned tail (router specification,
-  "Errors"), payload correction or poison. A good head flit whose ``dst`` is not ``NodeId`` is
+  "Errors"), payload correction or poison. A good head flit whose ``dst`` is not ``node_i`` is
   discarded (``ErrRoute``) with its packet, as a route error.
 * Accepted flits are written, corrected, into a per-VC buffer of ``Cfg.ni_depth`` entries;
   ``ej_valid_o[c]`` is set while buffer ``c`` is not empty, ``ej_flit_o[c]`` is its front
@@ -154,7 +162,7 @@ Performance events and idle flag:
   forward control field on ``in_fwd_i`` that differs from the previous one, or the injection
   side's sender a backward word on ``out_bwd_i`` that differs from the last good one (their
   ``wake_o``, link document, "Module ports"): a compare of the link wires with registers. It
-  also clears ``idle_o`` (through the sender's and receiver's busy flags), and ``ori_noc_ep``
+  also clears ``idle_o`` (through the sender's and receiver's busy flags), and ``ori_noc_ni``
   ORs it, with an armed link injection, into the wake-up of the NI clock gate (``ori_ni_gate``,
   integration guide, "Clock gating"), so that a credit count, an acknowledgement, a NACK or a
   damaged control word arriving while the NI's clock is off opens the gate for the edge that
@@ -225,7 +233,9 @@ arrival header registers update at the end of the arrival cycle.
   as received.
 * ``acc_flit_o`` carries the corrected header codeword (check bits included), or the rebuilt one.
   ``acc_clean_o`` is set for an accepted flit with zero header syndrome that was not rebuilt.
-* ``CheckDst`` compares the corrected ``dst`` of head flits with ``NodeId``. A good body flit
+* ``CheckDst`` compares the corrected ``dst`` of head flits with ``node_i`` (the position's
+  router index, a strap input; a router input port, which has no destination check, ties it
+  to zero). A good body flit
   whose ``dst`` differs inside a packet can only come from an error of three or more bits; like a
   good head in ``InPacket`` it is not handled in this release.
 * Events (``hdr_err_o``), one per cycle, in priority order: ``ErrHdrUncorr`` for an
@@ -256,7 +266,7 @@ payload) -> link register (cycle ``t+1``), so the link word is on ``out_fwd_o`` 
   (a write and a read in the same cycle keep the level).
 * Arbitration: ``ori_rr_arb`` over the classes whose front is valid and whose VC has a credit;
   the pointer moves on every grant. One flit per cycle leaves the port.
-* Header ``{head, tail, poison 0, vc = class, dst = node, src = NodeId}``; the packer's poison
+* Header ``{head, tail, poison 0, vc = class, dst = node, src = node_i}``; the packer's poison
   bit is not carried into the network.
 * Credits: one ``ori_credit_counter`` per VC (``Depth = Cfg.vc_depth``), consumed by the grant,
   returned by ``out_bwd_i`` and usable in the cycle the credit arrives.
@@ -311,7 +321,8 @@ ori_network
 ~~~~~~~~~~~
 
 Only wiring and elaboration checks. Per router ``r`` a generate block instantiates
-``ori_router`` with ``RouterId = r`` and per port ``p``:
+``ori_router`` with ``PortEn = ori_pkg::port_en(Cfg, r)`` and ``strap_i`` tied to
+``ori_strap_pkg::router_strap(Cfg, r)``, and per port ``p``:
 
 * Local port: endpoint index ``e`` = the number of routers below ``r`` with an endpoint; the
   input link is ``ep_fwd_i[e]`` and the output credits ``ep_bwd_i[e]``. An elaboration check

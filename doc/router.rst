@@ -13,7 +13,7 @@ Parameters and ports
 
    module ori_router #(
      parameter ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
-     parameter int unsigned   RouterId  = 0,
+     parameter logic [NumPorts-1:0] PortEn = '1,  // port set: ori_pkg::port_en(Cfg, r)
      parameter type           hdr_t      = logic,
      parameter type           flit_t     = logic,
      parameter type           link_fwd_t = logic,
@@ -21,6 +21,8 @@ Parameters and ports
    ) (
      input  logic                                     clk_i,
      input  logic                                     rst_ni,
+     // Position straps: ori_strap_pkg::router_strap(Cfg, r), tied by the instance
+     input  ori_pkg::strap_t                          strap_i,
      // Input links, indexed by ori_pkg::port_e
      input  link_fwd_t          [NumPorts-1:0]        in_fwd_i,
      output link_bwd_t          [NumPorts-1:0]        in_bwd_o,
@@ -60,8 +62,19 @@ Parameters and ports
 gate always on).
 
 Ports are ``ori_pkg::port_e``: Local 0, North 1 (+y), East 2 (+x), South 3, West 4. A port is
-present when ``ori_pkg::port_en(Cfg, RouterId)`` has its bit set; the logic of an absent port is
-not generated, its outputs are zero and its inputs are ignored. The credit counters of the local
+present when ``PortEn`` has its bit set (every instance passes ``ori_pkg::port_en(Cfg, r)`` of
+its router index ``r``); the logic of an absent port is not generated, its outputs are zero and
+its inputs are ignored.
+
+Position straps. The router's position is not a parameter: ``strap_i``
+(``ori_pkg::strap_t``) carries its mesh coordinates ``x`` and ``y``, the phase label of each
+input port ``phase[p]`` and the route table's reset entries ``tbl[dst][phase]``, besides the
+node and chain indices that the status node reads. Every instance ties it to
+``ori_strap_pkg::router_strap(Cfg, r)``, an elaboration-time function of the configuration
+and the router index, so all routers of one port set are one module (one layout, one class of
+the simulator). The straps are quasi-static: tied to constants, never changing while the
+clock runs (assertion ``StrapStable``; ``StrapInMesh`` checks the coordinates of a
+dimension-order router). The credit counters of the local
 port start at ``Cfg.ni_depth``, those of the other ports at ``Cfg.vc_depth``.
 
 Pipeline
@@ -117,16 +130,18 @@ output VC is free again once the previous packet's tail has been granted.
 Route computation
 -----------------
 
-* Mesh (``RouteXy``, ``RouteYx``): dimension order from the router's coordinates (a constant
-  table built at elaboration from ``ori_pkg::coord_x/coord_y``) and the destination's. XY
+* Mesh (``RouteXy``, ``RouteYx``): dimension order from the router's coordinates (the straps
+  ``x``, ``y``) and the destination's (constants of the configuration,
+  ``ori_pkg::coord_x/coord_y``). XY
   corrects x first (East or West) then y (North for +y, South for -y); YX the other way round;
   equal coordinates route to Local.
 * Ring and hybrid (``RouteUpdown``): a table ``table[dst][phase]`` per router of
   ``ori_pkg::route_entry_t`` ``{valid, port}`` with one even-parity bit per entry. The phase of a
-  head flit is the label of its input port, ``ori_route_tbl_pkg::in_phase(Cfg.route_tbl,
-  RouterId, port)``; the local port is ``PhaseUp``. The table resets to
-  ``ori_route_tbl_pkg::default_entry(...)`` and is written and read through the node register
-  port.
+  head flit is the label of its input port, the strap ``phase[port]``
+  (``ori_route_tbl_pkg::in_phase(Cfg.route_tbl, r, port)``); the local port is ``PhaseUp``.
+  After reset the table holds its strap entries ``tbl[dst][phase]``
+  (``ori_route_tbl_pkg::default_entry(...)``); it is written and read through the node
+  register port.
 * Route error: a table entry with a parity error or ``valid == 0``, a destination beyond the
   router count, a mesh destination equal to this router where no Local port exists, or an
   output port that is absent or equal to the input port. The head flit is then removed without
@@ -490,16 +505,27 @@ register only on ``node_req_i`` and the cycle after it.
   payload event ``pl_err_o`` is raised while ``st1_valid_q`` is set. The event is built by
   ``ori_pkg::pl_event``, the function the NI ejection port uses too.
 
-``ori_router_route``. Dimension order: a constant array ``Rom[dst] = {err, one-hot port}``
-computed at elaboration by a constant function from ``ori_pkg::coord_x/coord_y`` of this router
-and every destination value (including values beyond the router count, which are errors), so
-the circuit is a decoder of ``NodeW`` bits. Up-down: ``tbl_entry_i[dst][Phase]`` with
-``Phase = ori_route_tbl_pkg::in_phase(...)`` a constant of the input port, parity check
-``^{par, entry}``, port decode; error for an out-of-range destination, parity error,
+``ori_router_route``. Dimension order: an array ``dor_route[dst] = {err, one-hot port}`` for
+every destination value (values beyond the router count are errors), each entry the compares
+of the destination's coordinates (constants, ``ori_pkg::coord_x/coord_y``) with the router's
+(the straps ``my_x_i``, ``my_y_i``), and ``{err_o, port_o} = dor_route[dst_i]``. The compares
+depend on straps only, so they settle once after reset; the path from ``dst_i`` is a
+``2^NodeW``-to-1 multiplexer of ``NumPorts + 1`` bits. Before the straps, the same path was a
+decoder of ``NodeW`` bits into constants; the multiplexer is the cost of the straps on the
+single-cycle stage 1 (about two more gate levels for the 16 destinations of the edge fabric,
+read from the structure; no timing run of the change was made). The compares against straps
+(2 times 16 destinations of 5-bit magnitude compares against constants per route instance)
+replace constants and cost area, not path depth. Up-down: the strap ``phase_i`` first picks
+the row ``tbl_entry_i[dst][phase_i]`` of every destination (off the ``dst_i`` path), then
+``dst_i`` selects one, parity check ``^{par, entry}``, port decode; error for an out-of-range destination, parity error,
 ``valid == 0``, a port code beyond the last port, an absent output port or the input port itself.
 
-``ori_router_route_tbl``. Up-down configurations: ``entry_q[dst][phase]`` and ``par_q``
-(control state, reset to ``default_entry`` and its parity). Address decode from
+``ori_router_route_tbl``. Up-down configurations: per entry a written flag ``written_q`` (control
+state, reset to zero) and the written value ``stored_q``, ``stored_par_q`` (reset to zero); an
+entry reads its strap ``strap_tbl_i[dst][phase]`` with its parity until its first write, then
+the stored value. A reset value taken from an input would need flops with an asynchronous
+load, which the platform does not have; the flag and the multiplexer sit on the table side,
+off the route computation's path from the destination. Address decode from
 ``offset = addr - RouteTblBase``: hit when ``addr >= RouteTblBase``, ``offset < 8 *
 NumRouters`` and ``offset[1:0] == 0``; ``phase = offset[2]``, ``dst = offset[3 +: NodeW]``.
 The response register ``rsp_q`` holds ``{ack, err, rdata}`` for exactly one cycle after

@@ -25,7 +25,8 @@ no_inline -module "ori_router_vc_alloc"
 no_inline -module "ori_router_route"
 no_inline -module "ori_router_route_tbl"
 no_inline -module "ori_noc_node"
-no_inline -module "ori_noc_ep"
+no_inline -module "ori_noc_router_node"
+no_inline -module "ori_noc_ni"
 no_inline -module "ori_ni_mi"
 no_inline -module "ori_ni_si"
 no_inline -module "ori_ni_flit_port"

@@ -1,6 +1,9 @@
-// ori_network: the routers of a configuration and the links between them. One ori_router per
-// router; every port with a neighbour (ori_pkg::neighbor, ori_pkg::neighbor_port) is joined to
-// the facing port of that neighbour in both directions, the Local port of a router with an
+// ori_network: the routers of a configuration and the links between them, without their
+// status nodes (the network bench's and the NI agent's fabric; ori_noc builds its own network
+// of router nodes, integration guide, "Partitions"). One ori_router per router, its port set
+// ori_pkg::port_en and its straps ori_strap_pkg::router_strap of the router index; every port
+// with a neighbour (ori_pkg::neighbor, neighbor_port) is joined to the facing port of that
+// neighbour in both directions, the Local port of a router with an
 // endpoint to the ep_* arrays (endpoint e at router ori_pkg::ep_router(Cfg, e)), and the inputs
 // of absent ports are tied to zero. Mesh, ring and the ring-with-mesh hybrid of
 // *TPNoC: An Efficient Topology Reconfigurable NoC Generator*, section 5.
@@ -120,7 +123,7 @@ module ori_network #(
 
     ori_router #(
         .Cfg       (Cfg),
-        .RouterId  (r),
+        .PortEn    (ori_pkg::port_en(Cfg, r)),
         .hdr_t     (hdr_t),
         .flit_t    (flit_t),
         .link_fwd_t(link_fwd_t),
@@ -128,6 +131,7 @@ module ori_network #(
     ) u_router (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
+        .strap_i            (ori_strap_pkg::router_strap(Cfg, r)),
         .in_fwd_i           (rtr_in_fwd[r]),
         .in_bwd_o           (rtr_in_bwd[r]),
         .out_fwd_o          (rtr_out_fwd[r]),

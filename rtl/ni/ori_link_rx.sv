@@ -5,8 +5,8 @@
 //   - accept as a rebuilt poisoned tail {head 0, tail 1, poison 1, vc, dst, src} from the
 //     VC's arrival header registers, re-encoded, when a header fails in the middle of a packet;
 //   - discard (disc_o): the receiver returns the flit's credit.
-// With CheckDst set (NI ejection) a good head flit whose dst is not NodeId is discarded with
-// its packet (ErrRoute). The payload is passed as received; its check is the receiver's.
+// With CheckDst set (NI ejection) a good head flit whose dst is not node_i (the position's
+// router index, a strap) is discarded with its packet (ErrRoute). The payload is passed as received; its check is the receiver's.
 // Timing: all outputs are combinational from in_fwd_i and the state registers; the state and
 // the arrival header registers update at the end of the arrival cycle. acc_clean_o is set for
 // an accepted flit whose header arrived with zero syndrome and was not rebuilt: only such a
@@ -22,28 +22,29 @@
 
 module ori_link_rx #(
     parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
-    parameter  int unsigned   NodeId     = 0,
     parameter  bit            CheckDst   = 1'b0,
     parameter  type           hdr_t      = logic,
     parameter  type           flit_t     = logic,
     parameter  type           link_fwd_t = logic,
     localparam int unsigned   NumVc      = ori_pkg::num_vc(Cfg)
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    // Router index of this position (strap; read only with CheckDst)
+    input  logic              [ori_pkg::MaxNodeW-1:0] node_i,
     // Arriving link word: flit and one-hot0 VC valid
-    input  link_fwd_t                     in_fwd_i,
+    input  link_fwd_t                                 in_fwd_i,
     // Link layer: header verdict out, the receiver's acceptance in (late)
-    output logic                          hdr_bad_o,
-    input  logic                          lnk_acc_i,
+    output logic                                      hdr_bad_o,
+    input  logic                                      lnk_acc_i,
     // Accepted flit: header corrected or rebuilt, payload as received
-    output logic              [NumVc-1:0] acc_valid_o,
-    output flit_t                         acc_flit_o,
-    output logic                          acc_clean_o,
+    output logic              [            NumVc-1:0] acc_valid_o,
+    output flit_t                                     acc_flit_o,
+    output logic                                      acc_clean_o,
     // Discarded flit: its credit is returned
-    output logic              [NumVc-1:0] disc_o,
+    output logic              [            NumVc-1:0] disc_o,
     // Header-side error event of this cycle
-    output ori_pkg::err_evt_t             hdr_err_o
+    output ori_pkg::err_evt_t                         hdr_err_o
 );
 
   // ------------------------------------------------------------------------------------------
@@ -73,8 +74,14 @@ module ori_link_rx #(
   `ORI_ASSERT_INIT(EvtVcFits, NumVc <= (1 << EvtVcW))
   `ORI_ASSERT_INIT(EvtSyndFits, HdrChkW <= ori_pkg::MaxSyndW)
   `ORI_ASSERT_INIT(EvtNodeFits, NodeW <= ori_pkg::MaxNodeW)
-  `ORI_ASSERT_INIT(NodeIdInRange, NodeId < ori_pkg::num_routers(Cfg))
   `ORI_ASSERT_INIT(VcFitsFn, NumVc <= ori_pkg::OnehotFnW)
+  if (CheckDst) begin : g_node_assert
+    `ORI_ASSERT(NodeInRange, 32'(node_i) < ori_pkg::num_routers(Cfg), clk_i, rst_ni)
+    `ORI_ASSERT(NodeStable, $stable(node_i), clk_i, rst_ni)
+  end else begin : g_node_unused
+    logic unused_node;
+    assign unused_node = ^node_i;
+  end
 
   // ------------------------------------------------------------------------------------------
   // Header check on the bits as received
@@ -135,7 +142,7 @@ module ori_link_rx #(
 
   assign hdr_vc_ok = (hdr_corr.vc == vc_idx);
   assign hdr_good  = !hdr_double && hdr_vc_ok;
-  assign dst_ok    = !CheckDst || (hdr_corr.dst == NodeW'(NodeId));
+  assign dst_ok    = !CheckDst || (ori_pkg::MaxNodeW'(hdr_corr.dst) == node_i);
   assign hdr_bad_o = !hdr_good;
 
   // ------------------------------------------------------------------------------------------

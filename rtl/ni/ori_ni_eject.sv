@@ -20,7 +20,6 @@
 
 module ori_ni_eject #(
     parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
-    parameter  int unsigned   NodeId     = 0,
     parameter  type           hdr_t      = logic,
     parameter  type           flit_t     = logic,
     parameter  type           link_fwd_t = logic,
@@ -28,24 +27,26 @@ module ori_ni_eject #(
     parameter  type           ni_flit_t  = logic,
     localparam int unsigned   NumClasses = ori_pkg::NumClasses
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // Router index of this position (strap)
+    input  logic               [ori_pkg::MaxNodeW-1:0] node_i,
     // Ejection to the unpacker, indexed by ori_pkg::msg_class_e
-    output logic               [NumClasses-1:0] ej_valid_o,
-    input  logic               [NumClasses-1:0] ej_ready_i,
-    output ni_flit_t           [NumClasses-1:0] ej_flit_o,        // node = source
+    output logic               [       NumClasses-1:0] ej_valid_o,
+    input  logic               [       NumClasses-1:0] ej_ready_i,
+    output ni_flit_t           [       NumClasses-1:0] ej_flit_o,        // node = source
     // Link from the router's Local output
-    input  link_fwd_t                           in_fwd_i,
-    output link_bwd_t                           in_bwd_o,
+    input  link_fwd_t                                  in_fwd_i,
+    output link_bwd_t                                  in_bwd_o,
     // Error events
-    output ori_pkg::err_evt_t                   hdr_err_o,
-    output ori_pkg::err_evt_t                   pl_err_o,
+    output ori_pkg::err_evt_t                          hdr_err_o,
+    output ori_pkg::err_evt_t                          pl_err_o,
     // Link layer: receiver events, injection on the backward word, activity
-    output ori_pkg::link_evt_t                  link_rx_evt_o,
-    input  ori_pkg::link_inj_t                  link_inj_i,
-    output logic                                link_inj_fire_o,
-    output logic                                lnk_busy_o,
-    output logic                                lnk_wake_o        // control word changed
+    output ori_pkg::link_evt_t                         link_rx_evt_o,
+    input  ori_pkg::link_inj_t                         link_inj_i,
+    output logic                                       link_inj_fire_o,
+    output logic                                       lnk_busy_o,
+    output logic                                       lnk_wake_o        // control word changed
 );
 
   localparam int unsigned NumVc = ori_pkg::num_vc(Cfg);
@@ -77,7 +78,6 @@ module ori_ni_eject #(
 
   ori_link_rx #(
       .Cfg       (Cfg),
-      .NodeId    (NodeId),
       .CheckDst  (1'b1),
       .hdr_t     (hdr_t),
       .flit_t    (flit_t),
@@ -85,6 +85,7 @@ module ori_ni_eject #(
   ) u_link_rx (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .node_i     (node_i),
       .in_fwd_i   (in_fwd_i),
       .hdr_bad_o  (hdr_bad),
       .lnk_acc_i  (lnk_acc),

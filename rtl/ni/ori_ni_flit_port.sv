@@ -22,7 +22,6 @@
 
 module ori_ni_flit_port #(
     parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
-    parameter  int unsigned   NodeId     = 0,
     parameter  type           hdr_t      = logic,
     parameter  type           flit_t     = logic,
     parameter  type           link_fwd_t = logic,
@@ -30,39 +29,41 @@ module ori_ni_flit_port #(
     parameter  type           ni_flit_t  = logic,
     localparam int unsigned   NumClasses = ori_pkg::NumClasses
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    // Router index of this position (strap)
+    input  logic                [ori_pkg::MaxNodeW-1:0] node_i,
     // Injection from the packer, indexed by ori_pkg::msg_class_e
-    input  logic                [NumClasses-1:0] inj_valid_i,
-    output logic                [NumClasses-1:0] inj_ready_o,
-    input  ni_flit_t            [NumClasses-1:0] inj_flit_i,           // node = destination
+    input  logic                [       NumClasses-1:0] inj_valid_i,
+    output logic                [       NumClasses-1:0] inj_ready_o,
+    input  ni_flit_t            [       NumClasses-1:0] inj_flit_i,           // node = destination
     // Ejection to the unpacker
-    output logic                [NumClasses-1:0] ej_valid_o,
-    input  logic                [NumClasses-1:0] ej_ready_i,
-    output ni_flit_t            [NumClasses-1:0] ej_flit_o,            // node = source
+    output logic                [       NumClasses-1:0] ej_valid_o,
+    input  logic                [       NumClasses-1:0] ej_ready_i,
+    output ni_flit_t            [       NumClasses-1:0] ej_flit_o,            // node = source
     // Link to the router's Local input and from its Local output
-    output link_fwd_t                            out_fwd_o,
-    input  link_bwd_t                            out_bwd_i,
-    input  link_fwd_t                            in_fwd_i,
-    output link_bwd_t                            in_bwd_o,
+    output link_fwd_t                                   out_fwd_o,
+    input  link_bwd_t                                   out_bwd_i,
+    input  link_fwd_t                                   in_fwd_i,
+    output link_bwd_t                                   in_bwd_o,
     // Error events of the ejection port
-    output ori_pkg::err_evt_t                    hdr_err_o,
-    output ori_pkg::err_evt_t                    pl_err_o,
+    output ori_pkg::err_evt_t                           hdr_err_o,
+    output ori_pkg::err_evt_t                           pl_err_o,
     // Error injection on the injection link register (reliability specification)
-    input  ori_pkg::inj_t                        inj_i = '0,
-    output logic                                 inj_fire_o,
+    input  ori_pkg::inj_t                               inj_i = '0,
+    output logic                                        inj_fire_o,
     // Performance events (counter node) and idle flag (NI clock gate)
-    output ori_pkg::ni_perf_t                    perf_o,
-    output logic                                 idle_o,
-    output logic                                 link_wake_o,
+    output ori_pkg::ni_perf_t                           perf_o,
+    output logic                                        idle_o,
+    output logic                                        link_wake_o,
     // Link layer: receiver events (ejection), sender events and counters (injection),
     // injection (fwd_mask on the injection link, bwd_mask on the ejection backward word)
-    output ori_pkg::link_evt_t                   link_rx_evt_o,
-    output ori_pkg::link_evt_t                   link_tx_evt_o,
-    output ori_pkg::link_perf_t                  link_perf_o,
-    input  ori_pkg::link_inj_t                   link_inj_i = '0,
-    output logic                                 link_inj_fwd_fire_o,
-    output logic                                 link_inj_bwd_fire_o
+    output ori_pkg::link_evt_t                          link_rx_evt_o,
+    output ori_pkg::link_evt_t                          link_tx_evt_o,
+    output ori_pkg::link_perf_t                         link_perf_o,
+    input  ori_pkg::link_inj_t                          link_inj_i = '0,
+    output logic                                        link_inj_fwd_fire_o,
+    output logic                                        link_inj_bwd_fire_o
 );
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
@@ -70,7 +71,7 @@ module ori_ni_flit_port #(
   `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
   `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::link_fwd_w(Cfg))
   `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::link_bwd_w(Cfg))
-  `ORI_ASSERT_INIT(NodeIdInRange, NodeId < ori_pkg::num_routers(Cfg))
+  `ORI_ASSERT(NodeInRange, 32'(node_i) < ori_pkg::num_routers(Cfg), clk_i, rst_ni)
 
   logic inj_idle;
   logic ej_idle;
@@ -80,7 +81,6 @@ module ori_ni_flit_port #(
 
   ori_ni_inject #(
       .Cfg       (Cfg),
-      .NodeId    (NodeId),
       .hdr_t     (hdr_t),
       .flit_t    (flit_t),
       .link_fwd_t(link_fwd_t),
@@ -89,6 +89,7 @@ module ori_ni_flit_port #(
   ) u_inject (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .node_i         (node_i),
       .inj_valid_i    (inj_valid_i),
       .inj_ready_o    (inj_ready_o),
       .inj_flit_i     (inj_flit_i),
@@ -106,7 +107,6 @@ module ori_ni_flit_port #(
 
   ori_ni_eject #(
       .Cfg       (Cfg),
-      .NodeId    (NodeId),
       .hdr_t     (hdr_t),
       .flit_t    (flit_t),
       .link_fwd_t(link_fwd_t),
@@ -115,6 +115,7 @@ module ori_ni_flit_port #(
   ) u_eject (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .node_i         (node_i),
       .ej_valid_o     (ej_valid_o),
       .ej_ready_i     (ej_ready_i),
       .ej_flit_o      (ej_flit_o),

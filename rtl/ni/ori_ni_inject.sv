@@ -1,6 +1,6 @@
 // ori_ni_inject: injection side of the NI flit port. One class queue of two entries per message
 // class (VC = class); each cycle a round-robin among the classes whose front flit has a credit
-// for its VC picks one flit, builds its header {head, tail, poison 0, vc, dst, src = NodeId},
+// for its VC picks one flit, builds its header {head, tail, poison 0, vc, dst, src = node_i},
 // SECDED-encodes header and payload and writes the link register out_fwd_o.
 // Latency: a flit accepted in cycle t (inj_valid_i && inj_ready_o) is on out_fwd_o in cycle
 // t+2 at the earliest. The class queue is a register stage without bypass: the packer's logic
@@ -22,7 +22,6 @@
 
 module ori_ni_inject #(
     parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
-    parameter  int unsigned   NodeId     = 0,
     parameter  type           hdr_t      = logic,
     parameter  type           flit_t     = logic,
     parameter  type           link_fwd_t = logic,
@@ -30,27 +29,29 @@ module ori_ni_inject #(
     parameter  type           ni_flit_t  = logic,
     localparam int unsigned   NumClasses = ori_pkg::NumClasses
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    // Router index of this position (strap)
+    input  logic                [ori_pkg::MaxNodeW-1:0] node_i,
     // Injection from the packer, indexed by ori_pkg::msg_class_e
-    input  logic                [NumClasses-1:0] inj_valid_i,
-    output logic                [NumClasses-1:0] inj_ready_o,
-    input  ni_flit_t            [NumClasses-1:0] inj_flit_i,       // node = destination
+    input  logic                [       NumClasses-1:0] inj_valid_i,
+    output logic                [       NumClasses-1:0] inj_ready_o,
+    input  ni_flit_t            [       NumClasses-1:0] inj_flit_i,       // node = destination
     // Link to the router's Local input
-    output link_fwd_t                            out_fwd_o,
-    input  link_bwd_t                            out_bwd_i,
+    output link_fwd_t                                   out_fwd_o,
+    input  link_bwd_t                                   out_bwd_i,
     // Error injection on the link register
-    input  ori_pkg::inj_t                        inj_i,
-    output logic                                 inj_fire_o,
+    input  ori_pkg::inj_t                               inj_i,
+    output logic                                        inj_fire_o,
     // Link layer: sender events and counters, injection on the control word
-    output ori_pkg::link_evt_t                   link_tx_evt_o,
-    output ori_pkg::link_perf_t                  link_perf_o,
-    input  ori_pkg::link_inj_t                   link_inj_i,
-    output logic                                 link_inj_fire_o,
+    output ori_pkg::link_evt_t                          link_tx_evt_o,
+    output ori_pkg::link_perf_t                         link_perf_o,
+    input  ori_pkg::link_inj_t                          link_inj_i,
+    output logic                                        link_inj_fire_o,
     // Nothing queued, nothing in the link register, nothing offered or arriving this cycle
-    output logic                                 idle_o,
+    output logic                                        idle_o,
     // Link layer: the backward word on the link changed (NI clock-gate arrival term)
-    output logic                                 lnk_wake_o
+    output logic                                        lnk_wake_o
 );
 
   localparam int unsigned NumVc = ori_pkg::num_vc(Cfg);
@@ -183,7 +184,7 @@ module ori_ni_inject #(
     sel_hdr.poison = 1'b0;
     sel_hdr.vc     = VcW'(gnt_idx);
     sel_hdr.dst    = sel_flit.node;
-    sel_hdr.src    = NodeW'(NodeId);
+    sel_hdr.src    = NodeW'(node_i);
   end
 
   // The packer's poison bit is not carried into the network on injection.
@@ -349,5 +350,11 @@ module ori_ni_inject #(
     `ORI_ASSERT(NoHeadInsidePacket, (gnt[c] && in_pkt_q[c]) |-> !sel_flit.head, clk_i, rst_ni)
   end
 `endif
+
+  // Router indices fit NodeW bits (cfg_is_legal); the strap's upper bits are zero.
+  if (NodeW < ori_pkg::MaxNodeW) begin : g_node_hi
+    logic unused_node_hi;
+    assign unused_node_hi = ^node_i[ori_pkg::MaxNodeW-1:NodeW];
+  end
 
 endmodule

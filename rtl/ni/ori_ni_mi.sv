@@ -19,7 +19,6 @@
 
 module ori_ni_mi #(
     parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
-    parameter  int unsigned   NodeId     = 0,
     parameter  bit            Lite       = 1'b0,                  // AXI4-Lite variant
     parameter  type           axi_req_t  = logic,
     parameter  type           axi_rsp_t  = logic,
@@ -87,7 +86,6 @@ module ori_ni_mi #(
   localparam int unsigned RspW = (IdW + RespW + UserW) + (IdW + DataW + RespW + 1 + UserW) + 5;
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
-  `ORI_ASSERT_INIT(NodeIdInRange, NodeId < ori_pkg::num_routers(Cfg))
   `ORI_ASSERT_INIT(AxiReqTypeWidth, $bits(axi_req_t) == ReqW)
   `ORI_ASSERT_INIT(AxiRspTypeWidth, $bits(axi_rsp_t) == RspW)
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + FlitW)

@@ -19,7 +19,6 @@
 
 module ori_ni_si #(
     parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
-    parameter  int unsigned   NodeId     = 8,
     parameter  bit            Lite       = 1'b0,
     parameter  type           axi_req_t  = logic,
     parameter  type           axi_rsp_t  = logic,
@@ -74,9 +73,6 @@ module ori_ni_si #(
   localparam int unsigned WFreeW = $clog2(WQDepth + 1);
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
-  `ORI_ASSERT_INIT(NodeIdIsSi, (NodeId < ori_pkg::num_routers(Cfg)) && ori_pkg::is_si(
-                   Cfg.ep[NodeId]))
-  `ORI_ASSERT_INIT(LiteMatchesEp, Lite == (Cfg.ep[NodeId] == ori_pkg::EpSiAxiLite))
   `ORI_ASSERT_INIT(IdFitsSourceTag, NodeW + TagW <= IdW)
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + FlitW)
   `ORI_ASSERT_INIT(HasManagers, ori_pkg::num_mi(Cfg) >= 1)

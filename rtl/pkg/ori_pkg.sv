@@ -346,6 +346,21 @@ package ori_pkg;
   } route_phase_e;
 
   // ------------------------------------------------------------------------------------------
+  // Position straps of a router node (integration guide, "Straps"): the constants of a router
+  // position, as inputs tied at the top instead of parameters, so that the router nodes of one
+  // shape (port set, endpoint kind) are one module. Quasi-static: tied to constants, never
+  // changing while the clock runs. Filled by ori_strap_pkg::router_strap.
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [MaxNodeW-1:0]                node;   // router index: DestID / SrcID
+    logic [MaxNodeW-1:0]                chain;  // status-chain stop index
+    logic [MaxNodeW-1:0]                x;      // mesh column (0 off the mesh)
+    logic [MaxNodeW-1:0]                y;      // mesh row (0 off the mesh)
+    route_phase_e [NumPorts-1:0]        phase;  // phase label per input port (up-down)
+    route_entry_t [MaxRouters-1:0][1:0] tbl;    // route-table reset entries [dst][phase]
+  } strap_t;
+
+  // ------------------------------------------------------------------------------------------
   // Node register port: one access at a time from the status chain to a router or NI.
   // req is a one-cycle pulse; the node answers with a one-cycle ack one or more cycles later.
   // ------------------------------------------------------------------------------------------

@@ -1,14 +1,15 @@
-// ori_chain_stop: one stop of the status chain, for router index StopId, with four node
+// ori_chain_stop: one stop of the status chain, for the index stop_i, with four node
 // register ports: the NI of that router (offsets 0x000 - 0x3FF), the router itself (0x400 -
 // 0x7FF), the counter node (0x800 - 0xBFF) and the link-layer log (0xC00 - 0xFFF). HasNi,
 // HasRouter, HasCnt and HasLink say which exist; an access to an absent node is answered
 // with err and reaches no node.
-// A request word for StopId is taken off the chain (not forwarded) while the stop is idle;
-// its node req pulse leaves a register in the cycle after the word arrives, and the response
-// word {valid, rsp 1, err, tag, node, addr and write of the request, read data (zero for a
-// write)} goes out through chain_o in the cycle after the node's ack. Every other word is
-// forwarded through the one chain_o register. A request for StopId that arrives while an
-// earlier one is still open here is forwarded unchanged and reaches the master unanswered.
+// stop_i is a strap (quasi-static, tied at the top). A request word for stop_i is taken off
+// the chain (not forwarded) while the stop is idle; its node req pulse leaves a register in
+// the cycle after the word arrives, and the response word {valid, rsp 1, err, tag, node, addr
+// and write of the request, read data (zero for a write)} goes out through chain_o in the
+// cycle after the node's ack. Every other word is forwarded through the one chain_o register.
+// A request for stop_i that arrives while an earlier one is still open here is forwarded
+// unchanged and reaches the master unanswered.
 // Forwarding has priority: a response that meets a forwarded word (only after a master
 // time-out, when words of two accesses are on the chain) waits in a one-entry hold register.
 // Latency: one cycle per stop for a forwarded word or an err answered by the stop; for a node
@@ -16,32 +17,32 @@
 `include "ori_assert.svh"
 
 module ori_chain_stop #(
-    parameter int unsigned StopId    = 0,
-    parameter bit          HasRouter = 1'b1,
-    parameter bit          HasNi     = 1'b1,
-    parameter bit          HasCnt    = 1'b0,
-    parameter bit          HasLink   = 1'b0
+    parameter bit HasRouter = 1'b1,
+    parameter bit HasNi     = 1'b1,
+    parameter bit HasCnt    = 1'b0,
+    parameter bit HasLink   = 1'b0
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // Index of this stop (strap)
+    input  logic               [ori_pkg::MaxNodeW-1:0] stop_i,
     // Status chain: from the previous stop (or the master), to the next stop (or the master)
-    input  ori_pkg::chain_t    chain_i,
-    output ori_pkg::chain_t    chain_o,
+    input  ori_pkg::chain_t                            chain_i,
+    output ori_pkg::chain_t                            chain_o,
     // Node register port of the router (offsets 0x400 - 0x7FF)
-    output ori_pkg::node_req_t router_req_o,
-    input  ori_pkg::node_rsp_t router_rsp_i,
+    output ori_pkg::node_req_t                         router_req_o,
+    input  ori_pkg::node_rsp_t                         router_rsp_i,
     // Node register port of the NI (offsets 0x000 - 0x3FF)
-    output ori_pkg::node_req_t ni_req_o,
-    input  ori_pkg::node_rsp_t ni_rsp_i,
+    output ori_pkg::node_req_t                         ni_req_o,
+    input  ori_pkg::node_rsp_t                         ni_rsp_i,
     // Node register port of the counter node (offsets 0x800 - 0xBFF)
-    output ori_pkg::node_req_t cnt_req_o,
-    input  ori_pkg::node_rsp_t cnt_rsp_i,
+    output ori_pkg::node_req_t                         cnt_req_o,
+    input  ori_pkg::node_rsp_t                         cnt_rsp_i,
     // Node register port of the link-layer log (offsets 0xC00 - 0xFFF)
-    output ori_pkg::node_req_t link_req_o,
-    input  ori_pkg::node_rsp_t link_rsp_i
+    output ori_pkg::node_req_t                         link_req_o,
+    input  ori_pkg::node_rsp_t                         link_rsp_i
 );
 
-  localparam int unsigned MaxNodeW = ori_pkg::MaxNodeW;
   localparam int unsigned NodeAddrW = ori_pkg::NodeAddrW;
   localparam int unsigned NodeDataW = ori_pkg::NodeDataW;
   // The two top offset bits select the node: 0x000 - 0x3FF NI, 0x400 - 0x7FF router,
@@ -53,11 +54,10 @@ module ori_chain_stop #(
   localparam int unsigned NodeCnt = 2;
   localparam int unsigned NodeLink = 3;
   localparam logic [NumNodes-1:0] NodeEn = {HasLink, HasCnt, HasRouter, HasNi};
-  localparam logic [MaxNodeW-1:0] StopNode = MaxNodeW'(StopId);
 
-  `ORI_ASSERT_INIT(StopIdInRange, StopId < ori_pkg::MaxRouters)
   `ORI_ASSERT_INIT(OffsetFitsNodeAddr, NodeAddrW == 12)
   `ORI_ASSERT_INIT(SpaceSelectsNodes, NumNodes == (1 << SpaceW))
+  `ORI_ASSERT(StopStable, $stable(stop_i), clk_i, rst_ni)
 
   // Open access: a node req was sent, its ack is awaited (pend, pend_sel the node), or the
   // response waits for a free chain_o slot (hold).
@@ -96,7 +96,7 @@ module ori_chain_stop #(
   // ------------------------------------------------------------------------------------------
   // Take and decode
   // ------------------------------------------------------------------------------------------
-  assign for_stop = chain_i.valid && !chain_i.rsp && (chain_i.node == StopNode);
+  assign for_stop = chain_i.valid && !chain_i.rsp && (chain_i.node == stop_i);
   assign take     = for_stop && !pend_q && !hold_q;
   assign space    = chain_i.addr[NodeAddrW-1-:SpaceW];
 

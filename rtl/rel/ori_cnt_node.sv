@@ -16,13 +16,14 @@
 `include "ori_assert.svh"
 
 module ori_cnt_node #(
-    parameter ori_pkg::cfg_t Cfg = ori_cfg_pkg::EdgeCfg,
-    parameter int unsigned RouterId = 0,
-    parameter bit HasNi = (Cfg.ep[RouterId] != ori_pkg::EpNone),
-    parameter bit HasMi = ori_pkg::is_mi(Cfg.ep[RouterId]),
-    parameter bit HasSi = ori_pkg::is_si(Cfg.ep[RouterId]),
-    localparam int unsigned NumPorts = ori_pkg::NumPorts,
-    localparam int unsigned NumClasses = ori_pkg::NumClasses
+    parameter  ori_pkg::cfg_t                         Cfg        = ori_cfg_pkg::EdgeCfg,
+    // Port set of the router and the position's NI kind (shape of the position)
+    parameter  logic          [ori_pkg::NumPorts-1:0] RtrPortEn  = '1,
+    parameter  bit                                    HasNi      = 1'b1,
+    parameter  bit                                    HasMi      = 1'b1,
+    parameter  bit                                    HasSi      = 1'b0,
+    localparam int unsigned                           NumPorts   = ori_pkg::NumPorts,
+    localparam int unsigned                           NumClasses = ori_pkg::NumClasses
 ) (
     // Clock (ungated clk_noc) and reset
     input  logic                               clk_i,
@@ -43,7 +44,6 @@ module ori_cnt_node #(
     output ori_pkg::node_rsp_t                 node_rsp_o
 );
 
-  localparam logic [NumPorts-1:0] RtrPortEn = ori_pkg::port_en(Cfg, RouterId);
   localparam int unsigned ValW = ori_rel_pkg::CntValW;
   localparam int unsigned LatW = ori_pkg::LatW;
   localparam int unsigned DataW = ori_pkg::NodeDataW;
@@ -75,7 +75,6 @@ module ori_cnt_node #(
   localparam logic [NumIdx-1:0] WordMapped = word_map();
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
-  `ORI_ASSERT_INIT(RouterIdInRange, RouterId < ori_pkg::num_routers(Cfg))
   `ORI_ASSERT_INIT(EndpointIsNi, (!HasMi && !HasSi) || HasNi)
   `ORI_ASSERT_INIT(MiOrSi, !(HasMi && HasSi))
   `ORI_ASSERT_INIT(MapFitsIndex, ori_rel_pkg::CntNumWords <= NumIdx)

@@ -5,8 +5,9 @@
 // ori_err_log_cnt, captured by ori_err_log_cap. Injection registers: ori_err_log_inj, driving
 // inj_t per router output port and the NI injection port; fire pulses are used in their cycle.
 // ERR_STATUS: bits 0 .. 3 write-1-to-clear, bit 4 the link log's flag (link_flag_i).
-// Summary chain: summary_o is a register of summary_i OR {group bit RouterId, timeout flag,
-// error flag}; the group bit is set while ERR_STATUS is nonzero.
+// Summary chain: summary_o is a register of summary_i OR {group bit node_i, timeout flag,
+// error flag}; the group bit is set while ERR_STATUS is nonzero. node_i is the position's
+// router index, a strap (quasi-static).
 // Node register port (offsets 0x000 - 0x3FF of the stop): a req pulse at 0x200 - 0x3FF is
 // answered here one cycle later (ack, err, rdata from a register); 0x000 - 0x1FF is passed
 // on to the MI's node register port in the same cycle and the MI's response returned as it
@@ -16,42 +17,44 @@
 `include "ori_assert.svh"
 
 module ori_err_log #(
-    parameter ori_pkg::cfg_t Cfg = ori_cfg_pkg::EdgeCfg,
-    parameter int unsigned RouterId = 0,
-    parameter bit HasNi = (Cfg.ep[RouterId] != ori_pkg::EpNone),
-    parameter bit HasMi = ori_pkg::is_mi(Cfg.ep[RouterId]),
-    localparam int unsigned NumPorts = ori_pkg::NumPorts,
-    localparam int unsigned NumLogPorts = ori_rel_pkg::NumLogPorts
+    parameter  ori_pkg::cfg_t                         Cfg         = ori_cfg_pkg::EdgeCfg,
+    // Port set of the router and the position's NI kind (shape of the position)
+    parameter  logic          [ori_pkg::NumPorts-1:0] RtrPortEn   = '1,
+    parameter  bit                                    HasNi       = 1'b1,
+    parameter  bit                                    HasMi       = 1'b1,
+    localparam int unsigned                           NumPorts    = ori_pkg::NumPorts,
+    localparam int unsigned                           NumLogPorts = ori_rel_pkg::NumLogPorts
 ) (
     // Clock and reset
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // Router index of this position (strap): its group bit of the summary chain
+    input  logic               [ori_pkg::MaxNodeW-1:0] node_i,
     // Router events, per input port (ori_pkg::port_e)
-    input  ori_pkg::err_evt_t  [NumPorts-1:0] rtr_hdr_err_i,
-    input  ori_pkg::err_evt_t  [NumPorts-1:0] rtr_pl_err_i,
+    input  ori_pkg::err_evt_t  [         NumPorts-1:0] rtr_hdr_err_i,
+    input  ori_pkg::err_evt_t  [         NumPorts-1:0] rtr_pl_err_i,
     // NI flit port ejection events and NI event pulses
-    input  ori_pkg::err_evt_t                 ni_hdr_err_i,
-    input  ori_pkg::err_evt_t                 ni_pl_err_i,
-    input  ori_pkg::ni_evt_t                  ni_evt_i,
+    input  ori_pkg::err_evt_t                          ni_hdr_err_i,
+    input  ori_pkg::err_evt_t                          ni_pl_err_i,
+    input  ori_pkg::ni_evt_t                           ni_evt_i,
     // Summary chain: from the previous node (zero at the first), to the next (or ori_cfg)
-    input  ori_rel_pkg::sum_t                 summary_i,
-    output ori_rel_pkg::sum_t                 summary_o,
+    input  ori_rel_pkg::sum_t                          summary_i,
+    output ori_rel_pkg::sum_t                          summary_o,
     // The link log of this position has a LINK_STATUS bit set (zero without a link log)
-    input  logic                              link_flag_i,
+    input  logic                                       link_flag_i,
     // Error injection: router output ports, NI injection port
-    output ori_pkg::inj_t      [NumPorts-1:0] rtr_inj_o,
-    input  logic               [NumPorts-1:0] rtr_inj_fire_i,
-    output ori_pkg::inj_t                     ni_inj_o,
-    input  logic                              ni_inj_fire_i,
+    output ori_pkg::inj_t      [         NumPorts-1:0] rtr_inj_o,
+    input  logic               [         NumPorts-1:0] rtr_inj_fire_i,
+    output ori_pkg::inj_t                              ni_inj_o,
+    input  logic                                       ni_inj_fire_i,
     // Node register port from the chain stop (offsets 0x000 - 0x3FF)
-    input  ori_pkg::node_req_t                node_req_i,
-    output ori_pkg::node_rsp_t                node_rsp_o,
+    input  ori_pkg::node_req_t                         node_req_i,
+    output ori_pkg::node_rsp_t                         node_rsp_o,
     // Node register port to the MI (offsets 0x000 - 0x1FF)
-    output ori_pkg::node_req_t                mi_req_o,
-    input  ori_pkg::node_rsp_t                mi_rsp_i
+    output ori_pkg::node_req_t                         mi_req_o,
+    input  ori_pkg::node_rsp_t                         mi_rsp_i
 );
 
-  localparam logic [NumPorts-1:0] RtrPortEn = ori_pkg::port_en(Cfg, RouterId);
   localparam logic [NumLogPorts-1:0] LogPortEn = {HasNi, RtrPortEn};
   localparam int unsigned LogPortNi = ori_rel_pkg::LogPortNi;
   localparam int unsigned LogPortW = ori_rel_pkg::LogPortW;
@@ -65,12 +68,11 @@ module ori_err_log #(
   localparam int unsigned DataW = ori_pkg::NodeDataW;
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
-  `ORI_ASSERT_INIT(RouterIdInRange, RouterId < ori_pkg::num_routers(Cfg))
   `ORI_ASSERT_INIT(MiIsNi, !HasMi || HasNi)
   `ORI_ASSERT_INIT(LogPortNiLast, LogPortNi == NumPorts)
   `ORI_ASSERT_INIT(BlockFieldsFit, BlockLsb + BlockW == 10 && WordLsb + WordW == BlockLsb)
   `ORI_ASSERT_INIT(CntKindsFitBlock, NumKinds <= (1 << WordW) && NumNiEvt <= (1 << WordW))
-  `ORI_ASSERT_INIT(GroupFitsSummary, RouterId < ori_pkg::MaxRouters)
+  `ORI_ASSERT_INIT(GroupFitsSummary, (1 << ori_pkg::MaxNodeW) <= ori_pkg::MaxRouters)
 
   // ------------------------------------------------------------------------------------------
   // Event entry registers: the kind is control state (reset to ErrNone); the event's other
@@ -409,7 +411,10 @@ module ori_err_log #(
   // Summary chain: one register per node, the OR of the incoming word and this node's flags;
   // the group bit of this router index is set while ERR_STATUS is nonzero.
   // ------------------------------------------------------------------------------------------
-  localparam logic [ori_pkg::MaxRouters-1:0] GroupBit = ori_pkg::MaxRouters'(1) << RouterId;
+  logic [ori_pkg::MaxRouters-1:0] group_bit;
+
+  // A decoder of the strap, settled once after reset.
+  assign group_bit = ori_pkg::MaxRouters'(1) << node_i;
 
   ori_rel_pkg::sum_t summary_q;
   ori_rel_pkg::sum_t summary_d;
@@ -421,7 +426,7 @@ module ori_err_log #(
     summary_d         = summary_i;
     summary_d.error   = summary_i.error || err_flag;
     summary_d.timeout = summary_i.timeout || cap_timeout;
-    summary_d.group   = summary_i.group | ((err_flag || cap_timeout) ? GroupBit : '0);
+    summary_d.group   = summary_i.group | ((err_flag || cap_timeout) ? group_bit : '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : summary_reg
@@ -440,5 +445,7 @@ module ori_err_log #(
   `ORI_ASSERT_ONEHOT0(HitOnehot, {hit_status, hit_clear, hit_cap, hit_cnt, hit_ni_cnt, hit_inj},
                       clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(ReqKnown, node_req_i.req, clk_i, rst_ni)
+  `ORI_ASSERT(NodeInRange, 32'(node_i) < ori_pkg::num_routers(Cfg), clk_i, rst_ni)
+  `ORI_ASSERT(NodeStable, $stable(node_i), clk_i, rst_ni)
 
 endmodule

@@ -14,10 +14,11 @@
 `include "ori_assert.svh"
 
 module ori_link_log #(
-    parameter  ori_pkg::cfg_t Cfg      = ori_cfg_pkg::EdgeCfg,
-    parameter  int unsigned   RouterId = 0,
-    parameter  bit            HasNi    = (Cfg.ep             [RouterId] != ori_pkg::EpNone),
-    localparam int unsigned   NumPorts = ori_pkg::NumPorts
+    parameter  ori_pkg::cfg_t                         Cfg       = ori_cfg_pkg::EdgeCfg,
+    // Port set of the router and whether the position has an NI (shape of the position)
+    parameter  logic          [ori_pkg::NumPorts-1:0] RtrPortEn = '1,
+    parameter  bit                                    HasNi     = 1'b1,
+    localparam int unsigned                           NumPorts  = ori_pkg::NumPorts
 ) (
     // Clock and reset
     input  logic                               clk_i,
@@ -46,7 +47,6 @@ module ori_link_log #(
 );
 
   localparam int unsigned NumLogPorts = ori_rel_pkg::NumLogPorts;
-  localparam logic [NumPorts-1:0] RtrPortEn = ori_pkg::port_en(Cfg, RouterId);
   localparam logic [NumLogPorts-1:0] LogPortEn = {HasNi, RtrPortEn};
   localparam int unsigned LogPortW = ori_rel_pkg::LogPortW;
   localparam int unsigned NumCnt = ori_rel_pkg::NumLinkCnt;
@@ -63,7 +63,6 @@ module ori_link_log #(
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
   `ORI_ASSERT_INIT(LinkLayerPresent, Cfg.link_retry)
-  `ORI_ASSERT_INIT(RouterIdInRange, RouterId < ori_pkg::num_routers(Cfg))
   `ORI_ASSERT_INIT(CntFitBlock, NumCnt <= (1 << WordW))
   `ORI_ASSERT_INIT(CandFitFn, NumCand <= OnehotFnW)
   `ORI_ASSERT_INIT(PortsFitFailed, NumLogPorts <= DataW)

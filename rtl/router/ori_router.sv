@@ -18,21 +18,26 @@
 // wires, so it costs no cycle. perf_o and gated_o go to the counter node (ungated clock).
 // Link layer (Cfg.link_retry, link document): a receiver per input, a sender per output port.
 // inj_i, link_inj_i, clkgate_en_i and the scan inputs default to zero when unconnected.
+// PortEn is the port set (a parameter: it decides what hardware exists); the position (mesh
+// coordinates, input-port phase labels, route-table reset entries) is strap_i, quasi-static,
+// tied from ori_strap_pkg::router_strap, so routers of one port set are one module.
 `include "ori_assert.svh"
 
 module ori_router #(
-    parameter ori_pkg::cfg_t Cfg            = ori_cfg_pkg::EdgeCfg,
-    parameter int unsigned   RouterId       = 0,
-    parameter type           hdr_t          = logic,
-    parameter type           flit_t         = logic,
-    parameter type           link_fwd_t     = logic,
-    parameter type           link_bwd_t     = logic,
+    parameter ori_pkg::cfg_t                         Cfg            = ori_cfg_pkg::EdgeCfg,
+    parameter logic          [ori_pkg::NumPorts-1:0] PortEn         = '1,
+    parameter type                                   hdr_t          = logic,
+    parameter type                                   flit_t         = logic,
+    parameter type                                   link_fwd_t     = logic,
+    parameter type                                   link_bwd_t     = logic,
     // Cycles the clock stays on after the last activity (hysteresis of the clock gate)
-    parameter int unsigned   GateHoldCycles = 4
+    parameter int unsigned                           GateHoldCycles = 4
 ) (
     // Clock and reset
     input logic clk_i,
     input logic rst_ni,
+    // Position straps (quasi-static; the node and chain fields are not read here)
+    input ori_pkg::strap_t strap_i,
     // Input links, indexed by ori_pkg::port_e
     input link_fwd_t [ori_pkg::NumPorts-1:0] in_fwd_i,
     output link_bwd_t [ori_pkg::NumPorts-1:0] in_bwd_o,
@@ -68,13 +73,12 @@ module ori_router #(
   localparam int unsigned NumPorts = ori_pkg::NumPorts;
   localparam int unsigned NumVc = ori_pkg::num_vc(Cfg);
   localparam int unsigned NumRouters = ori_pkg::num_routers(Cfg);
-  localparam logic [NumPorts-1:0] PortEn = ori_pkg::port_en(Cfg, RouterId);
 
   // ------------------------------------------------------------------------------------------
   // Elaboration checks
   // ------------------------------------------------------------------------------------------
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
-  `ORI_ASSERT_INIT(RouterIdInRange, RouterId < NumRouters)
+  `ORI_ASSERT_INIT(RoutersFitStrap, NumRouters <= ori_pkg::MaxRouters)
   `ORI_ASSERT_INIT(HdrTypeWidth, $bits(hdr_t) == ori_pkg::hdr_w(Cfg))
   `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
   `ORI_ASSERT_INIT(LinkFwdTypeWidth, $bits(link_fwd_t) == ori_pkg::link_fwd_w(Cfg))
@@ -106,11 +110,11 @@ module ori_router #(
   logic                  [NumRouters-1:0][1:0] tbl_par;
 
   ori_router_route_tbl #(
-      .Cfg     (Cfg),
-      .RouterId(RouterId)
+      .Cfg(Cfg)
   ) u_route_tbl (
       .clk_i      (clk_gated),
       .rst_ni     (rst_ni),
+      .strap_tbl_i(strap_i.tbl),
       .node_req_i (node_req_i),
       .node_rsp_o (node_rsp_o),
       .tbl_entry_o(tbl_entry),
@@ -154,7 +158,7 @@ module ori_router #(
     if (PortEn[p]) begin : g_present
       ori_router_input #(
           .Cfg       (Cfg),
-          .RouterId  (RouterId),
+          .PortEn    (PortEn),
           .InPort    (ori_pkg::port_e'(p)),
           .hdr_t     (hdr_t),
           .flit_t    (flit_t),
@@ -163,6 +167,9 @@ module ori_router #(
       ) u_input (
           .clk_i         (clk_gated),
           .rst_ni        (rst_ni),
+          .my_x_i        (strap_i.x),
+          .my_y_i        (strap_i.y),
+          .phase_i       (strap_i.phase[p]),
           .in_fwd_i      (in_fwd_i[p]),
           .in_bwd_o      (in_bwd_o[p]),
           .tbl_entry_i   (tbl_entry),
@@ -380,6 +387,10 @@ module ori_router #(
   assign gate_en = !clkgate_en_i || arrive || hold_on;
   assign gated_o = !(gate_en || test_en);
 
+  // The node index and chain index are the status node's.
+  logic unused_strap;
+  assign unused_strap = ^{strap_i.node, strap_i.chain};
+
   // Work held in a register always finds the clock enabled without the busy terms.
   `ORI_ASSERT(BusyCovered, busy |-> (hold_on || arrive), clk_i, rst_ni)
 
@@ -399,6 +410,13 @@ module ori_router #(
 
   `ORI_ASSERT(GatedNoLinkOut, gated_o |-> (link_out_set == '0), clk_i, rst_ni)
   `ORI_ASSERT(GatedNoNodeRsp, gated_o |-> !node_rsp_o.ack, clk_i, rst_ni)
+  // Straps are tied at the top: constant while the clock runs, the coordinates inside the
+  // mesh of a dimension-order router.
+  `ORI_ASSERT(StrapStable, $stable(strap_i), clk_i, rst_ni)
+  if (Cfg.routing != ori_pkg::RouteUpdown) begin : g_strap_assert
+    `ORI_ASSERT(StrapInMesh, (32'(strap_i.x) < Cfg.mesh_x) && (32'(strap_i.y) < Cfg.mesh_y), clk_i,
+                rst_ni)
+  end
   `ORI_ASSERT(NoGatingWhenOff, (!clkgate_en_i || test_en) |-> !gated_o, clk_i, rst_ni)
   `ORI_ASSERT(HoldInRange, hold_q <= HoldW'(GateHoldCycles), clk_i, rst_ni)
   for (genvar p = 0; p < NumPorts; p++) begin : g_assert

@@ -21,20 +21,24 @@
 `include "ori_assert.svh"
 
 module ori_router_input #(
-    parameter  ori_pkg::cfg_t  Cfg        = ori_cfg_pkg::EdgeCfg,
-    parameter  int unsigned    RouterId   = 0,
-    parameter  ori_pkg::port_e InPort     = ori_pkg::PortLocal,
-    parameter  type            hdr_t      = logic,
-    parameter  type            flit_t     = logic,
-    parameter  type            link_fwd_t = logic,
-    parameter  type            link_bwd_t = logic,
-    localparam int unsigned    NumPorts   = ori_pkg::NumPorts,
-    localparam int unsigned    NumVc      = ori_pkg::num_vc(Cfg),
-    localparam int unsigned    NumRouters = ori_pkg::num_routers(Cfg)
+    parameter  ori_pkg::cfg_t                          Cfg        = ori_cfg_pkg::EdgeCfg,
+    parameter  logic           [ori_pkg::NumPorts-1:0] PortEn     = '1,
+    parameter  ori_pkg::port_e                         InPort     = ori_pkg::PortLocal,
+    parameter  type                                    hdr_t      = logic,
+    parameter  type                                    flit_t     = logic,
+    parameter  type                                    link_fwd_t = logic,
+    parameter  type                                    link_bwd_t = logic,
+    localparam int unsigned                            NumPorts   = ori_pkg::NumPorts,
+    localparam int unsigned                            NumVc      = ori_pkg::num_vc(Cfg),
+    localparam int unsigned                            NumRouters = ori_pkg::num_routers(Cfg)
 ) (
     // Clock and reset
     input logic clk_i,
     input logic rst_ni,
+    // Position straps: mesh coordinates of the router, phase label of this port
+    input logic [ori_pkg::MaxNodeW-1:0] my_x_i,
+    input logic [ori_pkg::MaxNodeW-1:0] my_y_i,
+    input ori_pkg::route_phase_e phase_i,
     // Input link
     input link_fwd_t in_fwd_i,
     output link_bwd_t in_bwd_o,
@@ -99,7 +103,6 @@ module ori_router_input #(
 
   ori_link_rx #(
       .Cfg       (Cfg),
-      .NodeId    (RouterId),
       .CheckDst  (1'b0),
       .hdr_t     (hdr_t),
       .flit_t    (flit_t),
@@ -107,6 +110,8 @@ module ori_router_input #(
   ) u_link_rx (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      // No destination check at a router input: the node index is not read.
+      .node_i     ('0),
       .in_fwd_i   (in_fwd_i),
       .hdr_bad_o  (arr_hdr_bad),
       .lnk_acc_i  (lnk_acc),
@@ -127,10 +132,13 @@ module ori_router_input #(
   logic                acc_rt_err;
 
   ori_router_route #(
-      .Cfg     (Cfg),
-      .RouterId(RouterId),
-      .InPort  (InPort)
+      .Cfg   (Cfg),
+      .PortEn(PortEn),
+      .InPort(InPort)
   ) u_route_raw (
+      .my_x_i     (my_x_i),
+      .my_y_i     (my_y_i),
+      .phase_i    (phase_i),
       .dst_i      (in_fwd_i.flit.hdr.dst),
       .tbl_entry_i(tbl_entry_i),
       .tbl_par_i  (tbl_par_i),
@@ -139,10 +147,13 @@ module ori_router_input #(
   );
 
   ori_router_route #(
-      .Cfg     (Cfg),
-      .RouterId(RouterId),
-      .InPort  (InPort)
+      .Cfg   (Cfg),
+      .PortEn(PortEn),
+      .InPort(InPort)
   ) u_route_acc (
+      .my_x_i     (my_x_i),
+      .my_y_i     (my_y_i),
+      .phase_i    (phase_i),
       .dst_i      (acc_flit.hdr.dst),
       .tbl_entry_i(tbl_entry_i),
       .tbl_par_i  (tbl_par_i),

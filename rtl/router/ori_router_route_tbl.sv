@@ -1,8 +1,12 @@
 // ori_router_route_tbl: up-down route table of one router and its node register port.
 // Storage: table[dst][phase] of ori_pkg::route_entry_t {valid, port} with one even-parity bit
-// per entry, in flops, reset to ori_route_tbl_pkg::default_entry(Cfg.route_tbl, RouterId, dst,
-// phase) with its parity. The whole table is an output: each input port's route computation
-// reads its own entries, so there is no read port to share.
+// per entry. After reset every entry is its strap (strap_tbl_i: ori_strap_pkg::router_strap,
+// the configuration's default table of this position) with its parity: a written flag per
+// entry, reset to zero, picks the strap until the entry's first write, then the entry's flops
+// (a reset value from an input would need flops with an asynchronous load). The flag and the
+// multiplexer sit on the table side, off the route computation's path from the destination.
+// The whole table is an output: each input port's route computation reads its own entries, so
+// there is no read port to share.
 // Node registers: a one-cycle req on node_req_i is answered by a one-cycle ack in the next
 // cycle. RouteTblBase + 4 * (2 * dst + phase): write wdata[3:0] = {valid, port}, parity
 // computed and stored, inverted when wdata[RouteTblInjBit] is set; read rdata[3:0] = {valid,
@@ -14,18 +18,19 @@
 
 module ori_router_route_tbl #(
     parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
-    parameter  int unsigned   RouterId   = 0,
     localparam int unsigned   NumRouters = ori_pkg::num_routers(Cfg)
 ) (
     // Clock and reset
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    // Route-table reset entries (position straps), indexed [dst][phase]
+    input  ori_pkg::route_entry_t [ori_pkg::MaxRouters-1:0][1:0] strap_tbl_i,
     // Node register port (status chain)
-    input  ori_pkg::node_req_t                          node_req_i,
-    output ori_pkg::node_rsp_t                          node_rsp_o,
+    input  ori_pkg::node_req_t                                   node_req_i,
+    output ori_pkg::node_rsp_t                                   node_rsp_o,
     // Table contents, indexed [dst][phase]
-    output ori_pkg::route_entry_t [NumRouters-1:0][1:0] tbl_entry_o,
-    output logic                  [NumRouters-1:0][1:0] tbl_par_o
+    output ori_pkg::route_entry_t [         NumRouters-1:0][1:0] tbl_entry_o,
+    output logic                  [         NumRouters-1:0][1:0] tbl_par_o
 );
 
   localparam int unsigned NodeAddrW = ori_pkg::NodeAddrW;
@@ -44,7 +49,7 @@ module ori_router_route_tbl #(
   localparam int unsigned NodeW = ori_pkg::node_w(Cfg);
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
-  `ORI_ASSERT_INIT(RouterIdInRange, RouterId < NumRouters)
+  `ORI_ASSERT_INIT(RoutersFitStrap, NumRouters <= ori_pkg::MaxRouters)
   `ORI_ASSERT_INIT(TblFitsAddrSpace, 32'(ori_pkg::RouteTblBase) + TblBytes <= (1 << NodeAddrW))
   `ORI_ASSERT_INIT(RdFieldsFit, RdParErrBit < NodeDataW)
   `ORI_ASSERT_INIT(InjBitFree, ori_pkg::RouteTblInjBit >= EntryW)
@@ -53,8 +58,8 @@ module ori_router_route_tbl #(
   ori_pkg::node_rsp_t rsp_q;
 
   if (Cfg.routing == ori_pkg::RouteUpdown) begin : g_table
-    ori_pkg::route_entry_t [NumRouters-1:0][NumPhases-1:0] entry_q;
-    logic                  [NumRouters-1:0][NumPhases-1:0] par_q;
+    ori_pkg::route_entry_t [NumRouters-1:0][NumPhases-1:0] tbl_entry;
+    logic                  [NumRouters-1:0][NumPhases-1:0] tbl_par;
     logic                  [ NodeAddrW-1:0]                offset;
     logic                                                  hit;
     logic                  [     NodeW-1:0]                acc_dst;
@@ -84,34 +89,42 @@ module ori_router_route_tbl #(
       end
     end
 
-    // The route table is control state: reset to the configuration's default tables.
+    // The route table is control state: an entry reads its strap until it is first written.
+    // The entry flops are reset to zero; the written flags select them.
+    logic                  [NumRouters-1:0][NumPhases-1:0] written_q;
+    ori_pkg::route_entry_t [NumRouters-1:0][NumPhases-1:0] stored_q;
+    logic                  [NumRouters-1:0][NumPhases-1:0] stored_par_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin : table_reg
       if (!rst_ni) begin
-        for (int unsigned d = 0; d < NumRouters; d++) begin
-          for (int unsigned ph = 0; ph < NumPhases; ph++) begin
-            entry_q[d][ph] <= ori_route_tbl_pkg::default_entry(
-                Cfg.route_tbl, RouterId, d, ori_pkg::route_phase_e'(ph[0])
-            );
-            par_q[d][ph] <= ^ori_route_tbl_pkg::default_entry(
-                Cfg.route_tbl, RouterId, d, ori_pkg::route_phase_e'(ph[0])
-            );
-          end
-        end
+        written_q    <= '0;
+        stored_q     <= '0;
+        stored_par_q <= '0;
       end else begin
         for (int unsigned d = 0; d < NumRouters; d++) begin
           for (int unsigned ph = 0; ph < NumPhases; ph++) begin
             if (wr_en[d][ph]) begin
-              entry_q[d][ph] <= wr_entry;
-              par_q[d][ph]   <= wr_par;
+              written_q[d][ph]    <= 1'b1;
+              stored_q[d][ph]     <= wr_entry;
+              stored_par_q[d][ph] <= wr_par;
             end
           end
         end
       end
     end
 
+    always_comb begin : table_select
+      for (int unsigned d = 0; d < NumRouters; d++) begin
+        for (int unsigned ph = 0; ph < NumPhases; ph++) begin
+          tbl_entry[d][ph] = written_q[d][ph] ? stored_q[d][ph] : strap_tbl_i[d][ph];
+          tbl_par[d][ph]   = written_q[d][ph] ? stored_par_q[d][ph] : ^strap_tbl_i[d][ph];
+        end
+      end
+    end
+
     // Read: hit guarantees acc_dst < NumRouters.
-    assign rd_entry = hit ? entry_q[acc_dst][acc_phase] : '0;
-    assign rd_par   = hit ? par_q[acc_dst][acc_phase] : 1'b0;
+    assign rd_entry = hit ? tbl_entry[acc_dst][acc_phase] : '0;
+    assign rd_par   = hit ? tbl_par[acc_dst][acc_phase] : 1'b0;
 
     always_comb begin : response
       rsp_d = '0;
@@ -126,8 +139,14 @@ module ori_router_route_tbl #(
       end
     end
 
-    assign tbl_entry_o = entry_q;
-    assign tbl_par_o   = par_q;
+    assign tbl_entry_o = tbl_entry;
+
+    // Strap entries of destinations beyond the router count are not used.
+    if (NumRouters < ori_pkg::MaxRouters) begin : g_unused_strap
+      logic unused_strap;
+      assign unused_strap = ^strap_tbl_i[ori_pkg::MaxRouters-1:NumRouters];
+    end
+    assign tbl_par_o = tbl_par;
 
     // One address decodes to at most one table entry.
     `ORI_ASSERT_ONEHOT0(WrEnOnehot, wr_en, clk_i, rst_ni)
@@ -148,7 +167,7 @@ module ori_router_route_tbl #(
     assign tbl_par_o   = '0;
 
     logic unused_req;
-    assign unused_req = ^{node_req_i.write, node_req_i.addr, node_req_i.wdata};
+    assign unused_req = ^{node_req_i.write, node_req_i.addr, node_req_i.wdata, strap_tbl_i};
   end
 
   // Response register: one-cycle ack in the cycle after req, zero otherwise.

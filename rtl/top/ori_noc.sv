@@ -1,13 +1,16 @@
-// ori_noc: the Oriole-NoC fabric of one configuration (integration guide, "Top level").
-// ori_cfg (register block, status-chain master, interrupts) behind ori_apb_cdc; ori_network
-// (routers and links, each router with its own clock gate); per router position one
-// ori_noc_node (chain stop, error-log node, counter node) on the status chain 0 .. N-1; per
-// endpoint e at router ori_pkg::ep_router(Cfg, e) one ori_noc_ep (clock crossing, MI or SI,
-// NI flit port, NI clock gate) on the router's Local port.
-// Resets: rst_noc_ni and rst_cfg_ni are synchronized here (ori_rst_sync); the endpoint resets
-// and rst_noc_ni are synchronized into both domains of each crossing inside it. scan_mode_i
-// makes every reset synchronizer pass its pin reset and turns every clock gate on, as does
-// scan_en_i for the gates.
+// ori_noc: the Oriole-NoC fabric of one configuration (integration guide, "Top level",
+// "Partitions"), built from four partition modules and nothing else but wires and the NoC
+// reset synchronizer: ori_noc_cfg (APB4 crossing, register unit), per router r one
+// ori_noc_router_node (router, chain stop, error-log node, counter node, link-layer log) on
+// the status chain 0 .. N-1, joined to its neighbours' facing ports (ori_pkg::neighbor), and
+// per endpoint e at router ori_pkg::ep_router(Cfg, e) the crossing ori_axi_cdc and the NI
+// ori_noc_ni on the router's Local port. Router nodes take their port set and endpoint kind
+// as parameters and their position as straps tied here (ori_strap_pkg::router_strap), so the
+// nodes of one shape are one module.
+// Resets: rst_noc_ni is synchronized here (ori_rst_sync), rst_cfg_ni in ori_noc_cfg; the
+// endpoint resets and rst_noc_ni are synchronized into both domains of each crossing inside
+// it. scan_mode_i makes every reset synchronizer pass its pin reset and turns every clock gate
+// on, as does scan_en_i for the gates.
 // Latency and handshakes: none of its own; AXI4 valid/ready at the endpoint ports, APB4 at
 // the configuration port, four-phase qreq_i / qack_o per endpoint, credit flow control inside
 // (units' documents).
@@ -114,27 +117,26 @@ module ori_noc #(
   // ------------------------------------------------------------------------------------------
   // Signals
   // ------------------------------------------------------------------------------------------
-  // Synchronized resets of the NoC and configuration domains
+  // Synchronized reset of the NoC domain
   logic                                                        rst_noc_n;
-  logic                                                        rst_cfg_n;
-  // APB4 in the NoC clock, between ori_apb_cdc and ori_cfg
-  apb_req_t                                                    apb_noc_req;
-  apb_rsp_t                                                    apb_noc_rsp;
   // Status chain: word r enters the stop of router r; word NumRouters returns to ori_cfg
   ori_pkg::chain_t     [           NumRouters:0]               chain;
   // Summary chain of the error-log nodes, the same order
   ori_rel_pkg::sum_t   [           NumRouters:0]               err_sum;
-  // Node register ports of the routers and of the MIs
-  ori_pkg::node_req_t  [         NumRouters-1:0]               router_node_req;
-  ori_pkg::node_rsp_t  [         NumRouters-1:0]               router_node_rsp;
-  ori_pkg::node_req_t  [              NumEp-1:0]               mi_node_req;
-  ori_pkg::node_rsp_t  [              NumEp-1:0]               mi_node_rsp;
+  // Router links, indexed [router][ori_pkg::port_e]
+  link_fwd_t           [         NumRouters-1:0][NumPorts-1:0] rtr_in_fwd;
+  link_bwd_t           [         NumRouters-1:0][NumPorts-1:0] rtr_in_bwd;
+  link_fwd_t           [         NumRouters-1:0][NumPorts-1:0] rtr_out_fwd;
+  link_bwd_t           [         NumRouters-1:0][NumPorts-1:0] rtr_out_bwd;
   // Endpoint links between the NI flit ports and the routers' Local ports
   link_fwd_t           [              NumEp-1:0]               ep_inj_fwd;  // NI to router
   link_bwd_t           [              NumEp-1:0]               ep_inj_bwd;
   link_fwd_t           [              NumEp-1:0]               ep_ej_fwd;  // router to NI
   link_bwd_t           [              NumEp-1:0]               ep_ej_bwd;
-  // Control from the register block
+  // MI node registers, from the error-log node of the MI's router
+  ori_pkg::node_req_t  [              NumEp-1:0]               mi_node_req;
+  ori_pkg::node_rsp_t  [              NumEp-1:0]               mi_node_rsp;
+  // Control from the register unit
   logic                                                        clkgate_en;
   ori_pkg::cnt_ctrl_t                                          cnt_ctrl;
   logic                [ori_pkg::MaxRouters-1:0]               quiesce_req;
@@ -145,21 +147,6 @@ module ori_noc #(
   logic                                                        timeout_tick;
   logic                [  ori_pkg::TimeoutW-1:0]               timeout_limit;
   logic                [  ori_pkg::TimeoutW-1:0]               si_timeout_limit;
-  // Router events, injection and counters, per router and port
-  ori_pkg::err_evt_t   [         NumRouters-1:0][NumPorts-1:0] router_hdr_err;
-  ori_pkg::err_evt_t   [         NumRouters-1:0][NumPorts-1:0] router_pl_err;
-  ori_pkg::inj_t       [         NumRouters-1:0][NumPorts-1:0] router_inj;
-  logic                [         NumRouters-1:0][NumPorts-1:0] router_inj_fire;
-  ori_pkg::port_perf_t [         NumRouters-1:0][NumPorts-1:0] router_perf;
-  logic                [         NumRouters-1:0]               router_gated;
-  // Link layer (link document): receiver and sender events, sender counter events and the
-  // control-wire injection of every router port, between the routers and their status nodes
-  ori_pkg::link_evt_t  [         NumRouters-1:0][NumPorts-1:0] router_link_rx_evt;
-  ori_pkg::link_evt_t  [         NumRouters-1:0][NumPorts-1:0] router_link_tx_evt;
-  ori_pkg::link_perf_t [         NumRouters-1:0][NumPorts-1:0] router_link_perf;
-  ori_pkg::link_inj_t  [         NumRouters-1:0][NumPorts-1:0] router_link_inj;
-  logic                [         NumRouters-1:0][NumPorts-1:0] router_link_fwd_fire;
-  logic                [         NumRouters-1:0][NumPorts-1:0] router_link_bwd_fire;
   // Endpoint events, injection, counters and state, per endpoint
   ori_pkg::err_evt_t   [              NumEp-1:0]               ni_hdr_err;
   ori_pkg::err_evt_t   [              NumEp-1:0]               ni_pl_err;
@@ -179,8 +166,9 @@ module ori_noc #(
   logic                [              NumEp-1:0]               ni_link_bwd_fire;
 
   // ------------------------------------------------------------------------------------------
-  // Reset synchronizers of the NoC and configuration domains. The endpoint domains have no
-  // logic outside their clock crossings, which synchronize their resets themselves.
+  // Reset synchronizer of the NoC domain. The configuration domain's is in ori_noc_cfg; the
+  // endpoint domains have no logic outside their clock crossings, which synchronize their
+  // resets themselves.
   // ------------------------------------------------------------------------------------------
   ori_rst_sync u_rst_sync_noc (
       .clk_i      (clk_noc_i),
@@ -189,44 +177,26 @@ module ori_noc #(
       .rst_no     (rst_noc_n)
   );
 
-  ori_rst_sync u_rst_sync_cfg (
-      .clk_i      (clk_cfg_i),
-      .rst_ni     (rst_cfg_ni),
-      .scan_mode_i(scan_mode_i),
-      .rst_no     (rst_cfg_n)
-  );
-
   // ------------------------------------------------------------------------------------------
-  // Configuration: APB4 crossing, register block and status-chain master
+  // Register unit: APB4 crossing, register block and status-chain master
   // ------------------------------------------------------------------------------------------
-  ori_apb_cdc #(
+  ori_noc_cfg #(
+      .Cfg      (Cfg),
       .AddrW    (ApbAddrW),
       .DataW    (ApbDataW),
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
-  ) u_apb_cdc (
-      .cfg_clk_i    (clk_cfg_i),
-      .cfg_rst_ni   (rst_cfg_n),
-      .apb_cfg_req_i(apb_req_i),
-      .apb_cfg_rsp_o(apb_rsp_o),
-      .noc_clk_i    (clk_noc_i),
-      .noc_rst_ni   (rst_noc_n),
-      .apb_noc_req_o(apb_noc_req),
-      .apb_noc_rsp_i(apb_noc_rsp)
-  );
-
-  ori_cfg #(
-      .Cfg      (Cfg),
-      .AddrW    (ApbAddrW),
-      .apb_req_t(apb_req_t),
-      .apb_rsp_t(apb_rsp_t)
-  ) u_cfg (
-      .clk_i             (clk_noc_i),
-      .rst_ni            (rst_noc_n),
-      .apb_req_i         (apb_noc_req),
-      .apb_rsp_o         (apb_noc_rsp),
+  ) u_cfg_unit (
+      .clk_cfg_i         (clk_cfg_i),
+      .rst_cfg_ni        (rst_cfg_ni),
+      .apb_req_i         (apb_req_i),
+      .apb_rsp_o         (apb_rsp_o),
+      .clk_noc_i         (clk_noc_i),
+      .rst_noc_ni        (rst_noc_n),
+      .scan_mode_i       (scan_mode_i),
       .chain_o           (chain[0]),
       .chain_i           (chain[NumRouters]),
+      .summary_i         (err_sum[NumRouters]),
       .clkgate_en_o      (clkgate_en),
       .cnt_ctrl_o        (cnt_ctrl),
       .quiesce_req_o     (quiesce_req),
@@ -234,9 +204,6 @@ module ori_noc #(
       .timeout_tick_o    (timeout_tick),
       .timeout_limit_o   (timeout_limit),
       .si_timeout_limit_o(si_timeout_limit),
-      .sum_error_i       (err_sum[NumRouters].error),
-      .sum_timeout_i     (err_sum[NumRouters].timeout),
-      .sum_group_i       (err_sum[NumRouters].group),
       .irq_error_o       (irq_error_o),
       .irq_timeout_o     (irq_timeout_o)
   );
@@ -253,14 +220,14 @@ module ori_noc #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Status nodes: per router, in router order, one chain stop, error-log node and counter node
-  // (ori_noc_node). The summary chain runs through them in the same order, from zero at router
-  // 0 to ori_cfg.
+  // Router nodes, in router order on the status chain and the summary chain (from zero at
+  // router 0 to the register unit), and the links between them.
   // ------------------------------------------------------------------------------------------
   assign err_sum[0] = '0;
 
-  for (genvar r = 0; r < NumRouters; r++) begin : g_node
-    localparam bit RouterHasNi = (Cfg.ep[r] != ori_pkg::EpNone);
+  for (genvar r = 0; r < NumRouters; r++) begin : g_router
+    localparam ori_pkg::ep_e Kind = Cfg.ep[r];
+    localparam bit RouterHasNi = (Kind != ori_pkg::EpNone);
     localparam int unsigned Ep = ep_index(r);
 
     ori_pkg::err_evt_t   node_ni_hdr_err;
@@ -281,181 +248,222 @@ module ori_noc #(
     logic                node_ni_link_fwd_fire;
     logic                node_ni_link_bwd_fire;
 
-    ori_noc_node #(
-        .Cfg     (Cfg),
-        .RouterId(r)
-    ) u_node (
-        .clk_i                  (clk_noc_i),
-        .rst_ni                 (rst_noc_n),
-        .chain_i                (chain[r]),
-        .chain_o                (chain[r+1]),
-        .summary_i              (err_sum[r]),
-        .summary_o              (err_sum[r+1]),
-        .cnt_ctrl_i             (cnt_ctrl),
-        .rtr_req_o              (router_node_req[r]),
-        .rtr_rsp_i              (router_node_rsp[r]),
-        .rtr_hdr_err_i          (router_hdr_err[r]),
-        .rtr_pl_err_i           (router_pl_err[r]),
-        .rtr_inj_o              (router_inj[r]),
-        .rtr_inj_fire_i         (router_inj_fire[r]),
-        .rtr_perf_i             (router_perf[r]),
-        .rtr_gated_i            (router_gated[r]),
-        .ni_hdr_err_i           (node_ni_hdr_err),
-        .ni_pl_err_i            (node_ni_pl_err),
-        .ni_evt_i               (node_ni_evt),
-        .ni_inj_o               (node_ni_inj),
-        .ni_inj_fire_i          (node_ni_inj_fire),
-        .ni_perf_i              (node_ni_perf),
-        .mi_perf_i              (node_mi_perf),
-        .ni_stat_i              (node_ni_stat),
-        .ni_fence_clear_o       (node_fence_clear),
-        .mi_req_o               (node_mi_req),
-        .mi_rsp_i               (node_mi_rsp),
-        .rtr_link_rx_evt_i      (router_link_rx_evt[r]),
-        .rtr_link_tx_evt_i      (router_link_tx_evt[r]),
-        .rtr_link_perf_i        (router_link_perf[r]),
-        .rtr_link_inj_o         (router_link_inj[r]),
-        .rtr_link_inj_fwd_fire_i(router_link_fwd_fire[r]),
-        .rtr_link_inj_bwd_fire_i(router_link_bwd_fire[r]),
-        .ni_link_rx_evt_i       (node_ni_link_rx_evt),
-        .ni_link_tx_evt_i       (node_ni_link_tx_evt),
-        .ni_link_perf_i         (node_ni_link_perf),
-        .ni_link_inj_o          (node_ni_link_inj),
-        .ni_link_inj_fwd_fire_i (node_ni_link_fwd_fire),
-        .ni_link_inj_bwd_fire_i (node_ni_link_bwd_fire)
-    );
+    // Local port: the endpoint's links, or tied off where the router has no endpoint.
+    if (RouterHasNi) begin : g_local
+      `ORI_ASSERT_INIT(EpRouterAgrees, ori_pkg::ep_router(Cfg, Ep) == r)
+      assign rtr_in_fwd[r][ori_pkg::PortLocal]  = ep_inj_fwd[Ep];
+      assign rtr_out_bwd[r][ori_pkg::PortLocal] = ep_ej_bwd[Ep];
+      assign ep_inj_bwd[Ep]                     = rtr_in_bwd[r][ori_pkg::PortLocal];
+      assign ep_ej_fwd[Ep]                      = rtr_out_fwd[r][ori_pkg::PortLocal];
 
-    if (RouterHasNi) begin : g_ni
-      assign node_ni_hdr_err       = ni_hdr_err[Ep];
-      assign node_ni_pl_err        = ni_pl_err[Ep];
-      assign node_ni_evt           = ni_evt[Ep];
-      assign ni_inj[Ep]            = node_ni_inj;
-      assign node_ni_inj_fire      = ni_inj_fire[Ep];
-      assign node_ni_perf          = ni_perf[Ep];
-      assign node_mi_perf          = mi_perf[Ep];
-      assign node_ni_stat          = ni_stat[Ep];
-      assign ni_fence_clear[Ep]    = node_fence_clear;
-      assign mi_node_req[Ep]       = node_mi_req;
-      assign node_mi_rsp           = mi_node_rsp[Ep];
-      assign node_ni_link_rx_evt   = ni_link_rx_evt[Ep];
-      assign node_ni_link_tx_evt   = ni_link_tx_evt[Ep];
-      assign node_ni_link_perf     = ni_link_perf[Ep];
-      assign ni_link_inj[Ep]       = node_ni_link_inj;
-      assign node_ni_link_fwd_fire = ni_link_fwd_fire[Ep];
-      assign node_ni_link_bwd_fire = ni_link_bwd_fire[Ep];
-    end else begin : g_no_ni
+      assign node_ni_hdr_err                    = ni_hdr_err[Ep];
+      assign node_ni_pl_err                     = ni_pl_err[Ep];
+      assign node_ni_evt                        = ni_evt[Ep];
+      assign ni_inj[Ep]                         = node_ni_inj;
+      assign node_ni_inj_fire                   = ni_inj_fire[Ep];
+      assign node_ni_perf                       = ni_perf[Ep];
+      assign node_mi_perf                       = mi_perf[Ep];
+      assign node_ni_stat                       = ni_stat[Ep];
+      assign ni_fence_clear[Ep]                 = node_fence_clear;
+      assign mi_node_req[Ep]                    = node_mi_req;
+      assign node_mi_rsp                        = mi_node_rsp[Ep];
+      assign node_ni_link_rx_evt                = ni_link_rx_evt[Ep];
+      assign node_ni_link_tx_evt                = ni_link_tx_evt[Ep];
+      assign node_ni_link_perf                  = ni_link_perf[Ep];
+      assign ni_link_inj[Ep]                    = node_ni_link_inj;
+      assign node_ni_link_fwd_fire              = ni_link_fwd_fire[Ep];
+      assign node_ni_link_bwd_fire              = ni_link_bwd_fire[Ep];
+    end else begin : g_no_local
+      assign rtr_in_fwd[r][ori_pkg::PortLocal]  = '0;
+      assign rtr_out_bwd[r][ori_pkg::PortLocal] = '0;
       // The error-log node answers err itself for offsets 0x000 - 0x1FF without an MI, and
       // the counter node reads zero for an absent NI.
-      assign node_ni_hdr_err       = '0;
-      assign node_ni_pl_err        = '0;
-      assign node_ni_evt           = '0;
-      assign node_ni_inj_fire      = 1'b0;
-      assign node_ni_perf          = '0;
-      assign node_mi_perf          = '0;
-      assign node_ni_stat          = '0;
-      assign node_mi_rsp           = '0;
-      assign node_ni_link_rx_evt   = '0;
-      assign node_ni_link_tx_evt   = '0;
-      assign node_ni_link_perf     = '0;
-      assign node_ni_link_fwd_fire = 1'b0;
-      assign node_ni_link_bwd_fire = 1'b0;
-      logic unused_no_ni;
-      assign unused_no_ni = ^{node_ni_inj, node_fence_clear, node_mi_req, node_ni_link_inj};
+      assign node_ni_hdr_err                    = '0;
+      assign node_ni_pl_err                     = '0;
+      assign node_ni_evt                        = '0;
+      assign node_ni_inj_fire                   = 1'b0;
+      assign node_ni_perf                       = '0;
+      assign node_mi_perf                       = '0;
+      assign node_ni_stat                       = '0;
+      assign node_mi_rsp                        = '0;
+      assign node_ni_link_rx_evt                = '0;
+      assign node_ni_link_tx_evt                = '0;
+      assign node_ni_link_perf                  = '0;
+      assign node_ni_link_fwd_fire              = 1'b0;
+      assign node_ni_link_bwd_fire              = 1'b0;
+      // An absent port's outputs are zero by the router specification.
+      logic unused_no_local;
+      assign unused_no_local = ^{node_ni_inj, node_fence_clear, node_mi_req, node_ni_link_inj,
+                                 rtr_out_fwd[r][ori_pkg::PortLocal],
+                                 rtr_in_bwd[r][ori_pkg::PortLocal]};
     end
+
+    // Router ports: joined to the facing port of the neighbour, or tied off.
+    for (genvar p = 1; p < NumPorts; p++) begin : g_port
+      localparam int Nbr = ori_pkg::neighbor(Cfg, r, ori_pkg::port_e'(p));
+      if (Nbr >= 0) begin : g_link
+        localparam ori_pkg::port_e Facing = ori_pkg::neighbor_port(Cfg, r, ori_pkg::port_e'(p));
+        // The facing port must lead back to this router, or the two links would not pair.
+        `ORI_ASSERT_INIT(LinkPairs, ori_pkg::neighbor(Cfg, Nbr, Facing) == int'(r))
+        assign rtr_in_fwd[r][p]  = rtr_out_fwd[Nbr][Facing];
+        assign rtr_out_bwd[r][p] = rtr_in_bwd[Nbr][Facing];
+      end else begin : g_no_link
+        assign rtr_in_fwd[r][p]  = '0;
+        assign rtr_out_bwd[r][p] = '0;
+        logic unused_port;
+        assign unused_port = (^rtr_out_fwd[r][p]) ^ (^rtr_in_bwd[r][p]);
+      end
+    end
+
+    ori_noc_router_node #(
+        .Cfg       (Cfg),
+        .PortEn    (ori_pkg::port_en(Cfg, r)),
+        .Kind      (Kind),
+        .hdr_t     (hdr_t),
+        .flit_t    (flit_t),
+        .link_fwd_t(link_fwd_t),
+        .link_bwd_t(link_bwd_t)
+    ) u_router_node (
+        .clk_i                 (clk_noc_i),
+        .rst_ni                (rst_noc_n),
+        .strap_i               (ori_strap_pkg::router_strap(Cfg, r)),
+        .in_fwd_i              (rtr_in_fwd[r]),
+        .in_bwd_o              (rtr_in_bwd[r]),
+        .out_fwd_o             (rtr_out_fwd[r]),
+        .out_bwd_i             (rtr_out_bwd[r]),
+        .chain_i               (chain[r]),
+        .chain_o               (chain[r+1]),
+        .summary_i             (err_sum[r]),
+        .summary_o             (err_sum[r+1]),
+        .cnt_ctrl_i            (cnt_ctrl),
+        .clkgate_en_i          (clkgate_en),
+        .scan_mode_i           (scan_mode_i),
+        .scan_en_i             (scan_en_i),
+        .ni_hdr_err_i          (node_ni_hdr_err),
+        .ni_pl_err_i           (node_ni_pl_err),
+        .ni_evt_i              (node_ni_evt),
+        .ni_inj_o              (node_ni_inj),
+        .ni_inj_fire_i         (node_ni_inj_fire),
+        .ni_perf_i             (node_ni_perf),
+        .mi_perf_i             (node_mi_perf),
+        .ni_stat_i             (node_ni_stat),
+        .ni_fence_clear_o      (node_fence_clear),
+        .mi_req_o              (node_mi_req),
+        .mi_rsp_i              (node_mi_rsp),
+        .ni_link_rx_evt_i      (node_ni_link_rx_evt),
+        .ni_link_tx_evt_i      (node_ni_link_tx_evt),
+        .ni_link_perf_i        (node_ni_link_perf),
+        .ni_link_inj_o         (node_ni_link_inj),
+        .ni_link_inj_fwd_fire_i(node_ni_link_fwd_fire),
+        .ni_link_inj_bwd_fire_i(node_ni_link_bwd_fire)
+    );
   end
 
   // ------------------------------------------------------------------------------------------
-  // Network
-  // ------------------------------------------------------------------------------------------
-  ori_network #(
-      .Cfg       (Cfg),
-      .hdr_t     (hdr_t),
-      .flit_t    (flit_t),
-      .link_fwd_t(link_fwd_t),
-      .link_bwd_t(link_bwd_t)
-  ) u_network (
-      .clk_i       (clk_noc_i),
-      .rst_ni      (rst_noc_n),
-      .ep_fwd_i    (ep_inj_fwd),
-      .ep_bwd_o    (ep_inj_bwd),
-      .ep_fwd_o    (ep_ej_fwd),
-      .ep_bwd_i    (ep_ej_bwd),
-      .node_req_i  (router_node_req),
-      .node_rsp_o  (router_node_rsp),
-      .hdr_err_o   (router_hdr_err),
-      .pl_err_o    (router_pl_err),
-      .inj_i       (router_inj),
-      .inj_fire_o  (router_inj_fire),
-      .clkgate_en_i({NumRouters{clkgate_en}}),
-      .scan_mode_i ({NumRouters{scan_mode_i}}),
-      .scan_en_i   ({NumRouters{scan_en_i}}),
-      .perf_o      (router_perf),
-      .gated_o     (router_gated),
-
-      .link_rx_evt_o      (router_link_rx_evt),
-      .link_tx_evt_o      (router_link_tx_evt),
-      .link_perf_o        (router_link_perf),
-      .link_inj_i         (router_link_inj),
-      .link_inj_fwd_fire_o(router_link_fwd_fire),
-      .link_inj_bwd_fire_o(router_link_bwd_fire)
-  );
-
-  // ------------------------------------------------------------------------------------------
-  // Endpoints: clock crossing, network interface, NI flit port and NI clock gate
+  // Endpoints: clock crossing, and the network interface with its flit port and clock gate
   // ------------------------------------------------------------------------------------------
   for (genvar e = 0; e < NumEp; e++) begin : g_ep
     localparam int unsigned Router = ori_pkg::ep_router(Cfg, e);
-    localparam bit IsMi = ori_pkg::is_mi(Cfg.ep[Router]);
+    localparam ori_pkg::ep_e Kind = Cfg.ep[Router];
+    localparam bit IsMi = ori_pkg::is_mi(Kind);
+    localparam bit Lite = (Kind == ori_pkg::EpMiAxiLite) || (Kind == ori_pkg::EpSiAxiLite);
     localparam int unsigned Mi = IsMi ? mi_index(Router) : 0;
     localparam int unsigned Si = IsMi ? 0 : si_index(Router);
 
-    axi_req_t ep_mgr_req;
-    axi_rsp_t ep_mgr_rsp;
-    axi_req_t ep_sub_req;
-    axi_rsp_t ep_sub_rsp;
+    // AXI4 in the NoC clock between the crossing and the NI (MI: requests in; SI: out)
+    axi_req_t noc_req_to_ni;
+    axi_rsp_t noc_rsp_from_ni;
+    axi_req_t noc_req_from_ni;
+    axi_rsp_t noc_rsp_to_ni;
+    // Quiesce between the crossing and the NI
+    logic     ni_qreq;
+    logic     ni_qack;
 
-    if (IsMi) begin : g_mi_port
-      assign ep_mgr_req   = mi_req_i[Mi];
-      assign mi_rsp_o[Mi] = ep_mgr_rsp;
-      assign ep_sub_rsp   = '0;
-      logic unused_sub;
-      assign unused_sub = ^ep_sub_req;
-    end else begin : g_si_port
-      assign ep_mgr_req   = '0;
-      assign si_req_o[Si] = ep_sub_req;
-      assign ep_sub_rsp   = si_rsp_i[Si];
-      logic unused_mgr;
-      assign unused_mgr = ^ep_mgr_rsp;
+    if (IsMi) begin : g_mi
+      ori_axi_cdc #(
+          .Cfg        (Cfg),
+          .EpIsManager(1'b1),
+          .Lite       (Lite),
+          .aw_chan_t  (cdc_axi_aw_chan_t),
+          .w_chan_t   (cdc_axi_w_chan_t),
+          .b_chan_t   (cdc_axi_b_chan_t),
+          .ar_chan_t  (cdc_axi_ar_chan_t),
+          .r_chan_t   (cdc_axi_r_chan_t),
+          .axi_req_t  (axi_req_t),
+          .axi_rsp_t  (axi_rsp_t)
+      ) u_axi_cdc (
+          .ep_clk_i     (clk_ep_i[e]),
+          .ep_rst_ni    (rst_ep_ni[e]),
+          .noc_clk_i    (clk_noc_i),
+          .noc_rst_ni   (rst_noc_ni),
+          .scan_mode_i  (scan_mode_i),
+          .ep_qreq_i    (qreq_i[e]),
+          .ep_qack_o    (qack_o[e]),
+          .noc_qreq_i   (quiesce_req[e]),
+          .noc_qreq_o   (ni_qreq),
+          .noc_qack_i   (ni_qack),
+          .axi_mgr_req_i(mi_req_i[Mi]),
+          .axi_mgr_rsp_o(mi_rsp_o[Mi]),
+          .axi_sub_req_o(noc_req_to_ni),
+          .axi_sub_rsp_i(noc_rsp_from_ni)
+      );
+
+      assign noc_rsp_to_ni = '0;
+      logic unused_mi;
+      assign unused_mi = ^noc_req_from_ni;
+    end else begin : g_si
+      ori_axi_cdc #(
+          .Cfg        (Cfg),
+          .EpIsManager(1'b0),
+          .aw_chan_t  (cdc_axi_aw_chan_t),
+          .w_chan_t   (cdc_axi_w_chan_t),
+          .b_chan_t   (cdc_axi_b_chan_t),
+          .ar_chan_t  (cdc_axi_ar_chan_t),
+          .r_chan_t   (cdc_axi_r_chan_t),
+          .axi_req_t  (axi_req_t),
+          .axi_rsp_t  (axi_rsp_t)
+      ) u_axi_cdc (
+          .ep_clk_i     (clk_ep_i[e]),
+          .ep_rst_ni    (rst_ep_ni[e]),
+          .noc_clk_i    (clk_noc_i),
+          .noc_rst_ni   (rst_noc_ni),
+          .scan_mode_i  (scan_mode_i),
+          .ep_qreq_i    (qreq_i[e]),
+          .ep_qack_o    (qack_o[e]),
+          .noc_qreq_i   (quiesce_req[e]),
+          .noc_qreq_o   (ni_qreq),
+          .noc_qack_i   (ni_qack),
+          .axi_mgr_req_i(noc_req_from_ni),
+          .axi_mgr_rsp_o(noc_rsp_to_ni),
+          .axi_sub_req_o(si_req_o[Si]),
+          .axi_sub_rsp_i(si_rsp_i[Si])
+      );
+
+      assign noc_req_to_ni = '0;
+      logic unused_si;
+      assign unused_si = ^noc_rsp_from_ni;
     end
 
-    ori_noc_ep #(
+    ori_noc_ni #(
         .Cfg       (Cfg),
-        .Router    (Router),
+        .Kind      (Kind),
         .hdr_t     (hdr_t),
         .flit_t    (flit_t),
         .link_fwd_t(link_fwd_t),
         .link_bwd_t(link_bwd_t),
         .ni_flit_t (ni_flit_t),
         .axi_req_t (axi_req_t),
-        .axi_rsp_t (axi_rsp_t),
-        .aw_chan_t (cdc_axi_aw_chan_t),
-        .w_chan_t  (cdc_axi_w_chan_t),
-        .b_chan_t  (cdc_axi_b_chan_t),
-        .ar_chan_t (cdc_axi_ar_chan_t),
-        .r_chan_t  (cdc_axi_r_chan_t)
-    ) u_ep (
-        .clk_noc_i          (clk_noc_i),
-        .rst_noc_ni         (rst_noc_ni),
-        .rst_noc_n          (rst_noc_n),
-        .clk_ep_i           (clk_ep_i[e]),
-        .rst_ep_ni          (rst_ep_ni[e]),
-        .mgr_req_i          (ep_mgr_req),
-        .mgr_rsp_o          (ep_mgr_rsp),
-        .sub_req_o          (ep_sub_req),
-        .sub_rsp_i          (ep_sub_rsp),
-        .qreq_i             (qreq_i[e]),
-        .qack_o             (qack_o[e]),
-        .reg_qreq_i         (quiesce_req[e]),
+        .axi_rsp_t (axi_rsp_t)
+    ) u_ni (
+        .clk_i              (clk_noc_i),
+        .rst_ni             (rst_noc_n),
+        .node_i             (ori_strap_pkg::router_strap(Cfg, Router).node),
+        .axi_req_i          (noc_req_to_ni),
+        .axi_rsp_o          (noc_rsp_from_ni),
+        .axi_req_o          (noc_req_from_ni),
+        .axi_rsp_i          (noc_rsp_to_ni),
+        .qreq_i             (ni_qreq),
+        .qack_o             (ni_qack),
         .inj_fwd_o          (ep_inj_fwd[e]),
         .inj_bwd_i          (ep_inj_bwd[e]),
         .ej_fwd_i           (ep_ej_fwd[e]),
@@ -477,7 +485,6 @@ module ori_noc #(
         .clkgate_en_i       (clkgate_en),
         .scan_mode_i        (scan_mode_i),
         .scan_en_i          (scan_en_i),
-
         .link_rx_evt_o      (ni_link_rx_evt[e]),
         .link_tx_evt_o      (ni_link_tx_evt[e]),
         .link_perf_o        (ni_link_perf[e]),

@@ -6,17 +6,22 @@
 // counter control from ori_cfg is registered here once, so that every node sees enable,
 // freeze and clear in the same cycle. Everything runs on the ungated NoC clock. The link
 // inputs default to zero, so a position whose link wires are not connected is legal; without
-// the link layer they are not read and the injection outputs are zero.
+// the link layer they are not read and the injection outputs are zero. PortEn (the router's
+// port set) and Kind (the endpoint kind) are the shape of the position; its chain index and
+// router index come on strap_i (ori_strap_pkg::router_strap), tied at the top.
 // Latency and handshakes: one register per stop on the chain and on the summary chain; events
 // are registered on entry by the nodes.
 `include "ori_assert.svh"
 
 module ori_noc_node #(
-    parameter ori_pkg::cfg_t Cfg      = ori_cfg_pkg::EdgeCfg,
-    parameter int unsigned   RouterId = 0
+    parameter ori_pkg::cfg_t                         Cfg    = ori_cfg_pkg::EdgeCfg,
+    parameter logic          [ori_pkg::NumPorts-1:0] PortEn = '1,
+    parameter ori_pkg::ep_e                          Kind   = ori_pkg::EpMiAxi4
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
+    // Position straps (quasi-static; the node and chain fields are read here)
+    input  ori_pkg::strap_t                             strap_i,
     // Status chain and summary chain
     input  ori_pkg::chain_t                             chain_i,
     output ori_pkg::chain_t                             chain_o,
@@ -63,12 +68,19 @@ module ori_noc_node #(
     input  ori_pkg::node_rsp_t                          mi_rsp_i
 );
 
-  localparam bit HasNi = (Cfg.ep[RouterId] != ori_pkg::EpNone);
-  localparam bit HasMi = ori_pkg::is_mi(Cfg.ep[RouterId]);
-  localparam bit HasSi = ori_pkg::is_si(Cfg.ep[RouterId]);
+  localparam bit HasNi = (Kind != ori_pkg::EpNone);
+  localparam bit HasMi = ori_pkg::is_mi(Kind);
+  localparam bit HasSi = ori_pkg::is_si(Kind);
   localparam bit HasLink = Cfg.link_retry;
 
-  `ORI_ASSERT_INIT(RouterInRange, RouterId < ori_pkg::num_routers(Cfg))
+  `ORI_ASSERT_INIT(LocalIffNi, PortEn[ori_pkg::PortLocal] == HasNi)
+  // The straps of a position: in range, and the chain visits the routers in index order.
+  `ORI_ASSERT(StrapNodeInRange, 32'(strap_i.node) < ori_pkg::num_routers(Cfg), clk_i, rst_ni)
+  `ORI_ASSERT(StrapChainIsNode, strap_i.chain == strap_i.node, clk_i, rst_ni)
+
+  // The route-related straps are the router's.
+  logic unused_strap;
+  assign unused_strap = ^{strap_i.x, strap_i.y, strap_i.phase, strap_i.tbl};
 
   ori_pkg::node_req_t log_req;
   ori_pkg::node_rsp_t log_rsp;
@@ -89,7 +101,6 @@ module ori_noc_node #(
   end
 
   ori_chain_stop #(
-      .StopId   (RouterId),
       .HasRouter(1'b1),
       .HasNi    (1'b1),
       .HasCnt   (1'b1),
@@ -97,6 +108,7 @@ module ori_noc_node #(
   ) u_chain_stop (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .stop_i      (strap_i.chain),
       .chain_i     (chain_i),
       .chain_o     (chain_o),
       .router_req_o(rtr_req_o),
@@ -110,13 +122,14 @@ module ori_noc_node #(
   );
 
   ori_err_log #(
-      .Cfg     (Cfg),
-      .RouterId(RouterId),
-      .HasNi   (HasNi),
-      .HasMi   (HasMi)
+      .Cfg      (Cfg),
+      .RtrPortEn(PortEn),
+      .HasNi    (HasNi),
+      .HasMi    (HasMi)
   ) u_err_log (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .node_i        (strap_i.node),
       .rtr_hdr_err_i (rtr_hdr_err_i),
       .rtr_pl_err_i  (rtr_pl_err_i),
       .ni_hdr_err_i  (ni_hdr_err_i),
@@ -136,11 +149,11 @@ module ori_noc_node #(
   );
 
   ori_cnt_node #(
-      .Cfg     (Cfg),
-      .RouterId(RouterId),
-      .HasNi   (HasNi),
-      .HasMi   (HasMi),
-      .HasSi   (HasSi)
+      .Cfg      (Cfg),
+      .RtrPortEn(PortEn),
+      .HasNi    (HasNi),
+      .HasMi    (HasMi),
+      .HasSi    (HasSi)
   ) u_cnt_node (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -158,9 +171,9 @@ module ori_noc_node #(
   // Link-layer log, only where the configuration has the link layer.
   if (HasLink) begin : g_link
     ori_link_log #(
-        .Cfg     (Cfg),
-        .RouterId(RouterId),
-        .HasNi   (HasNi)
+        .Cfg      (Cfg),
+        .RtrPortEn(PortEn),
+        .HasNi    (HasNi)
     ) u_link_log (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),

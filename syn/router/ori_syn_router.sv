@@ -2,7 +2,8 @@
 // without the link layer (make synth-router): ori_router of the edge fabric at router RouterId,
 // the link layer with retry on (LinkRetry = 1, the shipped setting) or off, its links as flat
 // vectors of the configuration's widths. The router's node register port, injection, event,
-// counter and clock-gate signals are ports of the wrapper, so synthesis keeps their logic.
+// counter and clock-gate signals are ports of the wrapper, so synthesis keeps their logic; the
+// position straps are tied here to router RouterId's, as constants.
 // Latency and handshakes: those of ori_router; no logic of its own.
 `include "ori_typedef.svh"
 
@@ -60,7 +61,7 @@ module ori_syn_router #(
 
   ori_router #(
       .Cfg       (Cfg),
-      .RouterId  (RouterId),
+      .PortEn    (ori_pkg::port_en(Cfg, RouterId)),
       .hdr_t     (syn_hdr_t),
       .flit_t    (syn_flit_t),
       .link_fwd_t(syn_link_fwd_t),
@@ -68,6 +69,7 @@ module ori_syn_router #(
   ) u_router (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .strap_i            (ori_strap_pkg::router_strap(Cfg, RouterId)),
       .in_fwd_i           (in_fwd),
       .in_bwd_o           (in_bwd),
       .out_fwd_o          (out_fwd),

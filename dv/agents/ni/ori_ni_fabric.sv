@@ -71,7 +71,6 @@ module ori_ni_fabric #(
   for (genvar e = 0; e < NumEp; e++) begin : gen_ep
     ori_ni_flit_port #(
         .Cfg       (Cfg),
-        .NodeId    (ori_pkg::ep_router(Cfg, e)),
         .hdr_t     (hdr_t),
         .flit_t    (flit_t),
         .link_fwd_t(link_fwd_t),
@@ -80,6 +79,7 @@ module ori_ni_fabric #(
     ) u_flit_port (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .node_i     (ori_strap_pkg::router_strap(Cfg, ori_pkg::ep_router(Cfg, e)).node),
         .inj_valid_i(inj_valid_i[e]),
         .inj_ready_o(inj_ready_o[e]),
         .inj_flit_i (inj_flit_i[e]),

@@ -69,7 +69,6 @@ module ori_ni_node #(
 
     ori_ni_mi #(
         .Cfg      (Cfg),
-        .NodeId   (NodeId),
         .Lite     (Lite),
         .axi_req_t(axi_req_t),
         .axi_rsp_t(axi_rsp_t),
@@ -108,7 +107,6 @@ module ori_ni_node #(
   end else begin : gen_si
     ori_ni_si #(
         .Cfg      (Cfg),
-        .NodeId   (NodeId),
         .Lite     (Lite),
         .axi_req_t(axi_req_t),
         .axi_rsp_t(axi_rsp_t),

@@ -24,11 +24,11 @@ module tb #(
   ori_cnt_if cif (.clk_i(clk));
 
   ori_cnt_node #(
-      .Cfg     (Cfg),
-      .RouterId(RouterId),
-      .HasNi   (HasNi),
-      .HasMi   (HasMi),
-      .HasSi   (HasSi)
+      .Cfg      (Cfg),
+      .RtrPortEn(PortEn),
+      .HasNi    (HasNi),
+      .HasMi    (HasMi),
+      .HasSi    (HasSi)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (cif.rst_n),

@@ -65,7 +65,7 @@ module tb #(
 
   ori_router #(
       .Cfg       (Cfg),
-      .RouterId  (RouterId),
+      .PortEn    (PortEn),
       .hdr_t     (tb_hdr_t),
       .flit_t    (tb_flit_t),
       .link_fwd_t(tb_link_fwd_t),
@@ -73,6 +73,7 @@ module tb #(
   ) dut (
       .clk_i              (clk),
       .rst_ni             (lr.rst_n),
+      .strap_i            (ori_strap_pkg::router_strap(Cfg, RouterId)),
       .in_fwd_i           (in_fwd),
       .in_bwd_o           (in_bwd),
       .out_fwd_o          (out_fwd),

@@ -127,7 +127,6 @@ module ori_net_harness #(
 
     ori_ni_flit_port #(
         .Cfg       (Cfg),
-        .NodeId    (ep_router(Cfg, e)),
         .hdr_t     (ori_hdr_t),
         .flit_t    (ori_flit_t),
         .link_fwd_t(ori_link_fwd_t),
@@ -136,6 +135,7 @@ module ori_net_harness #(
     ) u_flit_port (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
+        .node_i             (ori_strap_pkg::router_strap(Cfg, ep_router(Cfg, e)).node),
         .inj_valid_i        (inj_valid),
         .inj_ready_o        (inj_ready),
         .inj_flit_i         (inj_flit),

@@ -80,7 +80,6 @@ module tb #(
 
   ori_ni_flit_port #(
       .Cfg       (Cfg),
-      .NodeId    (NodeId),
       .hdr_t     (ori_hdr_t),
       .flit_t    (ori_flit_t),
       .link_fwd_t(ori_link_fwd_t),
@@ -89,6 +88,7 @@ module tb #(
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .node_i     (ori_strap_pkg::router_strap(Cfg, NodeId).node),
       .inj_valid_i(inj_valid),
       .inj_ready_o(inj_ready),
       .inj_flit_i (inj_flit),

@@ -39,7 +39,6 @@ module tb #(
 
   ori_link_rx #(
       .Cfg       (Cfg),
-      .NodeId    (NodeId),
       .CheckDst  (CheckDst),
       .hdr_t     (ori_hdr_t),
       .flit_t    (ori_flit_t),
@@ -47,6 +46,7 @@ module tb #(
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .node_i     (ori_strap_pkg::router_strap(Cfg, NodeId).node),
       .in_fwd_i   (in_fwd),
       .acc_valid_o(tb_if.acc_valid),
       .acc_flit_o (acc_flit),

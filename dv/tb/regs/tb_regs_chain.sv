@@ -119,7 +119,6 @@ module tb #(
     );
 
     ori_chain_stop #(
-        .StopId   (k),
         .HasRouter(stop_has_router(k)),
         .HasNi    (stop_has_ni(k)),
         .HasCnt   (stop_has_cnt(k)),
@@ -127,6 +126,7 @@ module tb #(
     ) u_stop (
         .clk_i       (clk),
         .rst_ni      (u_ctl.rst_n),
+        .stop_i      (ori_pkg::MaxNodeW'(k)),
         .chain_i     (chain[k]),
         .chain_o     (chain[k+1]),
         .router_req_o(u_rtr.req),

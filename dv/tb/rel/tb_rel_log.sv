@@ -29,13 +29,14 @@ module tb #(
   assign lif.summary_out = {sum_out.group, sum_out.timeout, sum_out.error};
 
   ori_err_log #(
-      .Cfg     (Cfg),
-      .RouterId(RouterId),
-      .HasNi   (HasNi),
-      .HasMi   (HasMi)
+      .Cfg      (Cfg),
+      .RtrPortEn(PortEn),
+      .HasNi    (HasNi),
+      .HasMi    (HasMi)
   ) dut (
       .clk_i         (clk),
       .rst_ni        (lif.rst_n),
+      .node_i        (ori_strap_pkg::router_strap(Cfg, RouterId).node),
       .rtr_hdr_err_i (lif.rtr_hdr_err),
       .rtr_pl_err_i  (lif.rtr_pl_err),
       .ni_hdr_err_i  (lif.ni_hdr_err),

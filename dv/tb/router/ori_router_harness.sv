@@ -64,7 +64,7 @@ module ori_router_harness #(
 
   ori_router #(
       .Cfg       (Cfg),
-      .RouterId  (RouterId),
+      .PortEn    (PortEn),
       .hdr_t     (tb_hdr_t),
       .flit_t    (tb_flit_t),
       .link_fwd_t(tb_link_fwd_t),
@@ -72,6 +72,7 @@ module ori_router_harness #(
   ) dut (
       .clk_i       (clk),
       .rst_ni      (ctl.rst_n),
+      .strap_i     (ori_strap_pkg::router_strap(Cfg, RouterId)),
       .in_fwd_i    (in_fwd),
       .in_bwd_o    (in_bwd),
       .out_fwd_o   (out_fwd),

@@ -1,20 +1,24 @@
-// ori_noc_ep: one endpoint of ori_noc (integration guide, "Top level"): the clock crossing
-// ori_axi_cdc between the endpoint clock and the NoC clock, the network interface (ori_ni_mi
-// or ori_ni_si, AXI4 or AXI4-Lite from Cfg.ep) and its ori_ni_flit_port toward the router's
-// Local port, with the NI clock gate (ori_ni_gate) in front of the NI and the flit port.
-// IsMi = 1: the endpoint is an AXI manager on mgr_req_i / mgr_rsp_o; IsMi = 0: an AXI
-// subordinate on sub_req_o / sub_rsp_i. The unused pair is ignored (inputs) or zero (outputs).
-// The quiesce request of the endpoint pin (qreq_i, endpoint clock) and of the QUIESCE_REQ
-// register bit (NoC clock) are combined by the crossing; qack_o returns in the endpoint clock,
-// and the acknowledge in the NoC clock is stat_o.quiesce_ack.
-// The timeout timebase is registered here, so that the tick and the quasi-static limits reach
-// the NI from a local flop (one cycle later than ori_cfg's, which moves no timeout by more than
-// a cycle). Latency and handshakes: those of the units; no logic of its own on any data path.
+// ori_noc_ni: the network-interface partition of one endpoint of ori_noc (integration guide,
+// "Partitions"): the NI (ori_ni_mi or ori_ni_si, AXI4 or AXI4-Lite from Cfg.ep) and its
+// ori_ni_flit_port toward the router's Local port, both behind the NI clock gate
+// (ori_ni_gate), and the registers of the timeout timebase. The clock crossing ori_axi_cdc
+// is a partition of its own beside it. IsMi = 1: an MI, AXI4 from the crossing on
+// axi_req_i / axi_rsp_o; IsMi = 0: an SI, AXI4 to the crossing on axi_req_o / axi_rsp_i. The
+// unused pair is ignored (inputs) or zero (outputs). The quiesce request comes from the
+// crossing (which combines the endpoint pin and the QUIESCE_REQ bit), the acknowledge goes
+// back to it; stat_o.quiesce_ack is the NoC-clock copy for the register unit.
+// Boundary: the flit port's link register and input-credit register face the router; the
+// crossing's FIFOs face the AXI side; toward the router node the events, counters and state
+// are registered on entry there. The timeout tick and limits are registered here (one cycle
+// later than the register unit's, which moves no timeout by more than a cycle).
+// Kind (endpoint kind) is a parameter, the position's router index a strap (node_i), so the
+// NIs of one kind are one module.
+// Latency and handshakes: those of the units; no logic of its own on any data path.
 `include "ori_assert.svh"
 
-module ori_noc_ep #(
+module ori_noc_ni #(
     parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
-    parameter  int unsigned   Router     = 0,
+    parameter  ori_pkg::ep_e  Kind       = ori_pkg::EpMiAxi4,
     parameter  type           hdr_t      = logic,
     parameter  type           flit_t     = logic,
     parameter  type           link_fwd_t = logic,
@@ -22,32 +26,22 @@ module ori_noc_ep #(
     parameter  type           ni_flit_t  = logic,
     parameter  type           axi_req_t  = logic,
     parameter  type           axi_rsp_t  = logic,
-    parameter  type           aw_chan_t  = logic,
-    parameter  type           w_chan_t   = logic,
-    parameter  type           b_chan_t   = logic,
-    parameter  type           ar_chan_t  = logic,
-    parameter  type           r_chan_t   = logic,
-    localparam ori_pkg::ep_e  Kind       = Cfg.ep              [Router],
     localparam bit            IsMi       = ori_pkg::is_mi(Kind)
 ) (
-    // NoC clock; rst_noc_ni is the pin reset (the crossing synchronizes it itself), rst_noc_n
-    // the NoC domain's synchronized reset
-    input  logic                                       clk_noc_i,
-    input  logic                                       rst_noc_ni,
-    input  logic                                       rst_noc_n,
-    // Endpoint clock and pin reset
-    input  logic                                       clk_ep_i,
-    input  logic                                       rst_ep_ni,
-    // AXI manager endpoint (IsMi = 1): its requests and the MI's responses
-    input  axi_req_t                                   mgr_req_i,
-    output axi_rsp_t                                   mgr_rsp_o,
-    // AXI subordinate endpoint (IsMi = 0): the SI's requests and its responses
-    output axi_req_t                                   sub_req_o,
-    input  axi_rsp_t                                   sub_rsp_i,
-    // Quiesce: endpoint pins (endpoint clock) and register request / acknowledge (NoC clock)
+    // NoC clock and the NoC domain's synchronized reset
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // Router index of this endpoint's position (strap, quasi-static): source of injected
+    // flits, destination checked at ejection
+    input  logic               [ori_pkg::MaxNodeW-1:0] node_i,
+    // AXI4 in the NoC clock from the crossing (MI: its requests; SI: the responses)
+    input  axi_req_t                                   axi_req_i,
+    output axi_rsp_t                                   axi_rsp_o,
+    output axi_req_t                                   axi_req_o,
+    input  axi_rsp_t                                   axi_rsp_i,
+    // Quiesce request from the crossing, acknowledge to it (NoC clock)
     input  logic                                       qreq_i,
     output logic                                       qack_o,
-    input  logic                                       reg_qreq_i,
     // Link to and from the router's Local port
     output link_fwd_t                                  inj_fwd_o,
     input  link_bwd_t                                  inj_bwd_i,
@@ -89,18 +83,13 @@ module ori_noc_ep #(
   localparam bit Lite = (Kind == ori_pkg::EpMiAxiLite) || (Kind == ori_pkg::EpSiAxiLite);
 
   `ORI_ASSERT_INIT(HasEndpoint, ori_pkg::is_mi(Kind) || ori_pkg::is_si(Kind))
+  `ORI_ASSERT(NodeIsKind, Cfg.ep[node_i] == Kind, clk_i, rst_ni)
 
   // ------------------------------------------------------------------------------------------
   // Signals
   // ------------------------------------------------------------------------------------------
   // Gated NoC clock of the NI and its flit port
   logic                             clk_ni;
-  // AXI4 in the NoC clock, between the clock crossing and the network interface
-  axi_req_t                         noc_axi_req;
-  axi_rsp_t                         noc_axi_rsp;
-  // Quiesce request and acknowledge at the network interface
-  logic                             ni_qreq;
-  logic                             ni_qack;
   logic                             ni_idle;
   logic                             ni_wake;
   logic                             port_idle;
@@ -120,8 +109,8 @@ module ori_noc_ep #(
   // ------------------------------------------------------------------------------------------
   // Timeout timebase, registered per endpoint
   // ------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_noc_i or negedge rst_noc_n) begin : timebase_reg
-    if (!rst_noc_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin : timebase_reg
+    if (!rst_ni) begin
       tick_q      <= 1'b0;
       limit_q     <= '0;
       sub_limit_q <= '0;
@@ -139,20 +128,20 @@ module ori_noc_ep #(
   // An MI receives requests from the crossing, an SI responses. With the link layer the flit
   // port's link wake-up (a changed control or backward word) and an armed link injection count
   // as arrivals too.
-  assign ni_wake = (IsMi ? (noc_axi_req.aw_valid || noc_axi_req.w_valid || noc_axi_req.ar_valid)
-                         : (noc_axi_rsp.b_valid || noc_axi_rsp.r_valid)) ||
+  assign ni_wake = (IsMi ? (axi_req_i.aw_valid || axi_req_i.w_valid || axi_req_i.ar_valid)
+                         : (axi_rsp_i.b_valid || axi_rsp_i.r_valid)) ||
       (|ej_fwd_i.valid) || (|inj_bwd_i.credit) || mi_node_req_i.req || inj_i.arm ||
       fence_clear_i || port_link_wake ||
       (Cfg.link_retry && (link_inj_i.fwd_arm || link_inj_i.bwd_arm));
 
   ori_ni_gate u_gate (
-      .clk_i       (clk_noc_i),
-      .rst_ni      (rst_noc_n),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .ni_idle_i   (ni_idle),
       .port_idle_i (port_idle),
       .wake_i      (ni_wake),
-      .qreq_i      (ni_qreq),
-      .qack_i      (ni_qack),
+      .qreq_i      (qreq_i),
+      .qack_i      (qack_o),
       .clkgate_en_i(clkgate_en_i),
       .scan_mode_i (scan_mode_i),
       .scan_en_i   (scan_en_i),
@@ -160,49 +149,20 @@ module ori_noc_ep #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Clock crossing and network interface
+  // Network interface
   // ------------------------------------------------------------------------------------------
   if (IsMi) begin : g_mi
-    ori_axi_cdc #(
-        .Cfg        (Cfg),
-        .EpIsManager(1'b1),
-        .Lite       (Lite),
-        .aw_chan_t  (aw_chan_t),
-        .w_chan_t   (w_chan_t),
-        .b_chan_t   (b_chan_t),
-        .ar_chan_t  (ar_chan_t),
-        .r_chan_t   (r_chan_t),
-        .axi_req_t  (axi_req_t),
-        .axi_rsp_t  (axi_rsp_t)
-    ) u_axi_cdc (
-        .ep_clk_i     (clk_ep_i),
-        .ep_rst_ni    (rst_ep_ni),
-        .noc_clk_i    (clk_noc_i),
-        .noc_rst_ni   (rst_noc_ni),
-        .scan_mode_i  (scan_mode_i),
-        .ep_qreq_i    (qreq_i),
-        .ep_qack_o    (qack_o),
-        .noc_qreq_i   (reg_qreq_i),
-        .noc_qreq_o   (ni_qreq),
-        .noc_qack_i   (ni_qack),
-        .axi_mgr_req_i(mgr_req_i),
-        .axi_mgr_rsp_o(mgr_rsp_o),
-        .axi_sub_req_o(noc_axi_req),
-        .axi_sub_rsp_i(noc_axi_rsp)
-    );
-
     ori_ni_mi #(
         .Cfg      (Cfg),
-        .NodeId   (Router),
         .Lite     (Lite),
         .axi_req_t(axi_req_t),
         .axi_rsp_t(axi_rsp_t),
         .ni_flit_t(ni_flit_t)
     ) u_ni_mi (
         .clk_i          (clk_ni),
-        .rst_ni         (rst_noc_n),
-        .axi_req_i      (noc_axi_req),
-        .axi_rsp_o      (noc_axi_rsp),
+        .rst_ni         (rst_ni),
+        .axi_req_i      (axi_req_i),
+        .axi_rsp_o      (axi_rsp_o),
         .inj_valid_o    (inj_valid),
         .inj_ready_i    (inj_ready),
         .inj_flit_o     (inj_flit),
@@ -213,57 +173,29 @@ module ori_noc_ep #(
         .node_rsp_o     (mi_node_rsp_o),
         .timeout_tick_i (tick_q),
         .timeout_limit_i(limit_q),
-        .quiesce_req_i  (ni_qreq),
-        .quiesce_ack_o  (ni_qack),
+        .quiesce_req_i  (qreq_i),
+        .quiesce_ack_o  (qack_o),
         .idle_o         (ni_idle),
         .perf_o         (mi_perf_o),
         .stat_o         (stat_o),
         .evt_o          (evt_o)
     );
 
-    assign sub_req_o = '0;
+    assign axi_req_o = '0;
     logic unused_mi;
-    assign unused_mi = ^{sub_rsp_i, sub_limit_q, fence_clear_i};
+    assign unused_mi = ^{axi_rsp_i, sub_limit_q, fence_clear_i};
   end else begin : g_si
-    ori_axi_cdc #(
-        .Cfg        (Cfg),
-        .EpIsManager(1'b0),
-        .aw_chan_t  (aw_chan_t),
-        .w_chan_t   (w_chan_t),
-        .b_chan_t   (b_chan_t),
-        .ar_chan_t  (ar_chan_t),
-        .r_chan_t   (r_chan_t),
-        .axi_req_t  (axi_req_t),
-        .axi_rsp_t  (axi_rsp_t)
-    ) u_axi_cdc (
-        .ep_clk_i     (clk_ep_i),
-        .ep_rst_ni    (rst_ep_ni),
-        .noc_clk_i    (clk_noc_i),
-        .noc_rst_ni   (rst_noc_ni),
-        .scan_mode_i  (scan_mode_i),
-        .ep_qreq_i    (qreq_i),
-        .ep_qack_o    (qack_o),
-        .noc_qreq_i   (reg_qreq_i),
-        .noc_qreq_o   (ni_qreq),
-        .noc_qack_i   (ni_qack),
-        .axi_mgr_req_i(noc_axi_req),
-        .axi_mgr_rsp_o(noc_axi_rsp),
-        .axi_sub_req_o(sub_req_o),
-        .axi_sub_rsp_i(sub_rsp_i)
-    );
-
     ori_ni_si #(
         .Cfg      (Cfg),
-        .NodeId   (Router),
         .Lite     (Lite),
         .axi_req_t(axi_req_t),
         .axi_rsp_t(axi_rsp_t),
         .ni_flit_t(ni_flit_t)
     ) u_ni_si (
         .clk_i              (clk_ni),
-        .rst_ni             (rst_noc_n),
-        .axi_req_o          (noc_axi_req),
-        .axi_rsp_i          (noc_axi_rsp),
+        .rst_ni             (rst_ni),
+        .axi_req_o          (axi_req_o),
+        .axi_rsp_i          (axi_rsp_i),
         .inj_valid_o        (inj_valid),
         .inj_ready_i        (inj_ready),
         .inj_flit_o         (inj_flit),
@@ -272,19 +204,19 @@ module ori_noc_ep #(
         .ej_flit_i          (ej_flit),
         .timeout_tick_i     (tick_q),
         .sub_timeout_limit_i(sub_limit_q),
-        .quiesce_req_i      (ni_qreq),
-        .quiesce_ack_o      (ni_qack),
+        .quiesce_req_i      (qreq_i),
+        .quiesce_ack_o      (qack_o),
         .idle_o             (ni_idle),
         .stat_o             (stat_o),
         .fence_clear_i      (fence_clear_i),
         .evt_o              (evt_o)
     );
 
-    assign mgr_rsp_o     = '0;
+    assign axi_rsp_o     = '0;
     assign mi_node_rsp_o = '0;
     assign mi_perf_o     = '0;
     logic unused_si;
-    assign unused_si = ^{mgr_req_i, mi_node_req_i, limit_q};
+    assign unused_si = ^{axi_req_i, mi_node_req_i, limit_q};
   end
 
   // ------------------------------------------------------------------------------------------
@@ -292,7 +224,6 @@ module ori_noc_ep #(
   // ------------------------------------------------------------------------------------------
   ori_ni_flit_port #(
       .Cfg       (Cfg),
-      .NodeId    (Router),
       .hdr_t     (hdr_t),
       .flit_t    (flit_t),
       .link_fwd_t(link_fwd_t),
@@ -300,7 +231,8 @@ module ori_noc_ep #(
       .ni_flit_t (ni_flit_t)
   ) u_flit_port (
       .clk_i      (clk_ni),
-      .rst_ni     (rst_noc_n),
+      .rst_ni     (rst_ni),
+      .node_i     (node_i),
       .inj_valid_i(inj_valid),
       .inj_ready_o(inj_ready),
       .inj_flit_i (inj_flit),
