@@ -491,10 +491,34 @@ partition module            instances (router: ports, endpoint kind)          co
 ``ori_noc_cfg``             the register unit                                 1
 ==========================  ===============================================  ========
 
-15 partitions (19 before the straps). The aim of at most eight is not met: the hub's eight
+15 partitions (19 before the straps, as counted from the parameters then). The aim of at most eight is not met: the hub's eight
 routers have six different port sets, and the NIs and crossings four and three kinds. Routers
 1 and 2 share one router partition; routers 1 and 3 differ only in the endpoint kind of their
 status node (MI or SI).
+
+Simulator. Verilator makes one class of each distinct module only where the module is kept
+out of inlining (``dv/sim/verilator_sim.vlt``, which the sensor-hub top-level tests name and
+the edge top-level tests do not). Edge top-level build of ``top_random_edge``'s test.f
+(``bash dv/run_test.sh top_random_edge``; C++ bytes are those of the build folder's .cpp and
+.h files; CPU of Verilator and the C++ compile together; the machine was shared, with a load
+average of about 5 to 20 before and about 35 after, which inflates CPU time):
+
+=================================================  ==============  ==========  ============
+build                                              C++ bytes       build CPU   Verilator
+=================================================  ==============  ==========  ============
+before the straps (test.f as it is)                268,969,743     935.1 s     138.3 s
+with the straps (test.f as it is: all inlined)     282,106,133     1,230.7 s   198.9 s
+with the straps and ``verilator_sim.vlt``          188,335,200     not built   172.3 s
+=================================================  ==============  ==========  ============
+
+With everything inlined the straps save nothing: every instance is generated anyway, and the
+C++ grows by 4.9 % (by reading, not analysed further: the route compares, the chain-stop and
+ejection compares and the group-bit decoder against straps are logic that constants had folded
+away). With the
+control file the edge fabric's 16 routers are 9 classes (one per port set), its 16 router
+nodes 13 (port set and endpoint kind) and its 16 NIs 3 (one per endpoint kind): 33 % less C++
+than the inlined build. Its C++ compile and its simulation speed were not measured, so the
+edge tests keep their test.f.
 
 Clock domains
 ~~~~~~~~~~~~~

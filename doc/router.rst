@@ -505,20 +505,22 @@ register only on ``node_req_i`` and the cycle after it.
   payload event ``pl_err_o`` is raised while ``st1_valid_q`` is set. The event is built by
   ``ori_pkg::pl_event``, the function the NI ejection port uses too.
 
-``ori_router_route``. Dimension order: an array ``dor_route[dst] = {err, one-hot port}`` for
-every destination value (values beyond the router count are errors), each entry the compares
-of the destination's coordinates (constants, ``ori_pkg::coord_x/coord_y``) with the router's
-(the straps ``my_x_i``, ``my_y_i``), and ``{err_o, port_o} = dor_route[dst_i]``. The compares
-depend on straps only, so they settle once after reset; the path from ``dst_i`` is a
-``2^NodeW``-to-1 multiplexer of ``NumPorts + 1`` bits. Before the straps, the same path was a
-decoder of ``NodeW`` bits into constants; the multiplexer is the cost of the straps on the
-single-cycle stage 1 (about two more gate levels for the 16 destinations of the edge fabric,
-read from the structure; no timing run of the change was made). The compares against straps
-(2 times 16 destinations of 5-bit magnitude compares against constants per route instance)
-replace constants and cost area, not path depth. Up-down: the strap ``phase_i`` first picks
-the row ``tbl_entry_i[dst][phase_i]`` of every destination (off the ``dst_i`` path), then
-``dst_i`` selects one, parity check ``^{par, entry}``, port decode; error for an out-of-range destination, parity error,
-``valid == 0``, a port code beyond the last port, an absent output port or the input port itself.
+``ori_router_route``. Dimension order: an array ``dor_route[dst] = {err, one-hot port}`` for every
+destination value (values beyond the router count are errors), each entry the compares of the
+destination's coordinates (constants, ``ori_pkg::coord_x/coord_y``) with the router's (the straps
+``my_x_i``, ``my_y_i``), and ``{err_o, port_o} = dor_route[dst_i]``. The compares depend on straps
+only, which are tied to constants at the top, so they never switch (a partition's timing
+constraints can declare paths from the strap inputs false); the path from ``dst_i`` is a ``2^NodeW``-to-1 multiplexer of
+``NumPorts + 1`` bits. Before the straps, the same path was a decoder of ``NodeW`` bits into
+constants; the multiplexer is the cost of the straps on the single-cycle stage 1 (about two more
+gate levels for the 16 destinations of the edge fabric, read from the structure; no timing run of
+the change was made). The compares against straps (per destination value four 5-bit magnitude
+compares of a strap against a constant, in each of the two route instances of an input port) replace
+constants and cost area, not path depth. Up-down: the strap ``phase_i`` first picks the row
+``tbl_entry_i[dst][phase_i]`` of every destination (off the ``dst_i`` path), then ``dst_i`` selects
+one, parity check ``^{par, entry}``, port decode; error for an out-of-range destination, parity
+error, ``valid == 0``, a port code beyond the last port, an absent output port or the input port
+itself.
 
 ``ori_router_route_tbl``. Up-down configurations: per entry a written flag ``written_q`` (control
 state, reset to zero) and the written value ``stored_q``, ``stored_par_q`` (reset to zero); an

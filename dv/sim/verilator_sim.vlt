@@ -5,16 +5,19 @@
 // fabric's routers, network interfaces and status nodes is compiled once per instance. The
 // rules below keep the router, its units, the network interfaces and their units, the
 // clock-domain crossings and the status nodes as modules: instances with equal parameters then
-// share one generated class, compiled once. (Instances that differ in a parameter such as
-// RouterId or NodeId still get a class each; their units mostly do not.) The assertions of each
-// instance are still generated per instance.
+// share one generated class, compiled once. Positions are strap inputs, not parameters
+// (integration guide, "Partitions and straps"), so router nodes of one port set and endpoint
+// kind, and NIs of one endpoint kind, are one class; the assertions of each instance are still
+// generated per instance.
 // Measured on a shared machine. Sensor-hub top-level build (top_hub's test.f): 86.7 MB of C++
 // and 522 CPU-s (Verilator and C++ together) before; with these rules 65.6 MB and 212 CPU-s
 // (Verilator 60, C++ 152); top_hub then simulates in 21.7 instead of 13.4 CPU-s (39.8 instead
 // of 31.3 with distinct endpoint clock phases), which the build saving repays. Edge top-level
 // build (top_random_edge's test.f): 235 MB of C++ before, 168 MB with these rules, but the C++
 // compile only went from 1,054 to 1,028 CPU-s, which does not repay the slower simulation; the
-// edge builds do not use this file.
+// edge builds do not use this file. With the position straps (same test.f with this file,
+// Verilator only): 188 MB of C++ instead of 282 MB inlined, 9 router classes for 16 routers;
+// its compile and simulation were not measured.
 no_inline -module "ori_router"
 no_inline -module "ori_router_input"
 no_inline -module "ori_router_output"
