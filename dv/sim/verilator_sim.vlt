@@ -15,9 +15,9 @@
 // of 31.3 with distinct endpoint clock phases), which the build saving repays. Edge top-level
 // build (top_random_edge's test.f): 235 MB of C++ before, 168 MB with these rules, but the C++
 // compile only went from 1,054 to 1,028 CPU-s, which does not repay the slower simulation; the
-// edge builds do not use this file. With the position straps (same test.f with this file,
-// Verilator only): 188 MB of C++ instead of 282 MB inlined, 9 router classes for 16 routers;
-// its compile and simulation were not measured.
+// edge builds do not use this file. With the position straps, the same test.f with this file
+// (C++ generated, not compiled): 188 MB of C++ instead of 282 MB inlined, 9 router classes for
+// 16 routers; its compile and simulation were not measured.
 no_inline -module "ori_router"
 no_inline -module "ori_router_input"
 no_inline -module "ori_router_output"
