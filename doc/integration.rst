@@ -468,7 +468,10 @@ ports tied: the router partition of the sensor hub (three ports) took 31,126 cel
 synthesis ("Figures" under "Layout"), and a five-port router, with two more input units
 (the VC buffers are most of a router) and a five-by-five crossbar, would not stay within the
 partition limit of 40,000 cells; the port set stays a parameter. Distinct partitions of the
-sensor hub, from the parameters as tied in ``ori_noc``:
+sensor hub, from the parameters as tied in ``ori_noc``; the generated C++ of the ``top_hub``
+build (``bash dv/run_test.sh top_hub``, with ``dv/sim/verilator_sim.vlt``) has the same count,
+seven classes of ``ori_noc_router_node``, four of ``ori_noc_ni`` and three of
+``ori_axi_cdc``:
 
 ==========================  ===============================================  ========
 partition module            instances (router: ports, endpoint kind)          count
