@@ -65,7 +65,7 @@ SECDED code of the flit document (section "SECDED code": the same parity-check c
 and nothing in it is corrected. The code has minimum distance 4, so every error of up to three
 bits in a word is detected.
 
-Forward control codeword (12 bits on both shipped configurations, ``NumVc`` = 3):
+Forward control codeword (14 bits on both shipped configurations, ``NumVc`` = 3):
 
 =============================  =======  =========================================================
 bits                           field    meaning
@@ -75,12 +75,19 @@ bits                           field    meaning
                                         number the sender will send (its send pointer)
 ``[NumVc+3]`` = [6]            gen      the sender's replay generation (section "Lost NACK,
                                         without a timeout")
-``[11:7]``                     chk      5 check bits, check bit j at bit 7 + j
+``[NumVc+4]`` = [7]            pre_hdr  flit: its header codeword was uncorrectable when it was
+                                        offered to the sender (section "Errors that enter the
+                                        link"); idle: 0
+``[NumVc+5]`` = [8]            pre_pl   flit: its payload codeword was uncorrectable when it was
+                                        offered to the sender; idle: 0
+``[13:9]``                     chk      5 check bits, check bit j at bit 9 + j
 =============================  =======  =========================================================
 
-Data width ``FwdDataW = NumVc + LinkSeqW + 1`` = 7, check width ``secded_chk_w(7)`` = 5. In
+Data width ``FwdDataW = NumVc + LinkSeqW + 3`` = 9, check width ``secded_chk_w(9)`` = 5. In
 ``link_fwd_t`` the valid bits stay in the field ``valid`` and the rest of the codeword is the
-field ``lnk = {chk, gen, seq}``; the forward control codeword is ``{lnk, valid}``.
+field ``lnk = {chk, pre_pl, pre_hdr, gen, seq}`` (11 bits); the forward control codeword is
+``{lnk, valid}``. The check bits cover ``pre_hdr`` and ``pre_pl`` like every other field, so a
+mark damaged on the link is a control-check failure, never a wrong verdict on the flit.
 
 Backward codeword (20 bits on both shipped configurations, ``link_cred_w`` = 3):
 
@@ -105,7 +112,7 @@ carries the same information.
 
 The injection masks of ``ori_pkg::link_inj_t`` index these codewords: ``fwd_mask`` bit i flips
 bit i of the forward control codeword, ``bwd_mask`` bit i bit i of the backward codeword; mask
-bits at and above the codeword width (12, 20) are ignored.
+bits at and above the codeword width (14, 20) are ignored.
 
 Receiver
 --------
@@ -116,33 +123,49 @@ State: ``exp`` (expected sequence number, reset 0), ``drop`` (dropping after a N
 Classification of the word arriving in cycle t, in this order:
 
 1. ``ctrl_bad``: the forward control codeword has a nonzero syndrome, or its valid field has
-   more than one bit set.
+   more than one bit set, or its valid field is zero and ``pre_hdr`` or ``pre_pl`` is set (a
+   word the sender never sends).
 2. Otherwise the word is *current* unless ``drop = 1`` and ``gen != rgen``. A word that is not
    current was sent before the sender saw the receiver's last NACK; it is dropped silently (no
    event, no state change), whatever it carries.
 3. A current word is *in sequence* when its ``seq`` equals ``exp``, for a flit and for an idle
    word alike (an idle word names the sender's next number, which equals ``exp`` when nothing
    was lost).
-4. A current flit in sequence is *good* when its header codeword is not uncorrectable and its
-   corrected ``vc`` field names the VC of its valid bit (``hdr_bad = 0``), and its payload
-   codeword is not uncorrectable (``pl_bad = 0``).
+4. A current flit in sequence is classified on its codewords as received, with ``hdr_bad``
+   (the header codeword is uncorrectable, or its corrected ``vc`` field does not name the VC
+   of its valid bit), ``pl_bad`` (the payload codeword is uncorrectable) and ``poison`` (the
+   poison bit of the corrected header, used only when ``hdr_bad = 0``), in this order:
+
+   a. ``hdr_bad`` and ``pre_hdr = 0``: *header link error* (the header was correctable when
+      it entered the link).
+   b. ``hdr_bad`` and ``pre_hdr = 1``: *header error before the link*; the payload is not
+      examined.
+   c. ``pl_bad``, ``pre_pl = 0`` and ``poison = 0``: *payload link error*.
+   d. ``pl_bad``, ``pre_pl = 0`` and ``poison = 1``: *payload link error on a poisoned flit*.
+   e. ``pl_bad`` and ``pre_pl = 1``: *payload error before the link* (whatever ``poison``).
+   f. otherwise (``hdr_bad = 0``, ``pl_bad = 0``): *good*.
+
+   Cases b, d, e and f are *accepted*; a and c are not.
 
 Actions in cycle t (state updates at the end of t):
 
-=======================================  ==================================================  ==========
-word                                     action                                              event
-=======================================  ==================================================  ==========
-``ctrl_bad``                             not accepted; ``drop = 0``: NACK (below); ``drop    LinkErrCtrl
-                                         = 1``: no state change
-not current                              not accepted, no state change                       none
-current idle, in sequence                ``drop = 1``: ``drop <= 0`` (the sender has sent    none
-                                         nothing at or after ``exp`` since the NACK)
-current idle, not in sequence            NACK                                                LinkErrSeq
-current flit, not in sequence            not accepted, NACK                                  LinkErrSeq
-current flit in sequence, ``hdr_bad``    not accepted, NACK                                  LinkErrHdr
-current flit in sequence, ``pl_bad``     not accepted, NACK                                  LinkErrPl
-good flit                                accepted: ``exp <= exp + 1``, ``drop <= 0``         none
-=======================================  ==================================================  ==========
+=========================================  ================================================  ==========
+word                                       action                                            event
+=========================================  ================================================  ==========
+``ctrl_bad``                               not accepted; ``drop = 0``: NACK (below);         LinkErrCtrl
+                                           ``drop = 1``: no state change
+not current                                not accepted, no state change                     none
+current idle, in sequence                  ``drop = 1``: ``drop <= 0`` (the sender has sent  none
+                                           nothing at or after ``exp`` since the NACK)
+current idle, not in sequence              NACK                                              LinkErrSeq
+current flit, not in sequence              not accepted, NACK                                LinkErrSeq
+4a header link error                       not accepted, NACK                                LinkErrHdr
+4c payload link error                      not accepted, NACK                                LinkErrPl
+4d payload link error on a poisoned flit   accepted: ``exp <= exp + 1``, ``drop <= 0``       LinkErrPl
+4b header error before the link            accepted: ``exp <= exp + 1``, ``drop <= 0``       none
+4e payload error before the link           accepted: ``exp <= exp + 1``, ``drop <= 0``       none
+4f good flit                               accepted: ``exp <= exp + 1``, ``drop <= 0``       none
+=========================================  ================================================  ==========
 
 NACK: ``drop <= 1``, ``rgen <= !rgen``. A NACK is therefore issued once per error that shows
 the sender's current attempt failed, never for the words that follow it in flight (they carry
@@ -160,8 +183,9 @@ no credit and changes no arrival state. Single-bit header and payload errors of 
 are corrected in place and counted as without retry (router document, section "Errors"); a
 single-bit error is never a reason for a replay. Header-side and payload error events
 (``hdr_err_o``, ``pl_err_o``) are reported only for accepted flits; with ``link_retry = 1`` an
-uncorrectable header or payload on a link is reported by the link events instead, and poison
-and drain happen only for errors that arise inside a router's buffers or stage registers.
+uncorrectable header or payload that arose on the link is reported by the link events instead
+and replayed, and poison and drain act on the errors that were already in the flit when it
+entered the link (cases 4b and 4e, section "Errors that enter the link").
 
 Backward word, register, loaded at the end of every cycle t and on the link in t+1:
 ``cum[v]`` plus the credits of VC v that fall due in t (a flit that left the buffer, or an
@@ -174,7 +198,8 @@ register input while ``bwd_arm`` is set, and ``link_inj_bwd_fire_o`` is set in t
 Sender
 ------
 
-State: replay buffer of ``LinkReplayDepth`` = 4 entries in flops (flit and one-hot VC), entry
+State: replay buffer of ``LinkReplayDepth`` = 4 entries in flops (flit, one-hot VC and the
+two marks ``pre_hdr``, ``pre_pl`` of section "Errors that enter the link"), entry
 index = sequence number modulo 4; pointers (sequence numbers) ``ack`` (oldest unacknowledged),
 ``snd`` (next to send), ``hi`` (one past the highest number ever sent: an entry below it that
 is sent again is a replay), ``wr`` (next to write), reset 0, with ``ack <= snd <= hi <= wr``
@@ -193,13 +218,19 @@ Link register, loaded at the end of every cycle with, in this priority:
    link register and adds no cycle.
 3. Otherwise an idle word: valid 0, ``seq = snd``.
 
-Every word carries ``gen = sgen`` and check bits computed from the word's own valid, seq and
-gen. The flit entering the link register may have header and payload bits flipped by the
-existing flit injection (``inj_i``, reliability document), and the control codeword by
-``link_inj_i.fwd_mask`` while ``fwd_arm`` is set, only in a word carrying a flit; the replay
-buffer always holds the flit as it was offered, so a replay sends it clean. Both fire outputs
-are set in the cycle the word enters the link register. An injection in every flit of a VC
-corrupts the replays too; such a link ends failed (section "Link failure").
+Every word carries ``gen = sgen``, for a flit the marks ``pre_hdr`` and ``pre_pl`` of its
+replay-buffer entry (for a new flit sent in the cycle it is offered, the detector's verdict of
+that cycle; section "Errors that enter the link"), for an idle word ``pre_hdr = pre_pl = 0``,
+and check bits computed from the word's own valid, seq, gen and marks. The flit entering the
+link register may have header and payload bits flipped by the flit injection at the
+link-register site (``inj_i`` with ``pre = 0``, reliability document), and the control
+codeword by ``link_inj_i.fwd_mask`` while ``fwd_arm`` is set, only in a word carrying a flit;
+the replay buffer holds the flit as it was offered, so a replay sends it without the flip.
+Both fire outputs are set in the cycle the word enters the link register. An injection at the
+link-register site in every flit of a VC corrupts the replays too; such a link ends failed
+(section "Link failure"). The flit injection at the site before the replay buffer (``inj_i``
+with ``pre = 1``) flips the flit before it is offered to the sender: the replay buffer holds
+the flipped flit and the detector sees it (section "Errors that enter the link").
 
 Backward word arriving in cycle t, checked in t, acted on at the end of t:
 
@@ -291,6 +322,143 @@ burst of errors that recovers delivers every flit in order, and a dead link hold
 transactions). Rerouting around a failed link is left to a later release; the flag and the
 event are its input.
 
+Errors that enter the link
+--------------------------
+
+An uncorrectable codeword can already be in a flit when it is offered to the sender: a
+double-bit upset in a router's VC buffer or stage-1 register, an NI's flit after encoding, or a
+payload that an earlier port poisoned (poison sets the header's poison bit and leaves the
+payload as received, router document, section "Errors"). Such an error is not a link error.
+The replay buffer holds the flit as it was offered, so a replay carries the same error; if the
+receiver NACKed it, every replay would be NACKed again and the link would end failed after
+``LinkRetryLimit`` replays, stopping all traffic through it, where without the link layer one
+packet is poisoned or drained. The link layer therefore separates the two:
+
+* (a) A poisoned flit's payload is no reason for a NACK: a payload that is uncorrectable on
+  arrival while the corrected header has ``poison = 1`` is accepted (case 4d or 4e of the
+  receiver's classification).
+* (b) An uncorrectable codeword that was already in the flit when it entered the link is
+  marked by the sender and accepted by the receiver (cases 4b and 4e), so it reaches the error
+  path of the team's architecture, section "Errors and reliability" (poison, drain to the
+  tail, capture, counters) exactly as without the link layer, at the same port (the receiving
+  input port, or the NI ejection port) and with the same ``err_type_e``.
+* (c) An uncorrectable codeword that arose on the link is still NACKed and replayed (cases 4a
+  and 4c), as before.
+
+Mechanism: detector at the sender
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sender checks each new flit as it is offered (``nxt_flit_i``), beside the replay-buffer
+write: two detection-only SECDED decodes (``ori_secded_dec``, only the ``double`` output used)
+of the header codeword ``{hdr_chk, hdr}`` and of the payload codeword ``{pl_chk, payload}``.
+``pre_hdr`` = the header codeword is uncorrectable, ``pre_pl`` = the payload codeword is
+uncorrectable. Both marks are written into the flit's replay-buffer entry in the same edge as
+the flit, and every sending of the flit (first and replayed) carries them in the forward
+control codeword (section "Link words"), under its check bits. A flit with a single-bit error
+is not marked: a further single-bit link error makes it uncorrectable on arrival, and its
+replay (with only the first error) is then corrected.
+
+The alternative, recognising at the receiver a replay that arrives damaged in the same way
+(the same syndrome at the same sequence number), was not chosen:
+
+* It costs a NACK and a replay for every error before the link, so such an error moves the
+  retry and replayed-flit counters and ``rcnt``, and it adds a link round trip of latency to
+  every packet behind it on the link.
+* It cannot tell an error before the link from a link fault that repeats (a stuck wire, an
+  injection at the link-register site with ``every`` set), which must fail the link.
+* It needs a syndrome register and compare per receiver in the stage-1 acceptance path, and a
+  rule for a replay that is damaged differently.
+
+The sender's detector needs no state beyond two bits per replay-buffer entry and decides on
+the first sending.
+
+Cost
+~~~~
+
+* Area per sender (router output port, NI injection port): one header and one payload
+  detection decode (the syndrome XOR trees and the column compare of the ``double`` flag; the
+  correction outputs are left unconnected and removed by synthesis), two flops per
+  replay-buffer entry (8), two more data bits into the forward control encoder and two more
+  link-register flops; per receiver two more bits into the control check. The link gets two
+  more forward wires (forward control codeword 12 -> 14 bits).
+* Timing, router: the detector is in stage 2, on the crossbar output, not in stage 1. Its path
+  is the crossbar output -> syndrome XOR tree (payload (72,64): about 5 XOR2 levels) -> column
+  compare and ``double`` (about 6 levels) -> select with the replay-buffer entry's marks
+  (``snd != wr``, a register decode; 1 level) -> the marks' columns XORed into the check bits
+  already encoded from the other fields (1 level) -> link register. It adds about 13 levels to
+  stage 2 (payload correction, poison re-encode, crossbar, injection XOR), which is not the
+  router's critical path; stage 1 is unchanged by the sender.
+* Timing, NI injection port: the same detector after the encoder, between the class grant and
+  the link register (about 13 levels added to that path).
+* Receiver (stage 1 of the router, the NI ejection port): the classification adds the marks
+  and the corrected poison bit to the acceptance ``acc_o``: two AND-OR levels after the header
+  and payload ``double`` flags, in the acceptance path that joins ``front_ok`` at the last AND
+  of stage 1 (router document, "Stage-1 critical path"); the control check's XOR trees take
+  two more inputs (9 instead of 7 data bits). Route computation, the allocators and the request
+  terms are untouched.
+* The error-free path keeps the two-cycle router and every latency figure: no register, cycle
+  or stall is added; a marked flit is sent in the same cycle as an unmarked one.
+
+Events, counters and capture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Per case, for a flit that router (or NI) R sends on its output port toward input port ``q`` of
+router S (``q`` = 5 for the NI ejection port; log ports of the reliability document):
+
+==============================  ===========================  ===================================  ==========================
+case                            S's receiver                 S's error log (ERR_*)                R's sender (LINK_* of R)
+==============================  ===========================  ===================================  ==========================
+4a header link error            not accepted, NACK,          nothing for this arrival; the        ``retry`` (LINK_CNT k 5),
+                                LinkErrHdr: LINK_CNT of S    replay is checked afresh             ``replay`` per flit sent
+                                port ``q`` k 2, LINK_CAP                                          again (k 6)
+4c payload link error           not accepted, NACK,          as 4a                                as 4a
+                                LinkErrPl: LINK_CNT k 3,
+                                LINK_CAP
+4d payload link error, poisoned accepted, LinkErrPl:         nothing (poison is already set: no   nothing
+                                LINK_CNT k 3, LINK_CAP       ErrPlUncorr, as without the link
+                                                             layer)
+4b header error before the      accepted, no link event      ``hdr_err_o[q]`` ``ErrHdrUncorr``    nothing
+link                                                         (``ErrVcMismatch`` for a header
+                                                             that decodes good with the wrong
+                                                             ``vc``): ERR_CNT port ``q`` k 1
+                                                             (k 5), ERR_CAP; the arrival state
+                                                             machine discards and drains, or
+                                                             rebuilds a poisoned tail
+4e payload error before the     accepted, no link event      poison clear: router S stage 2       nothing
+link                                                         sets poison, ``pl_err_o[q]``
+                                                             ``ErrPlUncorr``: ERR_CNT port ``q``
+                                                             k 3, ERR_CAP; NI ejection: the
+                                                             egress error path (poisoned R or W
+                                                             beat, or a head-flit payload
+                                                             discarded) and ``ErrPlUncorr`` at
+                                                             port 5. Poison set: nothing
+4f good                         accepted                     single-bit corrections as usual      nothing
+==============================  ===========================  ===================================  ==========================
+
+No error before the link moves a counter or a flag of the link-layer log (LINK_CNT,
+LINK_CAP, LINK_STATUS, ``rcnt``, ``bcnt``, ``failed``): such a flit is acknowledged like a
+good one. A header error before the link is reported one port later than the place it arose
+(at S, not at the router whose buffer held it), as without the link layer, where the header is
+checked only on arrival. A payload error that arises in a router's VC buffer or stage-1
+register is found by that router's own stage-2 payload check (poison and ``ErrPlUncorr`` at
+that router's input port) and the flit leaves poisoned with ``pre_pl = 1``: S accepts it
+without an event (case 4e, poison set). Its header codeword is re-encoded by the poison path,
+so it is correctable at the detector.
+
+Errors of both kinds in one flit: the classification's order decides. A header that was
+uncorrectable at entry (``pre_hdr = 1``) takes the flit to case 4b whatever the link did to
+its payload (the flit is discarded or rebuilt as a poisoned tail). A payload that was
+uncorrectable at entry (``pre_pl = 1``) with a header damaged on the link (``pre_hdr = 0``,
+``hdr_bad``) is case 4a: NACK and replay, and the replay then arrives as case 4e.
+
+Limits of the mechanism: errors of three or more bits in one codeword may be miscorrected
+(flit document, "SECDED code") and are not classified reliably; in particular a header that
+was damaged before the link into a correctable codeword with a different ``vc`` field is not
+marked (the detector checks the codeword, not the ``vc`` field) and is NACKed on every
+sending, so its link ends failed. A mark is a statement about the flit as offered: an upset
+inside the replay buffer's own flops after the write is not marked and is NACKed on each
+replay (the replay buffer is the link layer's state, like the link register).
+
 Module ports
 ------------
 
@@ -311,8 +479,11 @@ port                    dir  type                   meaning
 ``credit_avail_o``      out  [NumVc-1:0]            a grant for VC v is allowed this cycle (credit
                                                     and replay-buffer room; register decode)
 ``nxt_valid_i``         in   [NumVc-1:0]            one-hot0 VC of the new flit offered this cycle
-``nxt_flit_i``          in   flit_t                 the new flit (clean)
+``nxt_flit_i``          in   flit_t                 the new flit as offered (the pre-replay
+                                                    injection site is applied before it); the
+                                                    detector of ``pre_hdr``, ``pre_pl`` reads it
 ``flit_flip_i``         in   flit_t                 XOR mask on the flit entering the link register
+                                                    (the link-register injection site)
 ``enter_valid_o``       out  [NumVc-1:0]            VC of the flit entering the link register this
                                                     cycle (new or replayed), for the flit injection
 ``link_inj_i``          in   ori_pkg::link_inj_t    fwd_arm, fwd_mask used (bwd part ignored)
@@ -336,6 +507,9 @@ port                    dir  type                   meaning
 ``in_fwd_i``            in   link_fwd_t             arriving word
 ``hdr_bad_i``           in   logic                  the arriving header is uncorrectable or names
                                                     another VC (from the header check beside it)
+``hdr_poison_i``        in   logic                  the poison bit of the corrected arriving header
+                                                    (from the same check; read only when
+                                                    ``hdr_bad_i = 0``)
 ``acc_o``               out  logic                  the arriving flit is accepted (combinational,
                                                     late: gates buffer write and grant use)
 ``leave_i``             in   [NumVc-1:0]            a credit falls due: a flit left the buffer
@@ -351,7 +525,8 @@ port                    dir  type                   meaning
 
 The payload check for ``pl_bad`` is inside the receiver (a detection-only SECDED decode of the
 payload codeword as received); the header check is the existing one of ``ori_link_rx``, whose
-result comes in on ``hdr_bad_i``.
+result comes in on ``hdr_bad_i`` and the corrected poison bit on ``hdr_poison_i``
+(``ori_link_rx`` output ``hdr_poison_o``).
 
 A bench of one pair connects ``out_fwd_o`` to ``in_fwd_i`` and ``in_bwd_o`` to ``out_bwd_i``
 (optionally through a fault model that flips bits of the codewords), drives ``consume_i`` only
@@ -457,3 +632,6 @@ Refinements of the architecture
                                                     was seen are written behind the replayed ones, since stage 2 cannot stall.
 * A failed link keeps operating; the architecture's online rerouting is the later user of the
                                                     flag.
+* Errors that enter the link are told apart by the sender's detector and two marks in the
+  forward control codeword (section "Errors that enter the link"), the first of the two ways
+  the architecture leaves open.

@@ -192,7 +192,8 @@ offset         name             type  fields
 =============  ===============  ====  ==================================================
 0x300 + 32*p   INJ_CTRL         RW    ``[0]`` arm, ``[1]`` every (0: the next flit
                                       only, after which arm clears itself), ``[3:2]``
-                                      VC
+                                      VC, ``[4]`` site (0: the output link register,
+                                      1: before the replay buffer; below); reset 0
 0x304 + 32*p   INJ_HDR_MASK     RW    bits of the header codeword to flip
 0x308 + 32*p   INJ_PL_MASK0     RW    payload codeword bits 31..0 to flip
 0x30C + 32*p   INJ_PL_MASK1     RW    payload codeword bits 63..32
@@ -200,11 +201,40 @@ offset         name             type  fields
 0x314 + 32*p   INJ_PL_MASK3     RW    payload codeword bits 127..96
 =============  ===============  ====  ==================================================
 
-The node drives ``ori_pkg::inj_t`` ``{arm, vc, hdr_mask, pl_mask}`` to the router's output
-port (``inj_i[p]``) or the NI flit port's injection side; the masks flip bits of a flit of the
-chosen VC as it enters the output link register (after encoding at the NI; after correction
-and the crossbar at a router), and the unit pulses ``inj_fire_o`` for each flit it flipped, so
-the node clears ``arm`` when ``every`` is clear. Masks touch flits only, never the valid or
+The node drives ``ori_pkg::inj_t`` ``{arm, vc, hdr_mask, pl_mask, pre}`` to the router's
+output port (``inj_i[p]``) or the NI flit port's injection side; the masks flip bits of a flit
+of the chosen VC at the site that INJ_CTRL[4] (``inj_t.pre``) selects, and the unit pulses
+``inj_fire_o`` for each flit it flipped, so the node clears ``arm`` when ``every`` is clear.
+
+Injection sites:
+
+* Site 0, the output link register (``pre = 0``, the reset value): the flit of the chosen VC
+  as it enters the output link register (after encoding at the NI; after payload correction,
+  poison and the crossbar at a router). With the link layer this is a link error: the flit
+  entering the link register is flipped, new or replayed, while the replay buffer keeps it
+  unflipped, so with ``every`` clear the replay arrives clean (link document, "Sender");
+  ``inj_fire_o`` is set in the cycle the flipped flit enters the link register.
+* Site 1, before the replay buffer (``pre = 1``): the flit of the chosen VC as it leaves
+  stage 2 toward the output port's sender (router: the crossbar output, the flit as it left
+  the VC buffer and the stage-1 register, after payload correction and poison; NI injection
+  port: the encoded flit of the class grant), before it is written into the replay buffer and
+  before the sender's detector. It models an upset in a VC buffer or stage-1 register of the
+  router (or in the NI before its link register): the replay buffer holds the flipped flit, a
+  replay sends it flipped again, and the sender marks an uncorrectable codeword (link
+  document, "Errors that enter the link"), so the receiving port handles it as an error before
+  the link: a two-bit header flip is ``ErrHdrUncorr`` at the receiving input port with a drain
+  or a rebuilt poisoned tail, a two-bit payload flip is ``ErrPlUncorr`` with poison at the
+  receiving port, a one-bit flip is corrected there, and no link event, retry or replay
+  follows. ``inj_fire_o`` is set in the cycle the flit is offered to the sender (the cycle it is
+  written into the replay buffer; with no backlog the cycle it enters the link register) and
+  only for a new flit, never for a replay. The replay of a flit flipped at site 1 is not
+  flipped again by the injection (it carries the flip already).
+* Without the link layer (``cfg.link_retry = 0``, the sensor hub) there is no replay buffer and
+  both sites are the same point: the flit of the chosen VC entering the output link register
+  is flipped and ``inj_fire_o`` set in that cycle, whatever ``pre`` is. The receiving port
+  handles it as an error before the link in both cases, which is also what site 1 gives with
+  the link layer, so a test of the error path with site 1 expects the same events on every
+  configuration. Masks touch flits only, never the valid or
 credit wires; bits beyond the configuration's codeword widths are ignored. The route-table
 parity injection of the router specification stays as it is. With the link layer, the valid,
 sequence and backward (credit, ACK, NACK) words are reached by the link-layer log's
@@ -354,7 +384,7 @@ guarantee of the register document, "Interrupts").
 Injection registers and fire
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Per present port: INJ_CTRL ``{vc, every, arm}`` and the masks, all reset to zero (software
+* Per present port: INJ_CTRL ``{pre, vc, every, arm}`` and the masks, all reset to zero (software
   may arm a port without writing its masks). Only the mask bits within the configuration's
   codeword widths are stored (19 and 72 bits on the edge fabric, 16 and 39 on the hub); the
   other bits read zero, since the datapath ignores them.
@@ -364,12 +394,17 @@ Injection registers and fire
   when ``every`` is clear, so the flit of the next cycle is not flipped and exactly one flit is
   changed. A fire pulse is therefore not registered on entry. A register write to INJ_CTRL in
   the same cycle as a fire pulse wins.
-* Router (``ori_router_output``): the armed VC is compared with the one-hot ``vc_q`` of the
-  flit entering the link register; the header codeword ``{hdr_chk, hdr}`` and the payload
-  codeword ``{pl_chk, payload}`` of the crossbar output are XORed with the low bits of the
-  masks, after payload correction, poison and the crossbar. VC 3 matches no flit.
-* NI flit port (``ori_ni_inject``): the armed VC is compared with the one-hot class grant; the
-  encoded codewords are XORed with the masks before the link register. ``valid`` and the
+* Router (``ori_router_output``): site 0: the armed VC is compared with the one-hot VC of the
+  flit entering the link register (``vc_q``, or with the link layer the sender's
+  ``enter_valid_o``) and the flip mask goes to the sender's ``flit_flip_i``; site 1: the armed
+  VC is compared with ``vc_q`` (the flit offered to the sender) and the header codeword
+  ``{hdr_chk, hdr}`` and the payload codeword ``{pl_chk, payload}`` of the crossbar output are
+  XORed with the low bits of the masks before the sender's ``nxt_flit_i``. Both after payload
+  correction, poison and the crossbar. VC 3 matches no flit.
+* NI flit port (``ori_ni_inject``): site 0 compares the armed VC with the VC entering the link
+  register (the class grant, or the sender's ``enter_valid_o``), site 1 with the class grant;
+  the encoded codewords are XORed with the masks before the link register (site 0) or before
+  the sender's ``nxt_flit_i`` (site 1). ``valid`` and the
   credit wires are never changed, so credit accounting is unaffected; the receiver sees an
   ordinary soft error.
 
