@@ -26,6 +26,12 @@ package ori_model_link_dpi_pkg;
   localparam int LmCurrent = 23;
   localparam int LmBwdBad = 24;
   localparam int LmBwdWire = 25;
+  localparam int LmCls = 26;  // receiver class of the arriving word (ori::LinkCls)
+  localparam int LmFwdPreHdr = 27;  // marks of the link register's word
+  localparam int LmFwdPrePl = 28;
+  localparam int LmPoison = 29;  // poison bit of the corrected arriving header
+  localparam int LmFwdPreMaskHdr = 30;  // damage of the link register's flit as offered
+  localparam int LmFwdPreMaskPl0 = 31;  // + word 0 .. 2
   // Totals of ori_model_link_stat.
   localparam int LsRetries = 0;
   localparam int LsReplayed = 1;
@@ -35,6 +41,19 @@ package ori_model_link_dpi_pkg;
   localparam int LsCredits = 20;  // + VC
   localparam int LsOccupied = 23;
   localparam int LsExp = 24;
+  localparam int LsFailed = 26;
+  localparam int LsAccHdrPre = 27;  // accepted as header errors before the link (4b)
+  localparam int LsAccPlPre = 28;  // accepted as payload errors before the link (4e)
+  localparam int LsAccPlPoison = 29;  // accepted as payload link errors on poisoned flits (4d)
+  localparam int LsMarkedSent = 30;  // marked flit words sent
+  // Receiver classes (ori::LinkCls)
+  localparam int ClsNone = 0;
+  localparam int ClsHdrLink = 1;
+  localparam int ClsHdrPre = 2;
+  localparam int ClsPlLink = 3;
+  localparam int ClsPlPoison = 4;
+  localparam int ClsPlPre = 5;
+  localparam int ClsGood = 6;
 
   // Handle of a new pair, -1 for bad arguments.
   import "DPI-C" function int ori_model_link_new(
@@ -75,6 +94,14 @@ package ori_model_link_dpi_pkg;
     input int bwd_mask,
     input int leave,
     input int disc
+  );
+  // The damage (header, payload words 0 .. 2) of the flit offered in the next commit.
+  import "DPI-C" function int ori_model_link_set_pre(
+    input int h,
+    input int hdr,
+    input int pl0,
+    input int pl1,
+    input int pl2
   );
   import "DPI-C" function string ori_model_link_error(input int h);
   import "DPI-C" function int ori_model_link_stat(

@@ -67,15 +67,29 @@ void LinkPair::reset() {
   retries_ = replayed_ = accepted_ = 0;
   rx_evt_count_.fill(0);
   tx_evt_count_.fill(0);
+  acc_cls_count_.fill(0);
+  marked_sent_ = 0;
   error_ = "";
   rule_errors_ = 0;
 }
 
-uint32_t LinkPair::fwd_encode(int valid, int seq, int gen) const {
+uint32_t LinkPair::fwd_encode(int valid, int seq, int gen, bool pre_hdr, bool pre_pl) const {
   const uint32_t data = static_cast<uint32_t>(valid & low_mask(kLinkNumVc)) |
                         (static_cast<uint32_t>(seq & (kLinkSeqSpace - 1)) << kLinkNumVc) |
-                        (static_cast<uint32_t>(gen & 1) << (kLinkNumVc + kLinkSeqW));
+                        (static_cast<uint32_t>(gen & 1) << (kLinkNumVc + kLinkSeqW)) |
+                        (static_cast<uint32_t>(pre_hdr ? 1 : 0) << kLinkPreHdrBit) |
+                        (static_cast<uint32_t>(pre_pl ? 1 : 0) << kLinkPrePlBit);
   return data | (link_chk(kLinkFwdDataW, data) << kLinkFwdDataW);
+}
+
+// A clean codeword has syndrome 0, so the syndrome of a damaged one is that of its flips.
+bool LinkPair::pre_hdr_of(const FlitMask& m) const {
+  const Mask hm = {m.hdr & low_mask(hdr_k_ + secded_chk_w(hdr_k_)), 0, 0, 0};
+  return secded_decode(hdr_k_, secded_syndrome(hdr_k_, hm), nullptr) == Decode::kUncorrectable;
+}
+
+bool LinkPair::pre_pl_of(const FlitMask& m) const {
+  return secded_decode(pl_k_, secded_syndrome(pl_k_, m.pl), nullptr) == Decode::kUncorrectable;
 }
 
 uint32_t LinkPair::bwd_encode(const std::array<int, kLinkNumVc>& cum, int seq, int nack,
@@ -120,19 +134,28 @@ const LinkCycleOut& LinkPair::eval(uint32_t fwd_ctrl_mask, const FlitMask& flit_
   o.fwd_ctrl_wire = link_.ctrl ^ (fwd_ctrl_mask & low_mask(fwd_w()));
   o.bwd = bwd_q_;
   o.bwd_wire = bwd_q_ ^ (bwd_mask & low_mask(bwd_w()));
+  // Flips of the flit as received against its clean codewords: the damage it carried when
+  // offered (held in the replay buffer), the link-register injection and the wire.
   FlitMask fm;
-  fm.hdr = (link_.flip.hdr ^ flit_mask.hdr) & low_mask(hdr_k_ + secded_chk_w(hdr_k_));
-  for (int i = 0; i < 4; i++) fm.pl[i] = link_.flip.pl[i] ^ flit_mask.pl[i];
+  fm.hdr = (link_.flit.pre.hdr ^ link_.flip.hdr ^ flit_mask.hdr) &
+           low_mask(hdr_k_ + secded_chk_w(hdr_k_));
+  for (int i = 0; i < 4; i++) fm.pl[i] = link_.flit.pre.pl[i] ^ link_.flip.pl[i] ^ flit_mask.pl[i];
   // ---- Receiver: classification of the arriving word
   const uint32_t fdata = o.fwd_ctrl_wire & low_mask(kLinkFwdDataW);
   const int valid = static_cast<int>(fdata & low_mask(kLinkNumVc));
   const int seq = static_cast<int>((fdata >> kLinkNumVc) & (kLinkSeqSpace - 1));
   const int gen = static_cast<int>((fdata >> (kLinkNumVc + kLinkSeqW)) & 1u);
+  const bool m_hdr = ((fdata >> kLinkPreHdrBit) & 1u) != 0;
+  const bool m_pl = ((fdata >> kLinkPrePlBit) & 1u) != 0;
+  o.rx_pre_hdr = m_hdr;
+  o.rx_pre_pl = m_pl;
   int exp_n = exp_;
   bool drop_n = drop_;
   int rgen_n = rgen_;
   bool nack = false;
-  o.ctrl_bad = link_word_bad(kLinkFwdDataW, o.fwd_ctrl_wire) || popcount(valid) > 1;
+  // A mark on an idle word is a word the sender never sends: a control-check failure.
+  o.ctrl_bad = link_word_bad(kLinkFwdDataW, o.fwd_ctrl_wire) || popcount(valid) > 1 ||
+               (valid == 0 && (m_hdr || m_pl));
   if (o.ctrl_bad) {
     o.rx_evt = {kLinkErrCtrl, exp_, 0};
     nack = !drop_;
@@ -171,17 +194,29 @@ const LinkCycleOut& LinkPair::eval(uint32_t fwd_ctrl_mask, const FlitMask& flit_
           const int idw = id_w(cfg_);
           const int hvc = static_cast<int>((h >> (2 * idw)) & 3u);
           o.hdr_bad = (hvc != vc);
+          // Header {head, tail, poison, vc, dst, src}: poison above the VC field.
+          o.poison = ((h >> (2 * idw + 2)) & 1u) != 0;
         }
         (void)hr;
         o.pl_bad = secded_decode(pl_k_, secded_syndrome(pl_k_, fm.pl), nullptr) ==
                    Decode::kUncorrectable;
+        // Item 4 of the classification, in its order (a .. f).
         if (o.hdr_bad) {
+          o.cls = m_hdr ? kClsHdrPre : kClsHdrLink;
+        } else if (o.pl_bad) {
+          o.cls = m_pl ? kClsPlPre : (o.poison ? kClsPlPoison : kClsPlLink);
+        } else {
+          o.cls = kClsGood;
+        }
+        if (o.cls == kClsHdrLink) {
           o.rx_evt = {kLinkErrHdr, exp_, seq};
           nack = true;
-        } else if (o.pl_bad) {
+        } else if (o.cls == kClsPlLink) {
           o.rx_evt = {kLinkErrPl, exp_, seq};
           nack = true;
         } else {
+          // 4b, 4d, 4e, 4f: accepted; 4d reports LinkErrPl without a NACK.
+          if (o.cls == kClsPlPoison) o.rx_evt = {kLinkErrPl, exp_, seq};
           o.acc = true;
           o.acc_vc = vc;
           o.acc_flit = link_.flit;
@@ -248,7 +283,11 @@ LinkCommitOut LinkPair::commit(const LinkCycleIn& in) {
     rule_errors_++;
   }
   // ---- Totals of the cycle
-  if (o.acc) accepted_++;
+  if (o.acc) {
+    accepted_++;
+    acc_cls_count_[o.cls]++;
+  }
+  if (o.fwd.flit.id >= 0 && (o.fwd.pre_hdr || o.fwd.pre_pl)) marked_sent_++;
   if (o.perf_replay) replayed_++;
   if (o.nack_start) retries_++;
   rx_evt_count_[o.rx_evt.kind]++;
@@ -258,23 +297,31 @@ LinkCommitOut LinkPair::commit(const LinkCycleIn& in) {
   const bool has_new = in.nxt_valid != 0;
   LinkFlit nf = in.nxt;
   nf.vc = has_new ? onehot_index(in.nxt_valid) : nf.vc;
+  // The detector beside the replay-buffer write: the marks of the flit as offered.
+  const bool nf_hdr = has_new && pre_hdr_of(nf.pre);
+  const bool nf_pl = has_new && pre_pl_of(nf.pre);
   int snd_n = snd_;
   int wr_n = wr_;
   int hi_n = hi_;
   if (snd_ != wr_) {
-    nl.flit = buf_[snd_ % kLinkReplayDepth].flit;
-    nl.ctrl = fwd_encode(1 << nl.flit.vc, snd_, sgen_);
+    const Entry& e = buf_[snd_ % kLinkReplayDepth];
+    nl.flit = e.flit;
+    nl.pre_hdr = e.pre_hdr;
+    nl.pre_pl = e.pre_pl;
+    nl.ctrl = fwd_encode(1 << nl.flit.vc, snd_, sgen_, e.pre_hdr, e.pre_pl);
     nl.replayed = seq_diff(snd_, ack_) < seq_diff(hi_, ack_);
     if (snd_ == hi_) hi_n = (hi_ + 1) & (kLinkSeqSpace - 1);
     snd_n = (snd_ + 1) & (kLinkSeqSpace - 1);
     if (has_new) {
-      buf_[wr_ % kLinkReplayDepth].flit = nf;
+      buf_[wr_ % kLinkReplayDepth] = {nf, nf_hdr, nf_pl};
       wr_n = (wr_ + 1) & (kLinkSeqSpace - 1);
     }
   } else if (has_new) {
     nl.flit = nf;
-    nl.ctrl = fwd_encode(in.nxt_valid, snd_, sgen_);
-    buf_[wr_ % kLinkReplayDepth].flit = nf;
+    nl.pre_hdr = nf_hdr;
+    nl.pre_pl = nf_pl;
+    nl.ctrl = fwd_encode(in.nxt_valid, snd_, sgen_, nf_hdr, nf_pl);
+    buf_[wr_ % kLinkReplayDepth] = {nf, nf_hdr, nf_pl};
     snd_n = (snd_ + 1) & (kLinkSeqSpace - 1);
     wr_n = (wr_ + 1) & (kLinkSeqSpace - 1);
     hi_n = wr_n;

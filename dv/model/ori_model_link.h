@@ -26,8 +26,11 @@ constexpr int kLinkReplayDepth = 4;
 constexpr int kLinkSeqW = 3;
 constexpr int kLinkSeqSpace = 1 << kLinkSeqW;
 constexpr int kLinkRetryLimit = 8;
-// Forward control codeword: data {gen, seq, valid}, 7 bits, 5 check bits.
-constexpr int kLinkFwdDataW = kLinkNumVc + kLinkSeqW + 1;
+// Forward control codeword: data {pre_pl, pre_hdr, gen, seq, valid}, 9 bits, 5 check bits
+// (link document, "Link words"; the marks of section "Errors that enter the link").
+constexpr int kLinkFwdDataW = kLinkNumVc + kLinkSeqW + 3;
+constexpr int kLinkPreHdrBit = kLinkNumVc + kLinkSeqW + 1;
+constexpr int kLinkPrePlBit = kLinkNumVc + kLinkSeqW + 2;
 // link_err_e
 enum LinkErr : int {
   kLinkErrNone = 0,
@@ -45,14 +48,6 @@ struct LinkEvt {
   int rcv_seq = 0;
 };
 
-// A flit as the bench offers it: an identifier the bench maps to its codewords, the header
-// data bits as sent (for the VC check after a miscorrection) and the one-hot VC.
-struct LinkFlit {
-  int id = -1;
-  int vc = 0;
-  uint32_t hdr = 0;
-};
-
 // Flip masks of a flit's two codewords (header codeword bit i at bit i, payload codeword
 // bit i at bit i % 32 of word i / 32).
 struct FlitMask {
@@ -61,10 +56,36 @@ struct FlitMask {
   bool any() const { return hdr != 0 || pl[0] != 0 || pl[1] != 0 || pl[2] != 0 || pl[3] != 0; }
 };
 
+// A flit as the bench offers it: an identifier the bench maps to its codewords, the header
+// data bits of the clean flit (for the VC check after a miscorrection and the poison bit) and
+// the one-hot VC. pre: the damage the flit already carries when it is offered to the sender
+// (the injection site before the replay buffer, or an upset in a buffer upstream), as flips
+// of its clean codewords; the replay buffer holds it with the flit, so every sending carries
+// it.
+struct LinkFlit {
+  int id = -1;
+  int vc = 0;
+  uint32_t hdr = 0;
+  FlitMask pre;
+};
+
+// Receiver classification of a current, in-sequence flit (link document, "Receiver", item 4).
+enum LinkCls : int {
+  kClsNone = 0,      // no current in-sequence flit
+  kClsHdrLink = 1,   // 4a header link error: NACK
+  kClsHdrPre = 2,    // 4b header error before the link: accepted
+  kClsPlLink = 3,    // 4c payload link error: NACK
+  kClsPlPoison = 4,  // 4d payload link error on a poisoned flit: accepted, LinkErrPl
+  kClsPlPre = 5,     // 4e payload error before the link: accepted
+  kClsGood = 6       // 4f good
+};
+
 // Forward link register: the control codeword and the flit it carries (id -1: idle).
 struct FwdWord {
-  uint32_t ctrl = 0;  // {chk, gen, seq, valid} as the codeword of the link document
+  uint32_t ctrl = 0;  // {chk, pre_pl, pre_hdr, gen, seq, valid}: the link document's codeword
   LinkFlit flit;
+  bool pre_hdr = false;  // the marks the word carries (from the replay-buffer entry)
+  bool pre_pl = false;
   FlitMask flip;      // flit injection applied at the register input
   bool replayed = false;
 };
@@ -105,6 +126,10 @@ struct LinkCycleOut {
   bool current = false;
   bool hdr_bad = false;
   bool pl_bad = false;
+  bool poison = false;      // poison bit of the corrected header (hdr_bad = 0)
+  bool rx_pre_hdr = false;  // the marks as received
+  bool rx_pre_pl = false;
+  int cls = kClsNone;       // LinkCls of the arriving word
   // Sender-side decode of the backward word as it arrives
   bool bwd_bad = false;
   bool nack_start = false;
@@ -135,7 +160,12 @@ class LinkPair {
   int fwd_w() const { return kLinkFwdDataW + fwd_chk_w_; }
   int bwd_data_w() const { return kLinkNumVc * cred_w_ + kLinkSeqW + 2; }
   int bwd_w() const { return bwd_data_w() + bwd_chk_w_; }
-  uint32_t fwd_encode(int valid, int seq, int gen) const;
+  uint32_t fwd_encode(int valid, int seq, int gen, bool pre_hdr = false,
+                      bool pre_pl = false) const;
+  // The sender's detector (link document, "Mechanism: detector at the sender"): the header
+  // (payload) codeword of a flit offered with damage m is uncorrectable.
+  bool pre_hdr_of(const FlitMask& m) const;
+  bool pre_pl_of(const FlitMask& m) const;
   uint32_t bwd_encode(const std::array<int, kLinkNumVc>& cum, int seq, int nack, int gen) const;
   static int seq_diff(int a, int b) { return (a - b) & (kLinkSeqSpace - 1); }
 
@@ -148,6 +178,9 @@ class LinkPair {
   long long replayed() const { return replayed_; }
   long long accepted() const { return accepted_; }
   long long rx_events(int kind) const { return rx_evt_count_[kind]; }
+  // Accepted flits by class: 4b, 4d, 4e; marked flits sent (first sendings and replays).
+  long long accepted_cls(int cls) const { return acc_cls_count_[cls]; }
+  long long marked_sent() const { return marked_sent_; }
   long long tx_events(int kind) const { return tx_evt_count_[kind]; }
   bool failed() const { return failed_; }
   const char* error() const { return error_; }
@@ -157,6 +190,8 @@ class LinkPair {
  private:
   struct Entry {
     LinkFlit flit;
+    bool pre_hdr = false;
+    bool pre_pl = false;
   };
   bool bwd_decode(uint32_t word, std::array<int, kLinkNumVc>* cum, int* seq, int* nack,
                   int* gen) const;
@@ -207,6 +242,8 @@ class LinkPair {
   long long accepted_ = 0;
   std::array<long long, 7> rx_evt_count_{};
   std::array<long long, 7> tx_evt_count_{};
+  std::array<long long, 7> acc_cls_count_{};
+  long long marked_sent_ = 0;
   const char* error_ = "";
   int rule_errors_ = 0;
 };

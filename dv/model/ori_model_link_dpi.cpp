@@ -10,6 +10,8 @@
 namespace {
 
 std::vector<std::unique_ptr<ori::LinkPair>> g_pairs;
+// Per pair: the damage of the flit offered in the next commit (ori_model_link_set_pre).
+std::vector<ori::FlitMask> g_pre;
 
 ori::LinkPair* pair_of(int h) {
   if (h < 0 || h >= static_cast<int>(g_pairs.size())) return nullptr;
@@ -36,6 +38,7 @@ int ori_model_link_new(int cfg, int depth, int cred_w, int lookahead) {
     return -1;
   }
   g_pairs.push_back(std::make_unique<ori::LinkPair>(cfg, depth, cred_w, lookahead));
+  g_pre.emplace_back();
   return static_cast<int>(g_pairs.size()) - 1;
 }
 
@@ -63,7 +66,11 @@ int ori_model_link_eval(int h, int fwd_mask, int hdr_mask, int pl0, int pl1, int
 // sender event kind, exp_seq, rcv_seq, 10 perf retry, 11 perf replay, 12 perf failed, 13 acc,
 // 14 accepted VC, 15 accepted id, 16..18 receiver event kind, exp_seq, rcv_seq, 19 backward
 // register word, 20 ctrl_bad, 21 hdr_bad, 22 pl_bad, 23 current, 24 the backward word as it
-// arrives is bad, 25 that word. -1 for a bad handle or field.
+// arrives is bad, 25 that word, 26 the receiver's class of the arriving word (ori::LinkCls:
+// 0 none, 1 4a, 2 4b, 3 4c, 4 4d, 5 4e, 6 4f), 27 and 28 the marks pre_hdr and pre_pl of the
+// link register's word, 29 the poison bit of the corrected arriving header, 30..33 the
+// damage the link register's flit carried when it was offered (header, payload words 0..2).
+// -1 for a bad handle or field.
 int ori_model_link_out(int h, int field) {
   ori::LinkPair* p = pair_of(h);
   if (p == nullptr) return -1;
@@ -95,6 +102,14 @@ int ori_model_link_out(int h, int field) {
     case 23: return o.current ? 1 : 0;
     case 24: return o.bwd_bad ? 1 : 0;
     case 25: return static_cast<int>(o.bwd_wire);
+    case 26: return o.cls;
+    case 27: return o.fwd.pre_hdr ? 1 : 0;
+    case 28: return o.fwd.pre_pl ? 1 : 0;
+    case 29: return o.poison ? 1 : 0;
+    case 30: return static_cast<int>(o.fwd.flit.pre.hdr);
+    case 31: return static_cast<int>(o.fwd.flit.pre.pl[0]);
+    case 32: return static_cast<int>(o.fwd.flit.pre.pl[1]);
+    case 33: return static_cast<int>(o.fwd.flit.pre.pl[2]);
     default: return -1;
   }
 }
@@ -119,10 +134,21 @@ int ori_model_link_commit(int h, int consume, int nxt_valid, int nxt_id, int nxt
   in.bwd_mask = static_cast<uint32_t>(bwd_mask);
   in.leave = leave;
   in.disc = disc;
+  in.nxt.pre = g_pre[static_cast<size_t>(h)];
+  g_pre[static_cast<size_t>(h)] = ori::FlitMask();
   const int before = p->rule_errors();
   const ori::LinkCommitOut c = p->commit(in);
   if (p->rule_errors() != before) return -2;
   return (c.bwd_fire ? 16 : 0) | (c.fwd_fire ? 8 : 0) | (c.enter_valid & 7);
+}
+
+// The damage of the flit offered in the next ori_model_link_commit (flips of its clean header
+// and payload codewords before the sender: the injection site before the replay buffer);
+// used by that commit only. 0, or -1 for a bad handle.
+int ori_model_link_set_pre(int h, int hdr, int pl0, int pl1, int pl2) {
+  if (pair_of(h) == nullptr) return -1;
+  g_pre[static_cast<size_t>(h)] = flit_mask(hdr, pl0, pl1, pl2);
+  return 0;
 }
 
 // The last rule the inputs broke ("" while none).
@@ -133,7 +159,10 @@ const char* ori_model_link_error(int h) {
 
 // Totals and state: 0 retries, 1 replayed flits, 2 accepted flits, 3 + k receiver events of
 // kind k (k 1..4), 10 + k sender events of kind k (k 5, 6), 20 + v credit counter of VC v,
-// 23 occupied replay entries, 24 exp, 25 drop, 26 failed. -1 for a bad handle or field.
+// 23 occupied replay entries, 24 exp, 25 drop, 26 failed, 27 flits accepted as header errors
+// before the link (4b), 28 as payload errors before the link (4e), 29 as payload link errors
+// on a poisoned flit (4d), 30 marked flit words sent (first sendings and replays). -1 for a
+// bad handle or field.
 int ori_model_link_stat(int h, int which) {
   ori::LinkPair* p = pair_of(h);
   if (p == nullptr) return -1;
@@ -147,6 +176,10 @@ int ori_model_link_stat(int h, int which) {
   if (which == 24) return p->exp();
   if (which == 25) return p->drop() ? 1 : 0;
   if (which == 26) return p->failed() ? 1 : 0;
+  if (which == 27) return static_cast<int>(p->accepted_cls(ori::kClsHdrPre));
+  if (which == 28) return static_cast<int>(p->accepted_cls(ori::kClsPlPre));
+  if (which == 29) return static_cast<int>(p->accepted_cls(ori::kClsPlPoison));
+  if (which == 30) return static_cast<int>(p->marked_sent());
   return -1;
 }
 

@@ -6,8 +6,17 @@
 // of hand-traced error cases: an uncorrectable payload, a lost NACK, a control error on an
 // idle word (spurious NACK), a lost replayed flit (sequence error), eight bad backward words
 // in a row (link failure), plus a corrupted replay of every flit (failure by the replay
-// limit, then recovery) and cumulative credits under backward errors. Prints
-// "N passed, N failed"; exit 1 on failure.
+// limit, then recovery) and cumulative credits under backward errors; and the errors that enter
+// the link (link document, "Errors that enter the link"): the marks' codeword bits, a header
+// and a payload damaged before the sender (marked, accepted, no event, retry or replay), a
+// poisoned flit whose payload was damaged upstream (accepted) or on the link (accepted with
+// LinkErrPl, no NACK), a header link error on a flit marked for its payload (NACK, then the
+// replay accepted), a payload link error on a flit marked for its header (accepted), a
+// single-bit damage before the sender (not marked) that a single-bit link error makes
+// uncorrectable (NACK, replay corrected), a marked flit replayed behind a link error (the
+// replay carries the mark), a damaged flit in every flit of a stream (the link never fails),
+// and a mark on an idle word (control-check failure). Prints "N passed, N failed"; exit 1 on
+// failure.
 #include <cstdio>
 #include <functional>
 #include <string>
@@ -43,6 +52,7 @@ struct Evt {
 
 struct Trace {
   std::vector<int> acc_ids;
+  std::vector<int> acc_cls;
   std::vector<int> acc_cycles;
   std::vector<Evt> rx;
   std::vector<Evt> tx;
@@ -50,6 +60,8 @@ struct Trace {
   std::vector<int> replay_cycles;
   int max_occupied = 0;
   int first_failed = -1;
+  std::vector<int> mark_cycles;  // cycles whose link-register word carries a mark
+  long long marked = 0;
   std::string error;
 };
 
@@ -60,11 +72,20 @@ struct Inj {
   uint32_t bwd = 0;
 };
 
+// Damage of flit `id` when it is offered (before the sender), and its header's poison bit.
+struct Pre {
+  ori::FlitMask mask;
+  bool poison = false;
+};
+using PreFn = std::function<Pre(int)>;
+
 // Drives one pair: VC0 grants whenever credit_avail allows, up to `flits` flits, offered
 // lookahead - 1 cycles after the grant; the receiver's buffer lets each accepted flit leave in
-// the next cycle. inj(cycle, out_before_eval) gives the wire flips of a cycle.
+// the next cycle. inj(cycle, out_before_eval) gives the wire flips of a cycle; pre(id) the
+// damage each flit carries when it is offered.
 Trace run(int cfg, int depth, int lookahead, int flits, int cycles,
-          const std::function<Inj(int, const ori::LinkPair&)>& inj) {
+          const std::function<Inj(int, const ori::LinkPair&)>& inj,
+          const PreFn& pre = [](int) { return Pre(); }) {
   ori::LinkPair p(cfg, depth, 3, lookahead);
   Trace t;
   std::vector<int> pending_offer(cycles + 4, -1);
@@ -75,6 +96,7 @@ Trace run(int cfg, int depth, int lookahead, int flits, int cycles,
     const ori::LinkCycleOut& o = p.eval(in.fwd, in.flit, in.bwd);
     if (o.acc) {
       t.acc_ids.push_back(o.acc_flit.id);
+      t.acc_cls.push_back(o.cls);
       t.acc_cycles.push_back(c);
       pending_leave[c + 1] |= 1 << o.acc_vc;
     }
@@ -84,6 +106,7 @@ Trace run(int cfg, int depth, int lookahead, int flits, int cycles,
     if (o.perf_replay) t.replay_cycles.push_back(c);
     if (o.perf_failed && t.first_failed < 0) t.first_failed = c;
     if (p.occupied() > t.max_occupied) t.max_occupied = p.occupied();
+    if (o.fwd.flit.id >= 0 && (o.fwd.pre_hdr || o.fwd.pre_pl)) t.mark_cycles.push_back(c);
     ori::LinkCycleIn ci;
     if (granted < flits && (o.credit_avail & 1)) {
       ci.consume = 1;
@@ -96,11 +119,15 @@ Trace run(int cfg, int depth, int lookahead, int flits, int cycles,
       ci.nxt.vc = 0;
       // Header {head 1, tail 1, poison 0, vc 0, dst 1, src 2} of the edge fabric (4-bit IDs).
       ci.nxt.hdr = (1u << 12) | (1u << 11) | (1u << 4) | 2u;
+      const Pre d = pre(pending_offer[c]);
+      ci.nxt.pre = d.mask;
+      if (d.poison) ci.nxt.hdr |= 1u << 10;  // poison: bit 2 * IdW + 2
     }
     ci.leave = pending_leave[c];
     p.commit(ci);
     if (p.error()[0] != 0 && t.error.empty()) t.error = p.error();
   }
+  t.marked = p.marked_sent();
   return t;
 }
 
@@ -129,21 +156,25 @@ std::string evt_str(const std::vector<Evt>& v) {
 
 void test_codewords() {
   ori::LinkPair p(0, 6, 3, 2);
-  check_eq(p.fwd_w(), 12, "forward codeword 12 bits");
+  check_eq(p.fwd_w(), 14, "forward codeword 14 bits");
   check_eq(p.bwd_data_w(), 14, "backward data 14 bits");
   check_eq(p.bwd_w(), 20, "backward codeword 20 bits");
-  // k = 7, r = 5: data columns 7, 11, 13, 14, 19, 21, 22.
-  check_eq(p.fwd_encode(1, 0, 0), 0x001 | (7u << 7), "forward valid[0]");
-  check_eq(p.fwd_encode(0, 1, 0), 0x008 | (14u << 7), "forward seq 1");
-  check_eq(p.fwd_encode(0, 0, 1), 0x040 | (22u << 7), "forward gen");
+  // k = 9, r = 5: data columns 7, 11, 13, 14, 19, 21, 22, 25, 26 (the weight-3 values in
+  // ascending order); the marks pre_hdr (bit 7) and pre_pl (bit 8) take 25 and 26.
+  check_eq(p.fwd_encode(1, 0, 0), 0x001 | (7u << 9), "forward valid[0]");
+  check_eq(p.fwd_encode(0, 1, 0), 0x008 | (14u << 9), "forward seq 1");
+  check_eq(p.fwd_encode(0, 0, 1), 0x040 | (22u << 9), "forward gen");
+  check_eq(p.fwd_encode(0, 0, 0, true, false), 0x080 | (25u << 9), "forward pre_hdr");
+  check_eq(p.fwd_encode(0, 0, 0, false, true), 0x100 | (26u << 9), "forward pre_pl");
   // k = 14, r = 6: bit 12 (nack) takes the 13th weight-3 value: 7, 11, 13, 14, 19, 21, 22, 25,
   // 26, 28, 35, 37, 38.
   check_eq(p.bwd_encode({0, 0, 0}, 0, 1, 0), (1u << 12) | (38u << 14), "backward nack");
   check_eq(p.bwd_encode({0, 0, 0}, 0, 0, 0), 0, "backward reset word");
-  check(!ori::link_word_bad(7, p.fwd_encode(5, 3, 1)), "a codeword is good");
-  check(ori::link_word_bad(7, p.fwd_encode(0, 3, 1) ^ 0x1), "one flip is bad");
+  check(!ori::link_word_bad(9, p.fwd_encode(5, 3, 1, true, true)), "a codeword is good");
+  check(ori::link_word_bad(9, p.fwd_encode(0, 3, 1) ^ 0x1), "one flip is bad");
+  check(ori::link_word_bad(9, p.fwd_encode(1, 3, 1) ^ 0x80), "a flipped mark is bad");
   ori::LinkPair h(2, 4, 3, 1);
-  check_eq(h.fwd_w(), 12, "hub forward 12 bits");
+  check_eq(h.fwd_w(), 14, "hub forward 14 bits");
   check_eq(h.bwd_w(), 20, "hub backward 20 bits");
 }
 
@@ -323,6 +354,200 @@ void test_credits() {
   check(p.credits(0) == 4 && p.credits(1) == 4 && p.credits(2) == 4, "credits: all back");
 }
 
+// ---- Errors that enter the link -------------------------------------------------------------
+
+Pre pre_at(int id, int want, const ori::FlitMask& m, bool poison = false) {
+  Pre d;
+  if (id == want) {
+    d.mask = m;
+    d.poison = poison;
+  }
+  return d;
+}
+
+ori::FlitMask hdr2() {
+  ori::FlitMask m;
+  m.hdr = 0x3;  // two header data bits: uncorrectable
+  return m;
+}
+
+ori::FlitMask pl1(uint32_t bit) {
+  ori::FlitMask m;
+  m.pl[0] = 1u << bit;
+  return m;
+}
+
+Inj no_inj(int, const ori::LinkPair&) { return Inj(); }
+
+// Every class but `cls` at position `pos` is 4f (good); the list has n entries.
+bool classes(const Trace& t, int n, int pos, int cls) {
+  if (static_cast<int>(t.acc_cls.size()) != n) return false;
+  for (int i = 0; i < n; i++) {
+    if (t.acc_cls[i] != (i == pos ? cls : ori::kClsGood)) return false;
+  }
+  return true;
+}
+
+// Flit 3 offered with an uncorrectable header (case 4b) or payload (case 4e): marked in its word
+// (cycle 5), accepted in sequence, no event, retry or replay; the stream keeps one flit per
+// cycle (flit 19 in cycle 21).
+void test_pre_hdr_pl() {
+  for (int hdr = 1; hdr >= 0; hdr--) {
+    const std::string w = hdr ? "header before the link: " : "payload before the link: ";
+    const Trace t = run(0, 6, 2, 20, 60, no_inj,
+                        [hdr](int id) { return pre_at(id, 3, hdr ? hdr2() : pl2()); });
+    check(t.error.empty(), w + "no rule broken " + t.error);
+    check(in_order(t, 20), w + "20 flits in order, once each");
+    check(classes(t, 20, 3, hdr ? ori::kClsHdrPre : ori::kClsPlPre), w + "flit 3 in its class");
+    check(t.rx.empty() && t.tx.empty(), w + "no link event: " + evt_str(t.rx) + evt_str(t.tx));
+    check(t.retry_cycles.empty() && t.replay_cycles.empty(), w + "no retry, no replay");
+    check(t.mark_cycles == std::vector<int>({5}), w + "marked word in cycle 5 only");
+    check_eq(t.acc_cycles.back(), 21, w + "one flit per cycle");
+  }
+  // The same on the hub's codewords at the NI's lookahead.
+  const Trace n = run(2, 4, 1, 20, 60, no_inj, [](int id) { return pre_at(id, 5, pl2()); });
+  check(in_order(n, 20) && classes(n, 20, 5, ori::kClsPlPre) && n.rx.empty() &&
+            n.retry_cycles.empty(),
+        "hub, lookahead 1: payload before the link accepted, no event");
+}
+
+// A poisoned flit: its payload damaged upstream (marked, case 4e) or damaged on the link (not
+// marked, case 4d: accepted with LinkErrPl in cycle 5, exp 3 rcv 3, and no NACK).
+void test_poisoned() {
+  const Trace u =
+      run(0, 6, 2, 20, 60, no_inj, [](int id) { return pre_at(id, 3, pl2(), true); });
+  check(in_order(u, 20) && classes(u, 20, 3, ori::kClsPlPre) && u.rx.empty() &&
+            u.retry_cycles.empty() && u.replay_cycles.empty(),
+        "poisoned upstream: accepted as 4e, no event, retry or replay");
+  const Trace l = run(
+      0, 6, 2, 20, 60,
+      [](int c, const ori::LinkPair&) {
+        Inj i;
+        if (c == 5) i.flit = pl2();
+        return i;
+      },
+      [](int id) { return pre_at(id, 3, ori::FlitMask(), true); });
+  check(l.error.empty(), "poisoned, payload link error: no rule broken " + l.error);
+  check(in_order(l, 20) && classes(l, 20, 3, ori::kClsPlPoison),
+        "poisoned, payload link error: accepted as 4d");
+  check(l.rx.size() == 1 && l.rx[0].cycle == 5 && l.rx[0].kind == ori::kLinkErrPl &&
+            l.rx[0].exp == 3 && l.rx[0].rcv == 3,
+        "poisoned, payload link error: LinkErrPl in 5: " + evt_str(l.rx));
+  check(l.retry_cycles.empty() && l.replay_cycles.empty() && l.mark_cycles.empty(),
+        "poisoned, payload link error: no NACK, no replay, no mark");
+  check_eq(l.acc_cycles.back(), 21, "poisoned, payload link error: one flit per cycle");
+}
+
+// Errors of both kinds in one flit. Payload marked, header hit on the link in its first
+// sending (cycle 5): case 4a, LinkErrHdr and the replay of 3, 4, 5 in 8..10 as for a payload
+// link error, and the replay of 3 (marked again) accepted as 4e. Header marked, payload hit
+// on the link: case 4b, accepted, no event.
+void test_both_kinds() {
+  const Trace a = run(
+      0, 6, 2, 20, 60,
+      [](int c, const ori::LinkPair&) {
+        Inj i;
+        if (c == 5) i.flit = hdr2();
+        return i;
+      },
+      [](int id) { return pre_at(id, 3, pl2()); });
+  check(a.error.empty(), "payload marked, header link error: no rule broken " + a.error);
+  check(in_order(a, 20) && classes(a, 20, 3, ori::kClsPlPre),
+        "payload marked, header link error: 20 in order, the replay of 3 accepted as 4e");
+  check(a.rx.size() == 1 && a.rx[0].cycle == 5 && a.rx[0].kind == ori::kLinkErrHdr,
+        "payload marked, header link error: LinkErrHdr in 5: " + evt_str(a.rx));
+  check(a.retry_cycles == std::vector<int>({6}) &&
+            a.replay_cycles == std::vector<int>({8, 9, 10}),
+        "payload marked, header link error: retry in 6, replays in 8..10");
+  check(a.mark_cycles == std::vector<int>({5, 8}), "payload marked: the replay carries the mark");
+  check(a.acc_cycles.size() > 3 && a.acc_cycles[3] == 8, "payload marked: 3 accepted in 8");
+  const Trace b = run(
+      0, 6, 2, 20, 60,
+      [](int c, const ori::LinkPair&) {
+        Inj i;
+        if (c == 5) i.flit = pl2();
+        return i;
+      },
+      [](int id) { return pre_at(id, 3, hdr2()); });
+  check(in_order(b, 20) && classes(b, 20, 3, ori::kClsHdrPre) && b.rx.empty() &&
+            b.retry_cycles.empty(),
+        "header marked, payload link error: accepted as 4b, no event, no retry");
+}
+
+// A single-bit damage before the sender is not marked; a single-bit link error in the same
+// codeword makes it uncorrectable on arrival (4c: LinkErrPl, NACK), and the replay, with only
+// the first bit, is accepted (corrected downstream).
+void test_single_pre() {
+  const Trace t = run(
+      0, 6, 2, 20, 60,
+      [](int c, const ori::LinkPair&) {
+        Inj i;
+        if (c == 5) i.flit = pl1(1);
+        return i;
+      },
+      [](int id) { return pre_at(id, 3, pl1(0)); });
+  check(t.error.empty(), "single bit before the link: no rule broken " + t.error);
+  check(t.mark_cycles.empty(), "single bit before the link: never marked");
+  check(in_order(t, 20) && classes(t, 20, -1, ori::kClsGood),
+        "single bit before the link: 20 in order, all good");
+  check(t.rx.size() == 1 && t.rx[0].cycle == 5 && t.rx[0].kind == ori::kLinkErrPl,
+        "single bit before the link plus one on the link: LinkErrPl in 5: " + evt_str(t.rx));
+  check(t.retry_cycles == std::vector<int>({6}), "single bit before the link: retry in 6");
+}
+
+// Flit 4 marked (header) behind a payload link error on flit 3 (cycle 5): its first sending
+// (cycle 6, old generation) is dropped silently; its replay in cycle 9 carries the mark and is
+// accepted as 4b.
+void test_marked_replay() {
+  const Trace t = run(
+      0, 6, 2, 20, 60,
+      [](int c, const ori::LinkPair&) {
+        Inj i;
+        if (c == 5) i.flit = pl2();
+        return i;
+      },
+      [](int id) { return pre_at(id, 4, hdr2()); });
+  check(t.error.empty(), "marked replay: no rule broken " + t.error);
+  check(in_order(t, 20) && classes(t, 20, 4, ori::kClsHdrPre),
+        "marked replay: 20 in order, flit 4 accepted as 4b");
+  check(t.mark_cycles == std::vector<int>({6, 9}), "marked replay: marked in 6 and 9");
+  check_eq(t.marked, 2, "marked replay: two marked words sent");
+  check(t.rx.size() == 1 && t.retry_cycles == std::vector<int>({6}),
+        "marked replay: one event, one retry: " + evt_str(t.rx));
+}
+
+// Every flit damaged before the sender (uncorrectable payload): every flit accepted as 4e,
+// one per cycle, the link never fails (the same damage at the link register fails it:
+// test_replay_limit).
+void test_every_pre() {
+  const Trace t = run(0, 6, 2, 60, 120, no_inj, [](int) { Pre d; d.mask = pl2(); return d; });
+  bool all = static_cast<int>(t.acc_cls.size()) == 60;
+  for (int c : t.acc_cls) all = all && c == ori::kClsPlPre;
+  check(in_order(t, 60) && all, "every flit damaged before the link: 60 accepted as 4e");
+  check(t.rx.empty() && t.tx.empty() && t.retry_cycles.empty() && t.first_failed < 0,
+        "every flit damaged before the link: no event, no retry, never failed");
+  check_eq(t.acc_cycles.back(), 61, "every flit damaged before the link: one per cycle");
+}
+
+// An idle word turned into another codeword with a mark set and valid 0 (a word the sender
+// never sends): LinkErrCtrl in cycle 3 (rcv 0), a NACK and a retry in 4, as for any control
+// error on an idle word.
+void test_mark_on_idle() {
+  ori::LinkPair p(0, 6, 3, 2);
+  const uint32_t m = p.fwd_encode(0, 0, 0, true, false) ^ p.fwd_encode(0, 0, 0);
+  std::vector<Evt> rx;
+  std::vector<int> retry;
+  for (int c = 0; c < 8; c++) {
+    const ori::LinkCycleOut& o = p.eval(c == 3 ? m : 0u, ori::FlitMask(), 0);
+    if (o.rx_evt.kind != 0) rx.push_back({c, o.rx_evt.kind, o.rx_evt.exp_seq, o.rx_evt.rcv_seq});
+    if (o.perf_retry) retry.push_back(c);
+    p.commit(ori::LinkCycleIn());
+  }
+  check(rx.size() == 1 && rx[0].cycle == 3 && rx[0].kind == ori::kLinkErrCtrl && rx[0].rcv == 0,
+        "mark on an idle word: LinkErrCtrl in 3: " + evt_str(rx));
+  check(retry == std::vector<int>({4}), "mark on an idle word: retry in 4");
+}
+
 }  // namespace
 
 int main() {
@@ -335,6 +560,13 @@ int main() {
   test_bwd_failure();
   test_replay_limit();
   test_credits();
+  test_pre_hdr_pl();
+  test_poisoned();
+  test_both_kinds();
+  test_single_pre();
+  test_marked_replay();
+  test_every_pre();
+  test_mark_on_idle();
   std::printf("link model self test: %d passed, %d failed\n", g_pass, g_fail);
   return g_fail == 0 ? 0 : 1;
 }
