@@ -1,6 +1,7 @@
 // ori_link_receiver_fv: SymbiYosys harness of ori_link_receiver on the sensor-hub
 // configuration with link_retry = 1 (Depth 4). Every input is free: the arriving word (any
-// control codeword, any flit), hdr_bad_i, leave_i, disc_i and the injection; the only
+// control codeword, any flit), hdr_bad_i, hdr_poison_i, leave_i, disc_i and the injection; the
+// only
 // assumption is a reset in the first cycle. The properties are those of
 // ori_link_receiver_sva_chk. The receiver and the checker are instantiated once, here, for the
 // proof (FORMAL: immediate form) and the simulation bench (concurrent form), so that both check
@@ -12,9 +13,10 @@
 module ori_link_receiver_fv (
     input  logic                      clk_i,
     input  logic                      rst_ni,
-    input  logic               [11:0] fwd_ctrl_i,
+    input  logic               [13:0] fwd_ctrl_i,
     input  logic               [54:0] fwd_flit_i,
     input  logic                      hdr_bad_i,
+    input  logic                      hdr_poison_i,
     input  logic               [ 2:0] leave_i,
     input  logic               [ 2:0] disc_i,
     input  ori_pkg::link_inj_t        inj_i,
@@ -25,7 +27,8 @@ module ori_link_receiver_fv (
     output ori_pkg::link_evt_t        evt_o,
     output logic                      busy_o,
     output int unsigned               accepted_o,
-    output int unsigned               nacks_o
+    output int unsigned               nacks_o,
+    output int unsigned               marked_o
 );
 
   function automatic ori_pkg::cfg_t retry_cfg();
@@ -65,6 +68,7 @@ module ori_link_receiver_fv (
       .rst_ni         (rst_ni),
       .in_fwd_i       (fwd),
       .hdr_bad_i      (hdr_bad_i),
+      .hdr_poison_i   (hdr_poison_i),
       .acc_o,
       .leave_i        (leave_i),
       .disc_i         (disc_i),
@@ -93,6 +97,7 @@ module ori_link_receiver_fv (
       .fwd_ctrl_i(fwd_ctrl_i[CtrlW-1:0]),
       .fwd_flit_i(fwd.flit),
       .hdr_bad_i (hdr_bad_i),
+      .hdr_poison_i(hdr_poison_i),
       .acc_i     (acc_o),
       .leave_i   (leave_i),
       .disc_i    (disc_i),
@@ -101,7 +106,8 @@ module ori_link_receiver_fv (
       .bwd_fire_i(fire_o),
       .evt_i     (evt_o),
       .accepted_o,
-      .nacks_o
+      .nacks_o,
+      .marked_o
   );
 
 endmodule

@@ -1,5 +1,6 @@
 // ori_link_receiver_sva_chk: the properties of ori_link_receiver, stated once from the link
-// document (sections "Link words", "Receiver", "Cumulative credits") on the module's ports,
+// document (sections "Link words", "Receiver", "Cumulative credits", "Errors that enter the
+// link") on the module's ports,
 // for the SymbiYosys harness ori_link_receiver_fv (immediate form) and the simulation bench
 // dv/tests/formal_sva_link_receiver (concurrent form), through the macros of ori_fv_prop.svh.
 // The receiver's state (exp, drop, rgen, cum) is read from its backward register, which the
@@ -14,13 +15,27 @@
 //   NackNext    clean2: nack = NACK issued, or nack held without an accepted flit and without
 //               a current in-sequence idle word;
 //   AccRule     clean: acc_o exactly for a current, in-sequence flit with a good control
-//               codeword (one-hot valid), hdr_bad_i low and a payload that is not
-//               uncorrectable;
-//   EvtKind     clean: the event kind of the classification table, in its order;
+//               codeword (one-hot valid, no mark on an idle word) that is neither a header link
+//               error (hdr_bad_i without pre_hdr) nor a payload link error of a flit not
+//               poisoned (payload uncorrectable, header good, no pre_pl, hdr_poison_i low);
+//   EvtKind     clean: the event kind of the classification table, in its order (LinkErrPl
+//               also for the accepted payload link error of a poisoned flit);
+//   MarkedHdrAcc  clean: a current in-sequence flit with hdr_bad_i and pre_hdr is accepted
+//               with no event (case 4b), whatever its payload;
+//   MarkedPlAcc   clean: one with a good header, an uncorrectable payload and pre_pl is
+//               accepted with no event (case 4e), whatever its poison bit;
+//   PoisonPlAcc   clean: one with a good header, poison, an uncorrectable payload and no
+//               pre_pl is accepted with LinkErrPl (case 4d);
+//   LinkErrNack   clean: a header link error or a payload link error of a flit not poisoned
+//               is not accepted and reported (LinkErrHdr, LinkErrPl);
+//   MarkedNoNack  clean2: after a cycle with a marked or poisoned flit accepted, the
+//               generation has not toggled and nack is clear (no NACK for it);
+//   MarkIdleCtrl  clean: an idle word with a mark is a control error (LinkErrCtrl);
 //   EvtSeq      clean, with an event: exp_seq = exp, rcv_seq = the received seq (0 for
 //               LinkErrCtrl);
 //   FireRule    link_inj_fire_o = link_inj_i.bwd_arm.
-// accepted_o and nacks_o (simulation) count accepted flits and NACKs seen by the checker.
+// accepted_o and nacks_o (simulation) count accepted flits and NACKs seen by the checker,
+// marked_o accepted flits of cases 4b, 4d and 4e.
 `include "ori_fv_prop.svh"
 `include "ori_link_code.svh"
 `include "ori_assert.svh"
@@ -31,7 +46,7 @@ module ori_link_receiver_sva_chk #(
     parameter int unsigned CredW = 3,
     parameter int unsigned PlK   = 32,  // payload data bits
     parameter int unsigned FlitW = 55,  // payload codeword in the low bits
-    parameter int unsigned CtrlW = 12,  // forward control codeword {lnk, valid}
+    parameter int unsigned CtrlW = 14,  // forward control codeword {lnk, valid}
     parameter int unsigned BwdW  = 20
 ) (
     input  logic                           clk_i,
@@ -40,6 +55,7 @@ module ori_link_receiver_sva_chk #(
     input  logic               [CtrlW-1:0] fwd_ctrl_i,
     input  logic               [FlitW-1:0] fwd_flit_i,
     input  logic                           hdr_bad_i,
+    input  logic                           hdr_poison_i,
     input  logic                           acc_i,
     input  logic               [NumVc-1:0] leave_i,
     input  logic               [NumVc-1:0] disc_i,
@@ -49,10 +65,11 @@ module ori_link_receiver_sva_chk #(
     input  ori_pkg::link_evt_t             evt_i,
     // Statistics
     output int unsigned                    accepted_o,
-    output int unsigned                    nacks_o
+    output int unsigned                    nacks_o,
+    output int unsigned                    marked_o
 );
 
-  localparam int unsigned FwdK = NumVc + SeqW + 1;
+  localparam int unsigned FwdK = NumVc + SeqW + 3;
   localparam int unsigned FwdR = ori_fv_chk_w(FwdK);
   localparam int unsigned BwdK = NumVc * CredW + SeqW + 2;
   localparam int unsigned BwdR = ori_fv_chk_w(BwdK);
@@ -99,6 +116,13 @@ module ori_link_receiver_sva_chk #(
   logic               [NumVc-1:0] valid;
   logic               [ SeqW-1:0] seq_in;
   logic                           gen_in;
+  logic                           pre_hdr;
+  logic                           pre_pl;
+  logic                           flit_in;
+  logic                           hdr_link;
+  logic                           pl_link;
+  logic                           pl_nack;
+  logic                           marked_acc;
   logic               [ SeqW-1:0] exp;
   logic                           drop;
   logic                           rgen;
@@ -114,14 +138,23 @@ module ori_link_receiver_sva_chk #(
   assign valid     = fwd_ctrl_i[NumVc-1:0];
   assign seq_in    = fwd_ctrl_i[NumVc+:SeqW];
   assign gen_in    = fwd_ctrl_i[NumVc+SeqW];
+  assign pre_hdr   = fwd_ctrl_i[NumVc+SeqW+1];
+  assign pre_pl    = fwd_ctrl_i[NumVc+SeqW+2];
   assign exp       = bwd_i[SeqLo+:SeqW];
   assign drop      = bwd_i[SeqLo+SeqW];
   assign rgen      = bwd_i[SeqLo+SeqW+1];
-  assign ctrl_good = (fwd_syn == '0) && ((valid & (valid - 1'b1)) == '0);
+  assign ctrl_good = (fwd_syn == '0) && ((valid & (valid - 1'b1)) == '0) &&
+      !((valid == '0) && (pre_hdr || pre_pl));
   assign current   = !(drop && (gen_in != rgen));
   assign in_seq    = (seq_in == exp);
   assign pl_bad    = (pl_syn != '0) && !pl_col_hit;
-  assign exp_acc   = ctrl_good && current && in_seq && (valid != '0) && !hdr_bad_i && !pl_bad;
+  assign flit_in   = ctrl_good && current && in_seq && (valid != '0);
+  // Classification of a current in-sequence flit (cases 4a .. 4f of the link document).
+  assign hdr_link  = hdr_bad_i && !pre_hdr;
+  assign pl_link   = !hdr_bad_i && pl_bad && !pre_pl;
+  assign pl_nack   = pl_link && !hdr_poison_i;
+  assign exp_acc   = flit_in && !hdr_link && !pl_nack;
+  assign marked_acc = flit_in && ((hdr_bad_i && pre_hdr) || (!hdr_bad_i && pl_bad && !pl_nack));
   assign idle_ok   = ctrl_good && current && in_seq && (valid == '0);
 
   always_comb begin : classify
@@ -130,12 +163,13 @@ module ori_link_receiver_sva_chk #(
     else if (!current) exp_kind = ori_pkg::LinkErrNone;
     else if (!in_seq) exp_kind = ori_pkg::LinkErrSeq;
     else if (valid == '0) exp_kind = ori_pkg::LinkErrNone;
-    else if (hdr_bad_i) exp_kind = ori_pkg::LinkErrHdr;
-    else if (pl_bad) exp_kind = ori_pkg::LinkErrPl;
+    else if (hdr_link) exp_kind = ori_pkg::LinkErrHdr;
+    else if (pl_link) exp_kind = ori_pkg::LinkErrPl;
   end
 
+  // LinkErrPl of a poisoned flit (case 4d) is an accepted flit: no NACK.
   assign nack_issued = (exp_kind == ori_pkg::LinkErrSeq) || (exp_kind == ori_pkg::LinkErrHdr) ||
-      (exp_kind == ori_pkg::LinkErrPl) || (exp_kind == ori_pkg::LinkErrCtrl && !drop);
+      (exp_kind == ori_pkg::LinkErrPl && pl_nack) || (exp_kind == ori_pkg::LinkErrCtrl && !drop);
 
   // ------------------------------------------------------------------------------------------
   // The previous cycle (reset values: the receiver's reset state, backward word zero)
@@ -148,6 +182,7 @@ module ori_link_receiver_sva_chk #(
   logic             arm_q2;
   logic             nack_issued_q;
   logic             idle_ok_q;
+  logic             marked_acc_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin : prev_reg
     if (!rst_ni) begin
       bwd_q         <= '0;
@@ -158,6 +193,7 @@ module ori_link_receiver_sva_chk #(
       arm_q2        <= 1'b0;
       nack_issued_q <= 1'b0;
       idle_ok_q     <= 1'b0;
+      marked_acc_q  <= 1'b0;
     end else begin
       bwd_q         <= bwd_i;
       acc_q         <= acc_i;
@@ -167,6 +203,7 @@ module ori_link_receiver_sva_chk #(
       arm_q2        <= arm_q;
       nack_issued_q <= nack_issued && !arm_q;
       idle_ok_q     <= idle_ok && !arm_q;
+      marked_acc_q  <= marked_acc && !arm_q;
     end
   end
 
@@ -204,22 +241,45 @@ module ori_link_receiver_sva_chk #(
   `ORI_FV_ASSERT(EvtKind, clk_i, rst_ni, !clean || evt_i.kind == exp_kind)
   `ORI_FV_ASSERT(EvtSeq, clk_i, rst_ni, !clean || evt_seq_ok)
   `ORI_FV_ASSERT(FireRule, clk_i, rst_ni, bwd_fire_i == bwd_arm_i)
+  // Errors that enter the link: the marked and poisoned cases are accepted without a NACK,
+  // link errors are still rejected and NACKed.
+  `ORI_FV_ASSERT(MarkedHdrAcc, clk_i, rst_ni,
+                 !clean || !(flit_in && hdr_bad_i && pre_hdr) ||
+                 (acc_i && evt_i.kind == ori_pkg::LinkErrNone))
+  `ORI_FV_ASSERT(MarkedPlAcc, clk_i, rst_ni,
+                 !clean || !(flit_in && !hdr_bad_i && pl_bad && pre_pl) ||
+                 (acc_i && evt_i.kind == ori_pkg::LinkErrNone))
+  `ORI_FV_ASSERT(PoisonPlAcc, clk_i, rst_ni,
+                 !clean || !(flit_in && !hdr_bad_i && pl_bad && !pre_pl && hdr_poison_i) ||
+                 (acc_i && evt_i.kind == ori_pkg::LinkErrPl))
+  `ORI_FV_ASSERT(LinkErrNack, clk_i, rst_ni,
+                 !clean || !(flit_in && (hdr_link || pl_nack)) ||
+                 (!acc_i && (evt_i.kind == (hdr_link ? ori_pkg::LinkErrHdr :
+                                                       ori_pkg::LinkErrPl))))
+  `ORI_FV_ASSERT(MarkedNoNack, clk_i, rst_ni,
+                 !clean2 || !marked_acc_q || (rgen == bwd_q[SeqLo+SeqW+1] && !drop))
+  `ORI_FV_ASSERT(MarkIdleCtrl, clk_i, rst_ni,
+                 !clean || !((fwd_syn == '0) && (valid == '0) && (pre_hdr || pre_pl)) ||
+                 (!acc_i && evt_i.kind == ori_pkg::LinkErrCtrl))
 
 `ifndef FORMAL
   // Totals over the whole run, across resets (simulation only).
   initial begin
     accepted_o = 0;
     nacks_o    = 0;
+    marked_o   = 0;
   end
   always @(posedge clk_i) begin : stats
     if (rst_ni === 1'b1) begin
       if (acc_i) accepted_o <= accepted_o + 1;
       if (clean && nack_issued) nacks_o <= nacks_o + 1;
+      if (clean && marked_acc && acc_i) marked_o <= marked_o + 1;
     end
   end
 `else
   assign accepted_o = 0;
   assign nacks_o    = 0;
+  assign marked_o   = 0;
 `endif
 
 endmodule

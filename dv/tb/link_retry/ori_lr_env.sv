@@ -1,14 +1,16 @@
 // ori_lr_env: environment of the link-pair bench. One step per rising clock edge:
 //   1. the cycle that ended is checked: every output of both modules against the reference
 //      model's prediction for it (ori_model_link over DPI: credit_avail_o, the forward link
-//      register {lnk, valid} and its flit, enter_valid_o, both fire outputs, both event
+//      register {lnk, valid} with the marks pre_hdr, pre_pl and its flit (with the damage it
+//      was offered with), enter_valid_o, both fire outputs, both event
 //      outputs, perf_o, acc_o, the backward register); the flit the receiver accepted goes to
 //      the scoreboard (model-independent: once, in order per VC, corrected codewords) and,
 //      unless discarded, into the sink's buffer;
 //   2. the next cycle is prepared: the sink's departures and discards, the injector's flips
 //      (chosen on the model's view of the words the cycle carries), the model's outputs for
-//      the cycle, the source's grant (on the model's credit_avail) and offer, the model's
-//      end-of-cycle step; all driven for the cycle.
+//      the cycle, the source's grant (on the model's credit_avail), the damage before the
+//      sender of the granted flit (injector take_pre) and the offer (the flit as offered, its
+//      damage told to the model), the model's end-of-cycle step; all driven for the cycle.
 // Reset: reset_dut(n) holds rst_n low for n cycles; model, source, sink, scoreboard and
 // injector restart, and what was in flight is forgotten.
 //   drain(timeout, where)  stop adding traffic, wait until every expected flit was accepted,
@@ -38,7 +40,7 @@ class ori_lr_env;
   int unsigned                          quiet;
   // Prediction and inputs of the cycle being driven
   bit                                   have_pred;
-  int                                   p              [LmBwdWire+1];
+  int                                   p              [LmFwdPreMaskPl0+3];
   int                                   p_offer_id;
   int                                   p_commit;
   logic                     [NumVc-1:0] p_consume;
@@ -56,6 +58,7 @@ class ori_lr_env;
   longint unsigned                      d_rx_evt       [          8];
   longint unsigned                      d_tx_evt       [          8];
   longint unsigned                      d_fail_cycles;
+  longint unsigned                      m_acc_cls      [          7];  // model class, accepted
   longint unsigned                      inflight       [      NumVc];
   longint unsigned                      checked_cycles;
   bit                                   trace;
@@ -72,7 +75,7 @@ class ori_lr_env;
     this.h =
         ori_model_link_new(int'(cfg_index), int'(rx_depth), int'(cum_w), int'(lookahead_cycles));
     // Codeword widths of the link document: data bits plus the SECDED check bits.
-    this.fwd_w = NumVc + 3 + 1 + ori_tb_flit_pkg::secded_r(NumVc + 3 + 1);
+    this.fwd_w = NumVc + 3 + 3 + ori_tb_flit_pkg::secded_r(NumVc + 3 + 3);
     this.bwd_w = NumVc * cum_w + 3 + 2 + ori_tb_flit_pkg::secded_r(NumVc * cum_w + 3 + 2);
     this.errors = 0;
     this.mismatches = 0;
@@ -117,6 +120,7 @@ class ori_lr_env;
       d_tx_evt[k] = 0;
     end
     d_fail_cycles = 0;
+    foreach (m_acc_cls[k]) m_acc_cls[k] = 0;
     for (int v = 0; v < NumVc; v++) inflight[v] = 0;
   endfunction
 
@@ -197,6 +201,10 @@ class ori_lr_env;
       exp_flit = src.flits[p[LmFwdId]] ^ ((ori_tb_flit_pkg::flit_vec_t'(p[LmFwdFlipHdr])
           << c.pl_cw_w) | ori_tb_flit_pkg::flit_vec_t'({p[LmFwdFlipPl0+2], p[LmFwdFlipPl0+1],
                                                          p[LmFwdFlipPl0]}));
+      // The damage the flit was offered with, as the model holds it in its replay buffer.
+      exp_flit ^= (ori_tb_flit_pkg::flit_vec_t'(p[LmFwdPreMaskHdr]) << c.pl_cw_w) |
+          ori_tb_flit_pkg::flit_vec_t'({p[LmFwdPreMaskPl0+2], p[LmFwdPreMaskPl0+1],
+                                        p[LmFwdPreMaskPl0]});
       if (((vif.tx_flit ^ exp_flit) & fmask) != '0) begin
         mismatches++;
         if (mismatches <= 20) begin
@@ -260,6 +268,7 @@ class ori_lr_env;
     if (!$isunknown(vif.rx_evt.kind)) d_rx_evt[int'(vif.rx_evt.kind)]++;
     if (!$isunknown(vif.tx_evt.kind)) d_tx_evt[int'(vif.tx_evt.kind)]++;
     // Accepted flit: scoreboard and buffer, from the design's own accept
+    if (p[LmAcc] != 0 && p[LmCls] >= 0 && p[LmCls] < 7) m_acc_cls[p[LmCls]]++;
     if (vif.acc === 1'b1) begin
       v = -1;
       for (int u = 0; u < NumVc; u++) if (vif.wire_valid[u]) v = u;
@@ -288,13 +297,20 @@ class ori_lr_env;
     int               offer_id;
     int               rc;
     bit               busy;
+    logic [31:0]      pre_h;
+    ori_tb_flit_pkg::cw_vec_t pre_p;
+    ori_tb_flit_pkg::flit_vec_t offered;
     leave    = snk.leave(cyc);
     disc_sel = snk.disc_select();
     // What the cycle carries, before flips
     void'(ori_model_link_eval(h, 0, 0, 0, 0, 0, 0));
+    inj.flit_pre = ori_model_link_out(h, LmFwdPreMaskHdr) != 0 ||
+        ori_model_link_out(h, LmFwdPreMaskPl0) != 0 ||
+        ori_model_link_out(h, LmFwdPreMaskPl0 + 1) != 0 ||
+        ori_model_link_out(h, LmFwdPreMaskPl0 + 2) != 0;
     inj.flit_flipped = ori_model_link_out(h, LmFwdFlipHdr) != 0 ||
         ori_model_link_out(h, LmFwdFlipPl0) != 0 || ori_model_link_out(h, LmFwdFlipPl0 + 1) != 0 ||
-        ori_model_link_out(h, LmFwdFlipPl0 + 2) != 0;
+        ori_model_link_out(h, LmFwdFlipPl0 + 2) != 0 || inj.flit_pre;
     inj.exp_current = ori_model_link_out(h, LmCurrent) != 0 &&
         ((ori_model_link_out(h, LmFwdCtrl) >> NumVc) & 7) == ori_model_link_stat(h, LsExp);
     inj.choose(ori_model_link_out(h, LmFwdId), ori_model_link_out(h, LmReplay) != 0,
@@ -308,13 +324,27 @@ class ori_lr_env;
         int'(inj.pl_mask[95:64]),
         int'(inj.bwd_mask)
     ));
-    for (int f = 0; f <= LmBwdWire; f++) p[f] = ori_model_link_out(h, f);
+    for (int f = 0; f < LmFwdPreMaskPl0 + 3; f++) p[f] = ori_model_link_out(h, f);
     p_occupied = ori_model_link_stat(h, LsOccupied);
     p_drop     = ori_model_link_stat(h, LsExp + 1);
     src.grant(p[LmCreditAvail], consume, offer_id);
     nxt_valid = '0;
     if (offer_id >= 0) nxt_valid[src.vc_of(offer_id)] = 1'b1;
-    for (int u = 0; u < NumVc; u++) if (consume[u]) sb.expect_flit(u, src.flits[src.next_id-1]);
+    // Damage before the sender of the flit granted now; the scoreboard expects it as offered.
+    if (consume != '0) begin
+      inj.take_pre(pre_h, pre_p, cyc);
+      if (pre_h != '0 || pre_p != '0) begin
+        src.pre_hdr[src.next_id-1] = pre_h;
+        src.pre_pl[src.next_id-1]  = pre_p;
+      end
+    end
+    for (int u = 0; u < NumVc; u++) if (consume[u]) sb.expect_flit(u, src.offered(src.next_id-1));
+    if (offer_id >= 0 && src.pre_hdr.exists(offer_id)) begin
+      void'(ori_model_link_set_pre(h, int'(src.pre_hdr[offer_id]), int'(src.pre_pl[offer_id][31:0]),
+                                   int'(src.pre_pl[offer_id][63:32]),
+                                   int'(src.pre_pl[offer_id][95:64])));
+    end
+    offered = (offer_id >= 0) ? src.offered(offer_id) : '0;
     disc = '0;
     if (p[LmAcc] != 0) disc[p[LmAccVc]] = disc_sel[p[LmAccVc]];
     rc = ori_model_link_commit(
@@ -358,7 +388,7 @@ class ori_lr_env;
     // Drive the cycle
     vif.consume <= consume;
     vif.nxt_valid <= nxt_valid;
-    vif.nxt_flit <= (offer_id >= 0) ? src.flits[offer_id] : '0;
+    vif.nxt_flit <= offered;
     vif.flit_flip     <= (ori_tb_flit_pkg::flit_vec_t'(inj.flip_hdr) << c.pl_cw_w) |
         ori_tb_flit_pkg::flit_vec_t'(inj.flip_pl);
     vif.tx_inj <= '{
@@ -449,6 +479,9 @@ class ori_lr_env;
              d_rx_evt[1], d_rx_evt[2], d_rx_evt[3], d_rx_evt[4], d_tx_evt[5], d_tx_evt[6]);
     $display("%s: wire flips forward %0d backward %0d; %0d mismatches against the model", name,
              inj.wire_fwd_hits, inj.wire_bwd_hits, mismatches);
+    $display("%s: %0d flits offered with damage; accepted by class (model): 4b %0d 4d %0d 4e %0d",
+             name, inj.pre_hits, m_acc_cls[ClsHdrPre], m_acc_cls[ClsPlPoison],
+             m_acc_cls[ClsPlPre]);
   endfunction
 
   function int total_errors();

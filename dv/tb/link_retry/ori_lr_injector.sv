@@ -5,8 +5,11 @@
 // injection inputs of the cycle; after the model's end-of-cycle step, fired() counts the
 // design injections that fired. Random mode (fwd_pct, bwd_pct): in a cycle without a request,
 // a random flip of the forward words (one to three control bits, or one or two header or
-// payload bits, the latter not on a flit that already carries a flip of flit_flip_i) or of the
-// backward word (one to three bits), within the code's detection guarantee (distance 4).
+// payload bits, the latter not on a flit that already carries a flip of flit_flip_i or damage
+// from before the sender) or of the backward word (one to three bits), within the code's
+// detection guarantee (distance 4). Damage before the sender (LrPreHdr, LrPrePl, or at random
+// pre_pct percent of the granted flits: one or two bits of the header or the payload
+// codeword) is taken by take_pre() for each granted flit.
 class ori_lr_injector;
   ori_tb_flit_pkg::tb_cfg_t c;
   int unsigned fwd_w;
@@ -14,6 +17,9 @@ class ori_lr_injector;
   int unsigned nack_bit;
   int unsigned fwd_pct;
   int unsigned bwd_pct;
+  int unsigned pre_pct;
+  int unsigned pre_dbl_pct;
+  longint unsigned pre_hits;
   ori_lr_inj_req fwd_q[$];
   ori_lr_inj_req bwd_q[$];
   // Outputs of the cycle
@@ -30,7 +36,8 @@ class ori_lr_injector;
   longint unsigned wire_fwd_hits;
   longint unsigned wire_bwd_hits;
   bit exp_current;  // the cycle's flit is current and the expected one
-  bit flit_flipped;  // the cycle's flit already carries a flit_flip_i flip
+  bit flit_flipped;  // the cycle's flit already carries a flit_flip_i flip or earlier damage
+  bit flit_pre;  // the cycle's flit was offered with damage
 
   function new(ori_tb_flit_pkg::tb_cfg_t cfg, int unsigned fwd_bits, int unsigned bwd_bits,
                int unsigned nack_pos);
@@ -40,6 +47,8 @@ class ori_lr_injector;
     this.nack_bit = nack_pos;
     this.fwd_pct  = 0;
     this.bwd_pct  = 0;
+    this.pre_pct  = 0;
+    this.pre_dbl_pct = 50;
     clear();
   endfunction
 
@@ -48,6 +57,7 @@ class ori_lr_injector;
     bwd_q.delete();
     wire_fwd_hits = 0;
     wire_bwd_hits = 0;
+    pre_hits      = 0;
     clear_cycle();
   endfunction
 
@@ -80,6 +90,7 @@ class ori_lr_injector;
       LrFlitNew:    return fwd_id >= 0 && !replayed;
       LrFlitReplay: return fwd_id >= 0 && replayed;
       LrFlit:       return fwd_id >= 0;
+      LrFlitPre:    return fwd_id >= 0 && !replayed && flit_pre;
       LrIdle:       return fwd_id < 0;
       LrAck:        return !bwd[nack_bit];
       LrNack:       return bwd[nack_bit];
@@ -167,6 +178,31 @@ class ori_lr_injector;
     end else if (bwd_pct != 0 && $urandom_range(99) < bwd_pct) begin
       bwd_mask = rand_bits(bwd_w, $urandom_range(3, 1));
       wire_bwd_hits++;
+    end
+  endfunction
+
+  // Damage before the sender of a flit granted in cycle cyc: a queued LrPreHdr or LrPrePl
+  // request, else at random with pre_pct.
+  function void take_pre(output logic [31:0] hdr, output ori_tb_flit_pkg::cw_vec_t pl,
+                         input longint unsigned cyc);
+    ori_lr_inj_req r;
+    hdr = '0;
+    pl  = '0;
+    if (fwd_q.size() != 0 && (fwd_q[0].where == LrPreHdr || fwd_q[0].where == LrPrePl)) begin
+      r = fwd_q[0];
+      if (r.where == LrPreHdr) hdr = 32'(r.mask);
+      else pl = r.mask;
+      r.fired.push_back(cyc);
+      r.count--;
+      pre_hits++;
+      if (r.done()) void'(fwd_q.pop_front());
+    end else if (pre_pct != 0 && $urandom_range(99) < pre_pct) begin
+      if ($urandom_range(1) == 0) begin
+        hdr = rand_bits(c.hdr_cw_w, ($urandom_range(99) < pre_dbl_pct) ? 2 : 1);
+      end else begin
+        pl = rand_cw_bits(c.pl_cw_w, ($urandom_range(99) < pre_dbl_pct) ? 2 : 1);
+      end
+      pre_hits++;
     end
   endfunction
 

@@ -24,6 +24,7 @@ task automatic ori_lr_run_test(ori_lr_env env, string test);
     "fail":   `ORI_LR_TEST(ori_lr_fail_test)
     "inject": `ORI_LR_TEST(ori_lr_inject_test)
     "soak":   `ORI_LR_TEST(ori_lr_soak_test)
+    "prelink": `ORI_LR_TEST(ori_lr_prelink_test)
     default: begin
       $error("unknown test %s", test);
       $display("TEST FAILED");

@@ -8,14 +8,20 @@
 //   auto_pct             per cycle and VC, percentage chance of queueing a random packet of
 //                        1 to 4 flits while fewer than 8 flits wait (0: tests push themselves)
 //   idle_pct             percentage of cycles that grant nothing although a grant is allowed
+//   poison_pct           percentage of the random packets queued with the poison bit set in
+//                        every header (a packet poisoned upstream)
 //   grant(avail, ...)    one cycle: the grant, and the offer of the flit granted earlier
-// Every granted flit gets the next id; flits[id] keeps its codewords and hdr[id] its header
-// data bits for the model.
+// Every granted flit gets the next id; flits[id] keeps its clean codewords and hdr[id] its
+// header data bits for the model; pre_hdr[id], pre_pl[id] the damage (codeword flips) it is
+// offered with (the bench's injection before the sender); offered(id) is the flit as offered.
 class ori_lr_source;
   ori_tb_flit_pkg::tb_cfg_t   c;
   int unsigned                lookahead;
   int unsigned                auto_pct;
   int unsigned                idle_pct;
+  int unsigned                poison_pct;
+  logic                       [31:0] pre_hdr[int];
+  ori_tb_flit_pkg::cw_vec_t   pre_pl[int];
   ori_tb_flit_pkg::flit_vec_t queue      [NumVc]                                       [$];
   ori_tb_flit_pkg::flit_vec_t flits[int];
   int                         hdr[int];
@@ -28,6 +34,7 @@ class ori_lr_source;
     this.lookahead = lookahead_cycles;
     this.auto_pct  = 0;
     this.idle_pct  = 0;
+    this.poison_pct = 0;
     this.next_id   = 0;
     clear();
   endfunction
@@ -53,14 +60,14 @@ class ori_lr_source;
     return 1'b1;
   endfunction
 
-  function void push_packet(int unsigned v, int unsigned len);
+  function void push_packet(int unsigned v, int unsigned len, bit poison = 1'b0);
     ori_tb_flit_pkg::tb_hdr_t h;
     int unsigned              src;
     int unsigned              dst;
     src = $urandom_range(c.num_routers - 1);
     dst = $urandom_range(c.num_routers - 1);
     for (int unsigned i = 0; i < len; i++) begin
-      h = ori_tb_flit_pkg::make_hdr(i == 0, i == len - 1, 1'b0, v, dst, src);
+      h = ori_tb_flit_pkg::make_hdr(i == 0, i == len - 1, poison, v, dst, src);
       queue[v].push_back(ori_tb_flit_pkg::make_flit(
                          c, h, {$urandom, $urandom, $urandom, $urandom, $urandom}));
     end
@@ -70,7 +77,7 @@ class ori_lr_source;
     if (auto_pct == 0) return;
     for (int unsigned v = 0; v < NumVc; v++) begin
       if (queue[v].size() < 8 && $urandom_range(99) < auto_pct) begin
-        push_packet(v, $urandom_range(4, 1));
+        push_packet(v, $urandom_range(4, 1), $urandom_range(99) < poison_pct);
       end
     end
   endfunction
@@ -96,6 +103,13 @@ class ori_lr_source;
     end
     pipe_id.push_back(id);
     offer_id = pipe_id.pop_front();
+  endfunction
+
+  // The flit as offered to the sender: its clean codewords with the damage given to it.
+  function ori_tb_flit_pkg::flit_vec_t offered(int id);
+    if (!pre_hdr.exists(id)) return flits[id];
+    return flits[id] ^ ori_tb_flit_pkg::join_flit(c, ori_tb_flit_pkg::cw_vec_t'(pre_hdr[id]),
+                                                  pre_pl[id]);
   endfunction
 
   function int unsigned vc_of(int id);

@@ -15,6 +15,10 @@ package ori_lr_tb_pkg;
   localparam int LrFlipPl = 5;
   localparam int LrInjFwd = 6;
   localparam int LrInjBwd = 7;
+  // Damage of the flit granted next, before the sender (the injection site before the replay
+  // buffer: the flit is offered with it on nxt_flit_i)
+  localparam int LrPreHdr = 8;
+  localparam int LrPrePl = 9;
   // Triggers of wire flips
   localparam int LrAny = 0;
   localparam int LrFlitNew = 1;
@@ -24,6 +28,7 @@ package ori_lr_tb_pkg;
   localparam int LrAck = 5;
   localparam int LrNack = 6;
   localparam int LrReplayExp = 7;
+  localparam int LrFlitPre = 8;  // the first sending of a flit offered with damage
 
   `include "ori_lr_inj_req.sv"
   `include "ori_lr_injector.sv"
@@ -41,6 +46,7 @@ package ori_lr_tb_pkg;
   `include "ori_lr_fail_test.sv"
   `include "ori_lr_inject_test.sv"
   `include "ori_lr_soak_test.sv"
+  `include "ori_lr_prelink_test.sv"
   `include "ori_lr_run_test.sv"
 
 endpackage

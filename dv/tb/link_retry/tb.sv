@@ -3,7 +3,9 @@
 // (ori_lr_cfg_pkg), receiver depth Cfg.vc_depth, sender lookahead Lookahead (2 as at a router
 // output, 1 as at the NI injection port), joined by a wire model that XORs the bench's flip
 // masks onto both codewords and the flit. hdr_bad_i comes from the bench's own SECDED check
-// of the arriving header codeword (columns of ori_tb_flit_pkg) and the VC compare; disc_i is
+// of the arriving header codeword (columns of ori_tb_flit_pkg) and the VC compare, hdr_poison_i
+// from the poison bit of the corrected header (link document, "Errors that enter the link");
+// disc_i is
 // acc_o for the arriving flit's VC where the bench selects a discard. The bench classes
 // (ori_lr_tb_pkg) drive and check through ori_lr_if. Checks here: credits conserved (the
 // sender's credit counter plus the flits in the bench's receiver buffer equal the depth in
@@ -47,6 +49,7 @@ module tb #(
   tb_link_bwd_t wire_bwd;
   logic         acc;
   logic         hdr_bad;
+  logic         hdr_poison;
 
   // ------------------------------------------------------------------------------------------
   // Design: the pair
@@ -87,6 +90,7 @@ module tb #(
       .rst_ni         (lr.rst_n),
       .in_fwd_i       (wire_fwd),
       .hdr_bad_i      (hdr_bad),
+      .hdr_poison_i   (hdr_poison),
       .acc_o          (acc),
       .leave_i        (lr.leave),
       .disc_i         (lr.disc),
@@ -124,7 +128,9 @@ module tb #(
 
   // ------------------------------------------------------------------------------------------
   // Header check of the arriving flit (flit document, "SECDED code"): uncorrectable, or the
-  // corrected VC field differs from the valid's VC. Columns from ori_tb_flit_pkg.
+  // corrected VC field differs from the valid's VC; and the corrected header's poison bit
+  // (header {head, tail, poison, vc, dst, src}: poison above the VC field). Columns from
+  // ori_tb_flit_pkg.
   // ------------------------------------------------------------------------------------------
   logic [MaxChkW-1:0] hcol[HdrCwW];
   initial begin
@@ -148,7 +154,8 @@ module tb #(
       end
     end
     for (int unsigned v = 0; v < NumVc; v++) if (wire_fwd.valid[v]) vc_idx = 2'(v);
-    hdr_bad = (syn != '0 && !single) || (cw[2*NodeW+:2] != vc_idx);
+    hdr_bad    = (syn != '0 && !single) || (cw[2*NodeW+:2] != vc_idx);
+    hdr_poison = cw[2*NodeW+2];
   end
 
   // ------------------------------------------------------------------------------------------
@@ -239,6 +246,7 @@ module tb #(
       .fwd_ctrl_i({wire_fwd.lnk, wire_fwd.valid}),
       .fwd_flit_i(wire_fwd.flit),
       .hdr_bad_i (hdr_bad),
+      .hdr_poison_i(hdr_poison),
       .acc_i     (acc),
       .leave_i   (lr.leave),
       .disc_i    (lr.disc),

@@ -4,9 +4,12 @@
 // answers the receiver's NACKs (read from the backward word) by going back to the named number with
 // the new generation after a random delay, sends flits and idle words with correct codewords, and
 // flips random bits of the forward control codeword (1 to 3), the payload (2 bits) and hdr_bad_i in
-// a few cycles; leave_i and disc_i are random; link_inj_i.bwd_arm is set in a few cycles. Resets
-// under traffic. Fails unless flits were accepted, NACKs were issued, every event kind of the
-// receiver was seen, and no assertion failed.
+// a few cycles; it also sets the marks pre_hdr and pre_pl of a flit word (encoded into its check
+// bits) in a few cycles, and hdr_poison_i at random, so that errors that enter the link (link
+// document) are seen beside link errors; leave_i and disc_i are random; link_inj_i.bwd_arm is set
+// in a few cycles. Resets under traffic. Fails unless flits were accepted, NACKs were issued,
+// every event kind of the receiver was seen, flits of the marked and poisoned cases were accepted,
+// and no assertion failed.
 `include "ori_typedef.svh"
 `include "ori_link_code.svh"
 
@@ -33,13 +36,14 @@ module tb #(
   localparam int unsigned BwdW = $bits(tb_link_bwd_t) - NumVc;
   localparam int unsigned PlK = Cfg.flit_data_w;
   localparam int unsigned PlCwW = PlK + ori_fv_chk_w(PlK);
-  localparam int unsigned FwdK = 7;
+  localparam int unsigned FwdK = 9;
 
   logic                           clk;
   logic                           rst_n;
   tb_link_fwd_t                   fwd;
   logic               [     31:0] bwd_lnk;
   logic                           hdr_bad;
+  logic                           hdr_poison;
   logic                           acc;
   logic               [NumVc-1:0] leave;
   logic               [NumVc-1:0] disc;
@@ -49,6 +53,7 @@ module tb #(
   logic                           busy;
   int unsigned                    accepted;
   int unsigned                    nacks;
+  int unsigned                    marked;
   int unsigned                    kinds_seen[8];
 
   // The word on the wire: the control codeword {lnk, valid} and the flit, as the harness takes
@@ -56,9 +61,10 @@ module tb #(
   ori_link_receiver_fv u_fv (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .fwd_ctrl_i(12'({fwd.lnk, fwd.valid})),
+      .fwd_ctrl_i(14'({fwd.lnk, fwd.valid})),
       .fwd_flit_i(55'(fwd.flit)),
       .hdr_bad_i (hdr_bad),
+      .hdr_poison_i(hdr_poison),
       .leave_i   (leave),
       .disc_i    (disc),
       .inj_i     (inj),
@@ -68,14 +74,15 @@ module tb #(
       .evt_o     (evt),
       .busy_o    (busy),
       .accepted_o(accepted),
-      .nacks_o   (nacks)
+      .nacks_o   (nacks),
+      .marked_o  (marked)
   );
 
   function automatic logic [CtrlW-1:0] fwd_word(logic [NumVc-1:0] valid, logic [2:0] seq,
-                                                logic gen);
+                                                logic gen, logic [1:0] marks);
     logic [      FwdK-1:0] data;
     logic [CtrlW-FwdK-1:0] chk;
-    data = {gen, seq, valid};
+    data = {marks, gen, seq, valid};
     chk  = '0;
     for (int unsigned i = 0; i < FwdK; i++)
     if (data[i]) chk ^= (CtrlW - FwdK)'(ori_fv_col(FwdK, i));
@@ -106,6 +113,7 @@ module tb #(
     rst_n     = 1'b0;
     fwd       = '0;
     hdr_bad   = 1'b0;
+    hdr_poison = 1'b0;
     leave     = '0;
     disc      = '0;
     inj       = '0;
@@ -144,7 +152,8 @@ module tb #(
       end
       if (nack_wait >= 0) nack_wait--;
       valid = ($urandom_range(99) < 60) ? (NumVc'(1) << $urandom_range(NumVc - 1)) : '0;
-      ctrl  = fwd_word(valid, snd, sgen);
+      ctrl  = fwd_word(valid, snd, sgen, (valid != '0 && $urandom_range(99) < 4) ?
+                       2'($urandom_range(3, 1)) : 2'b00);
       if ($urandom_range(99) < 3) begin
         for (int unsigned b = 0; b < $urandom_range(3, 1); b++) begin
           ctrl[$urandom_range(CtrlW-1)] ^= 1'b1;
@@ -156,16 +165,17 @@ module tb #(
         fwd.flit[$urandom_range(PlCwW-1)] ^= 1'b1;
         fwd.flit[$urandom_range(PlCwW-1)] ^= 1'b1;
       end
-      hdr_bad = ($urandom_range(99) < 2);
+      hdr_bad    = ($urandom_range(99) < 2);
+      hdr_poison = ($urandom_range(99) < 10);
       if (valid != '0) snd = snd + 1'b1;
       leave        = NumVc'($urandom());
       disc         = NumVc'($urandom()) & NumVc'($urandom());
       inj.bwd_arm  = ($urandom_range(99) < 2);
       inj.bwd_mask = ori_pkg::LinkInjMaskW'(1) << $urandom_range(BwdW - 1);
     end
-    $display("accepted %0d, NACKs %0d, events ctrl %0d seq %0d hdr %0d pl %0d", accepted, nacks,
-             kinds_seen[1], kinds_seen[2], kinds_seen[3], kinds_seen[4]);
-    if (accepted < 1000 || nacks < 100 || kinds_seen[1] == 0 || kinds_seen[2] == 0 ||
+    $display("accepted %0d (marked or poisoned cases %0d), NACKs %0d, events ctrl %0d seq %0d hdr %0d pl %0d",
+             accepted, marked, nacks, kinds_seen[1], kinds_seen[2], kinds_seen[3], kinds_seen[4]);
+    if (accepted < 1000 || nacks < 100 || marked < 5 || kinds_seen[1] == 0 || kinds_seen[2] == 0 ||
         kinds_seen[3] == 0 || kinds_seen[4] == 0) begin
       $error("the stimulus did not reach accepts, NACKs and every receiver event kind");
       errors++;
