@@ -7,6 +7,7 @@ rtl/common/ori_credit_counter.sv
 rtl/common/ori_credit_return.sv
 rtl/common/ori_onehot_mux.sv
 rtl/common/ori_link_tx.sv
+rtl/common/ori_link_pre_det.sv
 rtl/common/ori_link_sender.sv
 rtl/common/ori_link_receiver.sv
 rtl/common/ori_sync.sv

@@ -3,7 +3,10 @@
 // number with the expected one and detects an uncorrectable payload (SECDED, detection only);
 // with hdr_bad_i from the header check beside it, it accepts a flit (acc_o) or rejects it and
 // returns a NACK, then drops every word of the old replay generation until the sender serves it
-// (go-back-N). Credits falling due (leave_i, disc_i) are added to per-VC cumulative counts.
+// (go-back-N). An uncorrectable codeword that the sender marked (pre_hdr, pre_pl: it was in the
+// flit before the link) and an uncorrectable payload of a poisoned flit (hdr_poison_i) are
+// accepted for the error path of the unit, not NACKed (link document, "Errors that enter the
+// link"). Credits falling due (leave_i, disc_i) are added to per-VC cumulative counts.
 // Backward word in_bwd_o.lnk = {chk, gen, nack, seq = expected, cum}: a register, loaded in
 // every cycle with the state after this cycle's decision, on the link in the next cycle.
 // Timing: acc_o and evt_o are combinational in the arrival cycle; acc_o is meant to gate
@@ -29,6 +32,7 @@ module ori_link_receiver #(
     // Arriving link word and the verdict on it
     input  link_fwd_t                      in_fwd_i,
     input  logic                           hdr_bad_i,        // header uncorrectable or wrong VC
+    input  logic                           hdr_poison_i,     // corrected header's poison bit
     output logic                           acc_o,            // the arriving flit is accepted
     // Credits falling due in this cycle, per VC
     input  logic               [NumVc-1:0] leave_i,          // a flit left the buffer
@@ -66,22 +70,28 @@ module ori_link_receiver #(
   `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == BwdCwW + NumVc)
   `ORI_ASSERT_INIT(DepthFits, Depth < (1 << CredW))
   `ORI_ASSERT_INIT(BwdMaskFits, BwdCwW <= InjW)
+  `ORI_ASSERT_INIT(FwdFields, FwdDataW == NumVc + SeqW + 3)
 
   // ------------------------------------------------------------------------------------------
-  // Forward control check: recompute the check bits of {gen, seq, valid}
+  // Forward control check: recompute the check bits of {pre_pl, pre_hdr, gen, seq, valid}
   // ------------------------------------------------------------------------------------------
   logic [FwdCwW-1:0] fwd_cw;
   logic [FwdCwW-1:0] fwd_cw_calc;
   logic [ NumVc-1:0] in_valid;
   logic [  SeqW-1:0] in_seq;
   logic              in_gen;
+  logic              in_pre_hdr;
+  logic              in_pre_pl;
   logic              ctrl_bad;
   logic              valid_multi;
+  logic              pre_idle;
 
-  assign fwd_cw   = {in_fwd_i.lnk, in_fwd_i.valid};
-  assign in_valid = fwd_cw[NumVc-1:0];
-  assign in_seq   = fwd_cw[NumVc+:SeqW];
-  assign in_gen   = fwd_cw[NumVc+SeqW];
+  assign fwd_cw     = {in_fwd_i.lnk, in_fwd_i.valid};
+  assign in_valid   = fwd_cw[NumVc-1:0];
+  assign in_seq     = fwd_cw[NumVc+:SeqW];
+  assign in_gen     = fwd_cw[NumVc+SeqW];
+  assign in_pre_hdr = fwd_cw[NumVc+SeqW+1];
+  assign in_pre_pl  = fwd_cw[NumVc+SeqW+2];
 
   ori_secded_enc #(
       .DataW(FwdDataW)
@@ -94,8 +104,11 @@ module ori_link_receiver #(
   logic unused_fwd_calc;
   assign unused_fwd_calc = ^fwd_cw_calc[FwdDataW-1:0];
 
+  // An idle word with a mark set is a word the sender never sends.
   assign valid_multi = (in_valid & (in_valid - NumVc'(1))) != '0;
-  assign ctrl_bad = (fwd_cw_calc[FwdCwW-1:FwdDataW] != fwd_cw[FwdCwW-1:FwdDataW]) || valid_multi;
+  assign pre_idle = (in_valid == '0) && (in_pre_hdr || in_pre_pl);
+  assign ctrl_bad = (fwd_cw_calc[FwdCwW-1:FwdDataW] != fwd_cw[FwdCwW-1:FwdDataW]) || valid_multi ||
+      pre_idle;
 
   // ------------------------------------------------------------------------------------------
   // Payload check, detection only: the correction of an accepted flit stays with the unit.
@@ -135,11 +148,22 @@ module ori_link_receiver #(
   logic            good;
   logic            nack_new;
   logic            leave_drop;
+  logic            hdr_link;  // case 4a: header damaged on the link
+  logic            pl_link;  // cases 4c, 4d: payload damaged on the link
+  logic            pl_nack;  // case 4c: payload damaged on the link, flit not poisoned
+
+  // Classification of a flit on its codewords (link document, "Receiver", step 4): a mark
+  // says the codeword was already uncorrectable when the flit entered the link; the payload
+  // is not examined behind a marked bad header, and poison is trusted only behind a header
+  // that is not bad.
+  assign hdr_link = hdr_bad_i && !in_pre_hdr;
+  assign pl_link  = !hdr_bad_i && pl_bad && !in_pre_pl;
+  assign pl_nack  = pl_link && !hdr_poison_i;
 
   assign is_flit  = in_valid != '0;
   assign current  = !ctrl_bad && (!drop_q || (in_gen == rgen_q));
   assign in_order = (in_seq == exp_q);
-  assign good     = current && is_flit && in_order && !hdr_bad_i && !pl_bad;
+  assign good     = current && is_flit && in_order && !hdr_link && !pl_nack;
 
   // A new NACK: a control failure outside a drop, or a current word that shows a loss or a
   // damaged flit. Under a drop a control failure waits for the next current word.
@@ -151,7 +175,7 @@ module ori_link_receiver #(
     end else if (current) begin
       if (!in_order) begin
         nack_new = 1'b1;
-      end else if (is_flit && (hdr_bad_i || pl_bad)) begin
+      end else if (is_flit && (hdr_link || pl_nack)) begin
         nack_new = 1'b1;
       end else begin
         leave_drop = drop_q;
@@ -197,9 +221,9 @@ module ori_link_receiver #(
       evt_o.kind = ori_pkg::LinkErrCtrl;
     end else if (current && !in_order) begin
       evt_o.kind = ori_pkg::LinkErrSeq;
-    end else if (current && is_flit && hdr_bad_i) begin
+    end else if (current && is_flit && hdr_link) begin
       evt_o.kind = ori_pkg::LinkErrHdr;
-    end else if (current && is_flit && pl_bad) begin
+    end else if (current && is_flit && pl_link) begin
       evt_o.kind = ori_pkg::LinkErrPl;
     end
   end
@@ -304,5 +328,22 @@ module ori_link_receiver #(
               (drop_q && !ctrl_bad && (in_gen != rgen_q)) |-> (!acc_o && !nack_new && !leave_drop),
               clk_i, rst_ni)
   `ORI_ASSERT(AccOnlyOneVc, acc_o |-> $onehot(in_valid), clk_i, rst_ni)
+  // Errors that enter the link: a marked bad codeword and a bad payload of a poisoned flit are
+  // accepted and never NACKed; only a header or payload damaged on the link is NACKed.
+  `ORI_ASSERT(PreHdrAccepted,
+              (current && is_flit && in_order && hdr_bad_i && in_pre_hdr) |-> (acc_o && !nack_new),
+              clk_i, rst_ni)
+  `ORI_ASSERT(
+      PrePlAccepted,
+      (current && is_flit && in_order && !hdr_bad_i && pl_bad && (in_pre_pl || hdr_poison_i)) |-> (acc_o && !nack_new),
+      clk_i, rst_ni)
+  `ORI_ASSERT(FlitNackOnlyLink,
+              (nack_new && !ctrl_bad && in_order && is_flit) |-> (hdr_link || pl_nack), clk_i,
+              rst_ni)
+  // A link event with an accepted flit is only a payload damaged on the link of a poisoned flit.
+  `ORI_ASSERT(
+      AccEventOnlyPoisonPl,
+      (acc_o && (evt_o.kind != ori_pkg::LinkErrNone)) |-> (pl_link && hdr_poison_i && (evt_o.kind == ori_pkg::LinkErrPl)),
+      clk_i, rst_ni)
 
 endmodule

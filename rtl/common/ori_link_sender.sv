@@ -1,7 +1,7 @@
 // ori_link_sender: sending end of the link layer with retry (link document, "Sender").
-// Link register out_fwd_o = {lnk = {chk, gen, seq}, flit, valid}; replay buffer of
-// ori_pkg::LinkReplayDepth entries in flops (index = sequence number modulo the depth),
-// written beside the link register; go-back-N replay on a NACK of a new generation; the
+// Link register out_fwd_o = {lnk = {chk, pre_pl, pre_hdr, gen, seq}, flit, valid}; replay
+// buffer of ori_pkg::LinkReplayDepth entries in flops (index = sequence number modulo the
+// depth), written beside the link register; go-back-N replay on a NACK of a new generation; the
 // backward word's check, cumulative credits and acknowledgement; one credit counter per VC
 // (reset to Depth, the receiver's buffer depth).
 // Timing: a flit offered on nxt_* in cycle t is in the link register from t+1 unless a replay
@@ -10,6 +10,12 @@
 // from t+1 (the first replayed flit is on the link in t+2).
 // Handshake: consume_i[v] only with credit_avail_o[v] (credit and replay-buffer room, register
 // decodes); the matching flit follows on nxt_* Lookahead - 1 cycles later (asserted).
+// Errors that enter the link (link document): a detector beside the replay-buffer write marks
+// a new flit whose header or payload codeword is uncorrectable as offered (pre_hdr, pre_pl);
+// the marks are kept in its entry and sent, under the control check bits, with every sending.
+// Its path is in the cycle before the link register (stage 2 of the router), never stage 1.
+// With PreExt set the unit gives the marks on nxt_pre_i instead (the NI injection port, whose
+// offered flit is an encoder output: only its injection mask can make it uncorrectable).
 // Injection: flit_flip_i on the flit entering the link register (enter_valid_o names its VC);
 // link_inj_i.fwd_mask on the control codeword of a word carrying a flit, link_inj_fire_o in
 // that cycle. The replay buffer keeps the flit as offered.
@@ -22,6 +28,7 @@ module ori_link_sender #(
     parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
     parameter  int unsigned   Depth      = 6,
     parameter  int unsigned   Lookahead  = 2,
+    parameter  bit            PreExt     = 1'b0,
     parameter  type           flit_t     = logic,
     parameter  type           link_fwd_t = logic,
     parameter  type           link_bwd_t = logic,
@@ -36,6 +43,7 @@ module ori_link_sender #(
     // New flit, Lookahead - 1 cycles after its grant
     input  logic                [NumVc-1:0] nxt_valid_i,      // one-hot0 VC
     input  flit_t                           nxt_flit_i,
+    input  logic                [      1:0] nxt_pre_i = '0,   // PreExt: {pre_pl, pre_hdr}
     // Injection on the link register
     input  flit_t                           flit_flip_i,      // XOR on the entering flit
     output logic                [NumVc-1:0] enter_valid_o,    // VC of the entering flit
@@ -79,10 +87,18 @@ module ori_link_sender #(
   `ORI_ASSERT_INIT(SeqSpace, (1 << SeqW) >= 2 * RbDepth)
   `ORI_ASSERT_INIT(DepthFits, (Depth >= 1) && (Depth < (1 << CredW)))
   `ORI_ASSERT_INIT(FwdMaskFits, FwdCwW <= InjW)
+  `ORI_ASSERT_INIT(FwdFields, FwdDataW == NumVc + SeqW + 3)
+
+  // Marks of a flit: {pre_pl, pre_hdr}, the order of the control codeword.
+  typedef struct packed {
+    logic pl;
+    logic hdr;
+  } pre_t;
 
   typedef struct packed {
     flit_t            flit;
     logic [NumVc-1:0] vc;
+    pre_t             pre;
   } entry_t;
 
   // ------------------------------------------------------------------------------------------
@@ -152,6 +168,30 @@ module ori_link_sender #(
   assign progress        = bwd_good && ((b_seq != ack_q) || (wr_q == ack_q));
 
   // ------------------------------------------------------------------------------------------
+  // Detector beside the replay-buffer write (link document, "Errors that enter the link"): an
+  // uncorrectable header or payload codeword in the flit as offered. Detection only: the
+  // corrected outputs are not used (synthesis removes the correction).
+  // ------------------------------------------------------------------------------------------
+  pre_t nxt_pre;
+
+  if (PreExt) begin : g_pre_ext
+    assign nxt_pre = (nxt_valid_i != '0) ? pre_t'(nxt_pre_i) : '0;
+  end else begin : g_pre_det
+    ori_link_pre_det #(
+        .Cfg   (Cfg),
+        .flit_t(flit_t)
+    ) u_pre_det (
+        .flit_i   (nxt_flit_i),
+        .valid_i  (nxt_valid_i != '0),
+        .pre_hdr_o(nxt_pre.hdr),
+        .pre_pl_o (nxt_pre.pl)
+    );
+
+    logic unused_pre_i;
+    assign unused_pre_i = ^nxt_pre_i;
+  end
+
+  // ------------------------------------------------------------------------------------------
   // Replay buffer and link register source: a pending entry first, else the new flit.
   // ------------------------------------------------------------------------------------------
   entry_t [RbDepth-1:0] rb_q;
@@ -162,6 +202,7 @@ module ori_link_sender #(
   logic                 enter_any;
   logic                 is_replay;
   flit_t                enter_flit;
+  pre_t                 enter_pre;
 
   assign snd_idx  = snd_q[IdxW-1:0];
   assign wr_idx   = wr_q[IdxW-1:0];
@@ -171,7 +212,7 @@ module ori_link_sender #(
   for (genvar e = 0; e < RbDepth; e++) begin : g_entry
     always_ff @(posedge clk_i) begin : entry_reg
       if (new_any && (wr_idx == IdxW'(e))) begin
-        rb_q[e] <= '{flit: nxt_flit_i, vc: nxt_valid_i};
+        rb_q[e] <= '{flit: nxt_flit_i, vc: nxt_valid_i, pre: nxt_pre};
       end
     end
   end
@@ -180,9 +221,11 @@ module ori_link_sender #(
     if (pend) begin
       enter_valid_o = rb_front.vc;
       enter_flit    = rb_front.flit;
+      enter_pre     = rb_front.pre;
     end else begin
       enter_valid_o = nxt_valid_i;
       enter_flit    = nxt_flit_i;
+      enter_pre     = nxt_pre;
     end
   end
 
@@ -222,24 +265,40 @@ module ori_link_sender #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Link register: control codeword {chk, gen, seq, valid} (reset: the all-zero codeword, an
-  // idle word with sequence 0) and the flit (datapath, loaded with a flit).
+  // Link register: control codeword {chk, pre_pl, pre_hdr, gen, seq, valid} (reset: the
+  // all-zero codeword, an idle word with sequence 0) and the flit (datapath, loaded with a
+  // flit). The code is linear, so the codeword is encoded in two halves and XORed: the marks,
+  // the late inputs (from the detector), pass one XOR level after their constant columns into
+  // the check bits; the other fields are register decodes encoded beside the detector.
   // ------------------------------------------------------------------------------------------
-  logic  [FwdDataW-1:0] fwd_data;
+  logic  [FwdDataW-1:0] fwd_data_base;
+  logic  [FwdDataW-1:0] fwd_data_pre;
+  logic  [  FwdCwW-1:0] fwd_cw_base;
+  logic  [  FwdCwW-1:0] fwd_cw_pre;
   logic  [  FwdCwW-1:0] fwd_cw;
   logic  [  FwdCwW-1:0] fwd_flip;
   logic  [  FwdCwW-1:0] ctl_q;
   flit_t                flit_q;
   logic                 rep_q;
 
-  assign fwd_data = {sgen_q, snd_q, enter_valid_o};
+  assign fwd_data_base = {2'b00, sgen_q, snd_q, enter_valid_o};
+  assign fwd_data_pre  = {enter_pre, (FwdDataW - 2)'(0)};
 
   ori_secded_enc #(
       .DataW(FwdDataW)
   ) u_fwd_enc (
-      .data_i(fwd_data),
-      .cw_o  (fwd_cw)
+      .data_i(fwd_data_base),
+      .cw_o  (fwd_cw_base)
   );
+
+  ori_secded_enc #(
+      .DataW(FwdDataW)
+  ) u_pre_enc (
+      .data_i(fwd_data_pre),
+      .cw_o  (fwd_cw_pre)
+  );
+
+  assign fwd_cw          = fwd_cw_base ^ fwd_cw_pre;
 
   assign link_inj_fire_o = link_inj_i.fwd_arm && enter_any;
   assign fwd_flip        = link_inj_fire_o ? link_inj_i.fwd_mask[FwdCwW-1:0] : '0;
@@ -431,6 +490,26 @@ module ori_link_sender #(
   `ORI_ASSERT(HiInWindow, (hi_q - ack_q) <= level, clk_i, rst_ni)
   `ORI_ASSERT(ReplayOnlyPending, is_replay |-> pend, clk_i, rst_ni)
   `ORI_ASSERT(FireWithWord, link_inj_fire_o |-> (enter_valid_o != '0), clk_i, rst_ni)
+  // Marks go only with a flit, and every sending of a flit carries the detector's verdict on
+  // the flit as it was offered (the entry holds both unchanged).
+  `ORI_ASSERT(PreOnlyWithFlit, (enter_pre != '0) |-> (enter_valid_o != '0), clk_i, rst_ni)
+  `ORI_ASSERT(CtlPreOnlyWithFlit, (ctl_q[FwdDataW-1-:2] != '0) |-> (ctl_q[NumVc-1:0] != '0), clk_i,
+              rst_ni)
+`ifndef SYNTHESIS
+  pre_t enter_pre_chk;
+
+  ori_link_pre_det #(
+      .Cfg   (Cfg),
+      .flit_t(flit_t)
+  ) u_pre_det_chk (
+      .flit_i   (enter_flit),
+      .valid_i  (enter_any),
+      .pre_hdr_o(enter_pre_chk.hdr),
+      .pre_pl_o (enter_pre_chk.pl)
+  );
+
+  `ORI_ASSERT(PreMatchesFlit, enter_any |-> (enter_pre == enter_pre_chk), clk_i, rst_ni)
+`endif
   `ORI_ASSERT(FailedSticky, failed_q |=> failed_q, clk_i, rst_ni)
   `ORI_ASSERT(FailOnce, fail_now |-> !failed_q, clk_i, rst_ni)
   // Every backward word that returns credits, acknowledges flits or is bad raises wake_o.

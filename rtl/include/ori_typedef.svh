@@ -10,8 +10,8 @@
 // injection and the source on ejection; poison is ignored on injection.
 // Flit as it travels: {hdr_chk, hdr, pl_chk, payload}. The header codeword is
 // {hdr_chk, hdr} and the payload codeword {pl_chk, payload}, data in the low bits.
-// Link words (link document, "Link words"): link_fwd_t.lnk = {chk, gen, seq}, so the forward
-// control codeword is {lnk, valid}; link_bwd_t.lnk is the backward codeword. With
+// Link words (link document, "Link words"): link_fwd_t.lnk = {chk, pre_pl, pre_hdr, gen, seq},
+// so the forward control codeword is {lnk, valid}; link_bwd_t.lnk is the backward codeword. With
 // cfg.link_retry = 0 each lnk field is one bit, driven 0 and read by nothing; with
 // cfg.link_retry = 1 link_bwd_t.credit is driven 0 and read by nothing.
 `ifndef ORI_TYPEDEF_SVH

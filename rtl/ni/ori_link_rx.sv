@@ -14,8 +14,9 @@
 // Handshake: none; the sender's credit guarantees buffer space, so a valid flit is always
 // either accepted or discarded in the cycle it arrives.
 // Link layer (Cfg.link_retry, link document, "Receiver"): hdr_bad_o (uncorrectable header or
-// a vc field that disagrees with the valid bit, on the word as received) goes to the link
-// receiver, and only a flit it accepts (lnk_acc_i) enters the state machine; a rejected flit
+// a vc field that disagrees with the valid bit, on the word as received) and hdr_poison_o (the
+// corrected poison bit) go to the link receiver, and only a flit it accepts (lnk_acc_i) enters
+// the state machine (with an uncorrectable header too, when the sender marked it); a rejected flit
 // is neither accepted nor discarded here and raises no event. Without the link layer
 // lnk_acc_i is ignored.
 `include "ori_assert.svh"
@@ -35,6 +36,7 @@ module ori_link_rx #(
     input  link_fwd_t                     in_fwd_i,
     // Link layer: header verdict out, the receiver's acceptance in (late)
     output logic                          hdr_bad_o,
+    output logic                          hdr_poison_o,  // corrected poison bit
     input  logic                          lnk_acc_i,
     // Accepted flit: header corrected or rebuilt, payload as received
     output logic              [NumVc-1:0] acc_valid_o,
@@ -116,11 +118,11 @@ module ori_link_rx #(
 
   // The link-layer field is the link receiver's (ori_link_receiver), checked beside this one.
   logic unused_lnk;
-  assign unused_lnk = ^in_fwd_i.lnk;
+  assign unused_lnk   = ^in_fwd_i.lnk;
 
-  // The poison bit plays no part in the arrival decision; it travels in the codeword.
-  logic unused_hdr_poison;
-  assign unused_hdr_poison = hdr_corr.poison;
+  // The poison bit plays no part in the arrival decision; it travels in the codeword. The link
+  // receiver reads it: a bad payload of a poisoned flit is no reason for a NACK.
+  assign hdr_poison_o = hdr_corr.poison;
 
   // VC index of the one-hot valid; the header's vc field must agree with it.
   logic [VcW-1:0] vc_idx;

@@ -73,6 +73,7 @@ module ori_ni_eject #(
   logic              acc_clean;
   logic  [NumVc-1:0] disc;
   logic              hdr_bad;
+  logic              hdr_poison;
   logic              lnk_acc;
 
   ori_link_rx #(
@@ -83,16 +84,17 @@ module ori_ni_eject #(
       .flit_t    (flit_t),
       .link_fwd_t(link_fwd_t)
   ) u_link_rx (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_fwd_i   (in_fwd_i),
-      .hdr_bad_o  (hdr_bad),
-      .lnk_acc_i  (lnk_acc),
-      .acc_valid_o(acc_valid),
-      .acc_flit_o (acc_flit),
-      .acc_clean_o(acc_clean),
-      .disc_o     (disc),
-      .hdr_err_o  (hdr_err_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_fwd_i    (in_fwd_i),
+      .hdr_bad_o   (hdr_bad),
+      .hdr_poison_o(hdr_poison),
+      .lnk_acc_i   (lnk_acc),
+      .acc_valid_o (acc_valid),
+      .acc_flit_o  (acc_flit),
+      .acc_clean_o (acc_clean),
+      .disc_o      (disc),
+      .hdr_err_o   (hdr_err_o)
   );
 
   // The ejection buffer is written in the arrival cycle whether or not the header needed
@@ -209,6 +211,7 @@ module ori_ni_eject #(
         .rst_ni         (rst_ni),
         .in_fwd_i       (in_fwd_i),
         .hdr_bad_i      (hdr_bad),
+        .hdr_poison_i   (hdr_poison),
         .acc_o          (lnk_acc),
         .leave_i        (pop),
         .disc_i         (disc),
@@ -245,7 +248,7 @@ module ori_ni_eject #(
     assign link_inj_fire_o = 1'b0;
 
     logic unused_lnk;
-    assign unused_lnk = hdr_bad ^ (^link_inj_i) ^ (^in_fwd_i.lnk);
+    assign unused_lnk = hdr_bad ^ hdr_poison ^ (^link_inj_i) ^ (^in_fwd_i.lnk);
   end
 
   // ------------------------------------------------------------------------------------------

@@ -10,10 +10,14 @@
 // the packer presents each class's packet as consecutive flits head ... tail (asserted).
 // Credits: one ori_credit_counter per VC, reset to Cfg.vc_depth (the router's input buffer); a
 // credit on out_bwd_i is usable in the cycle it arrives.
-// Error injection (reliability document): while inj_i.arm, the granted flit of VC inj_i.vc has
-// the masked codeword bits flipped after encoding, as it enters the link register; inj_fire_o
-// is set in that cycle (combinational from the grant). Mask bits beyond the codewords are
-// ignored; valid and credits are never touched.
+// Error injection (reliability document): while inj_i.arm, a flit of VC inj_i.vc has the
+// masked codeword bits flipped after encoding: site 0 (inj_i.pre clear) as it enters the link
+// register, site 1 (pre set, link layer only) as the granted flit is offered to the sender,
+// before its replay buffer; inj_fire_o is set in that cycle (combinational from the grant or
+// the sender's choice). Mask bits beyond the codewords are ignored; valid and credits are never
+// touched. Site 1 marks (link document, "Errors that enter the link"): the encoder output is a
+// codeword, so the flipped flit's syndrome is the mask's; the marks come from a decode of the
+// masks (registers), off the grant and encode path.
 // idle_o: class queues empty, link register empty, no inj_valid_i and no credit arriving (for
 // the NI clock gate: no register of this side changes at the next edge).
 // Link layer (Cfg.link_retry, link document): ori_link_sender (Lookahead 1) holds the credit
@@ -209,16 +213,23 @@ module ori_ni_inject #(
   // ------------------------------------------------------------------------------------------
   // enter_vc: the VC of the flit entering the link register (the grant, or with the link
   // layer the sender's choice, which may be a replayed flit).
+  // Site 1 compares with the grant (the flit offered to the sender); without the link layer
+  // both sites are the link register.
   logic  [NumVc-1:0] inj_vc_sel;
   logic  [NumVc-1:0] enter_vc;
+  logic  [NumVc-1:0] site_vc;
+  logic              site_pre;
   flit_t             inj_flip;
   flit_t             enc_flit;
+
+  assign site_pre = Cfg.link_retry && inj_i.pre;
+  assign site_vc  = site_pre ? gnt : enter_vc;
 
   always_comb begin : inj_select
     for (int unsigned v = 0; v < NumVc; v++) begin
       inj_vc_sel[v] = (inj_i.vc == $bits(inj_i.vc)'(v));
     end
-    inj_fire_o = inj_i.arm && ((enter_vc & inj_vc_sel) != '0);
+    inj_fire_o = inj_i.arm && ((site_vc & inj_vc_sel) != '0);
   end
 
   always_comb begin : inj_apply
@@ -252,10 +263,37 @@ module ori_ni_inject #(
   logic lnk_busy;
 
   if (Cfg.link_retry) begin : g_lnk
+    // Site 1: the flip goes into the flit as offered, and its marks are the decoder flags of
+    // the masks (equal to those of the flipped codeword, whose syndrome is the mask's).
+    flit_t       nxt_flit;
+    flit_t       reg_flip;
+    logic  [1:0] nxt_pre;
+    flit_t       mask_flit;
+
+    assign nxt_flit = site_pre ? (enc_flit ^ inj_flip) : enc_flit;
+    assign reg_flip = site_pre ? flit_t'('0) : inj_flip;
+
+    always_comb begin : mask_build
+      mask_flit                             = '0;
+      {mask_flit.hdr_chk, mask_flit.hdr}    = inj_i.hdr_mask[HdrCwW-1:0];
+      {mask_flit.pl_chk, mask_flit.payload} = inj_i.pl_mask[PlCwW-1:0];
+    end
+
+    ori_link_pre_det #(
+        .Cfg   (Cfg),
+        .flit_t(flit_t)
+    ) u_mask_det (
+        .flit_i   (mask_flit),
+        .valid_i  (site_pre && inj_fire_o),
+        .pre_hdr_o(nxt_pre[0]),
+        .pre_pl_o (nxt_pre[1])
+    );
+
     ori_link_sender #(
         .Cfg       (Cfg),
         .Depth     (Cfg.vc_depth),
         .Lookahead (1),
+        .PreExt    (1'b1),
         .flit_t    (flit_t),
         .link_fwd_t(link_fwd_t),
         .link_bwd_t(link_bwd_t)
@@ -265,8 +303,9 @@ module ori_ni_inject #(
         .consume_i      (gnt),
         .credit_avail_o (credit_avail),
         .nxt_valid_i    (gnt),
-        .nxt_flit_i     (enc_flit),
-        .flit_flip_i    (inj_flip),
+        .nxt_flit_i     (nxt_flit),
+        .nxt_pre_i      (nxt_pre),
+        .flit_flip_i    (reg_flip),
         .enter_valid_o  (enter_vc),
         .link_inj_i     (link_inj_i),
         .link_inj_fire_o(link_inj_fire_o),
@@ -323,7 +362,8 @@ module ori_ni_inject #(
   `ORI_ASSERT(GntHasCredit, (gnt & ~credit_avail) == '0, clk_i, rst_ni)
   `ORI_ASSERT(GntHasFlit, (gnt & ~front_valid) == '0, clk_i, rst_ni)
   `ORI_ASSERT(GntValidAgrees, gnt_valid == (|gnt), clk_i, rst_ni)
-  `ORI_ASSERT(FireWithFlit, inj_fire_o |-> (enter_vc != '0), clk_i, rst_ni)
+  `ORI_ASSERT(FireWithFlit, inj_fire_o |-> (site_vc != '0), clk_i, rst_ni)
+  `ORI_ASSERT(PreFireGrant, (inj_fire_o && site_pre) |-> gnt_valid, clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(InjValidKnown, inj_valid_i, clk_i, rst_ni)
   if (!Cfg.link_retry) begin : g_credit_known
     `ORI_ASSERT_KNOWN(CreditKnown, out_bwd_i.credit, clk_i, rst_ni)

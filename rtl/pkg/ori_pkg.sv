@@ -378,8 +378,10 @@ package ori_pkg;
     logic [NodeDataW-1:0] data;   // write data, or read data in a response
   } chain_t;
 
-  // Error injection at an output link register (reliability specification): flip the masked
-  // codeword bits of the next flit (or every flit) of VC vc while arm is set.
+  // Error injection at an output port (reliability specification): flip the masked codeword
+  // bits of the next flit (or every flit) of VC vc while arm is set, at the output link register
+  // (pre = 0) or, with the link layer, before the replay buffer (pre = 1; without the link layer
+  // both sites are the link register).
   localparam int unsigned InjHdrMaskW = 32;
   localparam int unsigned InjPlMaskW = 128;
 
@@ -388,6 +390,7 @@ package ori_pkg;
     logic [1:0]             vc;
     logic [InjHdrMaskW-1:0] hdr_mask;  // header codeword bits, {hdr_chk, hdr}
     logic [InjPlMaskW-1:0]  pl_mask;   // payload codeword bits, {pl_chk, payload}
+    logic                   pre;       // site: 0 link register, 1 before the replay buffer
   } inj_t;
 
   // Router node registers: route table entry (dest, phase) at RouteTblBase + 4*(2*dest+phase).
@@ -467,9 +470,9 @@ package ori_pkg;
     return $clog2(depth + 1);
   endfunction
 
-  // Forward control codeword {chk, gen, seq, valid}.
+  // Forward control codeword {chk, pre_pl, pre_hdr, gen, seq, valid}.
   function automatic int unsigned link_fwd_data_w(input cfg_t cfg);
-    return num_vc(cfg) + LinkSeqW + 1;
+    return num_vc(cfg) + LinkSeqW + 3;
   endfunction
 
   function automatic int unsigned link_fwd_cw_w(input cfg_t cfg);

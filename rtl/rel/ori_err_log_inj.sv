@@ -1,13 +1,14 @@
 // ori_err_log_inj: error-injection registers of one error log node (reliability document,
 // "Error injection"). Per present injection port p (router output ports 0 .. NumPorts-1, then
-// the NI injection port) INJ_CTRL {vc, every, arm}, INJ_HDR_MASK and INJ_PL_MASK0..3, driven
+// the NI injection port) INJ_CTRL {pre, vc, every, arm}, INJ_HDR_MASK and INJ_PL_MASK0..3, driven
 // onto inj_o[p] as ori_pkg::inj_t. Only the mask bits of the configuration's codeword widths
 // are stored (the datapath ignores the others); the other bits read zero. Registers of absent
 // ports are not built: they read zero and ignore writes.
 // Writes: wr_i for one cycle with the port and word, taking effect from the next cycle.
 // inj_fire_i[p] is the datapath's pulse for a flipped flit, combinational in the cycle the
-// flit enters its link register; it clears arm at the end of that cycle unless every is set,
-// so the flit of the next cycle is not flipped. A register write in the same cycle wins.
+// flit enters its link register (site 0) or is offered to the sender (site 1, pre); it clears
+// arm at the end of that cycle unless every is set, so the flit of the next cycle is not
+// flipped. A register write in the same cycle wins.
 // Read: rd_data_o is combinational from the port and word. Registers reset to zero.
 `include "ori_assert.svh"
 
@@ -102,6 +103,7 @@ module ori_err_log_inj #(
         inj_o[p]          = '0;
         inj_o[p].arm      = ctrl_q.arm;
         inj_o[p].vc       = ctrl_q.vc;
+        inj_o[p].pre      = ctrl_q.pre;
         inj_o[p].hdr_mask = HdrMaskW'(hdr_mask_q);
         inj_o[p].pl_mask  = PlMaskW'(pl_mask_q);
       end

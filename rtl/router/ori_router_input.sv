@@ -95,6 +95,7 @@ module ori_router_input #(
   logic              [NumVc-1:0] arr_disc;
   ori_pkg::err_evt_t             arr_evt;
   logic                          arr_hdr_bad;
+  logic                          arr_hdr_poison;
   logic                          lnk_acc;
 
   ori_link_rx #(
@@ -105,16 +106,17 @@ module ori_router_input #(
       .flit_t    (flit_t),
       .link_fwd_t(link_fwd_t)
   ) u_link_rx (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_fwd_i   (in_fwd_i),
-      .hdr_bad_o  (arr_hdr_bad),
-      .lnk_acc_i  (lnk_acc),
-      .acc_valid_o(acc_valid),
-      .acc_flit_o (acc_flit),
-      .acc_clean_o(acc_clean),
-      .disc_o     (arr_disc),
-      .hdr_err_o  (arr_evt)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_fwd_i    (in_fwd_i),
+      .hdr_bad_o   (arr_hdr_bad),
+      .hdr_poison_o(arr_hdr_poison),
+      .lnk_acc_i   (lnk_acc),
+      .acc_valid_o (acc_valid),
+      .acc_flit_o  (acc_flit),
+      .acc_clean_o (acc_clean),
+      .disc_o      (arr_disc),
+      .hdr_err_o   (arr_evt)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -336,6 +338,7 @@ module ori_router_input #(
         .rst_ni         (rst_ni),
         .in_fwd_i       (in_fwd_i),
         .hdr_bad_i      (arr_hdr_bad),
+        .hdr_poison_i   (arr_hdr_poison),
         .acc_o          (lnk_acc),
         .leave_i        (pop),
         .disc_i         (arr_disc),
@@ -372,7 +375,7 @@ module ori_router_input #(
     assign link_inj_fire_o = 1'b0;
 
     logic unused_lnk;
-    assign unused_lnk = arr_hdr_bad ^ (^link_inj_i) ^ (^in_fwd_i.lnk);
+    assign unused_lnk = arr_hdr_bad ^ arr_hdr_poison ^ (^link_inj_i) ^ (^in_fwd_i.lnk);
   end
 
   // ------------------------------------------------------------------------------------------

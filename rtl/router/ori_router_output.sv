@@ -10,13 +10,15 @@
 // incremented by a credit on out_bwd_i, which is usable in the cycle it arrives
 // (credit_avail_o is combinational from out_bwd_i).
 // Error injection (reliability document, "Error injection"): while inj_i.arm, a flit of VC
-// inj_i.vc entering the link register has the masked bits of its header and payload codewords
-// flipped (mask bits beyond the codeword widths are ignored) and inj_fire_o is set in that
-// cycle, combinationally from registers (vc_q and inj_i), for the log node to clear arm.
+// inj_i.vc has the masked bits of its header and payload codewords flipped (mask bits beyond
+// the codeword widths are ignored) and inj_fire_o is set in that cycle, combinationally from
+// registers (vc_q or the sender's choice, and inj_i), for the log node to clear arm. Site 0
+// (inj_i.pre clear): the flit entering the link register; site 1 (pre set, link layer only):
+// the crossbar output offered to the sender, before the replay buffer and its detector.
 // fwd_o (= |vc_q, a register decode): a flit enters the link register at the end of the cycle.
 // Link layer (Cfg.link_retry, link document, "Sender"): ori_link_sender (Lookahead 2) holds the
 // credit counters, replay buffer and link register; credit_avail_o adds replay-buffer room and
-// the flit injection applies to the flit entering the link register, new or replayed;
+// the site-0 injection applies to the flit entering the link register, new or replayed;
 // link_wake_o (the sender's wake_o) joins the router's clock-gate arrival term.
 `include "ori_assert.svh"
 
@@ -102,17 +104,24 @@ module ori_router_output #(
       .data_o(xbar_flit)
   );
 
-  // Error injection: the armed VC's flit entering the link register this cycle (enter_vc is
-  // the one-hot VC of that flit: vc_q, or with the link layer the sender's choice).
+  // Error injection: the armed VC's flit at the chosen site this cycle. enter_vc is the
+  // one-hot VC of the flit entering the link register (vc_q, or with the link layer the
+  // sender's choice); vc_q is the VC of the flit offered to the sender (site 1). Without the
+  // link layer both sites are the link register. The enable is from registers only.
   logic  [NumVc-1:0] inj_vc_sel;
   logic  [NumVc-1:0] enter_vc;
+  logic  [NumVc-1:0] site_vc;
+  logic              site_pre;
   flit_t             inj_flip;
+
+  assign site_pre = Cfg.link_retry && inj_i.pre;
+  assign site_vc  = site_pre ? vc_q : enter_vc;
 
   always_comb begin : inj_select
     for (int unsigned v = 0; v < NumVc; v++) begin
       inj_vc_sel[v] = (inj_i.vc == $bits(inj_i.vc)'(v));
     end
-    inj_fire_o = inj_i.arm && ((enter_vc & inj_vc_sel) != '0);
+    inj_fire_o = inj_i.arm && ((site_vc & inj_vc_sel) != '0);
   end
 
   always_comb begin : inj_mask
@@ -137,6 +146,14 @@ module ori_router_output #(
   // Credits and output link register
   // ------------------------------------------------------------------------------------------
   if (Cfg.link_retry) begin : g_lnk
+    // Site 1 flips the flit as offered (the replay buffer keeps it flipped), site 0 the flit
+    // entering the link register (the replay buffer keeps it as offered).
+    flit_t nxt_flit;
+    flit_t reg_flip;
+
+    assign nxt_flit = site_pre ? (xbar_flit ^ inj_flip) : xbar_flit;
+    assign reg_flip = site_pre ? flit_t'('0) : inj_flip;
+
     ori_link_sender #(
         .Cfg       (Cfg),
         .Depth     (Depth),
@@ -150,8 +167,8 @@ module ori_router_output #(
         .consume_i      (consume_i),
         .credit_avail_o (credit_avail_o),
         .nxt_valid_i    (vc_q),
-        .nxt_flit_i     (xbar_flit),
-        .flit_flip_i    (inj_flip),
+        .nxt_flit_i     (nxt_flit),
+        .flit_flip_i    (reg_flip),
         .enter_valid_o  (enter_vc),
         .link_inj_i     (link_inj_i),
         .link_inj_fire_o(link_inj_fire_o),
@@ -223,7 +240,9 @@ module ori_router_output #(
   `ORI_ASSERT_ONEHOT0(ConsumeOnehot, consume_i, clk_i, rst_ni)
   `ORI_ASSERT(SelWithVc, (|sel_i) == (|consume_i), clk_i, rst_ni)
   `ORI_ASSERT(SelQWithVcQ, (|sel_q) == (|vc_q), clk_i, rst_ni)
-  `ORI_ASSERT(FireWithFlit, inj_fire_o |-> (enter_vc != '0), clk_i, rst_ni)
+  `ORI_ASSERT(FireWithFlit, inj_fire_o |-> (site_vc != '0), clk_i, rst_ni)
+  // Site 1 fires only for a new flit offered to the sender, never for a replay.
+  `ORI_ASSERT(PreFireNewFlit, (inj_fire_o && site_pre) |-> (vc_q != '0), clk_i, rst_ni)
   for (genvar v = 0; v < NumVc; v++) begin : g_credit_assert
     // A stage-1 register is loaded only with a credit of its output VC.
     `ORI_ASSERT(ConsumeWithCredit, consume_i[v] |-> credit_avail_o[v], clk_i, rst_ni)
