@@ -14,8 +14,8 @@ depth 4
 smtbmc yices
 
 [script]
-hub_l1: read_slang -D FORMAL +incdir+. ori_pkg.sv ori_cfg_pkg.sv ori_route_tbl_pkg.sv ori_secded_enc.sv ori_link_sender.sv ori_link_sender_sva_chk.sv ori_link_sender_fv.sv --top ori_link_sender_fv -G CfgIdx=2 -G Lookahead=1
-edge_l2: read_slang -D FORMAL +incdir+. ori_pkg.sv ori_cfg_pkg.sv ori_route_tbl_pkg.sv ori_secded_enc.sv ori_link_sender.sv ori_link_sender_sva_chk.sv ori_link_sender_fv.sv --top ori_link_sender_fv -G CfgIdx=0 -G Lookahead=2
+hub_l1: read_slang -D FORMAL +incdir+. ori_pkg.sv ori_cfg_pkg.sv ori_route_tbl_pkg.sv ori_secded_enc.sv ori_secded_dec.sv ori_link_pre_det.sv ori_link_sender.sv ori_link_sender_sva_chk.sv ori_link_sender_fv.sv --top ori_link_sender_fv -G CfgIdx=2 -G Lookahead=1
+edge_l2: read_slang -D FORMAL +incdir+. ori_pkg.sv ori_cfg_pkg.sv ori_route_tbl_pkg.sv ori_secded_enc.sv ori_secded_dec.sv ori_link_pre_det.sv ori_link_sender.sv ori_link_sender_sva_chk.sv ori_link_sender_fv.sv --top ori_link_sender_fv -G CfgIdx=0 -G Lookahead=2
 prep -top ori_link_sender_fv
 
 [files]
@@ -25,6 +25,8 @@ prep -top ori_link_sender_fv
 ../../rtl/pkg/ori_cfg_pkg.sv
 ../../rtl/pkg/ori_route_tbl_pkg.sv
 ../../rtl/common/ori_secded_enc.sv
+../../rtl/common/ori_secded_dec.sv
+../../rtl/common/ori_link_pre_det.sv
 ../../rtl/common/ori_link_sender.sv
 ori_fv_prop.svh
 ori_link_code.svh

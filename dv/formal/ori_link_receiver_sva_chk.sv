@@ -31,7 +31,7 @@ module ori_link_receiver_sva_chk #(
     parameter int unsigned CredW = 3,
     parameter int unsigned PlK   = 32,  // payload data bits
     parameter int unsigned FlitW = 55,  // payload codeword in the low bits
-    parameter int unsigned CtrlW = 12,  // forward control codeword {lnk, valid}
+    parameter int unsigned CtrlW = 14,  // forward control codeword {lnk, valid}
     parameter int unsigned BwdW  = 20
 ) (
     input  logic                           clk_i,
@@ -52,7 +52,7 @@ module ori_link_receiver_sva_chk #(
     output int unsigned                    nacks_o
 );
 
-  localparam int unsigned FwdK = NumVc + SeqW + 1;
+  localparam int unsigned FwdK = NumVc + SeqW + 3;
   localparam int unsigned FwdR = ori_fv_chk_w(FwdK);
   localparam int unsigned BwdK = NumVc * CredW + SeqW + 2;
   localparam int unsigned BwdR = ori_fv_chk_w(BwdK);

@@ -72,7 +72,7 @@ module ori_link_sender_sva_chk #(
     input logic                [RbDepth-1:0][ NumVc-1:0] rb_vc_i
 );
 
-  localparam int unsigned FwdK = NumVc + SeqW + 1;
+  localparam int unsigned FwdK = NumVc + SeqW + 3;
   localparam int unsigned FwdR = ori_fv_chk_w(FwdK);
   localparam int unsigned BwdK = NumVc * CredW + SeqW + 2;
   localparam int unsigned BwdR = ori_fv_chk_w(BwdK);

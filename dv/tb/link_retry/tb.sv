@@ -47,6 +47,7 @@ module tb #(
   tb_link_bwd_t wire_bwd;
   logic         acc;
   logic         hdr_bad;
+  logic         hdr_poison;
 
   // ------------------------------------------------------------------------------------------
   // Design: the pair
@@ -87,6 +88,7 @@ module tb #(
       .rst_ni         (lr.rst_n),
       .in_fwd_i       (wire_fwd),
       .hdr_bad_i      (hdr_bad),
+      .hdr_poison_i   (hdr_poison),
       .acc_o          (acc),
       .leave_i        (lr.leave),
       .disc_i         (lr.disc),
@@ -148,7 +150,8 @@ module tb #(
       end
     end
     for (int unsigned v = 0; v < NumVc; v++) if (wire_fwd.valid[v]) vc_idx = 2'(v);
-    hdr_bad = (syn != '0 && !single) || (cw[2*NodeW+:2] != vc_idx);
+    hdr_bad    = (syn != '0 && !single) || (cw[2*NodeW+:2] != vc_idx);
+    hdr_poison = cw[2*NodeW+2];
   end
 
   // ------------------------------------------------------------------------------------------

@@ -59,6 +59,7 @@ module tb #(
   tb_link_bwd_t        [NumPorts-1:0] out_bwd;  // bench receiver backward register
   tb_link_bwd_t        [NumPorts-1:0] out_bwd_wire;
   logic                [NumPorts-1:0] out_hdr_bad;
+  logic                [NumPorts-1:0] out_hdr_poison;
   ori_pkg::link_evt_t  [NumPorts-1:0] rtr_rx_evt;
   ori_pkg::link_evt_t  [NumPorts-1:0] rtr_tx_evt;
   ori_pkg::link_perf_t [NumPorts-1:0] rtr_perf;
@@ -173,7 +174,8 @@ module tb #(
           end
         end
         for (int unsigned v = 0; v < NumVc; v++) if (out_fwd_wire[p].valid[v]) vc_idx = 2'(v);
-        out_hdr_bad[p] = (syn != '0 && !single) || (cw[2*NodeW+:2] != vc_idx);
+        out_hdr_bad[p]    = (syn != '0 && !single) || (cw[2*NodeW+:2] != vc_idx);
+        out_hdr_poison[p] = cw[2*NodeW+2];
       end
 
       ori_link_receiver #(
@@ -187,6 +189,7 @@ module tb #(
           .rst_ni         (lr.rst_n),
           .in_fwd_i       (out_fwd_wire[p]),
           .hdr_bad_i      (out_hdr_bad[p]),
+          .hdr_poison_i   (out_hdr_poison[p]),
           .acc_o          (lr.out_acc[p]),
           .leave_i        (lr.out_leave[p]),
           .disc_i         ('0),

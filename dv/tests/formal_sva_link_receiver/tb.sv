@@ -54,21 +54,22 @@ module tb #(
   // The word on the wire: the control codeword {lnk, valid} and the flit, as the harness takes
   // them.
   ori_link_receiver_fv u_fv (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .fwd_ctrl_i(12'({fwd.lnk, fwd.valid})),
-      .fwd_flit_i(55'(fwd.flit)),
-      .hdr_bad_i (hdr_bad),
-      .leave_i   (leave),
-      .disc_i    (disc),
-      .inj_i     (inj),
-      .acc_o     (acc),
-      .bwd_lnk_o (bwd_lnk),
-      .fire_o    (fire),
-      .evt_o     (evt),
-      .busy_o    (busy),
-      .accepted_o(accepted),
-      .nacks_o   (nacks)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .fwd_ctrl_i  (14'({fwd.lnk, fwd.valid})),
+      .fwd_flit_i  (55'(fwd.flit)),
+      .hdr_bad_i   (hdr_bad),
+      .hdr_poison_i(1'b0),
+      .leave_i     (leave),
+      .disc_i      (disc),
+      .inj_i       (inj),
+      .acc_o       (acc),
+      .bwd_lnk_o   (bwd_lnk),
+      .fire_o      (fire),
+      .evt_o       (evt),
+      .busy_o      (busy),
+      .accepted_o  (accepted),
+      .nacks_o     (nacks)
   );
 
   function automatic logic [CtrlW-1:0] fwd_word(logic [NumVc-1:0] valid, logic [2:0] seq,
