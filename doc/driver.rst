@@ -137,14 +137,18 @@ Error injection
 ---------------
 
 ``ori_noc_inject_arm(noc, router, &inj)`` with ``ori_noc_inj_t`` ``{port, vc, every, hdr_mask,
-pl_mask[4]}``: port 0 .. 4 a router output port, 5 the NI injection port; VC 0 .. 3 (3 matches
-no flit); ``every`` 0 for the next flit only, 1 for every flit; codeword bit ``i`` of a mask is
+pl_mask[4], site}``: port 0 .. 4 a router output port, 5 the NI injection port; VC 0 .. 3 (3
+matches no flit); ``every`` 0 for the next flit only, 1 for every flit; ``site``
+``ORI_NOC_INJ_SITE_LINK`` (0, the output link register: with the link layer a link error,
+which is replayed) or ``ORI_NOC_INJ_SITE_PRE`` (1, before the replay buffer: an error that
+enters the link, handled by the receiving port's error path; reliability specification,
+"Error injection"), any other value rejected; a zeroed struct selects site 0; codeword bit ``i`` of a mask is
 bit ``i % 32`` of word ``i / 32`` (flit and link specification, "SECDED code": bit ``i < k``
 data bit ``i``, bit ``k + j`` check bit ``j``). The function rejects a mask bit beyond the
 fabric's codeword widths (``ori_noc_codeword_widths``: 19 and 72 bits on the edge fabric, 16
 and 39 on the hub, computed from the router count and ``CFG_WIDTH``), writes ``INJ_CTRL`` 0,
 the five masks, reads the masks back (``ORI_NOC_EVERIFY`` on a difference: an absent port reads
-zero), then writes ``INJ_CTRL`` ``{vc, every, arm}``. ``ori_noc_inject_disarm`` writes
+zero), then writes ``INJ_CTRL`` ``{site, vc, every, arm}``. ``ori_noc_inject_disarm`` writes
 ``INJ_CTRL`` 0; ``ori_noc_inject_ctrl`` reads it; ``ori_noc_inject_wait_fired`` polls it until
 ``arm`` reads 0 (a once-injection fired), at most ``polls`` reads (0: ``poll_limit``).
 ``ori_noc_inject_route_parity(noc, router, dst, phase)`` reads the route-table entry and writes

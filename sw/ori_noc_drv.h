@@ -300,6 +300,13 @@ const char *ori_noc_strerror(int err);
 #define ORI_NOC_INJ_CTRL_EVERY 0x2u
 #define ORI_NOC_INJ_CTRL_VC_BP 2u
 #define ORI_NOC_INJ_CTRL_VC_BM 0xCu
+#define ORI_NOC_INJ_CTRL_SITE 0x10u /* site 1: before the replay buffer */
+/* ori_noc_inj_t site: the output link register (0, INJ_CTRL[4] clear) or before the replay
+ * buffer (1: the flit as it leaves the VC buffer and stage-1 register toward the port's link
+ * sender, an error that enters the link; reliability specification, "Error injection"). Without
+ * the link layer both sites flip the flit entering the link register. */
+#define ORI_NOC_INJ_SITE_LINK 0u
+#define ORI_NOC_INJ_SITE_PRE 1u
 
 /* Log ports: 0..4 router input ports (counters, capture) or output ports (injection), 5 the NI
  * flit port (ejection events, injection port). */
@@ -525,22 +532,25 @@ int ori_noc_ni_evt_count(ori_noc_t *noc, uint32_t node, uint32_t evt, uint32_t *
 /* Error injection at router output port or NI injection port `port` (0..4 output port, 5 NI)
  * of router `router`: flip hdr_mask of the header codeword and pl_mask of the payload codeword
  * (bit i of the codeword = bit i % 32 of word i / 32) of the next flit (every = 0) or of every
- * flit (every = 1) of VC vc. Codeword bit i < k is data bit i, bit k + j check bit j (flit and
- * link specification, "SECDED code"). */
+ * flit (every = 1) of VC vc, at site `site` (ORI_NOC_INJ_SITE_LINK 0, the output link register;
+ * ORI_NOC_INJ_SITE_PRE 1, before the replay buffer). Codeword bit i < k is data bit i, bit
+ * k + j check bit j (flit and link specification, "SECDED code"). A zeroed struct selects
+ * site 0. */
 typedef struct {
   uint32_t port;
   uint32_t vc; /* 0..3; 3 matches no flit */
   uint32_t every;
   uint32_t hdr_mask;
   uint32_t pl_mask[ORI_NOC_INJ_PL_WORDS];
+  uint32_t site; /* 0 link register, 1 before the replay buffer */
 } ori_noc_inj_t;
 
 /* Widths of the header and payload codewords of the fabric (from the router count and
  * CFG_WIDTH's flit payload bits): 19 and 72 on the edge fabric, 16 and 39 on the hub. */
 int ori_noc_codeword_widths(const ori_noc_fabric_t *fabric, uint32_t *hdr_w, uint32_t *pl_w);
-/* Arm: disarm first (INJ_CTRL 0), write the five masks, then INJ_CTRL {vc, every, arm}, then
- * read the masks back (ORI_NOC_EVERIFY). ORI_NOC_EINVAL for a mask bit beyond the fabric's
- * codeword width, a port beyond 5, a VC beyond 3. */
+/* Arm: disarm first (INJ_CTRL 0), write the five masks, read the masks back (ORI_NOC_EVERIFY),
+ * then INJ_CTRL {site, vc, every, arm}. ORI_NOC_EINVAL for a mask bit beyond the fabric's
+ * codeword width, a port beyond 5, a VC beyond 3, every or site beyond 1. */
 int ori_noc_inject_arm(ori_noc_t *noc, uint32_t router, const ori_noc_inj_t *inj);
 /* INJ_CTRL 0 (masks kept). */
 int ori_noc_inject_disarm(ori_noc_t *noc, uint32_t router, uint32_t port);

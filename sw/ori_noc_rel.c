@@ -466,7 +466,7 @@ int ori_noc_inject_arm(ori_noc_t *noc, uint32_t router, const ori_noc_inj_t *inj
   if (rc != ORI_NOC_OK) return rc;
   memset(back, 0, sizeof(back));
   if (inj == NULL || !node_ok(noc, router) || inj->port >= ORI_NOC_LOG_PORTS || inj->vc > 3u ||
-      inj->every > 1u) {
+      inj->every > 1u || inj->site > 1u) {
     return ORI_NOC_EINVAL;
   }
   rc = ori_noc_codeword_widths(&noc->fabric, &hdr_w, &pl_w);
@@ -505,7 +505,8 @@ int ori_noc_inject_arm(ori_noc_t *noc, uint32_t router, const ori_noc_inj_t *inj
   }
   return ori_noc_node_write(noc, router, inj_off(inj->port, ORI_NOC_INJ_CTRL),
                             ORI_NOC_INJ_CTRL_ARM | (inj->every ? ORI_NOC_INJ_CTRL_EVERY : 0u) |
-                                (inj->vc << ORI_NOC_INJ_CTRL_VC_BP));
+                                (inj->vc << ORI_NOC_INJ_CTRL_VC_BP) |
+                                (inj->site ? ORI_NOC_INJ_CTRL_SITE : 0u));
 }
 
 int ori_noc_inject_disarm(ori_noc_t *noc, uint32_t router, uint32_t port)

@@ -125,7 +125,7 @@ package ori_drv_dpi_pkg;
     OriDrvCmdErrCount = 16,  // a0 node, a1 log port, a2 kind (0..5); o0 count
     OriDrvCmdNiEvtCount = 17,  // a0 node, a1 ni_evt_t bit; o0 count
     // Error injection; masks from ori_drv_set_inj_masks.
-    OriDrvCmdInjectArm = 18,  // a0 router, a1 port (0..4 output, 5 NI), a2 VC, a3 every
+    OriDrvCmdInjectArm = 18,  // a0 router, a1 port (0..4 output, 5 NI), a2 VC, a3 every, a4 site
     OriDrvCmdInjectDisarm = 19,  // a0 router, a1 port
     OriDrvCmdInjectCtrl = 20,  // a0 router, a1 port; o0 INJ_CTRL
     OriDrvCmdInjectWaitFired = 21,  // a0 router, a1 port, a2 polls (0: poll limit); o0 INJ_CTRL

@@ -185,15 +185,17 @@ class ori_top_drv;
     lock.put(1);
   endtask
 
-  // Arm an injection at router output port (0..4) or NI injection port (5).
+  // Arm an injection at router output port (0..4) or NI injection port (5), at site 0 (the
+  // output link register) or site 1 (pre: before the replay buffer).
   task inj_arm(input int unsigned router, input int unsigned port, input int unsigned vc,
-               input bit every, input bit [31:0] hdr_mask, input bit [127:0] pl_mask);
+               input bit every, input bit [31:0] hdr_mask, input bit [127:0] pl_mask,
+               input bit pre = 1'b0);
     int rc;
     int outs[4];
     lock.get(1);
     ori_drv_set_inj_masks(int'(hdr_mask), int'(pl_mask[31:0]), int'(pl_mask[63:32]),
                           int'(pl_mask[95:64]), int'(pl_mask[127:96]));
-    run(OriDrvCmdInjectArm, router, port, vc, every, 0, 0, rc, outs);
+    run(OriDrvCmdInjectArm, router, port, vc, every, int'(pre), 0, rc, outs);
     lock.put(1);
     check(rc, $sformatf("inject_arm router %0d port %0d", router, port));
   endtask

@@ -70,7 +70,7 @@ enum {
   ORI_DRV_CMD_ERR_COUNT = 16,    /* a0 node, a1 port, a2 kind -> o0 */
   ORI_DRV_CMD_NI_EVT_COUNT = 17, /* a0 node, a1 event bit -> o0 */
   /* Error injection (masks from ori_drv_set_inj_masks) */
-  ORI_DRV_CMD_INJECT_ARM = 18,    /* a0 router, a1 port, a2 VC, a3 every */
+  ORI_DRV_CMD_INJECT_ARM = 18,    /* a0 router, a1 port, a2 VC, a3 every, a4 site */
   ORI_DRV_CMD_INJECT_DISARM = 19, /* a0 router, a1 port */
   ORI_DRV_CMD_INJECT_CTRL = 20,   /* a0 router, a1 port -> o0 */
   ORI_DRV_CMD_INJECT_WAIT = 21,   /* a0 router, a1 port, a2 polls -> o0 */
@@ -285,6 +285,7 @@ static int run_rel_cmd(int cmd, const uint32_t *a, uint32_t *o)
       g_inj.port = a[1];
       g_inj.vc = a[2];
       g_inj.every = a[3];
+      g_inj.site = a[4];
       return ori_noc_inject_arm(&g_noc, a[0], &g_inj);
     case ORI_DRV_CMD_INJECT_DISARM: return ori_noc_inject_disarm(&g_noc, a[0], a[1]);
     case ORI_DRV_CMD_INJECT_CTRL: return ori_noc_inject_ctrl(&g_noc, a[0], a[1], &o[0]);

@@ -312,7 +312,7 @@ static int access_log(fake_t *f, uint32_t node, uint32_t offset, int write, uint
     uint32_t m;
     if (word >= 6) return 1;
     if (!log_port_present(f, node, port)) return 0; /* accepted, no effect, reads 0 */
-    m = (word == 0) ? 0xFu : (word == 1) ? mask_of(f->hdr_w, 0) : mask_of(f->pl_w, word - 2);
+    m = (word == 0) ? 0x1Fu : (word == 1) ? mask_of(f->hdr_w, 0) : mask_of(f->pl_w, word - 2);
     if (write) {
       n->inj[port][word] = wdata & m;
       if (word == 0) n->inj_ctrl_reads[port] = 0;

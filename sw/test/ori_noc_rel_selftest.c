@@ -352,6 +352,15 @@ static void test_inject(void)
   CHECK_EQ(ori_noc_inject_wait_fired(&g_noc, 5, 2, 10, &v), ORI_NOC_OK, "once fired");
   CHECK_EQ(v & ORI_NOC_INJ_CTRL_ARM, 0, "arm cleared itself");
   CHECK_EQ(v >> 2, 2, "VC kept");
+  inj.site = ORI_NOC_INJ_SITE_PRE;
+  CHECK_EQ(ori_noc_inject_arm(&g_noc, 5, &inj), ORI_NOC_OK, "arm once before the replay buffer");
+  CHECK_EQ(g_fake.node[5].inj[2][0], ORI_NOC_INJ_CTRL_SITE | ORI_NOC_INJ_CTRL_ARM | (2u << 2),
+           "INJ_CTRL {site 1, vc 2, arm}");
+  CHECK_EQ(ori_noc_inject_wait_fired(&g_noc, 5, 2, 10, &v), ORI_NOC_OK, "site 1 once fired");
+  CHECK_EQ(v, ORI_NOC_INJ_CTRL_SITE | (2u << 2), "site and VC kept, arm cleared");
+  inj.site = 2;
+  CHECK_EQ(ori_noc_inject_arm(&g_noc, 5, &inj), ORI_NOC_EINVAL, "site 2");
+  inj.site = ORI_NOC_INJ_SITE_LINK;
   inj.every = 1;
   inj.port = ORI_NOC_LOG_PORT_NI;
   inj.vc = 0;
