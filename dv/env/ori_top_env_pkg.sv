@@ -71,6 +71,7 @@ package ori_top_env_pkg;
   `include "tests/ori_top_err_single_test.svh"
   `include "tests/ori_top_err_payload_test.svh"
   `include "tests/ori_top_err_header_test.svh"
+  `include "tests/ori_top_err_prelink_test.svh"
   `include "tests/ori_top_route_parity_test.svh"
   `include "tests/ori_top_timeout_test.svh"
   `include "tests/ori_top_w_overtake_test.svh"
@@ -103,6 +104,7 @@ package ori_top_env_pkg;
     ori_top_err_single_test    t_single;
     ori_top_err_payload_test   t_payload;
     ori_top_err_header_test    t_header;
+    ori_top_err_prelink_test   t_prelink;
     ori_top_route_parity_test  t_parity;
     ori_top_timeout_test       t_timeout;
     ori_top_w_overtake_test    t_overtake;
@@ -151,6 +153,10 @@ package ori_top_env_pkg;
       "top_err_header_edge", "top_err_header_hub": begin
         t_header = new(cfg, name);
         return t_header;
+      end
+      "top_err_prelink_edge": begin
+        t_prelink = new(cfg, name);
+        return t_prelink;
       end
       "top_route_parity_hub": begin
         t_parity = new(cfg);

@@ -29,8 +29,12 @@
 // Route-table parity errors and timeouts that a test provokes are announced with
 // expect_route() and expect_timeouts().
 // With the link layer with retry (cfg.link_retry; link document) an uncorrectable flit
-// injection on a link is replayed instead: it adds no ERR_CNT count, no capture and no
-// affected transaction, and a control-wire injection of the link-layer log (make_link) adds
+// injection at the output link register (site 0) is replayed instead: it adds no ERR_CNT
+// count, no capture and no affected transaction; one at the site before the replay buffer
+// (site 1, ori_top_inj.pre) enters the link damaged and is predicted as without the link layer
+// (count, capture, one affected transaction at the receiving port), and the model's link pair
+// predicts that it adds nothing to the link counters (link document, "Errors that enter the
+// link"); and a control-wire injection of the link-layer log (make_link) adds
 // link-layer events. What each fired injection adds to the link counters (LINK_CNT of the
 // receiving and the sending node) is the reference model's (ori_top_link_pred: the model's
 // link pair runs the same injection in isolation); at the end every link counter of every
@@ -212,8 +216,9 @@ class ori_top_err_sb;
   // Injections
   // ------------------------------------------------------------------------------------------
   // A new injection with its prediction (not armed yet).
+  // pre: at the site before the replay buffer (INJ_CTRL[4]).
   function ori_top_inj make(int unsigned router, int unsigned port, int unsigned vc, bit hdr,
-                            bit dbl, bit [127:0] mask);
+                            bit dbl, bit [127:0] mask, bit pre = 1'b0);
     ori_top_inj  x;
     int unsigned rx_r;
     int unsigned rx_p;
@@ -256,10 +261,11 @@ class ori_top_err_sb;
            "syndrome of mask 0x%0h (k %0d): model 0x%02h, bench 0x%02h", mask, k, x.syndrome, syn));
     end
     x.retry     = cfg.link_retry;
+    x.pre       = pre;
     x.tx_router = router;
     x.tx_port   = port;
     x.link_kind = ori_top_inj::LinkNone;
-    x.link_evt  = (cfg.link_retry && dbl) ? (hdr ? 3 : 4) : 0;
+    x.link_evt  = (cfg.link_retry && dbl && !pre) ? (hdr ? 3 : 4) : 0;
     for (int unsigned m = 0; m < cfg.num_mi; m++) begin
       for (int unsigned s = 0; s < cfg.num_si; s++) begin
         if (vc == 0) begin
@@ -323,7 +329,10 @@ class ori_top_err_sb;
     case (x.link_kind)
       ori_top_inj::LinkFwd: kind = ori_top_link_pred::KindFwd;
       ori_top_inj::LinkBwd: kind = ori_top_link_pred::KindBwd;
-      default:              kind = x.hdr ? ori_top_link_pred::KindHdr : ori_top_link_pred::KindPl;
+      default: begin
+        if (x.pre) kind = x.hdr ? ori_top_link_pred::KindPreHdr : ori_top_link_pred::KindPrePl;
+        else kind = x.hdr ? ori_top_link_pred::KindHdr : ori_top_link_pred::KindPl;
+      end
     endcase
     pred.isolated(kind, x.link_kind != ori_top_inj::LinkNone ? x.link_mask : x.hdr_mask,
                   x.pl_mask[95:0]);
@@ -341,6 +350,14 @@ class ori_top_err_sb;
       fail($sformatf("%s: model predicts %s", x.sprint(), pred.sprint()));
     end
     if (x.replays() != (pred.retries == 1)) begin
+      fail($sformatf("%s: model predicts %s", x.sprint(), pred.sprint()));
+    end
+    // Before the replay buffer: the model's receiver must take an uncorrectable flit as an
+    // error before the link (case 4b or 4e) and a single-bit one as a good flit, with no
+    // link event at all.
+    if (x.link_kind == ori_top_inj::LinkNone && x.pre &&
+        (pred.acc_pre != (x.dbl ? 1 : 0) || pred.rx_evt[1] + pred.rx_evt[2] + pred.rx_evt[3] +
+         pred.rx_evt[4] + pred.tx_evt[5] + pred.retries + pred.replayed != 0)) begin
       fail($sformatf("%s: model predicts %s", x.sprint(), pred.sprint()));
     end
   endfunction

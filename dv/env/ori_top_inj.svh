@@ -5,7 +5,11 @@
 // compute (the bench's SECDED code, ori_tb_flit_pkg, from the flit document), and the
 // (source, destination) router pairs whose packets of that VC cross the link (the model's
 // routes). An uncorrectable injection must show as exactly one affected transaction, unless
-// the fabric has the link layer with retry: then it must end in a replay and affect none.
+// the fabric has the link layer with retry and the injection is at the output link register
+// (site 0): then it must end in a replay and affect none. At the site before the replay buffer
+// (pre, INJ_CTRL[4]; reliability document) the flit enters the link damaged: the sender marks
+// it and the receiving port takes the error path as without the link layer (link document,
+// "Errors that enter the link"), with no link event, retry or replay.
 // With the link layer an injection may also be a control-wire injection of the link-layer
 // log (link_kind): the forward control codeword of the next flit word sent at (router,
 // port), or the next backward word that input port port of router sends; each has the
@@ -40,7 +44,8 @@ class ori_top_inj;
   time t_made;  // simulation time of the prediction, before the arming
   bit captured;
   // Link layer
-  bit retry;  // the fabric has the link layer: no poison, a replay instead
+  bit retry;  // the fabric has the link layer: no poison, a replay instead (site 0)
+  bit pre;  // injected before the replay buffer (site 1): the error path, no replay
   int unsigned link_kind;
   bit [31:0] link_mask;
   int unsigned tx_router;
@@ -54,14 +59,15 @@ class ori_top_inj;
     return (hdr ? 0 : 2) + (dbl ? 1 : 0);
   endfunction
 
-  // The injection poisons or discards a packet (no link layer to replay it).
+  // The injection poisons or discards a packet (no link layer to replay it, or the flit
+  // entered the link damaged).
   function bit poisons();
-    return dbl && link_kind == LinkNone && !retry;
+    return dbl && link_kind == LinkNone && (!retry || pre);
   endfunction
 
   // The injection starts one replay at its sender.
   function bit replays();
-    return link_kind == LinkFwd || (link_kind == LinkNone && dbl && retry);
+    return link_kind == LinkFwd || (link_kind == LinkNone && dbl && retry && !pre);
   endfunction
 
   function bit has_pair(int unsigned src, int unsigned dst);
@@ -86,13 +92,14 @@ class ori_top_inj;
       );
     end
     return $sformatf(
-        "inj %0d router %0d port %0d vc %0d %s %s (rx router %0d port %0d, syndrome 0x%02h)",
+        "inj %0d router %0d port %0d vc %0d %s %s%s (rx router %0d port %0d, syndrome 0x%02h)",
         id,
         router,
         port,
         vc,
         hdr ? "header" : "payload",
         dbl ? "double" : "single",
+        pre ? " before the replay buffer" : "",
         rx_router,
         rx_port,
         syndrome

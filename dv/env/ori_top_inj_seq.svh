@@ -17,7 +17,9 @@
 // their check bits), half on the next backward word of a link's receiver (cumulative credits,
 // sequence number of the ACK or NACK, the NACK and generation bits and their check bits); a
 // fired one is seen as its LINK_INJ_CTRL arm bit cleared. The reuse gap then applies per link,
-// whatever the VC or the kind, so that two injections never meet on one link.
+// whatever the VC or the kind, so that two injections never meet on one link. pre_pct
+// (plusarg +top_inj_pre_pct) percent of the flit injections are made at the site before the
+// replay buffer (INJ_CTRL[4]) instead of the output link register.
 class ori_top_inj_seq;
 
   localparam int unsigned Tries = 50;
@@ -33,6 +35,7 @@ class ori_top_inj_seq;
   bit          allow_ni;
   bit          bin_pref;
   int unsigned link_pct;
+  int unsigned pre_pct;
   bit          stop;
   ori_top_inj  armed                                  [$];
   int unsigned last_use[bit                                [15:0]];
@@ -51,6 +54,7 @@ class ori_top_inj_seq;
     allow_ni  = 1'b1;
     bin_pref  = $test$plusargs("top_inj_bins");
     link_pct  = 0;
+    if (!$value$plusargs("top_inj_pre_pct=%d", pre_pct)) pre_pct = 0;
     stop      = 1'b0;
     n_armed   = 0;
     n_fired   = 0;
@@ -133,7 +137,8 @@ class ori_top_inj_seq;
           hdr,
           dbl,
           env.esb.rand_mask(
-              hdr ? env.cfg.flit.hdr_cw_w : env.cfg.flit.pl_cw_w, dbl)
+              hdr ? env.cfg.flit.hdr_cw_w : env.cfg.flit.pl_cw_w, dbl),
+          $urandom_range(99) < pre_pct
       );
       arm(x);
       return;
@@ -146,7 +151,7 @@ class ori_top_inj_seq;
       env.drv.link_inj_arm(x.router, x.port, 1, x.link_mask, 0, 0);
     else if (x.link_kind == ori_top_inj::LinkBwd)
       env.drv.link_inj_arm(x.router, x.port, 0, 0, 1, x.link_mask);
-    else env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask);
+    else env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask, x.pre);
     armed.push_back(x);
     n_armed++;
   endtask

@@ -4,13 +4,16 @@
 // for an isolated injection of the same kind and mask on one link: a pair of the fabric's
 // configuration streams flits of VC 0 at full rate into a receiver whose buffer drains every
 // cycle; at cycle 20 the injection is armed as the node would arm it (forward control word of
-// the next flit word, header or payload codeword of the next flit, or the next backward
-// word), and after the stream the link runs idle until it has settled. The totals of the model
+// the next flit word, header or payload codeword of the next flit at the link register, the
+// same before the replay buffer (the next flit offered carries the damage: reliability
+// document, injection site 1), or the next backward word), and after the stream the link runs
+// idle until it has settled. The totals of the model
 // pair are the prediction for one such injection on a link with no other error nearby:
 // receiver events per kind (control check, sequence, header, payload), sender backward-word
 // events and failures, replays started, and flits sent again (which depend on what else the
-// link carries, so the bench checks those against a range: see ori_top_err_sb). Every flit of
-// the stream must be accepted once. stuck(n) runs the backward word bad in every cycle for n
+// link carries, so the bench checks those against a range: see ori_top_err_sb), and the flits
+// the receiver accepted as errors before the link (acc_pre: cases 4b and 4e of the link
+// document). Every flit of the stream must be accepted once. stuck(n) runs the backward word bad in every cycle for n
 // cycles (a backward-word injection with the every bit set) and gives the cycle of the
 // failure event after the arming and the number of backward-word events.
 class ori_top_link_pred;
@@ -20,6 +23,8 @@ class ori_top_link_pred;
   localparam int KindHdr = 1;  // header codeword of the next flit
   localparam int KindPl = 2;  // payload codeword of the next flit
   localparam int KindBwd = 3;  // the next backward word
+  localparam int KindPreHdr = 4;  // header codeword of the next flit, before the replay buffer
+  localparam int KindPrePl = 5;  // payload codeword of the next flit, before the replay buffer
 
   int model_cfg;
   int depth;
@@ -31,6 +36,7 @@ class ori_top_link_pred;
   int retries;
   int replayed;
   int accepted;
+  int acc_pre;  // accepted as errors before the link (4b, 4e)
   int sent;
   int fail_cycle;  // cycle of LinkErrFail (-1: none)
 
@@ -103,6 +109,16 @@ class ori_top_link_pred;
       flip_pl  = '0;
       if (armed && kind == KindHdr) flip_hdr = mask;
       if (armed && kind == KindPl) flip_pl = pl;
+      // Before the replay buffer: the flit offered in this cycle carries the damage.
+      if (armed && offer_id >= 0 && (kind == KindPreHdr || kind == KindPrePl)) begin
+        void'(ori_model_link_dpi_pkg::ori_model_link_set_pre(
+            h,
+            (kind == KindPreHdr) ? int'(mask) : 0,
+            (kind == KindPrePl) ? int'(pl[31:0]) : 0,
+            (kind == KindPrePl) ? int'(pl[63:32]) : 0,
+            (kind == KindPrePl) ? int'(pl[95:64]) : 0
+        ));
+      end
       rc = ori_model_link_dpi_pkg::ori_model_link_commit(
           h,
           consume,
@@ -132,6 +148,7 @@ class ori_top_link_pred;
       // The flit injection flips the next flit entering the link register; the control-word
       // and backward injections clear their arm when they fire.
       if (armed && (kind == KindHdr || kind == KindPl) && enter != 0) armed = 1'b0;
+      if (armed && (kind == KindPreHdr || kind == KindPrePl) && offer_id >= 0) armed = 1'b0;
       if (armed && kind == KindFwd && (rc & 8) != 0) armed = 1'b0;
       if (armed && kind == KindBwd && (rc & 16) != 0 && !bwd_every) armed = 1'b0;
       acc_prev = ori_model_link_dpi_pkg::ori_model_link_out(h, ori_model_link_dpi_pkg::LmAcc);
@@ -151,6 +168,9 @@ class ori_top_link_pred;
     retries  = ori_model_link_dpi_pkg::ori_model_link_stat(h, ori_model_link_dpi_pkg::LsRetries);
     replayed = ori_model_link_dpi_pkg::ori_model_link_stat(h, ori_model_link_dpi_pkg::LsReplayed);
     accepted = ori_model_link_dpi_pkg::ori_model_link_stat(h, ori_model_link_dpi_pkg::LsAccepted);
+    acc_pre  = ori_model_link_dpi_pkg::ori_model_link_stat(
+        h, ori_model_link_dpi_pkg::LsAccHdrPre) + ori_model_link_dpi_pkg::ori_model_link_stat(
+        h, ori_model_link_dpi_pkg::LsAccPlPre);
     if (!bwd_every && accepted != n_flits) begin
       fail($sformatf("kind %0d mask 0x%0h: %0d of %0d flits accepted", kind, mask, accepted, n_flits
            ));
@@ -171,7 +191,7 @@ class ori_top_link_pred;
 
   function string sprint();
     return $sformatf(
-        "ctrl %0d seq %0d hdr %0d pl %0d bwd %0d fail %0d retries %0d replayed %0d",
+        "ctrl %0d seq %0d hdr %0d pl %0d bwd %0d fail %0d retries %0d replayed %0d, %0d accepted as errors before the link",
         rx_evt[1],
         rx_evt[2],
         rx_evt[3],
@@ -179,7 +199,8 @@ class ori_top_link_pred;
         tx_evt[5],
         tx_evt[6],
         retries,
-        replayed
+        replayed,
+        acc_pre
     );
   endfunction
 

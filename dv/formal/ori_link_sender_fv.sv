@@ -89,9 +89,11 @@ module ori_link_sender_fv #(
 
   logic [3:0][FlitW-1:0] rb_flit;
   logic [3:0][      2:0] rb_vc;
+  logic [3:0][      1:0] rb_pre;
   for (genvar e = 0; e < 4; e++) begin : g_rb
     assign rb_flit[e] = u_dut.rb_q[e].flit;
     assign rb_vc[e]   = u_dut.rb_q[e].vc;
+    assign rb_pre[e]  = u_dut.rb_q[e].pre;
   end
 
   ori_link_sender_sva_chk #(
@@ -101,6 +103,8 @@ module ori_link_sender_fv #(
       .Depth    (Depth),
       .Lookahead(Lookahead),
       .FlitW    (FlitW),
+      .HdrK     (ori_pkg::hdr_w(Cfg)),
+      .PlK      (Cfg.flit_data_w),
       .CtrlW    (CtrlW),
       .BwdW     (20)
   ) u_chk (
@@ -130,7 +134,8 @@ module ori_link_sender_fv #(
       .rcnt_i        (u_dut.rcnt_q),
       .bcnt_i        (u_dut.bcnt_q),
       .rb_flit_i     (rb_flit),
-      .rb_vc_i       (rb_vc)
+      .rb_vc_i       (rb_vc),
+      .rb_pre_i      (rb_pre)
   );
 `endif
 

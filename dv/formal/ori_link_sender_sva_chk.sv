@@ -1,6 +1,7 @@
 // ori_link_sender_sva_chk: the properties of ori_link_sender, stated once from the link
 // document (sections "Link words", "Sender", "Cumulative credits", "Replay depth", "Link
-// failure") for the SymbiYosys harness ori_link_sender_fv (immediate form) and the link-pair
+// failure", "Errors that enter the link") for the SymbiYosys harness ori_link_sender_fv
+// (immediate form) and the link-pair
 // bench (concurrent form), through the macros of ori_fv_prop.svh. A shadow of the sender is
 // kept here from the ports alone, by the document's rules: the pointers ack, snd, hi, wr and
 // the generation, a copy of the replay buffer, the credit counters and last good cumulative
@@ -16,17 +17,23 @@
 //   WindowBound (wr - ack <= 4); PtrOrder (ack <= snd <= hi <= wr, modulo 8); LinkCtrl (the
 //   link register's control codeword {lnk, valid}
 //   is the one loaded by the rules: pending entry or backlog first, else the new flit, else an
-//   idle word with seq = snd; gen = sgen; check bits of its data; the forward injection mask on
-//   a word carrying a flit); LinkFlit (a word with a flit carries the entry's or the offered
+//   idle word with seq = snd; gen = sgen; the marks pre_hdr and pre_pl; check bits of its data;
+//   the forward injection mask on a word carrying a flit); MarkRule (the marks of the link
+//   register's word are the detector's verdict on its flit as offered, the header and payload
+//   codewords uncorrectable by the flit document's code, first sending and replay alike, and
+//   zero on an idle word); LinkFlit (a word with a flit carries the entry's or the offered
 //   flit, XOR flit_flip_i of its loading cycle); EnterDecode; FireDecode; RetryDecode (a good
 //   NACK word of a new generation); ReplayDecode (the link register holds an entry below hi);
 //   EvtDecode (LinkErrFail in the cycle rcnt or bcnt reaches 8 the first time, else LinkErrBwd
 //   for a bad word, with exp_seq = ack and rcv_seq = the word's seq); FailedDecode.
 //   Lemmas on the sender's state (internal signals, named by the link document): AckLemma,
 //   SndLemma, HiLemma, WrLemma, GenLemma, CountLemma, CumLemma, RcntLemma, BcntLemma and
-//   EntryLemma (every entry in ack .. wr equals the copy), so that the induction closes.
+//   EntryLemma (every entry in ack .. wr equals the copy, its marks the verdict on its flit),
+//   so that the induction closes. HdrK and PlK: the flit's header and payload data widths
+//   (flit = {header codeword, payload codeword}, each {check bits, data}).
 `include "ori_fv_prop.svh"
 `include "ori_link_code.svh"
+`include "ori_assert.svh"
 
 module ori_link_sender_sva_chk #(
     parameter  int unsigned NumVc     = 3,
@@ -35,7 +42,9 @@ module ori_link_sender_sva_chk #(
     parameter  int unsigned Depth     = 4,
     parameter  int unsigned Lookahead = 1,
     parameter  int unsigned FlitW     = 55,
-    parameter  int unsigned CtrlW     = 12,
+    parameter  int unsigned HdrK      = 11,
+    parameter  int unsigned PlK       = 32,
+    parameter  int unsigned CtrlW     = 14,
     parameter  int unsigned BwdW      = 20,
     localparam int unsigned RbDepth   = 4,
     localparam int unsigned Limit     = 8,
@@ -69,7 +78,8 @@ module ori_link_sender_sva_chk #(
     input logic                [        3:0]             rcnt_i,
     input logic                [        3:0]             bcnt_i,
     input logic                [RbDepth-1:0][ FlitW-1:0] rb_flit_i,
-    input logic                [RbDepth-1:0][ NumVc-1:0] rb_vc_i
+    input logic                [RbDepth-1:0][ NumVc-1:0] rb_vc_i,
+    input logic                [RbDepth-1:0][       1:0] rb_pre_i  // {pre_pl, pre_hdr}
 );
 
   localparam int unsigned FwdK = NumVc + SeqW + 3;
@@ -79,8 +89,35 @@ module ori_link_sender_sva_chk #(
   localparam int unsigned IdxW = $clog2(RbDepth);
   localparam int unsigned SeqLo = NumVc * CredW;
 
+  localparam int unsigned HdrR = ori_fv_chk_w(HdrK);
+  localparam int unsigned PlR = ori_fv_chk_w(PlK);
+  localparam int unsigned HdrCwW = HdrK + HdrR;
+  localparam int unsigned PlCwW = PlK + PlR;
+
+  `ORI_ASSERT_INIT(FlitSplit, FlitW == HdrCwW + PlCwW)
+
   `ORI_FV_COLS(fwd, FwdK, FwdR, FwdK)
   `ORI_FV_COLS(bwd, BwdK, BwdR, BwdK)
+  `ORI_FV_COLS(hdr, HdrK, HdrR, HdrCwW)
+  `ORI_FV_COLS(pl, PlK, PlR, PlCwW)
+
+  // The detector's verdict on a flit: {payload uncorrectable, header uncorrectable} (a nonzero
+  // syndrome that is no column).
+  function automatic logic [1:0] marks_of(input logic [FlitW-1:0] f);
+    logic [HdrR-1:0] hs;
+    logic [ PlR-1:0] ps;
+    logic            hc;
+    logic            pc;
+    hs = '0;
+    ps = '0;
+    hc = 1'b0;
+    pc = 1'b0;
+    for (int unsigned i = 0; i < HdrCwW; i++) if (f[PlCwW+i]) hs ^= hdr_col[i];
+    for (int unsigned i = 0; i < PlCwW; i++) if (f[i]) ps ^= pl_col[i];
+    for (int unsigned i = 0; i < HdrCwW; i++) if (hs == hdr_col[i]) hc = 1'b1;
+    for (int unsigned i = 0; i < PlCwW; i++) if (ps == pl_col[i]) pc = 1'b1;
+    return {(ps != '0) && !pc, (hs != '0) && !hc};
+  endfunction
 
   // ------------------------------------------------------------------------------------------
   // Shadow state
@@ -99,6 +136,8 @@ module ori_link_sender_sva_chk #(
   logic                                        failed_q;
   logic               [  CtrlW-1:0]            ctrl_q;
   logic               [  FlitW-1:0]            flit_q;
+  logic               [        1:0]            mark_q;
+  logic                                        mark_hit_q;  // the injection flipped a mark
   logic                                        rep_q;
   logic               [  NumVc-1:0]            consume_q;
 
@@ -119,6 +158,7 @@ module ori_link_sender_sva_chk #(
   logic               [  FlitW-1:0]            exp_enter_flit;
   logic                                        enter_any;
   logic                                        is_replay;
+  logic               [        1:0]            exp_marks;
   logic               [   FwdK-1:0]            fwd_data;
   logic               [   FwdR-1:0]            fwd_chk;
   logic               [  CtrlW-1:0]            exp_ctrl_d;
@@ -146,7 +186,8 @@ module ori_link_sender_sva_chk #(
     exp_enter_flit = pend ? sb_flit_q[snd_idx] : nxt_flit_i;
     enter_any      = pend || (nxt_valid_i != '0);
     is_replay      = pend && (snd_q != hi_q);
-    fwd_data       = {sgen_q, snd_q, exp_enter};
+    exp_marks      = enter_any ? marks_of(exp_enter_flit) : 2'b00;
+    fwd_data       = {exp_marks, sgen_q, snd_q, exp_enter};
     fwd_chk        = '0;
     for (int unsigned i = 0; i < FwdK; i++) if (fwd_data[i]) fwd_chk ^= fwd_col[i];
     exp_ctrl_d = {fwd_chk, fwd_data} ^ ((fwd_arm_i && enter_any) ? fwd_mask_i : '0);
@@ -180,6 +221,8 @@ module ori_link_sender_sva_chk #(
       bcnt_q    <= '0;
       failed_q  <= 1'b0;
       ctrl_q    <= '0;
+      mark_q    <= '0;
+      mark_hit_q <= 1'b0;
       rep_q     <= 1'b0;
       consume_q <= '0;
       for (int unsigned v = 0; v < NumVc; v++) cnt_q[v] <= (CountW + 1)'(Depth);
@@ -197,6 +240,8 @@ module ori_link_sender_sva_chk #(
       bcnt_q    <= bcnt_d;
       failed_q  <= failed_q || fail_now;
       ctrl_q    <= exp_ctrl_d;
+      mark_q    <= exp_marks;
+      mark_hit_q <= fwd_arm_i && enter_any && (fwd_mask_i[FwdK-1-:2] != '0);
       rep_q     <= is_replay;
       consume_q <= consume_i;
     end
@@ -218,7 +263,10 @@ module ori_link_sender_sva_chk #(
     for (int unsigned i = 0; i < RbDepth; i++) begin
       if (SeqW'(SeqW'(i) - ack_q) % RbDepth < SeqW'(wr_q - ack_q) ||
           (SeqW'(wr_q - ack_q) == SeqW'(RbDepth))) begin
-        if (rb_flit_i[i] != sb_flit_q[i] || rb_vc_i[i] != sb_vc_q[i]) entries_ok = 1'b0;
+        if (rb_flit_i[i] != sb_flit_q[i] || rb_vc_i[i] != sb_vc_q[i] ||
+            rb_pre_i[i] != marks_of(sb_flit_q[i])) begin
+          entries_ok = 1'b0;
+        end
       end
     end
   end
@@ -260,6 +308,8 @@ module ori_link_sender_sva_chk #(
       (SeqW'(snd_q - ack_q) <= SeqW'(hi_q - ack_q)) && (SeqW'(hi_q - ack_q) <= SeqW'(wr_q - ack_q)))
   `ORI_FV_ASSERT(LinkCtrl, clk_i, rst_ni, fwd_ctrl_i == ctrl_q)
   `ORI_FV_ASSERT(LinkFlit, clk_i, rst_ni, ctrl_q[NumVc-1:0] == '0 || fwd_flit_i == flit_q)
+  `ORI_FV_ASSERT(MarkRule, clk_i, rst_ni,
+                 mark_hit_q || fwd_ctrl_i[FwdK-1-:2] == mark_q)
   `ORI_FV_ASSERT(EnterDecode, clk_i, rst_ni, enter_valid_i == exp_enter)
   `ORI_FV_ASSERT(FireDecode, clk_i, rst_ni, fire_i == (fwd_arm_i && enter_any))
   `ORI_FV_ASSERT(RetryDecode, clk_i, rst_ni, perf_i.retry == nack_start)

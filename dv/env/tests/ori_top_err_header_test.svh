@@ -1,5 +1,11 @@
 // ori_top_err_header_test: uncorrectable headers (top_err_header_edge, top_err_header_hub),
-// while the other managers run random traffic to the SIs the test does not use.
+// while the other managers run random traffic to the SIs the test does not use. Every flip is
+// armed through the driver at the injection site before the replay buffer (INJ_CTRL[4];
+// reliability document): with the link layer (edge fabric) the flit enters the link damaged,
+// the sender marks it and the receiving port takes the error path below (link document,
+// "Errors that enter the link"), with no link event, retry or replay (the error scoreboard
+// asks the model's link pair and reads every link counter at the end); without it (hub) the
+// site is the output link register, with the same events.
 //   A: a next-flit double-bit header flip armed on VC2 at the NI injection port of MI m;
 //      read R1 then read R2 of another ID from m to SI s. R1's AR head is discarded at router
 //      m's Local input and drained to its tail, so R2's AR right behind it is the next
@@ -62,8 +68,8 @@ class ori_top_err_header_test extends ori_top_base_test;
     ori_top_inj  x;
     int          v;
     x = env.esb.make(cfg.mi_router[m], 5, 2, 1'b1, 1'b1,
-                     env.esb.rand_mask(cfg.flit.hdr_cw_w, 1'b1));
-    env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask);
+                     env.esb.rand_mask(cfg.flit.hdr_cw_w, 1'b1), 1'b1);
+    env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask, x.pre);
     r1 = incr_to(m, s, 3, 1'b0, 3);
     r2 = incr_to(m, s, 4, 1'b0, 3);
     env.send(m, r1);
@@ -104,8 +110,8 @@ class ori_top_err_header_test extends ori_top_base_test;
       lvl = env.cov.level(mr, 0, 1);
     end
     if (lvl == 0) fail("B: no previous packet in the input buffer");
-    x = env.esb.make(mr, 5, 1, 1'b1, 1'b1, env.esb.rand_mask(cfg.flit.hdr_cw_w, 1'b1));
-    env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask);
+    x = env.esb.make(mr, 5, 1, 1'b1, 1'b1, env.esb.rand_mask(cfg.flit.hdr_cw_w, 1'b1), 1'b1);
+    env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask, x.pre);
     p2 = incr_to(m2, s2, 5, 1'b1, 0);
     p3 = incr_to(m2, s2, 6, 1'b1, 1);
     env.send(m2, p2);

@@ -1,5 +1,11 @@
 // ori_top_err_payload_test: uncorrectable payload errors in a W and in an R packet
-// (top_err_payload_edge, top_err_payload_hub).
+// (top_err_payload_edge, top_err_payload_hub). Every flip is armed through the driver at the
+// injection site before the replay buffer (INJ_CTRL[4]; reliability document): with the link
+// layer (edge fabric) the flit enters the link to the NI damaged, the sender marks it and the
+// NI ejection port takes the egress error path below (link document, "Errors that enter the
+// link"), with no link event, retry or replay (the error scoreboard asks the model's link pair
+// and reads every link counter at the end); without it (hub) the site is the output link
+// register, with the same events.
 //   W: the subordinate of SI s withholds WREADY; a 16-beat write W0 fills the SI's W buffer,
 //      a second 16-beat write W1 of another ID waits in the network with its head and the
 //      first ni_depth - 1 beats in the NI flit port's ejection buffer. A next-flit double-bit
@@ -61,8 +67,8 @@ class ori_top_err_payload_test extends ori_top_base_test;
     repeat (400) @(posedge env.ctl.clk_noc);
     env.send(m, w1);
     repeat (1200) @(posedge env.ctl.clk_noc);
-    x = env.esb.make(sr, 0, 1, 1'b0, 1'b1, env.esb.rand_mask(cfg.flit.pl_cw_w, 1'b1));
-    env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask);
+    x = env.esb.make(sr, 0, 1, 1'b0, 1'b1, env.esb.rand_mask(cfg.flit.pl_cw_w, 1'b1), 1'b1);
+    env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask, x.pre);
     env.sub[s].w_ready_pct = 100;
     wait_done(w1, 200000);
     drain(200000);
@@ -129,8 +135,8 @@ class ori_top_err_payload_test extends ori_top_base_test;
         // A random start: with the arm now a few window transfers, a fixed start lands at the
         // same point of the R stream in every trial (seen: the R head each time).
         repeat (1500 + $urandom_range(1800)) @(posedge env.ctl.clk_noc);
-        x = env.esb.make(mr, 0, 0, 1'b0, 1'b1, env.esb.rand_mask(cfg.flit.pl_cw_w, 1'b1));
-        env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask);
+        x = env.esb.make(mr, 0, 0, 1'b0, 1'b1, env.esb.rand_mask(cfg.flit.pl_cw_w, 1'b1), 1'b1);
+        env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask, x.pre);
         repeat (1500) @(posedge env.ctl.clk_noc);
         stop = 1'b1;
       end

@@ -186,9 +186,11 @@ module tb #(
   // ------------------------------------------------------------------------------------------
   logic [3:0][FlitW-1:0] rb_flit;
   logic [3:0][NumVc-1:0] rb_vc;
+  logic [3:0][      1:0] rb_pre;
   for (genvar e = 0; e < 4; e++) begin : g_rb
     assign rb_flit[e] = u_tx.rb_q[e].flit;
     assign rb_vc[e]   = u_tx.rb_q[e].vc;
+    assign rb_pre[e]  = u_tx.rb_q[e].pre;
   end
 
   ori_link_sender_sva_chk #(
@@ -198,6 +200,8 @@ module tb #(
       .Depth    (Depth),
       .Lookahead(Lookahead),
       .FlitW    (FlitW),
+      .HdrK     (HdrW),
+      .PlK      (Cfg.flit_data_w),
       .CtrlW    (CtrlW),
       .BwdW     (BwdW)
   ) u_tx_chk (
@@ -227,11 +231,13 @@ module tb #(
       .rcnt_i        (u_tx.rcnt_q),
       .bcnt_i        (u_tx.bcnt_q),
       .rb_flit_i     (rb_flit),
-      .rb_vc_i       (rb_vc)
+      .rb_vc_i       (rb_vc),
+      .rb_pre_i      (rb_pre)
   );
 
   int unsigned chk_accepted;
   int unsigned chk_nacks;
+  int unsigned chk_marked;
   ori_link_receiver_sva_chk #(
       .NumVc(NumVc),
       .SeqW (3),
@@ -255,7 +261,8 @@ module tb #(
       .bwd_fire_i(lr.rx_fire),
       .evt_i     (lr.rx_evt),
       .accepted_o(chk_accepted),
-      .nacks_o   (chk_nacks)
+      .nacks_o   (chk_nacks),
+      .marked_o  (chk_marked)
   );
 
   initial begin
