@@ -431,6 +431,25 @@ chosen so; the document now says it.
 **Range check of a backward word.** As the document says: a word whose ``seq - ack`` exceeds
 ``hi - ack`` (a number not yet sent) is bad.
 
+**Errors that enter the link** (link document, section of that name). A flit offered to the
+sender may carry damage, given as flips of its clean header and payload codewords
+(``LinkFlit.pre``; DPI ``ori_model_link_set_pre`` before the commit that offers it): the
+injection site before the replay buffer, or an upset upstream. The replay buffer holds the
+flit with its damage, so every sending carries it; the sender's detector gives the marks
+``pre_hdr`` and ``pre_pl`` (the damaged codeword's syndrome, which is that of its flips, is
+uncorrectable) in the same commit, they are kept in the entry and sent in bits 7 and 8 of the
+forward control codeword (data width 9, 5 check bits, 14 bits). The receiver adds to the
+control check a mark on an idle word, and classifies a current in-sequence flit on the sum of
+the damage, the link-register flip and the wire flips as the document's cases 4a to 4f
+(``LinkCls``, output field ``LmCls``): 4a and 4c NACK as before; 4b (header uncorrectable,
+``pre_hdr``), 4e (payload uncorrectable, ``pre_pl``) and 4f are accepted without an event; 4d
+(payload uncorrectable, not marked, poison set in the corrected header: bit ``2 * IdW + 2`` of
+the header data) is accepted with ``LinkErrPl`` and no NACK. Totals: flits accepted per class
+(``LsAccHdrPre``, ``LsAccPlPre``, ``LsAccPlPoison``) and marked words sent (``LsMarkedSent``).
+The top-level error scoreboard asks the same pair for an injection before the replay buffer
+(``ori_top_link_pred`` kinds ``KindPreHdr``, ``KindPrePl``): no link event, retry or replayed
+flit, and one flit accepted as 4b or 4e for a two-bit flip.
+
 **Not modelled.** Masks that the code does not guarantee to detect (four or more bits in one
 codeword; three or more in a flit codeword, which SECDED may miscorrect): the model follows the
 decoder's columns, and a valid without a flit that passes the control check is reported as a
@@ -450,6 +469,9 @@ rule error. The router and NI around the pair (arrival state machine, buffers) a
        input int flip_pl0, input int flip_pl1, input int flip_pl2, input int fwd_arm,
        input int fwd_mask, input int bwd_arm, input int bwd_mask, input int leave,
        input int disc);
+   // damage of the flit offered in the next commit (header, payload words 0 .. 2)
+   import "DPI-C" function int ori_model_link_set_pre(input int h, input int hdr,
+       input int pl0, input int pl1, input int pl2);
    import "DPI-C" function string ori_model_link_error(input int h);
    import "DPI-C" function int ori_model_link_stat(input int h, input int which);
 
@@ -470,4 +492,16 @@ eight bad backward words in cycles 10 to 17 (``LinkErrFail`` in 17, failed from 
 ``LinkErrBwd``); every flit corrupted until cycle 120 (one ``LinkErrFail``, at least 8
 retries, then every flit delivered in order); 200 flits on three VCs with a flipped backward
 word every third cycle (every credit back). Result when this section was written: 58 passed,
-0 failed.
+0 failed. Errors that enter the link, added since (the codeword widths are now 14 and 20 bits,
+the marks' forward columns 25 and 26): flit 3 offered with a two-bit header or payload damage
+(marked in its word in cycle 5 only, accepted as 4b or 4e, no event, retry or replay, flit 19
+in cycle 21), also on the hub with lookahead 1; a poisoned flit damaged upstream (4e) and one
+hit on the link (4d: ``LinkErrPl`` in 5, no NACK); a payload-marked flit whose header is hit
+on the link (``LinkErrHdr`` in 5, retry in 6, replays in 8 to 10, the mark sent again in 8,
+accepted as 4e) and a header-marked flit whose payload is hit (4b, no event); a one-bit damage
+(never marked) plus a one-bit link flip in the same codeword (``LinkErrPl``, retry, the replay
+accepted); a header-marked flit 4 behind a link error on flit 3 (marked words in cycles 6 and
+9, accepted as 4b on its replay); every flit damaged (60 accepted as 4e, never failed); a mark
+on an idle word (``LinkErrCtrl`` in 3, retry in 4). ``make model`` ran: 104 passed, 0 failed.
+A copy of the model without the detector's header mark (a deliberate test bug, not in the
+repository) failed 11 of them.

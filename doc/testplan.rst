@@ -109,7 +109,10 @@ the tests that check it; the sections below give what each test checks and what 
        with the link layer on every port), ``formal_sva_link_receiver``, ``make formal``
        (``link_sender``, ``link_receiver``); the network with errors:
        ``network_perf_edge_retry_err``; link errors at the top level through the driver:
-       ``top_link_soak_edge``, ``top_link_stuck_edge``, ``top_link_regs_edge``
+       ``top_link_soak_edge``, ``top_link_stuck_edge``, ``top_link_regs_edge``; errors that
+       enter the link (link document, section of that name): ``link_retry_prelink_*``,
+       ``top_err_prelink_edge``, and ``top_err_header_edge``, ``top_err_payload_edge`` at the
+       injection site before the replay buffer
      - the NI flit port bench with ``link_retry = 1``; errors of four or more bits in one
        codeword; a forward path stuck in every cycle at the top level
 
@@ -1261,7 +1264,12 @@ before them (each explains at most one): a response is accepted when the matchin
 it, moving earlier responses to other injections that explain them too; at the end the
 matching is built again over the fired injections alone and must cover every accepted
 response and every fired uncorrectable injection. Injections disarmed without firing explain
-nothing.
+nothing. With the link layer, an injection at the output link register (site 0) is predicted
+as a replay, and one at the site before the replay buffer (INJ_CTRL[4], ``ori_top_inj.pre``) as
+without the link layer (count, capture, one explained transaction at the receiving port); for
+both, the model's link pair (``ori_top_link_pred``) runs the injection in isolation and gives
+what it adds to the link counters, which for site 1 must be nothing (no link event, retry or
+replayed flit) with the flit accepted as an error before the link.
 
 Interrupt agent (``ori_top_irq_agent``). When ``irq_error_o`` or ``irq_timeout_o`` is high it
 runs the service (IRQ_STATUS, then ERR_STATUS of every node; for a node flagging an error or a
@@ -1271,7 +1279,8 @@ the error scoreboard; it then waits 64 NoC cycles for the summary chain before i
 Error-injection sequence (``ori_top_inj_seq``). Every ``period`` cycles, with at most four
 armed, it picks a present link (router output 0..4 or NI injection port 5) whose VC carries
 traffic of some MI-SI pair by the model's routes, a VC, header or payload and one or two bits,
-and arms a next-flit injection through the driver;
+and arms a next-flit injection through the driver (``pre_pct``, plusarg ``+top_inj_pre_pct``:
+that percentage at the site before the replay buffer, default 0);
 it polls INJ_CTRL.arm (driver) and reports each firing. A link and VC is not used again within 3,000
 cycles of its last firing, so that two injections never meet in one packet at one input (the
 reliability specification leaves a flit discarded before its check uncounted). At the end
@@ -1468,6 +1477,13 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   one beat SLVERR and the others OKAY with their data (flit was a beat), or SLVERR on every
   beat by the timeout (flit was an R head, unattributable); repeated up to six times until the
   beat case occurs; capture as predicted with the SrcID of the SI of the affected read.
+  Every flip is armed through the driver at the injection site before the replay buffer
+  (INJ_CTRL[4], reliability document): on the edge fabric, which ships with the link layer,
+  the flit enters the link to the NI damaged, is marked by the sender and takes the egress
+  error path at the NI ejection port (link document, "Errors that enter the link"); the error
+  scoreboard asks the model's link pair for the injection (no link event, retry or replayed
+  flit) and reads every link counter at the end. On the hub (no link layer) the site is the
+  output link register, with the same events.
   Not checked: a poisoned strobe flit.
 
 ``top_err_header_edge``, ``top_err_header_hub``
@@ -1489,8 +1505,30 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   the integration guide requires; (B) measures its stall and fails when it reaches the SI's
   limit, where the SI would rightly take the subordinate for hung (``+top_si_limit=N`` sets
   another SI limit and skips that check).
+  Both flips are armed at the injection site before the replay buffer (INJ_CTRL[4]), as in
+  ``top_err_payload_*``: on the edge fabric the header enters the link from the NI damaged,
+  is marked and is discarded and drained at the router's Local input, with no link event,
+  retry or replayed flit (model's link pair, every link counter read at the end).
   Not checked: an uncorrectable header in the middle of a packet at the top level (router and
   NI benches).
+
+``top_err_prelink_edge``
+  Requirement: architecture, "Link layer with retry" (an error already in the flit when it
+  enters the link reaches the error path, never a NACK loop that ends in a failed link); link
+  document, "Errors that enter the link"; reliability document, injection site before the
+  replay buffer. Edge fabric as shipped (link layer on), the ``top_random_edge`` build
+  (``+top_test=top_err_prelink_edge``), no other traffic; manager 0 and the last AXI4 SI; the
+  link is the first router output port 1 .. 4 on the model's route of the case's VC, so the
+  damaged flit crosses a router-to-router link with retry. (H) A two-bit header flip on VC2
+  before that link's replay buffer, then reads R1 and R2: R1 SLVERR by the MI timeout (its AR
+  discarded at the receiving input), R2 OKAY; (P) a two-bit payload flip on VC0 on the R path,
+  then a 16-beat read R3: R3 the only transaction with SLVERR, on one beat or on every beat
+  (an R head that cannot be attributed). After each: the capture read by the interrupt service
+  is the prediction (receiving router and port, VC, syndrome); the sender's retry and
+  replayed-flit counters and the receiver's header and payload link-error counters (LINK_CNT)
+  unchanged; LINK_FAILED and LINK_STATUS zero on every node, no link-layer record in any
+  interrupt service; 8 further reads over the link OKAY. The error scoreboard's final check
+  reads every error and link counter of the fabric.
 
 ``top_route_parity_hub``
   Requirement: item 3 "the tables are parity-protected"; route-table parity injection through
@@ -2345,19 +2383,23 @@ Link-pair bench ``dv/tb/link_retry`` (top ``tb``, parameters ``CfgIdx`` and ``Lo
 ``ori_link_sender`` and one ``ori_link_receiver`` (depth ``Cfg.vc_depth``) joined by a wire
 model that XORs the bench's flips onto the forward control codeword, the flit and the backward
 codeword in any cycle; a traffic source per VC (``ori_lr_source``: grants only with credit,
-offers the flit ``Lookahead - 1`` cycles after its grant, as the router and the NI do); a
+offers the flit ``Lookahead - 1`` cycles after its grant, as the router and the NI do, with the
+damage a test gives it before the sender, and packets poisoned where a test asks); a
 receiver buffer model with random holds and discards (``ori_lr_sink``: departures are the
 credits due, ``leave_i``; a discard is ``disc_i`` with ``acc_o``); ``hdr_bad_i`` from the
-bench's own SECDED check of the arriving header and its VC compare. Checks in every cycle of
-every test:
+bench's own SECDED check of the arriving header and its VC compare, ``hdr_poison_i`` from the
+poison bit of its corrected header. Checks in every cycle of every test:
 
 * every output of both modules against the model (``credit_avail_o``, the link register's
   control codeword and flit, ``enter_valid_o``, both fire outputs, both event outputs with
   ``exp_seq`` and ``rcv_seq``, ``perf_o``, ``acc_o``, the backward register); the grants follow
   the model's ``credit_avail``, so a design that differs fails in the first cycle it does;
 * the scoreboard, model-independent: every granted flit accepted once, in order within its VC,
-  equal to the offered flit after the bench's correction of single-bit errors; no accepted
-  flit with an uncorrectable codeword;
+  equal to the flit as offered after the bench's correction of single-bit errors; an accepted
+  flit with an uncorrectable header only when its header was uncorrectable as offered (case
+  4b, bit for bit), with an uncorrectable payload only when the payload was uncorrectable as
+  offered (4e, bit for bit) or the header carries poison (4d); the link register's flit with
+  the damage it was offered with (the model's replay buffer);
 * credits conserved (assertion ``CreditsConserved``): whenever the link has settled (six
   cycles without a grant, an accept, a credit due or a backward flip, and nothing granted that
   is not yet accepted), the sender's credit counter plus the flits in the receiver buffer model
@@ -2434,6 +2476,25 @@ Every test runs on the edge fabric (64-bit payload, lookahead 2 as at a router o
   ``busy_o`` stays low for a bad backward word that differs from the last good one only in its
   nack, gen or check bits (known-issues list).
 
+``link_retry_prelink_*``
+  Errors that enter the link (link document, "Errors that enter the link"): the bench damages
+  a granted flit before the sender. Phases and their totals: every two-bit header damage (171
+  pairs edge, 120 hub) accepted as 4b and every two-bit payload damage (2,556 edge, 741 hub)
+  as 4e, with no link event, retry or replayed flit; every one-bit damage not marked and
+  corrected, no retry; 40 poisoned packets damaged upstream (4e, no event); 40 poisoned flits
+  hit on the wire (4d: 40 ``LinkErrPl``, no retry); 20 payload-damaged flits whose header is
+  hit on the wire in their first sending (20 ``LinkErrHdr``, 20 retries, each replay accepted
+  as 4e); 20 header-damaged flits whose payload is hit (4b, no event); 20 header and 20 payload
+  flips on clean flits (still 40 retries); every granted flit damaged for 2,000 cycles (about
+  2,000 accepted as 4b or 4e, no event, the link never failed); then 20,000 cycles of random
+  traffic with 5 % of the flits damaged (one or two bits), 10 % of the packets poisoned, random
+  flips on both directions and a reset under traffic. Every phase also requires zero control,
+  sequence and sender events and zero cycles with ``perf_o.failed``. Result: both pass
+  (``make test``'s ``dv/run_test.sh``; edge: 43,609 cycles checked, 394 flits damaged before
+  the sender in the random phase, 0 mismatches against the model). A copy of the receiver
+  that NACKs every uncorrectable codeword as before the change (a deliberate test bug, not in
+  the repository) fails ``link_retry_prelink_edge``.
+
 Not checked by the link-pair bench: errors of four or more bits in one codeword (beyond what
 the code detects; the stimulus never makes them, also not by adding a wire flip to a flit the
 sender's ``flit_flip_i`` already hit); the pair at a depth other than ``Cfg.vc_depth`` (the
@@ -2479,10 +2540,19 @@ ori_link_receiver (``link_receiver.sby``, task ``hub``)
   counts add ``leave_i`` and ``disc_i``), ``GenToggle`` (the generation toggles exactly on a
   NACK: ``LinkErrSeq``, ``LinkErrHdr``, ``LinkErrPl``, or ``LinkErrCtrl`` while not
   dropping), ``NackNext`` (the drop flag's next value), ``AccRule`` (``acc_o`` exactly for a
-  current in-sequence flit with a good control codeword, one-hot valid, good header and a
-  payload that is not uncorrectable), ``EvtKind`` and ``EvtSeq`` (the classification table in
-  its order, with ``exp_seq`` and ``rcv_seq``), ``FireRule``; those that read the backward
-  register hold in cycles after which no backward injection was armed.
+  current in-sequence flit with a good control codeword, one-hot valid and no mark on an idle
+  word, that is neither a header link error nor a payload link error of a flit not poisoned),
+  ``EvtKind`` and ``EvtSeq`` (the classification table in its order, with ``exp_seq`` and
+  ``rcv_seq``), ``FireRule``; for errors that enter the link (``hdr_poison_i`` free as well):
+  ``MarkedHdrAcc`` (a marked uncorrectable header is accepted with no event, whatever the
+  payload), ``MarkedPlAcc`` (a marked uncorrectable payload behind a good header likewise),
+  ``PoisonPlAcc`` (an unmarked uncorrectable payload of a poisoned flit is accepted with
+  ``LinkErrPl``), ``LinkErrNack`` (a header link error and a payload link error of a flit not
+  poisoned are still rejected and reported), ``MarkedNoNack`` (after a marked or poisoned flit
+  is accepted the generation has not toggled and the drop flag is clear: no NACK),
+  ``MarkIdleCtrl`` (a mark on an idle word is a control error); those that read the backward
+  register hold in cycles after which no backward injection was armed. Result: PASS (run by
+  ``sby`` on ``link_receiver.sby`` after the change).
 
 ori_link_sender (``link_sender.sby``, tasks ``hub_l1`` and ``edge_l2``)
   Sensor hub with lookahead 1 and edge fabric with lookahead 2. Free grants, offered flit, flit
@@ -2493,12 +2563,16 @@ ori_link_sender (``link_sender.sby``, tasks ``hub_l1`` and ``edge_l2``)
   yet sent in the current attempt, ``seq - ack <= snd - ack``; the document's own check is only
   ``<= hi - ack``, so a word that passes it by an undetected error is outside the proof).
   Properties: ``AvailDecode``, ``WindowBound``, ``PtrOrder``, ``LinkCtrl`` (the link
-  register's control codeword as the document's priority loads it), ``LinkFlit``,
+  register's control codeword as the document's priority loads it, with the marks),
+  ``MarkRule`` (the marks of the link register's word are the detector's verdict, by the flit
+  document's code, on its flit as offered, for the first sending and every replay, and zero on
+  an idle word, unless the control-word injection flipped them), ``LinkFlit``,
   ``EnterDecode``, ``FireDecode``, ``RetryDecode``, ``ReplayDecode``, ``EvtDecode``
   (``LinkErrFail`` in the cycle a count reaches 8 the first time, else ``LinkErrBwd`` for a bad
   word), ``FailedDecode``; lemmas on the sender's state by the document's names (``ack``,
   ``snd``, ``hi``, ``wr``, ``sgen``, counters, cumulative counts, ``rcnt``, ``bcnt``, every
-  replay entry in ``ack .. wr``), which close the induction.
+  replay entry in ``ack .. wr`` with its marks equal to the verdict on its flit), which close
+  the induction.
 
 Both proofs were run once against a deliberately wrong copy of the design, not in the
 repository (these are deliberate test bugs): a sender that replays from the NACK's number plus
@@ -2511,8 +2585,10 @@ per-cycle comparison with the model).
   30,000 cycles on the hub: a stimulus sender that answers the receiver's NACKs after 0 to 3
   cycles, flips 1 to 3 control bits (3 % of cycles) and two payload bits (3 %), sets
   ``hdr_bad_i`` (2 %) and a backward injection (2 %), random credits due, resets under
-  traffic. Fails unless flits were accepted (at least 1,000), NACKs issued (at least 100) and
-  every receiver event kind seen.
+  traffic; the marks ``pre_hdr`` and ``pre_pl`` set (and encoded) on 4 % of the flit words and
+  ``hdr_poison_i`` on 10 % of the cycles. Fails unless flits were accepted (at least 1,000),
+  NACKs issued (at least 100), flits of the marked and poisoned cases accepted (at least 5;
+  60 in the run after the change) and every receiver event kind seen.
 
 Coverage
 --------

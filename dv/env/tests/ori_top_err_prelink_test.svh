@@ -72,15 +72,15 @@ class ori_top_err_prelink_test extends ori_top_base_test;
 
   // The link stayed up and quiet: the snapshot unchanged, no failed link, no link-layer
   // status on any node, no link-layer record in the interrupt service since n_rec.
-  task check_link(string what, ori_top_inj x, int before[4], int unsigned n_rec);
+  task check_link(string what, ori_top_inj x, int snap0[4], int unsigned n_rec);
     int          after[4];
     int          v;
     string       names[4];
     names = '{"retries", "replayed flits", "LinkErrHdr count", "LinkErrPl count"};
     link_snapshot(x, after);
     for (int k = 0; k < 4; k++) begin
-      if (after[k] != before[k]) begin
-        fail($sformatf("%s: %s moved from %0d to %0d on %s", what, names[k], before[k], after[k],
+      if (after[k] != snap0[k]) begin
+        fail($sformatf("%s: %s moved from %0d to %0d on %s", what, names[k], snap0[k], after[k],
                        x.sprint()));
       end
     end
@@ -124,14 +124,14 @@ class ori_top_err_prelink_test extends ori_top_base_test;
     int unsigned lr;
     int unsigned lp;
     int          v;
-    int          before[4];
+    int          snap0[4];
     int unsigned n_rec;
     if (!find_link(cfg.mi_router[m], cfg.si_router[s], lr, lp)) begin
       fail("H: no router-to-router link on the request path");
       return;
     end
     x = env.esb.make(lr, lp, 2, 1'b1, 1'b1, env.esb.rand_mask(cfg.flit.hdr_cw_w, 1'b1), 1'b1);
-    link_snapshot(x, before);
+    link_snapshot(x, snap0);
     n_rec = env.esb.n_link_records;
     env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask, x.pre);
     r1 = incr_to(m, s, 3, 1'b0, 3);
@@ -153,7 +153,7 @@ class ori_top_err_prelink_test extends ori_top_base_test;
     if (!x.captured) fail("H: the capture read by the interrupt service is not the prediction");
     $display("%0t PRELINK H: %s; R1 %s, R2 %s", $time, x.sprint(), r1.sprint(), r2.sprint());
     env.irq.settle(40000);
-    check_link("H", x, before, n_rec);
+    check_link("H", x, snap0, n_rec);
     still_up("H", m, s);
   endtask
 
@@ -163,7 +163,7 @@ class ori_top_err_prelink_test extends ori_top_base_test;
     int unsigned lr;
     int unsigned lp;
     int          v;
-    int          before[4];
+    int          snap0[4];
     int unsigned n_rec;
     int unsigned n_err;
     if (!find_link(cfg.si_router[s], cfg.mi_router[m], lr, lp)) begin
@@ -171,7 +171,7 @@ class ori_top_err_prelink_test extends ori_top_base_test;
       return;
     end
     x = env.esb.make(lr, lp, 0, 1'b0, 1'b1, env.esb.rand_mask(cfg.flit.pl_cw_w, 1'b1), 1'b1);
-    link_snapshot(x, before);
+    link_snapshot(x, snap0);
     n_rec = env.esb.n_link_records;
     env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask, x.pre);
     r3 = incr_to(m, s, 5, 1'b0, 15);
@@ -194,7 +194,7 @@ class ori_top_err_prelink_test extends ori_top_base_test;
     if (!x.captured) fail("P: the capture read by the interrupt service is not the prediction");
     $display("%0t PRELINK P: %s; R3 %s, %0d SLVERR beats", $time, x.sprint(), r3.sprint(), n_err);
     env.irq.settle(40000);
-    check_link("P", x, before, n_rec);
+    check_link("P", x, snap0, n_rec);
     still_up("P", m, s);
   endtask
 

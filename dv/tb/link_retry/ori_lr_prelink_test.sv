@@ -59,8 +59,8 @@ class ori_lr_prelink_test extends ori_lr_test;
     expect_delta({what, ": retries"}, env.d_retry - m_retry, retries);
     if (retries == 0) expect_delta({what, ": replayed flits"}, env.d_replay - m_replay, 0);
     expect_delta({what, ": cycles with the link failed"}, env.d_fail_cycles - m_fail_cycles, 0);
-    $display("RESULT %s_%0d %s: 4b %0d 4e %0d 4d %0d, LinkErrHdr %0d LinkErrPl %0d, %0d retries",
-             name, env.cfg_idx, what, env.sb.acc_hdr_pre - m_hdr_pre, env.sb.acc_pl_pre - m_pl_pre,
+    $display("RESULT %s %s: 4b %0d 4e %0d 4d %0d, LinkErrHdr %0d LinkErrPl %0d, %0d retries",
+             name, what, env.sb.acc_hdr_pre - m_hdr_pre, env.sb.acc_pl_pre - m_pl_pre,
              env.sb.acc_pl_poison - m_pl_poison, rx_delta(ori_pkg::LinkErrHdr),
              rx_delta(ori_pkg::LinkErrPl), env.d_retry - m_retry);
   endfunction
@@ -209,8 +209,8 @@ class ori_lr_prelink_test extends ori_lr_test;
       end
     end
     env.inj.pre_pct = 0;
-    $display("RESULT %s_%0d random: %0d retries, %0d replayed flits, %0d damaged before the sender",
-             name, env.cfg_idx, env.d_retry, env.d_replay, env.inj.pre_hits);
+    $display("RESULT %s random: %0d retries, %0d replayed flits, %0d damaged before the sender",
+             name, env.d_retry, env.d_replay, env.inj.pre_hits);
   endtask
 
 endclass
