@@ -388,8 +388,14 @@ Cost
   already encoded from the other fields (1 level) -> link register. It adds about 13 levels to
   stage 2 (payload correction, poison re-encode, crossbar, injection XOR), which is not the
   router's critical path; stage 1 is unchanged by the sender.
-* Timing, NI injection port: the same detector after the encoder, between the class grant and
-  the link register (about 13 levels added to that path).
+* Timing, NI injection port: the flit offered is the encoders' output, a codeword by
+  construction, so only a flip of the site before the replay buffer can make it uncorrectable.
+  The syndrome of ``codeword XOR mask`` is the syndrome of the mask, and the ``double`` flag
+  depends on the syndrome only, so ``ori_ni_inject`` computes the marks with the same detector
+  on the injection masks (registers of the error log), ANDed with the site's fire, and gives
+  them to its sender (``PreExt`` = 1, ``nxt_pre_i``): nothing is added to the grant, select and
+  encode path but that AND. A simulation-only assertion of the sender (``PreMatchesFlit``)
+  checks that the marks equal the detector's verdict on the flit itself.
 * Receiver (stage 1 of the router, the NI ejection port): the classification adds the marks
   and the corrected poison bit to the acceptance ``acc_o``: two AND-OR levels after the header
   and payload ``double`` flags, in the acceptance path that joins ``front_ok`` at the last AND
@@ -467,7 +473,8 @@ and ``flit_t``; ``NumVc = ori_pkg::num_vc(Cfg)``. All ports are in the NoC clock
 ``rst_ni`` is the asynchronous active-low reset.
 
 ``ori_link_sender`` (parameters ``Cfg``, ``Depth`` = the receiver's buffer depth per VC,
-``Lookahead`` = 1 or 2, ``flit_t``, ``link_fwd_t``, ``link_bwd_t``):
+``Lookahead`` = 1 or 2, ``PreExt`` (default 0: the detector reads ``nxt_flit_i``; 1: the
+marks come in on ``nxt_pre_i``), ``flit_t``, ``link_fwd_t``, ``link_bwd_t``):
 
 ======================  ===  =====================  ==============================================
 port                    dir  type                   meaning
@@ -482,6 +489,8 @@ port                    dir  type                   meaning
 ``nxt_flit_i``          in   flit_t                 the new flit as offered (the pre-replay
                                                     injection site is applied before it); the
                                                     detector of ``pre_hdr``, ``pre_pl`` reads it
+``nxt_pre_i``           in   [1:0]                  ``{pre_pl, pre_hdr}`` of the new flit, used with
+                                                    ``PreExt`` = 1 only (default 0)
 ``flit_flip_i``         in   flit_t                 XOR mask on the flit entering the link register
                                                     (the link-register injection site)
 ``enter_valid_o``       out  [NumVc-1:0]            VC of the flit entering the link register this

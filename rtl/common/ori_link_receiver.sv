@@ -330,20 +330,25 @@ module ori_link_receiver #(
   `ORI_ASSERT(AccOnlyOneVc, acc_o |-> $onehot(in_valid), clk_i, rst_ni)
   // Errors that enter the link: a marked bad codeword and a bad payload of a poisoned flit are
   // accepted and never NACKed; only a header or payload damaged on the link is NACKed.
-  `ORI_ASSERT(PreHdrAccepted,
-              (current && is_flit && in_order && hdr_bad_i && in_pre_hdr) |-> (acc_o && !nack_new),
+  logic flit_cur;  // a current flit in sequence (classification step 4)
+  logic pl_pre_ok;  // a bad payload that is no reason for a NACK
+
+  assign flit_cur  = current && is_flit && in_order;
+  assign pl_pre_ok = !hdr_bad_i && pl_bad && (in_pre_pl || hdr_poison_i);
+
+  `ORI_ASSERT(PreHdrAccepted, (flit_cur && hdr_bad_i && in_pre_hdr) |-> (acc_o && !nack_new),
               clk_i, rst_ni)
-  `ORI_ASSERT(
-      PrePlAccepted,
-      (current && is_flit && in_order && !hdr_bad_i && pl_bad && (in_pre_pl || hdr_poison_i)) |-> (acc_o && !nack_new),
-      clk_i, rst_ni)
+  `ORI_ASSERT(PrePlAccepted, (flit_cur && pl_pre_ok) |-> (acc_o && !nack_new), clk_i, rst_ni)
   `ORI_ASSERT(FlitNackOnlyLink,
               (nack_new && !ctrl_bad && in_order && is_flit) |-> (hdr_link || pl_nack), clk_i,
               rst_ni)
   // A link event with an accepted flit is only a payload damaged on the link of a poisoned flit.
-  `ORI_ASSERT(
-      AccEventOnlyPoisonPl,
-      (acc_o && (evt_o.kind != ori_pkg::LinkErrNone)) |-> (pl_link && hdr_poison_i && (evt_o.kind == ori_pkg::LinkErrPl)),
-      clk_i, rst_ni)
+  logic acc_evt;
+  logic poison_pl_evt;
+
+  assign acc_evt       = acc_o && (evt_o.kind != ori_pkg::LinkErrNone);
+  assign poison_pl_evt = pl_link && hdr_poison_i && (evt_o.kind == ori_pkg::LinkErrPl);
+
+  `ORI_ASSERT(AccEventOnlyPoisonPl, acc_evt |-> poison_pl_evt, clk_i, rst_ni)
 
 endmodule

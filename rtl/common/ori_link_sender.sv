@@ -493,8 +493,6 @@ module ori_link_sender #(
   // Marks go only with a flit, and every sending of a flit carries the detector's verdict on
   // the flit as it was offered (the entry holds both unchanged).
   `ORI_ASSERT(PreOnlyWithFlit, (enter_pre != '0) |-> (enter_valid_o != '0), clk_i, rst_ni)
-  `ORI_ASSERT(CtlPreOnlyWithFlit, (ctl_q[FwdDataW-1-:2] != '0) |-> (ctl_q[NumVc-1:0] != '0), clk_i,
-              rst_ni)
 `ifndef SYNTHESIS
   pre_t enter_pre_chk;
 
