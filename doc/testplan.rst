@@ -2571,8 +2571,8 @@ ori_link_sender (``link_sender.sby``, tasks ``hub_l1`` and ``edge_l2``)
   (``LinkErrFail`` in the cycle a count reaches 8 the first time, else ``LinkErrBwd`` for a bad
   word), ``FailedDecode``; lemmas on the sender's state by the document's names (``ack``,
   ``snd``, ``hi``, ``wr``, ``sgen``, counters, cumulative counts, ``rcnt``, ``bcnt``, every
-  replay entry in ``ack .. wr`` with its marks equal to the verdict on its flit), which close
-  the induction.
+  replay entry in ``ack .. wr`` with its marks equal to the verdict taken when it was
+  offered), which close the induction.
 
 Both proofs were run once against a deliberately wrong copy of the design, not in the
 repository (these are deliberate test bugs): a sender that replays from the NACK's number plus

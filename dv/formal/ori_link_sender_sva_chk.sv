@@ -28,7 +28,8 @@
 //   for a bad word, with exp_seq = ack and rcv_seq = the word's seq); FailedDecode.
 //   Lemmas on the sender's state (internal signals, named by the link document): AckLemma,
 //   SndLemma, HiLemma, WrLemma, GenLemma, CountLemma, CumLemma, RcntLemma, BcntLemma and
-//   EntryLemma (every entry in ack .. wr equals the copy, its marks the verdict on its flit),
+//   EntryLemma (every entry in ack .. wr equals the copy, its marks the verdict taken when it
+//   was offered),
 //   so that the induction closes. HdrK and PlK: the flit's header and payload data widths
 //   (flit = {header codeword, payload codeword}, each {check bits, data}).
 `include "ori_fv_prop.svh"
@@ -129,6 +130,7 @@ module ori_link_sender_sva_chk #(
   logic                                        sgen_q;
   logic               [RbDepth-1:0][FlitW-1:0] sb_flit_q;
   logic               [RbDepth-1:0][NumVc-1:0] sb_vc_q;
+  logic               [RbDepth-1:0][      1:0] sb_pre_q;  // verdict on the flit as offered
   logic               [  NumVc-1:0][ CountW:0] cnt_q;
   logic               [  NumVc-1:0][CredW-1:0] cumq_q;
   logic               [        3:0]            rcnt_q;
@@ -186,7 +188,8 @@ module ori_link_sender_sva_chk #(
     exp_enter_flit = pend ? sb_flit_q[snd_idx] : nxt_flit_i;
     enter_any      = pend || (nxt_valid_i != '0);
     is_replay      = pend && (snd_q != hi_q);
-    exp_marks      = enter_any ? marks_of(exp_enter_flit) : 2'b00;
+    exp_marks      = pend ? sb_pre_q[snd_idx] : ((nxt_valid_i != '0) ? marks_of(nxt_flit_i) :
+                                                  2'b00);
     fwd_data       = {exp_marks, sgen_q, snd_q, exp_enter};
     fwd_chk        = '0;
     for (int unsigned i = 0; i < FwdK; i++) if (fwd_data[i]) fwd_chk ^= fwd_col[i];
@@ -252,6 +255,7 @@ module ori_link_sender_sva_chk #(
     if (nxt_valid_i != '0) begin
       sb_flit_q[wr_q[IdxW-1:0]] <= nxt_flit_i;
       sb_vc_q[wr_q[IdxW-1:0]]   <= nxt_valid_i;
+      sb_pre_q[wr_q[IdxW-1:0]]  <= marks_of(nxt_flit_i);
     end
     if (enter_any) flit_q <= exp_enter_flit ^ flit_flip_i;
   end
@@ -264,7 +268,7 @@ module ori_link_sender_sva_chk #(
       if (SeqW'(SeqW'(i) - ack_q) % RbDepth < SeqW'(wr_q - ack_q) ||
           (SeqW'(wr_q - ack_q) == SeqW'(RbDepth))) begin
         if (rb_flit_i[i] != sb_flit_q[i] || rb_vc_i[i] != sb_vc_q[i] ||
-            rb_pre_i[i] != marks_of(sb_flit_q[i])) begin
+            rb_pre_i[i] != sb_pre_q[i]) begin
           entries_ok = 1'b0;
         end
       end
