@@ -1528,7 +1528,12 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   replayed-flit counters and the receiver's header and payload link-error counters (LINK_CNT)
   unchanged; LINK_FAILED and LINK_STATUS zero on every node, no link-layer record in any
   interrupt service; 8 further reads over the link OKAY. The error scoreboard's final check
-  reads every error and link counter of the fabric.
+  reads every error and link counter of the fabric. Result (``dv/run_test.sh
+  top_err_prelink_edge``, seed 1): pass, 82.4 CPU-s of run on the shared build (built in
+  1,351 CPU-s on a loaded machine); H on the link router 0 port 2 -> router 1 port 4, P on router 4
+  port 3 -> router 0 port 1, where the damaged flit was R3's head (R3 answered SLVERR on all 16
+  beats by the timeout): P armed before the read always hits the head, so the poisoned-beat
+  case of the architecture is left to ``top_err_payload_*``.
 
 ``top_route_parity_hub``
   Requirement: item 3 "the tables are parity-protected"; route-table parity injection through

@@ -137,8 +137,10 @@ class ori_top_inj_seq;
           hdr,
           dbl,
           env.esb.rand_mask(
-              hdr ? env.cfg.flit.hdr_cw_w : env.cfg.flit.pl_cw_w, dbl),
-          $urandom_range(99) < pre_pct
+              hdr ? env.cfg.flit.hdr_cw_w : env.cfg.flit.pl_cw_w, dbl
+          ),
+          $urandom_range(
+              99) < pre_pct
       );
       arm(x);
       return;

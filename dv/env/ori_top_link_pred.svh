@@ -165,12 +165,11 @@ class ori_top_link_pred;
     end
     for (int k = 1; k <= 4; k++) rx_evt[k] = ori_model_link_dpi_pkg::ori_model_link_stat(h, 3 + k);
     for (int k = 5; k <= 6; k++) tx_evt[k] = ori_model_link_dpi_pkg::ori_model_link_stat(h, 10 + k);
-    retries  = ori_model_link_dpi_pkg::ori_model_link_stat(h, ori_model_link_dpi_pkg::LsRetries);
+    retries = ori_model_link_dpi_pkg::ori_model_link_stat(h, ori_model_link_dpi_pkg::LsRetries);
     replayed = ori_model_link_dpi_pkg::ori_model_link_stat(h, ori_model_link_dpi_pkg::LsReplayed);
     accepted = ori_model_link_dpi_pkg::ori_model_link_stat(h, ori_model_link_dpi_pkg::LsAccepted);
-    acc_pre  = ori_model_link_dpi_pkg::ori_model_link_stat(
-        h, ori_model_link_dpi_pkg::LsAccHdrPre) + ori_model_link_dpi_pkg::ori_model_link_stat(
-        h, ori_model_link_dpi_pkg::LsAccPlPre);
+    acc_pre = ori_model_link_dpi_pkg::ori_model_link_stat(h, ori_model_link_dpi_pkg::LsAccHdrPre) +
+        ori_model_link_dpi_pkg::ori_model_link_stat(h, ori_model_link_dpi_pkg::LsAccPlPre);
     if (!bwd_every && accepted != n_flits) begin
       fail($sformatf("kind %0d mask 0x%0h: %0d of %0d flits accepted", kind, mask, accepted, n_flits
            ));

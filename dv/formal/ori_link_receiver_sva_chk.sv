@@ -135,27 +135,27 @@ module ori_link_receiver_sva_chk #(
   logic                           nack_issued;
   ori_pkg::link_err_e             exp_kind;
 
-  assign valid     = fwd_ctrl_i[NumVc-1:0];
-  assign seq_in    = fwd_ctrl_i[NumVc+:SeqW];
-  assign gen_in    = fwd_ctrl_i[NumVc+SeqW];
-  assign pre_hdr   = fwd_ctrl_i[NumVc+SeqW+1];
-  assign pre_pl    = fwd_ctrl_i[NumVc+SeqW+2];
-  assign exp       = bwd_i[SeqLo+:SeqW];
-  assign drop      = bwd_i[SeqLo+SeqW];
-  assign rgen      = bwd_i[SeqLo+SeqW+1];
+  assign valid = fwd_ctrl_i[NumVc-1:0];
+  assign seq_in = fwd_ctrl_i[NumVc+:SeqW];
+  assign gen_in = fwd_ctrl_i[NumVc+SeqW];
+  assign pre_hdr = fwd_ctrl_i[NumVc+SeqW+1];
+  assign pre_pl = fwd_ctrl_i[NumVc+SeqW+2];
+  assign exp = bwd_i[SeqLo+:SeqW];
+  assign drop = bwd_i[SeqLo+SeqW];
+  assign rgen = bwd_i[SeqLo+SeqW+1];
   assign ctrl_good = (fwd_syn == '0) && ((valid & (valid - 1'b1)) == '0) &&
       !((valid == '0) && (pre_hdr || pre_pl));
-  assign current   = !(drop && (gen_in != rgen));
-  assign in_seq    = (seq_in == exp);
-  assign pl_bad    = (pl_syn != '0) && !pl_col_hit;
-  assign flit_in   = ctrl_good && current && in_seq && (valid != '0);
+  assign current = !(drop && (gen_in != rgen));
+  assign in_seq = (seq_in == exp);
+  assign pl_bad = (pl_syn != '0) && !pl_col_hit;
+  assign flit_in = ctrl_good && current && in_seq && (valid != '0);
   // Classification of a current in-sequence flit (cases 4a .. 4f of the link document).
-  assign hdr_link  = hdr_bad_i && !pre_hdr;
-  assign pl_link   = !hdr_bad_i && pl_bad && !pre_pl;
-  assign pl_nack   = pl_link && !hdr_poison_i;
-  assign exp_acc   = flit_in && !hdr_link && !pl_nack;
+  assign hdr_link = hdr_bad_i && !pre_hdr;
+  assign pl_link = !hdr_bad_i && pl_bad && !pre_pl;
+  assign pl_nack = pl_link && !hdr_poison_i;
+  assign exp_acc = flit_in && !hdr_link && !pl_nack;
   assign marked_acc = flit_in && ((hdr_bad_i && pre_hdr) || (!hdr_bad_i && pl_bad && !pl_nack));
-  assign idle_ok   = ctrl_good && current && in_seq && (valid == '0);
+  assign idle_ok = ctrl_good && current && in_seq && (valid == '0);
 
   always_comb begin : classify
     exp_kind = ori_pkg::LinkErrNone;
@@ -243,24 +243,23 @@ module ori_link_receiver_sva_chk #(
   `ORI_FV_ASSERT(FireRule, clk_i, rst_ni, bwd_fire_i == bwd_arm_i)
   // Errors that enter the link: the marked and poisoned cases are accepted without a NACK,
   // link errors are still rejected and NACKed.
-  `ORI_FV_ASSERT(MarkedHdrAcc, clk_i, rst_ni,
-                 !clean || !(flit_in && hdr_bad_i && pre_hdr) ||
-                 (acc_i && evt_i.kind == ori_pkg::LinkErrNone))
-  `ORI_FV_ASSERT(MarkedPlAcc, clk_i, rst_ni,
-                 !clean || !(flit_in && !hdr_bad_i && pl_bad && pre_pl) ||
-                 (acc_i && evt_i.kind == ori_pkg::LinkErrNone))
-  `ORI_FV_ASSERT(PoisonPlAcc, clk_i, rst_ni,
-                 !clean || !(flit_in && !hdr_bad_i && pl_bad && !pre_pl && hdr_poison_i) ||
-                 (acc_i && evt_i.kind == ori_pkg::LinkErrPl))
-  `ORI_FV_ASSERT(LinkErrNack, clk_i, rst_ni,
-                 !clean || !(flit_in && (hdr_link || pl_nack)) ||
-                 (!acc_i && (evt_i.kind == (hdr_link ? ori_pkg::LinkErrHdr :
-                                                       ori_pkg::LinkErrPl))))
+  `ORI_FV_ASSERT(
+      MarkedHdrAcc, clk_i, rst_ni,
+      !clean || !(flit_in && hdr_bad_i && pre_hdr) || (acc_i && evt_i.kind == ori_pkg::LinkErrNone))
+  `ORI_FV_ASSERT(
+      MarkedPlAcc, clk_i, rst_ni,
+      !clean || !(flit_in && !hdr_bad_i && pl_bad && pre_pl) || (acc_i && evt_i.kind == ori_pkg::LinkErrNone))
+  `ORI_FV_ASSERT(
+      PoisonPlAcc, clk_i, rst_ni,
+      !clean || !(flit_in && !hdr_bad_i && pl_bad && !pre_pl && hdr_poison_i) || (acc_i && evt_i.kind == ori_pkg::LinkErrPl))
+  `ORI_FV_ASSERT(
+      LinkErrNack, clk_i, rst_ni,
+      !clean || !(flit_in && (hdr_link || pl_nack)) || (!acc_i && (evt_i.kind == (hdr_link ? ori_pkg::LinkErrHdr : ori_pkg::LinkErrPl))))
   `ORI_FV_ASSERT(MarkedNoNack, clk_i, rst_ni,
                  !clean2 || !marked_acc_q || (rgen == bwd_q[SeqLo+SeqW+1] && !drop))
-  `ORI_FV_ASSERT(MarkIdleCtrl, clk_i, rst_ni,
-                 !clean || !((fwd_syn == '0) && (valid == '0) && (pre_hdr || pre_pl)) ||
-                 (!acc_i && evt_i.kind == ori_pkg::LinkErrCtrl))
+  `ORI_FV_ASSERT(
+      MarkIdleCtrl, clk_i, rst_ni,
+      !clean || !((fwd_syn == '0) && (valid == '0) && (pre_hdr || pre_pl)) || (!acc_i && evt_i.kind == ori_pkg::LinkErrCtrl))
 
 `ifndef FORMAL
   // Totals over the whole run, across resets (simulation only).

@@ -80,7 +80,7 @@ module ori_link_sender_sva_chk #(
     input logic                [        3:0]             bcnt_i,
     input logic                [RbDepth-1:0][ FlitW-1:0] rb_flit_i,
     input logic                [RbDepth-1:0][ NumVc-1:0] rb_vc_i,
-    input logic                [RbDepth-1:0][       1:0] rb_pre_i  // {pre_pl, pre_hdr}
+    input logic                [RbDepth-1:0][       1:0] rb_pre_i         // {pre_pl, pre_hdr}
 );
 
   localparam int unsigned FwdK = NumVc + SeqW + 3;
@@ -176,22 +176,21 @@ module ori_link_sender_sva_chk #(
     bwd_syn = bwd_i[BwdK+:BwdR];
     for (int unsigned i = 0; i < BwdK; i++) if (bwd_i[i]) bwd_syn ^= bwd_col[i];
     for (int unsigned v = 0; v < NumVc; v++) b_cum[v] = bwd_i[v*CredW+:CredW];
-    b_seq          = bwd_i[SeqLo+:SeqW];
-    b_nack         = bwd_i[SeqLo+SeqW];
-    b_gen          = bwd_i[SeqLo+SeqW+1];
-    good           = (bwd_syn == '0) && (SeqW'(b_seq - ack_q) <= SeqW'(hi_q - ack_q));
-    nack_start     = good && b_nack && (b_gen != sgen_q);
-    progress       = good && ((b_seq != ack_q) || (wr_q == ack_q));
-    pend           = (snd_q != wr_q);
-    snd_idx        = snd_q[IdxW-1:0];
-    exp_enter      = pend ? sb_vc_q[snd_idx] : nxt_valid_i;
+    b_seq = bwd_i[SeqLo+:SeqW];
+    b_nack = bwd_i[SeqLo+SeqW];
+    b_gen = bwd_i[SeqLo+SeqW+1];
+    good = (bwd_syn == '0) && (SeqW'(b_seq - ack_q) <= SeqW'(hi_q - ack_q));
+    nack_start = good && b_nack && (b_gen != sgen_q);
+    progress = good && ((b_seq != ack_q) || (wr_q == ack_q));
+    pend = (snd_q != wr_q);
+    snd_idx = snd_q[IdxW-1:0];
+    exp_enter = pend ? sb_vc_q[snd_idx] : nxt_valid_i;
     exp_enter_flit = pend ? sb_flit_q[snd_idx] : nxt_flit_i;
-    enter_any      = pend || (nxt_valid_i != '0);
-    is_replay      = pend && (snd_q != hi_q);
-    exp_marks      = pend ? sb_pre_q[snd_idx] : ((nxt_valid_i != '0) ? marks_of(nxt_flit_i) :
-                                                  2'b00);
-    fwd_data       = {exp_marks, sgen_q, snd_q, exp_enter};
-    fwd_chk        = '0;
+    enter_any = pend || (nxt_valid_i != '0);
+    is_replay = pend && (snd_q != hi_q);
+    exp_marks = pend ? sb_pre_q[snd_idx] : ((nxt_valid_i != '0) ? marks_of(nxt_flit_i) : 2'b00);
+    fwd_data = {exp_marks, sgen_q, snd_q, exp_enter};
+    fwd_chk = '0;
     for (int unsigned i = 0; i < FwdK; i++) if (fwd_data[i]) fwd_chk ^= fwd_col[i];
     exp_ctrl_d = {fwd_chk, fwd_data} ^ ((fwd_arm_i && enter_any) ? fwd_mask_i : '0);
     credible   = 1'b1;
@@ -214,20 +213,20 @@ module ori_link_sender_sva_chk #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : shadow_reg
     if (!rst_ni) begin
-      ack_q     <= '0;
-      snd_q     <= '0;
-      hi_q      <= '0;
-      wr_q      <= '0;
-      sgen_q    <= 1'b0;
-      cumq_q    <= '0;
-      rcnt_q    <= '0;
-      bcnt_q    <= '0;
-      failed_q  <= 1'b0;
-      ctrl_q    <= '0;
-      mark_q    <= '0;
+      ack_q      <= '0;
+      snd_q      <= '0;
+      hi_q       <= '0;
+      wr_q       <= '0;
+      sgen_q     <= 1'b0;
+      cumq_q     <= '0;
+      rcnt_q     <= '0;
+      bcnt_q     <= '0;
+      failed_q   <= 1'b0;
+      ctrl_q     <= '0;
+      mark_q     <= '0;
       mark_hit_q <= 1'b0;
-      rep_q     <= 1'b0;
-      consume_q <= '0;
+      rep_q      <= 1'b0;
+      consume_q  <= '0;
       for (int unsigned v = 0; v < NumVc; v++) cnt_q[v] <= (CountW + 1)'(Depth);
     end else begin
       wr_q   <= wr_q + SeqW'(nxt_valid_i != '0);
@@ -239,14 +238,14 @@ module ori_link_sender_sva_chk #(
       for (int unsigned v = 0; v < NumVc; v++) begin
         cnt_q[v] <= cnt_q[v] - (CountW + 1)'(consume_i[v]) + (CountW + 1)'(inc[v]);
       end
-      rcnt_q    <= rcnt_d;
-      bcnt_q    <= bcnt_d;
-      failed_q  <= failed_q || fail_now;
-      ctrl_q    <= exp_ctrl_d;
-      mark_q    <= exp_marks;
+      rcnt_q     <= rcnt_d;
+      bcnt_q     <= bcnt_d;
+      failed_q   <= failed_q || fail_now;
+      ctrl_q     <= exp_ctrl_d;
+      mark_q     <= exp_marks;
       mark_hit_q <= fwd_arm_i && enter_any && (fwd_mask_i[FwdK-1-:2] != '0);
-      rep_q     <= is_replay;
-      consume_q <= consume_i;
+      rep_q      <= is_replay;
+      consume_q  <= consume_i;
     end
   end
 
@@ -312,8 +311,7 @@ module ori_link_sender_sva_chk #(
       (SeqW'(snd_q - ack_q) <= SeqW'(hi_q - ack_q)) && (SeqW'(hi_q - ack_q) <= SeqW'(wr_q - ack_q)))
   `ORI_FV_ASSERT(LinkCtrl, clk_i, rst_ni, fwd_ctrl_i == ctrl_q)
   `ORI_FV_ASSERT(LinkFlit, clk_i, rst_ni, ctrl_q[NumVc-1:0] == '0 || fwd_flit_i == flit_q)
-  `ORI_FV_ASSERT(MarkRule, clk_i, rst_ni,
-                 mark_hit_q || fwd_ctrl_i[FwdK-1-:2] == mark_q)
+  `ORI_FV_ASSERT(MarkRule, clk_i, rst_ni, mark_hit_q || fwd_ctrl_i[FwdK-1-:2] == mark_q)
   `ORI_FV_ASSERT(EnterDecode, clk_i, rst_ni, enter_valid_i == exp_enter)
   `ORI_FV_ASSERT(FireDecode, clk_i, rst_ni, fire_i == (fwd_arm_i && enter_any))
   `ORI_FV_ASSERT(RetryDecode, clk_i, rst_ni, perf_i.retry == nack_start)

@@ -67,8 +67,8 @@ class ori_top_err_header_test extends ori_top_base_test;
     ori_axi_item r2;
     ori_top_inj  x;
     int          v;
-    x = env.esb.make(cfg.mi_router[m], 5, 2, 1'b1, 1'b1,
-                     env.esb.rand_mask(cfg.flit.hdr_cw_w, 1'b1), 1'b1);
+    x = env.esb.make(cfg.mi_router[m], 5, 2, 1'b1, 1'b1, env.esb.rand_mask(cfg.flit.hdr_cw_w, 1'b1),
+                     1'b1);
     env.drv.inj_arm(x.router, x.port, x.vc, 1'b0, x.hdr_mask, x.pl_mask, x.pre);
     r1 = incr_to(m, s, 3, 1'b0, 3);
     r2 = incr_to(m, s, 4, 1'b0, 3);

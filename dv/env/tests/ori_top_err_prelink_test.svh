@@ -73,15 +73,15 @@ class ori_top_err_prelink_test extends ori_top_base_test;
   // The link stayed up and quiet: the snapshot unchanged, no failed link, no link-layer
   // status on any node, no link-layer record in the interrupt service since n_rec.
   task check_link(string what, ori_top_inj x, int snap0[4], int unsigned n_rec);
-    int          after[4];
-    int          v;
-    string       names[4];
+    int    after[4];
+    int    v;
+    string names[4];
     names = '{"retries", "replayed flits", "LinkErrHdr count", "LinkErrPl count"};
     link_snapshot(x, after);
     for (int k = 0; k < 4; k++) begin
       if (after[k] != snap0[k]) begin
-        fail($sformatf("%s: %s moved from %0d to %0d on %s", what, names[k], snap0[k], after[k],
-                       x.sprint()));
+        fail($sformatf(
+             "%s: %s moved from %0d to %0d on %s", what, names[k], snap0[k], after[k], x.sprint()));
       end
     end
     for (int unsigned r = 0; r < cfg.num_routers; r++) begin
@@ -91,12 +91,16 @@ class ori_top_err_prelink_test extends ori_top_base_test;
       if (v != 0) fail($sformatf("%s: LINK_STATUS of router %0d reads 0x%0h", what, r, v));
     end
     if (env.esb.n_link_records != n_rec) begin
-      fail($sformatf("%s: %0d link-layer records in the interrupt service", what,
-                     env.esb.n_link_records - n_rec));
+      fail($sformatf(
+           "%s: %0d link-layer records in the interrupt service",
+           what,
+           env.esb.n_link_records - n_rec
+           ));
     end
-    $display("%0t PRELINK %s: link %0d/%0d -> %0d/%0d: retries %0d, replayed %0d, LinkErrHdr %0d, LinkErrPl %0d (unchanged), no link failed",
-             $time, what, x.tx_router, x.tx_port, x.rx_router, x.rx_port, after[0], after[1],
-             after[2], after[3]);
+    $display(
+        "%0t PRELINK %s: link %0d/%0d -> %0d/%0d: retries %0d, replayed %0d, LinkErrHdr %0d, LinkErrPl %0d (unchanged), no link failed",
+        $time, what, x.tx_router, x.tx_port, x.rx_router, x.rx_port, after[0], after[1], after[2],
+        after[3]);
   endtask
 
   // 8 reads from m to s over the same link after the case: all OKAY.
@@ -124,7 +128,7 @@ class ori_top_err_prelink_test extends ori_top_base_test;
     int unsigned lr;
     int unsigned lp;
     int          v;
-    int          snap0[4];
+    int          snap0 [4];
     int unsigned n_rec;
     if (!find_link(cfg.mi_router[m], cfg.si_router[s], lr, lp)) begin
       fail("H: no router-to-router link on the request path");
@@ -163,7 +167,7 @@ class ori_top_err_prelink_test extends ori_top_base_test;
     int unsigned lr;
     int unsigned lp;
     int          v;
-    int          snap0[4];
+    int          snap0 [4];
     int unsigned n_rec;
     int unsigned n_err;
     if (!find_link(cfg.si_router[s], cfg.mi_router[m], lr, lp)) begin
@@ -187,8 +191,8 @@ class ori_top_err_prelink_test extends ori_top_base_test;
     n_err = 0;
     foreach (r3.resp[k]) if (r3.resp[k] != ori_pkg::AxiRespOkay) n_err++;
     if (n_err != 1 && n_err != r3.beats()) begin
-      fail($sformatf("P: R3 has %0d SLVERR beats of %0d: neither one beat nor a timeout", n_err,
-                     r3.beats()));
+      fail($sformatf(
+           "P: R3 has %0d SLVERR beats of %0d: neither one beat nor a timeout", n_err, r3.beats()));
     end
     wait_captured(x);
     if (!x.captured) fail("P: the capture read by the interrupt service is not the prediction");

@@ -20,49 +20,49 @@
 // conditions (only in the link_retry_busy_* tests).
 // The first mismatches are printed; every mismatch counts as an error.
 class ori_lr_env;
-  virtual ori_lr_if                     vif;
-  ori_tb_flit_pkg::tb_cfg_t             c;
-  int unsigned                          cfg_idx;
-  int unsigned                          depth;
-  int unsigned                          cred_w;
-  int unsigned                          lookahead;
-  int                                   h;
-  int unsigned                          fwd_w;
-  int unsigned                          bwd_w;
-  ori_lr_source                         src;
-  ori_lr_sink                           snk;
-  ori_lr_sb                             sb;
-  ori_lr_injector                       inj;
-  int                                   errors;
-  int                                   mismatches;
-  int                                   rst_left;
-  longint unsigned                      cyc;
-  int unsigned                          quiet;
+  virtual ori_lr_if vif;
+  ori_tb_flit_pkg::tb_cfg_t c;
+  int unsigned cfg_idx;
+  int unsigned depth;
+  int unsigned cred_w;
+  int unsigned lookahead;
+  int h;
+  int unsigned fwd_w;
+  int unsigned bwd_w;
+  ori_lr_source src;
+  ori_lr_sink snk;
+  ori_lr_sb sb;
+  ori_lr_injector inj;
+  int errors;
+  int mismatches;
+  int rst_left;
+  longint unsigned cyc;
+  int unsigned quiet;
   // Prediction and inputs of the cycle being driven
-  bit                                   have_pred;
-  int                                   p              [LmFwdPreMaskPl0+3];
-  int                                   p_offer_id;
-  int                                   p_commit;
-  logic                     [NumVc-1:0] p_consume;
-  logic                     [NumVc-1:0] p_disc_sel;
-  logic                     [NumVc-1:0] p_leave;
-  int                                   p_occupied;
-  int                                   p_drop;
-  logic                     [     31:0] last_good_bwd;
-  logic                     [     31:0] prev_lnk;
-  longint unsigned                      busy_low_tx;
-  longint unsigned                      busy_low_rx;
+  bit have_pred;
+  int p[LmFwdPreMaskPl0+3];
+  int p_offer_id;
+  int p_commit;
+  logic [NumVc-1:0] p_consume;
+  logic [NumVc-1:0] p_disc_sel;
+  logic [NumVc-1:0] p_leave;
+  int p_occupied;
+  int p_drop;
+  logic [31:0] last_good_bwd;
+  logic [31:0] prev_lnk;
+  longint unsigned busy_low_tx;
+  longint unsigned busy_low_rx;
   // Design totals
-  longint unsigned                      d_retry;
-  longint unsigned                      d_replay;
-  longint unsigned                      d_rx_evt       [          8];
-  longint unsigned                      d_tx_evt       [          8];
-  longint unsigned                      d_fail_cycles;
-  longint unsigned                      m_acc_cls      [          7];  // model class, accepted
-  longint unsigned                      inflight       [      NumVc];
-  longint unsigned                      checked_cycles;
-  bit                                   trace;
-  bit                                   check_busy;
+  longint unsigned d_retry;
+  longint unsigned d_replay;
+  longint unsigned d_rx_evt[8];
+  longint unsigned d_tx_evt[8];
+  longint unsigned d_fail_cycles;
+  longint unsigned m_acc_cls[7];  // model class, accepted
+  longint unsigned inflight[NumVc];
+  longint unsigned checked_cycles;
+  bit trace;
+  bit check_busy;
 
   function new(int unsigned cfg_index, int unsigned rx_depth, int unsigned cum_w,
                int unsigned lookahead_cycles, virtual ori_lr_if lr_vif);
@@ -289,25 +289,24 @@ class ori_lr_env;
   // Preparation of the next cycle (cyc)
   // ------------------------------------------------------------------------------------------
   function void begin_cycle();
-    logic [NumVc-1:0] leave;
-    logic [NumVc-1:0] disc_sel;
-    logic [NumVc-1:0] consume;
-    logic [NumVc-1:0] nxt_valid;
-    logic [NumVc-1:0] disc;
-    int               offer_id;
-    int               rc;
-    bit               busy;
-    logic [31:0]      pre_h;
-    ori_tb_flit_pkg::cw_vec_t pre_p;
-    ori_tb_flit_pkg::flit_vec_t offered;
+    logic                       [NumVc-1:0] leave;
+    logic                       [NumVc-1:0] disc_sel;
+    logic                       [NumVc-1:0] consume;
+    logic                       [NumVc-1:0] nxt_valid;
+    logic                       [NumVc-1:0] disc;
+    int                                     offer_id;
+    int                                     rc;
+    bit                                     busy;
+    logic                       [     31:0] pre_h;
+    ori_tb_flit_pkg::cw_vec_t               pre_p;
+    ori_tb_flit_pkg::flit_vec_t             offered;
     leave    = snk.leave(cyc);
     disc_sel = snk.disc_select();
     // What the cycle carries, before flips
     void'(ori_model_link_eval(h, 0, 0, 0, 0, 0, 0));
     inj.flit_pre = ori_model_link_out(h, LmFwdPreMaskHdr) != 0 ||
-        ori_model_link_out(h, LmFwdPreMaskPl0) != 0 ||
-        ori_model_link_out(h, LmFwdPreMaskPl0 + 1) != 0 ||
-        ori_model_link_out(h, LmFwdPreMaskPl0 + 2) != 0;
+        ori_model_link_out(h, LmFwdPreMaskPl0) != 0 || ori_model_link_out(h, LmFwdPreMaskPl0 + 1) !=
+        0 || ori_model_link_out(h, LmFwdPreMaskPl0 + 2) != 0;
     inj.flit_flipped = ori_model_link_out(h, LmFwdFlipHdr) != 0 ||
         ori_model_link_out(h, LmFwdFlipPl0) != 0 || ori_model_link_out(h, LmFwdFlipPl0 + 1) != 0 ||
         ori_model_link_out(h, LmFwdFlipPl0 + 2) != 0 || inj.flit_pre;
@@ -338,14 +337,18 @@ class ori_lr_env;
         src.pre_pl[src.next_id-1]  = pre_p;
       end
     end
-    for (int u = 0; u < NumVc; u++) if (consume[u]) sb.expect_flit(u, src.offered(src.next_id-1));
+    for (int u = 0; u < NumVc; u++) if (consume[u]) sb.expect_flit(u, src.offered(src.next_id - 1));
     if (offer_id >= 0 && src.pre_hdr.exists(offer_id)) begin
-      void'(ori_model_link_set_pre(h, int'(src.pre_hdr[offer_id]), int'(src.pre_pl[offer_id][31:0]),
-                                   int'(src.pre_pl[offer_id][63:32]),
-                                   int'(src.pre_pl[offer_id][95:64])));
+      void'(ori_model_link_set_pre(
+          h,
+          int'(src.pre_hdr[offer_id]),
+          int'(src.pre_pl[offer_id][31:0]),
+          int'(src.pre_pl[offer_id][63:32]),
+          int'(src.pre_pl[offer_id][95:64])
+      ));
     end
     offered = (offer_id >= 0) ? src.offered(offer_id) : '0;
-    disc = '0;
+    disc    = '0;
     if (p[LmAcc] != 0) disc[p[LmAccVc]] = disc_sel[p[LmAccVc]];
     rc = ori_model_link_commit(
         h,
@@ -480,8 +483,7 @@ class ori_lr_env;
     $display("%s: wire flips forward %0d backward %0d; %0d mismatches against the model", name,
              inj.wire_fwd_hits, inj.wire_bwd_hits, mismatches);
     $display("%s: %0d flits offered with damage; accepted by class (model): 4b %0d 4d %0d 4e %0d",
-             name, inj.pre_hits, m_acc_cls[ClsHdrPre], m_acc_cls[ClsPlPoison],
-             m_acc_cls[ClsPlPre]);
+             name, inj.pre_hits, m_acc_cls[ClsHdrPre], m_acc_cls[ClsPlPoison], m_acc_cls[ClsPlPre]);
   endfunction
 
   function int total_errors();

@@ -41,13 +41,13 @@ class ori_lr_injector;
 
   function new(ori_tb_flit_pkg::tb_cfg_t cfg, int unsigned fwd_bits, int unsigned bwd_bits,
                int unsigned nack_pos);
-    this.c        = cfg;
-    this.fwd_w    = fwd_bits;
-    this.bwd_w    = bwd_bits;
-    this.nack_bit = nack_pos;
-    this.fwd_pct  = 0;
-    this.bwd_pct  = 0;
-    this.pre_pct  = 0;
+    this.c           = cfg;
+    this.fwd_w       = fwd_bits;
+    this.bwd_w       = bwd_bits;
+    this.nack_bit    = nack_pos;
+    this.fwd_pct     = 0;
+    this.bwd_pct     = 0;
+    this.pre_pct     = 0;
     this.pre_dbl_pct = 50;
     clear();
   endfunction

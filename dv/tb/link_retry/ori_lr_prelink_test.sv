@@ -59,10 +59,10 @@ class ori_lr_prelink_test extends ori_lr_test;
     expect_delta({what, ": retries"}, env.d_retry - m_retry, retries);
     if (retries == 0) expect_delta({what, ": replayed flits"}, env.d_replay - m_replay, 0);
     expect_delta({what, ": cycles with the link failed"}, env.d_fail_cycles - m_fail_cycles, 0);
-    $display("RESULT %s %s: 4b %0d 4e %0d 4d %0d, LinkErrHdr %0d LinkErrPl %0d, %0d retries",
-             name, what, env.sb.acc_hdr_pre - m_hdr_pre, env.sb.acc_pl_pre - m_pl_pre,
-             env.sb.acc_pl_poison - m_pl_poison, rx_delta(ori_pkg::LinkErrHdr),
-             rx_delta(ori_pkg::LinkErrPl), env.d_retry - m_retry);
+    $display("RESULT %s %s: 4b %0d 4e %0d 4d %0d, LinkErrHdr %0d LinkErrPl %0d, %0d retries", name,
+             what, env.sb.acc_hdr_pre - m_hdr_pre, env.sb.acc_pl_pre - m_pl_pre,
+             env.sb.acc_pl_poison - m_pl_poison, rx_delta(ori_pkg::LinkErrHdr), rx_delta(
+             ori_pkg::LinkErrPl), env.d_retry - m_retry);
   endfunction
 
   task pairs(int where, int unsigned width, output int unsigned n);

@@ -15,15 +15,15 @@ task automatic ori_lr_run_test(ori_lr_env env, string test);
   string      name;
   name = $sformatf("link_%s_cfg%0d_l%0d", test, env.cfg_idx, env.lookahead);
   case (test)
-    "single": `ORI_LR_TEST(ori_lr_single_test)
-    "double": `ORI_LR_TEST(ori_lr_double_test)
-    "ctrl":   `ORI_LR_TEST(ori_lr_ctrl_test)
-    "burst":  `ORI_LR_TEST(ori_lr_burst_test)
-    "replay": `ORI_LR_TEST(ori_lr_replay_test)
-    "nack":   `ORI_LR_TEST(ori_lr_nack_test)
-    "fail":   `ORI_LR_TEST(ori_lr_fail_test)
-    "inject": `ORI_LR_TEST(ori_lr_inject_test)
-    "soak":   `ORI_LR_TEST(ori_lr_soak_test)
+    "single":  `ORI_LR_TEST(ori_lr_single_test)
+    "double":  `ORI_LR_TEST(ori_lr_double_test)
+    "ctrl":    `ORI_LR_TEST(ori_lr_ctrl_test)
+    "burst":   `ORI_LR_TEST(ori_lr_burst_test)
+    "replay":  `ORI_LR_TEST(ori_lr_replay_test)
+    "nack":    `ORI_LR_TEST(ori_lr_nack_test)
+    "fail":    `ORI_LR_TEST(ori_lr_fail_test)
+    "inject":  `ORI_LR_TEST(ori_lr_inject_test)
+    "soak":    `ORI_LR_TEST(ori_lr_soak_test)
     "prelink": `ORI_LR_TEST(ori_lr_prelink_test)
     default: begin
       $error("unknown test %s", test);

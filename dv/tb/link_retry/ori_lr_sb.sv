@@ -16,8 +16,8 @@
 // that was accepted. acc_hdr_pre, acc_pl_pre and acc_pl_poison count cases 4b, 4e and 4d.
 class ori_lr_sb;
   ori_tb_flit_pkg::tb_cfg_t   c;
-  ori_tb_flit_pkg::flit_vec_t expq      [NumVc] [$];
-  longint unsigned            accepted  [NumVc];
+  ori_tb_flit_pkg::flit_vec_t expq          [NumVc] [$];
+  longint unsigned            accepted      [NumVc];
   longint unsigned            corrected;
   longint unsigned            acc_hdr_pre;
   longint unsigned            acc_pl_pre;
@@ -70,19 +70,23 @@ class ori_lr_sb;
       fail($sformatf("cycle %0d VC %0d: flit accepted with none expected (duplicate)", cyc, v));
       return;
     end
-    e  = expq[v][0];
-    hr = ori_tb_flit_pkg::flit_hdr_decode(c, wire_flit);
-    pr = ori_tb_flit_pkg::flit_pl_decode(c, wire_flit);
-    eh = ori_tb_flit_pkg::flit_hdr_decode(c, e);
-    ep = ori_tb_flit_pkg::flit_pl_decode(c, e);
-    ok = 1'b1;
+    e   = expq[v][0];
+    hr  = ori_tb_flit_pkg::flit_hdr_decode(c, wire_flit);
+    pr  = ori_tb_flit_pkg::flit_pl_decode(c, wire_flit);
+    eh  = ori_tb_flit_pkg::flit_hdr_decode(c, e);
+    ep  = ori_tb_flit_pkg::flit_pl_decode(c, e);
+    ok  = 1'b1;
     why = "";
     if (hr.uncorr) begin
       // Case 4b: the header was uncorrectable as offered; the payload is not examined.
       if (!eh.uncorr) begin
         ok  = 1'b0;
         why = "uncorrectable header that was correctable as offered (a link error accepted)";
-      end else if (ori_tb_flit_pkg::flit_hdr_cw(c, wire_flit) != ori_tb_flit_pkg::flit_hdr_cw(c, e)) begin
+      end else if (ori_tb_flit_pkg::flit_hdr_cw(
+              c, wire_flit
+          ) != ori_tb_flit_pkg::flit_hdr_cw(
+              c, e
+          )) begin
         ok  = 1'b0;
         why = "uncorrectable header differs from the one offered";
       end

@@ -15,27 +15,27 @@
 // header data bits for the model; pre_hdr[id], pre_pl[id] the damage (codeword flips) it is
 // offered with (the bench's injection before the sender); offered(id) is the flit as offered.
 class ori_lr_source;
-  ori_tb_flit_pkg::tb_cfg_t   c;
-  int unsigned                lookahead;
-  int unsigned                auto_pct;
-  int unsigned                idle_pct;
-  int unsigned                poison_pct;
+  ori_tb_flit_pkg::tb_cfg_t          c;
+  int unsigned                       lookahead;
+  int unsigned                       auto_pct;
+  int unsigned                       idle_pct;
+  int unsigned                       poison_pct;
   logic                       [31:0] pre_hdr[int];
-  ori_tb_flit_pkg::cw_vec_t   pre_pl[int];
-  ori_tb_flit_pkg::flit_vec_t queue      [NumVc]                                       [$];
-  ori_tb_flit_pkg::flit_vec_t flits[int];
-  int                         hdr[int];
-  int                         pipe_id    [    $];  // offered after the grant, -1: none
-  int                         next_id;
-  longint unsigned            granted    [NumVc];
+  ori_tb_flit_pkg::cw_vec_t          pre_pl[int];
+  ori_tb_flit_pkg::flit_vec_t        queue        [NumVc]                                       [$];
+  ori_tb_flit_pkg::flit_vec_t        flits[int];
+  int                                hdr[int];
+  int                                pipe_id      [    $];  // offered after the grant, -1: none
+  int                                next_id;
+  longint unsigned                   granted      [NumVc];
 
   function new(ori_tb_flit_pkg::tb_cfg_t cfg, int unsigned lookahead_cycles);
-    this.c         = cfg;
-    this.lookahead = lookahead_cycles;
-    this.auto_pct  = 0;
-    this.idle_pct  = 0;
+    this.c          = cfg;
+    this.lookahead  = lookahead_cycles;
+    this.auto_pct   = 0;
+    this.idle_pct   = 0;
     this.poison_pct = 0;
-    this.next_id   = 0;
+    this.next_id    = 0;
     clear();
   endfunction
 
@@ -108,8 +108,9 @@ class ori_lr_source;
   // The flit as offered to the sender: its clean codewords with the damage given to it.
   function ori_tb_flit_pkg::flit_vec_t offered(int id);
     if (!pre_hdr.exists(id)) return flits[id];
-    return flits[id] ^ ori_tb_flit_pkg::join_flit(c, ori_tb_flit_pkg::cw_vec_t'(pre_hdr[id]),
-                                                  pre_pl[id]);
+    return flits[id] ^ ori_tb_flit_pkg::join_flit(
+        c, ori_tb_flit_pkg::cw_vec_t'(pre_hdr[id]), pre_pl[id]
+    );
   endfunction
 
   function int unsigned vc_of(int id);

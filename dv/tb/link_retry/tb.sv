@@ -247,22 +247,22 @@ module tb #(
       .CtrlW(CtrlW),
       .BwdW (BwdW)
   ) u_rx_chk (
-      .clk_i     (clk),
-      .rst_ni    (lr.rst_n),
-      .fwd_ctrl_i({wire_fwd.lnk, wire_fwd.valid}),
-      .fwd_flit_i(wire_fwd.flit),
-      .hdr_bad_i (hdr_bad),
+      .clk_i       (clk),
+      .rst_ni      (lr.rst_n),
+      .fwd_ctrl_i  ({wire_fwd.lnk, wire_fwd.valid}),
+      .fwd_flit_i  (wire_fwd.flit),
+      .hdr_bad_i   (hdr_bad),
       .hdr_poison_i(hdr_poison),
-      .acc_i     (acc),
-      .leave_i   (lr.leave),
-      .disc_i    (lr.disc),
-      .bwd_i     (rx_bwd.lnk),
-      .bwd_arm_i (lr.rx_inj.bwd_arm),
-      .bwd_fire_i(lr.rx_fire),
-      .evt_i     (lr.rx_evt),
-      .accepted_o(chk_accepted),
-      .nacks_o   (chk_nacks),
-      .marked_o  (chk_marked)
+      .acc_i       (acc),
+      .leave_i     (lr.leave),
+      .disc_i      (lr.disc),
+      .bwd_i       (rx_bwd.lnk),
+      .bwd_arm_i   (lr.rx_inj.bwd_arm),
+      .bwd_fire_i  (lr.rx_fire),
+      .evt_i       (lr.rx_evt),
+      .accepted_o  (chk_accepted),
+      .nacks_o     (chk_nacks),
+      .marked_o    (chk_marked)
   );
 
   initial begin

@@ -54,32 +54,32 @@ module tb #(
   int unsigned                    accepted;
   int unsigned                    nacks;
   int unsigned                    marked;
-  int unsigned                    kinds_seen[8];
+  int unsigned                    kinds_seen [8];
 
   // The word on the wire: the control codeword {lnk, valid} and the flit, as the harness takes
   // them.
   ori_link_receiver_fv u_fv (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .fwd_ctrl_i(14'({fwd.lnk, fwd.valid})),
-      .fwd_flit_i(55'(fwd.flit)),
-      .hdr_bad_i (hdr_bad),
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .fwd_ctrl_i  (14'({fwd.lnk, fwd.valid})),
+      .fwd_flit_i  (55'(fwd.flit)),
+      .hdr_bad_i   (hdr_bad),
       .hdr_poison_i(hdr_poison),
-      .leave_i   (leave),
-      .disc_i    (disc),
-      .inj_i     (inj),
-      .acc_o     (acc),
-      .bwd_lnk_o (bwd_lnk),
-      .fire_o    (fire),
-      .evt_o     (evt),
-      .busy_o    (busy),
-      .accepted_o(accepted),
-      .nacks_o   (nacks),
-      .marked_o  (marked)
+      .leave_i     (leave),
+      .disc_i      (disc),
+      .inj_i       (inj),
+      .acc_o       (acc),
+      .bwd_lnk_o   (bwd_lnk),
+      .fire_o      (fire),
+      .evt_o       (evt),
+      .busy_o      (busy),
+      .accepted_o  (accepted),
+      .nacks_o     (nacks),
+      .marked_o    (marked)
   );
 
-  function automatic logic [CtrlW-1:0] fwd_word(logic [NumVc-1:0] valid, logic [2:0] seq,
-                                                logic gen, logic [1:0] marks);
+  function automatic logic [CtrlW-1:0] fwd_word(logic [NumVc-1:0] valid, logic [2:0] seq, logic gen,
+                                                logic [1:0] marks);
     logic [      FwdK-1:0] data;
     logic [CtrlW-FwdK-1:0] chk;
     data = {marks, gen, seq, valid};
@@ -109,20 +109,20 @@ module tb #(
     logic        [NumVc-1:0] valid;
     logic        [CtrlW-1:0] ctrl;
     int unsigned             errors;
-    errors    = 0;
-    rst_n     = 1'b0;
-    fwd       = '0;
-    hdr_bad   = 1'b0;
+    errors     = 0;
+    rst_n      = 1'b0;
+    fwd        = '0;
+    hdr_bad    = 1'b0;
     hdr_poison = 1'b0;
-    leave     = '0;
-    disc      = '0;
-    inj       = '0;
-    snd       = '0;
-    sgen      = 1'b0;
-    nack_wait = -1;
-    nack_seq  = '0;
-    nack_gen  = 1'b0;
-    arm_q     = 1'b0;
+    leave      = '0;
+    disc       = '0;
+    inj        = '0;
+    snd        = '0;
+    sgen       = 1'b0;
+    nack_wait  = -1;
+    nack_seq   = '0;
+    nack_gen   = 1'b0;
+    arm_q      = 1'b0;
     foreach (kinds_seen[k]) kinds_seen[k] = 0;
     repeat (3) @(posedge clk);
     #(ClkPeriod / 4) rst_n = 1'b1;
@@ -152,8 +152,15 @@ module tb #(
       end
       if (nack_wait >= 0) nack_wait--;
       valid = ($urandom_range(99) < 60) ? (NumVc'(1) << $urandom_range(NumVc - 1)) : '0;
-      ctrl  = fwd_word(valid, snd, sgen, (valid != '0 && $urandom_range(99) < 4) ?
-                       2'($urandom_range(3, 1)) : 2'b00);
+      ctrl = fwd_word(
+          valid,
+          snd,
+          sgen,
+          (valid != '0 && $urandom_range(
+              99
+          ) < 4) ? 2'($urandom_range(
+              3, 1)) : 2'b00
+      );
       if ($urandom_range(99) < 3) begin
         for (int unsigned b = 0; b < $urandom_range(3, 1); b++) begin
           ctrl[$urandom_range(CtrlW-1)] ^= 1'b1;
@@ -173,8 +180,9 @@ module tb #(
       inj.bwd_arm  = ($urandom_range(99) < 2);
       inj.bwd_mask = ori_pkg::LinkInjMaskW'(1) << $urandom_range(BwdW - 1);
     end
-    $display("accepted %0d (marked or poisoned cases %0d), NACKs %0d, events ctrl %0d seq %0d hdr %0d pl %0d",
-             accepted, marked, nacks, kinds_seen[1], kinds_seen[2], kinds_seen[3], kinds_seen[4]);
+    $display(
+        "accepted %0d (marked or poisoned cases %0d), NACKs %0d, events ctrl %0d seq %0d hdr %0d pl %0d",
+        accepted, marked, nacks, kinds_seen[1], kinds_seen[2], kinds_seen[3], kinds_seen[4]);
     if (accepted < 1000 || nacks < 100 || marked < 5 || kinds_seen[1] == 0 || kinds_seen[2] == 0 ||
         kinds_seen[3] == 0 || kinds_seen[4] == 0) begin
       $error("the stimulus did not reach accepts, NACKs and every receiver event kind");
