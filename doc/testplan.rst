@@ -1483,7 +1483,9 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   error path at the NI ejection port (link document, "Errors that enter the link"); the error
   scoreboard asks the model's link pair for the injection (no link event, retry or replayed
   flit) and reads every link counter at the end. On the hub (no link layer) the site is the
-  output link register, with the same events.
+  output link register, with the same events. ``top_err_payload_edge`` passes so (seed 1,
+  78.3 CPU-s of run on the ``top_random_edge`` build: W1's beat 5 written with WSTRB 0, the R
+  trial hit a beat, one SLVERR beat).
   Not checked: a poisoned strobe flit.
 
 ``top_err_header_edge``, ``top_err_header_hub``
@@ -1509,6 +1511,8 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   ``top_err_payload_*``: on the edge fabric the header enters the link from the NI damaged,
   is marked and is discarded and drained at the router's Local input, with no link event,
   retry or replayed flit (model's link pair, every link counter read at the end).
+  ``top_err_header_edge`` passes so (seed 1, 97.7 CPU-s of run on the ``top_random_edge``
+  build).
   Not checked: an uncorrectable header in the middle of a packet at the top level (router and
   NI benches).
 
@@ -2498,7 +2502,8 @@ Every test runs on the edge fabric (64-bit payload, lookahead 2 as at a router o
   (``make test``'s ``dv/run_test.sh``; edge: 43,609 cycles checked, 394 flits damaged before
   the sender in the random phase, 0 mismatches against the model). A copy of the receiver
   that NACKs every uncorrectable codeword as before the change (a deliberate test bug, not in
-  the repository) fails ``link_retry_prelink_edge``.
+  the repository) fails ``link_retry_prelink_edge`` in cycle 10 (``acc_o`` against the model,
+  and the assertions ``AccRule``, ``EvtKind``, ``MarkedHdrAcc``, ``MarkedNoNack``).
 
 Not checked by the link-pair bench: errors of four or more bits in one codeword (beyond what
 the code detects; the stimulus never makes them, also not by adding a wire flip to a flit the
