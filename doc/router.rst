@@ -231,8 +231,14 @@ the sequence number and detects an uncorrectable payload on the word as received
 an uncorrectable header (or a ``vc`` field that disagrees with its valid bit), an uncorrectable
 payload, a bad control check or an unexpected sequence number is not accepted: it is not
 written, wins no grant, returns no credit, changes no arrival state and raises no
-``hdr_err_o``/``pl_err_o`` event; the link event reports it and the sender replays it. The
-arrival state machine's drain and rebuild and the payload check's poison then act only on
+``hdr_err_o``/``pl_err_o`` event; the link event reports it and the sender replays it. An
+uncorrectable codeword that was already in the flit when the upstream sender offered it (the
+sender marks it in the forward control word: an upset in the upstream router's VC buffer or
+stage-1 register, or the injection site before the replay buffer), and an uncorrectable
+payload of a poisoned flit, are accepted instead and handled above exactly as without the link
+layer: drain or rebuilt tail with ``ErrHdrUncorr`` (``ErrVcMismatch``) on ``hdr_err_o``, poison
+with ``ErrPlUncorr`` on ``pl_err_o`` (link document, "Errors that enter the link"). The
+arrival state machine's drain and rebuild and the payload check's poison otherwise act on
 errors that arise after the link check (in a buffer or a stage register). Single-bit errors of
 accepted flits are corrected and reported as above.
 
@@ -591,7 +597,12 @@ gate's latch, which must settle before the rising edge like a flop's input.
 
 Stage 2 is the payload decoder (XOR tree, column match, correction), the header re-encoder on
 the poison path, a ``NumPorts``-to-1 AND-OR crossbar and one XOR level for error injection
-(its enable comes from registers) into the output link register.
+(its enable comes from registers) into the output link register. With the link layer the
+sender's detector follows the crossbar (and the XOR of the injection site before the replay
+buffer): the header and payload decoders' uncorrectable flags (syndrome XOR tree and column
+compare, about 11 levels on the (72,64) payload), a select with the replay-buffer entry's
+marks and one XOR into the forward control word's check bits, about 13 levels more in
+stage 2 (link document, "Errors that enter the link", "Cost"); stage 1 is unchanged.
 
 State machines
 ~~~~~~~~~~~~~~
