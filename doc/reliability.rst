@@ -413,7 +413,8 @@ Assertions
 
 One-hot0 register block decode; the capture's first-candidate select one-hot0 and present
 exactly when a candidate is; overflow and capture valid rise only with a candidate; a fire
-pulse only while armed (node) and only with a flit in the link register (router, NI); the
+pulse only while armed (node) and only with a flit entering the link register (site 0) or
+offered to the sender (site 1; router, NI); the
 MI's ack only while an access is passed to it, and no request while it is pending; known
 values on the request valid, the NI events and the registered event kinds. Link-layer log:
 one-hot0 decode and first-candidate select, the first present exactly with a candidate, an
