@@ -2582,7 +2582,12 @@ ori_link_sender (``link_sender.sby``, tasks ``hub_l1`` and ``edge_l2``)
   word), ``FailedDecode``; lemmas on the sender's state by the document's names (``ack``,
   ``snd``, ``hi``, ``wr``, ``sgen``, counters, cumulative counts, ``rcnt``, ``bcnt``, every
   replay entry in ``ack .. wr`` with its marks equal to the verdict taken when it was
-  offered), which close the induction.
+  offered), which close the induction. Result after the marks were added (``sby`` on
+  ``link_sender.sby``, the project's 1,200 s limit, on a machine with a load average near 30):
+  ``hub_l1`` PASS (201 s); ``edge_l2`` basecase passed, induction TIMEOUT in three runs, so
+  undecided and a failure of ``make formal`` (known-issues list). Every property of the
+  checker, ``MarkRule`` among them, held as a concurrent assertion in every link-pair test on
+  both configurations.
 
 Both proofs were run once against a deliberately wrong copy of the design, not in the
 repository (these are deliberate test bugs): a sender that replays from the NACK's number plus
