@@ -1485,7 +1485,8 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   flit) and reads every link counter at the end. On the hub (no link layer) the site is the
   output link register, with the same events. ``top_err_payload_edge`` passes so (seed 1,
   78.3 CPU-s of run on the ``top_random_edge`` build: W1's beat 5 written with WSTRB 0, the R
-  trial hit a beat, one SLVERR beat).
+  trial hit a beat, one SLVERR beat); ``top_err_payload_hub`` passes with the site bit set
+  (11.0 CPU-s of run).
   Not checked: a poisoned strobe flit.
 
 ``top_err_header_edge``, ``top_err_header_hub``
@@ -1512,7 +1513,8 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   is marked and is discarded and drained at the router's Local input, with no link event,
   retry or replayed flit (model's link pair, every link counter read at the end).
   ``top_err_header_edge`` passes so (seed 1, 97.7 CPU-s of run on the ``top_random_edge``
-  build).
+  build); ``top_err_header_hub`` passes with the site bit set (14.5 CPU-s of run, build
+  670.8 CPU-s).
   Not checked: an uncorrectable header in the middle of a packet at the top level (router and
   NI benches).
 
