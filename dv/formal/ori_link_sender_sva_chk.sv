@@ -1,6 +1,7 @@
 // ori_link_sender_sva_chk: the properties of ori_link_sender, stated once from the link
 // document (sections "Link words", "Sender", "Cumulative credits", "Replay depth", "Link
-// failure") for the SymbiYosys harness ori_link_sender_fv (immediate form) and the link-pair
+// failure", "Errors that enter the link") for the SymbiYosys harness ori_link_sender_fv
+// (immediate form) and the link-pair
 // bench (concurrent form), through the macros of ori_fv_prop.svh. A shadow of the sender is
 // kept here from the ports alone, by the document's rules: the pointers ack, snd, hi, wr and
 // the generation, a copy of the replay buffer, the credit counters and last good cumulative
@@ -16,17 +17,24 @@
 //   WindowBound (wr - ack <= 4); PtrOrder (ack <= snd <= hi <= wr, modulo 8); LinkCtrl (the
 //   link register's control codeword {lnk, valid}
 //   is the one loaded by the rules: pending entry or backlog first, else the new flit, else an
-//   idle word with seq = snd; gen = sgen; check bits of its data; the forward injection mask on
-//   a word carrying a flit); LinkFlit (a word with a flit carries the entry's or the offered
+//   idle word with seq = snd; gen = sgen; the marks pre_hdr and pre_pl; check bits of its data;
+//   the forward injection mask on a word carrying a flit); MarkRule (the marks of the link
+//   register's word are the detector's verdict on its flit as offered, the header and payload
+//   codewords uncorrectable by the flit document's code, first sending and replay alike, and
+//   zero on an idle word); LinkFlit (a word with a flit carries the entry's or the offered
 //   flit, XOR flit_flip_i of its loading cycle); EnterDecode; FireDecode; RetryDecode (a good
 //   NACK word of a new generation); ReplayDecode (the link register holds an entry below hi);
 //   EvtDecode (LinkErrFail in the cycle rcnt or bcnt reaches 8 the first time, else LinkErrBwd
 //   for a bad word, with exp_seq = ack and rcv_seq = the word's seq); FailedDecode.
 //   Lemmas on the sender's state (internal signals, named by the link document): AckLemma,
 //   SndLemma, HiLemma, WrLemma, GenLemma, CountLemma, CumLemma, RcntLemma, BcntLemma and
-//   EntryLemma (every entry in ack .. wr equals the copy), so that the induction closes.
+//   EntryLemma (every entry in ack .. wr equals the copy, its marks the verdict taken when it
+//   was offered),
+//   so that the induction closes. HdrK and PlK: the flit's header and payload data widths
+//   (flit = {header codeword, payload codeword}, each {check bits, data}).
 `include "ori_fv_prop.svh"
 `include "ori_link_code.svh"
+`include "ori_assert.svh"
 
 module ori_link_sender_sva_chk #(
     parameter  int unsigned NumVc     = 3,
@@ -35,7 +43,9 @@ module ori_link_sender_sva_chk #(
     parameter  int unsigned Depth     = 4,
     parameter  int unsigned Lookahead = 1,
     parameter  int unsigned FlitW     = 55,
-    parameter  int unsigned CtrlW     = 12,
+    parameter  int unsigned HdrK      = 11,
+    parameter  int unsigned PlK       = 32,
+    parameter  int unsigned CtrlW     = 14,
     parameter  int unsigned BwdW      = 20,
     localparam int unsigned RbDepth   = 4,
     localparam int unsigned Limit     = 8,
@@ -69,18 +79,46 @@ module ori_link_sender_sva_chk #(
     input logic                [        3:0]             rcnt_i,
     input logic                [        3:0]             bcnt_i,
     input logic                [RbDepth-1:0][ FlitW-1:0] rb_flit_i,
-    input logic                [RbDepth-1:0][ NumVc-1:0] rb_vc_i
+    input logic                [RbDepth-1:0][ NumVc-1:0] rb_vc_i,
+    input logic                [RbDepth-1:0][       1:0] rb_pre_i         // {pre_pl, pre_hdr}
 );
 
-  localparam int unsigned FwdK = NumVc + SeqW + 1;
+  localparam int unsigned FwdK = NumVc + SeqW + 3;
   localparam int unsigned FwdR = ori_fv_chk_w(FwdK);
   localparam int unsigned BwdK = NumVc * CredW + SeqW + 2;
   localparam int unsigned BwdR = ori_fv_chk_w(BwdK);
   localparam int unsigned IdxW = $clog2(RbDepth);
   localparam int unsigned SeqLo = NumVc * CredW;
 
+  localparam int unsigned HdrR = ori_fv_chk_w(HdrK);
+  localparam int unsigned PlR = ori_fv_chk_w(PlK);
+  localparam int unsigned HdrCwW = HdrK + HdrR;
+  localparam int unsigned PlCwW = PlK + PlR;
+
+  `ORI_ASSERT_INIT(FlitSplit, FlitW == HdrCwW + PlCwW)
+
   `ORI_FV_COLS(fwd, FwdK, FwdR, FwdK)
   `ORI_FV_COLS(bwd, BwdK, BwdR, BwdK)
+  `ORI_FV_COLS(hdr, HdrK, HdrR, HdrCwW)
+  `ORI_FV_COLS(pl, PlK, PlR, PlCwW)
+
+  // The detector's verdict on a flit: {payload uncorrectable, header uncorrectable} (a nonzero
+  // syndrome that is no column).
+  function automatic logic [1:0] marks_of(input logic [FlitW-1:0] f);
+    logic [HdrR-1:0] hs;
+    logic [ PlR-1:0] ps;
+    logic            hc;
+    logic            pc;
+    hs = '0;
+    ps = '0;
+    hc = 1'b0;
+    pc = 1'b0;
+    for (int unsigned i = 0; i < HdrCwW; i++) if (f[PlCwW+i]) hs ^= hdr_col[i];
+    for (int unsigned i = 0; i < PlCwW; i++) if (f[i]) ps ^= pl_col[i];
+    for (int unsigned i = 0; i < HdrCwW; i++) if (hs == hdr_col[i]) hc = 1'b1;
+    for (int unsigned i = 0; i < PlCwW; i++) if (ps == pl_col[i]) pc = 1'b1;
+    return {(ps != '0) && !pc, (hs != '0) && !hc};
+  endfunction
 
   // ------------------------------------------------------------------------------------------
   // Shadow state
@@ -92,6 +130,7 @@ module ori_link_sender_sva_chk #(
   logic                                        sgen_q;
   logic               [RbDepth-1:0][FlitW-1:0] sb_flit_q;
   logic               [RbDepth-1:0][NumVc-1:0] sb_vc_q;
+  logic               [RbDepth-1:0][      1:0] sb_pre_q;  // verdict on the flit as offered
   logic               [  NumVc-1:0][ CountW:0] cnt_q;
   logic               [  NumVc-1:0][CredW-1:0] cumq_q;
   logic               [        3:0]            rcnt_q;
@@ -99,6 +138,8 @@ module ori_link_sender_sva_chk #(
   logic                                        failed_q;
   logic               [  CtrlW-1:0]            ctrl_q;
   logic               [  FlitW-1:0]            flit_q;
+  logic               [        1:0]            mark_q;
+  logic                                        mark_hit_q;  // the injection flipped a mark
   logic                                        rep_q;
   logic               [  NumVc-1:0]            consume_q;
 
@@ -119,6 +160,7 @@ module ori_link_sender_sva_chk #(
   logic               [  FlitW-1:0]            exp_enter_flit;
   logic                                        enter_any;
   logic                                        is_replay;
+  logic               [        1:0]            exp_marks;
   logic               [   FwdK-1:0]            fwd_data;
   logic               [   FwdR-1:0]            fwd_chk;
   logic               [  CtrlW-1:0]            exp_ctrl_d;
@@ -134,20 +176,21 @@ module ori_link_sender_sva_chk #(
     bwd_syn = bwd_i[BwdK+:BwdR];
     for (int unsigned i = 0; i < BwdK; i++) if (bwd_i[i]) bwd_syn ^= bwd_col[i];
     for (int unsigned v = 0; v < NumVc; v++) b_cum[v] = bwd_i[v*CredW+:CredW];
-    b_seq          = bwd_i[SeqLo+:SeqW];
-    b_nack         = bwd_i[SeqLo+SeqW];
-    b_gen          = bwd_i[SeqLo+SeqW+1];
-    good           = (bwd_syn == '0) && (SeqW'(b_seq - ack_q) <= SeqW'(hi_q - ack_q));
-    nack_start     = good && b_nack && (b_gen != sgen_q);
-    progress       = good && ((b_seq != ack_q) || (wr_q == ack_q));
-    pend           = (snd_q != wr_q);
-    snd_idx        = snd_q[IdxW-1:0];
-    exp_enter      = pend ? sb_vc_q[snd_idx] : nxt_valid_i;
+    b_seq = bwd_i[SeqLo+:SeqW];
+    b_nack = bwd_i[SeqLo+SeqW];
+    b_gen = bwd_i[SeqLo+SeqW+1];
+    good = (bwd_syn == '0) && (SeqW'(b_seq - ack_q) <= SeqW'(hi_q - ack_q));
+    nack_start = good && b_nack && (b_gen != sgen_q);
+    progress = good && ((b_seq != ack_q) || (wr_q == ack_q));
+    pend = (snd_q != wr_q);
+    snd_idx = snd_q[IdxW-1:0];
+    exp_enter = pend ? sb_vc_q[snd_idx] : nxt_valid_i;
     exp_enter_flit = pend ? sb_flit_q[snd_idx] : nxt_flit_i;
-    enter_any      = pend || (nxt_valid_i != '0);
-    is_replay      = pend && (snd_q != hi_q);
-    fwd_data       = {sgen_q, snd_q, exp_enter};
-    fwd_chk        = '0;
+    enter_any = pend || (nxt_valid_i != '0);
+    is_replay = pend && (snd_q != hi_q);
+    exp_marks = pend ? sb_pre_q[snd_idx] : ((nxt_valid_i != '0) ? marks_of(nxt_flit_i) : 2'b00);
+    fwd_data = {exp_marks, sgen_q, snd_q, exp_enter};
+    fwd_chk = '0;
     for (int unsigned i = 0; i < FwdK; i++) if (fwd_data[i]) fwd_chk ^= fwd_col[i];
     exp_ctrl_d = {fwd_chk, fwd_data} ^ ((fwd_arm_i && enter_any) ? fwd_mask_i : '0);
     credible   = 1'b1;
@@ -170,18 +213,20 @@ module ori_link_sender_sva_chk #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : shadow_reg
     if (!rst_ni) begin
-      ack_q     <= '0;
-      snd_q     <= '0;
-      hi_q      <= '0;
-      wr_q      <= '0;
-      sgen_q    <= 1'b0;
-      cumq_q    <= '0;
-      rcnt_q    <= '0;
-      bcnt_q    <= '0;
-      failed_q  <= 1'b0;
-      ctrl_q    <= '0;
-      rep_q     <= 1'b0;
-      consume_q <= '0;
+      ack_q      <= '0;
+      snd_q      <= '0;
+      hi_q       <= '0;
+      wr_q       <= '0;
+      sgen_q     <= 1'b0;
+      cumq_q     <= '0;
+      rcnt_q     <= '0;
+      bcnt_q     <= '0;
+      failed_q   <= 1'b0;
+      ctrl_q     <= '0;
+      mark_q     <= '0;
+      mark_hit_q <= 1'b0;
+      rep_q      <= 1'b0;
+      consume_q  <= '0;
       for (int unsigned v = 0; v < NumVc; v++) cnt_q[v] <= (CountW + 1)'(Depth);
     end else begin
       wr_q   <= wr_q + SeqW'(nxt_valid_i != '0);
@@ -193,12 +238,14 @@ module ori_link_sender_sva_chk #(
       for (int unsigned v = 0; v < NumVc; v++) begin
         cnt_q[v] <= cnt_q[v] - (CountW + 1)'(consume_i[v]) + (CountW + 1)'(inc[v]);
       end
-      rcnt_q    <= rcnt_d;
-      bcnt_q    <= bcnt_d;
-      failed_q  <= failed_q || fail_now;
-      ctrl_q    <= exp_ctrl_d;
-      rep_q     <= is_replay;
-      consume_q <= consume_i;
+      rcnt_q     <= rcnt_d;
+      bcnt_q     <= bcnt_d;
+      failed_q   <= failed_q || fail_now;
+      ctrl_q     <= exp_ctrl_d;
+      mark_q     <= exp_marks;
+      mark_hit_q <= fwd_arm_i && enter_any && (fwd_mask_i[FwdK-1-:2] != '0);
+      rep_q      <= is_replay;
+      consume_q  <= consume_i;
     end
   end
 
@@ -207,6 +254,7 @@ module ori_link_sender_sva_chk #(
     if (nxt_valid_i != '0) begin
       sb_flit_q[wr_q[IdxW-1:0]] <= nxt_flit_i;
       sb_vc_q[wr_q[IdxW-1:0]]   <= nxt_valid_i;
+      sb_pre_q[wr_q[IdxW-1:0]]  <= marks_of(nxt_flit_i);
     end
     if (enter_any) flit_q <= exp_enter_flit ^ flit_flip_i;
   end
@@ -218,7 +266,10 @@ module ori_link_sender_sva_chk #(
     for (int unsigned i = 0; i < RbDepth; i++) begin
       if (SeqW'(SeqW'(i) - ack_q) % RbDepth < SeqW'(wr_q - ack_q) ||
           (SeqW'(wr_q - ack_q) == SeqW'(RbDepth))) begin
-        if (rb_flit_i[i] != sb_flit_q[i] || rb_vc_i[i] != sb_vc_q[i]) entries_ok = 1'b0;
+        if (rb_flit_i[i] != sb_flit_q[i] || rb_vc_i[i] != sb_vc_q[i] ||
+            rb_pre_i[i] != sb_pre_q[i]) begin
+          entries_ok = 1'b0;
+        end
       end
     end
   end
@@ -260,6 +311,7 @@ module ori_link_sender_sva_chk #(
       (SeqW'(snd_q - ack_q) <= SeqW'(hi_q - ack_q)) && (SeqW'(hi_q - ack_q) <= SeqW'(wr_q - ack_q)))
   `ORI_FV_ASSERT(LinkCtrl, clk_i, rst_ni, fwd_ctrl_i == ctrl_q)
   `ORI_FV_ASSERT(LinkFlit, clk_i, rst_ni, ctrl_q[NumVc-1:0] == '0 || fwd_flit_i == flit_q)
+  `ORI_FV_ASSERT(MarkRule, clk_i, rst_ni, mark_hit_q || fwd_ctrl_i[FwdK-1-:2] == mark_q)
   `ORI_FV_ASSERT(EnterDecode, clk_i, rst_ni, enter_valid_i == exp_enter)
   `ORI_FV_ASSERT(FireDecode, clk_i, rst_ni, fire_i == (fwd_arm_i && enter_any))
   `ORI_FV_ASSERT(RetryDecode, clk_i, rst_ni, perf_i.retry == nack_start)

@@ -3,7 +3,9 @@
 // (ori_lr_cfg_pkg), receiver depth Cfg.vc_depth, sender lookahead Lookahead (2 as at a router
 // output, 1 as at the NI injection port), joined by a wire model that XORs the bench's flip
 // masks onto both codewords and the flit. hdr_bad_i comes from the bench's own SECDED check
-// of the arriving header codeword (columns of ori_tb_flit_pkg) and the VC compare; disc_i is
+// of the arriving header codeword (columns of ori_tb_flit_pkg) and the VC compare, hdr_poison_i
+// from the poison bit of the corrected header (link document, "Errors that enter the link");
+// disc_i is
 // acc_o for the arriving flit's VC where the bench selects a discard. The bench classes
 // (ori_lr_tb_pkg) drive and check through ori_lr_if. Checks here: credits conserved (the
 // sender's credit counter plus the flits in the bench's receiver buffer equal the depth in
@@ -47,6 +49,7 @@ module tb #(
   tb_link_bwd_t wire_bwd;
   logic         acc;
   logic         hdr_bad;
+  logic         hdr_poison;
 
   // ------------------------------------------------------------------------------------------
   // Design: the pair
@@ -87,6 +90,7 @@ module tb #(
       .rst_ni         (lr.rst_n),
       .in_fwd_i       (wire_fwd),
       .hdr_bad_i      (hdr_bad),
+      .hdr_poison_i   (hdr_poison),
       .acc_o          (acc),
       .leave_i        (lr.leave),
       .disc_i         (lr.disc),
@@ -124,7 +128,9 @@ module tb #(
 
   // ------------------------------------------------------------------------------------------
   // Header check of the arriving flit (flit document, "SECDED code"): uncorrectable, or the
-  // corrected VC field differs from the valid's VC. Columns from ori_tb_flit_pkg.
+  // corrected VC field differs from the valid's VC; and the corrected header's poison bit
+  // (header {head, tail, poison, vc, dst, src}: poison above the VC field). Columns from
+  // ori_tb_flit_pkg.
   // ------------------------------------------------------------------------------------------
   logic [MaxChkW-1:0] hcol[HdrCwW];
   initial begin
@@ -148,7 +154,8 @@ module tb #(
       end
     end
     for (int unsigned v = 0; v < NumVc; v++) if (wire_fwd.valid[v]) vc_idx = 2'(v);
-    hdr_bad = (syn != '0 && !single) || (cw[2*NodeW+:2] != vc_idx);
+    hdr_bad    = (syn != '0 && !single) || (cw[2*NodeW+:2] != vc_idx);
+    hdr_poison = cw[2*NodeW+2];
   end
 
   // ------------------------------------------------------------------------------------------
@@ -179,9 +186,11 @@ module tb #(
   // ------------------------------------------------------------------------------------------
   logic [3:0][FlitW-1:0] rb_flit;
   logic [3:0][NumVc-1:0] rb_vc;
+  logic [3:0][      1:0] rb_pre;
   for (genvar e = 0; e < 4; e++) begin : g_rb
     assign rb_flit[e] = u_tx.rb_q[e].flit;
     assign rb_vc[e]   = u_tx.rb_q[e].vc;
+    assign rb_pre[e]  = u_tx.rb_q[e].pre;
   end
 
   ori_link_sender_sva_chk #(
@@ -191,6 +200,8 @@ module tb #(
       .Depth    (Depth),
       .Lookahead(Lookahead),
       .FlitW    (FlitW),
+      .HdrK     (HdrW),
+      .PlK      (Cfg.flit_data_w),
       .CtrlW    (CtrlW),
       .BwdW     (BwdW)
   ) u_tx_chk (
@@ -220,11 +231,13 @@ module tb #(
       .rcnt_i        (u_tx.rcnt_q),
       .bcnt_i        (u_tx.bcnt_q),
       .rb_flit_i     (rb_flit),
-      .rb_vc_i       (rb_vc)
+      .rb_vc_i       (rb_vc),
+      .rb_pre_i      (rb_pre)
   );
 
   int unsigned chk_accepted;
   int unsigned chk_nacks;
+  int unsigned chk_marked;
   ori_link_receiver_sva_chk #(
       .NumVc(NumVc),
       .SeqW (3),
@@ -234,20 +247,22 @@ module tb #(
       .CtrlW(CtrlW),
       .BwdW (BwdW)
   ) u_rx_chk (
-      .clk_i     (clk),
-      .rst_ni    (lr.rst_n),
-      .fwd_ctrl_i({wire_fwd.lnk, wire_fwd.valid}),
-      .fwd_flit_i(wire_fwd.flit),
-      .hdr_bad_i (hdr_bad),
-      .acc_i     (acc),
-      .leave_i   (lr.leave),
-      .disc_i    (lr.disc),
-      .bwd_i     (rx_bwd.lnk),
-      .bwd_arm_i (lr.rx_inj.bwd_arm),
-      .bwd_fire_i(lr.rx_fire),
-      .evt_i     (lr.rx_evt),
-      .accepted_o(chk_accepted),
-      .nacks_o   (chk_nacks)
+      .clk_i       (clk),
+      .rst_ni      (lr.rst_n),
+      .fwd_ctrl_i  ({wire_fwd.lnk, wire_fwd.valid}),
+      .fwd_flit_i  (wire_fwd.flit),
+      .hdr_bad_i   (hdr_bad),
+      .hdr_poison_i(hdr_poison),
+      .acc_i       (acc),
+      .leave_i     (lr.leave),
+      .disc_i      (lr.disc),
+      .bwd_i       (rx_bwd.lnk),
+      .bwd_arm_i   (lr.rx_inj.bwd_arm),
+      .bwd_fire_i  (lr.rx_fire),
+      .evt_i       (lr.rx_evt),
+      .accepted_o  (chk_accepted),
+      .nacks_o     (chk_nacks),
+      .marked_o    (chk_marked)
   );
 
   initial begin
