@@ -1,33 +1,40 @@
 # syn/pnr.mk: make pnr, the layout gate on the sensor hub, included by the Makefile. Runs
-# outside CI (hours; start it in the background, one partition at a time).
+# outside CI (hours; start it in the background, one layout at a time).
 #   make pnr                          every partition, the netlist smoke test, the table, the top
-#   make pnr PNR_PARTS=router_node    one partition (then the smoke test and the table)
+#   make pnr PNR_PARTS=cfg            one partition (then the smoke test and the table)
+#   make pnr-part-<p>                 one partition's layout and sign-off
+#   make pnr-part-<p> PNR_TARGET=5_1_grt   one partition through global routing only
 #   make pnr-table                    the table of the partitions already laid out
-# Per partition p (syn/pnr/<p>/config.mk and <p>.sdc, shared settings in syn/pnr/block.mk) the
-# stock OpenROAD flow ($(FLOW_HOME)) takes the partition from RTL through floorplan,
-# placement, clock-tree synthesis and routing to its final database in build/pnr (the layout
-# of the top level's BLOCKS mechanism); syn/ori_pnr_signoff.tcl then times the routed
-# partition with its extracted parasitics at WC and BC and writes
-# build/pnr/reports/asap7/ori_noc_hub_<p>/base/ori_signoff.txt. syn/ori_pnr_table.py reads
-# those and the flow's logs and reports into one table and fails on any unrouted net, router
-# DRC violation, negative setup slack at WC or BC, negative hold slack at WC or BC, or missing
-# report section. pnr-smoke simulates the routed netlist of router_node (dv/tb/netlist).
-# pnr-top lays out ori_noc_hub from the partitions (syn/pnr/config.mk); it fails until the RTL
-# holds every partition as a module of its own (doc: integration guide, "Layout").
-PNR_PARTS ?= router_node axi_cdc_mi cfg
+#   make pnr-smoke                    the netlist smoke test of every routed partition
+#   make pnr-smoke-plant              the smoke test's own check (a deliberate test bug)
+# Per partition p (syn/pnr/<p>/config.mk and <p>.sdc, shared settings in syn/pnr/block.mk)
+# syn/ori_pnr_part.sh runs the stock OpenROAD flow ($(FLOW_HOME)) from RTL through floorplan,
+# placement, clock-tree synthesis and routing to the final database, in a cache entry keyed by
+# the partition's sources, settings and the flow's version ($(ORI_PNR_CACHE)/<p>-<key>, outside
+# the work tree; build/pnr/<p> links to it): an unchanged partition is not laid out again and
+# one that stopped resumes at its last completed step. syn/ori_pnr_signoff.tcl then times the
+# routed partition with its extracted parasitics at WC and BC, writes ori_signoff.txt in the
+# entry's report folder and the routed design's delays (6_final_<corner>.sdf) for the smoke
+# test. syn/ori_pnr_table.py reads the reports and the flow's step logs into one table (per
+# step: time, CPU and peak memory) and fails on any unrouted net, router DRC violation,
+# negative setup slack at WC or BC, negative hold slack at WC or BC, or missing report section.
+# pnr-smoke (dv/tb/netlist/run_netlist_smoke.sh) simulates each routed partition against its
+# RTL with the routed delays. pnr-top lays out ori_noc_hub from the partitions.
+# Every partition with settings in syn/pnr; the gate lays out PNR_PARTS.
+PNR_ALL := $(patsubst syn/pnr/%/config.mk,%,$(wildcard syn/pnr/*/config.mk))
+PNR_PARTS ?= $(PNR_ALL)
 PNR_DIR := $(BUILD)/pnr
+# Result cache, outside the work tree.
+ORI_PNR_CACHE ?= /var/tmp/ori_pnr_cache
 # Threads of the OpenROAD steps.
-PNR_CORES ?= 3
-PNR_RESULTS = $(PNR_DIR)/results/asap7/ori_noc_hub_$(1)/base
-PNR_REPORTS = $(PNR_DIR)/reports/asap7/ori_noc_hub_$(1)/base
-PNR_LOGS = $(PNR_DIR)/logs/asap7/ori_noc_hub_$(1)/base
-# The time line of the flow's own step logs, for the sign-off step.
-PNR_TIME_FORMAT = Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.
-ORI_PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath syn/pnr/$*/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) \
-  NUM_CORES=$(PNR_CORES)
+PNR_CORES ?= 2
+# Flow target of pnr-part-<p>: finish (routed, then signed off) or 5_1_grt (global routing).
+PNR_TARGET ?= finish
+# Corners of the smoke test's delays.
+PNR_SMOKE_CORNERS ?= WC BC
 
-.PHONY: pnr pnr-tools pnr-table pnr-smoke pnr-top $(addprefix pnr-part-,$(PNR_PARTS))
+.PHONY: pnr pnr-tools pnr-table pnr-smoke pnr-smoke-plant pnr-top \
+  $(addprefix pnr-part-,$(PNR_ALL)) $(addprefix pnr-smoke-,$(PNR_ALL))
 
 # One layout at a time: the partitions, smoke test, table and top run in this order.
 .NOTPARALLEL: pnr
@@ -36,32 +43,43 @@ pnr: $(addprefix pnr-part-,$(PNR_PARTS)) pnr-smoke pnr-table pnr-top
 pnr-tools:
 	@[[ -n "$(FLOW_HOME)" && -f "$(FLOW_HOME)/Makefile" ]] \
 	  || { echo "pnr: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
-	@for t in yosys openroad python3 verilator; do \
+	@for t in yosys openroad python3 verilator iverilog vvp flock sha256sum; do \
 	  command -v $$t > /dev/null || { echo "pnr: missing tool $$t"; exit 1; }; done
 
-$(addprefix pnr-part-,$(PNR_PARTS)): pnr-part-%: pnr-tools
-	@mkdir -p $(PNR_DIR)
-	@rm -f $(call PNR_REPORTS,$*)/ori_signoff.txt
-	@echo "pnr $*: flow to the routed layout (log: $(PNR_DIR)/$*.flow.log)"
-	@$(ORI_PNR_FLOW) finish > $(PNR_DIR)/$*.flow.log 2>&1 \
-	  || { tail -20 $(PNR_DIR)/$*.flow.log; echo "pnr $*: flow failed"; exit 1; }
-	@echo "pnr $*: sign-off timing at WC and BC"
-	@ORI_REPORT=$(abspath $(call PNR_REPORTS,$*))/ori_signoff.txt \
-	  /usr/bin/time -f "$(PNR_TIME_FORMAT)" -o $(call PNR_LOGS,$*)/ori_signoff_time.log \
-	  env $(ORI_PNR_FLOW) run \
-	  RUN_SCRIPT=$(abspath syn/ori_pnr_signoff.tcl) RUN_LOG_NAME_STEM=ori_signoff \
-	  > $(PNR_DIR)/$*.signoff.log 2>&1 \
-	  || { tail -20 $(PNR_DIR)/$*.signoff.log; echo "pnr $*: sign-off failed"; exit 1; }
-	@grep -q '^end of report' $(call PNR_REPORTS,$*)/ori_signoff.txt \
-	  || { echo "pnr $*: sign-off report incomplete"; exit 1; }
+$(addprefix pnr-part-,$(PNR_ALL)): pnr-part-%: pnr-tools
+	@bash syn/ori_pnr_part.sh run $* $(ORI_PNR_CACHE) $(PNR_CORES) $(PNR_TARGET) $(PNR_DIR)/$*
 
 pnr-table:
-	@python3 syn/ori_pnr_table.py $(PNR_DIR) $(PNR_PARTS)
+	@python3 syn/ori_pnr_table.py $(foreach p,$(PNR_PARTS),$(p)=$(PNR_DIR)/$(p))
 
-# Smoke test of the routed netlist of router_node with the platform's cell models.
-pnr-smoke: pnr-tools
-	@bash dv/tb/netlist/run_netlist_smoke.sh $(PNR_DIR) \
-	  $(call PNR_RESULTS,router_node)/6_final.v
+# Smoke test of each routed partition: the entry of its present sources must be routed and
+# signed off (a stale link under build/pnr is not used).
+.NOTPARALLEL: pnr-smoke
+pnr-smoke: $(addprefix pnr-smoke-,$(PNR_PARTS))
+
+$(addprefix pnr-smoke-,$(PNR_ALL)): pnr-smoke-%: pnr-tools
+	@e=$$(bash syn/ori_pnr_part.sh entry $* $(ORI_PNR_CACHE)) || exit 1; \
+	  bash dv/tb/netlist/run_netlist_smoke.sh $* $$e/results/asap7/ori_noc_hub_$*/base \
+	  $(PNR_DIR)/smoke/$* $(PNR_SMOKE_CORNERS)
+
+# The smoke test's own check: the routed netlist of PNR_PLANT_PART with one deliberate test
+# bug (dv/tb/netlist/ori_smoke_plant.py, on a copy under build/) must fail the smoke test.
+PNR_PLANT_PART ?= cfg
+pnr-smoke-plant: pnr-tools
+	@e=$$(bash syn/ori_pnr_part.sh entry $(PNR_PLANT_PART) $(ORI_PNR_CACHE)) || exit 1; \
+	  r=$$e/results/asap7/ori_noc_hub_$(PNR_PLANT_PART)/base; \
+	  o=$(PNR_DIR)/smoke_plant/$(PNR_PLANT_PART); mkdir -p $$o; \
+	  python3 dv/tb/netlist/ori_smoke_plant.py $$r/6_final.v $$o/6_final_planted.v \
+	    || { echo "pnr-smoke-plant: FAIL: no deliberate test bug applied"; exit 1; }; \
+	  if ORI_SMOKE_NETLIST=$$o/6_final_planted.v bash dv/tb/netlist/run_netlist_smoke.sh \
+	    $(PNR_PLANT_PART) $$r $$o WC > $$o/smoke.log 2>&1; then \
+	    cat $$o/smoke.log; echo "pnr-smoke-plant: FAIL: the deliberate test bug was not caught"; \
+	    exit 1; fi; \
+	  if ! grep -q '^compare: .* [1-9][0-9]* differences' $$o/smoke.log; then \
+	    cat $$o/smoke.log; echo "pnr-smoke-plant: FAIL: the smoke test failed without a difference"; \
+	    exit 1; fi; \
+	  grep '^compare' $$o/smoke.log | head -5; \
+	  echo "pnr-smoke-plant: PASS (the deliberate test bug was caught; $$o/smoke.log)"
 
 pnr-top: pnr-tools
 	@echo "pnr top: ori_noc_hub is not laid out: the RTL has no module per partition"
