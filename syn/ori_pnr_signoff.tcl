@@ -12,6 +12,9 @@
 #   setup_wns_<c>, setup_tns_<c>          worst and total negative setup slack at corner c
 #   hold_wns_<c>                          worst hold slack at corner c (c = WC, BC)
 #   setup_wns_<c>_<clock>                 worst setup slack per clock at c
+#   sdf_<c>                               1 once the routed design's delays at corner c are
+#                                         written to $RESULTS_DIR/6_final_<c>.sdf (for the
+#                                         netlist smoke test, make pnr-smoke)
 #   end of report
 # Slacks in picoseconds. A missing input or a clock without a timed path fails the script
 # (exit status 1) and no report is written.
@@ -101,6 +104,16 @@ foreach corner {WC BC} {
     if { [llength $paths] == 0 } { ori_fail "clock $name has no timed path at $corner" }
     emit setup_wns_${corner}_$name [format %.1f [get_property [lindex $paths 0] slack]]
   }
+}
+
+# Delays of the routed design with its extracted parasitics, per corner, for the smoke test
+# of the netlist (dv/tb/netlist/run_netlist_smoke.sh reads them into an event-driven
+# simulation of the cell models).
+foreach corner {WC BC} {
+  set sdf $::env(RESULTS_DIR)/6_final_$corner.sdf
+  write_sdf -corner $corner -no_timestamp $sdf
+  if { ![file exists $sdf] || [file size $sdf] == 0 } { ori_fail "no SDF written at $corner" }
+  emit sdf_$corner 1
 }
 
 set f [open $::env(ORI_REPORT) w]
