@@ -53,6 +53,19 @@ synth-%: synth-tools
 	  || { echo "synth $*: unit contributors incomplete"; exit 1; }
 	@cat $(SYNTH_DIR)/$*/synth_report.txt
 
+# make synth-paths-<d> (after make synth of d, same SYNTH_STAGE): syn/ori_synth_paths.tcl on
+# the timed stage writes build/synth/<d>/synth_paths.txt, the worst setup paths at WC through
+# the link receivers and senders, into the router inputs' VC buffers and into the clock-gate
+# cells' enables. Fails when the script fails or a group has no timed path.
+synth-paths-%: synth-tools
+	@ORI_STAGE=$(SYNTH_STAGE) ORI_REPORT=$(abspath $(SYNTH_DIR)/$*/synth_paths.txt) $(ORI_FLOW) run \
+	  RUN_SCRIPT=$(abspath syn/ori_synth_paths.tcl) RUN_LOG_NAME_STEM=ori_synth_paths \
+	  > $(SYNTH_DIR)/$*/paths.log 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/$*/paths.log; echo "synth-paths $*: failed"; exit 1; }
+	@grep -q '^end of report' $(SYNTH_DIR)/$*/synth_paths.txt \
+	  || { echo "synth-paths $*: report incomplete"; exit 1; }
+	@cat $(SYNTH_DIR)/$*/synth_paths.txt
+
 # make synth-router: the cell count of one edge-compute router with the link layer with retry
 # off and on (syn/router: ori_router at router 5 in a wrapper, the stock flow's synthesis, flat),
 # a few minutes each. Prints the cell count and area of each from the flow's synthesis
