@@ -1,59 +1,127 @@
 #!/usr/bin/env bash
-# Smoke test of the routed netlist of the layout partition router_node (make pnr-smoke):
-#   dv/tb/netlist/run_netlist_smoke.sh WORK_DIR NETLIST
-# Copies NETLIST (the flow's final netlist, top module ori_pnr_router_node) into
-# WORK_DIR/netlist_smoke with the top module renamed ori_pnr_router_node_gl, builds it with
-# the ASAP7 platform's standard-cell models ($FLOW_HOME/platforms/asap7/verilog/stdcell, read
-# where they are), the RTL of the partition and the bench tb_netlist_router_node under
-# Verilator, and runs it from a random initial state. The C++ is compiled at -O0: the run is
-# a few thousand cycles, and the build of the flattened netlist dominates. Passes when the run exits 0, prints
-# TEST PASSED and no TEST FAILED or %Error. A missing file or tool fails.
+# Netlist smoke test of one routed layout partition (make pnr-smoke, architecture "Physical
+# design"):
+#   dv/tb/netlist/run_netlist_smoke.sh PART RESULTS_DIR OUT_DIR [CORNER...]
+# The partition's RTL (top module DESIGN_NAME of syn/pnr/PART/config.mk) runs in Verilator, its
+# routed netlist (RESULTS_DIR/6_final.v) in Icarus Verilog on the platform's standard-cell
+# models with the routed design's delays (RESULTS_DIR/6_final_<corner>.sdf, written by the
+# sign-off step, syn/ori_pnr_signoff.tcl), once per CORNER (default WC BC). Both get the same
+# stimulus and their outputs are compared cycle by cycle (dv/tb/netlist/ori_smoke_gen.py, which
+# also generates the bench and the stimulus). Clock gates operate: the gate enables are inputs
+# or state like any other and the gated clocks run through the netlist's gate cells.
+# The settings of the partition's test are in syn/pnr/PART/smoke.sh: SMOKE_CLOCKS (name:period
+# in ps, the fastest first), SMOKE_PORTS (name[:clock[:kind]], see ori_smoke_gen.py) and
+# SMOKE_CYCLES (cycles of the fastest clock).
+# The cell models are read from $FLOW_HOME/platforms/asap7/verilog/stdcell and written to
+# OUT_DIR with their time precision changed from 10 ps to 1 ps (the SDF's delays are given to
+# the picosecond); they are never committed.
+# ORI_SMOKE_NETLIST=<file> takes that netlist instead of RESULTS_DIR/6_final.v (the check of
+# the test itself, make pnr-smoke-plant, gives it a copy with a deliberate bug).
+# Passes when every corner's comparison passes. A missing file, tool or setting fails.
 set -uo pipefail
-work="$1"
-netlist="$2"
-out="${work}/netlist_smoke"
+part="$1"
+results="$2"
+out="$3"
+shift 3
+corners=("$@")
+[[ ${#corners[@]} -gt 0 ]] || corners=(WC BC)
+netlist="${ORI_SMOKE_NETLIST:-${results}/6_final.v}"
 cells="${FLOW_HOME:-}/platforms/asap7/verilog/stdcell"
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "${here}/../../.." && pwd)"
 fail() {
-  echo "pnr-smoke: FAIL: $*"
+  echo "pnr-smoke ${part}: FAIL: $*"
   exit 1
 }
-[[ -f "${netlist}" ]] || fail "no netlist ${netlist} (router_node not laid out)"
+settings="${root}/syn/pnr/${part}/smoke.sh"
+config="${root}/syn/pnr/${part}/config.mk"
+[[ -f "${settings}" ]] || fail "no smoke-test settings ${settings}"
+[[ -f "${config}" ]] || fail "no partition settings ${config}"
+[[ -f "${netlist}" ]] || fail "no netlist ${netlist} (partition not laid out)"
 [[ -d "${cells}" ]] || fail "no cell models in ${cells} (FLOW_HOME)"
-command -v verilator > /dev/null || fail "verilator not found"
+for t in verilator iverilog vvp python3; do
+  command -v "${t}" > /dev/null || fail "missing tool ${t}"
+done
+SMOKE_CLOCKS=()
+SMOKE_PORTS=()
+SMOKE_CYCLES=0
+# shellcheck source=/dev/null
+source "${settings}"
+[[ ${#SMOKE_CLOCKS[@]} -gt 0 && ${SMOKE_CYCLES} -gt 0 ]] \
+  || fail "${settings}: SMOKE_CLOCKS or SMOKE_CYCLES not set"
+top="$(sed -n 's/^export DESIGN_NAME *= *\([A-Za-z0-9_]*\).*/\1/p' "${config}")"
+[[ -n "${top}" ]] || fail "${config}: no DESIGN_NAME"
 mkdir -p "${out}"
-# Rename the top module: exactly one module line may match.
-count="$(grep -c '^module ori_pnr_router_node(' "${netlist}")"
-[[ "${count}" == 1 ]] || fail "${netlist}: ${count} top module lines, expected 1"
-sed 's/^module ori_pnr_router_node(/module ori_pnr_router_node_gl(/' "${netlist}" \
-  > "${out}/router_node_gl.v" || fail "netlist copy"
-# RTL sources of the partition: rtl/ori_noc.f expanded (nested -f lists followed).
+out="$(cd "${out}" && pwd)"
+
+# Bench and stimulus
+python3 "${here}/ori_smoke_gen.py" gen "${netlist}" "${top}" "${out}" "${SMOKE_CYCLES}" 1 \
+  "${SMOKE_CLOCKS[@]}" -- "${SMOKE_PORTS[@]}" || fail "bench generation"
+
+# RTL in Verilator: rtl/ori_noc.f expanded (nested -f lists followed), as in syn/pnr/block.mk.
 flist() {
   while read -r a b; do
     case "${a}" in
-      -f) flist < "${b}" ;;
+      -f) flist < "${root}/${b}" ;;
       +incdir* | //* | '') ;;
-      *) echo "${a}" ;;
+      *) echo "${root}/${a}" ;;
     esac
   done
 }
-rtl="$(flist < rtl/ori_noc.f)"
+rtl="$(flist < "${root}/rtl/ori_noc.f")"
 [[ -n "${rtl}" ]] || fail "rtl/ori_noc.f gave no sources"
+extra="$(ls "${root}"/syn/pnr/*.sv 2> /dev/null)"
 # shellcheck disable=SC2086
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -Werror-USERFATAL --x-assign unique --x-initial unique -j 2 -CFLAGS "-std=c++17" \
-  --output-split-cfuncs 3000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  -Irtl/include -Mdir "${out}/obj" -o Vtb --top-module tb_netlist_router_node \
-  ${rtl} syn/pnr/ori_pnr_router_node.sv dv/common/ori_tb_flit_pkg.sv \
-  "${cells}"/*.v "${out}/router_node_gl.v" dv/tb/netlist/tb_netlist_router_node.sv \
-  > "${out}/build.log" 2>&1; then
-  tail -20 "${out}/build.log"
-  fail "build failed (${out}/build.log)"
+if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Werror-USERFATAL \
+  --x-assign unique --x-initial unique -j 2 -CFLAGS "-std=c++17" \
+  -DORI_TRACE='"trace_rtl.txt"' -I"${root}/rtl/include" -Mdir "${out}/obj_rtl" -o Vsmoke \
+  --top-module ori_smoke_tb ${rtl} ${extra} "${out}/ori_smoke_tb.sv" \
+  > "${out}/build_rtl.log" 2>&1; then
+  tail -20 "${out}/build_rtl.log"
+  fail "RTL build failed (${out}/build_rtl.log)"
 fi
-"${out}/obj/Vtb" +verilator+rand+reset+2 +verilator+seed+1 > "${out}/run.log" 2>&1
-rc=$?
-tail -3 "${out}/run.log"
-if [[ ${rc} -ne 0 ]] || ! grep -q '^TEST PASSED' "${out}/run.log" \
-  || grep -q 'TEST FAILED\|%Error' "${out}/run.log"; then
-  fail "run failed (${out}/run.log)"
-fi
-echo "pnr-smoke: PASS (${out}/run.log)"
+(cd "${out}" && ./obj_rtl/Vsmoke +verilator+rand+reset+2 +verilator+seed+1 > run_rtl.log 2>&1) \
+  || fail "RTL run failed (${out}/run_rtl.log)"
+grep -q 'end of stimulus' "${out}/run_rtl.log" || fail "RTL run did not end (${out}/run_rtl.log)"
+
+# Cell models at 1 ps precision, the flow's macro models for the macros the netlist uses.
+sed 's|^`timescale 1ns/10ps|`timescale 1ns/1ps|' "${cells}"/asap7sc7p5t_*.v "${cells}/empty.v" \
+  > "${out}/cells.v" || fail "cell models"
+macros=()
+for m in $(grep -o '^ *fake[a-z]*_[0-9x]* ' "${netlist}" | sort -u); do
+  f="${FLOW_HOME}/platforms/asap7/verilog/${m}.v"
+  [[ -f "${f}" ]] || fail "no simulation model of macro ${m}"
+  macros+=("${f}")
+done
+
+status=0
+for c in "${corners[@]}"; do
+  sdf="${results}/6_final_${c}.sdf"
+  [[ -f "${sdf}" ]] || fail "no SDF ${sdf} (sign-off step not run)"
+  cp "${sdf}" "${out}/delays_${c}.sdf" || fail "SDF copy"
+  if ! iverilog -g2012 -gspecify -o "${out}/gl_${c}.vvp" -s ori_smoke_tb \
+    -DORI_SDF="\"delays_${c}.sdf\"" -DORI_TRACE="\"trace_gl_${c}.txt\"" \
+    "${out}/cells.v" "${macros[@]}" "${netlist}" "${out}/ori_smoke_tb.sv" \
+    > "${out}/build_gl_${c}.log" 2>&1; then
+    tail -20 "${out}/build_gl_${c}.log"
+    fail "netlist build failed (${out}/build_gl_${c}.log)"
+  fi
+  (cd "${out}" && vvp -n "gl_${c}.vvp" > "run_gl_${c}.log" 2>&1) \
+    || fail "netlist run failed at ${c} (${out}/run_gl_${c}.log)"
+  grep -q 'end of stimulus' "${out}/run_gl_${c}.log" \
+    || fail "netlist run did not end at ${c} (${out}/run_gl_${c}.log)"
+  # SDF annotation: every error or unmatched entry of the annotator fails the run.
+  if grep -qi 'sdf.*\(error\|unable\|not found\|unknown\)' "${out}/run_gl_${c}.log"; then
+    grep -i 'sdf' "${out}/run_gl_${c}.log" | head -5
+    fail "SDF annotation at ${c} (${out}/run_gl_${c}.log)"
+  fi
+  echo "pnr-smoke ${part} ${c}: timing-check messages: $(grep -c 'Timing violation\|\$setuphold\|\$width' "${out}/run_gl_${c}.log")"
+  if python3 "${here}/ori_smoke_gen.py" compare "${out}/trace_rtl.txt" \
+    "${out}/trace_gl_${c}.txt" | tee "${out}/compare_${c}.txt"; then
+    echo "pnr-smoke ${part} ${c}: PASS"
+  else
+    echo "pnr-smoke ${part} ${c}: FAIL (${out}/compare_${c}.txt)"
+    status=1
+  fi
+done
+exit ${status}
