@@ -81,8 +81,13 @@ pnr-smoke-plant: pnr-tools
 	  grep '^compare' $$o/smoke.log | head -5; \
 	  echo "pnr-smoke-plant: PASS (the deliberate test bug was caught; $$o/smoke.log)"
 
+# The BLOCKS top is not built yet: the flow names each partition's macro after its top
+# module, and the hub's instances are ori_noc_router_node, ori_noc_ni, ori_axi_cdc and
+# ori_noc_cfg with their shape parameters, where the partitions' top modules are the hub
+# bindings of syn/pnr (one module name for every router shape). The top's synthesis would
+# have to map each instance to the partition of its shape (integration guide, "Layout").
 pnr-top: pnr-tools
-	@echo "pnr top: ori_noc_hub is not laid out: the RTL has no module per partition"
-	@echo "pnr top: (router with status node, register unit) and the AXI4 MIs exceed the"
-	@echo "pnr top: partition limit of 40,000 cells (integration guide, \"Layout\")"
+	@echo "pnr top: ori_noc_hub is not laid out: the flow cannot map the hub's partition"
+	@echo "pnr top: instances (ori_noc_router_node and the other partition modules with their"
+	@echo "pnr top: shape parameters) to the partitions' macros (integration guide, \"Layout\")"
 	@exit 1

@@ -51,12 +51,17 @@ source "${settings}"
   || fail "${settings}: SMOKE_CLOCKS or SMOKE_CYCLES not set"
 top="$(sed -n 's/^export DESIGN_NAME *= *\([A-Za-z0-9_]*\).*/\1/p' "${config}")"
 [[ -n "${top}" ]] || fail "${config}: no DESIGN_NAME"
+# The top module's parameters (VERILOG_TOP_PARAMS: name value pairs), for the RTL.
+params=()
+read -ra pv <<< "$(sed -n 's/^export VERILOG_TOP_PARAMS *= *//p' "${config}")"
+for ((i = 0; i + 1 < ${#pv[@]}; i += 2)); do params+=("${pv[i]}=${pv[i + 1]}"); done
+[[ $((${#pv[@]} % 2)) == 0 ]] || fail "${config}: VERILOG_TOP_PARAMS not in pairs"
 mkdir -p "${out}"
 out="$(cd "${out}" && pwd)"
 
 # Bench and stimulus
 python3 "${here}/ori_smoke_gen.py" gen "${netlist}" "${top}" "${out}" "${SMOKE_CYCLES}" 1 \
-  "${SMOKE_CLOCKS[@]}" -- "${SMOKE_PORTS[@]}" || fail "bench generation"
+  "${SMOKE_CLOCKS[@]}" -- "${SMOKE_PORTS[@]}" -- "${params[@]}" || fail "bench generation"
 
 # RTL in Verilator: rtl/ori_noc.f expanded (nested -f lists followed), as in syn/pnr/block.mk.
 flist() {

@@ -1,9 +1,9 @@
-# axi_cdc_mi.sdc: timing constraints of the layout partition axi_cdc_mi (the AXI4 clock
-# crossing of an MI). Picoseconds. Derived from the top-level constraints of the sensor hub
-# (syn/ori_noc.sdc): the same clocks, the same crossing bounds, resets and test mode, and on
-# every port an input or output delay of 30 % of the period of its clock, the top level's
-# fraction. The AXI ports on either side are FIFO registers or registered at the NI or at the
-# SoC (architecture, "Physical design"), so the logic side has the other 70 %.
+# axi_cdc_mi.sdc: timing constraints of the layout partition axi_cdc_mi (the AXI4 clock crossing
+# of an MI). Picoseconds. Derived from the top-level constraints of the sensor hub
+# (syn/ori_noc.sdc): the same clocks, the same crossing bounds, resets and test mode, and on every
+# port an input or output delay of 30 % of the period of its clock, the top level's fraction. The
+# AXI ports on either side are FIFO registers or registered at the NI or at the SoC (architecture,
+# "Physical design"), so the logic side has the other 70 %.
 set noc_period 2000
 set ep_period 2500
 set io_fraction 0.3

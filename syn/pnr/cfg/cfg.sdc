@@ -1,10 +1,11 @@
-# cfg.sdc: timing constraints of the layout partition cfg (the register unit: APB4 crossing
-# and register block). Picoseconds. Derived from the top-level constraints of the sensor hub
-# (syn/ori_noc.sdc): the same clocks, the same bounds on the APB4 crossing, and on every port
-# an input or output delay of 30 % of the period of its clock, the top level's fraction. The
-# ports toward the fabric are registered on at least one side of the boundary (architecture,
-# "Physical design"), so the registered side needs only its clock-to-output delay and the wire
-# out of its 30 %, and the logic side has the other 70 %.
+# cfg.sdc: timing constraints of the layout partition cfg (the register unit ori_noc_cfg: APB4
+# crossing, register block and the configuration domain's reset synchronizer). Picoseconds.
+# Derived from the top-level constraints of the sensor hub (syn/ori_noc.sdc): the same clocks, the
+# same bounds on the APB4 crossing, and on every port an input or output delay of 30 % of the
+# period of its clock, the top level's fraction. The ports toward the fabric are registered on at
+# least one side of the boundary (architecture, "Physical design"), so the registered side needs
+# only its clock-to-output delay and the wire out of its 30 %, and the logic side has the other 70
+# %.
 set noc_period 2000
 set cfg_period 10000
 set io_fraction 0.3
@@ -27,6 +28,13 @@ set_max_delay $cfg_period -ignore_clock_latency -from [get_clocks clk_noc] \
   -to [get_clocks clk_cfg]
 set_false_path -hold -from [get_clocks clk_cfg] -to [get_clocks clk_noc]
 set_false_path -hold -from [get_clocks clk_noc] -to [get_clocks clk_cfg]
+
+# Timing exceptions: rst_cfg_ni is the pin reset, asynchronous, and reaches only the reset
+# synchronizer of the configuration domain (false path from the pin); scan_mode_i is the
+# static test-mode input, held low in functional operation, and the functional mode is
+# analysed, as at the top level.
+set_false_path -from [get_ports rst_cfg_ni]
+set_case_analysis 0 [get_ports scan_mode_i]
 
 # Input and output delays: APB4 and its reset in the configuration domain, the rest in the
 # NoC domain.

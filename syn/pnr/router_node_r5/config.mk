@@ -1,0 +1,7 @@
+# Layout partition router_node_r5: ori_noc_router_node of router 5 (Local, North, West; MI
+# AXI4-Lite) (syn/pnr/ori_pnr_hub_router_node.sv fixes the sensor hub's configuration and types).
+# NoC clock.
+ORI_PART := router_node_r5
+export DESIGN_NAME        = ori_pnr_hub_router_node
+export VERILOG_TOP_PARAMS = PortEn 5'b10011 Kind ori_pkg::EpMiAxiLite
+include $(dir $(lastword $(MAKEFILE_LIST)))/../block.mk
