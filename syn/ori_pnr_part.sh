@@ -110,7 +110,8 @@ fi
 
 # Sign-off: rerun when its script has changed since the report was written.
 stamp="$(sha256sum "${root}/syn/ori_pnr_signoff.tcl" | cut -c1-16)"
-if [[ -f "${reports}/ori_signoff.txt" && "$(cat "${entry}/signoff.key" 2> /dev/null)" == "${stamp}" ]] \
+old="$(cat "${entry}/signoff.key" 2> /dev/null)"
+if [[ -f "${reports}/ori_signoff.txt" && "${old}" == "${stamp}" ]] \
   && grep -q '^end of report' "${reports}/ori_signoff.txt"; then
   echo "pnr ${part}: sign-off reused"
   exit 0

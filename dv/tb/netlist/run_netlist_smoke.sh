@@ -3,12 +3,15 @@
 # design"):
 #   dv/tb/netlist/run_netlist_smoke.sh PART RESULTS_DIR OUT_DIR [CORNER...]
 # The partition's RTL (top module DESIGN_NAME of syn/pnr/PART/config.mk) runs in Verilator, its
-# routed netlist (RESULTS_DIR/6_final.v) in Icarus Verilog on the platform's standard-cell
-# models with the routed design's delays (RESULTS_DIR/6_final_<corner>.sdf, written by the
-# sign-off step, syn/ori_pnr_signoff.tcl), once per CORNER (default WC BC). Both get the same
-# stimulus and their outputs are compared cycle by cycle (dv/tb/netlist/ori_smoke_gen.py, which
-# also generates the bench and the stimulus). Clock gates operate: the gate enables are inputs
-# or state like any other and the gated clocks run through the netlist's gate cells.
+# routed netlist (RESULTS_DIR/6_final.v) in Icarus Verilog on the platform's standard-cell models
+# with the routed design's delays (RESULTS_DIR/6_final_<corner>.sdf, written by the sign-off step,
+# syn/ori_pnr_signoff.tcl), once per CORNER (default WC BC; the maximum delays of the WC file, the
+# minimum delays of the BC file). Icarus Verilog does not evaluate the cells' timing checks
+# ($setuphold, $width): a setup or hold violation shows only where it changes a sampled value, and
+# the TIMINGCHECK entries of the SDF are left out. Both get the same stimulus and their outputs
+# are compared cycle by cycle (dv/tb/netlist/ori_smoke_gen.py, which also generates the bench and
+# the stimulus). Clock gates operate: the gate enables are inputs or state like any other and the
+# gated clocks run through the netlist's gate cells.
 # The settings of the partition's test are in syn/pnr/PART/smoke.sh: SMOKE_CLOCKS (name:period
 # in ps, the fastest first), SMOKE_PORTS (name[:clock[:kind]], see ori_smoke_gen.py) and
 # SMOKE_CYCLES (cycles of the fastest clock).
@@ -103,10 +106,18 @@ status=0
 for c in "${corners[@]}"; do
   sdf="${results}/6_final_${c}.sdf"
   [[ -f "${sdf}" ]] || fail "no SDF ${sdf} (sign-off step not run)"
-  cp "${sdf}" "${out}/delays_${c}.sdf" || fail "SDF copy"
-  if ! iverilog -g2012 -gspecify -o "${out}/gl_${c}.vvp" -s ori_smoke_tb \
-    -DORI_SDF="\"delays_${c}.sdf\"" -DORI_TRACE="\"trace_gl_${c}.txt\"" \
-    "${out}/cells.v" "${macros[@]}" "${netlist}" "${out}/ori_smoke_tb.sv" \
+  # Copies with plain instance names for the simulator's SDF annotator (ori_smoke_names.py).
+  python3 "${here}/ori_smoke_names.py" "${netlist}" "${sdf}" "${out}/netlist_${c}.v" \
+    "${out}/delays_${c}.sdf" || fail "netlist and SDF copies at ${c}"
+  # The SDF gives each delay as min::max of the corner: max at WC, min at BC.
+  case "${c}" in
+    WC) mtm=max ;;
+    BC) mtm=min ;;
+    *) fail "unknown corner ${c}" ;;
+  esac
+  if ! iverilog -g2012 -gspecify -ginterconnect -T "${mtm}" -o "${out}/gl_${c}.vvp" \
+    -s ori_smoke_tb -DORI_SDF="\"delays_${c}.sdf\"" -DORI_TRACE="\"trace_gl_${c}.txt\"" \
+    "${out}/cells.v" "${macros[@]}" "${out}/netlist_${c}.v" "${out}/ori_smoke_tb.sv" \
     > "${out}/build_gl_${c}.log" 2>&1; then
     tail -20 "${out}/build_gl_${c}.log"
     fail "netlist build failed (${out}/build_gl_${c}.log)"
@@ -115,12 +126,11 @@ for c in "${corners[@]}"; do
     || fail "netlist run failed at ${c} (${out}/run_gl_${c}.log)"
   grep -q 'end of stimulus' "${out}/run_gl_${c}.log" \
     || fail "netlist run did not end at ${c} (${out}/run_gl_${c}.log)"
-  # SDF annotation: every error or unmatched entry of the annotator fails the run.
-  if grep -qi 'sdf.*\(error\|unable\|not found\|unknown\)' "${out}/run_gl_${c}.log"; then
-    grep -i 'sdf' "${out}/run_gl_${c}.log" | head -5
+  # SDF annotation: any message of the annotator fails the run.
+  if grep -qi 'error\|warning' "${out}/run_gl_${c}.log"; then
+    grep -i 'error\|warning' "${out}/run_gl_${c}.log" | head -5
     fail "SDF annotation at ${c} (${out}/run_gl_${c}.log)"
   fi
-  echo "pnr-smoke ${part} ${c}: timing-check messages: $(grep -c 'Timing violation\|\$setuphold\|\$width' "${out}/run_gl_${c}.log")"
   if python3 "${here}/ori_smoke_gen.py" compare "${out}/trace_rtl.txt" \
     "${out}/trace_gl_${c}.txt" | tee "${out}/compare_${c}.txt"; then
     echo "pnr-smoke ${part} ${c}: PASS"

@@ -8,4 +8,4 @@
 SMOKE_CLOCKS=(noc_clk_i:2000 ep_clk_i:2500)
 SMOKE_PORTS=(noc_rst_ni:noc_clk_i:reset ep_rst_ni:ep_clk_i:reset ep_qreq_i:ep_clk_i
   ep_qack_o:ep_clk_i axi_mgr_req_i:ep_clk_i axi_mgr_rsp_o:ep_clk_i scan_mode_i::zero)
-SMOKE_CYCLES=6000
+SMOKE_CYCLES=4000

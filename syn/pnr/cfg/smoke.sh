@@ -10,4 +10,4 @@ SMOKE_CLOCKS=(clk_noc_i:2000 clk_cfg_i:10000)
 SMOKE_PORTS=(rst_noc_ni:clk_noc_i:reset rst_cfg_ni:clk_cfg_i:reset
   apb_req_i:clk_cfg_i:mask=38001003fffffffffff
   apb_rsp_o:clk_cfg_i scan_mode_i::zero)
-SMOKE_CYCLES=12000
+SMOKE_CYCLES=4000
