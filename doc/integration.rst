@@ -984,75 +984,99 @@ each; at 540,975 cells it goes in partitions (see "Layout", "Partitions").
 Layout
 ------
 
-``make pnr`` (``syn/pnr.mk``; outside CI, hours on a shared machine: start it in the
-background) is the layout gate on the sensor hub. Its steps, in this order and one at a time:
+``make pnr`` (``syn/pnr.mk``; outside CI, hours: start it in the background) is the layout
+gate on the sensor hub. Its steps, in this order and one at a time:
 
-1. Per partition ``p`` of ``PNR_PARTS`` (default ``router_node axi_cdc_mi cfg``): the stock
-   OpenROAD flow with ``syn/pnr/<p>/config.mk`` (shared settings in ``syn/pnr/block.mk``:
-   the slang front end and hierarchical synthesis as in ``make synth``, the memory macros of
-   ``syn/macros.mk``, corners WC and BC) takes the partition from RTL through synthesis,
-   floorplan, placement, clock-tree synthesis, global and detailed routing and the flow's
-   final report into ``build/pnr``, where the top level's BLOCKS mechanism looks for it
-   (``results/asap7/ori_noc_hub_<p>/base``). Then ``syn/ori_pnr_signoff.tcl``, run inside
-   the flow, loads the routed database with the parasitics the flow extracted, propagates the
-   clocks and writes ``ori_signoff.txt`` in the partition's report folder: cells and area
-   (physical-only cells left out), utilization, signal nets without routed wires, data ports
-   without an input or output delay, worst and total negative setup slack and worst hold
-   slack at WC and at BC, and the worst setup slack per clock.
-2. ``pnr-smoke``: the netlist smoke test of ``router_node`` (below).
+1. Per partition ``p`` of ``PNR_PARTS`` (default: every folder of ``syn/pnr`` with a
+   ``config.mk``, the 15 partitions below): ``syn/ori_pnr_part.sh`` runs the stock OpenROAD
+   flow with ``syn/pnr/<p>/config.mk`` (shared settings in ``syn/pnr/block.mk``: the slang
+   front end and hierarchical synthesis as in ``make synth``, the memory macros of
+   ``syn/macros.mk``, corners WC and BC) from RTL through synthesis, floorplan, placement,
+   clock-tree synthesis, global and detailed routing and the flow's final report. Then
+   ``syn/ori_pnr_signoff.tcl``, run inside the flow, loads the routed database with the
+   parasitics the flow extracted, propagates the clocks and writes ``ori_signoff.txt`` in the
+   partition's report folder (cells and area with physical-only cells left out, utilization,
+   signal nets without routed wires, data ports without an input or output delay, worst and
+   total negative setup slack and worst hold slack at WC and BC, worst setup slack per clock)
+   and the routed design's delays at both corners (``6_final_WC.sdf``, ``6_final_BC.sdf``).
+   ``PNR_TARGET=5_1_grt`` stops a partition after global routing; ``PNR_CORES`` (default 2)
+   sets the flow's threads.
+2. ``pnr-smoke``: the netlist smoke test of every partition of ``PNR_PARTS`` (below).
 3. ``pnr-table`` (``syn/ori_pnr_table.py``): one row per partition from ``ori_signoff.txt``,
-   the detailed router's violation report (``5_route_drc.rpt``) and the time and peak-memory
-   line of every step log (run time is their sum, peak memory their maximum). It fails on a
-   missing file or report line, a line it cannot parse, an unrouted net, a router DRC
-   violation, a port without delay, or negative setup or hold slack at WC or BC.
+   the detailed router's violation report (``5_route_drc.rpt``) and the step logs, then per
+   partition and step its time, CPU time and peak memory, and the totals of time and CPU
+   over every step listed (the time and CPU of a full run from nothing, one layout at a
+   time). It fails on a missing file or report line, a line it cannot parse, an unrouted net,
+   a router DRC violation, a port without delay, or negative setup or hold slack at WC or BC.
 4. ``pnr-top``: the top level ``ori_noc_hub`` placed and connected from the partitions. It
-   fails, with its reason, until the RTL holds each partition as a module of its own and
-   every partition is within the limit (see "Not yet laid out").
+   fails, with its reason (see "Not yet laid out").
+
+Result cache. Each partition is laid out in an entry of ``ORI_PNR_CACHE`` (default
+``/var/tmp/ori_pnr_cache``, outside the work tree), ``<p>-<key>``: the key is a SHA-256 over
+the contents of every repository file the partition's flow reads (the RTL of ``rtl/``, which
+``rtl/ori_noc.f`` lists whole; ``syn/pnr/block.mk``, the bindings ``syn/pnr/*.sv``, the
+partition's ``config.mk`` and SDC, ``syn/macros.mk``) and the flow's version (the OpenROAD
+and Yosys version lines, the flow's Makefile, scripts and ASAP7 platform settings). The entry
+holds a snapshot of those files, dated 2000-01-01 so that the flow's own make rules never
+find a source newer than a result, and is the flow's work folder: a partition whose entry is
+complete is not laid out again, one that stopped resumes at its first missing step result
+(the flow's step targets), and any change of a source gives a new entry. ``build/pnr/<p>``
+links to the entry last used. The sign-off step reruns when ``syn/ori_pnr_signoff.tcl``
+changes. Since the key covers the whole ``rtl/`` folder, any RTL change lays every partition
+out again.
 
 Partitions
 ~~~~~~~~~~
 
-The partitions are modules of the RTL: ``ori_noc_router_node``, ``ori_noc_ni``,
+The partitions are the RTL's modules ``ori_noc_router_node``, ``ori_noc_ni``,
 ``ori_axi_cdc`` and ``ori_noc_cfg`` ("Partitions and straps" under "Top-level
-microarchitecture"). The wrappers in ``syn/pnr`` below date from before those modules: they
-connect the units as ``ori_noc`` then did and fix the sensor hub's types, so they re-describe
-the hierarchy, and ``ori_pnr_router_node`` no longer elaborates (``ori_router`` and
-``ori_noc_node`` have no ``RouterId`` parameter any more; their position is a strap input).
-The layout settings are to name the RTL's partition modules instead; the flow's top module
-still cannot take type parameters, which the partition modules have.
+microarchitecture"). The flow's top module takes value parameters only (slang's ``-G``, which
+the flow uses, leaves a type parameter at its default: checked with ``ori_noc_cfg``), so each
+kind has a binding in ``syn/pnr``: ``ori_pnr_hub_router_node``, ``ori_pnr_hub_ni``,
+``ori_pnr_hub_axi_cdc`` and ``ori_pnr_hub_cfg``, each one instance of the partition module
+with ``HubCfg`` and the hub's types, every port passed through by name, no logic and no other
+instance. The shape parameters come from the partition's ``VERILOG_TOP_PARAMS``:
 
-===============  =========================  ===============================================
-partition        wrapper                    units; clocks
-===============  =========================  ===============================================
-``router_node``  ``ori_pnr_router_node``    ``ori_router`` and ``ori_noc_node`` of router 1
-                                            (ring router with the AXI4 MI of endpoint 0);
-                                            NoC clock
-``axi_cdc_mi``   ``ori_pnr_axi_cdc``        ``ori_axi_cdc`` of an AXI4 MI (endpoints 0 and
-                                            1); endpoint and NoC clocks
-``cfg``          ``ori_pnr_cfg``            the register unit: ``ori_apb_cdc`` and
-                                            ``ori_cfg``; configuration and NoC clocks
-===============  =========================  ===============================================
+=====================  =========================================================  ===========
+partition              instances (shape)                                          top module
+=====================  =========================================================  ===========
+``router_node_r0``     router 0 (``PortEn`` 5'b11100: East, South, West; none)    router node
+``router_node_r1``     routers 1, 2 (5'b10101: Local, East, West; MI AXI4)        router node
+``router_node_r3``     router 3 (5'b10101; SI AXI4-Lite)                          router node
+``router_node_r4``     router 4 (5'b10110: North, East, West; none)               router node
+``router_node_r5``     router 5 (5'b10011: Local, North, West; MI AXI4-Lite)      router node
+``router_node_r6``     router 6 (5'b01101: Local, East, South; SI AXI4)           router node
+``router_node_r7``     router 7 (5'b11001: Local, South, West; SI AXI4)           router node
+``ni_mi``              NIs of endpoints 0, 1 (MI AXI4)                             NI
+``ni_mi_lite``         NI of endpoint 3 (MI AXI4-Lite, router 5)                  NI
+``ni_si_lite``         NI of endpoint 2 (SI AXI4-Lite, router 3)                  NI
+``ni_si``              NIs of endpoints 4, 5 (SI AXI4)                            NI
+``axi_cdc_mi``         crossings of endpoints 0, 1 (``EpIsManager`` 1, ``Lite`` 0)  crossing
+``axi_cdc_mi_lite``    crossing of endpoint 3 (1, 1)                              crossing
+``axi_cdc_si``         crossings of endpoints 2, 4, 5 (0, 0)                      crossing
+``cfg``                the register unit                                          ``cfg``
+=====================  =========================================================  ===========
+
+The port sets and endpoint kinds are those of ``ori_pkg::port_en`` and ``HubCfg.ep``, printed
+by a simulation of those functions; the endpoint numbers follow ``ori_pkg::ep_router``
+(endpoint 2 is router 3's SI AXI4-Lite, endpoint 3 router 5's MI AXI4-Lite).
 
 Constraints: each partition has an SDC (``syn/pnr/<p>/<p>.sdc``) derived from the top-level
 one (``syn/ori_noc.sdc``): the same clock periods (NoC 2,000 ps, endpoint 2,500 ps,
 configuration 10,000 ps), the same crossing bounds, reset false paths and test-mode case
 analysis, each exception with its reason, and on every other port an input or output delay of
-30 % of its clock's period, the top level's fraction. Every partition boundary is registered on
-at least one side (architecture, "Physical design"), so the registered side needs only its
-clock-to-output delay and the wire out of its 30 % and the logic side has the other 70 %; the
-top-level timing run is what checks that budget across a boundary, and it has not run. The
-top-level SDC had no delay on ``scan_en_i``, ``qreq_i``, ``qack_o``, ``irq_error_o`` and
-``irq_timeout_o``; they now have one (NoC clock for the first and the interrupts, each
-endpoint's clock for the quiesce pins).
+30 % of its clock's period, the top level's fraction. The position straps (``strap_i`` of a
+router node, ``node_i`` of an NI) are tied to constants at the top and never change while the
+clock runs, so no path starts at them (a false path from those ports). The SI crossing has
+its manager side in the NoC domain and its subordinate side in the endpoint domain, the MI
+crossings the reverse. Every partition boundary is registered on at least one side
+(architecture, "Physical design"), so the registered side needs only its clock-to-output
+delay and the wire out of its 30 % and the logic side has the other 70 %; the top-level
+timing run is what checks that budget across a boundary, and it has not run.
 
-Memory macros: none of the partitions laid out holds an array that the architecture
-("Memories") maps to a macro: VC buffers, clock-crossing FIFOs, route tables and registers
-stay in flops. The arrays it maps (SI pending-write stores and R beat queues, MI R buffers
-and W buffer data) are in the NIs, which are not laid out; ``make synth`` on the hub
-instantiates 21 ``fakeregfile_32x46`` for them (see "Synthesis and timing").
-
-Distinct partitions: 15 on the sensor hub since the position straps (19 before), listed
-under "Partitions and straps".
+Memory macros: the NI partitions hold the arrays that the architecture ("Memories") maps to
+register-file macros (SI pending-write stores and R beat queues, MI R buffers and W buffer
+data); the router nodes, crossings and register unit hold none.
 
 Figures
 ~~~~~~~
@@ -1129,44 +1153,40 @@ second iteration to leave the machine to a CI run. No routed database of the par
 Netlist smoke test
 ~~~~~~~~~~~~~~~~~~
 
-``pnr-smoke`` (``dv/tb/netlist/run_netlist_smoke.sh``, bench
-``dv/tb/netlist/tb_netlist_router_node.sv``) simulates the routed netlist of
-``router_node`` in Verilator with the platform's standard-cell models, read from the flow's
-platform folder and never copied, beside the RTL of the same partition on the same inputs:
-reads of eight route-table entries over the status chain, and single-flit packets from each
-present input port to every destination the reset-default table routes, on all three VCs,
-with the clock gate off and then on. It checks on the netlist that each flit leaves at the
-table's port with its fields and payload and clean codewords, and against the RTL, every
-cycle, that all outputs are equal (data fields while their valid bit is set). State: not run
-on a routed netlist (none exists yet; see "Figures"), so not passed. A build against the
-synthesized netlist ran earlier and failed on bench faults (driving and counting from several
-processes), which are fixed. With the RTL in place of the netlist, the bench failed while it
-drove its inputs at the falling clock edge: the first flit on each input port after an idle
-gap of 40 cycles with the clock gate enabled (``clkgate_en_i`` = 1) never left the router
-(three flits, all on VC0). The bench now drives its inputs 100 ps after the rising edge, as a
-neighbour's register would; run that way with the RTL in place of the netlist (a scratch copy
-of the partition wrapper under the netlist's module name, the bench and build options of
-``run_netlist_smoke.sh``), it passes: 72 flits sent and 72 received, 8 chain reads, 362 cycles
-compared, 743 ns simulated. Why falling-edge driving lost the flit (the bench's input change
-while the clock gate's latch is open, or the gate's wake-up) was not analysed; it is in the
-known-issues list.
+``pnr-smoke`` (``dv/tb/netlist/run_netlist_smoke.sh``, per partition ``pnr-smoke-<p>``)
+simulates each routed partition against its RTL with the same stimulus (architecture,
+"Physical design"): the RTL of the partition's top module in Verilator, the routed netlist
+(``6_final.v``) in Icarus Verilog on the platform's standard-cell models (read from the flow's
+platform folder, never committed) with the routed design's delays (``6_final_WC.sdf`` and
+``6_final_BC.sdf`` of the sign-off step; the maximum delays at WC, the minimum at BC), and
+compares the outputs cycle by cycle. ``dv/tb/netlist/ori_smoke_gen.py`` generates the bench
+from the netlist's ports and the partition's settings (``syn/pnr/<p>/smoke.sh``: clocks,
+resets, held test inputs, straps as ``ori_noc`` ties them, masks of random inputs) and the
+stimulus: each input takes a new random value with probability 1/4 per cycle of its clock,
+30 % of the NoC period after the edge; outputs are sampled 10 % of the NoC period before the
+next edge. Slower clocks run at a multiple of the NoC period, half a period apart from it, so
+that a crossing samples on the same edge in both simulations. Clock gates operate: their
+enables are state and inputs like any other, and the gated clocks run through the netlist's
+gate cells with their delays. A bit differs when the netlist's bit is 0 or 1 and not the
+RTL's; the netlist's X bits (registers without reset, before their first load) are counted,
+not compared. The test fails on a difference, on a missing file, tool, setting or SDF, on any
+message of the SDF annotator, or when the netlist's outputs have no known or no toggling bit.
 
-Run on the synthesized netlist instead (the flow's ``1_2_yosys.v`` of the ``router_node``
-partition, RTL before the counter change, against the RTL after it; ``run_netlist_smoke.sh``
-called by hand with that netlist, since ``make pnr-smoke`` takes the routed one): built in
-about 10 minutes, run 727 ns; it fails with 253 errors. The eight chain reads return the
-value of the read before and ``chain_o.valid`` differs from the RTL by a cycle; flits leave the
-netlist a cycle apart from the RTL, some with codeword errors, and 44 or more expected flits
-are not matched (72 sent, 72 counted received). A shift of one cycle on every path through the
-router is what a zero-delay simulation gives when the flops behind the clock-gate cell (the
-router's gated clock) take their edge a delta after the flops on the ungated clock (the
-status node's) and so capture values already updated in that edge; that reading is not
-verified, and a fault of the netlist is not excluded. The bench needs either timing (cell
-delays from the liberty files) or a netlist whose gated and ungated flops sample in the same
-delta before its result says anything about the netlist; neither is done. Earlier figures:
-the build of the flattened netlist with the cell models took about 15 minutes of C++
-compilation at ``-O0`` here, and its run at ``-O0`` about 75 ns of simulated time per
-second.
+What the simulator needs, found while building the test: Icarus Verilog's SDF annotator takes
+every ``.`` and ``/`` of an SDF path as a hierarchy separator, escaped or not, and rejects the
+negations in ``COND`` expressions, so ``dv/tb/netlist/ori_smoke_names.py`` writes copies of
+the netlist and SDF with plain instance names and each conditional delay made unconditional;
+the annotator reads delays in the time unit of the cell's module and ignores the SDF's
+``TIMESCALE`` (a 58 ps buffer delay became 58 ns in a probe), so the copied cell models run at
+1 ps / 1 ps; ``-ginterconnect`` applies the wire delays. Icarus Verilog does not evaluate the
+models' timing checks (``$setuphold``, ``$width``), so a setup or hold violation shows only
+where it changes a sampled value, and the TIMINGCHECK entries are left out of the copy.
+
+``pnr-smoke-plant`` checks the test itself: ``dv/tb/netlist/ori_smoke_plant.py`` writes a copy
+of a routed netlist under ``build/pnr/smoke_plant`` with one deliberate test bug (the table of
+deliberate test bugs is in the script; today one: the buffer that drives the lowest bit of the
+first output port that a buffer drives becomes an inverter), and the target passes only when
+the smoke test fails on that copy with a difference. The product's netlist is not changed.
 
 Not yet laid out
 ~~~~~~~~~~~~~~~~

@@ -152,7 +152,9 @@ def gen(argv):
     for direction, name, width in ports:
         vec = f"[{width - 1}:0] " if width > 1 else ""
         if direction == "input":
-            b.append(f"  reg {vec}{name} = '0;")
+            # X until the drive blocks set it 1 ps in, so that every input has an event that
+            # the netlist's path delays propagate (an initial value is not an event).
+            b.append(f"  reg {vec}{name};")
         else:
             b.append(f"  wire {vec}{name};")
     b.append("  integer trace;")
@@ -178,7 +180,7 @@ def gen(argv):
         first = t0 + phase
         last = max(last, first + n * period)
         # Inputs of the clock held at their reset value from time 0: resets low.
-        init = [f"    {name} = '0;" for name, _ in ins[c]]
+        init = [f"    {name} = '0;" for name, _ in ins[c]] + [f"    {c} = 1'b0;"]
         b.append(f"  // clock {c}: simulated period {period} ps, first edge at {first} ps,"
                  f" {n} cycles")
         b.append("  initial begin")
@@ -194,8 +196,9 @@ def gen(argv):
         b.append("    integer f, k, r;")
         b.append(f"    f = $fopen(\"stim_{c}.txt\", \"r\");")
         b.append(f"    if (f == 0) $fatal(1, \"no stim_{c}.txt\");")
+        b.append("    #1;")
         b.extend(init)
-        b.append(f"    #{first + drive};")
+        b.append(f"    #{first + drive - 1};")
         b.append(f"    for (k = 0; k < {n}; k = k + 1) begin")
         if ins[c]:
             fmt = " ".join(["%h"] * len(ins[c]))

@@ -13,7 +13,8 @@ in the SDF's INSTANCE and INTERCONNECT paths alike. Its parser also rejects the 
 the COND expressions of state-dependent delays, so in the copy of the SDF each COND or CONDELSE
 delay becomes an unconditional IOPATH of its arc (the annotator applies the entries of an arc
 in order, so the last one of the cell's listing holds); the TIMINGCHECK entries are left out,
-as the simulator does not evaluate timing checks. The inputs are only read. Exit status 1
+as the simulator does not evaluate timing checks. The netlist copy gets a time unit (1 ps).
+The inputs are only read. Exit status 1
 when an SDF path names an escaped instance that the netlist does not have.
 """
 import pathlib
@@ -79,7 +80,9 @@ def main(argv):
 
     for word in re.findall(r"\b[A-Za-z_]\w*\b", netlist):
         used.add(word)
-    out = ESCAPED.sub(lambda m: plain(m.group(1)), netlist)
+    # The netlist has no time unit of its own; without one the simulator gives its module the
+    # default unit of one second, and the annotated path delays never take effect.
+    out = "`timescale 1ps / 1ps\n" + ESCAPED.sub(lambda m: plain(m.group(1)), netlist)
     pathlib.Path(argv[3]).write_text(out)
 
     missing = []

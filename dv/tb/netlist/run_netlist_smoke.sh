@@ -16,8 +16,10 @@
 # in ps, the fastest first), SMOKE_PORTS (name[:clock[:kind]], see ori_smoke_gen.py) and
 # SMOKE_CYCLES (cycles of the fastest clock).
 # The cell models are read from $FLOW_HOME/platforms/asap7/verilog/stdcell and written to
-# OUT_DIR with their time precision changed from 10 ps to 1 ps (the SDF's delays are given to
-# the picosecond); they are never committed.
+# OUT_DIR with their time unit and precision changed from 1 ns / 10 ps to 1 ps / 1 ps: the
+# SDF's delays are in picoseconds, to the femtosecond, and the annotator reads them in the
+# unit of the cell's module (its TIMESCALE entry is not applied: a probe with 58 ps on a
+# buffer delayed it by 58 ns). They are never committed.
 # ORI_SMOKE_NETLIST=<file> takes that netlist instead of RESULTS_DIR/6_final.v (the check of
 # the test itself, make pnr-smoke-plant, gives it a copy with a deliberate bug).
 # Passes when every corner's comparison passes. A missing file, tool or setting fails.
@@ -93,7 +95,7 @@ fi
 grep -q 'end of stimulus' "${out}/run_rtl.log" || fail "RTL run did not end (${out}/run_rtl.log)"
 
 # Cell models at 1 ps precision, the flow's macro models for the macros the netlist uses.
-sed 's|^`timescale 1ns/10ps|`timescale 1ns/1ps|' "${cells}"/asap7sc7p5t_*.v "${cells}/empty.v" \
+sed 's|^`timescale 1ns/10ps|`timescale 1ps/1ps|' "${cells}"/asap7sc7p5t_*.v "${cells}/empty.v" \
   > "${out}/cells.v" || fail "cell models"
 macros=()
 for m in $(grep -o '^ *fake[a-z]*_[0-9x]* ' "${netlist}" | sort -u); do
