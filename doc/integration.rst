@@ -1191,14 +1191,14 @@ the smoke test fails on that copy with a difference. The product's netlist is no
 Not yet laid out
 ~~~~~~~~~~~~~~~~
 
-* The top level: ``pnr-top`` fails. The RTL now holds each partition as a module of its own
-  with the position as straps ("Partitions and straps"); the layout settings do not name those
-  modules yet, and the AXI4 MIs are above the limit (below).
-* The AXI4 MIs (40,597 and 40,621 cells, ``make synth``, "Synthesis and timing"): above the
-  partition limit of 40,000 cells. The AXI4-Lite MI (39,614) and the SIs (28,478 to 32,059)
-  are within it but have no partition configuration yet.
-* The other router positions (0, 2 to 7) and crossings (MI AXI4-Lite, SI AXI4-Lite, SI
-  AXI4): no configuration yet; each is one more folder in ``syn/pnr`` like those above.
+* The top level: ``pnr-top`` fails. The flow's BLOCKS mechanism names each partition's macro
+  after its top module, and the hub instantiates ``ori_noc_router_node``, ``ori_noc_ni``,
+  ``ori_axi_cdc`` and ``ori_noc_cfg`` with their shape parameters, while the partitions' top
+  modules are the bindings of ``syn/pnr`` (one module name for all seven router shapes, one
+  for the four NI kinds). The top's synthesis would have to map each instance to the
+  partition of its shape; that mapping is not built.
+* Detailed routing of the router nodes and NIs (above 15,000 cells) was not run on the shared
+  machine; their layouts are not signed off, and ``pnr-smoke`` has no routed netlist of them.
 * Timing across partition boundaries (the 30 % / 70 % budget), the whole-hub smoke test
   through the C driver, KLayout DRC and LVS of the layouts: not run.
 

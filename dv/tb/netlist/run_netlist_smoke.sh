@@ -69,6 +69,8 @@ python3 "${here}/ori_smoke_gen.py" gen "${netlist}" "${top}" "${out}" "${SMOKE_C
   "${SMOKE_CLOCKS[@]}" -- "${SMOKE_PORTS[@]}" -- "${params[@]}" || fail "bench generation"
 
 # RTL in Verilator: rtl/ori_noc.f expanded (nested -f lists followed), as in syn/pnr/block.mk.
+# Assertions off: the random stimulus breaks the protocols that the RTL's assertions and
+# assumptions check (the netlist has none), and the comparison is what this test checks.
 flist() {
   while read -r a b; do
     case "${a}" in
@@ -82,7 +84,7 @@ rtl="$(flist < "${root}/rtl/ori_noc.f")"
 [[ -n "${rtl}" ]] || fail "rtl/ori_noc.f gave no sources"
 extra="$(ls "${root}"/syn/pnr/*.sv 2> /dev/null)"
 # shellcheck disable=SC2086
-if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Werror-USERFATAL \
+if ! verilator --binary --timing --no-assert -Wno-fatal -Wno-lint -Wno-style -Werror-USERFATAL \
   --x-assign unique --x-initial unique -j 2 -CFLAGS "-std=c++17" \
   -DORI_TRACE='"trace_rtl.txt"' -I"${root}/rtl/include" -Mdir "${out}/obj_rtl" -o Vsmoke \
   --top-module ori_smoke_tb ${rtl} ${extra} "${out}/ori_smoke_tb.sv" \
