@@ -70,8 +70,10 @@ pnr-smoke-plant: pnr-tools
 	  r=$$e/results/asap7/ori_noc_hub_$(PNR_PLANT_PART)/base; \
 	  o=$(PNR_DIR)/smoke_plant/$(PNR_PLANT_PART); mkdir -p $$o; \
 	  python3 dv/tb/netlist/ori_smoke_plant.py $$r/6_final.v $$o/6_final_planted.v \
+	    $$r/6_final_WC.sdf $$o/6_final_WC.sdf \
 	    || { echo "pnr-smoke-plant: FAIL: no deliberate test bug applied"; exit 1; }; \
-	  if ORI_SMOKE_NETLIST=$$o/6_final_planted.v bash dv/tb/netlist/run_netlist_smoke.sh \
+	  if ORI_SMOKE_NETLIST=$$o/6_final_planted.v ORI_SMOKE_SDF_DIR=$$o \
+	    bash dv/tb/netlist/run_netlist_smoke.sh \
 	    $(PNR_PLANT_PART) $$r $$o WC > $$o/smoke.log 2>&1; then \
 	    cat $$o/smoke.log; echo "pnr-smoke-plant: FAIL: the deliberate test bug was not caught"; \
 	    exit 1; fi; \

@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """ori_smoke_plant.py: a deliberate test bug in a copy of a routed netlist (make pnr-smoke-plant).
 
-Usage: ori_smoke_plant.py NETLIST COPY
+Usage: ori_smoke_plant.py NETLIST COPY [SDF SDF_COPY]...
 
 Writes COPY, the netlist NETLIST with one gate changed, for the check that the netlist smoke
-test fails on a faulty netlist. The product's netlist is only read. Deliberate test bugs
+test fails on a faulty netlist, and for each SDF a copy whose entry of that instance names the
+new cell (its delays kept: the pins are the same), as the simulator's annotator checks the
+cell type. The product's netlist is only read. Deliberate test bugs
 (each applied to a copy under build/, never to the product):
 
   bug          change
@@ -24,7 +26,7 @@ INV_CELLS = {"1", "2", "3", "4", "5", "6", "8", "11", "13"}
 
 
 def main(argv):
-    if len(argv) != 3:
+    if len(argv) < 3 or len(argv) % 2 == 0:
         print(__doc__)
         return 1
     text = pathlib.Path(argv[1]).read_text()
@@ -54,6 +56,17 @@ def main(argv):
         end = head.end() + match.end(1)
         planted = text[:start] + cell + text[end:]
         pathlib.Path(argv[2]).write_text(planted)
+        inst = match.group(4)
+        sdf_name = re.sub(r"(\W)", r"\\\1", inst[1:]) if inst.startswith("\\") else inst
+        for sdf, copy in zip(argv[3::2], argv[4::2]):
+            text_sdf = pathlib.Path(sdf).read_text()
+            entry = re.compile(r'\(CELLTYPE "' + re.escape(match.group(1)) + r'"\)(\s*\(INSTANCE '
+                               + re.escape(sdf_name) + r'\))')
+            text_sdf, count = entry.subn(f'(CELLTYPE "{cell}")\\1', text_sdf)
+            if count != 1:
+                print(f"ori_smoke_plant: {count} SDF entries of {inst} in {sdf}, expected 1")
+                return 1
+            pathlib.Path(copy).write_text(text_sdf)
         print(f"ori_smoke_plant: buf-to-inv: {match.group(1)} {match.group(4)} driving "
               f"{name}[{bit}] made {cell} in {argv[2]} (deliberate test bug)")
         return 0

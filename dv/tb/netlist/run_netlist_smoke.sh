@@ -21,7 +21,8 @@
 # unit of the cell's module (its TIMESCALE entry is not applied: a probe with 58 ps on a
 # buffer delayed it by 58 ns). They are never committed.
 # ORI_SMOKE_NETLIST=<file> takes that netlist instead of RESULTS_DIR/6_final.v (the check of
-# the test itself, make pnr-smoke-plant, gives it a copy with a deliberate bug).
+# the test itself, make pnr-smoke-plant, gives it a copy with a deliberate bug), and
+# ORI_SMOKE_SDF_DIR=<folder> the SDF files 6_final_<corner>.sdf from that folder.
 # Passes when every corner's comparison passes. A missing file, tool or setting fails.
 set -uo pipefail
 part="$1"
@@ -108,7 +109,7 @@ done
 
 status=0
 for c in "${corners[@]}"; do
-  sdf="${results}/6_final_${c}.sdf"
+  sdf="${ORI_SMOKE_SDF_DIR:-${results}}/6_final_${c}.sdf"
   [[ -f "${sdf}" ]] || fail "no SDF ${sdf} (sign-off step not run)"
   # Copies with plain instance names for the simulator's SDF annotator (ori_smoke_names.py).
   python3 "${here}/ori_smoke_names.py" "${netlist}" "${sdf}" "${out}/netlist_${c}.v" \
