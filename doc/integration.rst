@@ -1081,6 +1081,77 @@ data); the router nodes, crossings and register unit hold none.
 Figures
 ~~~~~~~
 
+Figures of the partition modules' settings (the machine shared with six simulator-building
+sessions, load average 16 to 33 on 8 cores and 1 to 2 GB of memory free for most of the run,
+so wall times are inflated several times; the CPU times are the figures to compare).
+
+Synthesis of the partitions (``syn/ori_pnr_part.sh run <p> <cache> 1 1_synth``, one thread,
+one after the other; ``synth_stat.txt`` of each; cells and synthesis area):
+
+=====================  ======  ==========  ============  ==============================
+partition              cells   area um2    sequential    synthesis step (wall)
+=====================  ======  ==========  ============  ==============================
+``router_node_r0``     27,540  3,808.7     41.5 %        10 min 53 s
+``router_node_r1``     32,170  4,445.8     41.9 %        14 min 20 s
+``router_node_r3``     30,971  4,295.6     41.9 %        13 min 5 s
+``router_node_r4``     27,579  3,824.7     41.3 %        9 min 47 s
+``router_node_r5``     32,020  4,427.4     42.0 %        13 min 3 s
+``axi_cdc_mi``         10,300  1,476.6     50.9 %        1 min 57 s
+``axi_cdc_mi_lite``    10,278  1,471.6     51.0 %        2 min 16 s
+``axi_cdc_si``         10,372  1,458.8     51.0 %        2 min 6 s
+``cfg``                2,654   397.3       51.8 %        48 s
+=====================  ======  ==========  ============  ==============================
+
+Routers 6 and 7 and the four NIs were not synthesized in the time of this run (their
+synthesis was queued behind the others); every router node is within the partition limit of
+40,000 cells.
+
+The register unit as laid out before the partition modules (its earlier wrapper, the same
+``ori_apb_cdc`` and ``ori_cfg``; ``make pnr-part-cfg PNR_PARTS=cfg PNR_CORES=2``, started
+before the partition modules were merged): the flow ran through detailed routing, fill and its
+final report, then stopped at the GDS merge, because the partition's settings were changed to
+the new top module while it ran (the merge looked for a cell of the new name in the old
+layout; a run from the cache works on a snapshot of its settings, so this cannot recur there).
+The sign-off step was run by hand on the routed database. ``ori_pnr_table.py``:
+
+=========  =====  ========  ======  ========  ======  =======  ===  ========  ========  ====
+partition  cells  area um2  util %  WNS WC    TNS WC  hold BC  DRC  unrouted  run time  peak
+=========  =====  ========  ======  ========  ======  =======  ===  ========  ========  ====
+``cfg``    2,760  409.8     31.6    +1,050.4  0.0     +27.4    0    0         1:32:52   3.15
+=========  =====  ========  ======  ========  ======  =======  ===  ========  ========  ====
+
+The same figures as the earlier sign-off of the same RTL. Per step (wall, CPU, peak): synthesis
+11 s; floorplan 32 s in four steps; placement 1 min 17 s; clock-tree synthesis 25 s, 0.34 GB;
+global routing 1 min 51 s (3 min 23 s CPU), 0.45 GB; detailed routing 1 h 23 min 1 s
+(32 min 58 s CPU), 3.15 GB; fill and final report 3 min 58 s; sign-off 1 min 3 s. The whole
+run: 1 h 32 min 52 s of wall time and 40 min 38 s of CPU, detailed routing 88 % of the wall
+time.
+
+The register unit ``ori_noc_cfg`` (2,654 cells at synthesis) was started in the cache after
+that run (``make pnr-part-cfg PNR_CORES=2``); by 04:30 UTC it had passed synthesis, floorplan, placement and
+clock-tree synthesis (18 min 5 s of wall time, 3 min 55 s of CPU, peak 0.39 GB) and was in
+global routing; it was stopped at the end of the session and its cache entry resumes from the
+last completed step, so its sign-off and smoke test are not measured.
+
+Smoke test (``dv/tb/netlist/run_netlist_smoke.sh`` on the routed register unit above, with the
+RTL of that run, 2,000 NoC cycles and 399 configuration cycles): WC and BC both passed, 2,399
+samples each, 250,909 known netlist bits compared, 12,657 X bits, 246 toggles of the netlist's
+outputs, no difference. Check of the test (``pnr-smoke-plant``'s steps on that netlist):
+the copy with the deliberate test bug (the buffer driving ``clkgate_en_o``
+made an inverter) failed with 2,000 differences, every NoC cycle on that bit, so the check
+passed; that bug inverts an output the stimulus holds at one value, the weakest kind, and no
+bug on an internal gate has been tried. On a global-routed netlist of the same partition with estimated parasitics the same
+comparison passed and its deliberate test bug gave 2,000 differences, all on ``clkgate_en_o``.
+Speed: about 10 NoC cycles per second of CPU for this partition of 2,760 cells on the loaded
+machine; a router node (about 31,000 cells) would take about an hour for 4,000 cycles.
+
+The edge fabric's ``make synth SYNTH_DESIGNS=edge SYNTH_STAGE=1_synth SYNTH_CORES=2`` (RTL
+before the partition modules, link layer on) was started at 02:34 UTC and was still in Yosys
+(flattening) at 04:25 after 1 h 51 min of wall time and about 25 minutes of CPU: its cells per
+unit and the paths of ``make synth-paths-edge`` are not measured.
+
+Earlier figures:
+
 Second run of ``make pnr-part-router_node PNR_PARTS=router_node PNR_CORES=2`` (started at
 18:36 UTC, with the static pattern rule of
 ``syn/pnr.mk``; one layout on the machine at a time; the machine shared with six other
