@@ -485,8 +485,8 @@ partition module            instances (router: ports, endpoint kind)          co
 ``ori_noc_ni``              SI AXI4-Lite (router 3)                           1
 ``ori_noc_ni``              SI AXI4 (routers 6, 7)                            1
 ``ori_axi_cdc``             MI AXI4 (endpoints 0, 1)                          1
-``ori_axi_cdc``             MI AXI4-Lite (endpoint 2)                         1
-``ori_axi_cdc``             SI (endpoints 3, 4, 5; the SI crossing has no     1
+``ori_axi_cdc``             MI AXI4-Lite (endpoint 3)                         1
+``ori_axi_cdc``             SI (endpoints 2, 4, 5; the SI crossing has no     1
                             AXI4-Lite variant)
 ``ori_noc_cfg``             the register unit                                 1
 ==========================  ===============================================  ========
