@@ -1123,13 +1123,14 @@ partition              cells   area um2    sequential    synthesis step (wall)
 ``router_node_r3``     30,971  4,295.6     41.9 %        13 min 5 s
 ``router_node_r4``     27,579  3,824.7     41.3 %        9 min 47 s
 ``router_node_r5``     32,020  4,427.4     42.0 %        13 min 3 s
+``router_node_r6``     30,069  4,209.8     42.8 %        8 min 40 s
 ``axi_cdc_mi``         10,300  1,476.6     50.9 %        1 min 57 s
 ``axi_cdc_mi_lite``    10,278  1,471.6     51.0 %        2 min 16 s
 ``axi_cdc_si``         10,372  1,458.8     51.0 %        2 min 6 s
 ``cfg``                2,654   397.3       51.8 %        48 s
 =====================  ======  ==========  ============  ==============================
 
-Routers 6 and 7 and the four NIs were not synthesized in the time of this run (their
+Router 7 and the four NIs were not synthesized in the time of this run (their
 synthesis was queued behind the others); every router node is within the partition limit of
 40,000 cells.
 
