@@ -1124,14 +1124,15 @@ partition              cells   area um2    sequential    synthesis step (wall)
 ``router_node_r4``     27,579  3,824.7     41.3 %        9 min 47 s
 ``router_node_r5``     32,020  4,427.4     42.0 %        13 min 3 s
 ``router_node_r6``     30,069  4,209.8     42.8 %        8 min 40 s
+``router_node_r7``     30,739  4,285.7     42.0 %        7 min 14 s
 ``axi_cdc_mi``         10,300  1,476.6     50.9 %        1 min 57 s
 ``axi_cdc_mi_lite``    10,278  1,471.6     51.0 %        2 min 16 s
 ``axi_cdc_si``         10,372  1,458.8     51.0 %        2 min 6 s
 ``cfg``                2,654   397.3       51.8 %        48 s
 =====================  ======  ==========  ============  ==============================
 
-Router 7 and the four NIs were not synthesized in the time of this run (their
-synthesis was queued behind the others); every router node is within the partition limit of
+The four NIs were not synthesized in the time of this run (their synthesis was queued
+behind the others and stopped at the end of the session); every router node is within the partition limit of
 40,000 cells.
 
 The register unit as laid out before the partition modules (its earlier wrapper, the same
@@ -1156,10 +1157,10 @@ run: 1 h 32 min 52 s of wall time and 40 min 38 s of CPU, detailed routing 88 % 
 time.
 
 The register unit ``ori_noc_cfg`` (2,654 cells at synthesis) was started in the cache after
-that run (``make pnr-part-cfg PNR_CORES=2``); by 04:30 UTC it had passed synthesis, floorplan, placement and
-clock-tree synthesis (18 min 5 s of wall time, 3 min 55 s of CPU, peak 0.39 GB) and was in
-global routing; it was stopped at the end of the session and its cache entry resumes from the
-last completed step, so its sign-off and smoke test are not measured.
+that run (``make pnr-part-cfg PNR_CORES=2``); it passed synthesis, floorplan, placement, clock-tree synthesis
+and global routing (27 min 14 s of wall time, 8 min 3 s of CPU, peak 0.45 GB; global routing
+9 min 10 s) and was stopped in detailed routing at the end of the session; its cache entry
+resumes from global routing, so its sign-off and smoke test are not measured.
 
 Smoke test (``dv/tb/netlist/run_netlist_smoke.sh`` on the routed register unit above, with the
 RTL of that run, 2,000 NoC cycles and 399 configuration cycles): WC and BC both passed, 2,399

@@ -63,14 +63,16 @@ def read_drc(path):
                if line.startswith("violation type"))
 
 
-def step_figures(log_dir):
-    """(step, seconds, cpu seconds, peak KB) of every completed step log, in flow order."""
+def step_figures(log_dir, partial=False):
+    """(step, seconds, cpu seconds, peak KB) of every completed step log, in flow order; with
+    partial, a log without its time line (a stopped step) is listed apart instead of failing."""
     # ori_signoff.log is the sign-off's own output; its time is in ori_signoff_time.log.
     logs = sorted(p for p in log_dir.glob("*.log")
                   if not p.name.endswith(".tmp.log") and p.name != "ori_signoff.log")
     if not logs:
         raise ReportError(f"no step logs in {log_dir}")
     steps = []
+    stopped = []
     for log in logs:
         found = False
         for line in log.read_text(errors="replace").splitlines():
@@ -83,12 +85,14 @@ def step_figures(log_dir):
                 steps.append((log.stem, seconds, float(user) + float(system), int(kb)))
                 found = True
         if not found:
-            raise ReportError(f"{log}: no 'Elapsed time' line")
-    return logs, steps
+            if not partial:
+                raise ReportError(f"{log}: no 'Elapsed time' line")
+            stopped.append(log.name)
+    return logs, steps, stopped
 
 
 def read_steps(log_dir):
-    logs, steps = step_figures(log_dir)
+    logs, steps, _ = step_figures(log_dir)
     seconds = sum(s[1] for s in steps)
     peak_kb = max(s[3] for s in steps)
     names = {p.name for p in logs}
@@ -153,7 +157,7 @@ def main(argv):
     for part, work in parts:
         log_dir = pathlib.Path(work) / "logs" / f"asap7/ori_noc_hub_{part}/base"
         try:
-            _, steps = step_figures(log_dir)
+            _, steps, stopped = step_figures(log_dir, partial=True)
         except ReportError as exc:
             print(f"{part:<12} no step figures: {exc}")
             status = 1
@@ -162,8 +166,9 @@ def main(argv):
             print(f"{part:<12} {step:<28} {hms(seconds):>9} {hms(cpu):>9} {kb / 1048576:>7.2f}")
             total_s += seconds
             total_cpu += cpu
-        running = sorted(p.name for p in log_dir.glob("*.tmp.log"))
+        running = sorted(p.name for p in log_dir.glob("*.tmp.log")) + stopped
         if running:
+            status = 1
             print(f"{part:<12} not completed: {', '.join(running)}")
     print(f"{'all':<12} {'every step listed':<28} {hms(total_s):>9} {hms(total_cpu):>9}")
     print("time and CPU h:mm:ss (CPU: user and system of the step's process tree)")
