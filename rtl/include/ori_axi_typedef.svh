@@ -1,5 +1,9 @@
 // ori_axi_typedef.svh: typedef macros for AXI4 channel bundles. AXI4-Lite interfaces use the
 // same bundles; the fields that AXI4-Lite lacks are ignored on input and tied on output.
+// AXI5 extension fields (architecture, "AXI5 poison and data check"): w.poison and r.poison,
+// one bit per 64 data bits (at least one); w.datachk and r.datachk, one odd-parity bit per
+// data byte; aw.addrchk and ar.addrchk, one odd-parity bit per address byte. An interface
+// without the AXI5 extensions ties them on output and ignores them on input.
 //
 //   `ORI_TYPEDEF_AXI(ori_axi, AddrW, DataW, IdW, UserW) declares
 //     ori_axi_aw_chan_t, ori_axi_w_chan_t, ori_axi_b_chan_t, ori_axi_ar_chan_t,
@@ -20,12 +24,15 @@
     logic [3:0]            qos;                                                          \
     logic [3:0]            region;                                                       \
     logic [(user_w)-1:0]   user;                                                         \
+    logic [((addr_w)+7)/8-1:0] addrchk;                                                  \
   } prefix``_aw_chan_t;                                                                  \
   typedef struct packed {                                                                \
     logic [(data_w)-1:0]   data;                                                         \
     logic [(data_w)/8-1:0] strb;                                                         \
     logic                  last;                                                         \
     logic [(user_w)-1:0]   user;                                                         \
+    logic [((data_w)+63)/64-1:0] poison;                                                 \
+    logic [(data_w)/8-1:0] datachk;                                                      \
   } prefix``_w_chan_t;                                                                   \
   typedef struct packed {                                                                \
     logic [(id_w)-1:0]     id;                                                           \
@@ -44,6 +51,7 @@
     logic [3:0]            qos;                                                          \
     logic [3:0]            region;                                                       \
     logic [(user_w)-1:0]   user;                                                         \
+    logic [((addr_w)+7)/8-1:0] addrchk;                                                  \
   } prefix``_ar_chan_t;                                                                  \
   typedef struct packed {                                                                \
     logic [(id_w)-1:0]     id;                                                           \
@@ -51,6 +59,8 @@
     logic [1:0]            resp;                                                         \
     logic                  last;                                                         \
     logic [(user_w)-1:0]   user;                                                         \
+    logic [((data_w)+63)/64-1:0] poison;                                                 \
+    logic [(data_w)/8-1:0] datachk;                                                      \
   } prefix``_r_chan_t;                                                                   \
   typedef struct packed {                                                                \
     prefix``_aw_chan_t     aw;                                                           \

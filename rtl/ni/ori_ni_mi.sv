@@ -81,10 +81,15 @@ module ori_ni_mi #(
   localparam int unsigned NumDir = 2;
   localparam int unsigned DirW = 0;  // index of the write direction (AW)
   localparam int unsigned DirR = 1;  // index of the read direction (AR)
-  localparam int unsigned AxChanW =
-      IdW + AddrW + LenW + SizeW + BurstW + 1 + CacheW + ProtW + QosW + RegionW + UserW;
-  localparam int unsigned ReqW = 2 * AxChanW + (DataW + StrbW + 1 + UserW) + 5;
-  localparam int unsigned RspW = (IdW + RespW + UserW) + (IdW + DataW + RespW + 1 + UserW) + 5;
+  localparam int unsigned PoisonW = ori_pkg::axi_poison_w(Cfg);
+  localparam int unsigned DataChkW = ori_pkg::axi_datachk_w(Cfg);
+  localparam int unsigned AddrChkW = ori_pkg::axi_addrchk_w(Cfg);
+  localparam int unsigned AxChanW = IdW + AddrW + LenW + SizeW + BurstW + 1 + CacheW + ProtW +
+      QosW + RegionW + UserW + AddrChkW;
+  localparam int unsigned WChanW = DataW + StrbW + 1 + UserW + PoisonW + DataChkW;
+  localparam int unsigned RChanW = IdW + DataW + RespW + 1 + UserW + PoisonW + DataChkW;
+  localparam int unsigned ReqW = 2 * AxChanW + WChanW + 5;
+  localparam int unsigned RspW = (IdW + RespW + UserW) + RChanW + 5;
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
   `ORI_ASSERT_INIT(NodeIdInRange, NodeId < ori_pkg::num_routers(Cfg))
@@ -500,12 +505,20 @@ module ori_ni_mi #(
   );
 
   // AXI4-Lite has no ID and no RLAST: ID 0 and RLAST on every beat (every read is one beat).
-  assign axi_rsp_o.aw_ready = ax_ready[DirW];
-  assign axi_rsp_o.ar_ready = ax_ready[DirR];
-  assign axi_rsp_o.w_ready  = w_ready;
-  assign axi_rsp_o.b.id     = Lite ? '0 : b_id;
-  assign axi_rsp_o.r.id     = Lite ? '0 : r_id;
-  assign axi_rsp_o.r.last   = Lite ? 1'b1 : r_last;
+  assign axi_rsp_o.aw_ready  = ax_ready[DirW];
+  assign axi_rsp_o.ar_ready  = ax_ready[DirR];
+  assign axi_rsp_o.w_ready   = w_ready;
+  assign axi_rsp_o.b.id      = Lite ? '0 : b_id;
+  assign axi_rsp_o.r.id      = Lite ? '0 : r_id;
+  assign axi_rsp_o.r.last    = Lite ? 1'b1 : r_last;
+
+  // AXI5 extension fields: not yet carried, tied and ignored.
+  assign axi_rsp_o.r.poison  = '0;
+  assign axi_rsp_o.r.datachk = '0;
+
+  logic unused_axi5;
+  assign unused_axi5 = ^{axi_req_i.aw.addrchk, axi_req_i.ar.addrchk, axi_req_i.w.poison,
+                         axi_req_i.w.datachk};
 
   // ------------------------------------------------------------------------------------------
   // Unused flit port channels: nothing is sent on VC0, and VC1 and VC2 carry no traffic toward

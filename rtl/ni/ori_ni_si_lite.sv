@@ -218,7 +218,9 @@ module ori_ni_si_lite #(
 
   logic unused_fields;
   assign unused_fields = ^{core_req_i.w.last, core_req_i.w.user, axi_rsp_i.b.id, axi_rsp_i.b.user,
-                           axi_rsp_i.r.id, axi_rsp_i.r.last, axi_rsp_i.r.user};
+                           axi_rsp_i.r.id, axi_rsp_i.r.last, axi_rsp_i.r.user,
+                           core_req_i.w.poison, core_req_i.w.datachk, axi_rsp_i.r.poison,
+                           axi_rsp_i.r.datachk};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

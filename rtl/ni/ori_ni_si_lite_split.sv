@@ -241,7 +241,7 @@ module ori_ni_si_lite_split #(
 
   logic unused_fields;
   assign unused_fields = ^{ax_i.len[LenW-1:BeatsW], ax_i.lock, ax_i.cache, ax_i.qos, ax_i.region,
-                           ax_i.user};
+                           ax_i.user, ax_i.addrchk};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -358,7 +358,7 @@ module ori_ni_si_rtrack #(
 
   logic unused_rsp;
   assign unused_rsp = ^{axi_rsp_i.aw_ready, axi_rsp_i.ar_ready, axi_rsp_i.w_ready, axi_rsp_i.b,
-                        axi_rsp_i.b_valid, ar_i.req};
+                        axi_rsp_i.b_valid, ar_i.req, axi_rsp_i.r.poison, axi_rsp_i.r.datachk};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -57,6 +57,7 @@ package ori_cfg_pkg;
       cdc_depth: 8,
       mi_rbuf_beats: 128,
       link_retry: 1'b1,
+      axi5: '0,
       ep: edge_ep(),
       addr_map: edge_addr_map()
   };
@@ -81,6 +82,7 @@ package ori_cfg_pkg;
       cdc_depth: 8,
       mi_rbuf_beats: 128,
       link_retry: 1'b1,
+      axi5: '0,
       ep: edge_ep(),
       addr_map: edge_addr_map()
   };
@@ -128,6 +130,7 @@ package ori_cfg_pkg;
       cdc_depth: 8,
       mi_rbuf_beats: 32,
       link_retry: 1'b0,
+      axi5: '0,
       ep: hub_ep(),
       addr_map: hub_addr_map()
   };

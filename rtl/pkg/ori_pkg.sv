@@ -103,6 +103,7 @@ package ori_pkg;
     int unsigned                       cdc_depth;       // CDC FIFO entries, power of two
     int unsigned                       mi_rbuf_beats;   // MI R buffer, beats (reserved per AR)
     bit                                link_retry;      // link layer with retry on every link
+    logic [MaxRouters-1:0]             axi5;            // AXI5 poison and data check, per AXI4 ep
     ep_e [MaxRouters-1:0]              ep;              // endpoint kind per router
     addr_region_t [NumAddrRegions-1:0] addr_map;        // reset-default MI regions
   } cfg_t;
@@ -542,7 +543,36 @@ package ori_pkg;
     ok &= !cfg.link_retry || (link_fwd_cw_w(cfg) <= LinkInjMaskW);
     ok &= !cfg.link_retry || (link_bwd_cw_w(cfg) <= LinkInjMaskW);
     ok &= (LinkSeqW <= MaxLinkSeqW) && ((1 << LinkSeqW) >= 2 * LinkReplayDepth);
+    // AXI5 extensions only on AXI4 endpoints (AXI4-Lite interfaces stay AXI4-Lite).
+    for (int unsigned r = 0; r < MaxRouters; r++) begin
+      ok &= !cfg.axi5[r] || (cfg.ep[r] == EpMiAxi4) || (cfg.ep[r] == EpSiAxi4);
+    end
+    ok &= (cfg.axi_data_w >= 8) && ((cfg.axi_data_w & 7) == 0);
     return ok;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // AXI5 extension fields (architecture, "AXI5 poison and data check"), the widths of the
+  // ORI_TYPEDEF_AXI bundles: poison one bit per 64 data bits (at least one), data check one
+  // odd-parity bit per data byte, address check one odd-parity bit per address byte.
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned PoisonGranuleW = 64;
+
+  function automatic int unsigned axi_poison_w(input cfg_t cfg);
+    return (cfg.axi_data_w + PoisonGranuleW - 1) / PoisonGranuleW;
+  endfunction
+
+  function automatic int unsigned axi_datachk_w(input cfg_t cfg);
+    return cfg.axi_data_w / 8;
+  endfunction
+
+  function automatic int unsigned axi_addrchk_w(input cfg_t cfg);
+    return (cfg.axi_addr_w + 7) / 8;
+  endfunction
+
+  // The AXI5 extensions are on at the endpoint of router r.
+  function automatic bit ep_axi5(input cfg_t cfg, input int unsigned router);
+    return (router < MaxRouters) && cfg.axi5[router];
   endfunction
 
   // ------------------------------------------------------------------------------------------

@@ -21,12 +21,17 @@ module ori_axi_if_req_adapter #(
   localparam int unsigned StrbW = DataW / 8;
 
   `ORI_AXI_IF_TO_AX(axi_req_o, aw)
-  assign axi_req_o.w_valid = bus.w_valid;
-  assign axi_req_o.w.data  = bus.w_data[DataW-1:0];
-  assign axi_req_o.w.strb  = bus.w_strb[StrbW-1:0];
-  assign axi_req_o.w.last  = bus.w_last;
-  assign axi_req_o.w.user  = bus.w_user[UserW-1:0];
-  assign axi_req_o.b_ready = bus.b_ready;
+  assign axi_req_o.w_valid    = bus.w_valid;
+  assign axi_req_o.w.data     = bus.w_data[DataW-1:0];
+  assign axi_req_o.w.strb     = bus.w_strb[StrbW-1:0];
+  assign axi_req_o.w.last     = bus.w_last;
+  assign axi_req_o.w.user     = bus.w_user[UserW-1:0];
+  // AXI5 extension fields: driven 0 until the agents carry them.
+  assign axi_req_o.w.poison   = '0;
+  assign axi_req_o.w.datachk  = '0;
+  assign axi_req_o.aw.addrchk = '0;
+  assign axi_req_o.ar.addrchk = '0;
+  assign axi_req_o.b_ready    = bus.b_ready;
   `ORI_AXI_IF_TO_AX(axi_req_o, ar)
   assign axi_req_o.r_ready = bus.r_ready;
 

@@ -29,20 +29,23 @@ module ori_axi_if_rsp_adapter #(
   assign bus.w_user  = bus.MaxUserW'(axi_req_i.w.user);
   assign bus.b_ready = axi_req_i.b_ready;
   `ORI_AXI_AX_TO_IF(axi_req_i, ar)
-  assign bus.r_ready        = axi_req_i.r_ready;
+  assign bus.r_ready         = axi_req_i.r_ready;
 
-  assign axi_rsp_o.aw_ready = bus.aw_ready;
-  assign axi_rsp_o.w_ready  = bus.w_ready;
-  assign axi_rsp_o.b_valid  = bus.b_valid;
-  assign axi_rsp_o.b.id     = bus.b_id[IdW-1:0];
-  assign axi_rsp_o.b.resp   = bus.b_resp;
-  assign axi_rsp_o.b.user   = bus.b_user[UserW-1:0];
-  assign axi_rsp_o.ar_ready = bus.ar_ready;
-  assign axi_rsp_o.r_valid  = bus.r_valid;
-  assign axi_rsp_o.r.id     = bus.r_id[IdW-1:0];
-  assign axi_rsp_o.r.data   = bus.r_data[DataW-1:0];
-  assign axi_rsp_o.r.resp   = bus.r_resp;
-  assign axi_rsp_o.r.last   = bus.r_last;
-  assign axi_rsp_o.r.user   = bus.r_user[UserW-1:0];
+  assign axi_rsp_o.aw_ready  = bus.aw_ready;
+  assign axi_rsp_o.w_ready   = bus.w_ready;
+  assign axi_rsp_o.b_valid   = bus.b_valid;
+  assign axi_rsp_o.b.id      = bus.b_id[IdW-1:0];
+  assign axi_rsp_o.b.resp    = bus.b_resp;
+  assign axi_rsp_o.b.user    = bus.b_user[UserW-1:0];
+  assign axi_rsp_o.ar_ready  = bus.ar_ready;
+  assign axi_rsp_o.r_valid   = bus.r_valid;
+  assign axi_rsp_o.r.id      = bus.r_id[IdW-1:0];
+  assign axi_rsp_o.r.data    = bus.r_data[DataW-1:0];
+  assign axi_rsp_o.r.resp    = bus.r_resp;
+  assign axi_rsp_o.r.last    = bus.r_last;
+  assign axi_rsp_o.r.user    = bus.r_user[UserW-1:0];
+  // AXI5 extension fields: driven 0 until the agents carry them.
+  assign axi_rsp_o.r.poison  = '0;
+  assign axi_rsp_o.r.datachk = '0;
 
 endmodule

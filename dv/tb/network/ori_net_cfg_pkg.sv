@@ -41,6 +41,7 @@ package ori_net_cfg_pkg;
       cdc_depth: 8,
       mi_rbuf_beats: 32,
       link_retry: 1'b0,
+      axi5: '0,
       ep: ring6_ep(),
       addr_map: '0
   };
