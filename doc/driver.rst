@@ -64,7 +64,9 @@ constant                   node offset
 ``ORI_NOC_ERR_CLEAR``      0x204 ``[1]`` counters
 ``ORI_NOC_ERR_CAP_*``      0x208 kind/port/VC, 0x20C syndrome/SrcID/DestID, 0x210 NI bits
 ``ORI_NOC_ERR_CNT_BASE``   0x220 + 32 * log port + 4 * kind (kind = ``err_type_e`` - 1)
-``ORI_NOC_NI_EVT_CNT``     0x2E0 + 4 * ``ni_evt_t`` bit (0 discard .. 7 sub_timeout)
+``ORI_NOC_NI_EVT_CNT``     0x2E0 + 4 * ``ni_evt_t`` bit (0 discard .. 7 sub_timeout);
+                           bits 8 (data_chk) and 9 (addr_chk) at 0x3C0 + 4 * (bit - 8)
+                           (``ORI_NOC_NI_EVT_CNT_OFF(k)``)
 ``ORI_NOC_INJ_BASE``       0x300 + 32 * port: CTRL, HDR_MASK, PL_MASK0 .. 3
 counter node               0x800 + 16 * port busy/flits/stall, 0x850 gated, 0x860 / 0x870
                            NI injected / ejected per class, 0x880 - 0x894 MI, 0x8A0
@@ -96,7 +98,7 @@ Interrupt service and error logs
    cleared since the group read) is skipped.
 3. For a node with a nonzero ``ERR_STATUS``, while the caller's array has room: read the
    capture registers (only when ``captured`` is set; they read zero otherwise), with
-   ``ORI_NOC_LOG_COUNTERS`` every error and NI event counter (44 reads); when ``link`` is set,
+   ``ORI_NOC_LOG_COUNTERS`` every error and NI event counter (46 reads: 36 error, 10 NI); when ``link`` is set,
    read ``LINK_STATUS``, ``LINK_FAILED``, ``LINK_CAP`` (when its ``captured`` is set) and,
    with ``ORI_NOC_LOG_COUNTERS``, the link counters of the six log ports (42 reads). Then,
    unless ``ORI_NOC_LOG_NO_CLEAR``: write the ``LINK_STATUS`` value read back to
@@ -132,6 +134,15 @@ enable), ``ori_noc_errlog_read`` (one node, same flags and clearing rule as a se
 ``ori_noc_errlog_clear`` (``what``: ``ORI_NOC_ERR_CLEAR_FLAGS`` writes 0xF to
 ``ERR_STATUS``, clearing every flag whether read or not; ``ORI_NOC_ERR_CLEAR_COUNTERS``
 writes ``ERR_CLEAR[1]``), ``ori_noc_err_count``, ``ori_noc_ni_evt_count``.
+
+NI events (``ori_noc_ni_evt_e``, the ``ni_evt_t`` bit positions; ``ORI_NOC_NI_EVT_KINDS`` =
+10): ``ORI_NOC_NI_EVT_DISCARD`` 0 .. ``ORI_NOC_NI_EVT_SUB_TIMEOUT`` 7, and the AXI5 events
+``ORI_NOC_NI_EVT_DATA_CHK`` 8 (a W beat at an MI or an R beat at an SI failed its data
+check) and ``ORI_NOC_NI_EVT_ADDR_CHK`` 9 (a request at an MI failed its address check and
+was answered SLVERR) (AXI network interface document, "AXI5 poison and data check").
+``ori_noc_ni_evt_count`` takes ``k`` = 0 .. 9 and reads ``ORI_NOC_NI_EVT_CNT_OFF(k)``
+(0x2E0 + 4k below 8, 0x3C0 + 4(k - 8) from 8); the record's ``ni_evt`` holds
+``ERR_CAP_NI[9:0]`` and ``ni_cnt[k]`` the ten counters.
 
 Error injection
 ---------------

@@ -412,13 +412,90 @@ AXI4-Lite MI
 AxBURST are taken as one beat of the full data width, INCR. Everything else as for AXI4; an AR
 reserves one beat.
 
+AXI5 poison and data check
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Architecture, "AXI5 poison and data check". An AXI4 interface carries the AXI5 extensions when
+its endpoint's bit ``Cfg.axi5[r]`` is set (``ori_pkg::ep_axi5``; legal only on ``EpMiAxi4``
+and ``EpSiAxi4``, checked by ``cfg_is_legal``). The NI derives ``Axi5`` from ``Cfg`` and
+``NodeId``; it is not a port or a parameter of its own. Shipped: on every AXI4 interface of
+the edge fabric (``EdgeCfg``, ``EdgeYxCfg``: MIs 0 - 7, SIs 8 - 11 and 14 - 15); off on the
+AXI4-Lite interfaces and on the whole sensor hub.
+
+Fields (``ORI_TYPEDEF_AXI``, widths from the bundle's parameters; ``ori_pkg::axi_poison_w``,
+``axi_datachk_w``, ``axi_addrchk_w``):
+
+==============  ==========================  ================================================
+field           width                       meaning
+==============  ==========================  ================================================
+``w.poison``    ``ceil(DataW / 64)``, >= 1  WPOISON, bit ``g``: bytes ``8g .. 8g+7`` poisoned
+``r.poison``    as ``w.poison``             RPOISON
+``w.datachk``   ``DataW / 8``               WDATACHK, bit ``i`` over byte lane ``i``
+``r.datachk``   ``DataW / 8``               RDATACHK
+``aw.addrchk``  ``ceil(AddrW / 8)``         AWADDRCHK, bit ``i`` over address byte ``i``
+``ar.addrchk``  ``ceil(AddrW / 8)``         ARADDRCHK
+==============  ==========================  ================================================
+
+Check bits are odd parity: ``chk[i] = ~^byte[i]``, so that a byte with its check bit has an
+odd number of ones; a byte lane or address byte *fails* when ``chk[i] != ~^byte[i]``. The data
+check covers every byte lane of every beat whatever its strobes; the address check covers
+every byte of AxADDR (a last partial byte is taken with its bits above ``AddrW`` as zero).
+Parity generators and checkers are ``ori_parity`` cells (common cells document), one per byte.
+
+Poison in the network is per beat: a beat is poisoned when any of its poison bits is set or
+any of its lanes fails, and every flit of a poisoned beat travels with header ``poison`` set
+(reliability, §8 of the architecture: later ports neither log it nor change it). At the egress
+a poisoned beat drives every bit of its xPOISON field. Head flits and strobe flits are never
+poisoned by an NI; a poisoned head or strobe flit (from an uncorrectable payload in the network)
+is handled as without AXI5.
+
+MI with ``Axi5`` (the field names are the MI's AXI port):
+
+* W: a beat with any ``w.poison`` bit set, or with a failed ``w.datachk`` lane, is stored in
+  the W buffer with a poison bit (flops beside the data RAM, read with the beat at its pop)
+  and its flits leave with ``poison`` set; its data and strobes travel as received. A beat
+  with a failed lane also pulses ``data_chk`` (one per beat, with or without WPOISON); a beat
+  with WPOISON alone pulses nothing at the MI (the manager knows). Beats of a local write
+  (DECERR, SLVERR) are checked and counted the same way and then consumed.
+* AW and AR: a request whose ``addrchk`` fails is not decoded: it is answered SLVERR locally,
+  like an illegal burst (its W beats consumed up to WLAST, a read gets ``len + 1`` beats of
+  SLVERR with RLAST on the last, after the earlier transactions of its ID), pulses
+  ``addr_chk`` once (at the AXI handshake) and neither ``proto_err`` nor ``decerr``. The check
+  runs on the request as it enters its queue, beside the region compares; its result is
+  stored with the request, so AxREADY and the decode stage keep their timing and the zero-load
+  latency is unchanged. Only the address is checked (AxID, AxLEN and the other fields have no
+  check bits here).
+* R: a beat whose flit arrives poisoned (poisoned by the SI, or by the first port that found
+  its payload uncorrectable) leaves with every ``r.poison`` bit set, its data as received and
+  RRESP as received (the packet's ``resp``) instead of SLVERR; ``poison_rsp`` still pulses
+  once per packet with a poisoned, missing or padded beat. Missing and padded beats (truncated
+  packets, positions skipped) stay SLVERR with zero data and ``r.poison`` 0. Local beats
+  (DECERR, SLVERR, timeout and loss answers) have ``r.poison`` 0.
+* ``r.datachk`` is generated for every beat (network and local) at the input of the R buffer,
+  from the beat as the unpacker hands it over (the payload after the ejection port's SECDED
+  check and correction), and is stored with the beat in the R buffer: the R buffer RAM and the
+  crossing are covered by parity, the flit by SECDED, with no stage between them unprotected.
+* Storage: the W buffer's poison flag is one flop per entry; the R buffer's beat grows by
+  ``1 + DataW / 8`` bits (76 to 85 bits on the edge fabric, still two ``fakeregfile_128x64``).
+
+MI without ``Axi5`` (AXI4-Lite, the hub, an AXI4 endpoint with the bit clear): ``r.poison``
+and ``r.datachk`` are driven 0, ``w.poison``, ``w.datachk`` and ``addrchk`` are ignored, and
+a poisoned R beat is SLVERR as before. None of the storage above is built (generate blocks),
+so such an MI has the area it had before the extension; the endpoint's top (``ori_noc_ep``)
+also ties the AXI5 fields to zero at both sides of its clock crossing, so the crossing's
+FIFO bits of those fields have constant inputs and no loads and are removed by synthesis.
+
 Events
 ------
 
 ``ori_pkg::ni_evt_t`` pulses, one cycle each, for the counters and error logs of the register
 block: protocol error (illegal burst, WLAST mismatch), DECERR, poisoned response, discarded
 unattributable packet, timeout, dropped late response and lost response (``lost_rsp``, one per
-slot answered by loss detection). ``sub_timeout`` is an SI event and stays 0 at an MI.
+slot answered by loss detection). ``sub_timeout`` is an SI event and stays 0 at an MI. With
+AXI5 (above): ``data_chk`` (a W beat whose WDATACHK failed, one per beat) and ``addr_chk`` (an
+AW or AR whose AxADDRCHK failed, answered SLVERR; one per request); both stay 0 without AXI5.
+An AW and an AR that fail in the same cycle give two ``addr_chk`` pulses (the second from the
+pending count of ``ori_ni_mi_events``).
 
 Throughput
 ----------

@@ -321,9 +321,41 @@ Events
 ``evt_o`` (registered, one-cycle pulses): ``discard`` (a poisoned request; an AW or W from a
 node that is no MI; an AW that replaces a stale entry; a drained W packet; a stray VC0 head),
 ``poison_rsp`` (a burst issued with WSTRB 0 beats for a poisoned, truncated or lost W packet,
-or a ``beats_m1`` mismatch), ``sub_timeout`` (the subordinate was found hung and fenced). More
+or a ``beats_m1`` mismatch), ``sub_timeout`` (the subordinate was found hung and fenced),
+``data_chk`` (with AXI5: an R beat of the subordinate whose RDATACHK failed). More
 than one ``discard`` in a cycle wait in a 4-bit pending count and are pulsed in the following
 cycles; the count saturates at 15.
+
+AXI5 poison and data check
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``Axi5`` (``ori_pkg::ep_axi5(Cfg, NodeId)``, AXI4 SIs only; fields, parity rule and the
+per-beat network poison as in the AXI network interface document, "AXI5 poison and data
+check"):
+
+* W: a beat whose data flit arrives poisoned (poisoned at the MI for WPOISON or a failed
+  WDATACHK, or by the first port that found its payload uncorrectable) is written with every
+  ``w.poison`` bit set, its data as received and its strobes as carried; the B is the
+  subordinate's, and the beat is no ``poison_rsp``. A poisoned head (every strobe zero), a
+  poisoned strobe flit (the strobes it holds zero), a truncated packet, a lost W packet and a
+  ``beats_m1`` mismatch are handled as without AXI5: WSTRB 0 and B SLVERR (``poison_rsp``).
+* ``w.datachk`` is generated per beat at the W unpacker from the beat's payload after the
+  ejection port's SECDED check and correction, and travels with the beat through the W queue;
+  beats the SI makes up (WSTRB 0 beats of a fill or a truncated packet) carry zero data and its
+  parity.
+* AW and AR: ``addrchk`` is generated at the request unpacker from the checked request's
+  address and travels with the request (AR queue; pending-write store RAM and AW queue), so
+  that no stage between the flit's SECDED check and the AXI port is unprotected.
+* R: a beat whose ``r.poison`` has any bit set, or whose ``r.datachk`` fails on any lane,
+  is stored in the R buffer with a poison bit (one more RAM bit per beat) and its flit leaves
+  with ``poison`` set; RRESP and the data go on as received (a poisoned beat does not end an
+  R packet). A failed data check also pulses ``data_chk`` (one per beat). Beats that the SI
+  answers itself (fence, quiesce, time-out) and beats it drops are not checked.
+
+Without ``Axi5`` (AXI4-Lite, the hub, an AXI4 SI with the bit clear) the SI drives
+``w.poison``, ``w.datachk`` and ``addrchk`` 0, ignores ``r.poison`` and ``r.datachk``, and a
+poisoned W beat is written with WSTRB 0 and answered SLVERR as before; none of the AXI5
+storage is built.
 
 Other rules
 ~~~~~~~~~~~

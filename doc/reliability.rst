@@ -37,7 +37,7 @@ offset          name             type  fields
                                        VC
 0x20C           ERR_CAP_INFO     RO    ``[7:0]`` syndrome, ``[20:16]`` SrcID, ``[28:24]``
                                        DestID
-0x210           ERR_CAP_NI       RO    ``[7:0]`` the ``ni_evt_t`` bits of the captured NI
+0x210           ERR_CAP_NI       RO    ``[9:0]`` the ``ni_evt_t`` bits of the captured NI
                                        event (ERR_CAP_KIND then reads 7)
 0x220 + 32p     ERR_CNT          RO    counters, 16 bits each, saturating, for port ``p``
 + 4k                                   (0..5) and kind ``k``: 0 header corrected, 1 header
@@ -45,6 +45,8 @@ offset          name             type  fields
                                        uncorrectable, 4 route, 5 VC mismatch
 0x2E0 + 4k      NI_EVT_CNT       RO    NI event counters, k = 0 .. 7 (below)
 0x300 - 0x3BF   INJ_*            RW    error injection (below)
+0x3C0 + 4(k-8)  NI_EVT_CNT       RO    NI event counters, k = 8 (``data_chk``, 0x3C0) and
+                                       9 (``addr_chk``, 0x3C4)
 ==============  ===============  ====  =================================================
 
 * ``W1C``: write-1-to-clear. A write of ERR_STATUS clears exactly the bits written as 1 and
@@ -65,8 +67,11 @@ offset          name             type  fields
   ``late_drop``, ``lost_rsp``, ``sub_timeout``, counted at ``0x2E0 + 4*k`` (k = bit position
   from the least significant: discard 0, poison_rsp 1, decerr 2, proto_err 3, late_drop 4,
   timeout 5, lost_rsp 6, sub_timeout 7; NI_EVT_CNT of lost_rsp at 0x2F8, of sub_timeout at
-  0x2FC); any of them except ``decerr`` and ``proto_err`` (which are answers to the manager,
-  not faults) captures as kind 7. ``lost_rsp`` (MI: a response proved lost by a younger one
+  0x2FC), and with the AXI5 extensions (AXI network interface document, "AXI5 poison and
+  data check") ``data_chk`` (k = 8, at 0x3C0: a W beat at an MI or an R beat at an SI whose
+  data check failed, one per beat) and ``addr_chk`` (k = 9, at 0x3C4: a request at an MI whose
+  address check failed, answered SLVERR); any of them except ``decerr`` and ``proto_err``
+  (which are answers to the manager, not faults) captures as kind 7. ``lost_rsp`` (MI: a response proved lost by a younger one
   of its tag, answered SLVERR) and ``sub_timeout`` (SI: its subordinate did not answer in
   time, answered SLVERR and fenced) are defined by the AXI interface documents.
 * The node's error flag (captured, overflow, counter overflow or link) and timeout flag
@@ -299,7 +304,7 @@ Capture
 * Candidates of a cycle, in priority order: for log port 0, 1, .. 5 its header-side event,
   then its payload-side event, each when its kind is neither ``ErrNone`` nor a corrected kind;
   last the NI's ``ni_evt_t`` when any of ``discard``, ``poison_rsp``, ``late_drop``,
-  ``timeout``, ``lost_rsp`` or ``sub_timeout`` is set. The NI's bits of one cycle form one
+  ``timeout``, ``lost_rsp``, ``sub_timeout``, ``data_chk`` or ``addr_chk`` is set. The NI's bits of one cycle form one
   candidate: ERR_CAP_KIND reads 7, port 5, VC 0, ERR_CAP_INFO 0, and ERR_CAP_NI holds the
   capturing bits of that cycle (``decerr`` and ``proto_err`` are masked off).
 * The timeout flag is set by a registered ``timeout`` or ``sub_timeout`` bit.
@@ -319,11 +324,12 @@ Node registers
   ``offset[9:5]`` selects a block of 32 bytes and ``offset[4:2]`` the word. Block 0x10: status,
   clear, capture (words 0 .. 4); blocks 0x11 .. 0x16: the counters of log port ``block -
   0x11``, word = kind; block 0x17: NI event counters, word = bit; blocks 0x18 .. 0x1D: the
-  injection registers of port ``block - 0x18``, words 0 .. 5.
+  injection registers of port ``block - 0x18``, words 0 .. 5; block 0x1E: NI event counters
+  8 and 9, word = bit - 8.
 * An access at 0x200 - 0x3FF is answered one cycle after ``req`` from the response register
   ``rsp_q`` (``ack`` for one cycle). ``err`` is set, without any effect, for an offset that is
   not word-aligned or not in the map (the gaps 0x214 - 0x21F, 0x238 - 0x23F and the other
-  unused words of the counter blocks, 0x318 - 0x31F of each injection block, 0x3C0 - 0x3FF;
+  unused words of the counter blocks, 0x318 - 0x31F of each injection block, 0x3C8 - 0x3FF;
   the NI event block 0x2E0 - 0x2FF has no gap, its eight words are the eight counters), for
   a write to a read-only register and for an offset from 0x400 up (which the stop never
   sends). ERR_STATUS is writable (write-1-to-clear of bits 0 - 3; bit 4 and the others ignore
