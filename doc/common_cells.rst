@@ -84,6 +84,26 @@ ori_parity
 ----------
 ``parity_o = ^data_i`` (even parity), ``Width`` bits. Combinational.
 
+ori_byte_parity_gen, ori_byte_parity_chk
+----------------------------------------
+Odd parity per byte, the AXI5 data and address check (AXI network interface document, "AXI5
+poison and data check"): ``chk_o[i] = ~^data_i[8i +: 8]``, one ``ori_parity`` per byte; a last
+partial byte is taken with its missing high bits zero. The checker compares ``chk_i`` with the
+generated bits: ``fail_o[i]`` per byte, ``any_o`` their OR. Combinational.
+
+.. code-block:: systemverilog
+
+   module ori_byte_parity_gen #(parameter int unsigned Width = 64) (
+     input  logic [Width-1:0]         data_i,
+     output logic [(Width+7)/8-1:0]   chk_o
+   );
+   module ori_byte_parity_chk #(parameter int unsigned Width = 64) (
+     input  logic [Width-1:0]         data_i,
+     input  logic [(Width+7)/8-1:0]   chk_i,
+     output logic [(Width+7)/8-1:0]   fail_o,
+     output logic                     any_o
+   );
+
 ori_credit_counter
 ------------------
 Credit counter of one output VC, ``Depth`` = the receiver's buffer depth.

@@ -162,6 +162,15 @@ Integration requirements
   both their sides loses nothing. Keep the four-phase order: raise a new request only after
   ``qack_o`` has fallen. After resetting a fenced subordinate, clear its SI's fence (NI_CTRL)
   only then, never before.
+* AXI5 poison and data check (AXI network interface document, "AXI5 poison and data check"):
+  on the edge fabric every AXI4 interface has the extensions, so every manager at an MI must
+  drive WDATACHK, AWADDRCHK and ARADDRCHK (odd parity per byte) and WPOISON, and every
+  subordinate at an AXI4 SI RDATACHK and RPOISON. A component without them needs a parity
+  generator at its boundary (``ori_byte_parity_gen``, common cells document) and WPOISON or
+  RPOISON tied to 0: with the check bits tied instead, every beat whose byte has even parity
+  travels poisoned and every request is answered SLVERR. RPOISON, RDATACHK, WPOISON, WDATACHK
+  and AxADDRCHK driven by the fabric should be checked by the component that takes them. On
+  the sensor hub and at the AXI4-Lite interfaces the fields are ignored on input and driven 0.
 
 Bring-up
 --------

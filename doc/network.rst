@@ -110,9 +110,11 @@ Injection:
   (head ... tail); packets of different classes may interleave at flit granularity on the link,
   since each class is a separate VC.
 * Each cycle a round-robin among classes whose queue front has a credit for its VC (VC =
-  class) picks one flit; its header ``{head, tail, poison 0, vc, dst = node, src = NodeId}`` and
+  class) picks one flit; its header ``{head, tail, poison, vc, dst = node, src = NodeId}`` and
   payload are SECDED-encoded and written to the link register ``out_fwd_o`` with the one-hot
-  ``valid`` of its VC. Credit counters start at ``Cfg.vc_depth`` (the router's input buffer).
+  ``valid`` of its VC. ``poison`` is the packer's: set only on a beat flit that an AXI5
+  interface poisons at the ingress (AXI network interface document, "AXI5 poison and data
+  check"), 0 on every other flit. Credit counters start at ``Cfg.vc_depth`` (the router's input buffer).
 * Zero-load latency: a flit accepted in cycle ``t`` (``inj_valid_i && inj_ready_o``) is on
   ``out_fwd_o`` in cycle ``t+2``: the class queue is a register stage (no bypass), so the
   packer's logic and the class arbitration with the SECDED encoder are in different cycles.

@@ -336,10 +336,11 @@ reservation: its ninth AR comes only after a read has completed on the AXI port,
 returned its reservation. The requirement's figure (at least 90 % read data utilization at the
 400 MHz endpoint clock) is measured by ``top_perf_edge``: 100.0 % read and 100.0 % write data
 utilization with the reservation on and ``mi_rbuf_beats`` = 128 (run on the top level with the
-subordinate interface of the same packet layouts and quiesce tied off). 128 beats of 76 bits (ID, data, resp,
-last, user) are 9,728 bits (two ``fakeregfile_128x64``). On the sensor hub, which has no
-streaming target, ``mi_rbuf_beats`` = 32 (two bursts; 32 x 44 = 1,408 bits, one
-``fakeregfile_32x46``).
+subordinate interface of the same packet layouts and quiesce tied off). 128 beats of 85 bits (ID, data, resp,
+last, user, and with AXI5 the beat's poison and RDATACHK) are 10,880 bits (two
+``fakeregfile_128x64``). On the sensor hub, which has no streaming target, ``mi_rbuf_beats`` =
+32 (two bursts; 32 x 45 = 1,440 bits, one ``fakeregfile_32x46``; one bit per beat is the AXI5
+field, written 0 and never read without AXI5).
 
 Timeout
 ~~~~~~~

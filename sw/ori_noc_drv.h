@@ -279,7 +279,13 @@ const char *ori_noc_strerror(int err);
 #define ORI_NOC_ERR_CAP_NI 0x210u
 #define ORI_NOC_ERR_CNT_BASE 0x220u /* + 32 * port + 4 * kind */
 #define ORI_NOC_ERR_CNT_PORT_STRIDE 32u
-#define ORI_NOC_NI_EVT_CNT_BASE 0x2E0u /* + 4 * k */
+#define ORI_NOC_NI_EVT_CNT_BASE 0x2E0u /* + 4 * k, k = 0 .. 7 */
+#define ORI_NOC_NI_EVT_CNT1_BASE 0x3C0u /* + 4 * (k - 8), k = 8 .. 9 (the AXI5 events) */
+#define ORI_NOC_NI_EVT_CNT0_KINDS 8u    /* counters in the first block */
+/* Node offset of NI event counter k. */
+#define ORI_NOC_NI_EVT_CNT_OFF(k)                                                              \
+  ((k) < ORI_NOC_NI_EVT_CNT0_KINDS ? ORI_NOC_NI_EVT_CNT_BASE + 4u * (k)                       \
+                                   : ORI_NOC_NI_EVT_CNT1_BASE + 4u * ((k) - ORI_NOC_NI_EVT_CNT0_KINDS))
 #define ORI_NOC_INJ_BASE 0x300u        /* + 32 * port: CTRL, HDR_MASK, PL_MASK0..3 */
 #define ORI_NOC_INJ_PORT_STRIDE 32u
 #define ORI_NOC_INJ_CTRL 0x0u
@@ -306,7 +312,7 @@ const char *ori_noc_strerror(int err);
 #define ORI_NOC_LOG_PORTS 6u
 #define ORI_NOC_LOG_PORT_NI 5u
 #define ORI_NOC_ERR_KINDS 6u    /* counter kinds: err_type_e values 1..6 */
-#define ORI_NOC_NI_EVT_KINDS 8u /* ni_evt_t bits */
+#define ORI_NOC_NI_EVT_KINDS 10u /* ni_evt_t bits */
 #define ORI_NOC_NUM_VCS 3u      /* VC 3 is accepted by the injection and matches no flit */
 #define ORI_NOC_NUM_CLASSES 3u  /* 0 responses, 1 write data, 2 requests */
 #define ORI_NOC_INJ_PL_WORDS 4u
@@ -332,7 +338,9 @@ typedef enum {
   ORI_NOC_NI_EVT_LATE_DROP = 4,
   ORI_NOC_NI_EVT_TIMEOUT = 5,
   ORI_NOC_NI_EVT_LOST_RSP = 6,
-  ORI_NOC_NI_EVT_SUB_TIMEOUT = 7
+  ORI_NOC_NI_EVT_SUB_TIMEOUT = 7,
+  ORI_NOC_NI_EVT_DATA_CHK = 8, /* AXI5: a W beat (MI) or R beat (SI) failed its data check */
+  ORI_NOC_NI_EVT_ADDR_CHK = 9  /* AXI5: a request (MI) failed its address check, SLVERR */
 } ori_noc_ni_evt_e;
 
 /* Counter node registers (register specification, counter node), node offsets. */
@@ -452,7 +460,7 @@ typedef struct {
   uint8_t syndrome;
   uint8_t src;
   uint8_t dst;
-  uint8_t ni_evt;      /* ni_evt_t bits of a kind-7 capture */
+  uint16_t ni_evt;     /* ni_evt_t bits of a kind-7 capture (ERR_CAP_NI[9:0]) */
   uint8_t has_counts;  /* cnt and ni_cnt were read (ORI_NOC_LOG_COUNTERS) */
   uint16_t cnt[ORI_NOC_LOG_PORTS][ORI_NOC_ERR_KINDS]; /* ERR_CNT[port][kind] */
   uint16_t ni_cnt[ORI_NOC_NI_EVT_KINDS];              /* NI_EVT_CNT[k] */

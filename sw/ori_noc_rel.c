@@ -244,7 +244,7 @@ static int read_log(ori_noc_t *noc, uint32_t node, uint32_t status, uint32_t fla
     rec->syndrome = (uint8_t)(rec->cap_info_raw & 0xFFu);
     rec->src = (uint8_t)((rec->cap_info_raw >> 16) & 0x1Fu);
     rec->dst = (uint8_t)((rec->cap_info_raw >> 24) & 0x1Fu);
-    rec->ni_evt = (uint8_t)(rec->cap_ni_raw & 0xFFu);
+    rec->ni_evt = (uint16_t)(rec->cap_ni_raw & 0x3FFu);
   }
   if ((flags & ORI_NOC_LOG_COUNTERS) != 0) {
     for (p = 0; p < ORI_NOC_LOG_PORTS; p++) {
@@ -256,7 +256,7 @@ static int read_log(ori_noc_t *noc, uint32_t node, uint32_t status, uint32_t fla
       }
     }
     for (k = 0; k < ORI_NOC_NI_EVT_KINDS; k++) {
-      rc = nrd(noc, node, ORI_NOC_NI_EVT_CNT_BASE + 4u * k, &v);
+      rc = nrd(noc, node, ORI_NOC_NI_EVT_CNT_OFF(k), &v);
       if (rc != ORI_NOC_OK) return rc;
       rec->ni_cnt[k] = (uint16_t)v;
     }
@@ -341,7 +341,7 @@ int ori_noc_ni_evt_count(ori_noc_t *noc, uint32_t node, uint32_t evt, uint32_t *
   const int rc = ready(noc);
   if (rc != ORI_NOC_OK) return rc;
   if (count == NULL || !node_ok(noc, node) || evt >= ORI_NOC_NI_EVT_KINDS) return ORI_NOC_EINVAL;
-  return ori_noc_node_read(noc, node, ORI_NOC_NI_EVT_CNT_BASE + 4u * evt, count);
+  return ori_noc_node_read(noc, node, ORI_NOC_NI_EVT_CNT_OFF(evt), count);
 }
 
 int ori_noc_irq_service(ori_noc_t *noc, uint32_t flags, ori_noc_err_rec_t *recs,

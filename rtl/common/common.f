@@ -1,4 +1,6 @@
 rtl/common/ori_parity.sv
+rtl/common/ori_byte_parity_gen.sv
+rtl/common/ori_byte_parity_chk.sv
 rtl/common/ori_secded_enc.sv
 rtl/common/ori_secded_dec.sv
 rtl/common/ori_rr_arb.sv

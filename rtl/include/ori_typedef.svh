@@ -7,7 +7,8 @@
 //                               and ori_ni_flit_t
 //
 // ni_flit_t is the unencoded flit at the NI flit port boundary: node is the destination on
-// injection and the source on ejection; poison is ignored on injection.
+// injection and the source on ejection; poison marks a poisoned beat flit on injection (the
+// AXI5 poison of the AXI network interface specification) and a poisoned flit on ejection.
 // Flit as it travels: {hdr_chk, hdr, pl_chk, payload}. The header codeword is
 // {hdr_chk, hdr} and the payload codeword {pl_chk, payload}, data in the low bits.
 // Link words (link document, "Link words"): link_fwd_t.lnk = {chk, gen, seq}, so the forward

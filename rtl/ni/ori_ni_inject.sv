@@ -1,7 +1,9 @@
 // ori_ni_inject: injection side of the NI flit port. One class queue of two entries per message
 // class (VC = class); each cycle a round-robin among the classes whose front flit has a credit
-// for its VC picks one flit, builds its header {head, tail, poison 0, vc, dst, src = NodeId},
-// SECDED-encodes header and payload and writes the link register out_fwd_o.
+// for its VC picks one flit, builds its header {head, tail, poison, vc, dst, src = NodeId},
+// SECDED-encodes header and payload and writes the link register out_fwd_o. The packer's poison
+// marks a beat flit poisoned at the ingress (AXI5 WPOISON or a failed data check at an MI,
+// RPOISON or a failed RDATACHK at an SI); the packers of head and strobe flits drive it 0.
 // Latency: a flit accepted in cycle t (inj_valid_i && inj_ready_o) is on out_fwd_o in cycle
 // t+2 at the earliest. The class queue is a register stage without bypass: the packer's logic
 // ends at the queue, and arbitration, select and encode start from its registers in t+1.
@@ -180,15 +182,11 @@ module ori_ni_inject #(
     sel_hdr        = '0;
     sel_hdr.head   = sel_flit.head;
     sel_hdr.tail   = sel_flit.tail;
-    sel_hdr.poison = 1'b0;
+    sel_hdr.poison = sel_flit.poison;
     sel_hdr.vc     = VcW'(gnt_idx);
     sel_hdr.dst    = sel_flit.node;
     sel_hdr.src    = NodeW'(NodeId);
   end
-
-  // The packer's poison bit is not carried into the network on injection.
-  logic unused_sel_poison;
-  assign unused_sel_poison = sel_flit.poison;
 
   ori_secded_enc #(
       .DataW(HdrW)

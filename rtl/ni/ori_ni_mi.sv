@@ -11,6 +11,9 @@
 // responses into the B buffer and the R buffer, both reserved at issue, so VC0 drains at line
 // rate. Timeout unit: an expired or lost network transaction is answered SLVERR by the local
 // responder; late responses are dropped by slot and epoch.
+// AXI5 poison and data check (Axi5, from Cfg.axi5 of this endpoint, AXI4 only): address check
+// at the request queues, W poison and data check at the W buffer intake, RPOISON and RDATACHK
+// from the R buffer. Without it the AXI5 fields are tied and ignored.
 // Latency at zero load: AW or AR accepted in cycle t reaches the flit port in cycle t+3; a
 // response flit taken in cycle t is on the AXI port in t+1.
 // Throughput: one request per cycle into the issue stage, one flit per cycle per class into
@@ -84,6 +87,7 @@ module ori_ni_mi #(
   localparam int unsigned PoisonW = ori_pkg::axi_poison_w(Cfg);
   localparam int unsigned DataChkW = ori_pkg::axi_datachk_w(Cfg);
   localparam int unsigned AddrChkW = ori_pkg::axi_addrchk_w(Cfg);
+  localparam bit Axi5 = ori_pkg::ep_axi5(Cfg, NodeId) && !Lite;
   localparam int unsigned AxChanW = IdW + AddrW + LenW + SizeW + BurstW + 1 + CacheW + ProtW +
       QosW + RegionW + UserW + AddrChkW;
   localparam int unsigned WChanW = DataW + StrbW + 1 + UserW + PoisonW + DataChkW;
@@ -119,10 +123,12 @@ module ori_ni_mi #(
     logic [NodeW-1:0]  dest;
     logic              local_rsp;
     logic [RespW-1:0]  resp;
+    logic              chk_err;    // AXI5 address check failed (local SLVERR, no proto_err)
     logic [StampW-1:0] stamp;
   } dec_t;
 
   logic [NumDir-1:0] ax_ready;
+  logic [NumDir-1:0] addr_chk;
   logic [StampW-1:0] stamp_now;
 
   // ------------------------------------------------------------------------------------------
@@ -136,6 +142,7 @@ module ori_ni_mi #(
   ori_ni_mi_req_front #(
       .Cfg      (Cfg),
       .Lite     (Lite),
+      .Axi5     (Axi5),
       .axi_req_t(axi_req_t),
       .ax_t     (ax_t),
       .dec_t    (dec_t),
@@ -146,6 +153,7 @@ module ori_ni_mi #(
       .axi_req_i  (axi_req_i),
       .stamp_i    (stamp_now),
       .ax_ready_o (ax_ready),
+      .addr_chk_o (addr_chk),
       .dec_valid_o(dec_valid_q),
       .dec_o      (dec_q),
       .issue_i    (issue),
@@ -338,6 +346,9 @@ module ori_ni_mi #(
 
   assign req_valid = issue_valid && !sel.local_rsp;
 
+  logic unused_sel_chk;  // read by the issue stage's events
+  assign unused_sel_chk = sel.chk_err;
+
   ori_ni_mi_req_pack #(
       .Cfg      (Cfg),
       .ni_flit_t(ni_flit_t)
@@ -377,6 +388,7 @@ module ori_ni_mi #(
   logic [ TagW-1:0] lbp_tag;
   logic [RespW-1:0] lbp_resp;
   logic             w_proto_err;
+  logic             w_data_chk;
   logic             wpath_idle;
 
   assign ord_valid = issue_valid && (issue_dir == 1'(DirW));
@@ -384,6 +396,7 @@ module ori_ni_mi #(
   ori_ni_mi_wpath #(
       .Cfg      (Cfg),
       .Lite     (Lite),
+      .Axi5     (Axi5),
       .ni_flit_t(ni_flit_t)
   ) u_wpath (
       .clk_i       (clk_i),
@@ -394,6 +407,8 @@ module ori_ni_mi #(
       .w_strb_i    (axi_req_i.w.strb),
       .w_last_i    (axi_req_i.w.last),
       .w_user_i    (axi_req_i.w.user),
+      .w_poison_i  (axi_req_i.w.poison),
+      .w_datachk_i (axi_req_i.w.datachk),
       .ord_valid_i (ord_valid),
       .ord_ready_o (ord_ready),
       .ord_slot_i  (free_slot),
@@ -416,6 +431,7 @@ module ori_ni_mi #(
       .wdone_o     (wdone),
       .wdone_slot_o(wdone_slot),
       .proto_err_o (w_proto_err),
+      .data_chk_o  (w_data_chk),
       .idle_o      (wpath_idle)
   );
 
@@ -430,6 +446,7 @@ module ori_ni_mi #(
   logic [StampW-1:0] b_stamp;
   logic [   IdW-1:0] r_id;
   logic              r_last;
+  logic              r_poison;
   logic              rsp_idle;
 
   assign lar_valid = issue_valid && (issue_dir == 1'(DirR)) && sel.local_rsp;
@@ -437,6 +454,7 @@ module ori_ni_mi #(
   ori_ni_mi_rsp_path #(
       .Cfg      (Cfg),
       .ni_flit_t(ni_flit_t),
+      .Axi5     (Axi5),
       .StampW   (StampW)
   ) u_rsp_path (
       .clk_i          (clk_i),
@@ -496,6 +514,8 @@ module ori_ni_mi #(
       .r_id_o         (r_id),
       .r_data_o       (axi_rsp_o.r.data),
       .r_resp_o       (axi_rsp_o.r.resp),
+      .r_poison_o     (r_poison),
+      .r_datachk_o    (axi_rsp_o.r.datachk),
       .r_last_o       (r_last),
       .r_user_o       (axi_rsp_o.r.user),
       .poison_o       (rsp_poison),
@@ -505,20 +525,16 @@ module ori_ni_mi #(
   );
 
   // AXI4-Lite has no ID and no RLAST: ID 0 and RLAST on every beat (every read is one beat).
-  assign axi_rsp_o.aw_ready  = ax_ready[DirW];
-  assign axi_rsp_o.ar_ready  = ax_ready[DirR];
-  assign axi_rsp_o.w_ready   = w_ready;
-  assign axi_rsp_o.b.id      = Lite ? '0 : b_id;
-  assign axi_rsp_o.r.id      = Lite ? '0 : r_id;
-  assign axi_rsp_o.r.last    = Lite ? 1'b1 : r_last;
+  assign axi_rsp_o.aw_ready = ax_ready[DirW];
+  assign axi_rsp_o.ar_ready = ax_ready[DirR];
+  assign axi_rsp_o.w_ready  = w_ready;
+  assign axi_rsp_o.b.id     = Lite ? '0 : b_id;
+  assign axi_rsp_o.r.id     = Lite ? '0 : r_id;
+  assign axi_rsp_o.r.last   = Lite ? 1'b1 : r_last;
 
-  // AXI5 extension fields: not yet carried, tied and ignored.
-  assign axi_rsp_o.r.poison  = '0;
-  assign axi_rsp_o.r.datachk = '0;
-
-  logic unused_axi5;
-  assign unused_axi5 = ^{axi_req_i.aw.addrchk, axi_req_i.ar.addrchk, axi_req_i.w.poison,
-                         axi_req_i.w.datachk};
+  // AXI5 RPOISON: the network poisons whole beats, so every bit of the field follows the beat
+  // (0 without Axi5; RDATACHK is 0 then too).
+  assign axi_rsp_o.r.poison = {PoisonW{r_poison}};
 
   // ------------------------------------------------------------------------------------------
   // Unused flit port channels: nothing is sent on VC0, and VC1 and VC2 carry no traffic toward
@@ -542,7 +558,9 @@ module ori_ni_mi #(
   // ------------------------------------------------------------------------------------------
   logic events_idle;
 
-  ori_ni_mi_events u_events (
+  ori_ni_mi_events #(
+      .Axi5(Axi5)
+  ) u_events (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .timeout_i     (timeout),
@@ -554,6 +572,8 @@ module ori_ni_mi #(
       .poison_i      (rsp_poison),
       .rsp_discard_i (rsp_discard),
       .stray_head_i  (stray_head),
+      .data_chk_i    (w_data_chk),
+      .addr_chk_i    (addr_chk),
       .evt_o         (evt_o),
       .idle_o        (events_idle)
   );

@@ -1,13 +1,15 @@
 // ori_ni_mi_events: event pulses of the manager interface (ori_pkg::ni_evt_t). Up to three
 // sources of one kind fire in one cycle (discard: VC0 unpacker, stray heads on VC1 and VC2;
-// protocol error: issue stage and W packer); the surplus is kept in a pending count per kind
+// protocol error: issue stage and W packer; address check: AW and AR queues); the surplus is kept in a pending count per kind
 // and pulsed in the following cycles, one per cycle, so every event reaches the counters.
 // A pending count saturates at PendMax: events beyond it in a burst of more than PendMax
 // cycles with two or more sources are lost (sustained stray traffic only).
 // Latency: a single event pulses in its own cycle (combinational); pending ones one per cycle.
 `include "ori_assert.svh"
 
-module ori_ni_mi_events (
+module ori_ni_mi_events #(
+    parameter bit Axi5 = 1'b0  // AXI5 data and address check events (else tied 0, no state)
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     // Sources
@@ -20,6 +22,8 @@ module ori_ni_mi_events (
     input  logic                   poison_i,        // VC0 unpacker
     input  logic                   rsp_discard_i,   // VC0 unpacker
     input  logic             [1:0] stray_head_i,    // VC1 and VC2: a head toward an MI
+    input  logic                   data_chk_i,      // W buffer intake: WDATACHK failed
+    input  logic             [1:0] addr_chk_i,      // AW and AR queues: AxADDRCHK failed
     // Pulses
     output ori_pkg::ni_evt_t       evt_o,
     // Status
@@ -39,8 +43,10 @@ module ori_ni_mi_events (
   localparam int unsigned EvtTimeout = 5;
   localparam int unsigned EvtLostRsp = 6;
   localparam int unsigned EvtSubTimeout = 7;
+  localparam int unsigned EvtDataChk = 8;
+  localparam int unsigned EvtAddrChk = 9;
 
-  `ORI_ASSERT_INIT(EvtLayout, NumEvt == EvtSubTimeout + 1)
+  `ORI_ASSERT_INIT(EvtLayout, NumEvt == EvtAddrChk + 1)
 
   logic             [NumEvt-1:0][ SrcW-1:0] src;
   logic             [NumEvt-1:0][PendW-1:0] pend_q;
@@ -49,6 +55,8 @@ module ori_ni_mi_events (
   ori_pkg::ni_evt_t                         evt;
 
   always_comb begin : event_sources
+    src[EvtAddrChk]    = SrcW'(addr_chk_i[0]) + SrcW'(addr_chk_i[1]);
+    src[EvtDataChk]    = SrcW'(data_chk_i);
     src[EvtSubTimeout] = '0;  // an SI event
     src[EvtLostRsp]    = SrcW'(lost_i);
     src[EvtTimeout]    = SrcW'(timeout_i);
@@ -69,16 +77,30 @@ module ori_ni_mi_events (
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : event_reg
-    if (!rst_ni) begin
-      pend_q <= '0;
-    end else begin
-      pend_q <= pend_d;
+  // Kinds without a source at this MI keep no pending count: the AXI5 kinds without Axi5.
+  localparam logic [NumEvt-1:0] EvtKeep = Axi5 ? '1 : NumEvt'((1 << EvtDataChk) - 1);
+
+  for (genvar k = 0; k < NumEvt; k++) begin : g_pend
+    if (EvtKeep[k]) begin : g_reg
+      always_ff @(posedge clk_i or negedge rst_ni) begin : event_reg
+        if (!rst_ni) begin
+          pend_q[k] <= '0;
+        end else begin
+          pend_q[k] <= pend_d[k];
+        end
+      end
+    end else begin : g_none
+      assign pend_q[k] = '0;
+
+      logic unused_pend;
+      assign unused_pend = ^pend_d[k];
     end
   end
 
   always_comb begin : event_out
     evt            = '0;
+    evt.addr_chk   = out[EvtAddrChk];
+    evt.data_chk   = out[EvtDataChk];
     evt.lost_rsp   = out[EvtLostRsp];
     evt.timeout    = out[EvtTimeout];
     evt.late_drop  = out[EvtLateDrop];

@@ -49,7 +49,8 @@ module ori_ni_mi_issue #(
     output dec_t                         sel_o,          // the issued request
     output logic [  TagW-1:0]            sel_tag_o,
     output logic                         sel_hit_o,
-    // Events: a local request issued with SLVERR (illegal burst) or DECERR (decode miss)
+    // Events: a local request issued with SLVERR (illegal burst; not an AXI5 address-check
+    // failure, counted at the MI's port) or DECERR (decode miss)
     output logic                         issue_proto_o,
     output logic                         issue_decerr_o
 );
@@ -122,7 +123,9 @@ module ori_ni_mi_issue #(
   assign sel_o = dec_i[issue_dir_o];
   assign sel_tag_o = lk_tag_i[issue_dir_o];
   assign sel_hit_o = lk_hit_i[issue_dir_o];
-  assign issue_proto_o = issue_valid_o && sel_o.local_rsp && (sel_o.resp == ori_pkg::AxiRespSlverr);
+  // A request that failed its AXI5 address check is SLVERR too but counted as addr_chk.
+  assign issue_proto_o = issue_valid_o && sel_o.local_rsp && !sel_o.chk_err &&
+      (sel_o.resp == ori_pkg::AxiRespSlverr);
   assign issue_decerr_o = issue_valid_o && sel_o.local_rsp &&
       (sel_o.resp == ori_pkg::AxiRespDecerr);
 

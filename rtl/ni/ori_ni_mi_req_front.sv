@@ -8,13 +8,16 @@
 // so no compare is in the AXI handshake path, the decode stage or the tag lookup. A miss is
 // local with DECERR, an illegal burst local with SLVERR (also where it misses). The decode
 // stage holds its request until issue_i; it reloads in the same cycle, so one request per
-// cycle and direction can pass.
+// cycle and direction can pass. With Axi5 the address check (AxADDRCHK, odd parity per address
+// byte) runs beside the compares: a request that fails it is local with SLVERR whatever its
+// decode and legality, and addr_chk_o pulses with its AXI handshake.
 // Latency: a request accepted in cycle t is in the decode stage in cycle t+2.
 `include "ori_assert.svh"
 
 module ori_ni_mi_req_front #(
     parameter  ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
     parameter  bit            Lite      = 1'b0,
+    parameter  bit            Axi5      = 1'b0,                  // AXI5 address check
     parameter  type           axi_req_t = logic,
     parameter  type           ax_t      = logic,
     parameter  type           dec_t     = logic,
@@ -27,6 +30,7 @@ module ori_ni_mi_req_front #(
     input  axi_req_t                        axi_req_i,
     input  logic               [StampW-1:0] stamp_i,      // time stamp of this cycle
     output logic               [NumDir-1:0] ax_ready_o,
+    output logic               [NumDir-1:0] addr_chk_o,   // AxADDRCHK failed (handshake)
     // Decode stage toward the issue stage
     output logic               [NumDir-1:0] dec_valid_o,
     output dec_t               [NumDir-1:0] dec_o,
@@ -50,6 +54,7 @@ module ori_ni_mi_req_front #(
     ax_t                   ax;
     logic [NumRegions-1:0] match;
     logic                  illegal;
+    logic                  addr_err;  // AxADDRCHK failed (read only with Axi5)
     logic [StampW-1:0]     stamp;
   } entry_t;
 
@@ -57,6 +62,7 @@ module ori_ni_mi_req_front #(
   logic   [NumDir-1:0][     AddrW-1:0] in_addr;
   logic   [NumDir-1:0][NumRegions-1:0] in_match;
   logic   [NumDir-1:0]                 in_illegal;
+  logic   [NumDir-1:0]                 in_addr_err;
   entry_t [NumDir-1:0]                 in_entry;
   logic   [NumDir-1:0]                 q_valid;
   logic   [NumDir-1:0]                 q_pop;
@@ -101,6 +107,41 @@ module ori_ni_mi_req_front #(
   assign unused_axi = (^axi_req_i.w) ^ axi_req_i.w_valid ^ axi_req_i.b_ready ^
       axi_req_i.r_ready ^ (^axi_req_i.aw.region) ^ (^axi_req_i.ar.region);
 
+  // AXI5 address check on the request as it enters its queue (the address as received, before
+  // the AXI4-Lite mapping, which keeps it).
+  if (Axi5) begin : g_addr_chk
+    logic [NumDir-1:0][$bits(axi_req_i.aw.addrchk)-1:0] addr_fail;
+
+    ori_byte_parity_chk #(
+        .Width(AddrW)
+    ) u_aw_chk (
+        .data_i(axi_req_i.aw.addr),
+        .chk_i (axi_req_i.aw.addrchk),
+        .fail_o(addr_fail[0]),
+        .any_o (in_addr_err[0])
+    );
+
+    ori_byte_parity_chk #(
+        .Width(AddrW)
+    ) u_ar_chk (
+        .data_i(axi_req_i.ar.addr),
+        .chk_i (axi_req_i.ar.addrchk),
+        .fail_o(addr_fail[1]),
+        .any_o (in_addr_err[1])
+    );
+
+    logic unused_addr_fail;
+    assign unused_addr_fail = ^addr_fail;
+
+    assign addr_chk_o       = in_addr_err & ax_valid & ax_ready_o;
+  end else begin : g_no_addr_chk
+    assign in_addr_err = '0;
+    assign addr_chk_o  = '0;
+
+    logic unused_addrchk;
+    assign unused_addrchk = (^axi_req_i.aw.addrchk) ^ (^axi_req_i.ar.addrchk);
+  end
+
   // AXI4-Lite requests are one beat of the full data width, INCR, ID 0.
   always_comb begin : lite_map
     for (int unsigned d = 0; d < NumDir; d++) begin
@@ -129,7 +170,13 @@ module ori_ni_mi_req_front #(
 
   always_comb begin : entry_build
     for (int unsigned d = 0; d < NumDir; d++) begin
-      in_entry[d] = '{ax: ax_in[d], match: in_match[d], illegal: in_illegal[d], stamp: stamp_i};
+      in_entry[d] = '{
+          ax: ax_in[d],
+          match: in_match[d],
+          illegal: in_illegal[d],
+          addr_err: in_addr_err[d],
+          stamp: stamp_i
+      };
     end
   end
 
@@ -185,13 +232,18 @@ module ori_ni_mi_req_front #(
       .node_rsp_o(node_rsp_o)
   );
 
-  // An illegal burst is answered SLVERR even where its address also misses.
+  // An illegal burst, and with Axi5 a failed address check, is answered SLVERR even where its
+  // address also misses. The stored addr_err is read only with Axi5, so without it the bit has
+  // no load and synthesis removes it.
   always_comb begin : decode_result
+    logic bad;
     for (int unsigned d = 0; d < NumDir; d++) begin
+      bad                = q_entry[d].illegal || (Axi5 && q_entry[d].addr_err);
       dec_d[d].ax        = q_entry[d].ax;
       dec_d[d].dest      = dec_dest[d];
-      dec_d[d].local_rsp = q_entry[d].illegal || !dec_hit[d];
-      dec_d[d].resp      = q_entry[d].illegal ? ori_pkg::AxiRespSlverr : ori_pkg::AxiRespDecerr;
+      dec_d[d].local_rsp = bad || !dec_hit[d];
+      dec_d[d].resp      = bad ? ori_pkg::AxiRespSlverr : ori_pkg::AxiRespDecerr;
+      dec_d[d].chk_err   = Axi5 && q_entry[d].addr_err;
       dec_d[d].stamp     = q_entry[d].stamp;
     end
   end

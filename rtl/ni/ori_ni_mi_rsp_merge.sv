@@ -20,6 +20,7 @@
 module ori_ni_mi_rsp_merge #(
     parameter  ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
     parameter  type           ni_flit_t = logic,
+    parameter  bit            Axi5      = 1'b0,                           // AXI5 RPOISON, RDATACHK
     parameter  int unsigned   StampW    = ori_pkg::LatW + 4,
     localparam int unsigned   NumTags   = ori_pkg::NumTags,
     localparam int unsigned   TagW      = ori_pkg::TagW,
@@ -89,6 +90,8 @@ module ori_ni_mi_rsp_merge #(
     output logic     [     IdW-1:0]             r_id_o,
     output logic     [   DataW-1:0]             r_data_o,
     output logic     [   RespW-1:0]             r_resp_o,
+    output logic                                r_poison_o,       // AXI5 RPOISON
+    output logic     [ DataW/8-1:0]             r_datachk_o,      // AXI5 RDATACHK
     output logic                                r_last_o,
     output logic     [   UserW-1:0]             r_user_o,
     // Events and status
@@ -115,12 +118,17 @@ module ori_ni_mi_rsp_merge #(
     logic [StampW-1:0] stamp;
   } b_out_t;
 
+  // With Axi5 an R beat also holds {poison, datachk} (x5); without, one bit that is never read,
+  // so its storage has no load.
+  localparam int unsigned X5W = Axi5 ? 1 + DataW / 8 : 1;
+
   typedef struct packed {
     logic [IdW-1:0]   id;
     logic [DataW-1:0] data;
     logic [RespW-1:0] resp;
     logic             last;
     logic [UserW-1:0] user;
+    logic [X5W-1:0]   x5;
   } r_out_t;
 
   // ------------------------------------------------------------------------------------------
@@ -144,6 +152,7 @@ module ori_ni_mi_rsp_merge #(
   logic [ TagW-1:0] nr_tag;
   logic [DataW-1:0] nr_data;
   logic [RespW-1:0] nr_resp;
+  logic             nr_poison;
   logic             nr_last;
   logic             nr_end;
   logic [UserW-1:0] nr_user;
@@ -151,7 +160,8 @@ module ori_ni_mi_rsp_merge #(
 
   ori_ni_mi_rsp_unpack #(
       .Cfg      (Cfg),
-      .ni_flit_t(ni_flit_t)
+      .ni_flit_t(ni_flit_t),
+      .Axi5     (Axi5)
   ) u_unpack (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -189,6 +199,7 @@ module ori_ni_mi_rsp_merge #(
       .r_tag_o        (nr_tag),
       .r_data_o       (nr_data),
       .r_resp_o       (nr_resp),
+      .r_poison_o     (nr_poison),
       .r_last_o       (nr_last),
       .r_end_o        (nr_end),
       .r_user_o       (nr_user),
@@ -319,12 +330,32 @@ module ori_ni_mi_rsp_merge #(
   assign r_sel_slot = r_gnt_idx ? lr_slot_i : nr_slot;
   assign r_sel_tag  = r_gnt_idx ? lr_tag_i : nr_tag;
 
+  // AXI5 RDATACHK of every beat entering the R buffer (the payload after the ejection port's
+  // SECDED check, or the zero data of a local beat), stored with it.
+  logic [DataW/8-1:0] r_wr_chk;
+
+  if (Axi5) begin : g_r_chk
+    ori_byte_parity_gen #(
+        .Width(DataW)
+    ) u_r_chk (
+        .data_i(r_gnt_idx ? '0 : nr_data),
+        .chk_o (r_wr_chk)
+    );
+  end else begin : g_no_r_chk
+    assign r_wr_chk = '0;
+
+    logic unused_nr_poison;
+    assign unused_nr_poison = nr_poison;
+  end
+
   always_comb begin : r_build
     r_wr.id   = tag_id_i[r_sel_tag];
     r_wr.data = r_gnt_idx ? '0 : nr_data;
     r_wr.resp = r_gnt_idx ? lr_resp_i : nr_resp;
     r_wr.last = r_gnt_idx ? lr_last_i : nr_last;
     r_wr.user = r_gnt_idx ? '0 : nr_user;
+    r_wr.x5   = '0;
+    if (Axi5) r_wr.x5 = X5W'({!r_gnt_idx && nr_poison, r_wr_chk});
   end
 
   assign cpl_r_o      = r_push && r_wr.last;
@@ -336,7 +367,18 @@ module ori_ni_mi_rsp_merge #(
   assign r_last_o     = r_rd.last;
   assign r_user_o     = r_rd.user;
 
-  assign idle_o       = unpack_idle && b_empty && r_empty;
+  if (Axi5) begin : g_r_x5
+    assign r_poison_o  = r_rd.x5[X5W-1];
+    assign r_datachk_o = r_rd.x5[X5W-2:0];
+  end else begin : g_no_r_x5
+    assign r_poison_o  = 1'b0;
+    assign r_datachk_o = '0;
+
+    logic unused_r_x5;
+    assign unused_r_x5 = r_rd.x5;
+  end
+
+  assign idle_o = unpack_idle && b_empty && r_empty;
 
   // ------------------------------------------------------------------------------------------
   // Assertions: the reservation keeps both buffers from filling up under a waiting response.

@@ -11,6 +11,7 @@
 module ori_ni_mi_rsp_path #(
     parameter  ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
     parameter  type           ni_flit_t = logic,
+    parameter  bit            Axi5      = 1'b0,                           // AXI5 RPOISON, RDATACHK
     parameter  int unsigned   StampW    = ori_pkg::LatW + 4,
     localparam int unsigned   NumTags   = ori_pkg::NumTags,
     localparam int unsigned   TagW      = ori_pkg::TagW,
@@ -90,6 +91,8 @@ module ori_ni_mi_rsp_path #(
     output logic     [     IdW-1:0]             r_id_o,
     output logic     [   DataW-1:0]             r_data_o,
     output logic     [   RespW-1:0]             r_resp_o,
+    output logic                                r_poison_o,
+    output logic     [ DataW/8-1:0]             r_datachk_o,
     output logic                                r_last_o,
     output logic     [   UserW-1:0]             r_user_o,
     // Events and status
@@ -160,6 +163,7 @@ module ori_ni_mi_rsp_path #(
   ori_ni_mi_rsp_merge #(
       .Cfg      (Cfg),
       .ni_flit_t(ni_flit_t),
+      .Axi5     (Axi5),
       .StampW   (StampW)
   ) u_rsp_merge (
       .clk_i          (clk_i),
@@ -211,6 +215,8 @@ module ori_ni_mi_rsp_path #(
       .r_id_o         (r_id_o),
       .r_data_o       (r_data_o),
       .r_resp_o       (r_resp_o),
+      .r_poison_o     (r_poison_o),
+      .r_datachk_o    (r_datachk_o),
       .r_last_o       (r_last_o),
       .r_user_o       (r_user_o),
       .poison_o       (poison_o),

@@ -9,7 +9,8 @@
 // first below the delivered count or above len drains it (discard_o). A truncated packet, or
 // one with last that ends before RLAST, is completed with SLVERR beats (to RLAST with last,
 // else to its announced count); beats after RLAST are drained. A live head of a younger slot
-// waits and raises lost_req_o for its tag. Other heads are drained: late_drop_o (a B or an R
+// waits and raises lost_req_o for its tag. With Axi5 a poisoned beat keeps the packet's resp
+// and leaves with r_poison_o set instead of SLVERR (missing and padded beats stay SLVERR). Other heads are drained: late_drop_o (a B or an R
 // packet with last) when the slot is free, answered, reused or of another epoch; discard_o.
 // Handshakes: ej_valid_i/ej_ready_o, one flit per cycle; b, pb (parked B) and r valid/ready
 // toward the merge, whose ready is never low while a reservation is held. Latency:
@@ -19,6 +20,7 @@
 module ori_ni_mi_rsp_unpack #(
     parameter  ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
     parameter  type           ni_flit_t = logic,
+    parameter  bit            Axi5      = 1'b0,                           // AXI5 RPOISON
     localparam int unsigned   NumTags   = ori_pkg::NumTags,
     localparam int unsigned   TagW      = ori_pkg::TagW,
     localparam int unsigned   NumSlots  = Cfg.mi_outstanding,
@@ -72,6 +74,7 @@ module ori_ni_mi_rsp_unpack #(
     output logic     [    TagW-1:0]             r_tag_o,
     output logic     [   DataW-1:0]             r_data_o,
     output logic     [   RespW-1:0]             r_resp_o,
+    output logic                                r_poison_o,       // AXI5 RPOISON of the beat
     output logic                                r_last_o,         // RLAST
     output logic                                r_end_o,          // final beat of this run
     output logic     [   UserW-1:0]             r_user_o,
@@ -261,17 +264,19 @@ module ori_ni_mi_rsp_unpack #(
   logic             beat_end;
   logic             beat_out;
   logic             beat_err;
+  logic             beat_poison;
   logic             pkt_final;
   logic             part_store;
   logic             rlast;
   logic [DataW-1:0] beat_data;
 
-  assign ej_go     = ej_valid_i && ej_ready_o;
-  assign beat_end  = (part_q == PartW'(NumParts - 1));
-  assign beat_out  = beat_end || ej_flit_i.tail;
-  assign beat_err  = ej_flit_i.poison || part_err_q || !beat_end;
-  assign pkt_final = (cnt_q == beats_m1_q);
-  assign rlast     = (pos_q == PosW'(len_q));
+  assign ej_go       = ej_valid_i && ej_ready_o;
+  assign beat_end    = (part_q == PartW'(NumParts - 1));
+  assign beat_out    = beat_end || ej_flit_i.tail;
+  assign beat_poison = ej_flit_i.poison || part_err_q;
+  assign beat_err    = beat_poison || !beat_end;
+  assign pkt_final   = (cnt_q == beats_m1_q);
+  assign rlast       = (pos_q == PosW'(len_q));
 
   if (NumParts == 1) begin : g_one_part
     assign beat_data = pl;
@@ -307,6 +312,7 @@ module ori_ni_mi_rsp_unpack #(
     ej_ready_o = 1'b0;
     r_data_o   = beat_data;
     r_resp_o   = resp_q;
+    r_poison_o = 1'b0;
     r_end_o    = rlast;
     hd_capture = 1'b0;
     part_store = 1'b0;
@@ -332,7 +338,10 @@ module ori_ni_mi_rsp_unpack #(
         ej_ready_o = beat_out ? r_ready_i : 1'b1;
         part_store = ej_valid_i && !beat_out;
         r_end_o    = rlast || (pkt_final && !last_q);
-        if (beat_err) r_resp_o = ori_pkg::AxiRespSlverr;
+        // A truncated beat is SLVERR; a poisoned one SLVERR, or with Axi5 RPOISON and the resp
+        // as received.
+        if (!beat_end || (beat_poison && !Axi5)) r_resp_o = ori_pkg::AxiRespSlverr;
+        r_poison_o = Axi5 && beat_end && beat_poison;
       end
       StPad: begin
         r_valid_o = 1'b1;

@@ -48,6 +48,7 @@ module ori_ni_mi_w_pack #(
     // W buffer
     input  logic                    wb_head_valid_i,
     input  logic     [   DataW-1:0] wb_pop_data_i,    // data of the beat popped last cycle
+    input  logic                    wb_pop_poison_i,  // that beat travels poisoned (AXI5)
     input  logic     [   UserW-1:0] wb_head_user_i,
     input  logic                    wb_head_last_i,
     output logic                    wb_pop_o,
@@ -198,6 +199,8 @@ module ori_ni_mi_w_pack #(
         inj_valid_o        = 1'b1;
         inj_flit_o.tail    = tail;
         inj_flit_o.payload = beat_zero_q ? '0 : wb_pop_data_i[part_q*FlitW+:FlitW];
+        // Every flit of a poisoned beat carries the poison (AXI5; 0 otherwise).
+        inj_flit_o.poison  = !beat_zero_q && wb_pop_poison_i;
       end
       default: ;
     endcase

@@ -17,12 +17,15 @@
 // Storage: WDATA in an ori_tech_ram_2p (register-file macros where the wrapper's rule puts
 // them), read at the pop: pop_data_o is the data of the beat popped in the previous cycle, held
 // until the next pop. Strobes, WUSER, WLAST and the segment state, which the packer reads
-// ahead of the head, are flops beside it.
+// ahead of the head, are flops beside it. With Axi5 each beat also carries a poison flag
+// (WPOISON or a failed WDATACHK, from the W path), in flops beside the RAM and read at the pop
+// like the data: pop_poison_o belongs to pop_data_o. Without Axi5 it is 0 and no flop is built.
 `include "ori_assert.svh"
 
 module ori_ni_mi_wbuf #(
     parameter  ori_pkg::cfg_t Cfg      = ori_cfg_pkg::EdgeCfg,
     parameter  bit            Lite     = 1'b0,
+    parameter  bit            Axi5     = 1'b0,
     parameter  int unsigned   Depth    = 2 * ori_pkg::MaxBurstBeats,
     localparam int unsigned   DataW    = Cfg.axi_data_w,
     localparam int unsigned   StrbW    = Cfg.axi_data_w / 8,
@@ -40,12 +43,14 @@ module ori_ni_mi_wbuf #(
     input  logic [   StrbW-1:0] w_strb_i,
     input  logic                w_last_i,
     input  logic [   UserW-1:0] w_user_i,
+    input  logic                w_poison_i,    // AXI5: the beat travels poisoned
     // Head beat
     output logic                head_valid_o,
     output logic [   UserW-1:0] head_user_o,
     output logic                head_last_o,
     input  logic                pop_i,
     output logic [   DataW-1:0] pop_data_o,    // data of the beat popped in the previous cycle
+    output logic                pop_poison_o,  // its poison flag (AXI5)
     // Burst at the front
     input  logic [  BeatsW-1:0] len_i,
     output logic                complete_o,
@@ -166,6 +171,27 @@ module ori_ni_mi_wbuf #(
       .rd_addr_i(rd_ptr_q),
       .rd_data_o(pop_data_o)
   );
+
+  // Poison flags: written with the beat, read at its pop like the RAM.
+  if (Axi5) begin : g_poison
+    logic [Depth-1:0] poison_q;
+    logic             pop_poison_q;
+
+    always_ff @(posedge clk_i) begin : poison_store
+      if (push) poison_q[wr_ptr_q] <= w_poison_i;
+    end
+
+    always_ff @(posedge clk_i) begin : poison_read
+      if (pop_i) pop_poison_q <= poison_q[rd_ptr_q];
+    end
+
+    assign pop_poison_o = pop_poison_q;
+  end else begin : g_no_poison
+    assign pop_poison_o = 1'b0;
+
+    logic unused_poison;
+    assign unused_poison = w_poison_i;
+  end
 
   // ------------------------------------------------------------------------------------------
   // Head beat

@@ -2,7 +2,8 @@
 // two bursts, written whether or not the AW has arrived) and the W packer (ori_ni_mi_w_pack:
 // W order queue written at AW issue, VC1 packets in AW order, store-and-forward, WLAST
 // mismatch handling, W done of each network write, the local B of a local write after its
-// last beat).
+// last beat). With Axi5 a beat with WPOISON or a failed WDATACHK is stored with a poison flag
+// and its flits leave poisoned; a failed data check also pulses data_chk_o (at the intake).
 // Handshakes: w_valid_i/w_ready_o (registered not-full flag); ord_valid_i/ord_ready_o;
 // inj_valid_o/inj_ready_i; lb_valid_o/lb_ready_i. Latency: as ori_ni_mi_w_pack (the head flit
 // in the cycle the burst is complete, the next head right after the tail).
@@ -11,6 +12,7 @@
 module ori_ni_mi_wpath #(
     parameter  ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
     parameter  bit            Lite      = 1'b0,
+    parameter  bit            Axi5      = 1'b0,
     parameter  type           ni_flit_t = logic,
     localparam int unsigned   TagW      = ori_pkg::TagW,
     localparam int unsigned   DataW     = Cfg.axi_data_w,
@@ -20,7 +22,8 @@ module ori_ni_mi_wpath #(
     localparam int unsigned   LenW      = ori_pkg::AxiLenW,
     localparam int unsigned   RespW     = ori_pkg::AxiRespW,
     localparam int unsigned   EpochW    = ori_pkg::EpochW,
-    localparam int unsigned   SlotW     = ori_pkg::clog2_min1(Cfg.mi_outstanding)
+    localparam int unsigned   SlotW     = ori_pkg::clog2_min1(Cfg.mi_outstanding),
+    localparam int unsigned   PoisW     = ori_pkg::axi_poison_w(Cfg)
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -31,6 +34,8 @@ module ori_ni_mi_wpath #(
     input  logic     [ StrbW-1:0] w_strb_i,
     input  logic                  w_last_i,
     input  logic     [ UserW-1:0] w_user_i,
+    input  logic     [ PoisW-1:0] w_poison_i,    // AXI5 WPOISON
+    input  logic     [ StrbW-1:0] w_datachk_i,   // AXI5 WDATACHK
     // W order queue, written at AW issue
     input  logic                  ord_valid_i,
     output logic                  ord_ready_o,
@@ -58,6 +63,7 @@ module ori_ni_mi_wpath #(
     output logic     [ SlotW-1:0] wdone_slot_o,
     // Event and status
     output logic                  proto_err_o,
+    output logic                  data_chk_o,    // AXI5: a beat taken failed its data check
     output logic                  idle_o         // W buffer empty, no AW waiting for its W
 );
 
@@ -78,10 +84,41 @@ module ori_ni_mi_wpath #(
   logic [   FlitW-1:0] wb_strb_flit;
   logic                wb_empty;
   logic                wpack_idle;
+  logic                wb_pop_poison;
+  logic                w_poison;
+
+  // AXI5 intake check: a beat is poisoned by any WPOISON bit or any failed lane (every lane,
+  // whatever its strobe); the data check failure is an event of its own.
+  if (Axi5) begin : g_w_chk
+    logic [StrbW-1:0] lane_fail;
+    logic             chk_fail;
+
+    ori_byte_parity_chk #(
+        .Width(DataW)
+    ) u_w_chk (
+        .data_i(w_data_i),
+        .chk_i (w_datachk_i),
+        .fail_o(lane_fail),
+        .any_o (chk_fail)
+    );
+
+    logic unused_lane_fail;
+    assign unused_lane_fail = ^lane_fail;
+
+    assign w_poison         = (|w_poison_i) || chk_fail;
+    assign data_chk_o       = w_valid_i && w_ready_o && chk_fail;
+  end else begin : g_no_w_chk
+    assign w_poison   = 1'b0;
+    assign data_chk_o = 1'b0;
+
+    logic unused_w_chk;
+    assign unused_w_chk = (^w_poison_i) ^ (^w_datachk_i);
+  end
 
   ori_ni_mi_wbuf #(
       .Cfg (Cfg),
-      .Lite(Lite)
+      .Lite(Lite),
+      .Axi5(Axi5)
   ) u_wbuf (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -91,11 +128,13 @@ module ori_ni_mi_wpath #(
       .w_strb_i    (w_strb_i),
       .w_last_i    (w_last_i),
       .w_user_i    (w_user_i),
+      .w_poison_i  (w_poison),
       .head_valid_o(wb_head_valid),
       .head_user_o (wb_head_user),
       .head_last_o (wb_head_last),
       .pop_i       (wb_pop),
       .pop_data_o  (wb_pop_data),
+      .pop_poison_o(wb_pop_poison),
       .len_i       (wb_len),
       .complete_o  (wb_complete),
       .partial_o   (wb_partial),
@@ -122,6 +161,7 @@ module ori_ni_mi_wpath #(
       .ord_resp_i     (ord_resp_i),
       .wb_head_valid_i(wb_head_valid),
       .wb_pop_data_i  (wb_pop_data),
+      .wb_pop_poison_i(wb_pop_poison),
       .wb_head_user_i (wb_head_user),
       .wb_head_last_i (wb_head_last),
       .wb_pop_o       (wb_pop),

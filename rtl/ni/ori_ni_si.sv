@@ -72,6 +72,9 @@ module ori_ni_si #(
   // bursts still stream without a bubble behind a zero-wait subordinate.
   localparam int unsigned WQDepth = ori_pkg::MaxBurstBeats + 2;
   localparam int unsigned WFreeW = $clog2(WQDepth + 1);
+  // AXI5 poison and data check (AXI4 only; AXI network interface specification).
+  localparam bit Axi5 = ori_pkg::ep_axi5(Cfg, NodeId) && !Lite;
+  localparam int unsigned AddrChkW = ori_pkg::axi_addrchk_w(Cfg);
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
   `ORI_ASSERT_INIT(NodeIdIsSi, (NodeId < ori_pkg::num_routers(Cfg)) && ori_pkg::is_si(
@@ -103,8 +106,9 @@ module ori_ni_si #(
   } req_t;
 
   typedef struct packed {
-    logic [NodeW-1:0] src;
-    req_t             req;
+    logic [NodeW-1:0]    src;
+    logic [AddrChkW-1:0] addrchk;  // AXI5 AxADDRCHK (read only with Axi5)
+    req_t                req;
   } src_req_t;
 
   typedef struct packed {
@@ -112,7 +116,9 @@ module ori_ni_si #(
     logic [StrbW-1:0] strb;
     logic             last;
     logic [UserW-1:0] user;
-    logic             err;   // on the last beat: the burst had a poisoned or missing part
+    logic             err;     // on the last beat: the burst had a poisoned or missing part
+    logic             poison;  // AXI5 WPOISON of the beat
+    logic [StrbW-1:0] chk;     // AXI5 WDATACHK of the beat
   } w_beat_t;
 
   typedef struct packed {
@@ -131,9 +137,10 @@ module ori_ni_si #(
     logic [EpochW-1:0] epoch;
     logic [RespW-1:0]  resp;
     logic              last;
-    logic [BeatsW-1:0] idx;    // beat index in the burst
+    logic [BeatsW-1:0] idx;     // beat index in the burst
     logic [UserW-1:0]  user;
     logic [DataW-1:0]  data;
+    logic              poison;  // AXI5: RPOISON or a failed RDATACHK
   } r_beat_t;
 
   typedef struct packed {
@@ -220,6 +227,8 @@ module ori_ni_si #(
   logic                  desc_ready;
   r_desc_t               desc;
   logic     [ DataW-1:0] rbuf_data;
+  logic                  rbuf_poison;
+  logic                  r_data_chk;
   logic                  rbuf_pop;
   logic                  rbuf_empty;
   logic                  pack_idle;
@@ -247,7 +256,8 @@ module ori_ni_si #(
       .Cfg      (Cfg),
       .ni_flit_t(ni_flit_t),
       .req_t    (req_t),
-      .src_req_t(src_req_t)
+      .src_req_t(src_req_t),
+      .Axi5     (Axi5)
   ) u_req_unpack (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -267,7 +277,8 @@ module ori_ni_si #(
   ori_ni_si_wstore #(
       .Cfg      (Cfg),
       .req_t    (req_t),
-      .src_req_t(src_req_t)
+      .src_req_t(src_req_t),
+      .Axi5     (Axi5)
   ) u_wstore (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -308,7 +319,8 @@ module ori_ni_si #(
       .Cfg      (Cfg),
       .ni_flit_t(ni_flit_t),
       .w_beat_t (w_beat_t),
-      .WQDepth  (WQDepth)
+      .WQDepth  (WQDepth),
+      .Axi5     (Axi5)
   ) u_w_unpack (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -358,7 +370,8 @@ module ori_ni_si #(
       .axi_rsp_t(axi_rsp_t),
       .src_req_t(src_req_t),
       .w_beat_t (w_beat_t),
-      .WQDepth  (WQDepth)
+      .WQDepth  (WQDepth),
+      .Axi5     (Axi5)
   ) u_issue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -415,7 +428,8 @@ module ori_ni_si #(
       .Cfg      (Cfg),
       .axi_rsp_t(axi_rsp_t),
       .src_req_t(src_req_t),
-      .r_beat_t (r_beat_t)
+      .r_beat_t (r_beat_t),
+      .Axi5     (Axi5)
   ) u_rtrack (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -432,6 +446,7 @@ module ori_ni_si #(
       .beat_valid_o(rbeat_valid),
       .beat_ready_i(rbeat_ready),
       .beat_o      (rbeat),
+      .data_chk_o  (r_data_chk),
       .run_i       (rbuf_run),
       .beat_same_o (rbeat_same),
       .tick_i      (timeout_tick_i),
@@ -446,21 +461,23 @@ module ori_ni_si #(
   ori_ni_si_rbuf #(
       .Cfg     (Cfg),
       .r_beat_t(r_beat_t),
-      .r_desc_t(r_desc_t)
+      .r_desc_t(r_desc_t),
+      .Axi5    (Axi5)
   ) u_rbuf (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .beat_valid_i(rbeat_valid),
-      .beat_ready_o(rbeat_ready),
-      .beat_i      (rbeat),
-      .run_o       (rbuf_run),
-      .beat_same_i (rbeat_same),
-      .desc_valid_o(desc_valid),
-      .desc_ready_i(desc_ready),
-      .desc_o      (desc),
-      .beat_data_o (rbuf_data),
-      .beat_pop_i  (rbuf_pop),
-      .empty_o     (rbuf_empty)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .beat_valid_i (rbeat_valid),
+      .beat_ready_o (rbeat_ready),
+      .beat_i       (rbeat),
+      .run_o        (rbuf_run),
+      .beat_same_i  (rbeat_same),
+      .desc_valid_o (desc_valid),
+      .desc_ready_i (desc_ready),
+      .desc_o       (desc),
+      .beat_data_o  (rbuf_data),
+      .beat_poison_o(rbuf_poison),
+      .beat_pop_i   (rbuf_pop),
+      .empty_o      (rbuf_empty)
   );
 
   always_comb begin : core_req_build
@@ -478,20 +495,21 @@ module ori_ni_si #(
       .b_rsp_t  (b_rsp_t),
       .r_desc_t (r_desc_t)
   ) u_rsp_pack (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .b_valid_i   (b_valid),
-      .b_ready_o   (b_pack_ready),
-      .b_i         (b_rsp),
-      .desc_valid_i(desc_valid),
-      .desc_ready_o(desc_ready),
-      .desc_i      (desc),
-      .beat_data_i (rbuf_data),
-      .beat_pop_o  (rbuf_pop),
-      .inj_valid_o (inj_valid_o[RspVc]),
-      .inj_ready_i (inj_ready_i[RspVc]),
-      .inj_flit_o  (inj_flit_o[RspVc]),
-      .idle_o      (pack_idle)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .b_valid_i    (b_valid),
+      .b_ready_o    (b_pack_ready),
+      .b_i          (b_rsp),
+      .desc_valid_i (desc_valid),
+      .desc_ready_o (desc_ready),
+      .desc_i       (desc),
+      .beat_data_i  (rbuf_data),
+      .beat_poison_i(rbuf_poison),
+      .beat_pop_o   (rbuf_pop),
+      .inj_valid_o  (inj_valid_o[RspVc]),
+      .inj_ready_i  (inj_ready_i[RspVc]),
+      .inj_flit_o   (inj_flit_o[RspVc]),
+      .idle_o       (pack_idle)
   );
 
   // The SI injects only responses and takes no responses. A VC0 flit cannot reach an SI in a
@@ -555,6 +573,7 @@ module ori_ni_si #(
       .answer_i      ({rd_answer, wr_answer}),
       .discard_i     ({rsp_discard, w_discard, aw_retire, req_discard || aw_push_drop}),
       .poison_rsp_i  (w_poison),
+      .data_chk_i    (r_data_chk),
       .blocked_o     (blocked),
       .fenced_o      (fenced),
       .stat_o        (stat_o),

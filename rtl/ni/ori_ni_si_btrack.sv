@@ -361,7 +361,8 @@ module ori_ni_si_btrack #(
 
   logic unused_rsp;
   assign unused_rsp = ^{axi_rsp_i.aw_ready, axi_rsp_i.ar_ready, axi_rsp_i.w_ready, axi_rsp_i.r,
-                        axi_rsp_i.r_valid, alloc_aw_i.req};
+                        axi_rsp_i.r_valid, alloc_aw_i.req,
+                        alloc_aw_i.addrchk};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

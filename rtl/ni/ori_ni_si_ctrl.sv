@@ -27,6 +27,7 @@ module ori_ni_si_ctrl (
     // Event sources
     input  logic              [3:0] discard_i,
     input  logic                    poison_rsp_i,
+    input  logic                    data_chk_i,      // AXI5: an R beat failed its RDATACHK
     // State
     output logic                    blocked_o,
     output logic                    fenced_o,
@@ -105,6 +106,7 @@ module ori_ni_si_ctrl (
     evt_d.discard      = (disc_sum != '0);
     evt_d.poison_rsp   = poison_rsp_i;
     evt_d.sub_timeout  = fence_set;
+    evt_d.data_chk     = data_chk_i;
     stat_d.quiesce_req = req_q;
     stat_d.quiesce_ack = ack_q;
     stat_d.fenced      = fenced_q;

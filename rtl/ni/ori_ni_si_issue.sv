@@ -25,6 +25,8 @@ module ori_ni_si_issue #(
     // queued when the next head arrives behind a zero-wait subordinate, so bursts stream
     // without a bubble
     parameter  int unsigned   WQDepth   = ori_pkg::MaxBurstBeats + 2,
+    // AXI5: AxADDRCHK, WPOISON and WDATACHK as carried with the request and the beat (else 0)
+    parameter  bit            Axi5      = 1'b0,
     localparam int unsigned   WFreeW    = $clog2(WQDepth + 1)
 ) (
     input  logic                  clk_i,
@@ -85,6 +87,8 @@ module ori_ni_si_issue #(
     ax.prot  = r.req.prot;
     ax.qos   = r.req.qos;
     ax.user  = r.req.user;
+    // Generated at the request unpacker from the checked request (AXI5).
+    if (Axi5) ax.addrchk = r.addrchk;
     return ax;
   endfunction
 
@@ -174,6 +178,10 @@ module ori_ni_si_issue #(
     axi_req_o.w.strb   = wq_data.strb;
     axi_req_o.w.last   = wq_data.last;
     axi_req_o.w.user   = wq_data.user;
+    if (Axi5) begin
+      axi_req_o.w.poison  = {$bits(axi_req_o.w.poison) {wq_data.poison}};
+      axi_req_o.w.datachk = wq_data.chk;
+    end
     // AR
     axi_req_o.ar_valid = arq_valid && !flush_i;
     axi_req_o.ar       = ax_from_req(arq_data);

@@ -14,6 +14,8 @@
 // before its first flit (beat_pop_i): the beat queue is an ori_tech_ram_2p (register-file
 // macros where the wrapper's rule puts them) read at the pop, and beat_data_o is the data of
 // the beat popped in the previous cycle, held until the next pop.
+// With Axi5 each beat also stores its poison flag (RPOISON or a failed RDATACHK) as one more
+// RAM bit, read with the data (beat_poison_o); without it beat_poison_o is 0.
 // Latency: the last beat of a run accepted in t -> descriptor valid in t+1.
 `include "ori_assert.svh"
 
@@ -21,6 +23,7 @@ module ori_ni_si_rbuf #(
     parameter  ori_pkg::cfg_t Cfg      = ori_cfg_pkg::EdgeCfg,
     parameter  type           r_beat_t = logic,
     parameter  type           r_desc_t = logic,
+    parameter  bit            Axi5     = 1'b0,
     localparam int unsigned   DataW    = Cfg.axi_data_w
 ) (
     input  logic                clk_i,
@@ -38,6 +41,7 @@ module ori_ni_si_rbuf #(
     input  logic                desc_ready_i,
     output r_desc_t             desc_o,
     output logic    [DataW-1:0] beat_data_o,
+    output logic                beat_poison_o,  // AXI5: the popped beat is poisoned
     input  logic                beat_pop_i,
     // Nothing buffered, no run open (for idle_o)
     output logic                empty_o
@@ -207,18 +211,38 @@ module ori_ni_si_rbuf #(
     end
   end
 
-  ori_tech_ram_2p #(
-      .Width(DataW),
-      .Depth(BeatDepth)
-  ) u_beat_queue (
-      .clk_i    (clk_i),
-      .wr_en_i  (r_fire),
-      .wr_addr_i(beat_wr_ptr_q),
-      .wr_data_i(beat_i.data),
-      .rd_en_i  (beat_pop_i),
-      .rd_addr_i(beat_rd_ptr_q),
-      .rd_data_o(beat_data_o)
-  );
+  if (Axi5) begin : g_beat_poison
+    ori_tech_ram_2p #(
+        .Width(DataW + 1),
+        .Depth(BeatDepth)
+    ) u_beat_queue (
+        .clk_i    (clk_i),
+        .wr_en_i  (r_fire),
+        .wr_addr_i(beat_wr_ptr_q),
+        .wr_data_i({beat_i.poison, beat_i.data}),
+        .rd_en_i  (beat_pop_i),
+        .rd_addr_i(beat_rd_ptr_q),
+        .rd_data_o({beat_poison_o, beat_data_o})
+    );
+  end else begin : g_beat
+    ori_tech_ram_2p #(
+        .Width(DataW),
+        .Depth(BeatDepth)
+    ) u_beat_queue (
+        .clk_i    (clk_i),
+        .wr_en_i  (r_fire),
+        .wr_addr_i(beat_wr_ptr_q),
+        .wr_data_i(beat_i.data),
+        .rd_en_i  (beat_pop_i),
+        .rd_addr_i(beat_rd_ptr_q),
+        .rd_data_o(beat_data_o)
+    );
+
+    assign beat_poison_o = 1'b0;
+
+    logic unused_poison;
+    assign unused_poison = beat_i.poison;
+  end
 
   logic [$clog2(DescDepth+1)-1:0] unused_desc_queue_level;
 

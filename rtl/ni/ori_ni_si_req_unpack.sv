@@ -17,7 +17,8 @@ module ori_ni_si_req_unpack #(
     parameter ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
     parameter type           ni_flit_t = logic,
     parameter type           req_t     = logic,
-    parameter type           src_req_t = logic
+    parameter type           src_req_t = logic,
+    parameter bit            Axi5      = 1'b0                   // AXI5: AxADDRCHK generated here
 ) (
     input  logic     clk_i,
     input  logic     rst_ni,
@@ -75,21 +76,36 @@ module ori_ni_si_req_unpack #(
     end
   end
 
-  assign pkt         = req_t'(pkt_bits[ReqW-1:0]);
+  assign pkt        = req_t'(pkt_bits[ReqW-1:0]);
   // Short or long packet, or a poisoned flit: the request is not trusted.
-  assign pkt_bad     = poison_acc || (idx != LastIdx);
+  assign pkt_bad    = poison_acc || (idx != LastIdx);
 
   // ------------------------------------------------------------------------------------------
   // Handshake: only a complete AR waits (for the issue queue).
   // ------------------------------------------------------------------------------------------
-  assign done        = ej_valid_i && ej_flit_i.tail;
-  assign ej_ready_o  = !(ej_flit_i.tail && pkt.is_ar && !pkt_bad) || ar_ready_i;
-  assign take        = ej_valid_i && ej_ready_o;
+  assign done       = ej_valid_i && ej_flit_i.tail;
+  assign ej_ready_o = !(ej_flit_i.tail && pkt.is_ar && !pkt_bad) || ar_ready_i;
+  assign take       = ej_valid_i && ej_ready_o;
+
+  // AXI5 AxADDRCHK from the request's address as the flit port delivered it (after its SECDED
+  // check), carried with the request to the AXI port.
+  logic [$bits(ar_o.addrchk)-1:0] addrchk;
+
+  if (Axi5) begin : g_addrchk
+    ori_byte_parity_gen #(
+        .Width(Cfg.axi_addr_w)
+    ) u_addrchk (
+        .data_i(pkt.addr),
+        .chk_o (addrchk)
+    );
+  end else begin : g_no_addrchk
+    assign addrchk = '0;
+  end
 
   assign ar_valid_o  = done && pkt.is_ar && !pkt_bad;
-  assign ar_o        = '{src: ej_flit_i.node, req: pkt};
+  assign ar_o        = '{src: ej_flit_i.node, addrchk: addrchk, req: pkt};
   assign aw_valid_o  = done && !pkt.is_ar;
-  assign aw_o        = '{src: ej_flit_i.node, req: pkt};
+  assign aw_o        = '{src: ej_flit_i.node, addrchk: addrchk, req: pkt};
   assign aw_marker_o = pkt_bad;
   assign discard_o   = done && pkt_bad;
 

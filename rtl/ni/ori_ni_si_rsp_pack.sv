@@ -28,7 +28,8 @@ module ori_ni_si_rsp_pack #(
     input  logic                 desc_valid_i,
     output logic                 desc_ready_o,
     input  r_desc_t              desc_i,
-    input  logic     [DataW-1:0] beat_data_i,   // data of the beat popped last
+    input  logic     [DataW-1:0] beat_data_i,    // data of the beat popped last
+    input  logic                 beat_poison_i,  // that beat is poisoned (AXI5)
     output logic                 beat_pop_o,
     // VC0 injection
     output logic                 inj_valid_o,
@@ -163,6 +164,8 @@ module ori_ni_si_rsp_pack #(
       inj_flit_o.tail    = tail;
       inj_flit_o.node    = desc_i.src;
       inj_flit_o.payload = beat_parts[part_q];
+      // Every flit of a poisoned beat carries the poison (AXI5; 0 otherwise).
+      inj_flit_o.poison  = beat_poison_i;
     end
   end
 

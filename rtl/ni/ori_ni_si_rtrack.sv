@@ -25,6 +25,7 @@ module ori_ni_si_rtrack #(
     parameter  type           axi_rsp_t = logic,
     parameter  type           src_req_t = logic,
     parameter  type           r_beat_t  = logic,
+    parameter  bit            Axi5      = 1'b0,                  // AXI5 RPOISON, RDATACHK
     localparam int unsigned   TimeoutW  = ori_pkg::TimeoutW
 ) (
     input  logic                    clk_i,
@@ -47,6 +48,7 @@ module ori_ni_si_rtrack #(
     output logic                    beat_valid_o,
     input  logic                    beat_ready_i,
     output r_beat_t                 beat_o,
+    output logic                    data_chk_o,    // AXI5: a beat taken failed its RDATACHK
     // Open run of the R buffer, and whether beat_o belongs to it
     input  r_beat_t                 run_i,
     output logic                    beat_same_o,
@@ -188,24 +190,49 @@ module ori_ni_si_rtrack #(
   assign sub_push  = sub_offer && beat_ready_i;
   assign r_ready_o = fenced_i || !hit_any || (!hit_own && beat_ready_i);
 
+  logic r_chk_fail;
+
   always_comb begin : sub_beat_build
-    sub_beat       = '0;
-    sub_beat.src   = r_key[KeyW-1:TagW];
-    sub_beat.tag   = r_key[TagW-1:0];
-    sub_beat.slot  = hit_slot;
-    sub_beat.epoch = hit_epoch;
-    sub_beat.resp  = axi_rsp_i.r.resp;
-    sub_beat.last  = sub_last;
-    sub_beat.idx   = hit_cnt;
-    sub_beat.user  = axi_rsp_i.r.user;
-    sub_beat.data  = axi_rsp_i.r.data;
+    sub_beat        = '0;
+    sub_beat.src    = r_key[KeyW-1:TagW];
+    sub_beat.tag    = r_key[TagW-1:0];
+    sub_beat.slot   = hit_slot;
+    sub_beat.epoch  = hit_epoch;
+    sub_beat.resp   = axi_rsp_i.r.resp;
+    sub_beat.last   = sub_last;
+    sub_beat.idx    = hit_cnt;
+    sub_beat.user   = axi_rsp_i.r.user;
+    sub_beat.data   = axi_rsp_i.r.data;
+    sub_beat.poison = Axi5 && ((|axi_rsp_i.r.poison) || r_chk_fail);
   end
+
+  // AXI5: the subordinate's beat is checked as it is taken; a failed lane poisons it and is
+  // an event. The SI's own beats and dropped beats are not checked.
+  if (Axi5) begin : g_r_chk
+    logic [$bits(axi_rsp_i.r.datachk)-1:0] lane_fail;
+
+    ori_byte_parity_chk #(
+        .Width(Cfg.axi_data_w)
+    ) u_r_chk (
+        .data_i(axi_rsp_i.r.data),
+        .chk_i (axi_rsp_i.r.datachk),
+        .fail_o(lane_fail),
+        .any_o (r_chk_fail)
+    );
+
+    logic unused_lane_fail;
+    assign unused_lane_fail = ^lane_fail;
+  end else begin : g_no_r_chk
+    assign r_chk_fail = 1'b0;
+  end
+
+  assign data_chk_o = sub_push && r_chk_fail;
 
   // ------------------------------------------------------------------------------------------
   // SI answers: one read at a time, its remaining beats
   // ------------------------------------------------------------------------------------------
-  assign ans_cand = valid_q & own_q & oldest;
-  assign ans_load = !ans_valid_q && (|ans_cand);
+  assign ans_cand   = valid_q & own_q & oldest;
+  assign ans_load   = !ans_valid_q && (|ans_cand);
 
   always_comb begin : ans_find
     logic below;
@@ -354,11 +381,14 @@ module ori_ni_si_rtrack #(
   assign idle_o   = (valid_q == '0) && !ans_valid_q;
 
   logic unused_run;
-  assign unused_run = ^{run_i.last, run_i.idx, run_i.user, run_i.data};
+  assign unused_run = ^{run_i.last, run_i.idx, run_i.user, run_i.data, run_i.poison};
 
   logic unused_rsp;
   assign unused_rsp = ^{axi_rsp_i.aw_ready, axi_rsp_i.ar_ready, axi_rsp_i.w_ready, axi_rsp_i.b,
-                        axi_rsp_i.b_valid, ar_i.req, axi_rsp_i.r.poison, axi_rsp_i.r.datachk};
+                        axi_rsp_i.b_valid, ar_i.req};
+  // Without Axi5 the subordinate's AXI5 fields are ignored.
+  logic unused_r_axi5;
+  assign unused_r_axi5 = Axi5 ? 1'b0 : ^{axi_rsp_i.r.poison, axi_rsp_i.r.datachk};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

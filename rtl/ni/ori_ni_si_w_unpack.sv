@@ -14,6 +14,9 @@
 // Errors: a poisoned part or strobe flit zeroes its strobes, a poisoned head every strobe; an
 // early tail leads to Fill; flits after the last beat are drained. Each sets err on the last
 // beat (B SLVERR) and pulses poison_o; a drained W packet or a retired entry pulses discard_o.
+// AXI5 (Axi5): a poisoned data flit poisons its beat (beat_o.poison) instead of zeroing its
+// strobes, and needs no SLVERR; beat_o.chk is the beat's WDATACHK, from the checked payload
+// (zero data for a fill beat). A poisoned head or strobe flit is handled as without AXI5.
 // Latency: head taken in t, AW from the store in t+1, first beat on beat_o in t+1.
 `include "ori_assert.svh"
 
@@ -22,6 +25,7 @@ module ori_ni_si_w_unpack #(
     parameter  type           ni_flit_t = logic,
     parameter  type           w_beat_t  = logic,
     parameter  int unsigned   WQDepth   = ori_pkg::MaxBurstBeats + 2,  // W queue entries
+    parameter  bit            Axi5      = 1'b0,                        // AXI5 WPOISON, WDATACHK
     localparam int unsigned   NodeW     = ori_pkg::node_w(Cfg),
     localparam int unsigned   BeatsW    = ori_pkg::BeatsW,
     localparam int unsigned   SlotW     = ori_pkg::SlotW,
@@ -303,19 +307,38 @@ module ori_ni_si_w_unpack #(
     end
   end
 
-  assign beat_bad = zero_strb_q || part_poison_q || ej_flit_i.poison;
+  // A poisoned data part: without AXI5 the beat is written with WSTRB 0 (SLVERR); with it the
+  // beat keeps its strobes and goes out with WPOISON.
+  logic                         data_poison;
+  logic [$bits(beat_o.chk)-1:0] beat_chk;
+
+  assign data_poison = part_poison_q || ej_flit_i.poison;
+  assign beat_bad    = zero_strb_q || (data_poison && !Axi5);
+
+  if (Axi5) begin : g_w_chk
+    ori_byte_parity_gen #(
+        .Width(Cfg.axi_data_w)
+    ) u_w_chk (
+        .data_i((state_q == StData) ? beat_data : '0),
+        .chk_o (beat_chk)
+    );
+  end else begin : g_no_w_chk
+    assign beat_chk = '0;
+  end
 
   always_comb begin : beat_build
     beat_offer  = 1'b0;
     beat_o      = '0;
     beat_o.user = user_q;
     beat_o.last = last_beat;
+    beat_o.chk  = beat_chk;
     if (state_q == StData) begin
-      beat_offer  = ej_valid_i && last_part;
-      beat_o.data = beat_data;
-      beat_o.strb = beat_bad ? '0 : (partial_q ? strb_flat[beat_cnt_q*StrbW+:StrbW] : '1);
+      beat_o.poison = Axi5 && data_poison;
+      beat_offer    = ej_valid_i && last_part;
+      beat_o.data   = beat_data;
+      beat_o.strb   = beat_bad ? '0 : (partial_q ? strb_flat[beat_cnt_q*StrbW+:StrbW] : '1);
       // Last beat: an earlier error, this beat's poison, or flits left after it.
-      beat_o.err  = err_q || beat_bad || !ej_flit_i.tail;
+      beat_o.err    = err_q || beat_bad || !ej_flit_i.tail;
     end else if (state_q == StFill) begin
       beat_offer = 1'b1;
       beat_o.err = 1'b1;
@@ -379,9 +402,9 @@ module ori_ni_si_w_unpack #(
       strb_idx_d = strb_idx_q + 1'b1;
       err_d      = err_q || ej_flit_i.poison || ej_flit_i.tail;
     end else if (state_q == StData && take) begin
-      part_d        = last_part ? '0 : part_q + 1'b1;
+      part_d = last_part ? '0 : part_q + 1'b1;
       part_poison_d = !last_part && (part_poison_q || ej_flit_i.poison);
-      err_d         = err_q || ej_flit_i.poison || (ej_flit_i.tail && !(last_part && last_beat));
+      err_d = err_q || (ej_flit_i.poison && !Axi5) || (ej_flit_i.tail && !(last_part && last_beat));
       if (last_part) beat_cnt_d = beat_cnt_q + 1'b1;
     end else if (state_q == StFill && beat_go) begin
       beat_cnt_d = beat_cnt_q + 1'b1;

@@ -18,13 +18,14 @@
 `include "ori_assert.svh"
 
 module ori_ni_si_wstore #(
-    parameter  ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
-    parameter  type           req_t     = logic,
-    parameter  type           src_req_t = logic,
-    localparam int unsigned   NodeW     = ori_pkg::node_w(Cfg),
-    localparam int unsigned   BeatsW    = ori_pkg::BeatsW,
-    localparam int unsigned   SlotW     = ori_pkg::SlotW,
-    localparam int unsigned   EpochW    = ori_pkg::EpochW
+    parameter ori_pkg::cfg_t Cfg = ori_cfg_pkg::EdgeCfg,
+    parameter type req_t = logic,
+    parameter type src_req_t = logic,
+    parameter bit Axi5 = 1'b0,  // AXI5: the AW's AxADDRCHK is stored with it
+    localparam int unsigned NodeW = ori_pkg::node_w(Cfg),
+    localparam int unsigned BeatsW = ori_pkg::BeatsW,
+    localparam int unsigned SlotW = ori_pkg::SlotW,
+    localparam int unsigned EpochW = ori_pkg::EpochW
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -114,44 +115,46 @@ module ori_ni_si_wstore #(
   `ORI_ASSERT_INIT(WordsAddressable, Words <= (1 << AddrW))
 
   // Write stage
-  logic                                           ws_valid_q;
-  logic                                           ws_marker_q;
-  logic [ SrcIdxW-1:0]                            ws_idx_q;
-  req_t                                           ws_req_q;
-  logic [SlotIdxW-1:0]                            ws_slot;
-  logic                                           ws_store;  // an AW is written this cycle
-  logic                                           push_ok;
+  logic ws_valid_q;
+  logic ws_marker_q;
+  logic [SrcIdxW-1:0] ws_idx_q;
+  req_t ws_req_q;
+  logic [$bits(push_data_i.addrchk)-1:0] ws_chk_q;
+  logic [$bits(push_data_i.addrchk)-1:0] rd_chk;
+  logic [SlotIdxW-1:0] ws_slot;
+  logic ws_store;  // an AW is written this cycle
+  logic push_ok;
   // Side flops
-  logic [  NumSrc-1:0][SlotsPow2-1:0]             sv_d;
-  logic [  NumSrc-1:0][SlotsPow2-1:0]             sv_q;
-  logic [  NumSrc-1:0][SlotsPow2-1:0][EpochW-1:0] se_q;
-  logic [  NumSrc-1:0][SlotsPow2-1:0][BeatsW-1:0] sl_q;
+  logic [NumSrc-1:0][SlotsPow2-1:0] sv_d;
+  logic [NumSrc-1:0][SlotsPow2-1:0] sv_q;
+  logic [NumSrc-1:0][SlotsPow2-1:0][EpochW-1:0] se_q;
+  logic [NumSrc-1:0][SlotsPow2-1:0][BeatsW-1:0] sl_q;
   // Order FIFOs
-  ord_t [  NumSrc-1:0][ OrdDepth-1:0]             ord_q;
-  logic [  NumSrc-1:0][  OrdPtrW-1:0]             ord_wr_d;
-  logic [  NumSrc-1:0][  OrdPtrW-1:0]             ord_wr_q;
-  logic [  NumSrc-1:0][  OrdPtrW-1:0]             ord_rd_d;
-  logic [  NumSrc-1:0][  OrdPtrW-1:0]             ord_rd_q;
-  logic [  NumSrc-1:0][  OrdCntW-1:0]             ord_cnt_d;
-  logic [  NumSrc-1:0][  OrdCntW-1:0]             ord_cnt_q;
-  ord_t [  NumSrc-1:0]                            front;
-  logic [  NumSrc-1:0]                            front_valid;
-  logic [  NumSrc-1:0]                            front_cur;
-  logic [  NumSrc-1:0]                            front_stale;
-  logic [  NumSrc-1:0]                            ord_push;
-  logic [  NumSrc-1:0]                            ord_pop;
-  ord_t                                           ws_ord;
+  ord_t [NumSrc-1:0][OrdDepth-1:0] ord_q;
+  logic [NumSrc-1:0][OrdPtrW-1:0] ord_wr_d;
+  logic [NumSrc-1:0][OrdPtrW-1:0] ord_wr_q;
+  logic [NumSrc-1:0][OrdPtrW-1:0] ord_rd_d;
+  logic [NumSrc-1:0][OrdPtrW-1:0] ord_rd_q;
+  logic [NumSrc-1:0][OrdCntW-1:0] ord_cnt_d;
+  logic [NumSrc-1:0][OrdCntW-1:0] ord_cnt_q;
+  ord_t [NumSrc-1:0] front;
+  logic [NumSrc-1:0] front_valid;
+  logic [NumSrc-1:0] front_cur;
+  logic [NumSrc-1:0] front_stale;
+  logic [NumSrc-1:0] ord_push;
+  logic [NumSrc-1:0] ord_pop;
+  ord_t ws_ord;
   // Query
-  logic [ SrcIdxW-1:0]                            q_idx;
-  logic [SlotIdxW-1:0]                            q_slot;
-  logic [SlotIdxW-1:0]                            c_slot;
+  logic [SrcIdxW-1:0] q_idx;
+  logic [SlotIdxW-1:0] q_slot;
+  logic [SlotIdxW-1:0] c_slot;
   // RAM
-  logic [   AddrW-1:0]                            wr_addr;
-  logic [   AddrW-1:0]                            rd_addr;
-  req_t                                           rd_data;
-  logic                                           out_valid_q;
-  logic                                           out_own_q;
-  logic [   NodeW-1:0]                            out_src_q;
+  logic [AddrW-1:0] wr_addr;
+  logic [AddrW-1:0] rd_addr;
+  req_t rd_data;
+  logic out_valid_q;
+  logic out_own_q;
+  logic [NodeW-1:0] out_src_q;
 
   // ------------------------------------------------------------------------------------------
   // Push and write stage
@@ -174,6 +177,7 @@ module ori_ni_si_wstore #(
       ws_marker_q <= push_marker_i;
       ws_idx_q    <= SrcIdx[push_data_i.src];
       ws_req_q    <= push_data_i.req;
+      ws_chk_q    <= push_data_i.addrchk;
     end
   end
 
@@ -286,18 +290,39 @@ module ori_ni_si_wstore #(
   assign rd_addr = {q_idx, c_slot};
 
   // The wrapper chooses register-file macros or flops (both read one cycle after rd_en_i).
-  ori_tech_ram_2p #(
-      .Width(ReqW),
-      .Depth(Words)
-  ) u_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (ws_store),
-      .wr_addr_i(wr_addr),
-      .wr_data_i(ws_req_q),
-      .rd_en_i  (consume_i),
-      .rd_addr_i(rd_addr),
-      .rd_data_o(rd_data)
-  );
+  // With Axi5 each word also holds the AW's AxADDRCHK, so the store is covered by parity.
+  if (Axi5) begin : g_ram_chk
+    ori_tech_ram_2p #(
+        .Width(ReqW + $bits(ws_chk_q)),
+        .Depth(Words)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .wr_en_i  (ws_store),
+        .wr_addr_i(wr_addr),
+        .wr_data_i({ws_chk_q, ws_req_q}),
+        .rd_en_i  (consume_i),
+        .rd_addr_i(rd_addr),
+        .rd_data_o({rd_chk, rd_data})
+    );
+  end else begin : g_ram
+    ori_tech_ram_2p #(
+        .Width(ReqW),
+        .Depth(Words)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .wr_en_i  (ws_store),
+        .wr_addr_i(wr_addr),
+        .wr_data_i(ws_req_q),
+        .rd_en_i  (consume_i),
+        .rd_addr_i(rd_addr),
+        .rd_data_o(rd_data)
+    );
+
+    assign rd_chk = '0;
+
+    logic unused_ws_chk;
+    assign unused_ws_chk = ^ws_chk_q;
+  end
 
   // ------------------------------------------------------------------------------------------
   // Output: the consumed AW in the cycle after the consume
@@ -318,7 +343,7 @@ module ori_ni_si_wstore #(
   end
 
   assign aw_valid_o = out_valid_q;
-  assign aw_o       = '{src: out_src_q, req: rd_data};
+  assign aw_o       = '{src: out_src_q, addrchk: rd_chk, req: rd_data};
   assign aw_own_o   = out_own_q;
 
   // ------------------------------------------------------------------------------------------

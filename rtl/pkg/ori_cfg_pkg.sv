@@ -1,11 +1,13 @@
 // ori_cfg_pkg: the shipped configurations of Oriole-NoC.
 //   EdgeCfg / EdgeYxCfg: edge-compute fabric, 4x4 mesh, XY or YX dimension-order routing,
 //     64-bit flits and AXI data, MIs at routers 0-7, SIs at routers 8-15 (12 and 13 AXI4-Lite),
-//     the link layer with retry on every link (link document).
+//     the link layer with retry on every link (link document), the AXI5 poison and data check
+//     on every AXI4 interface.
 //   HubCfg: sensor-hub fabric, ring 0-1-2-3 bridged (ring 0 SOUTH to router 4 WEST) to a 2x2
 //     mesh 4-7, table-driven up-down routing, 32-bit flits and AXI data, 4-flit VC buffers,
 //     MIs at routers 1, 2 (AXI4) and 5 (AXI4-Lite), SIs at 3 (AXI4-Lite), 6 and 7 (AXI4),
-//     without the link layer (its area is kept for the layout gate, integration guide).
+//     without the link layer (its area is kept for the layout gate, integration guide) and
+//     without the AXI5 extensions.
 // No logic.
 package ori_cfg_pkg;
 
@@ -37,6 +39,18 @@ package ori_cfg_pkg;
     return ep;
   endfunction
 
+  // AXI5 poison and data check on every AXI4 interface of the edge fabric (architecture, "AXI5
+  // poison and data check"); the AXI4-Lite SIs at routers 12 and 13 stay without.
+  function automatic logic [MaxRouters-1:0] edge_axi5();
+    ep_e  [MaxRouters-1:0] ep;
+    logic [MaxRouters-1:0] axi5;
+    ep = edge_ep();
+    for (int unsigned r = 0; r < MaxRouters; r++) begin
+      axi5[r] = (ep[r] == EpMiAxi4) || (ep[r] == EpSiAxi4);
+    end
+    return axi5;
+  endfunction
+
   localparam cfg_t EdgeCfg = '{
       topo: TopoMesh,
       routing: RouteXy,
@@ -57,7 +71,7 @@ package ori_cfg_pkg;
       cdc_depth: 8,
       mi_rbuf_beats: 128,
       link_retry: 1'b1,
-      axi5: '0,
+      axi5: edge_axi5(),
       ep: edge_ep(),
       addr_map: edge_addr_map()
   };
@@ -82,7 +96,7 @@ package ori_cfg_pkg;
       cdc_depth: 8,
       mi_rbuf_beats: 128,
       link_retry: 1'b1,
-      axi5: '0,
+      axi5: edge_axi5(),
       ep: edge_ep(),
       addr_map: edge_addr_map()
   };

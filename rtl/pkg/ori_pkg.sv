@@ -611,6 +611,8 @@ package ori_pkg;
   } axi_burst_e;
 
   typedef struct packed {
+    logic addr_chk;     // MI, AXI5: an AW or AR failed its address check; answered SLVERR
+    logic data_chk;     // AXI5: a W beat (MI) or an R beat (SI) failed its data check
     logic sub_timeout;  // SI: the subordinate did not answer in time; answered SLVERR, fenced
     logic lost_rsp;     // MI: a response proved lost by a younger one of its tag; SLVERR
     logic timeout;      // MI: a transaction timed out and was answered SLVERR

@@ -63,13 +63,21 @@ module ori_err_log #(
   localparam int unsigned BlockLsb = ori_rel_pkg::BlockLsb;
   localparam int unsigned WordLsb = ori_rel_pkg::WordLsb;
   localparam int unsigned DataW = ori_pkg::NodeDataW;
+  // NI event counters: the first NiCntBlock0Words in block BlockNiCnt, the rest (the AXI5
+  // events) in block BlockNiCnt1, built only where the endpoint has the AXI5 extensions.
+  localparam int unsigned NiCnt0 = ori_rel_pkg::NiCntBlock0Words;
+  localparam int unsigned NiCnt1 = NumNiEvt - NiCnt0;
+  localparam bit HasAxi5 = HasNi && ori_pkg::ep_axi5(Cfg, RouterId);
+  localparam logic [NumNiEvt-1:0] NiEvtMask = HasAxi5 ? '1 : NumNiEvt'((1 << NiCnt0) - 1);
 
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
   `ORI_ASSERT_INIT(RouterIdInRange, RouterId < ori_pkg::num_routers(Cfg))
   `ORI_ASSERT_INIT(MiIsNi, !HasMi || HasNi)
   `ORI_ASSERT_INIT(LogPortNiLast, LogPortNi == NumPorts)
   `ORI_ASSERT_INIT(BlockFieldsFit, BlockLsb + BlockW == 10 && WordLsb + WordW == BlockLsb)
-  `ORI_ASSERT_INIT(CntKindsFitBlock, NumKinds <= (1 << WordW) && NumNiEvt <= (1 << WordW))
+  `ORI_ASSERT_INIT(
+      CntKindsFitBlock,
+      NumKinds <= (1 << WordW) && NiCnt0 == (1 << WordW) && NiCnt1 >= 1 && NiCnt1 <= (1 << WordW))
   `ORI_ASSERT_INIT(GroupFitsSummary, RouterId < ori_pkg::MaxRouters)
 
   // ------------------------------------------------------------------------------------------
@@ -158,6 +166,7 @@ module ori_err_log #(
   logic                hit_cap;
   logic                hit_cnt;
   logic                hit_ni_cnt;
+  logic                hit_ni_cnt1;
   logic                hit_inj;
   logic                acc_mapped;
   logic                acc_writable;
@@ -184,13 +193,15 @@ module ori_err_log #(
     hit_cnt = acc_log && (acc_block >= ori_rel_pkg::BlockCnt0) &&
         (acc_block < ori_rel_pkg::BlockCnt0 + BlockW'(NumLogPorts)) &&
         (acc_word < WordW'(NumKinds));
-    // Every word of the block is an NI event counter when there are 1 << WordW of them.
-    hit_ni_cnt = acc_log && (acc_block == ori_rel_pkg::BlockNiCnt) &&
-        ((NumNiEvt == (1 << WordW)) || ((WordW + 1)'(acc_word) < (WordW + 1)'(NumNiEvt)));
+    // Every word of the first NI block is a counter; the second holds the remaining NiCnt1.
+    hit_ni_cnt = acc_log && (acc_block == ori_rel_pkg::BlockNiCnt);
+    hit_ni_cnt1 = acc_log && (acc_block == ori_rel_pkg::BlockNiCnt1) &&
+        ((WordW + 1)'(acc_word) < (WordW + 1)'(NiCnt1));
     hit_inj = acc_log && (acc_block >= ori_rel_pkg::BlockInj0) &&
         (acc_block < ori_rel_pkg::BlockInj0 + BlockW'(NumLogPorts)) &&
         (acc_word < ori_rel_pkg::WordInjPl0 + WordW'(ori_rel_pkg::NumInjPlWords));
-    acc_mapped = hit_status || hit_clear || hit_cap || hit_cnt || hit_ni_cnt || hit_inj;
+    acc_mapped = hit_status || hit_clear || hit_cap || hit_cnt || hit_ni_cnt || hit_ni_cnt1 ||
+        hit_inj;
     acc_writable = hit_status || hit_clear || hit_inj;
   end
 
@@ -230,8 +241,9 @@ module ori_err_log #(
   ori_rel_pkg::cap_t                                           cap;
 
   ori_err_log_cnt #(
-      .PortEn (LogPortEn),
-      .NiEvtEn(HasNi)
+      .PortEn   (LogPortEn),
+      .NiEvtEn  (HasNi),
+      .NiEvtMask(NiEvtMask)
   ) u_cnt (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -333,8 +345,11 @@ module ori_err_log #(
         end
       end
     end
-    for (int unsigned k = 0; k < NumNiEvt; k++) begin
-      if (acc_word == WordW'(k)) ni_cnt_rdata = DataW'(ni_cnt[k]);
+    for (int unsigned k = 0; k < NiCnt0; k++) begin
+      if (hit_ni_cnt && (acc_word == WordW'(k))) ni_cnt_rdata = DataW'(ni_cnt[k]);
+    end
+    for (int unsigned k = 0; k < NiCnt1; k++) begin
+      if (hit_ni_cnt1 && (acc_word == WordW'(k))) ni_cnt_rdata = DataW'(ni_cnt[NiCnt0+k]);
     end
   end
 
@@ -344,7 +359,7 @@ module ori_err_log #(
     if (hit_status) rdata = rdata | status_rdata;
     if (hit_cap) rdata = rdata | cap_rdata;
     if (hit_cnt) rdata = rdata | cnt_rdata;
-    if (hit_ni_cnt) rdata = rdata | ni_cnt_rdata;
+    if (hit_ni_cnt || hit_ni_cnt1) rdata = rdata | ni_cnt_rdata;
     if (hit_inj) rdata = rdata | inj_rdata;
   end
 
@@ -437,8 +452,8 @@ module ori_err_log #(
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  `ORI_ASSERT_ONEHOT0(HitOnehot, {hit_status, hit_clear, hit_cap, hit_cnt, hit_ni_cnt, hit_inj},
-                      clk_i, rst_ni)
+  `ORI_ASSERT_ONEHOT0(HitOnehot, {hit_status, hit_clear, hit_cap, hit_cnt, hit_ni_cnt, hit_ni_cnt1,
+                                  hit_inj}, clk_i, rst_ni)
   `ORI_ASSERT_KNOWN(ReqKnown, node_req_i.req, clk_i, rst_ni)
 
 endmodule

@@ -42,6 +42,8 @@ module ori_err_log_cap #(
   localparam int unsigned LogPortW = ori_rel_pkg::LogPortW;
   // NI event bits that capture: every one except decerr and proto_err.
   localparam ori_pkg::ni_evt_t NiCapMask = '{
+      addr_chk: 1'b1,
+      data_chk: 1'b1,
       sub_timeout: 1'b1,
       lost_rsp: 1'b1,
       timeout: 1'b1,

@@ -17,6 +17,8 @@
 module ori_err_log_cnt #(
     parameter  logic        [ori_rel_pkg::NumLogPorts-1:0] PortEn      = '1,
     parameter  bit                                         NiEvtEn     = 1'b1,
+    // NI event counters built (with NiEvtEn); the others read zero
+    parameter  logic        [   ori_rel_pkg::NumNiEvt-1:0] NiEvtMask   = '1,
     localparam int unsigned                                NumLogPorts = ori_rel_pkg::NumLogPorts,
     localparam int unsigned                                NumKinds    = ori_rel_pkg::NumCntKinds,
     localparam int unsigned                                NumNiEvt    = ori_rel_pkg::NumNiEvt,
@@ -100,25 +102,33 @@ module ori_err_log_cnt #(
     assign ni_evt_bits = ni_evt_i;
 
     for (genvar k = 0; k < NumNiEvt; k++) begin : g_evt
-      logic [CntW-1:0] cnt_q;
-      logic [CntW-1:0] cnt_d;
-      logic            cnt_en;
+      if (NiEvtMask[k]) begin : g_cnt
+        logic [CntW-1:0] cnt_q;
+        logic [CntW-1:0] cnt_d;
+        logic            cnt_en;
 
-      always_comb begin : cnt_next
-        cnt_en = clr_i || ni_evt_bits[k];
-        cnt_d  = clr_i ? CntW'(ni_evt_bits[k]) : sat_add(cnt_q, IncW'(ni_evt_bits[k]));
-      end
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
-        if (!rst_ni) begin
-          cnt_q <= '0;
-        end else if (cnt_en) begin
-          cnt_q <= cnt_d;
+        always_comb begin : cnt_next
+          cnt_en = clr_i || ni_evt_bits[k];
+          cnt_d  = clr_i ? CntW'(ni_evt_bits[k]) : sat_add(cnt_q, IncW'(ni_evt_bits[k]));
         end
-      end
 
-      assign ni_cnt_o[k] = cnt_q;
-      assign ni_sat[k]   = (cnt_q == CntMax);
+        always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
+          if (!rst_ni) begin
+            cnt_q <= '0;
+          end else if (cnt_en) begin
+            cnt_q <= cnt_d;
+          end
+        end
+
+        assign ni_cnt_o[k] = cnt_q;
+        assign ni_sat[k]   = (cnt_q == CntMax);
+      end else begin : g_no_cnt
+        assign ni_cnt_o[k] = '0;
+        assign ni_sat[k]   = 1'b0;
+
+        logic unused_evt;
+        assign unused_evt = ni_evt_bits[k];
+      end
     end
   end else begin : g_no_ni
     assign ni_cnt_o = '0;

@@ -48,6 +48,10 @@ package ori_rel_pkg;
   localparam logic [BlockW-1:0] BlockCnt0 = 5'h11;
   // Block 0x2E0 - 0x2FF: NI event counters, word = ni_evt_t bit.
   localparam logic [BlockW-1:0] BlockNiCnt = 5'h17;
+  // Block 0x3C0 - 0x3DF: NI event counters NiCntBlock0Words and up (the AXI5 events),
+  // word = ni_evt_t bit - NiCntBlock0Words.
+  localparam logic [BlockW-1:0] BlockNiCnt1 = 5'h1E;
+  localparam int unsigned NiCntBlock0Words = 8;
   // Blocks 0x300 - 0x3BF: injection registers, block BlockInj0 + port.
   localparam logic [BlockW-1:0] BlockInj0 = 5'h18;
   localparam logic [WordW-1:0] WordInjCtrl = 3'd0;  // INJ_CTRL

@@ -87,6 +87,10 @@ module ori_noc_ep #(
 
   localparam int unsigned NumClasses = ori_pkg::NumClasses;
   localparam bit Lite = (Kind == ori_pkg::EpMiAxiLite) || (Kind == ori_pkg::EpSiAxiLite);
+  // AXI5 poison and data check at this interface (AXI network interface specification). An
+  // interface without it has its AXI5 outputs tied here, after the clock crossing, so the
+  // crossing's FIFO bits of those fields have no load and synthesis removes them.
+  localparam bit Axi5 = ori_pkg::ep_axi5(Cfg, Router) && !Lite;
 
   `ORI_ASSERT_INIT(HasEndpoint, ori_pkg::is_mi(Kind) || ori_pkg::is_si(Kind))
 
@@ -163,6 +167,8 @@ module ori_noc_ep #(
   // Clock crossing and network interface
   // ------------------------------------------------------------------------------------------
   if (IsMi) begin : g_mi
+    axi_rsp_t cdc_mgr_rsp;  // endpoint side of the crossing, before the AXI5 tie-off
+
     ori_axi_cdc #(
         .Cfg        (Cfg),
         .EpIsManager(1'b1),
@@ -186,10 +192,19 @@ module ori_noc_ep #(
         .noc_qreq_o   (ni_qreq),
         .noc_qack_i   (ni_qack),
         .axi_mgr_req_i(mgr_req_i),
-        .axi_mgr_rsp_o(mgr_rsp_o),
+        .axi_mgr_rsp_o(cdc_mgr_rsp),
         .axi_sub_req_o(noc_axi_req),
         .axi_sub_rsp_i(noc_axi_rsp)
     );
+
+    always_comb begin : mgr_rsp_axi5
+      mgr_rsp_o = cdc_mgr_rsp;
+      if (!Axi5) begin
+        mgr_rsp_o.r.poison  = '0;
+        mgr_rsp_o.r.datachk = '0;
+      end
+    end
+
 
     ori_ni_mi #(
         .Cfg      (Cfg),
@@ -225,6 +240,8 @@ module ori_noc_ep #(
     logic unused_mi;
     assign unused_mi = ^{sub_rsp_i, sub_limit_q, fence_clear_i};
   end else begin : g_si
+    axi_req_t cdc_sub_req;  // endpoint side of the crossing, before the AXI5 tie-off
+
     ori_axi_cdc #(
         .Cfg        (Cfg),
         .EpIsManager(1'b0),
@@ -248,9 +265,20 @@ module ori_noc_ep #(
         .noc_qack_i   (ni_qack),
         .axi_mgr_req_i(noc_axi_req),
         .axi_mgr_rsp_o(noc_axi_rsp),
-        .axi_sub_req_o(sub_req_o),
+        .axi_sub_req_o(cdc_sub_req),
         .axi_sub_rsp_i(sub_rsp_i)
     );
+
+    always_comb begin : sub_req_axi5
+      sub_req_o = cdc_sub_req;
+      if (!Axi5) begin
+        sub_req_o.aw.addrchk = '0;
+        sub_req_o.w.poison   = '0;
+        sub_req_o.w.datachk  = '0;
+        sub_req_o.ar.addrchk = '0;
+      end
+    end
+
 
     ori_ni_si #(
         .Cfg      (Cfg),

@@ -159,7 +159,7 @@ void fake_ni_event(fake_t *f, uint32_t node, uint32_t bits)
     if ((bits >> k) & 1u) count_event(n, &n->ni_cnt[k]);
   }
   /* decerr and proto_err are answers, not faults: they never capture. */
-  cap_bits = bits & 0xFFu & ~(NI_EVT_DECERR | NI_EVT_PROTO_ERR);
+  cap_bits = bits & 0x3FFu & ~(NI_EVT_DECERR | NI_EVT_PROTO_ERR);
   if (cap_bits != 0) capture(n, ORI_NOC_ERR_NI | (ORI_NOC_LOG_PORT_NI << 4), 0, cap_bits);
   if (bits & (NI_EVT_TIMEOUT | NI_EVT_SUB_TIMEOUT)) n->timeout_flag = 1;
 }
@@ -336,6 +336,13 @@ static int access_log(fake_t *f, uint32_t node, uint32_t offset, int write, uint
   if (offset >= ORI_NOC_NI_EVT_CNT_BASE && offset < ORI_NOC_NI_EVT_CNT_BASE + 32u) {
     if (write) return 1;
     *rdata = n->ni_cnt[(offset - ORI_NOC_NI_EVT_CNT_BASE) >> 2];
+    return 0;
+  }
+  /* The AXI5 event counters 8 and 9 (reliability specification, "Error log node"). */
+  if (offset >= ORI_NOC_NI_EVT_CNT1_BASE &&
+      offset < ORI_NOC_NI_EVT_CNT1_BASE + 4u * (ORI_NOC_NI_EVT_KINDS - ORI_NOC_NI_EVT_CNT0_KINDS)) {
+    if (write) return 1;
+    *rdata = n->ni_cnt[ORI_NOC_NI_EVT_CNT0_KINDS + ((offset - ORI_NOC_NI_EVT_CNT1_BASE) >> 2)];
     return 0;
   }
   switch (offset) {

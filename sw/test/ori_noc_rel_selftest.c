@@ -179,7 +179,26 @@ static void test_errlog(void)
   CHECK_EQ(rec.ni_cnt[ORI_NOC_NI_EVT_SUB_TIMEOUT], 1, "sub_timeout counted");
   CHECK_EQ(g_fake.node[7].ni_cnt[ORI_NOC_NI_EVT_DECERR], 0, "NI counters cleared");
   CHECK_EQ(g_fake.node[7].timeout_flag, 0, "timeout flag cleared");
-  CHECK_EQ(ori_noc_ni_evt_count(&g_noc, 7, 8, &v), ORI_NOC_EINVAL, "NI event 8");
+  CHECK_EQ(ori_noc_ni_evt_count(&g_noc, 7, ORI_NOC_NI_EVT_KINDS, &v), ORI_NOC_EINVAL,
+           "NI event out of range");
+  /* The AXI5 events: counted at 0x3C0 and 0x3C4, capture as kind 7 with bits 8 and 9. */
+  fake_ni_event(&g_fake, 7, (1u << ORI_NOC_NI_EVT_DATA_CHK) | (1u << ORI_NOC_NI_EVT_ADDR_CHK));
+  fake_ni_event(&g_fake, 7, 1u << ORI_NOC_NI_EVT_DATA_CHK);
+  CHECK_EQ(ori_noc_ni_evt_count(&g_noc, 7, ORI_NOC_NI_EVT_DATA_CHK, &v), ORI_NOC_OK,
+           "data_chk count read");
+  CHECK_EQ(v, 2, "data_chk counted twice");
+  CHECK_EQ(ori_noc_ni_evt_count(&g_noc, 7, ORI_NOC_NI_EVT_ADDR_CHK, &v), ORI_NOC_OK,
+           "addr_chk count read");
+  CHECK_EQ(v, 1, "addr_chk counted once");
+  CHECK_EQ(ORI_NOC_NI_EVT_CNT_OFF(ORI_NOC_NI_EVT_ADDR_CHK), 0x3C4u, "addr_chk offset");
+  CHECK_EQ(ori_noc_errlog_read(&g_noc, 7, ORI_NOC_LOG_COUNTERS | ORI_NOC_LOG_CLEAR_COUNTERS,
+                               &rec),
+           ORI_NOC_OK, "errlog read of an AXI5 event");
+  CHECK_EQ(rec.kind, ORI_NOC_ERR_NI, "AXI5 capture kind 7");
+  CHECK_EQ(rec.ni_evt, (1u << ORI_NOC_NI_EVT_DATA_CHK) | (1u << ORI_NOC_NI_EVT_ADDR_CHK),
+           "AXI5 capture bits");
+  CHECK_EQ(rec.ni_cnt[ORI_NOC_NI_EVT_DATA_CHK], 2, "data_chk in the record");
+  CHECK_EQ(rec.ni_cnt[ORI_NOC_NI_EVT_ADDR_CHK], 1, "addr_chk in the record");
   fake_ni_event(&g_fake, 7, 1u << ORI_NOC_NI_EVT_LOST_RSP);
   CHECK_EQ(ori_noc_ni_evt_count(&g_noc, 7, ORI_NOC_NI_EVT_LOST_RSP, &v), ORI_NOC_OK,
            "NI event count");
