@@ -16,6 +16,9 @@ class ori_top_cfg;
   int unsigned si_ep[MaxPorts];
   bit mi_lite[MaxPorts];
   bit si_lite[MaxPorts];
+  // AXI5 poison and data check at MI m and SI s (reference model's endpoint choice)
+  bit mi_axi5[MaxPorts];
+  bit si_axi5[MaxPorts];
   int unsigned ep_kind[ori_pkg::MaxRouters];
   int unsigned addr_w;
   int unsigned data_w;
@@ -95,12 +98,14 @@ class ori_top_cfg;
         mi_router[m] = r;
         mi_ep[m]     = e;
         mi_lite[m]   = (cfg.ep[r] == ori_pkg::EpMiAxiLite);
+        mi_axi5[m]   = (ori_model_axi5_dpi_pkg::ori_model_axi5_on(model_cfg, int'(r)) != 0);
         m++;
       end
       if (ori_pkg::is_si(cfg.ep[r])) begin
         si_router[s] = r;
         si_ep[s]     = e;
         si_lite[s]   = (cfg.ep[r] == ori_pkg::EpSiAxiLite);
+        si_axi5[s]   = (ori_model_axi5_dpi_pkg::ori_model_axi5_on(model_cfg, int'(r)) != 0);
         s++;
       end
       if (cfg.ep[r] != ori_pkg::EpNone) e++;

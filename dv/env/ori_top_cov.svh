@@ -7,9 +7,11 @@
 //   occupancy  fill level 0 .. depth of every router input VC buffer (router x input port x
 //              VC x level), from the monitor bound into each buffer;
 //   err_class  error class (header corrected, header uncorrectable, payload corrected,
-//              payload uncorrectable, route, NI event) x log port (0 .. 4 router input, 5 NI)
-//              x VC, sampled from every injection that fired (at the port that receives the
-//              flit) and every route-table parity error the test provoked;
+//              payload uncorrectable, route, NI event, and the AXI5 classes WDATACHK,
+//              RDATACHK and address check) x log port (0 .. 4 router input, 5 NI) x VC,
+//              sampled from every injection that fired (at the port that receives the flit),
+//              every route-table parity error the test provoked and every AXI5 error capture
+//              the error scoreboard matched to a prediction (log port 5, VC 0);
 //   irq        interrupts taken by the interrupt agent: error, timeout;
 //   w_ahead    W heads that reached an SI before the AW of the same write (counted from the
 //              ejection links: a W head of a source with no unmatched AW head before it);
@@ -42,7 +44,7 @@ class ori_top_cov;
   int unsigned occ_hits[bit [15:0]];
   int unsigned occ_bins;  // bins of the fabric: present input ports x VCs x (depth + 1)
   int unsigned occ_last[bit [15:0]];  // current level per {router, port, VC}
-  int unsigned ec_hits[6][6][3];
+  int unsigned ec_hits[9][6][3];
   int unsigned irq_hits[2];
   int unsigned w_ahead_hits;
   int unsigned to_late_hits;
@@ -102,6 +104,9 @@ class ori_top_cov;
       bins pl_uncorr = {3};
       bins route = {4};
       bins ni_evt = {5};
+      bins wdatachk = {6};
+      bins rdatachk = {7};
+      bins addrchk = {8};
     }
     cp_port: coverpoint ec_port {bins p[] = {[0 : 5]};}
     cp_vc: coverpoint ec_vc {bins vc[] = {[0 : 2]};}
@@ -239,7 +244,10 @@ class ori_top_cov;
       2:       return "pl_corr";
       3:       return "pl_uncorr";
       4:       return "route";
-      default: return "ni_evt";
+      5:       return "ni_evt";
+      6:       return "wdatachk";
+      7:       return "rdatachk";
+      default: return "addrchk";
     endcase
   endfunction
 

@@ -55,6 +55,10 @@ class ori_top_env;
       end
       mon_mi[m]        = new($sformatf("mi%0d_mon", m), cfg.mi_vif[m]);
       mon_mi[m].record = 1'b0;
+      mgr[m].axi5      = cfg.mi_axi5[m];
+      mon_mi[m].axi5   = cfg.mi_axi5[m];
+      mon_mi[m].addr_w = cfg.addr_w;
+      mon_mi[m].strb_w = cfg.data_w / 8;
     end
     for (int unsigned s = 0; s < cfg.num_si; s++) begin
       if (cfg.si_lite[s]) begin
@@ -67,6 +71,11 @@ class ori_top_env;
       end
       mon_si[s]     = new($sformatf("si%0d_mon", s), cfg.si_vif[s]);
       si_enabled[s] = 1'b1;
+      sub[s].axi5              = cfg.si_axi5[s];
+      mon_si[s].axi5           = cfg.si_axi5[s];
+      mon_si[s].fabric_is_mgr  = 1'b1;
+      mon_si[s].addr_w         = cfg.addr_w;
+      mon_si[s].strb_w         = cfg.data_w / 8;
     end
     apb    = new("apb", cfg.apb_vif);
     port   = new(apb);
@@ -422,6 +431,30 @@ class ori_top_env;
     repeat (50) @(posedge ctl.clk_noc);
   endtask
 
+  // Check-bit cycles checked at the AXI5 ports, and the ports that carry the extensions.
+  function void axi5_report();
+    int unsigned n_mi;
+    int unsigned n_si;
+    int unsigned cyc;
+    int unsigned bad;
+    n_mi = 0;
+    n_si = 0;
+    cyc  = 0;
+    bad  = 0;
+    for (int unsigned m = 0; m < cfg.num_mi; m++) begin
+      n_mi += cfg.mi_axi5[m];
+      cyc += mon_mi[m].chk_cycles;
+      bad += mon_mi[m].chk_errors;
+    end
+    for (int unsigned s = 0; s < cfg.num_si; s++) begin
+      n_si += cfg.si_axi5[s];
+      cyc += mon_si[s].chk_cycles;
+      bad += mon_si[s].chk_errors;
+    end
+    $display("AXI5 %0d MIs and %0d SIs with the extensions: %0d cycles of check bits checked, %s%0d",
+             n_mi, n_si, cyc, "wrong ", bad);
+  endfunction
+
   // Totals of every agent and the scoreboard; 1 when nothing failed.
   function bit final_check();
     int unsigned agent_err;
@@ -429,6 +462,10 @@ class ori_top_env;
     sb.final_check();
     for (int unsigned m = 0; m < cfg.num_mi; m++) agent_err += mgr[m].errors;
     for (int unsigned s = 0; s < cfg.num_si; s++) agent_err += sub[s].wlast_errors;
+    // AXI5 check bits driven by the fabric (monitors of every AXI5 port)
+    for (int unsigned m = 0; m < cfg.num_mi; m++) agent_err += mon_mi[m].chk_errors;
+    for (int unsigned s = 0; s < cfg.num_si; s++) agent_err += mon_si[s].chk_errors;
+    axi5_report();
     cov.report(cfg);
     return (errors == 0) && (sb.errors == 0) && (agent_err == 0) && (port.slverrs == 0) &&
         (esb.errors == 0) && (drv.errors == 0);

@@ -16,6 +16,7 @@
 //   ori_top_traffic_vseq   constrained-random traffic virtual sequence
 //   ori_top_inj_seq        error-injection sequence
 //   tests/ori_top_*_test   one test class per file, chosen by +top_test=<name>
+// Also needs ori_model_axi5_dpi_pkg (AXI5 poison and data-check model).
 // Needs ori_axi_agent_pkg, ori_apb_agent_pkg, ori_model_axi_dpi_pkg, ori_model_dpi_pkg,
 // ori_drv_dpi_pkg, ori_model_rel_dpi_pkg, ori_model_link_dpi_pkg, ori_tb_flit_pkg and the interfaces ori_axi_if,
 // ori_apb_if and ori_top_ctl_if compiled first (dv/env/top_env.f). The bench's modules
@@ -28,6 +29,7 @@ package ori_top_env_pkg;
   import ori_model_dpi_pkg::*;
   import ori_drv_dpi_pkg::*;
   import ori_model_rel_dpi_pkg::*;
+  import ori_model_axi5_dpi_pkg::*;
 
   localparam int unsigned MaxPorts = 16;  // MIs or SIs of a fabric
 
@@ -83,6 +85,7 @@ package ori_top_env_pkg;
   `include "tests/ori_top_irq_group_test.svh"
   `include "tests/ori_top_link_stuck_test.svh"
   `include "tests/ori_top_link_regs_test.svh"
+  `include "tests/ori_top_axi5_test.svh"
 
   // One rising edge of the clock of MI (is_mi) or SI port idx, called by that port's clock
   // process (ori_top_port): the port's agent and monitor take the edge (ori_top_env::port_edge)
@@ -115,6 +118,7 @@ package ori_top_env_pkg;
     ori_top_irq_group_test     t_group;
     ori_top_link_stuck_test    t_stuck;
     ori_top_link_regs_test     t_link_regs;
+    ori_top_axi5_test          t_axi5;
     case (name)
       "top_ref_placement": begin
         t_ref = new(cfg);
@@ -199,6 +203,10 @@ package ori_top_env_pkg;
       "top_link_regs_edge": begin
         t_link_regs = new(cfg, name);
         return t_link_regs;
+      end
+      "top_axi5_poison_edge", "top_axi5_chk_edge", "top_axi5_off_hub": begin
+        t_axi5 = new(cfg, name);
+        return t_axi5;
       end
       default: return null;
     endcase

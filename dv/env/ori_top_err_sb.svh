@@ -28,6 +28,11 @@
 //     injections explain none.
 // Route-table parity errors and timeouts that a test provokes are announced with
 // expect_route() and expect_timeouts().
+// AXI5 (architecture, "AXI5 poison and data check"): the main scoreboard announces every
+// data-check and address-check error event the model predicts for an injection of the AXI
+// agents (expect_axi5: the NI's router and the class). At the end the NI event counters of
+// these classes at every node with an endpoint must equal the predictions, and an NI capture
+// naming one of them is accepted only at a node where one is predicted.
 // With the link layer with retry (cfg.link_retry; link document) an uncorrectable flit
 // injection on a link is replayed instead: it adds no ERR_CNT count, no capture and no
 // affected transaction, and a control-wire injection of the link-layer log (make_link) adds
@@ -84,6 +89,13 @@ class ori_top_err_sb;
   int unsigned      stuck_port;
   int unsigned      n_stuck_records;
 
+  // AXI5 error classes: index into exp_axi5 and n_axi5_caps
+  localparam int Axi5WdataChk = 0;
+  localparam int Axi5RdataChk = 1;
+  localparam int Axi5AddrChk = 2;
+  int unsigned exp_axi5[int][int];  // [router][class] events predicted
+  int unsigned n_axi5_caps[3];  // captures matched, per class
+
   function new(ori_top_cfg cfg, ori_top_cov cov, ori_top_drv drv);
     this.cfg          = cfg;
     this.cov          = cov;
@@ -101,6 +113,26 @@ class ori_top_err_sb;
     stuck_set         = 1'b0;
     n_stuck_records   = 0;
     pred              = new(cfg.model_cfg, int'(cfg.vc_depth), int'(cfg.link_cred_w));
+    n_axi5_caps       = '{0, 0, 0};
+  endfunction
+
+  static function string axi5_name(int k);
+    case (k)
+      Axi5WdataChk: return "WDATACHK";
+      Axi5RdataChk: return "RDATACHK";
+      default:      return "address check";
+    endcase
+  endfunction
+
+  // n error events of AXI5 class k predicted at the NI of router.
+  function void expect_axi5(int unsigned router, int k, int unsigned n);
+    int unsigned v;
+    v = (exp_axi5.exists(router) && exp_axi5[router].exists(k)) ? exp_axi5[router][k] : 0;
+    exp_axi5[router][k] = v + n;
+  endfunction
+
+  function bit axi5_expected(int unsigned router, int k);
+    return exp_axi5.exists(router) && exp_axi5[router].exists(k) && exp_axi5[router][k] > 0;
   endfunction
 
   function void fail(string msg);

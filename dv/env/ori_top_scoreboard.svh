@@ -15,11 +15,25 @@
 // transaction's OKAY read beats are still checked, its write bytes become unknown and its
 // SI's transfer count is no longer predicted. A test may force the response of a transaction
 // it makes time out (force_timeout).
+// AXI5 (architecture, "AXI5 poison and data check"): for every request the poison and
+// data-check model (ori_model_axi5_dpi_pkg) predicts, from the WPOISON and check-bit errors the
+// manager agent sends and the RPOISON and RDATACHK errors the subordinate agent has been asked
+// to drive on it, the response per beat, the RPOISON of every R beat at an AXI5 manager and the
+// beats that an AXI5 subordinate sees with WPOISON (or an AXI4-Lite one with WSTRB 0); a
+// request with a failed address check at an AXI5 MI is predicted SLVERR from the MI, never
+// reaching a subordinate. RPOISON at an AXI5 manager and WPOISON at an AXI5 subordinate must
+// appear on exactly the predicted beats (none for a transaction without injection); the
+// data-check and address-check events the model predicts go to the error scoreboard
+// (expect_axi5).
 class ori_top_scoreboard;
 
   ori_top_cfg cfg;
   ori_top_cov cov;
   ori_top_refmem refmem[MaxPorts];
+  ori_axi_subordinate subs[MaxPorts];
+  bit [15:0] exp_w5[bit [71:0]][$];  // WPOISON beats expected per SI transfer, in send order
+  int unsigned n_axi5_beats;  // beats whose poison was predicted by injection and checked
+  bit r5_open[bit [71:0]];  // an open read predicted with a subordinate injection, per transfer
   ori_top_txn txn[int][int];  // [mi][serial]
   int unsigned si_done[bit [71:0]];  // completed SI transfers by {si, write, addr}
   int unsigned exp_si_xfer[MaxPorts];
@@ -42,6 +56,8 @@ class ori_top_scoreboard;
     this.cfg = cfg;
     this.cov = cov;
     for (int unsigned s = 0; s < cfg.num_si; s++) refmem[s] = new(sub[s], cfg.data_w / 8);
+    for (int unsigned s = 0; s < cfg.num_si; s++) subs[s] = sub[s];
+    n_axi5_beats = 0;
     counts_valid = 1'b1;
     foreach (si_counts_valid[s]) si_counts_valid[s] = 1'b1;
     esb             = null;
@@ -89,8 +105,78 @@ class ori_top_scoreboard;
     end else begin
       fail($sformatf("model rejects %s (%0d)", it.sprint(), exp));
     end
+    predict_axi5(mi, t, it);
     if (it.is_write && t.si >= 0) refmem[t.si].write_sent(it);
     txn[mi][int'(it.serial)] = t;
+  endfunction
+
+  // AXI5 predictions of transaction t from the model (see the class header).
+  function void predict_axi5(int unsigned mi, ori_top_txn t, ori_axi_item it);
+    bit                 mi5;
+    bit                 si5;
+    bit                 any;
+    bit                 rp;
+    bit                 ce;
+    int                 v;
+    int unsigned        n_evt;
+    ori_axi_subordinate sub;
+    mi5 = cfg.mi_axi5[mi];
+    if (it.addrchk_flip != '0) begin
+      if (ori_model_axi5_addr_slverr(int'(mi5), 1) != 0) begin
+        t.exp_resp    = ori_pkg::AxiRespSlverr;
+        t.si          = -1;
+        t.dest_router = -1;
+        t.addr_local  = 1'b1;
+        if (esb != null) esb.expect_axi5(cfg.mi_router[mi], ori_top_err_sb::Axi5AddrChk, 1);
+      end
+      return;
+    end
+    if (t.si < 0) return;
+    si5   = cfg.si_axi5[t.si];
+    n_evt = 0;
+    if (it.is_write) begin
+      any = 1'b0;
+      for (int unsigned k = 0; k < it.beats() && k < 16; k++) begin
+        v = ori_model_axi5_w_beat(int'(mi5), int'(si5), int'(it.wpoison_at(k)),
+                                  int'(it.wchk_err_at(k)), 0);
+        if ((v & W5Poisoned) != 0) any = 1'b1;
+        if ((v & W5SubPoison) != 0) t.exp_sub_wpoison[k] = 1'b1;
+        if ((v & W5StrbZero) != 0) t.exp_strb_zero[k] = 1'b1;
+        if ((v & W5MiEvent) != 0) n_evt++;
+      end
+      t.poisoned = any;
+      t.exp_resp = 2'(ori_model_axi5_bresp(int'(si5), int'(any), int'(t.exp_resp)));
+      if (t.exp_sub_wpoison != '0 && cfg.si_axi5[t.si]) begin
+        exp_w5[xfer_key(t.si, 1'b1, it.addr)].push_back(t.exp_sub_wpoison);
+      end
+      if (n_evt > 0 && esb != null)
+        esb.expect_axi5(cfg.mi_router[mi], ori_top_err_sb::Axi5WdataChk, n_evt);
+    end else begin
+      sub = subs[t.si];
+      any = 1'b0;
+      // A read of the same start address sent while an injected one is open comes after it at
+      // the subordinate (same manager and ID), which takes the injection before it.
+      if (r5_open.exists(xfer_key(t.si, 1'b0, it.addr))) return;
+      for (int unsigned k = 0; k < it.beats(); k++) begin
+        rp = (sub.axi5 || sub.drive5) && sub.r_poison_map.exists(it.addr) && sub.r_poison_map[it.addr][k];
+        ce = (sub.axi5 || sub.drive5) && sub.r_chk_beat.exists(it.addr) && sub.r_chk_beat[it.addr] == k &&
+            sub.r_chk_lanes[it.addr] != '0;
+        if (rp || ce) any = 1'b1;
+        v = ori_model_axi5_r_beat(int'(si5), int'(mi5), int'(rp), int'(ce), 0, int'(t.exp_resp));
+        t.exp_beat_resp.push_back(2'(v));
+        t.exp_rpoison.push_back((v & R5Rpoison) != 0);
+        if ((v & R5Poisoned) != 0) t.poisoned = 1'b1;
+        if ((v & R5SiEvent) != 0) n_evt++;
+      end
+      if (!any) begin
+        t.exp_beat_resp.delete();
+        t.exp_rpoison.delete();
+      end else begin
+        r5_open[xfer_key(t.si, 1'b0, it.addr)] = 1'b1;
+      end
+      if (n_evt > 0 && esb != null)
+        esb.expect_axi5(cfg.si_router[t.si], ori_top_err_sb::Axi5RdataChk, n_evt);
+    end
   endfunction
 
   function int unsigned pending();
@@ -125,6 +211,9 @@ class ori_top_scoreboard;
     n_txn++;
     resp_ok = 1'b1;
     if (!check_resp(mi, t, it)) resp_ok = 1'b0;
+    if (cfg.mi_axi5[mi] && !it.is_write && !t.affected && !t.forced) check_rpoison(mi, t, it);
+    if (!it.is_write && t.si >= 0 && t.exp_rpoison.size() > 0)
+      r5_open.delete(xfer_key(t.si, 1'b0, it.addr));
     if (t.si >= 0 && (t.affected || t.forced)) begin
       // No transfer count and no completion order for a transaction lost or answered in
       // error on the way; its write bytes become unknown, its OKAY read beats are checked.
@@ -158,7 +247,8 @@ class ori_top_scoreboard;
       end
       exp_si_xfer[t.si] += cfg.si_lite[t.si] ? it.beats() : 1;
       if (it.is_write) begin
-        refmem[t.si].write_end(it, resp_ok);
+        // Beats written with WSTRB 0 for their poison leave the burst's bytes unknown.
+        refmem[t.si].write_end(it, resp_ok && t.exp_strb_zero == '0);
       end else if (resp_ok) begin
         bad = refmem[t.si].check_read(it, t.t_sent, msg, n_bytes_checked);
         if (bad > 0)
@@ -208,7 +298,7 @@ class ori_top_scoreboard;
     mism        = 1'b0;
     only_slverr = 1'b1;
     foreach (it.resp[k]) begin
-      if (it.resp[k] != t.exp_resp) begin
+      if (it.resp[k] != t.exp_at(k)) begin
         mism = 1'b1;
         if (it.resp[k] != ori_pkg::AxiRespSlverr) only_slverr = 1'b0;
       end
@@ -232,7 +322,7 @@ class ori_top_scoreboard;
       return 1'b0;
     end
     foreach (it.resp[k]) begin
-      if (it.resp[k] != t.exp_resp) begin
+      if (it.resp[k] != t.exp_at(k)) begin
         fail($sformatf(
              "MI %0d %s: %s %0d on beat %0d expected %0d",
              mi,
@@ -240,12 +330,25 @@ class ori_top_scoreboard;
              it.is_write ? "BRESP" : "RRESP",
              it.resp[k],
              k,
-             t.exp_resp
+             t.exp_at(k)
              ));
         break;
       end
     end
     return 1'b0;
+  endfunction
+
+  // RPOISON of every R beat at an AXI5 manager: exactly the predicted beats.
+  function void check_rpoison(int unsigned mi, ori_top_txn t, ori_axi_item it);
+    bit exp;
+    for (int unsigned k = 0; k < it.rdata.size(); k++) begin
+      exp = (k < t.exp_rpoison.size()) ? t.exp_rpoison[k] : 1'b0;
+      if (it.rpoison_at(k) != exp) begin
+        fail($sformatf("MI %0d %s: RPOISON %0d on beat %0d, expected %0d", mi, it.sprint(),
+                       it.rpoison_at(k), k, exp));
+      end
+      if (exp) n_axi5_beats++;
+    end
   endfunction
 
   // The test makes transaction serial of manager mi time out: SLVERR, and its subordinate
@@ -296,10 +399,29 @@ class ori_top_scoreboard;
     if (it.resp.size() == 0 || it.resp[0] != ori_pkg::AxiRespOkay) begin
       fail($sformatf("SI %0d: %s answered non-OKAY by the subordinate", si, it.sprint()));
     end
+    if (cfg.si_axi5[si] && it.is_write) check_wpoison(si, it);
     if (!si_done.exists(xfer_key(si, it.is_write, it.addr))) begin
       si_done[xfer_key(si, it.is_write, it.addr)] = 0;
     end
     si_done[xfer_key(si, it.is_write, it.addr)]++;
+  endfunction
+
+  // WPOISON of every W beat at an AXI5 subordinate: exactly the beats predicted for the oldest
+  // open prediction of this transfer (none when there is none).
+  function void check_wpoison(int unsigned si, ori_axi_item it);
+    bit [71:0] key;
+    bit [15:0] exp;
+    bit [15:0] got;
+    key = xfer_key(si, 1'b1, it.addr);
+    exp = '0;
+    if (exp_w5.exists(key) && exp_w5[key].size() > 0) exp = exp_w5[key].pop_front();
+    got = '0;
+    for (int unsigned k = 0; k < it.wpoison.size() && k < 16; k++) got[k] = it.wpoison_at(k);
+    if (got != exp) begin
+      fail($sformatf("SI %0d (router %0d): %s with WPOISON on beats 0x%04h, expected 0x%04h", si,
+                     cfg.si_router[si], it.sprint(), got, exp));
+    end
+    n_axi5_beats += $countones(exp);
   endfunction
 
   // Every transaction of manager mi that is still open is lost (reset): writes that may have
@@ -318,6 +440,12 @@ class ori_top_scoreboard;
   function void final_check();
     int unsigned checked;
     if (pending() > 0) fail($sformatf("%0d transactions never completed", pending()));
+    foreach (exp_w5[k]) begin
+      if (exp_w5[k].size() > 0) begin
+        fail($sformatf("SI %0d: %0d predicted WPOISON transfers at 0x%0h never seen", k[71:65],
+                       exp_w5[k].size(), k[63:0]));
+      end
+    end
     for (int unsigned s = 0; s < cfg.num_si; s++) begin
       if (counts_valid && si_counts_valid[s] && exp_si_xfer[s] != got_si_xfer[s]) begin
         fail($sformatf(
@@ -334,6 +462,7 @@ class ori_top_scoreboard;
     end
     $display("SCOREBOARD %0d transactions, %0d bytes checked, %0d errors%s", n_txn,
              n_bytes_checked, errors, counts_valid ? "" : " (transfer counts not checked: reset)");
+    $display("SCOREBOARD AXI5: %0d poisoned beats predicted and seen", n_axi5_beats);
     for (int d = 0; d < 2; d++) begin
       if (lat_cnt[d] > 0) begin
         $display("SCOREBOARD %s latency: mean %0d max %0d endpoint cycles over %0d",

@@ -6,6 +6,12 @@
 // the time), requests to an unmapped block (decerr_pct) and illegal bursts (slverr_pct, AXI4
 // MIs only). pair_allowed[m][s] (default every pair) restricts the SIs of manager m. stop ends
 // every thread after its current transaction.
+// AXI5 (axi5_pct, axi5_kinds): that percent of the requests to an SI from an AXI5 manager carry
+// one injection of a kind drawn from axi5_kinds (Axi5Kind* bits): WPOISON on random beats, a
+// flipped WDATACHK bit (random beat and lane), a flipped AxADDRCHK bit (random address
+// byte), or, on a read from an AXI5 subordinate, RPOISON on random beats or a flipped RDATACHK
+// bit (random beat and lane) that the subordinate agent drives; the scoreboard predicts each
+// from the model. Kinds that do not apply to a request are not drawn for it.
 class ori_top_traffic_vseq;
 
   ori_top_env  env;
@@ -19,6 +25,15 @@ class ori_top_traffic_vseq;
   int unsigned cap;
   bit          stop;
   int unsigned sent;
+  int unsigned axi5_pct;
+  int unsigned axi5_kinds;
+  int unsigned axi5_sent[5];
+
+  localparam int unsigned Axi5KindWpoison = 1;
+  localparam int unsigned Axi5KindWchk = 2;
+  localparam int unsigned Axi5KindAddrChk = 4;
+  localparam int unsigned Axi5KindRpoison = 8;
+  localparam int unsigned Axi5KindRchk = 16;
 
   function new(ori_top_env env);
     this.env   = env;
@@ -29,6 +44,9 @@ class ori_top_traffic_vseq;
     cap        = env.cfg.max_outstanding + 2;
     stop       = 1'b0;
     sent       = 0;
+    axi5_pct   = 0;
+    axi5_kinds = 0;
+    axi5_sent  = '{0, 0, 0, 0, 0};
     for (int unsigned m = 0; m < MaxPorts; m++) mi_active[m] = (m < env.cfg.num_mi);
     for (int unsigned s = 0; s < MaxPorts; s++) si_allowed[s] = (s < env.cfg.num_si);
     for (int unsigned m = 0; m < MaxPorts; m++) begin
@@ -62,7 +80,58 @@ class ori_top_traffic_vseq;
     it              = mgr.rand_burst(is_write);
     mgr.gen_illegal = 1'b0;
     it.id           = MaxIdW'(id);
+    if (axi5_pct > 0 && env.cfg.mi_axi5[m] && $urandom_range(99) < axi5_pct) axi5_inject(m, it);
     return it;
+  endfunction
+
+  // One AXI5 injection on request it of manager m (see the class header).
+  function void axi5_inject(int unsigned m, ori_axi_item it);
+    int                 dest;
+    int                 si;
+    int unsigned        cand[$];
+    int unsigned        kind;
+    int unsigned        beat;
+    ori_axi_subordinate sub;
+    dest = ori_model_axi_expect(env.cfg.model_cfg, longint'(it.addr), int'(it.len),
+                                int'(it.size), int'(it.burst), int'(env.cfg.mi_lite[m]));
+    if (dest < 0) return;
+    si = env.cfg.si_of_router(dest);
+    if (si < 0) return;
+    for (int unsigned k = 0; k < 5; k++) begin
+      if ((axi5_kinds & (1 << k)) == 0) continue;
+      if (it.is_write && k >= 3) continue;
+      if (!it.is_write && (k == 0 || k == 1)) continue;
+      if (k >= 3 && (!env.cfg.si_axi5[si] || env.sub[si].r_poison_map.exists(it.addr) ||
+                     env.sub[si].r_chk_beat.exists(it.addr)))
+        continue;
+      cand.push_back(k);
+    end
+    if (cand.size() == 0) return;
+    kind = cand[$urandom_range(cand.size() - 1)];
+    beat = $urandom_range(int'(it.len));
+    sub  = env.sub[si];
+    case (kind)
+      0: begin
+        for (int unsigned k = 0; k <= int'(it.len); k++) begin
+          it.wpoison.push_back(($urandom_range(3) == 0 || k == beat) ? env.sub[si].poison_ones() : '0);
+        end
+      end
+      1: begin
+        for (int unsigned k = 0; k <= int'(it.len); k++) begin
+          it.wchk_flip.push_back((k == beat) ? MaxStrbW'(1) << $urandom_range(env.cfg.data_w / 8 - 1)
+                                             : '0);
+        end
+      end
+      2: it.addrchk_flip = MaxAddrChkW'(1) << $urandom_range(env.cfg.addr_w / 8 - 1);
+      3: begin
+        sub.r_poison_map[it.addr] = 16'(1 << beat) | 16'($urandom()) & ((17'(1) << (it.len + 1)) - 1);
+      end
+      default: begin
+        sub.r_chk_beat[it.addr]  = beat;
+        sub.r_chk_lanes[it.addr] = MaxStrbW'(1) << $urandom_range(env.cfg.data_w / 8 - 1);
+      end
+    endcase
+    axi5_sent[kind]++;
   endfunction
 
   task automatic run_mi(int unsigned m);

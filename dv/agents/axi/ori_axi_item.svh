@@ -1,6 +1,8 @@
 // ori_axi_item: one AXI4 transaction as the agents see it: the address phase, the write beats
 // as sent (data, strobes, user, WLAST position), the responses as received, the expected
-// responses a scoreboard fills in, and cycle stamps.
+// responses a scoreboard fills in, and cycle stamps. AXI5: the poison of every W and R beat
+// (as driven or as received), and the check-bit errors a manager or subordinate agent injects
+// (flipped check bits of a beat's lanes or of the address bytes).
 class ori_axi_item;
 
   bit                         is_write;
@@ -23,12 +25,21 @@ class ori_axi_item;
   bit          [MaxStrbW-1:0] wstrb     [$];
   bit          [MaxUserW-1:0] wuser     [$];
   int unsigned                w_beats;
+  // AXI5: WPOISON per beat (to drive, or as received at a subordinate), WDATACHK bits flipped
+  // per beat by the manager, AxADDRCHK bits flipped by the manager
+  bit          [MaxPoisonW-1:0] wpoison   [$];
+  bit          [  MaxStrbW-1:0] wchk_flip [$];
+  bit          [MaxAddrChkW-1:0] addrchk_flip;
   // Received responses: one B (resp[0], buser) or the R beats in order.
   bit          [         1:0] resp      [$];
   bit          [MaxDataW-1:0] rdata     [$];
   bit                         rlast     [$];
   bit          [MaxUserW-1:0] ruser     [$];
   bit          [MaxUserW-1:0] buser;
+  // AXI5: RPOISON per beat (as received at a manager, or as driven by a subordinate), RDATACHK
+  // bits flipped per beat by the subordinate
+  bit          [MaxPoisonW-1:0] rpoison   [$];
+  bit          [  MaxStrbW-1:0] rchk_flip [$];
   // Expected responses, filled by a scoreboard: exp_known once they are final.
   bit                         exp_known;
   bit          [         1:0] exp_resp  [$];
@@ -46,6 +57,7 @@ class ori_axi_item;
 
   function new();
     w_beats   = 0;
+    addrchk_flip = '0;
     exp_known = 1'b0;
     addr_done = 1'b0;
     w_done    = 1'b0;
@@ -54,6 +66,23 @@ class ori_axi_item;
 
   function int unsigned beats();
     return int'(len) + 1;
+  endfunction
+
+  // AXI5: any WPOISON bit on beat k (as driven or received); any RPOISON bit on beat k.
+  function bit wpoison_at(int unsigned k);
+    return k < wpoison.size() && wpoison[k] != '0;
+  endfunction
+
+  function bit rpoison_at(int unsigned k);
+    return k < rpoison.size() && rpoison[k] != '0;
+  endfunction
+
+  function bit wchk_err_at(int unsigned k);
+    return k < wchk_flip.size() && wchk_flip[k] != '0;
+  endfunction
+
+  function bit rchk_err_at(int unsigned k);
+    return k < rchk_flip.size() && rchk_flip[k] != '0;
   endfunction
 
   function string sprint();

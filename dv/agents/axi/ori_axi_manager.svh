@@ -6,6 +6,11 @@
 // may be presented before its AW is accepted (otherwise only after it).
 // Protocol violations seen on B and R (response for an ID with nothing outstanding, RLAST
 // misplaced, more beats than len + 1) are counted in errors and reported with $error.
+// AXI5 (axi5 set by the environment for an interface with the extensions): WPOISON of each beat from the item's wpoison, WDATACHK
+// and AxADDRCHK as correct odd parity of the lanes and address bytes (every lane whatever the
+// strobes), with the check bits of the item's wchk_flip (per beat) and addrchk_flip flipped
+// on request; RPOISON of every R beat is recorded in the item. The check of the RDATACHK that
+// the fabric drives is the monitor's (ori_axi_monitor).
 // One step per rising clock edge: the handshakes of the ending cycle are taken from the values
 // sampled at the edge, then the next cycle's values are driven with nonblocking assignments.
 class ori_axi_manager;
@@ -51,6 +56,8 @@ class ori_axi_manager;
   int unsigned errors;
   int unsigned n_done;
   bit stopped;
+  bit axi5;  // the interface carries the AXI5 extensions
+  bit drive5;  // drive the AXI5 signals as with axi5 on an interface without them (ignored there)
 
   function new(string name, virtual ori_axi_if vif, int unsigned addr_w, int unsigned data_w,
                int unsigned id_w, int unsigned user_w);
@@ -74,6 +81,8 @@ class ori_axi_manager;
     narrow_pct      = 30;
     addr_base.push_back(64'h0);
     addr_span.push_back(64'h1_0000);
+    axi5 = 1'b0;
+    drive5 = 1'b0;
     clear();
   endfunction
 
@@ -138,6 +147,9 @@ class ori_axi_manager;
       it.wuser.push_back(MaxUserW'($urandom()));
     end
     it.w_beats = it.len + 1;
+    // AXI5 poison and check-bit errors are set by a test after the fill.
+    it.wpoison.delete();
+    it.wchk_flip.delete();
   endfunction
 
   function bit [63:0] pick_addr();
@@ -247,6 +259,7 @@ class ori_axi_manager;
     vif.b_ready  <= 1'b0;
     vif.r_ready  <= 1'b0;
     vif.w_last   <= 1'b0;
+    vif.w_poison <= '0;
   endfunction
 
   function void step();
@@ -333,6 +346,7 @@ class ori_axi_manager;
     it.resp.push_back(vif.r_resp);
     it.rlast.push_back(vif.r_last);
     it.ruser.push_back(vif.r_user);
+    it.rpoison.push_back(axi5 ? vif.r_poison : '0);
     if (vif.r_last != (it.rdata.size() == it.beats())) begin
       $error("%s: RLAST=%0d on beat %0d of %s", name, vif.r_last, it.rdata.size(), it.sprint());
       errors++;
@@ -374,6 +388,7 @@ class ori_axi_manager;
     vif.aw_qos    <= it.qos;
     vif.aw_region <= it.region;
     vif.aw_user   <= it.user;
+    vif.aw_addrchk <= (axi5 || drive5) ? ori_axi5::addr_chk(it.addr, addr_w) ^ it.addrchk_flip : '0;
   endfunction
 
   function void drive_ar();
@@ -399,6 +414,7 @@ class ori_axi_manager;
     vif.ar_qos    <= it.qos;
     vif.ar_region <= it.region;
     vif.ar_user   <= it.user;
+    vif.ar_addrchk <= (axi5 || drive5) ? ori_axi5::addr_chk(it.addr, addr_w) ^ it.addrchk_flip : '0;
   endfunction
 
   // A beat once presented stays until taken; a new beat is presented with w_valid_pct.
@@ -414,6 +430,11 @@ class ori_axi_manager;
     vif.w_strb <= (w_beat < it.wstrb.size()) ? it.wstrb[w_beat] : '0;
     vif.w_user <= (w_beat < it.wuser.size()) ? it.wuser[w_beat] : '0;
     vif.w_last <= (w_beat + 1 == it.w_beats);
+    if (!axi5 && !drive5) return;
+    vif.w_poison <= (w_beat < it.wpoison.size()) ? it.wpoison[w_beat] : '0;
+    vif.w_datachk <= ori_axi5::data_chk(
+        (w_beat < it.wdata.size()) ? it.wdata[w_beat] : '0, strb_w()) ^
+        ((w_beat < it.wchk_flip.size()) ? it.wchk_flip[w_beat] : '0);
   endfunction
 
 endclass

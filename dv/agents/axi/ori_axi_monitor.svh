@@ -2,6 +2,12 @@
 // handshakes (W beats attributed to AWs in order, B and R to the oldest outstanding
 // transaction of their ID and direction), puts completed ones into done_q, and counts beats
 // and busy cycles per channel for utilization figures. It drives nothing.
+// AXI5 (axi5 set by the environment for an interface with the extensions): WPOISON and RPOISON
+// of every beat are recorded in the items (wpoison, rpoison), and the check bits that the
+// fabric drives are checked against the reference model in every cycle their valid is high,
+// on every lane whatever the strobes: with fabric_is_mgr (the monitor of an SI port) AWADDRCHK,
+// ARADDRCHK and WDATACHK, otherwise (the monitor of an MI port) RDATACHK. Each cycle with a
+// wrong check bit adds one to chk_errors and is reported with $error (the first 20).
 class ori_axi_monitor;
 
   string name;
@@ -25,12 +31,25 @@ class ori_axi_monitor;
   int unsigned last_w_cycle;
   bit record;  // keep transactions in done_q
   bit trace;  // print every handshake (+axi_trace)
+  // AXI5
+  bit axi5;
+  bit fabric_is_mgr;  // the fabric drives AW, AR and W here (an SI port)
+  int unsigned addr_w;
+  int unsigned strb_w;
+  int unsigned chk_errors;
+  int unsigned chk_cycles;  // cycles whose check bits were checked
 
   function new(string name, virtual ori_axi_if vif);
     this.name = name;
     this.vif  = vif;
     record    = 1'b1;
     trace     = $test$plusargs("axi_trace");
+    axi5          = 1'b0;
+    fabric_is_mgr = 1'b0;
+    addr_w        = 32;
+    strb_w        = 8;
+    chk_errors    = 0;
+    chk_cycles    = 0;
     reset_counts();
   endfunction
 
@@ -73,6 +92,7 @@ class ori_axi_monitor;
   function void step();
     ori_axi_item it;
     if (trace) print_handshakes();
+    if (axi5) check_chk();
     if (vif.r_valid) r_valid_cycles++;
     if (vif.w_valid) w_valid_cycles++;
     if (vif.aw_valid && vif.aw_ready) begin
@@ -96,6 +116,7 @@ class ori_axi_monitor;
       it.wdata.push_back(vif.w_data);
       it.wstrb.push_back(vif.w_strb);
       it.rlast.push_back(vif.w_last);
+      it.wpoison.push_back(axi5 ? vif.w_poison : '0);
       wbeat_q.push_back(it);
     end
     attribute_w();
@@ -130,6 +151,7 @@ class ori_axi_monitor;
         it.rdata.push_back(vif.r_data);
         it.resp.push_back(vif.r_resp);
         it.rlast.push_back(vif.r_last);
+        it.rpoison.push_back(axi5 ? vif.r_poison : '0);
         if (vif.r_last) begin
           void'(rd_os[int'(vif.r_id)].pop_front());
           it.t_done = vif.cycle;
@@ -138,6 +160,42 @@ class ori_axi_monitor;
         end
       end
     end
+  endfunction
+
+  // Check bits the fabric drives in the ending cycle, against the model's.
+  function void check_chk();
+    bit [MaxStrbW-1:0] bad;
+    bit [MaxAddrChkW-1:0] abad;
+    if (fabric_is_mgr) begin
+      if (vif.aw_valid) begin
+        chk_cycles++;
+        abad = ori_axi5::addr_bad(vif.aw_addr, vif.aw_addrchk, addr_w);
+        if (abad != '0) chk_fail($sformatf("AWADDRCHK 0x%0h of AWADDR 0x%0h: bytes 0x%0h wrong",
+                                           vif.aw_addrchk, vif.aw_addr, abad));
+      end
+      if (vif.ar_valid) begin
+        chk_cycles++;
+        abad = ori_axi5::addr_bad(vif.ar_addr, vif.ar_addrchk, addr_w);
+        if (abad != '0) chk_fail($sformatf("ARADDRCHK 0x%0h of ARADDR 0x%0h: bytes 0x%0h wrong",
+                                           vif.ar_addrchk, vif.ar_addr, abad));
+      end
+      if (vif.w_valid) begin
+        chk_cycles++;
+        bad = ori_axi5::data_bad(vif.w_data, vif.w_datachk, strb_w);
+        if (bad != '0) chk_fail($sformatf("WDATACHK 0x%0h of WDATA 0x%0h (WSTRB 0x%0h): %s0x%0h",
+                                          vif.w_datachk, vif.w_data, vif.w_strb, "lanes ", bad));
+      end
+    end else if (vif.r_valid) begin
+      chk_cycles++;
+      bad = ori_axi5::data_bad(vif.r_data, vif.r_datachk, strb_w);
+      if (bad != '0) chk_fail($sformatf("RDATACHK 0x%0h of RDATA 0x%0h (RID 0x%0h): lanes 0x%0h",
+                                        vif.r_datachk, vif.r_data, vif.r_id, bad));
+    end
+  endfunction
+
+  function void chk_fail(string msg);
+    chk_errors++;
+    if (chk_errors <= 20) $error("%s: cycle %0d: %s", name, vif.cycle, msg);
   endfunction
 
   function void print_handshakes();
@@ -168,6 +226,7 @@ class ori_axi_monitor;
       it = wbeat_q.pop_front();
       aw_q[0].wdata.push_back(it.wdata[0]);
       aw_q[0].wstrb.push_back(it.wstrb[0]);
+      aw_q[0].wpoison.push_back(it.wpoison[0]);
       aw_q[0].w_beats++;
       if (it.rlast[0]) begin
         aw_q[0].w_done = 1'b1;

@@ -9,6 +9,12 @@
 // init_byte(addr). Responses come from write_resp() and read_resp(), OKAY unless overridden.
 // A transaction whose start address is in mute is taken (a write's data is stored) and never
 // answered, as a failing subordinate would do (counted in n_muted).
+// AXI5 (axi5 set by the environment for an interface with the extensions): WPOISON of every W
+// beat is recorded in the item (wpoison); RDATACHK is driven as correct odd parity of every
+// lane, RPOISON low, except for a read whose start address is in r_poison_map (RPOISON on the
+// beats of its beat mask) or in r_chk_beat (the RDATACHK bits of r_chk_lanes flipped on beat
+// r_chk_beat); each entry is used by one read, which takes it (it is removed at the AR). The
+// check of the WDATACHK and AxADDRCHK that the fabric drives is the monitor's.
 // One step per rising clock edge, as in ori_axi_manager.
 class ori_axi_subordinate;
 
@@ -28,6 +34,12 @@ class ori_axi_subordinate;
   int unsigned lat_max;
   bit r_interleave;
   bit mute[bit [63:0]];
+  // AXI5
+  bit axi5;
+  bit drive5;  // drive the AXI5 signals as with axi5 on an interface without them (ignored there)
+  bit [15:0] r_poison_map[bit [63:0]];
+  int unsigned r_chk_beat[bit [63:0]];
+  bit [MaxStrbW-1:0] r_chk_lanes[bit [63:0]];
   // Memory
   bit [7:0] mem[bit [63:0]];
   // State
@@ -59,6 +71,8 @@ class ori_axi_subordinate;
     lat_min      = 0;
     lat_max      = 0;
     r_interleave = 1'b0;
+    axi5         = 1'b0;
+    drive5       = 1'b0;
     clear();
   endfunction
 
@@ -119,6 +133,11 @@ class ori_axi_subordinate;
     return int'(it.size);
   endfunction
 
+  // Every poison bit of the configuration's data width (one per 64 data bits, at least one).
+  function bit [MaxPoisonW-1:0] poison_ones();
+    return (MaxPoisonW'(1) << ori_model_axi5_poison_w(int'(data_w))) - 1;
+  endfunction
+
   function bit chance(int unsigned pct);
     return (pct >= 100) || ($urandom_range(99) < pct);
   endfunction
@@ -153,6 +172,7 @@ class ori_axi_subordinate;
     vif.ar_ready <= 1'b0;
     vif.b_valid  <= 1'b0;
     vif.r_valid  <= 1'b0;
+    vif.r_poison <= '0;
   endfunction
 
   function ori_axi_item take_ax(bit is_write);
@@ -198,6 +218,7 @@ class ori_axi_subordinate;
       it.wstrb.push_back(vif.w_strb);
       it.wuser.push_back(vif.w_user);
       it.rlast.push_back(vif.w_last);
+      it.wpoison.push_back(axi5 ? vif.w_poison : '0);
       wbeat_q.push_back(it);
     end
     if (vif.ar_valid && vif.ar_ready) accept_read(take_ax(1'b0));
@@ -256,6 +277,7 @@ class ori_axi_subordinate;
         aw.wdata.push_back(wbeat_q[0].wdata[0]);
         aw.wstrb.push_back(wbeat_q[0].wstrb[0]);
         aw.wuser.push_back(wbeat_q[0].wuser[0]);
+        aw.wpoison.push_back(wbeat_q[0].wpoison[0]);
         void'(wbeat_q.pop_front());
       end
       aw.w_beats = n + 1;
@@ -290,6 +312,15 @@ class ori_axi_subordinate;
       for (int unsigned b = 0; b < strb_w(); b++) d[8*b+:8] = read_byte(a + 64'(b));
       it.rdata.push_back(d);
       it.resp.push_back(read_resp(it, k));
+      it.rpoison.push_back(((axi5 || drive5) && r_poison_map.exists(it.addr) && r_poison_map[it.addr][k]) ?
+                           poison_ones() : '0);
+      it.rchk_flip.push_back(((axi5 || drive5) && r_chk_beat.exists(it.addr) && r_chk_beat[it.addr] == k) ?
+                             r_chk_lanes[it.addr] : '0);
+    end
+    if (r_poison_map.exists(it.addr)) r_poison_map.delete(it.addr);
+    if (r_chk_beat.exists(it.addr)) begin
+      r_chk_beat.delete(it.addr);
+      r_chk_lanes.delete(it.addr);
     end
     it.t_due = vif.cycle + latency();
     n_reads++;
@@ -335,6 +366,9 @@ class ori_axi_subordinate;
     vif.r_resp <= cur_r.resp[n];
     vif.r_last <= (n == served_len(cur_r));
     vif.r_user <= '0;
+    if (!axi5 && !drive5) return;
+    vif.r_poison  <= cur_r.rpoison[n];
+    vif.r_datachk <= ori_axi5::data_chk(cur_r.rdata[n], strb_w()) ^ cur_r.rchk_flip[n];
   endfunction
 
 endclass
