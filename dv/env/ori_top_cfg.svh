@@ -19,6 +19,7 @@ class ori_top_cfg;
   // AXI5 poison and data check at MI m and SI s (reference model's endpoint choice)
   bit mi_axi5[MaxPorts];
   bit si_axi5[MaxPorts];
+  string mismatch[$];  // endpoints whose cfg_t AXI5 choice differs from the model's
   int unsigned ep_kind[ori_pkg::MaxRouters];
   int unsigned addr_w;
   int unsigned data_w;
@@ -109,6 +110,22 @@ class ori_top_cfg;
         s++;
       end
       if (cfg.ep[r] != ori_pkg::EpNone) e++;
+      if ((ori_model_axi5_dpi_pkg::ori_model_axi5_on(
+              model_cfg, int'(r)
+          ) != 0) != ori_pkg::ep_axi5(
+              cfg, r
+          )) begin
+        mismatch.push_back($sformatf(
+                           "router %0d: AXI5 %0d in the configuration, %0d in the model",
+                           r,
+                           ori_pkg::ep_axi5(
+                               cfg, r
+                           ),
+                           ori_model_axi5_dpi_pkg::ori_model_axi5_on(
+                               model_cfg, int'(r)
+                           )
+                           ));
+      end
     end
     txn_per_mi      = 100;
     write_pct       = 50;

@@ -69,13 +69,13 @@ class ori_top_env;
         sub[s] =
             new($sformatf("si%0d", s), cfg.si_vif[s], cfg.addr_w, cfg.data_w, cfg.id_w, cfg.user_w);
       end
-      mon_si[s]     = new($sformatf("si%0d_mon", s), cfg.si_vif[s]);
-      si_enabled[s] = 1'b1;
-      sub[s].axi5              = cfg.si_axi5[s];
-      mon_si[s].axi5           = cfg.si_axi5[s];
-      mon_si[s].fabric_is_mgr  = 1'b1;
-      mon_si[s].addr_w         = cfg.addr_w;
-      mon_si[s].strb_w         = cfg.data_w / 8;
+      mon_si[s]               = new($sformatf("si%0d_mon", s), cfg.si_vif[s]);
+      si_enabled[s]           = 1'b1;
+      sub[s].axi5             = cfg.si_axi5[s];
+      mon_si[s].axi5          = cfg.si_axi5[s];
+      mon_si[s].fabric_is_mgr = 1'b1;
+      mon_si[s].addr_w        = cfg.addr_w;
+      mon_si[s].strb_w        = cfg.data_w / 8;
     end
     apb    = new("apb", cfg.apb_vif);
     port   = new(apb);
@@ -88,6 +88,8 @@ class ori_top_env;
     progress_limit = 0;
     last_progress  = 0;
     max_stall      = 0;
+    // The AXI5 choice of every endpoint (configuration constant) against the model's.
+    foreach (cfg.mismatch[i]) fail(cfg.mismatch[i]);
     apply_knobs();
   endfunction
 
@@ -451,8 +453,9 @@ class ori_top_env;
       cyc += mon_si[s].chk_cycles;
       bad += mon_si[s].chk_errors;
     end
-    $display("AXI5 %0d MIs and %0d SIs with the extensions: %0d cycles of check bits checked, %s%0d",
-             n_mi, n_si, cyc, "wrong ", bad);
+    $display(
+        "AXI5 %0d MIs and %0d SIs with the extensions: %0d cycles of check bits checked, %s%0d",
+        n_mi, n_si, cyc, "wrong ", bad);
   endfunction
 
   // Totals of every agent and the scoreboard; 1 when nothing failed.

@@ -158,9 +158,10 @@ class ori_top_scoreboard;
       // the subordinate (same manager and ID), which takes the injection before it.
       if (r5_open.exists(xfer_key(t.si, 1'b0, it.addr))) return;
       for (int unsigned k = 0; k < it.beats(); k++) begin
-        rp = (sub.axi5 || sub.drive5) && sub.r_poison_map.exists(it.addr) && sub.r_poison_map[it.addr][k];
-        ce = (sub.axi5 || sub.drive5) && sub.r_chk_beat.exists(it.addr) && sub.r_chk_beat[it.addr] == k &&
-            sub.r_chk_lanes[it.addr] != '0;
+        rp = (sub.axi5 || sub.drive5) && sub.r_poison_map.exists(it.addr) &&
+            sub.r_poison_map[it.addr][k];
+        ce = (sub.axi5 || sub.drive5) && sub.r_chk_beat.exists(it.addr) &&
+            sub.r_chk_beat[it.addr] == k && sub.r_chk_lanes[it.addr] != '0;
         if (rp || ce) any = 1'b1;
         v = ori_model_axi5_r_beat(int'(si5), int'(mi5), int'(rp), int'(ce), 0, int'(t.exp_resp));
         t.exp_beat_resp.push_back(2'(v));
@@ -330,7 +331,9 @@ class ori_top_scoreboard;
              it.is_write ? "BRESP" : "RRESP",
              it.resp[k],
              k,
-             t.exp_at(k)
+             t.exp_at(
+                 k
+             )
              ));
         break;
       end
@@ -344,8 +347,16 @@ class ori_top_scoreboard;
     for (int unsigned k = 0; k < it.rdata.size(); k++) begin
       exp = (k < t.exp_rpoison.size()) ? t.exp_rpoison[k] : 1'b0;
       if (it.rpoison_at(k) != exp) begin
-        fail($sformatf("MI %0d %s: RPOISON %0d on beat %0d, expected %0d", mi, it.sprint(),
-                       it.rpoison_at(k), k, exp));
+        fail($sformatf(
+             "MI %0d %s: RPOISON %0d on beat %0d, expected %0d",
+             mi,
+             it.sprint(),
+             it.rpoison_at(
+                 k
+             ),
+             k,
+             exp
+             ));
       end
       if (exp) n_axi5_beats++;
     end
@@ -418,8 +429,14 @@ class ori_top_scoreboard;
     got = '0;
     for (int unsigned k = 0; k < it.wpoison.size() && k < 16; k++) got[k] = it.wpoison_at(k);
     if (got != exp) begin
-      fail($sformatf("SI %0d (router %0d): %s with WPOISON on beats 0x%04h, expected 0x%04h", si,
-                     cfg.si_router[si], it.sprint(), got, exp));
+      fail($sformatf(
+           "SI %0d (router %0d): %s with WPOISON on beats 0x%04h, expected 0x%04h",
+           si,
+           cfg.si_router[si],
+           it.sprint(),
+           got,
+           exp
+           ));
     end
     n_axi5_beats += $countones(exp);
   endfunction
@@ -442,8 +459,12 @@ class ori_top_scoreboard;
     if (pending() > 0) fail($sformatf("%0d transactions never completed", pending()));
     foreach (exp_w5[k]) begin
       if (exp_w5[k].size() > 0) begin
-        fail($sformatf("SI %0d: %0d predicted WPOISON transfers at 0x%0h never seen", k[71:65],
-                       exp_w5[k].size(), k[63:0]));
+        fail($sformatf(
+             "SI %0d: %0d predicted WPOISON transfers at 0x%0h never seen",
+             k[71:65],
+             exp_w5[k].size(),
+             k[63:0]
+             ));
       end
     end
     for (int unsigned s = 0; s < cfg.num_si; s++) begin

@@ -27,7 +27,7 @@ class ori_top_traffic_vseq;
   int unsigned sent;
   int unsigned axi5_pct;
   int unsigned axi5_kinds;
-  int unsigned axi5_sent[5];
+  int unsigned axi5_sent   [       5];
 
   localparam int unsigned Axi5KindWpoison = 1;
   localparam int unsigned Axi5KindWchk = 2;
@@ -88,12 +88,18 @@ class ori_top_traffic_vseq;
   function void axi5_inject(int unsigned m, ori_axi_item it);
     int                 dest;
     int                 si;
-    int unsigned        cand[$];
+    int unsigned        cand [$];
     int unsigned        kind;
     int unsigned        beat;
     ori_axi_subordinate sub;
-    dest = ori_model_axi_expect(env.cfg.model_cfg, longint'(it.addr), int'(it.len),
-                                int'(it.size), int'(it.burst), int'(env.cfg.mi_lite[m]));
+    dest = ori_model_axi_expect(
+        env.cfg.model_cfg,
+        longint'(it.addr),
+        int'(it.len),
+        int'(it.size),
+        int'(it.burst),
+        int'(env.cfg.mi_lite[m])
+    );
     if (dest < 0) return;
     si = env.cfg.si_of_router(dest);
     if (si < 0) return;
@@ -101,25 +107,29 @@ class ori_top_traffic_vseq;
       if ((axi5_kinds & (1 << k)) == 0) continue;
       if (it.is_write && k >= 3) continue;
       if (!it.is_write && (k == 0 || k == 1)) continue;
-      if (k >= 3 && (!env.cfg.si_axi5[si] || env.sub[si].r_poison_map.exists(it.addr) ||
-                     env.sub[si].r_chk_beat.exists(it.addr)))
+      if (k >= 3 && (!env.cfg.si_axi5[si] || env.sub[si].r_poison_map.exists(
+              it.addr
+          ) || env.sub[si].r_chk_beat.exists(
+              it.addr
+          )))
         continue;
       cand.push_back(k);
     end
     if (cand.size() == 0) return;
-    kind = cand[$urandom_range(cand.size() - 1)];
+    kind = cand[$urandom_range(cand.size()-1)];
     beat = $urandom_range(int'(it.len));
     sub  = env.sub[si];
     case (kind)
       0: begin
         for (int unsigned k = 0; k <= int'(it.len); k++) begin
-          it.wpoison.push_back(($urandom_range(3) == 0 || k == beat) ? env.sub[si].poison_ones() : '0);
+          it.wpoison.push_back(($urandom_range(3
+                               ) == 0 || k == beat) ? env.sub[si].poison_ones() : '0);
         end
       end
       1: begin
         for (int unsigned k = 0; k <= int'(it.len); k++) begin
-          it.wchk_flip.push_back((k == beat) ? MaxStrbW'(1) << $urandom_range(env.cfg.data_w / 8 - 1)
-                                             : '0);
+          it.wchk_flip.push_back((k == beat) ? MaxStrbW'(1) << $urandom_range(env.cfg.data_w / 8 - 1
+                                 ) : '0);
         end
       end
       2: it.addrchk_flip = MaxAddrChkW'(1) << $urandom_range(env.cfg.addr_w / 8 - 1);

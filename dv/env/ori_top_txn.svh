@@ -23,19 +23,19 @@ class ori_top_txn;
   bit addr_local;  // answered SLVERR by the MI for its failed address check
 
   function new(ori_axi_item it, int unsigned mi);
-    this.it     = it;
-    this.mi     = mi;
-    dest_router = -1;
-    si          = -1;
-    exp_resp    = ori_pkg::AxiRespOkay;
-    t_sent      = $time;
-    forced      = 1'b0;
-    affected    = 1'b0;
-    may_timeout = 1'b0;
+    this.it         = it;
+    this.mi         = mi;
+    dest_router     = -1;
+    si              = -1;
+    exp_resp        = ori_pkg::AxiRespOkay;
+    t_sent          = $time;
+    forced          = 1'b0;
+    affected        = 1'b0;
+    may_timeout     = 1'b0;
     exp_sub_wpoison = '0;
-    exp_strb_zero = '0;
-    poisoned = 1'b0;
-    addr_local = 1'b0;
+    exp_strb_zero   = '0;
+    poisoned        = 1'b0;
+    addr_local      = 1'b0;
   endfunction
 
   // Expected response code of beat k (of the B for a write).

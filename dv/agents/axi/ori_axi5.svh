@@ -28,8 +28,8 @@ class ori_axi5;
     return (chk ^ data_chk(data, n_bytes)) & lanes;
   endfunction
 
-  static function bit [MaxAddrChkW-1:0] addr_bad(bit [MaxAddrW-1:0] addr,
-                                                 bit [MaxAddrChkW-1:0] chk, int unsigned addr_w);
+  static function bit [MaxAddrChkW-1:0] addr_bad(bit [MaxAddrW-1:0] addr, bit [MaxAddrChkW-1:0] chk,
+                                                 int unsigned addr_w);
     bit [MaxAddrChkW-1:0] lanes;
     lanes = (MaxAddrChkW'(1) << (addr_w / 8)) - 1;
     return (chk ^ addr_chk(addr, addr_w)) & lanes;

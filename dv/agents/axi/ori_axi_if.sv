@@ -27,37 +27,37 @@ interface ori_axi_if (
   // Write address
   `ORI_AXI_IF_AX_DECL(aw)
   // Write data
-  logic                w_valid;
-  logic                w_ready;
-  logic [MaxDataW-1:0] w_data;
-  logic [MaxStrbW-1:0] w_strb;
-  logic                w_last;
-  logic [MaxUserW-1:0] w_user;
+  logic                  w_valid;
+  logic                  w_ready;
+  logic [  MaxDataW-1:0] w_data;
+  logic [  MaxStrbW-1:0] w_strb;
+  logic                  w_last;
+  logic [  MaxUserW-1:0] w_user;
   logic [MaxPoisonW-1:0] w_poison;
-  logic [MaxStrbW-1:0] w_datachk;
+  logic [  MaxStrbW-1:0] w_datachk;
   // Write response
-  logic                b_valid;
-  logic                b_ready;
-  logic [  MaxIdW-1:0] b_id;
-  logic [         1:0] b_resp;
-  logic [MaxUserW-1:0] b_user;
+  logic                  b_valid;
+  logic                  b_ready;
+  logic [    MaxIdW-1:0] b_id;
+  logic [           1:0] b_resp;
+  logic [  MaxUserW-1:0] b_user;
   // Read address
   `ORI_AXI_IF_AX_DECL(ar)
   // Read data
-  logic                       r_valid;
-  logic                       r_ready;
-  logic        [  MaxIdW-1:0] r_id;
-  logic        [MaxDataW-1:0] r_data;
-  logic        [         1:0] r_resp;
-  logic                       r_last;
-  logic        [MaxUserW-1:0] r_user;
-  logic        [MaxPoisonW-1:0] r_poison;
-  logic        [MaxStrbW-1:0] r_datachk;
+  logic                          r_valid;
+  logic                          r_ready;
+  logic        [     MaxIdW-1:0] r_id;
+  logic        [   MaxDataW-1:0] r_data;
+  logic        [            1:0] r_resp;
+  logic                          r_last;
+  logic        [   MaxUserW-1:0] r_user;
+  logic        [ MaxPoisonW-1:0] r_poison;
+  logic        [   MaxStrbW-1:0] r_datachk;
   // Address checks of both address channels
   logic        [MaxAddrChkW-1:0] aw_addrchk;
   logic        [MaxAddrChkW-1:0] ar_addrchk;
 
-  int unsigned                cycle;
+  int unsigned                   cycle;
 
   initial cycle = 0;
   always @(posedge clk_i) cycle <= cycle + 1;

@@ -19,6 +19,8 @@ module ori_axi_if_req_adapter #(
 );
 
   localparam int unsigned StrbW = DataW / 8;
+  localparam int unsigned PoisonW = (DataW + 63) / 64;
+  localparam int unsigned AddrChkW = (AddrW + 7) / 8;
 
   `ORI_AXI_IF_TO_AX(axi_req_o, aw)
   assign axi_req_o.w_valid    = bus.w_valid;
@@ -26,11 +28,11 @@ module ori_axi_if_req_adapter #(
   assign axi_req_o.w.strb     = bus.w_strb[StrbW-1:0];
   assign axi_req_o.w.last     = bus.w_last;
   assign axi_req_o.w.user     = bus.w_user[UserW-1:0];
-  // AXI5 extension fields: driven 0 until the agents carry them.
-  assign axi_req_o.w.poison   = '0;
-  assign axi_req_o.w.datachk  = '0;
-  assign axi_req_o.aw.addrchk = '0;
-  assign axi_req_o.ar.addrchk = '0;
+  // AXI5 extension fields (an interface without the extensions ignores them)
+  assign axi_req_o.w.poison   = bus.w_poison[PoisonW-1:0];
+  assign axi_req_o.w.datachk  = bus.w_datachk[StrbW-1:0];
+  assign axi_req_o.aw.addrchk = bus.aw_addrchk[AddrChkW-1:0];
+  assign axi_req_o.ar.addrchk = bus.ar_addrchk[AddrChkW-1:0];
   assign axi_req_o.b_ready    = bus.b_ready;
   `ORI_AXI_IF_TO_AX(axi_req_o, ar)
   assign axi_req_o.r_ready = bus.r_ready;
@@ -48,5 +50,7 @@ module ori_axi_if_req_adapter #(
   assign bus.r_resp        = axi_rsp_i.r.resp;
   assign bus.r_last        = axi_rsp_i.r.last;
   assign bus.r_user        = bus.MaxUserW'(axi_rsp_i.r.user);
+  assign bus.r_poison      = bus.MaxPoisonW'(axi_rsp_i.r.poison);
+  assign bus.r_datachk     = bus.MaxStrbW'(axi_rsp_i.r.datachk);
 
 endmodule

@@ -1,7 +1,7 @@
 // ori_axi_if_rsp_adapter: carries a design's AXI request struct (from its AXI manager port,
 // e.g. ori_ni_si) onto an ori_axi_if whose subordinate side is an agent
 // (ori_axi_subordinate), and drives the response struct from the interface. Wires only.
-// AddrW and DataW are kept for symmetry with ori_axi_if_req_adapter (widths come from the casts).
+// AddrW is kept for symmetry with ori_axi_if_req_adapter (its widths come from the casts).
 `include "ori_axi_if_map.svh"
 
 /* verilator lint_off UNUSEDPARAM */
@@ -21,13 +21,20 @@ module ori_axi_if_rsp_adapter #(
     output axi_rsp_t  axi_rsp_o
 );
 
+  localparam int unsigned StrbW = DataW / 8;
+  localparam int unsigned PoisonW = (DataW + 63) / 64;
+
   `ORI_AXI_AX_TO_IF(axi_req_i, aw)
-  assign bus.w_valid = axi_req_i.w_valid;
-  assign bus.w_data  = bus.MaxDataW'(axi_req_i.w.data);
-  assign bus.w_strb  = bus.MaxStrbW'(axi_req_i.w.strb);
-  assign bus.w_last  = axi_req_i.w.last;
-  assign bus.w_user  = bus.MaxUserW'(axi_req_i.w.user);
-  assign bus.b_ready = axi_req_i.b_ready;
+  assign bus.w_valid    = axi_req_i.w_valid;
+  assign bus.w_data     = bus.MaxDataW'(axi_req_i.w.data);
+  assign bus.w_strb     = bus.MaxStrbW'(axi_req_i.w.strb);
+  assign bus.w_last     = axi_req_i.w.last;
+  assign bus.w_user     = bus.MaxUserW'(axi_req_i.w.user);
+  assign bus.w_poison   = bus.MaxPoisonW'(axi_req_i.w.poison);
+  assign bus.w_datachk  = bus.MaxStrbW'(axi_req_i.w.datachk);
+  assign bus.aw_addrchk = bus.MaxAddrChkW'(axi_req_i.aw.addrchk);
+  assign bus.ar_addrchk = bus.MaxAddrChkW'(axi_req_i.ar.addrchk);
+  assign bus.b_ready    = axi_req_i.b_ready;
   `ORI_AXI_AX_TO_IF(axi_req_i, ar)
   assign bus.r_ready         = axi_req_i.r_ready;
 
@@ -44,8 +51,8 @@ module ori_axi_if_rsp_adapter #(
   assign axi_rsp_o.r.resp    = bus.r_resp;
   assign axi_rsp_o.r.last    = bus.r_last;
   assign axi_rsp_o.r.user    = bus.r_user[UserW-1:0];
-  // AXI5 extension fields: driven 0 until the agents carry them.
-  assign axi_rsp_o.r.poison  = '0;
-  assign axi_rsp_o.r.datachk = '0;
+  // AXI5 extension fields (an interface without the extensions ignores them)
+  assign axi_rsp_o.r.poison  = bus.r_poison[PoisonW-1:0];
+  assign axi_rsp_o.r.datachk = bus.r_datachk[StrbW-1:0];
 
 endmodule

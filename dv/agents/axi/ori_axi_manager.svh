@@ -81,7 +81,7 @@ class ori_axi_manager;
     narrow_pct      = 30;
     addr_base.push_back(64'h0);
     addr_span.push_back(64'h1_0000);
-    axi5 = 1'b0;
+    axi5   = 1'b0;
     drive5 = 1'b0;
     clear();
   endfunction
@@ -377,17 +377,17 @@ class ori_axi_manager;
     it = cur_aw;
     vif.aw_valid <= (it != null);
     if (it == null) return;
-    vif.aw_id     <= it.id;
-    vif.aw_addr   <= it.addr;
-    vif.aw_len    <= it.len;
-    vif.aw_size   <= it.size;
-    vif.aw_burst  <= it.burst;
-    vif.aw_lock   <= it.lock;
-    vif.aw_cache  <= it.cache;
-    vif.aw_prot   <= it.prot;
-    vif.aw_qos    <= it.qos;
+    vif.aw_id <= it.id;
+    vif.aw_addr <= it.addr;
+    vif.aw_len <= it.len;
+    vif.aw_size <= it.size;
+    vif.aw_burst <= it.burst;
+    vif.aw_lock <= it.lock;
+    vif.aw_cache <= it.cache;
+    vif.aw_prot <= it.prot;
+    vif.aw_qos <= it.qos;
     vif.aw_region <= it.region;
-    vif.aw_user   <= it.user;
+    vif.aw_user <= it.user;
     vif.aw_addrchk <= (axi5 || drive5) ? ori_axi5::addr_chk(it.addr, addr_w) ^ it.addrchk_flip : '0;
   endfunction
 
@@ -403,17 +403,17 @@ class ori_axi_manager;
     it = cur_ar;
     vif.ar_valid <= (it != null);
     if (it == null) return;
-    vif.ar_id     <= it.id;
-    vif.ar_addr   <= it.addr;
-    vif.ar_len    <= it.len;
-    vif.ar_size   <= it.size;
-    vif.ar_burst  <= it.burst;
-    vif.ar_lock   <= it.lock;
-    vif.ar_cache  <= it.cache;
-    vif.ar_prot   <= it.prot;
-    vif.ar_qos    <= it.qos;
+    vif.ar_id <= it.id;
+    vif.ar_addr <= it.addr;
+    vif.ar_len <= it.len;
+    vif.ar_size <= it.size;
+    vif.ar_burst <= it.burst;
+    vif.ar_lock <= it.lock;
+    vif.ar_cache <= it.cache;
+    vif.ar_prot <= it.prot;
+    vif.ar_qos <= it.qos;
     vif.ar_region <= it.region;
-    vif.ar_user   <= it.user;
+    vif.ar_user <= it.user;
     vif.ar_addrchk <= (axi5 || drive5) ? ori_axi5::addr_chk(it.addr, addr_w) ^ it.addrchk_flip : '0;
   endfunction
 
@@ -433,8 +433,8 @@ class ori_axi_manager;
     if (!axi5 && !drive5) return;
     vif.w_poison <= (w_beat < it.wpoison.size()) ? it.wpoison[w_beat] : '0;
     vif.w_datachk <= ori_axi5::data_chk(
-        (w_beat < it.wdata.size()) ? it.wdata[w_beat] : '0, strb_w()) ^
-        ((w_beat < it.wchk_flip.size()) ? it.wchk_flip[w_beat] : '0);
+        (w_beat < it.wdata.size()) ? it.wdata[w_beat] : '0, strb_w()
+    ) ^ ((w_beat < it.wchk_flip.size()) ? it.wchk_flip[w_beat] : '0);
   endfunction
 
 endclass

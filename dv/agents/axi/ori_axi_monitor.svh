@@ -40,10 +40,10 @@ class ori_axi_monitor;
   int unsigned chk_cycles;  // cycles whose check bits were checked
 
   function new(string name, virtual ori_axi_if vif);
-    this.name = name;
-    this.vif  = vif;
-    record    = 1'b1;
-    trace     = $test$plusargs("axi_trace");
+    this.name     = name;
+    this.vif      = vif;
+    record        = 1'b1;
+    trace         = $test$plusargs("axi_trace");
     axi5          = 1'b0;
     fabric_is_mgr = 1'b0;
     addr_w        = 32;
@@ -164,32 +164,55 @@ class ori_axi_monitor;
 
   // Check bits the fabric drives in the ending cycle, against the model's.
   function void check_chk();
-    bit [MaxStrbW-1:0] bad;
+    bit [   MaxStrbW-1:0] bad;
     bit [MaxAddrChkW-1:0] abad;
     if (fabric_is_mgr) begin
       if (vif.aw_valid) begin
         chk_cycles++;
         abad = ori_axi5::addr_bad(vif.aw_addr, vif.aw_addrchk, addr_w);
-        if (abad != '0) chk_fail($sformatf("AWADDRCHK 0x%0h of AWADDR 0x%0h: bytes 0x%0h wrong",
-                                           vif.aw_addrchk, vif.aw_addr, abad));
+        if (abad != '0)
+          chk_fail($sformatf(
+                   "AWADDRCHK 0x%0h of AWADDR 0x%0h: bytes 0x%0h wrong",
+                   vif.aw_addrchk,
+                   vif.aw_addr,
+                   abad
+                   ));
       end
       if (vif.ar_valid) begin
         chk_cycles++;
         abad = ori_axi5::addr_bad(vif.ar_addr, vif.ar_addrchk, addr_w);
-        if (abad != '0) chk_fail($sformatf("ARADDRCHK 0x%0h of ARADDR 0x%0h: bytes 0x%0h wrong",
-                                           vif.ar_addrchk, vif.ar_addr, abad));
+        if (abad != '0)
+          chk_fail($sformatf(
+                   "ARADDRCHK 0x%0h of ARADDR 0x%0h: bytes 0x%0h wrong",
+                   vif.ar_addrchk,
+                   vif.ar_addr,
+                   abad
+                   ));
       end
       if (vif.w_valid) begin
         chk_cycles++;
         bad = ori_axi5::data_bad(vif.w_data, vif.w_datachk, strb_w);
-        if (bad != '0) chk_fail($sformatf("WDATACHK 0x%0h of WDATA 0x%0h (WSTRB 0x%0h): %s0x%0h",
-                                          vif.w_datachk, vif.w_data, vif.w_strb, "lanes ", bad));
+        if (bad != '0)
+          chk_fail($sformatf(
+                   "WDATACHK 0x%0h of WDATA 0x%0h (WSTRB 0x%0h): %s0x%0h",
+                   vif.w_datachk,
+                   vif.w_data,
+                   vif.w_strb,
+                   "lanes ",
+                   bad
+                   ));
       end
     end else if (vif.r_valid) begin
       chk_cycles++;
       bad = ori_axi5::data_bad(vif.r_data, vif.r_datachk, strb_w);
-      if (bad != '0) chk_fail($sformatf("RDATACHK 0x%0h of RDATA 0x%0h (RID 0x%0h): lanes 0x%0h",
-                                        vif.r_datachk, vif.r_data, vif.r_id, bad));
+      if (bad != '0)
+        chk_fail($sformatf(
+                 "RDATACHK 0x%0h of RDATA 0x%0h (RID 0x%0h): lanes 0x%0h",
+                 vif.r_datachk,
+                 vif.r_data,
+                 vif.r_id,
+                 bad
+                 ));
     end
   endfunction
 

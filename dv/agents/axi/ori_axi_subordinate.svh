@@ -312,10 +312,10 @@ class ori_axi_subordinate;
       for (int unsigned b = 0; b < strb_w(); b++) d[8*b+:8] = read_byte(a + 64'(b));
       it.rdata.push_back(d);
       it.resp.push_back(read_resp(it, k));
-      it.rpoison.push_back(((axi5 || drive5) && r_poison_map.exists(it.addr) && r_poison_map[it.addr][k]) ?
-                           poison_ones() : '0);
-      it.rchk_flip.push_back(((axi5 || drive5) && r_chk_beat.exists(it.addr) && r_chk_beat[it.addr] == k) ?
-                             r_chk_lanes[it.addr] : '0);
+      it.rpoison.push_back(((axi5 || drive5) && r_poison_map.exists(it.addr
+                           ) && r_poison_map[it.addr][k]) ? poison_ones() : '0);
+      it.rchk_flip.push_back(((axi5 || drive5) && r_chk_beat.exists(it.addr
+                             ) && r_chk_beat[it.addr] == k) ? r_chk_lanes[it.addr] : '0);
     end
     if (r_poison_map.exists(it.addr)) r_poison_map.delete(it.addr);
     if (r_chk_beat.exists(it.addr)) begin

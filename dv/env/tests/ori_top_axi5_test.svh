@@ -71,11 +71,20 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
   function void check_reads(string what, ori_axi_item q[$], bit [15:0] exp_beats[$]);
     foreach (q[i]) begin
       for (int unsigned k = 0; k < q[i].beats(); k++) begin
-        if (k >= q[i].resp.size() || q[i].resp[k] != ori_pkg::AxiRespOkay ||
-            q[i].rpoison_at(k) != exp_beats[i][k]) begin
-          fail($sformatf("%s: %s beat %0d: RRESP %0d RPOISON %0d, expected OKAY and %0d", what,
-                         q[i].sprint(), k, (k < q[i].resp.size()) ? q[i].resp[k] : 2'd0,
-                         q[i].rpoison_at(k), exp_beats[i][k]));
+        if (k >= q[i].resp.size() || q[i].resp[k] != ori_pkg::AxiRespOkay || q[i].rpoison_at(
+                k
+            ) != exp_beats[i][k]) begin
+          fail($sformatf(
+               "%s: %s beat %0d: RRESP %0d RPOISON %0d, expected OKAY and %0d",
+               what,
+               q[i].sprint(),
+               k,
+               (k < q[i].resp.size()) ? q[i].resp[k] : 2'd0,
+               q[i].rpoison_at(
+                   k
+               ),
+               exp_beats[i][k]
+               ));
           break;
         end
       end
@@ -85,8 +94,13 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
   function void check_b(string what, ori_axi_item q[$], bit [1:0] exp);
     foreach (q[i]) begin
       if (q[i].resp.size() != 1 || q[i].resp[0] != exp)
-        fail($sformatf("%s: %s B %0d, expected %0d", what, q[i].sprint(),
-                       (q[i].resp.size() > 0) ? q[i].resp[0] : 2'd0, exp));
+        fail($sformatf(
+             "%s: %s B %0d, expected %0d",
+             what,
+             q[i].sprint(),
+             (q[i].resp.size() > 0) ? q[i].resp[0] : 2'd0,
+             exp
+             ));
     end
   endfunction
 
@@ -108,9 +122,10 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
     vseq.axi5_kinds = kinds;
     vseq.run();
     drain(400000);
-    $display("%0t AXI5 random: %0d requests, injections WPOISON %0d WDATACHK %0d ADDRCHK %0d %s%0d %s%0d",
-             $time, vseq.sent, vseq.axi5_sent[0], vseq.axi5_sent[1], vseq.axi5_sent[2],
-             "RPOISON ", vseq.axi5_sent[3], "RDATACHK ", vseq.axi5_sent[4]);
+    $display(
+        "%0t AXI5 random: %0d requests, injections WPOISON %0d WDATACHK %0d ADDRCHK %0d %s%0d %s%0d",
+        $time, vseq.sent, vseq.axi5_sent[0], vseq.axi5_sent[1], vseq.axi5_sent[2], "RPOISON ",
+        vseq.axi5_sent[3], "RDATACHK ", vseq.axi5_sent[4]);
     for (int unsigned k = 0; k < 5; k++) begin
       if ((kinds & (1 << k)) != 0 && vseq.axi5_sent[k] == 0)
         fail($sformatf("random traffic made no injection of kind %0d", k));
@@ -121,31 +136,31 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
   // top_axi5_poison_edge
   // ------------------------------------------------------------------------------------------
   task poison_cases();
-    int          s5;
-    int          sl;
-    ori_axi_item w5;
-    ori_axi_item wl;
-    ori_axi_item r5;
-    ori_axi_item seen;
-    ori_axi_item q[$];
-    bit [15:0]   exp[$];
-    bit [MaxStrbW-1:0] strb_mask;
+    int                         s5;
+    int                         sl;
+    ori_axi_item                w5;
+    ori_axi_item                wl;
+    ori_axi_item                r5;
+    ori_axi_item                seen;
+    ori_axi_item                q         [$];
+    bit          [        15:0] exp       [$];
+    bit          [MaxStrbW-1:0] strb_mask;
     strb_mask = (MaxStrbW'(1) << (cfg.data_w / 8)) - 1;
-    s5 = find_si(1'b1, 1'b0);
-    sl = find_si(1'b0, 1'b1);
+    s5        = find_si(1'b1, 1'b0);
+    sl        = find_si(1'b0, 1'b1);
     if (!cfg.mi_axi5[0] || s5 < 0 || sl < 0) begin
       fail("the configuration has no AXI5 MI 0, AXI5 SI or AXI4-Lite SI");
       return;
     end
     env.sb.keep_si_items = 1'b1;
     // WPOISON on beats 3 and 9 of a 16-beat write to an AXI5 SI
-    w5 = incr_to(0, s5, 1, 1'b1, 15);
+    w5                   = incr_to(0, s5, 1, 1'b1, 15);
     for (int unsigned k = 0; k < 16; k++) w5.wpoison.push_back((k == 3 || k == 9) ? ones : '0);
     // WPOISON on beat 1 of a 4-beat write to an AXI4-Lite SI
     wl = incr_to(0, sl, 2, 1'b1, 3);
     for (int unsigned k = 0; k < 4; k++) wl.wpoison.push_back((k == 1) ? ones : '0);
     // RPOISON on beats 0 and 7 of an 8-beat read from the AXI5 SI
-    r5 = incr_to(0, s5, 3, 1'b0, 7);
+    r5                                = incr_to(0, s5, 3, 1'b0, 7);
     env.sub[s5].r_poison_map[r5.addr] = 16'h0081;
     env.send(0, w5);
     env.send(0, wl);
@@ -168,10 +183,17 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
       fail("WPOISON to an AXI5 SI: the subordinate did not see the 16-beat write");
     end else begin
       for (int unsigned k = 0; k < 16; k++) begin
-        if (seen.wpoison_at(k) != (k == 3 || k == 9) ||
-            ((seen.wstrb[k] ^ w5.wstrb[k]) & strb_mask) != 0 || seen.wdata[k] != w5.wdata[k])
-          fail($sformatf("WPOISON to an AXI5 SI: beat %0d WPOISON %0d or data/strobes differ",
-                         k, seen.wpoison_at(k)));
+        if (seen.wpoison_at(
+                k
+            ) != (k == 3 || k == 9) || ((seen.wstrb[k] ^ w5.wstrb[k]) & strb_mask) != 0 ||
+                seen.wdata[k] != w5.wdata[k])
+          fail($sformatf(
+               "WPOISON to an AXI5 SI: beat %0d WPOISON %0d or data/strobes differ",
+               k,
+               seen.wpoison_at(
+                   k
+               )
+               ));
       end
     end
     // The AXI4-Lite SI splits the burst: beat 1 is the transfer at the second beat address.
@@ -180,31 +202,33 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
       if (seen == null || seen.wstrb.size() != 1) begin
         fail($sformatf("WPOISON to an AXI4-Lite SI: no single transfer for beat %0d", k));
       end else if (k == 1 && (seen.wstrb[0] & strb_mask) != '0) begin
-        fail($sformatf("WPOISON to an AXI4-Lite SI: beat 1 written with WSTRB 0x%0h, expected 0",
-                       seen.wstrb[0]));
+        fail(
+            $sformatf(
+            "WPOISON to an AXI4-Lite SI: beat 1 written with WSTRB 0x%0h, expected 0", seen.wstrb[0]
+            ));
       end else if (k != 1 && ((seen.wstrb[0] ^ wl.wstrb[k]) & strb_mask) != '0) begin
         fail($sformatf("WPOISON to an AXI4-Lite SI: beat %0d strobes differ", k));
       end
     end
     env.sb.keep_si_items = 1'b0;
     $display("%0t AXI5 poison: directed cases done", $time);
-    random_traffic(20, ori_top_traffic_vseq::Axi5KindWpoison |
-                   ori_top_traffic_vseq::Axi5KindRpoison);
+    random_traffic(20,
+                   ori_top_traffic_vseq::Axi5KindWpoison | ori_top_traffic_vseq::Axi5KindRpoison);
   endtask
 
   // ------------------------------------------------------------------------------------------
   // top_axi5_chk_edge
   // ------------------------------------------------------------------------------------------
   task chk_cases();
-    int          s5;
-    int unsigned lanes;
-    int unsigned abytes;
-    int unsigned n_before;
-    ori_axi_item wq[$];
-    ori_axi_item rq[$];
-    ori_axi_item aq[$];
-    ori_axi_item it;
-    bit [15:0]   exp[$];
+    int                 s5;
+    int unsigned        lanes;
+    int unsigned        abytes;
+    int unsigned        n_before;
+    ori_axi_item        wq       [$];
+    ori_axi_item        rq       [$];
+    ori_axi_item        aq       [$];
+    ori_axi_item        it;
+    bit          [15:0] exp      [$];
     s5     = find_si(1'b1, 1'b0);
     lanes  = cfg.data_w / 8;
     abytes = cfg.addr_w / 8;
@@ -216,13 +240,13 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
     for (int unsigned l = 0; l < lanes; l++) begin
       it = incr_to(0, s5, 4, 1'b1, 3, l * 64);
       for (int unsigned k = 0; k < 4; k++)
-        it.wchk_flip.push_back((k == l % 4) ? MaxStrbW'(1) << l : '0);
+      it.wchk_flip.push_back((k == l % 4) ? MaxStrbW'(1) << l : '0);
       wq.push_back(it);
       env.send(0, it);
     end
     // RDATACHK: lane l flipped by the subordinate on beat l % 4 of a 4-beat read
     for (int unsigned l = 0; l < lanes; l++) begin
-      it                              = incr_to(0, s5, 5, 1'b0, 3, l * 64);
+      it                               = incr_to(0, s5, 5, 1'b0, 3, l * 64);
       env.sub[s5].r_chk_beat[it.addr]  = l % 4;
       env.sub[s5].r_chk_lanes[it.addr] = MaxStrbW'(1) << l;
       rq.push_back(it);
@@ -251,15 +275,16 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
     foreach (aq[i]) begin
       foreach (aq[i].resp[k]) begin
         if (aq[i].resp[k] != ori_pkg::AxiRespSlverr) begin
-          fail($sformatf("ADDRCHK: %s beat %0d RESP %0d, expected SLVERR", aq[i].sprint(), k,
-                         aq[i].resp[k]));
+          fail($sformatf(
+               "ADDRCHK: %s beat %0d RESP %0d, expected SLVERR", aq[i].sprint(), k, aq[i].resp[k]));
           break;
         end
       end
     end
     if (all_si_requests() != n_before) begin
-      fail($sformatf("ADDRCHK: %0d requests reached subordinates, expected none",
-                     all_si_requests() - n_before));
+      fail($sformatf(
+           "ADDRCHK: %0d requests reached subordinates, expected none", all_si_requests() - n_before
+           ));
     end
     $display("%0t AXI5 check: directed cases done (%0d lanes, %0d address bytes)", $time, lanes,
              abytes);
@@ -267,8 +292,12 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
     env.irq.settle(20000);
     for (int unsigned k = 0; k < 3; k++) begin
       if (env.esb.n_axi5_caps[k] == 0)
-        fail($sformatf("no capture of AXI5 error class %s was read by the interrupt service",
-                       ori_top_err_sb::axi5_name(k)));
+        fail($sformatf(
+             "no capture of AXI5 error class %s was read by the interrupt service",
+             ori_top_err_sb::axi5_name(
+                 k
+             )
+             ));
     end
   endtask
 
@@ -276,7 +305,7 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
   // top_axi5_off_hub
   // ------------------------------------------------------------------------------------------
   task off_cases();
-    ori_axi_item q[$];
+    ori_axi_item q    [$];
     ori_axi_item it;
     int unsigned n_si;
     int          s4;
@@ -307,7 +336,7 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
       it.addrchk_flip = MaxAddrChkW'(1);
       q.push_back(it);
       env.send(m, it);
-      it                              = incr_to(m, s4, 3, 1'b0, 7);
+      it                                = incr_to(m, s4, 3, 1'b0, 7);
       env.sub[s4].r_poison_map[it.addr] = 16'h00F0;
       env.sub[s4].r_chk_beat[it.addr]   = 2;
       env.sub[s4].r_chk_lanes[it.addr]  = MaxStrbW'(1);
@@ -324,8 +353,8 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
     foreach (q[i]) begin
       foreach (q[i].resp[k]) begin
         if (q[i].resp[k] != ori_pkg::AxiRespOkay) begin
-          fail($sformatf("AXI5 off: %s beat %0d RESP %0d, expected OKAY", q[i].sprint(), k,
-                         q[i].resp[k]));
+          fail($sformatf(
+               "AXI5 off: %s beat %0d RESP %0d, expected OKAY", q[i].sprint(), k, q[i].resp[k]));
           break;
         end
       end
