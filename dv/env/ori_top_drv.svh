@@ -169,7 +169,7 @@ class ori_top_drv;
       rec.syndrome = ori_drv_rec(i, OriDrvRecSyndrome);
       rec.src      = ori_drv_rec(i, OriDrvRecSrc);
       rec.dst      = ori_drv_rec(i, OriDrvRecDst);
-      rec.ni       = 8'(ori_drv_rec(i, OriDrvRecNiEvt));
+      rec.ni       = 10'(ori_drv_rec(i, OriDrvRecNiEvt));
       rec.cycle    = cycle;
       rec.has_link = ori_drv_rec(i, OriDrvRecHasLink) == 1;
       if (rec.has_link) begin

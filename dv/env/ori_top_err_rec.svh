@@ -14,7 +14,7 @@ class ori_top_err_rec;
   int unsigned syndrome;
   int unsigned src;
   int unsigned dst;
-  bit [7:0] ni;  // ni_evt_t bits of an NI capture
+  bit [9:0] ni;  // ni_evt_t bits of an NI capture (ERR_CAP_NI[9:0], AXI5 events included)
   int unsigned cycle;  // NoC cycle of the service
   bit has_link;  // the link-layer log was read into the fields below
   bit [3:0] link_status;  // LINK_STATUS: [0] captured, [1] overflow, [2] counter ovf, [3] failed
@@ -42,7 +42,7 @@ class ori_top_err_rec;
 
   function string sprint_err();
     return $sformatf(
-        "router %0d status 0x%0h kind %0d port %0d vc %0d syndrome 0x%02h src %0d dst %0d %s0x%02h",
+        "router %0d status 0x%0h kind %0d port %0d vc %0d syndrome 0x%02h src %0d dst %0d %s0x%03h",
         router,
         status,
         kind,

@@ -30,9 +30,15 @@
 // expect_route() and expect_timeouts().
 // AXI5 (architecture, "AXI5 poison and data check"): the main scoreboard announces every
 // data-check and address-check error event the model predicts for an injection of the AXI
-// agents (expect_axi5: the NI's router and the class). At the end the NI event counters of
-// these classes at every node with an endpoint must equal the predictions, and an NI capture
-// naming one of them is accepted only at a node where one is predicted.
+// agents (expect_axi5: the NI's router and the class; data_chk is one event per beat at the
+// MI for WDATACHK, at the SI for RDATACHK, addr_chk one per request at the MI: AXI network
+// interface and SI documents, "AXI5 poison and data check"), and the poison_rsp events that a
+// poisoned beat adds (expect_poison_rsp: one per packet, so between one per transaction and
+// one per poisoned beat). At the end the data_chk and addr_chk counters (NI_EVT_CNT 8 and 9,
+// through the driver) of every node with an endpoint must equal the predictions, and, with
+// check_poison_rsp (a test without other poison_rsp sources), poison_rsp must lie in its
+// predicted range at every such node. An NI capture whose bits are AXI5 events or poison_rsp
+// is accepted only at a node where such an event is predicted.
 // With the link layer with retry (cfg.link_retry; link document) an uncorrectable flit
 // injection on a link is replayed instead: it adds no ERR_CNT count, no capture and no
 // affected transaction, and a control-wire injection of the link-layer log (make_link) adds
@@ -93,8 +99,14 @@ class ori_top_err_sb;
   localparam int Axi5WdataChk = 0;
   localparam int Axi5RdataChk = 1;
   localparam int Axi5AddrChk = 2;
+  localparam int unsigned EvtPoisonRsp = 1;  // ni_evt_t bits as counted in NI_EVT_CNT
+  localparam int unsigned EvtDataChk = 8;
+  localparam int unsigned EvtAddrChk = 9;
   int unsigned exp_axi5[int][int];  // [router][class] events predicted
   int unsigned n_axi5_caps[3];  // captures matched, per class
+  int unsigned prsp_min[int];  // [router] poison_rsp events predicted, at least
+  int unsigned prsp_max[int];  // and at most
+  bit check_poison_rsp;
 
   function new(ori_top_cfg cfg, ori_top_cov cov, ori_top_drv drv);
     this.cfg          = cfg;
@@ -114,6 +126,7 @@ class ori_top_err_sb;
     n_stuck_records   = 0;
     pred              = new(cfg.model_cfg, int'(cfg.vc_depth), int'(cfg.link_cred_w));
     n_axi5_caps       = '{0, 0, 0};
+    check_poison_rsp  = 1'b0;
   endfunction
 
   static function string axi5_name(int k);
@@ -134,6 +147,99 @@ class ori_top_err_sb;
   function bit axi5_expected(int unsigned router, int k);
     return exp_axi5.exists(router) && exp_axi5[router].exists(k) && exp_axi5[router][k] > 0;
   endfunction
+
+  function int unsigned axi5_count(int unsigned router, int k);
+    return axi5_expected(router, k) ? exp_axi5[router][k] : 0;
+  endfunction
+
+  // A transaction with n_beats poisoned beats adds poison_rsp at the NI of router: one per
+  // packet with a poisoned beat.
+  function void expect_poison_rsp(int unsigned router, int unsigned n_beats);
+    if (!prsp_min.exists(router)) begin
+      prsp_min[router] = 0;
+      prsp_max[router] = 0;
+    end
+    prsp_min[router] += 1;
+    prsp_max[router] += n_beats;
+  endfunction
+
+  // An NI capture that AXI5 predictions explain: its bits are poison_rsp, data_chk or addr_chk,
+  // each predicted at its node. Samples the error-class coverage and counts the captures.
+  function bit axi5_capture(ori_top_err_rec rec);
+    bit [9:0] allowed;
+    bit       data_mi;
+    allowed = '0;
+    if (prsp_min.exists(rec.router)) allowed[EvtPoisonRsp] = 1'b1;
+    if (axi5_expected(rec.router, Axi5WdataChk) || axi5_expected(rec.router, Axi5RdataChk))
+      allowed[EvtDataChk] = 1'b1;
+    if (axi5_expected(rec.router, Axi5AddrChk)) allowed[EvtAddrChk] = 1'b1;
+    if (rec.ni == '0 || (rec.ni & ~allowed) != '0) return 1'b0;
+    data_mi = cfg.mi_of_router(rec.router) >= 0;
+    if (rec.ni[EvtDataChk]) begin
+      n_axi5_caps[data_mi?Axi5WdataChk : Axi5RdataChk]++;
+      cov.sample_err(data_mi ? 6 : 7, 5, 0);
+    end
+    if (rec.ni[EvtAddrChk]) begin
+      n_axi5_caps[Axi5AddrChk]++;
+      cov.sample_err(8, 5, 0);
+    end
+    return 1'b1;
+  endfunction
+
+  // End of test: data_chk and addr_chk at every node with an endpoint, poison_rsp where checked.
+  task axi5_final_check();
+    int          v;
+    int unsigned n;
+    n = 0;
+    for (int unsigned r = 0; r < cfg.num_routers; r++) begin
+      if (cfg.ep_kind[r] == 0) continue;
+      drv.ni_evt_count(r, EvtDataChk, v);
+      if (v != int'(axi5_count(r, Axi5WdataChk) + axi5_count(r, Axi5RdataChk))) begin
+        fail($sformatf(
+             "NI_EVT_CNT data_chk router %0d reads %0d, %0d predicted",
+             r,
+             v,
+             axi5_count(
+                 r, Axi5WdataChk
+             ) + axi5_count(
+                 r, Axi5RdataChk
+             )
+             ));
+      end
+      n += v;
+      drv.ni_evt_count(r, EvtAddrChk, v);
+      if (v != int'(axi5_count(r, Axi5AddrChk))) begin
+        fail($sformatf(
+             "NI_EVT_CNT addr_chk router %0d reads %0d, %0d predicted",
+             r,
+             v,
+             axi5_count(
+                 r, Axi5AddrChk
+             )
+             ));
+      end
+      n += v;
+      if (!check_poison_rsp) continue;
+      drv.ni_evt_count(r, EvtPoisonRsp, v);
+      if (prsp_min.exists(r) ? (v < int'(prsp_min[r]) || v > int'(prsp_max[r])) : v != 0) begin
+        fail($sformatf(
+             "NI_EVT_CNT poison_rsp router %0d reads %0d, predicted %0d .. %0d",
+             r,
+             v,
+             prsp_min.exists(
+                 r
+             ) ? prsp_min[r] : 0,
+             prsp_min.exists(
+                 r
+             ) ? prsp_max[r] : 0
+             ));
+      end
+    end
+    $display(
+        "ERRSB AXI5: %0d data_chk and addr_chk events counted as predicted; captures %s%0d %s%0d %s%0d",
+        n, "WDATACHK ", n_axi5_caps[Axi5WdataChk], "RDATACHK ", n_axi5_caps[Axi5RdataChk],
+        "address check ", n_axi5_caps[Axi5AddrChk]);
+  endtask
 
   function void fail(string msg);
     $error("error scoreboard: %s", msg);
@@ -607,10 +713,11 @@ class ori_top_err_sb;
           end
         end
         7: begin
+          if (axi5_capture(r[i])) continue;
           if (n_uncorr_fired() == 0 && route_expected == 0 && !timeouts_expected) begin
             fail($sformatf("NI event captured without a provoked error: %s", r[i].sprint()));
           end
-          if ((r[i].ni & 8'h0C) != 0) begin
+          if ((r[i].ni & 10'h00C) != 0) begin
             fail($sformatf("capture of a decerr or proto_err event: %s", r[i].sprint()));
           end
           cov.sample_err(5, 5, 0);
@@ -784,6 +891,7 @@ class ori_top_err_sb;
       end
     end
     if (cfg.link_retry) link_final_check();
+    axi5_final_check();
     foreach (recs[i]) node_rec[recs[i].router] = 1'b1;
     foreach (node_uncorr[r]) begin
       if (!node_rec.exists(r)) fail($sformatf("router %0d: uncorrectable errors, no record", r));

@@ -119,6 +119,7 @@ class ori_top_scoreboard;
     bit                 ce;
     int                 v;
     int unsigned        n_evt;
+    int unsigned        n_pois;
     ori_axi_subordinate sub;
     mi5 = cfg.mi_axi5[mi];
     if (it.addrchk_flip != '0) begin
@@ -146,6 +147,9 @@ class ori_top_scoreboard;
       end
       t.poisoned = any;
       t.exp_resp = 2'(ori_model_axi5_bresp(int'(si5), int'(any), int'(t.exp_resp)));
+      // Without AXI5 at the SI a poisoned beat is written with WSTRB 0: poison_rsp there.
+      if (t.exp_strb_zero != '0 && esb != null)
+        esb.expect_poison_rsp(cfg.si_router[t.si], $countones(t.exp_strb_zero));
       if (t.exp_sub_wpoison != '0 && cfg.si_axi5[t.si]) begin
         exp_w5[xfer_key(t.si, 1'b1, it.addr)].push_back(t.exp_sub_wpoison);
       end
@@ -174,6 +178,12 @@ class ori_top_scoreboard;
         t.exp_rpoison.delete();
       end else begin
         r5_open[xfer_key(t.si, 1'b0, it.addr)] = 1'b1;
+      end
+      // A poisoned R beat pulses poison_rsp at the MI (with or without AXI5 there).
+      if (t.poisoned && esb != null) begin
+        n_pois = 0;
+        foreach (t.exp_rpoison[k]) n_pois += t.exp_rpoison[k];
+        esb.expect_poison_rsp(cfg.mi_router[mi], (n_pois > 0) ? n_pois : it.beats());
       end
       if (n_evt > 0 && esb != null)
         esb.expect_axi5(cfg.si_router[t.si], ori_top_err_sb::Axi5RdataChk, n_evt);

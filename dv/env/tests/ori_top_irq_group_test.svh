@@ -133,7 +133,7 @@ class ori_top_irq_group_test extends ori_top_base_test;
         rec.syndrome = ori_drv_rec(0, OriDrvRecSyndrome);
         rec.src      = ori_drv_rec(0, OriDrvRecSrc);
         rec.dst      = ori_drv_rec(0, OriDrvRecDst);
-        rec.ni       = 8'(ori_drv_rec(0, OriDrvRecNiEvt));
+        rec.ni       = 10'(ori_drv_rec(0, OriDrvRecNiEvt));
         rec.cycle    = env.ctl.cycle;
         if (rc == 0) recs.push_back(rec);
       end
