@@ -372,6 +372,20 @@ failed elaboration check (```ORI_ASSERT_INIT``) stops the build.
   Not checked: errors of three or more bits (the code may miscorrect them, as the flit document
   states); data widths other than the four shipped ones; logic depth or timing.
 
+``axi5_parity_cells``
+  Requirement: architecture, "AXI5 poison and data check" (odd parity per data byte on every
+  lane, per address byte); AXI network interface document, "AXI5 poison and data check"
+  (generators and checkers are ``ori_parity`` cells, one per byte, check bit ``~^byte``).
+  Reference: the reference model's check bits (``ori_model_axi5_chk``). Checks, on 16 byte
+  lanes (128-bit data, which holds the lanes of 32- and 64-bit data) and 8 address bytes: for
+  every lane all 256 byte values (random values elsewhere) and 20,000 random words, the
+  generated check bits equal the model's on every lane (also on 4 lanes); the checker
+  reports no lane for the generated bits, exactly lane ``i`` for check bit ``i`` flipped and
+  for each single data bit of lane ``i`` flipped; 4,096 random addresses on 8 and 4 bytes; a
+  partial last address byte of 4 bits against the model with the bits above as zero.
+  Figure: ``RESULT axi5_parity_cells_vectors`` (words checked). Not checked: the NIs' own use
+  of the cells (the top-level AXI5 tests check it at the ports).
+
 ``fifo_random``
   Requirement: common-cell document ``ori_fifo`` (handshakes, level, clear, no fall-through,
   write and read in the same cycle); the house rule of reset under traffic.
@@ -1314,8 +1328,12 @@ no threshold is applied in this release):
        carried VC fills to every level, so 1,251 is an upper bound of the reachable bins
      - every top test; the most from ``top_saturate_hub``, ``top_err_soak_*``
    * - ``err_class``: header corrected, header uncorrectable, payload corrected, payload
-       uncorrectable, route, NI event x log port 0..5 x VC
-     - 108 (123 with the coverpoints); in the plan 87 (102): left out are route errors at log
+       uncorrectable, route, NI event, and the AXI5 classes WDATACHK, RDATACHK and address
+       check x log port 0..5 x VC (the AXI5 classes, sampled from the captures matched to a
+       prediction, at log port 5, VC 0 only: 3 bins of the plan; ``top_axi5_chk_edge``; the 51
+       other bins of these classes are left out as for NI events)
+     - 162 (180 with the coverpoints; 108 and 123 before the AXI5 classes); in the plan 90
+       (105): left out are route errors at log
        port 5 (route computation is at the router inputs 0 .. 4 only; 3 bins), route errors of
        VC2 at log port 1 (route errors need the route tables, which only the sensor hub has,
        and no request route of its tables enters a router on port 1, by the model's routes as
@@ -1577,6 +1595,75 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   same simulator): passed, 20,001 transactions each; 62, 47 and 56 error responses attributed
   to as many fired uncorrectable injections; 3, 1 and 3 overflow records after a released
   capture.
+
+AXI5 poison and data check (architecture, "AXI5 poison and data check"; AXI network
+interface and SI documents, "AXI5 poison and data check"). The AXI agents carry the AXI5
+fields on every port (``ori_axi_if``: ``w_poison``, ``w_datachk``, ``r_poison``,
+``r_datachk``, ``aw_addrchk``, ``ar_addrchk``); which ports have the extensions comes from the
+reference model (``ori_model_axi5_on``: the edge fabric's AXI4 interfaces, nothing on the
+hub), and the environment fails when a configuration constant (``Cfg.axi5``) disagrees. At an
+AXI5 port the manager agent drives WPOISON per beat on request and WDATACHK and AxADDRCHK as
+the model's odd parity of every lane and address byte, with the check bits a test chooses
+flipped; the subordinate agent drives RDATACHK likewise, RPOISON or a flipped RDATACHK bit on
+the beats a test chooses (one read per request), and records WPOISON. The monitors check, in
+every cycle whose valid is high, the check bits that the fabric drives on every lane whatever
+the strobes: RDATACHK at the MIs, WDATACHK, AWADDRCHK and ARADDRCHK at the SIs (``AXI5 ...
+cycles of check bits checked`` at the end of every top-level test; a wrong bit fails the test).
+Ports without the extensions are not checked. The end-to-end scoreboard predicts every
+transaction's beats from the model (``ori_model_axi5_w_beat``, ``_bresp``, ``_r_beat``,
+``_addr_slverr``): RRESP per beat, RPOISON on exactly the predicted beats at an AXI5 MI (none
+without an injection), WPOISON on exactly the predicted beats at an AXI5 SI (none without an
+injection), the WSTRB 0 beats and B SLVERR of a poisoned write to an AXI4-Lite SI, and SLVERR
+from the MI, with no transfer at any SI, for a failed address check. The error scoreboard
+predicts ``data_chk`` (one per beat with a failed lane: at the MI for WDATACHK, also of local
+writes, at the SI for RDATACHK), ``addr_chk`` (one per request at the MI) and ``poison_rsp``
+(one per packet with a poisoned beat, so between one per transaction and one per poisoned
+beat), accepts an NI capture of these events only at a node where one is predicted, and at
+the end reads NI_EVT_CNT 8 and 9 of every node with an endpoint through the driver
+(``ori_noc_ni_evt_count``), which must equal the prediction. These tests share the edge and
+hub top-level builds and differ in plusargs only.
+
+``top_axi5_poison_edge``
+  Requirement: architecture, "AXI5 poison and data check" (MI: a poisoned R beat leaves as
+  RPOISON with RRESP as received; SI: a poisoned W beat is written with WPOISON and its data,
+  the B the subordinate's; without the extensions WSTRB 0 and SLVERR). Directed: WPOISON on
+  beats 3 and 9 of a 16-beat write of MI 0 to the first AXI5 SI: the subordinate sees WPOISON
+  on exactly those beats with the manager's data and strobes on every beat, B OKAY; WPOISON on
+  beat 1 of a 4-beat write to the first AXI4-Lite SI: that beat's single transfer has WSTRB 0,
+  the others the manager's strobes, B SLVERR; RPOISON from the AXI5 subordinate on beats 0 and
+  7 of an 8-beat read: RPOISON on exactly those beats at the manager, RRESP OKAY on every beat,
+  data as the subordinate sent it. Then random traffic of every MI to every SI (60
+  transactions per MI) with WPOISON (random beats) or subordinate RPOISON (random beats) on 20
+  % of the requests, every one predicted by the scoreboard. ``poison_rsp`` of every node in its
+  predicted range (nothing else poisons a beat on the edge fabric, whose link layer replays
+  uncorrectable flits).
+
+``top_axi5_chk_edge``
+  Requirement: architecture, "AXI5 poison and data check" (a failed data check poisons the beat
+  and is an error event, counted and captured; a failed address check is answered SLVERR
+  locally, never enters the network, and is logged). Directed, MI 0 and the first AXI5 SI: a
+  flipped WDATACHK bit of each byte lane (lane ``l`` on beat ``l mod 4`` of a 4-beat write):
+  WPOISON on that beat at the subordinate, B OKAY, one ``data_chk`` at the MI per write; a
+  flipped RDATACHK bit of each byte lane driven by the subordinate: RPOISON on that beat at the
+  manager, RRESP OKAY, one ``data_chk`` at the SI per read; a flipped AWADDRCHK and ARADDRCHK
+  bit of each address byte: B SLVERR, ``len + 1`` R beats SLVERR, no request reaches any
+  subordinate (monitor counts), one ``addr_chk`` at the MI per request. Then random traffic of
+  every MI with one of the five injections (WPOISON, WDATACHK, AxADDRCHK, RPOISON, RDATACHK;
+  WPOISON and WDATACHK also on DECERR and illegal writes, whose beats the MI checks and counts
+  too) on 10 % of the requests. Checks besides the scoreboards': the interrupt service read a
+  capture of each class (``data_chk`` at an MI, at an SI, ``addr_chk``).
+
+``top_axi5_off_hub``
+  Requirement: architecture, "AXI5 poison and data check" (AXI4-Lite interfaces and the hub keep
+  today's behaviour). The agents of the hub's AXI4 ports drive WPOISON, wrong WDATACHK,
+  AxADDRCHK and RDATACHK and RPOISON anyway (``drive5``): every response OKAY with its data
+  and no event, as the hub's interfaces have no extensions; then the cases of
+  ``top_err_payload_hub`` (a double-bit payload injection poisons a W beat: written with WSTRB
+  0, B SLVERR; an R beat: RRESP SLVERR) on the same build.
+
+``top_err_soak_edge`` runs with the AXI5 extensions on at every AXI4 interface of the edge
+fabric: every check bit the fabric drives at those ports is checked in every valid cycle, and
+no poison, ``data_chk`` or ``addr_chk`` may appear (no injection of the agents there).
 
 Results of the top-level error tests (seed 1, ``dv/run_test.sh``, on main before the network
 interfaces' redesign and before the router hooks were merged; the edge, edge YX and soak runs

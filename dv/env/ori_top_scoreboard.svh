@@ -121,7 +121,18 @@ class ori_top_scoreboard;
     int unsigned        n_evt;
     int unsigned        n_pois;
     ori_axi_subordinate sub;
-    mi5 = cfg.mi_axi5[mi];
+    mi5   = cfg.mi_axi5[mi];
+    // WDATACHK of every beat is checked at an AXI5 MI, of local writes (DECERR, SLVERR, a
+    // failed address check) too: one data_chk per beat with a failed lane.
+    n_evt = 0;
+    if (it.is_write) begin
+      for (int unsigned k = 0; k < it.w_beats; k++) begin
+        v = ori_model_axi5_w_beat(int'(mi5), 0, int'(it.wpoison_at(k)), int'(it.wchk_err_at(k)), 0);
+        if ((v & W5MiEvent) != 0) n_evt++;
+      end
+      if (n_evt > 0 && esb != null)
+        esb.expect_axi5(cfg.mi_router[mi], ori_top_err_sb::Axi5WdataChk, n_evt);
+    end
     if (it.addrchk_flip != '0) begin
       if (ori_model_axi5_addr_slverr(int'(mi5), 1) != 0) begin
         t.exp_resp    = ori_pkg::AxiRespSlverr;
@@ -143,7 +154,6 @@ class ori_top_scoreboard;
         if ((v & W5Poisoned) != 0) any = 1'b1;
         if ((v & W5SubPoison) != 0) t.exp_sub_wpoison[k] = 1'b1;
         if ((v & W5StrbZero) != 0) t.exp_strb_zero[k] = 1'b1;
-        if ((v & W5MiEvent) != 0) n_evt++;
       end
       t.poisoned = any;
       t.exp_resp = 2'(ori_model_axi5_bresp(int'(si5), int'(any), int'(t.exp_resp)));
@@ -153,8 +163,6 @@ class ori_top_scoreboard;
       if (t.exp_sub_wpoison != '0 && cfg.si_axi5[t.si]) begin
         exp_w5[xfer_key(t.si, 1'b1, it.addr)].push_back(t.exp_sub_wpoison);
       end
-      if (n_evt > 0 && esb != null)
-        esb.expect_axi5(cfg.mi_router[mi], ori_top_err_sb::Axi5WdataChk, n_evt);
     end else begin
       sub = subs[t.si];
       any = 1'b0;

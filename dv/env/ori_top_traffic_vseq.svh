@@ -9,7 +9,7 @@
 // AXI5 (axi5_pct, axi5_kinds): that percent of the requests to an SI from an AXI5 manager carry
 // one injection of a kind drawn from axi5_kinds (Axi5Kind* bits): WPOISON on random beats, a
 // flipped WDATACHK bit (random beat and lane), a flipped AxADDRCHK bit (random address
-// byte), or, on a read from an AXI5 subordinate, RPOISON on random beats or a flipped RDATACHK
+// byte; requests to an SI only), or, on a read from an AXI5 subordinate, RPOISON on random beats or a flipped RDATACHK
 // bit (random beat and lane) that the subordinate agent drives; the scoreboard predicts each
 // from the model. Kinds that do not apply to a request are not drawn for it.
 class ori_top_traffic_vseq;
@@ -86,12 +86,15 @@ class ori_top_traffic_vseq;
 
   // One AXI5 injection on request it of manager m (see the class header).
   function void axi5_inject(int unsigned m, ori_axi_item it);
-    int                 dest;
-    int                 si;
-    int unsigned        cand [$];
-    int unsigned        kind;
-    int unsigned        beat;
-    ori_axi_subordinate sub;
+    int                                  dest;
+    int                                  si;
+    int unsigned                         cand  [$];
+    int unsigned                         kind;
+    int unsigned                         beat;
+    int unsigned                         lane;
+    bit                                  taken;
+    bit                 [MaxPoisonW-1:0] ones;
+    ori_axi_subordinate                  sub;
     dest = ori_model_axi_expect(
         env.cfg.model_cfg,
         longint'(it.addr),
@@ -100,45 +103,40 @@ class ori_top_traffic_vseq;
         int'(it.burst),
         int'(env.cfg.mi_lite[m])
     );
-    if (dest < 0) return;
-    si = env.cfg.si_of_router(dest);
-    if (si < 0) return;
+    si = (dest >= 0) ? env.cfg.si_of_router(dest) : -1;
+    sub = (si >= 0) ? env.sub[si] : null;
+    taken = 1'b0;
+    if (sub != null) taken = sub.r_poison_map.exists(it.addr) || sub.r_chk_beat.exists(it.addr);
     for (int unsigned k = 0; k < 5; k++) begin
       if ((axi5_kinds & (1 << k)) == 0) continue;
-      if (it.is_write && k >= 3) continue;
-      if (!it.is_write && (k == 0 || k == 1)) continue;
-      if (k >= 3 && (!env.cfg.si_axi5[si] || env.sub[si].r_poison_map.exists(
-              it.addr
-          ) || env.sub[si].r_chk_beat.exists(
-              it.addr
-          )))
-        continue;
+      // A local request (DECERR, illegal burst) takes WPOISON and WDATACHK errors only.
+      if (it.is_write ? (k >= 3 || (si < 0 && k == 2)) : (k < 2 || si < 0)) continue;
+      if (k >= 3 && (!env.cfg.si_axi5[si] || taken)) continue;
       cand.push_back(k);
     end
     if (cand.size() == 0) return;
     kind = cand[$urandom_range(cand.size()-1)];
-    beat = $urandom_range(int'(it.len));
-    sub  = env.sub[si];
+    beat = $urandom_range(it.is_write ? it.w_beats - 1 : int'(it.len));
+    lane = $urandom_range(env.cfg.data_w / 8 - 1);
+    ones = MaxPoisonW'((1 << ori_model_axi5_poison_w(int'(env.cfg.data_w))) - 1);
     case (kind)
       0: begin
-        for (int unsigned k = 0; k <= int'(it.len); k++) begin
-          it.wpoison.push_back(($urandom_range(3
-                               ) == 0 || k == beat) ? env.sub[si].poison_ones() : '0);
+        for (int unsigned k = 0; k < it.w_beats; k++) begin
+          it.wpoison.push_back(($urandom_range(3) == 0 || k == beat) ? ones : '0);
         end
       end
       1: begin
-        for (int unsigned k = 0; k <= int'(it.len); k++) begin
-          it.wchk_flip.push_back((k == beat) ? MaxStrbW'(1) << $urandom_range(env.cfg.data_w / 8 - 1
-                                 ) : '0);
+        for (int unsigned k = 0; k < it.w_beats; k++) begin
+          it.wchk_flip.push_back((k == beat) ? MaxStrbW'(1) << lane : '0);
         end
       end
       2: it.addrchk_flip = MaxAddrChkW'(1) << $urandom_range(env.cfg.addr_w / 8 - 1);
       3: begin
-        sub.r_poison_map[it.addr] = 16'(1 << beat) | 16'($urandom()) & ((17'(1) << (it.len + 1)) - 1);
+        sub.r_poison_map[it.addr] = 16'(1 << beat) | (16'($urandom()) & 16'((1 << (it.len + 1)) - 1));
       end
       default: begin
         sub.r_chk_beat[it.addr]  = beat;
-        sub.r_chk_lanes[it.addr] = MaxStrbW'(1) << $urandom_range(env.cfg.data_w / 8 - 1);
+        sub.r_chk_lanes[it.addr] = MaxStrbW'(1) << lane;
       end
     endcase
     axi5_sent[kind]++;

@@ -23,7 +23,9 @@
 //       nothing (every response OKAY, data as sent, no event); then the uncorrectable payload
 //       cases of ori_top_err_payload_test: a poisoned W beat is written with WSTRB 0 and the
 //       B is SLVERR, a poisoned R beat is answered SLVERR, as without the extensions.
-// +top_txn=n sets the random transactions per manager.
+// On the edge tests the error scoreboard also checks poison_rsp at every node against the
+// poisoned transactions (one per packet with a poisoned beat). +top_txn=n sets the random
+// transactions per manager.
 class ori_top_axi5_test extends ori_top_err_payload_test;
 
   bit [MaxPoisonW-1:0] ones;
@@ -367,6 +369,8 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
   endtask
 
   virtual task body();
+    // On the edge fabric (link layer with retry) nothing but the AXI5 injections poisons a beat.
+    env.esb.check_poison_rsp = (name != "top_axi5_off_hub");
     case (name)
       "top_axi5_poison_edge": poison_cases();
       "top_axi5_chk_edge":    chk_cases();
