@@ -1604,7 +1604,8 @@ reference model (``ori_model_axi5_on``: the edge fabric's AXI4 interfaces, nothi
 hub), and the environment fails when a configuration constant (``Cfg.axi5``) disagrees. At an
 AXI5 port the manager agent drives WPOISON per beat on request and WDATACHK and AxADDRCHK as
 the model's odd parity of every lane and address byte, with the check bits a test chooses
-flipped; the subordinate agent drives RDATACHK likewise, RPOISON or a flipped RDATACHK bit on
+flipped (on every port, so that a port without the extensions can be shown to ignore them);
+the subordinate agent drives RDATACHK likewise, RPOISON or a flipped RDATACHK bit on
 the beats a test chooses (one read per request), and records WPOISON. The monitors check, in
 every cycle whose valid is high, the check bits that the fabric drives on every lane whatever
 the strobes: RDATACHK at the MIs, WDATACHK, AWADDRCHK and ARADDRCHK at the SIs (``AXI5 ...
@@ -1656,7 +1657,8 @@ hub top-level builds and differ in plusargs only.
 ``top_axi5_off_hub``
   Requirement: architecture, "AXI5 poison and data check" (AXI4-Lite interfaces and the hub keep
   today's behaviour). The agents of the hub's AXI4 ports drive WPOISON, wrong WDATACHK,
-  AxADDRCHK and RDATACHK and RPOISON anyway (``drive5``): every response OKAY with its data
+  AxADDRCHK and RDATACHK and RPOISON anyway (the agents drive the AXI5 fields on every port):
+  every response OKAY with its data
   and no event, as the hub's interfaces have no extensions; then the cases of
   ``top_err_payload_hub`` (a double-bit payload injection poisons a W beat: written with WSTRB
   0, B SLVERR; an R beat: RRESP SLVERR) on the same build.

@@ -170,10 +170,9 @@ class ori_top_scoreboard;
       // the subordinate (same manager and ID), which takes the injection before it.
       if (r5_open.exists(xfer_key(t.si, 1'b0, it.addr))) return;
       for (int unsigned k = 0; k < it.beats(); k++) begin
-        rp = (sub.axi5 || sub.drive5) && sub.r_poison_map.exists(it.addr) &&
-            sub.r_poison_map[it.addr][k];
-        ce = (sub.axi5 || sub.drive5) && sub.r_chk_beat.exists(it.addr) &&
-            sub.r_chk_beat[it.addr] == k && sub.r_chk_lanes[it.addr] != '0;
+        rp = sub.r_poison_map.exists(it.addr) && sub.r_poison_map[it.addr][k];
+        ce = sub.r_chk_beat.exists(it.addr) && sub.r_chk_beat[it.addr] == k &&
+            sub.r_chk_lanes[it.addr] != '0;
         if (rp || ce) any = 1'b1;
         v = ori_model_axi5_r_beat(int'(si5), int'(mi5), int'(rp), int'(ce), 0, int'(t.exp_resp));
         t.exp_beat_resp.push_back(2'(v));

@@ -6,11 +6,12 @@
 // may be presented before its AW is accepted (otherwise only after it).
 // Protocol violations seen on B and R (response for an ID with nothing outstanding, RLAST
 // misplaced, more beats than len + 1) are counted in errors and reported with $error.
-// AXI5 (axi5 set by the environment for an interface with the extensions): WPOISON of each beat from the item's wpoison, WDATACHK
-// and AxADDRCHK as correct odd parity of the lanes and address bytes (every lane whatever the
-// strobes), with the check bits of the item's wchk_flip (per beat) and addrchk_flip flipped
-// on request; RPOISON of every R beat is recorded in the item. The check of the RDATACHK that
-// the fabric drives is the monitor's (ori_axi_monitor).
+// AXI5, on every interface (one without the extensions ignores the fields): WPOISON of each
+// beat from the item's wpoison, WDATACHK and AxADDRCHK as correct odd parity of the lanes and
+// address bytes (every lane whatever the strobes), with the check bits of the item's
+// wchk_flip (per beat) and addrchk_flip flipped on request. With axi5 (set by the environment
+// for an interface with the extensions) RPOISON of every R beat is recorded in the item. The
+// check of the RDATACHK that the fabric drives is the monitor's (ori_axi_monitor).
 // One step per rising clock edge: the handshakes of the ending cycle are taken from the values
 // sampled at the edge, then the next cycle's values are driven with nonblocking assignments.
 class ori_axi_manager;
@@ -57,7 +58,6 @@ class ori_axi_manager;
   int unsigned n_done;
   bit stopped;
   bit axi5;  // the interface carries the AXI5 extensions
-  bit drive5;  // drive the AXI5 signals as with axi5 on an interface without them (ignored there)
 
   function new(string name, virtual ori_axi_if vif, int unsigned addr_w, int unsigned data_w,
                int unsigned id_w, int unsigned user_w);
@@ -81,8 +81,7 @@ class ori_axi_manager;
     narrow_pct      = 30;
     addr_base.push_back(64'h0);
     addr_span.push_back(64'h1_0000);
-    axi5   = 1'b0;
-    drive5 = 1'b0;
+    axi5 = 1'b0;
     clear();
   endfunction
 
@@ -377,18 +376,18 @@ class ori_axi_manager;
     it = cur_aw;
     vif.aw_valid <= (it != null);
     if (it == null) return;
-    vif.aw_id <= it.id;
-    vif.aw_addr <= it.addr;
-    vif.aw_len <= it.len;
-    vif.aw_size <= it.size;
-    vif.aw_burst <= it.burst;
-    vif.aw_lock <= it.lock;
-    vif.aw_cache <= it.cache;
-    vif.aw_prot <= it.prot;
-    vif.aw_qos <= it.qos;
-    vif.aw_region <= it.region;
-    vif.aw_user <= it.user;
-    vif.aw_addrchk <= (axi5 || drive5) ? ori_axi5::addr_chk(it.addr, addr_w) ^ it.addrchk_flip : '0;
+    vif.aw_id      <= it.id;
+    vif.aw_addr    <= it.addr;
+    vif.aw_len     <= it.len;
+    vif.aw_size    <= it.size;
+    vif.aw_burst   <= it.burst;
+    vif.aw_lock    <= it.lock;
+    vif.aw_cache   <= it.cache;
+    vif.aw_prot    <= it.prot;
+    vif.aw_qos     <= it.qos;
+    vif.aw_region  <= it.region;
+    vif.aw_user    <= it.user;
+    vif.aw_addrchk <= ori_axi5::addr_chk(it.addr, addr_w) ^ it.addrchk_flip;
   endfunction
 
   function void drive_ar();
@@ -403,18 +402,18 @@ class ori_axi_manager;
     it = cur_ar;
     vif.ar_valid <= (it != null);
     if (it == null) return;
-    vif.ar_id <= it.id;
-    vif.ar_addr <= it.addr;
-    vif.ar_len <= it.len;
-    vif.ar_size <= it.size;
-    vif.ar_burst <= it.burst;
-    vif.ar_lock <= it.lock;
-    vif.ar_cache <= it.cache;
-    vif.ar_prot <= it.prot;
-    vif.ar_qos <= it.qos;
-    vif.ar_region <= it.region;
-    vif.ar_user <= it.user;
-    vif.ar_addrchk <= (axi5 || drive5) ? ori_axi5::addr_chk(it.addr, addr_w) ^ it.addrchk_flip : '0;
+    vif.ar_id      <= it.id;
+    vif.ar_addr    <= it.addr;
+    vif.ar_len     <= it.len;
+    vif.ar_size    <= it.size;
+    vif.ar_burst   <= it.burst;
+    vif.ar_lock    <= it.lock;
+    vif.ar_cache   <= it.cache;
+    vif.ar_prot    <= it.prot;
+    vif.ar_qos     <= it.qos;
+    vif.ar_region  <= it.region;
+    vif.ar_user    <= it.user;
+    vif.ar_addrchk <= ori_axi5::addr_chk(it.addr, addr_w) ^ it.addrchk_flip;
   endfunction
 
   // A beat once presented stays until taken; a new beat is presented with w_valid_pct.
@@ -430,7 +429,6 @@ class ori_axi_manager;
     vif.w_strb <= (w_beat < it.wstrb.size()) ? it.wstrb[w_beat] : '0;
     vif.w_user <= (w_beat < it.wuser.size()) ? it.wuser[w_beat] : '0;
     vif.w_last <= (w_beat + 1 == it.w_beats);
-    if (!axi5 && !drive5) return;
     vif.w_poison <= (w_beat < it.wpoison.size()) ? it.wpoison[w_beat] : '0;
     vif.w_datachk <= ori_axi5::data_chk(
         (w_beat < it.wdata.size()) ? it.wdata[w_beat] : '0, strb_w()

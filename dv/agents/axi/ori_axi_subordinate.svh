@@ -9,12 +9,13 @@
 // init_byte(addr). Responses come from write_resp() and read_resp(), OKAY unless overridden.
 // A transaction whose start address is in mute is taken (a write's data is stored) and never
 // answered, as a failing subordinate would do (counted in n_muted).
-// AXI5 (axi5 set by the environment for an interface with the extensions): WPOISON of every W
-// beat is recorded in the item (wpoison); RDATACHK is driven as correct odd parity of every
-// lane, RPOISON low, except for a read whose start address is in r_poison_map (RPOISON on the
-// beats of its beat mask) or in r_chk_beat (the RDATACHK bits of r_chk_lanes flipped on beat
-// r_chk_beat); each entry is used by one read, which takes it (it is removed at the AR). The
-// check of the WDATACHK and AxADDRCHK that the fabric drives is the monitor's.
+// AXI5, on every interface (one without the extensions ignores the fields): RDATACHK is
+// driven as correct odd parity of every lane, RPOISON low, except for a read whose start
+// address is in r_poison_map (RPOISON on the beats of its beat mask) or in r_chk_beat (the
+// RDATACHK bits of r_chk_lanes flipped on beat r_chk_beat); each entry is used by one read,
+// which takes it (it is removed at the AR). With axi5 (set by the environment for an
+// interface with the extensions) WPOISON of every W beat is recorded in the item (wpoison).
+// The check of the WDATACHK and AxADDRCHK that the fabric drives is the monitor's.
 // One step per rising clock edge, as in ori_axi_manager.
 class ori_axi_subordinate;
 
@@ -36,7 +37,6 @@ class ori_axi_subordinate;
   bit mute[bit [63:0]];
   // AXI5
   bit axi5;
-  bit drive5;  // drive the AXI5 signals as with axi5 on an interface without them (ignored there)
   bit [15:0] r_poison_map[bit [63:0]];
   int unsigned r_chk_beat[bit [63:0]];
   bit [MaxStrbW-1:0] r_chk_lanes[bit [63:0]];
@@ -72,7 +72,6 @@ class ori_axi_subordinate;
     lat_max      = 0;
     r_interleave = 1'b0;
     axi5         = 1'b0;
-    drive5       = 1'b0;
     clear();
   endfunction
 
@@ -312,9 +311,9 @@ class ori_axi_subordinate;
       for (int unsigned b = 0; b < strb_w(); b++) d[8*b+:8] = read_byte(a + 64'(b));
       it.rdata.push_back(d);
       it.resp.push_back(read_resp(it, k));
-      it.rpoison.push_back(((axi5 || drive5) && r_poison_map.exists(it.addr
+      it.rpoison.push_back((r_poison_map.exists(it.addr
                            ) && r_poison_map[it.addr][k]) ? poison_ones() : '0);
-      it.rchk_flip.push_back(((axi5 || drive5) && r_chk_beat.exists(it.addr
+      it.rchk_flip.push_back((r_chk_beat.exists(it.addr
                              ) && r_chk_beat[it.addr] == k) ? r_chk_lanes[it.addr] : '0);
     end
     if (r_poison_map.exists(it.addr)) r_poison_map.delete(it.addr);
@@ -361,12 +360,11 @@ class ori_axi_subordinate;
     vif.r_valid <= (cur_r != null);
     if (cur_r == null) return;
     n = cur_r.r_sent;
-    vif.r_id   <= cur_r.id;
-    vif.r_data <= cur_r.rdata[n];
-    vif.r_resp <= cur_r.resp[n];
-    vif.r_last <= (n == served_len(cur_r));
-    vif.r_user <= '0;
-    if (!axi5 && !drive5) return;
+    vif.r_id      <= cur_r.id;
+    vif.r_data    <= cur_r.rdata[n];
+    vif.r_resp    <= cur_r.resp[n];
+    vif.r_last    <= (n == served_len(cur_r));
+    vif.r_user    <= '0;
     vif.r_poison  <= cur_r.rpoison[n];
     vif.r_datachk <= ori_axi5::data_chk(cur_r.rdata[n], strb_w()) ^ cur_r.rchk_flip[n];
   endfunction

@@ -19,7 +19,8 @@
 //       every counter through the driver at the end and every capture the interrupt service
 //       reads, and the test requires a capture of each of the three error classes.
 //   top_axi5_off_hub  the sensor hub, whose interfaces have no AXI5 extensions: the agents of
-//       its AXI4 ports drive WPOISON, RPOISON and wrong check bits anyway, which must change
+//       its AXI4 ports drive WPOISON, RPOISON and wrong check bits anyway (the agents drive
+//       the AXI5 signals on every port, with or without the extensions), which must change
 //       nothing (every response OKAY, data as sent, no event); then the uncorrectable payload
 //       cases of ori_top_err_payload_test: a poisoned W beat is written with WSTRB 0 and the
 //       B is SLVERR, a poisoned R beat is answered SLVERR, as without the extensions.
@@ -307,9 +308,8 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
   // top_axi5_off_hub
   // ------------------------------------------------------------------------------------------
   task off_cases();
-    ori_axi_item q    [$];
+    ori_axi_item q  [$];
     ori_axi_item it;
-    int unsigned n_si;
     int          s4;
     s4 = find_si(1'b0, 1'b0);
     for (int unsigned m = 0; m < cfg.num_mi; m++) begin
@@ -322,9 +322,7 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
       fail("the hub has no AXI4 SI");
       return;
     end
-    // Drive the AXI5 signals on every AXI4 port anyway: they must be ignored.
-    for (int unsigned m = 0; m < cfg.num_mi; m++) env.mgr[m].drive5 = !cfg.mi_lite[m];
-    for (int unsigned s = 0; s < cfg.num_si; s++) env.sub[s].drive5 = !cfg.si_lite[s];
+    // The agents drive the AXI5 signals on every port: here they must be ignored.
     for (int unsigned m = 0; m < cfg.num_mi; m++) begin
       if (cfg.mi_lite[m]) continue;
       it = incr_to(m, s4, 1, 1'b1, 7);
@@ -349,7 +347,6 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
       q.push_back(it);
       env.send(m, it);
     end
-    n_si = 0;
     wait_all(q);
     drain(200000);
     foreach (q[i]) begin
@@ -361,8 +358,6 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
         end
       end
     end
-    for (int unsigned m = 0; m < cfg.num_mi; m++) env.mgr[m].drive5 = 1'b0;
-    for (int unsigned s = 0; s < cfg.num_si; s++) env.sub[s].drive5 = 1'b0;
     $display("%0t AXI5 off: %0d requests with AXI5 signals driven, all OKAY as without them",
              $time, q.size());
     super.body();
