@@ -160,9 +160,9 @@ class ori_top_scoreboard;
       // Without AXI5 at the SI a poisoned beat is written with WSTRB 0: poison_rsp there.
       if (t.exp_strb_zero != '0 && esb != null)
         esb.expect_poison_rsp(cfg.si_router[t.si], $countones(t.exp_strb_zero));
-      if (t.exp_sub_wpoison != '0 && cfg.si_axi5[t.si]) begin
-        exp_w5[xfer_key(t.si, 1'b1, it.addr)].push_back(t.exp_sub_wpoison);
-      end
+      // Every write to an AXI5 SI gets its entry (none poisoned, mostly), so that the transfers
+      // of one address, which reach the subordinate in send order, each find their own.
+      if (cfg.si_axi5[t.si]) exp_w5[xfer_key(t.si, 1'b1, it.addr)].push_back(t.exp_sub_wpoison);
     end else begin
       sub = subs[t.si];
       any = 1'b0;
@@ -475,13 +475,15 @@ class ori_top_scoreboard;
     int unsigned checked;
     if (pending() > 0) fail($sformatf("%0d transactions never completed", pending()));
     foreach (exp_w5[k]) begin
-      if (exp_w5[k].size() > 0) begin
-        fail($sformatf(
-             "SI %0d: %0d predicted WPOISON transfers at 0x%0h never seen",
-             k[71:65],
-             exp_w5[k].size(),
-             k[63:0]
-             ));
+      foreach (exp_w5[k][i]) begin
+        if (exp_w5[k][i] != '0) begin
+          fail($sformatf(
+               "SI %0d: a write at 0x%0h predicted with WPOISON (beats 0x%04h) never seen",
+               k[71:65],
+               k[63:0],
+               exp_w5[k][i]
+               ));
+        end
       end
     end
     for (int unsigned s = 0; s < cfg.num_si; s++) begin
