@@ -374,17 +374,20 @@ failed elaboration check (```ORI_ASSERT_INIT``) stops the build.
 
 ``axi5_parity_cells``
   Requirement: architecture, "AXI5 poison and data check" (odd parity per data byte on every
-  lane, per address byte); AXI network interface document, "AXI5 poison and data check"
-  (generators and checkers are ``ori_parity`` cells, one per byte, check bit ``~^byte``).
-  Reference: the reference model's check bits (``ori_model_axi5_chk``). Checks, on 16 byte
-  lanes (128-bit data, which holds the lanes of 32- and 64-bit data) and 8 address bytes: for
-  every lane all 256 byte values (random values elsewhere) and 20,000 random words, the
-  generated check bits equal the model's on every lane (also on 4 lanes); the checker
-  reports no lane for the generated bits, exactly lane ``i`` for check bit ``i`` flipped and
-  for each single data bit of lane ``i`` flipped; 4,096 random addresses on 8 and 4 bytes; a
-  partial last address byte of 4 bits against the model with the bits above as zero.
-  Figure: ``RESULT axi5_parity_cells_vectors`` (words checked). Not checked: the NIs' own use
-  of the cells (the top-level AXI5 tests check it at the ports).
+  lane, per address byte); common-cell document ``ori_byte_parity_gen``,
+  ``ori_byte_parity_chk``; AXI network interface document, "AXI5 poison and data check"
+  (``chk[i] = ~^byte[i]``, a last partial byte with its missing high bits zero). Reference:
+  the reference model's check bits (``ori_model_axi5_chk``). Checks, for both cells at
+  ``Width`` 32, 64 and 128 (the data widths: 4, 8 and 16 byte lanes) and 36 (an address with
+  a partial last byte), on every byte lane: all 256 values of the lane (random values
+  elsewhere), then 20,000 random words; the generator's check bits equal the model's on every
+  lane; the checker reports no lane (``fail_o`` 0, ``any_o`` 0) for the generated bits,
+  exactly lane ``i`` (and ``any_o``) for check bit ``i`` flipped, and exactly lane ``i`` for
+  each single data bit of lane ``i`` flipped. Figures: ``RESULT axi5_parity_cells_words``
+  (24,096), ``RESULT axi5_parity_cells_width_<w>`` (data-bit flips detected). Result (seed 1,
+  ``dv/run_test.sh axi5_parity_cells``): passed, build 12.1 CPU-s (part of it from the object
+  cache), run 1.1 CPU-s. Not checked: the NIs' use of the cells (the top-level AXI5 tests check
+  it at the ports); errors of two or more bits in one byte (odd parity cannot see them).
 
 ``fifo_random``
   Requirement: common-cell document ``ori_fifo`` (handshakes, level, clear, no fall-through,

@@ -1,169 +1,141 @@
-// tb (axi5_parity_cells): the AXI5 data-check and address-check generators and checkers as the
-// AXI network interface specification builds them ("AXI5 poison and data check": one
-// ori_parity cell per byte, check bit chk[i] = ~^byte[i], a lane fails when its check bit
-// differs), against the reference model's check bits (ori_model_axi5_dpi_pkg), for every byte
-// lane of the widest data word (16 lanes, 128 bits, which holds the 4 and 8 lanes of the
-// shipped 32- and 64-bit data) and of a 64-bit address (8 bytes, with the 4 of a 32-bit one),
-// plus a partial last address byte (AddrW 36: bits above AddrW taken as zero).
-// Checks, per lane: all 256 byte values on that lane with random values on the others; the
-// generated check bits equal the model's on every lane; the checker reports no lane for the
-// generated bits, exactly lane i for check bit i flipped, and exactly lane i for any single data
-// bit of lane i flipped (each of the 8 positions); then 20,000 random words. Combinational
-// cells: inputs are applied, then outputs read after 1 ns.
+// tb (axi5_parity_cells): the AXI5 data-check and address-check cells ori_byte_parity_gen and
+// ori_byte_parity_chk (common-cell document; AXI network interface specification, "AXI5
+// poison and data check": chk[i] = ~^byte[i], a last partial byte with its missing high bits
+// zero) against the reference model's check bits (ori_model_axi5_dpi_pkg), at the widths of
+// data (32, 64, 128 bits: 4, 8, 16 byte lanes) and of an address with a partial last byte (36
+// bits), all driven with the same word (low bits). Checks, on every byte lane of every width:
+// all 256 values of the lane (random values elsewhere), then 20,000 random words: the
+// generator's bits equal the model's; the checker reports no lane (fail_o 0, any_o 0) for the
+// generated bits, exactly lane i (and any_o) for check bit i flipped, and exactly lane i for
+// each single data bit of lane i flipped. Combinational cells: inputs applied, outputs read
+// after 1 ns.
 module tb;
   import ori_model_axi5_dpi_pkg::*;
 
-  localparam int unsigned Lanes = 16;
-  localparam int unsigned AddrBytes = 8;
-  localparam int unsigned PartW = 4;  // bits of the last byte of a 36-bit address
+  localparam int unsigned NumW = 4;
+  localparam int unsigned Widths[NumW] = '{32, 64, 128, 36};
+  localparam int unsigned MaxW = 128;
+  localparam int unsigned MaxB = MaxW / 8;
 
-  logic [Lanes*8-1:0] data;
-  logic [  Lanes-1:0] gen_par;  // even parity per lane from ori_parity
-  logic [Lanes*8-1:0] chk_data;
-  logic [  Lanes-1:0] chk_par;  // the checker's recomputed parity per lane
-  logic [  PartW-1:0] part;
-  logic               part_par;
+  logic [MaxW-1:0] data;  // generator input, all widths
+  logic [MaxW-1:0] cdata;  // checker data input
+  logic [MaxB-1:0] cchk[NumW];  // checker check-bit input, per width
+  logic [MaxB-1:0] gen[NumW];  // generator output, per width
+  logic [MaxB-1:0] fail[NumW];
+  logic any[NumW];
 
-  // Generator: one ori_parity per byte lane; the check bit is its complement.
-  for (genvar i = 0; i < Lanes; i++) begin : g_gen
-    ori_parity #(
-        .Width(8)
+  for (genvar g = 0; g < NumW; g++) begin : g_w
+    localparam int unsigned W = Widths[g];
+    localparam int unsigned B = (W + 7) / 8;
+    logic [B-1:0] chk;
+    logic [B-1:0] f;
+    ori_byte_parity_gen #(
+        .Width(W)
     ) u_gen (
-        .data_i  (data[8*i+:8]),
-        .parity_o(gen_par[i])
+        .data_i(data[W-1:0]),
+        .chk_o (chk)
     );
-    ori_parity #(
-        .Width(8)
+    ori_byte_parity_chk #(
+        .Width(W)
     ) u_chk (
-        .data_i  (chk_data[8*i+:8]),
-        .parity_o(chk_par[i])
+        .data_i(cdata[W-1:0]),
+        .chk_i (cchk[g][B-1:0]),
+        .fail_o(f),
+        .any_o (any[g])
     );
+    assign gen[g]  = MaxB'(chk);
+    assign fail[g] = MaxB'(f);
   end
-
-  // A partial last address byte, as an ori_parity of its AddrW % 8 bits.
-  ori_parity #(
-      .Width(PartW)
-  ) u_part (
-      .data_i  (part),
-      .parity_o(part_par)
-  );
 
   int unsigned errors = 0;
   int unsigned n_vec = 0;
-  int unsigned lane_hits  [Lanes];
+  int unsigned flips      [NumW];
 
-  function automatic bit [Lanes-1:0] model_chk(bit [Lanes*8-1:0] d);
-    bit [Lanes-1:0] c;
-    c[7:0]  = 8'(ori_model_axi5_chk(longint'(d[63:0]), 8));
-    c[15:8] = 8'(ori_model_axi5_chk(longint'(d[127:64]), 8));
+  function automatic int unsigned bytes_of(int unsigned g);
+    return (Widths[g] + 7) / 8;
+  endfunction
+
+  // The model's check bits of the low w bits of d.
+  function automatic bit [MaxB-1:0] model_chk(bit [MaxW-1:0] d, int unsigned w);
+    bit          [MaxB-1:0] c;
+    int unsigned            n;
+    d      = d & ((MaxW'(1) << w) - 1);
+    n      = (w + 7) / 8;
+    c      = '0;
+    c[7:0] = 8'(ori_model_axi5_chk(longint'(d[63:0]), (n >= 8) ? 8 : int'(n)));
+    if (n > 8) c[15:8] = 8'(ori_model_axi5_chk(longint'(d[127:64]), int'(n - 8)));
     return c;
   endfunction
 
-  // Lanes the checker reports failed for check bits chk on the word in chk_data.
-  function automatic bit [Lanes-1:0] failed(bit [Lanes-1:0] chk);
-    return chk ^ ~chk_par;
+  function automatic void mismatch(string msg);
+    errors++;
+    if (errors <= 20) $error("%s", msg);
   endfunction
 
-  task automatic check_word(bit [Lanes*8-1:0] d, int unsigned lane);
-    bit [Lanes-1:0] gen;
-    bit [Lanes-1:0] exp;
-    bit [Lanes-1:0] f;
-    data     = d;
-    chk_data = d;
+  // The checker of width g on data cdata with check bits c: expects exactly lanes exp.
+  task automatic expect_fail(int unsigned g, bit [MaxB-1:0] c, bit [MaxB-1:0] exp, string what);
+    cchk[g] = c;
     #1ns;
-    gen = ~gen_par;
-    exp = model_chk(d);
+    if (fail[g] != exp || any[g] != (exp != '0))
+      mismatch($sformatf(
+               "width %0d, %s: fail 0x%04h any %0d, expected 0x%04h",
+               Widths[g],
+               what,
+               fail[g],
+               any[g],
+               exp
+               ));
+  endtask
+
+  task automatic check_word(bit [MaxW-1:0] d, int unsigned lane);
+    bit [MaxB-1:0] c;
+    data  = d;
+    cdata = d;
+    #1ns;
     n_vec++;
-    if (gen != exp) begin
-      errors++;
-      if (errors < 20) $error("data 0x%032h: check bits 0x%04h, model 0x%04h", d, gen, exp);
-    end
-    // 16-bit words of the lanes of 32- and 64-bit data: the model on 4 and 8 bytes.
-    if (gen[3:0] != 4'(ori_model_axi5_chk(longint'(d[31:0]), 4))) begin
-      errors++;
-      $error("data 0x%08h: 4-lane check bits differ from the model", d[31:0]);
-    end
-    f = failed(gen);
-    if (f != '0) begin
-      errors++;
-      if (errors < 20) $error("data 0x%032h: checker fails lanes 0x%04h on good check bits", d, f);
-    end
-    for (int unsigned i = 0; i < Lanes; i++) begin
-      f = failed(gen ^ (Lanes'(1) << i));
-      if (f != (Lanes'(1) << i)) begin
-        errors++;
-        if (errors < 20)
-          $error("data 0x%032h: check bit %0d flipped, checker fails 0x%04h", d, i, f);
-      end
+    for (int unsigned g = 0; g < NumW; g++) begin
+      c = model_chk(d, Widths[g]);
+      if (gen[g] != c)
+        mismatch($sformatf(
+                 "width %0d, data 0x%032h: check bits 0x%04h, model 0x%04h", Widths[g], d, gen[g], c
+                 ));
+      expect_fail(g, c, '0, "generated bits");
+      for (int unsigned i = 0; i < bytes_of(g); i++)
+      expect_fail(g, c ^ (MaxB'(1) << i), MaxB'(1) << i, $sformatf("check bit %0d flipped", i));
     end
     // Every data bit of the lane under test flipped, check bits as generated.
     for (int unsigned b = 0; b < 8; b++) begin
-      chk_data = d ^ ((Lanes * 8)'(1) << (8 * lane + b));
-      #1ns;
-      f = failed(gen);
-      if (f != (Lanes'(1) << lane)) begin
-        errors++;
-        if (errors < 20)
-          $error("data 0x%032h: bit %0d of lane %0d flipped, checker fails 0x%04h", d, b, lane, f);
-      end else begin
-        lane_hits[lane]++;
+      cdata = d ^ (MaxW'(1) << (8 * lane + b));
+      for (int unsigned g = 0; g < NumW; g++) begin
+        if (8 * lane + b >= Widths[g]) continue;
+        expect_fail(g, model_chk(d, Widths[g]), MaxB'(1) << lane, $sformatf(
+                    "data bit %0d of lane %0d flipped", b, lane));
+        flips[g]++;
       end
     end
   endtask
 
   initial begin
-    bit [Lanes*8-1:0] d;
-    bit [       63:0] a;
-    foreach (lane_hits[i]) lane_hits[i] = 0;
-    // Every lane: all 256 values, random elsewhere.
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+    bit [MaxW-1:0] d;
+    foreach (flips[g]) flips[g] = 0;
+    for (int unsigned lane = 0; lane < MaxB; lane++) begin
       for (int unsigned v = 0; v < 256; v++) begin
         d            = {$urandom(), $urandom(), $urandom(), $urandom()};
         d[8*lane+:8] = 8'(v);
         check_word(d, lane);
       end
     end
-    // Random words
     for (int unsigned n = 0; n < 20000; n++) begin
       d = {$urandom(), $urandom(), $urandom(), $urandom()};
-      check_word(d, n % Lanes);
+      check_word(d, n % MaxB);
     end
-    // Address bytes: the model on 8 and 4 bytes of the address equals the generator on the
-    // address's lanes (the low 8 lanes of the word).
-    for (int unsigned n = 0; n < 4096; n++) begin
-      a          = {$urandom(), $urandom()};
-      data       = '0;
-      data[63:0] = a;
-      #1ns;
-      if (8'(~gen_par[7:0]) != 8'(ori_model_axi5_chk(
-              longint'(a), AddrBytes
-          )) || 4'(~gen_par[3:0]) != 4'(ori_model_axi5_chk(
-              longint'(a), 4
-          ))) begin
-        errors++;
-        if (errors < 20) $error("address 0x%016h: check bits differ from the model", a);
-      end
+    for (int unsigned g = 0; g < NumW; g++) begin
+      $display("RESULT axi5_parity_cells_width_%0d %0d data-bit flips detected", Widths[g],
+               flips[g]);
     end
-    // A partial last address byte: its bits above AddrW as zero.
-    for (int unsigned v = 0; v < (1 << PartW); v++) begin
-      part = PartW'(v);
-      #1ns;
-      if (!part_par != (ori_model_axi5_chk(longint'(v), 1) != 0)) begin
-        errors++;
-        $error("partial address byte 0x%0h: check bit %0d, model %0d", v, !part_par,
-               ori_model_axi5_chk(longint'(v), 1));
-      end
-    end
-    for (int unsigned i = 0; i < Lanes; i++) begin
-      if (lane_hits[i] == 0) begin
-        errors++;
-        $error("lane %0d: no data-bit flip detected", i);
-      end
-    end
-    $display("RESULT axi5_parity_cells_vectors %0d (every lane: 256 values, 8 data-bit and 16 %s",
-             n_vec, "check-bit flips each)");
+    $display("RESULT axi5_parity_cells_words %0d", n_vec);
     ori_tb_util_pkg::ori_tb_finish(errors);
   end
 
-  initial ori_tb_util_pkg::ori_tb_watchdog(10ms);
+  initial ori_tb_util_pkg::ori_tb_watchdog(100ms);
 endmodule
