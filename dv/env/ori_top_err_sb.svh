@@ -152,6 +152,12 @@ class ori_top_err_sb;
     return axi5_expected(router, k) ? exp_axi5[router][k] : 0;
   endfunction
 
+  // Some AXI5 event (data_chk, addr_chk or poison_rsp of a poisoned beat) is predicted at router.
+  function bit axi5_at(int unsigned router);
+    return prsp_min.exists(router) || axi5_expected(router, Axi5WdataChk) ||
+        axi5_expected(router, Axi5RdataChk) || axi5_expected(router, Axi5AddrChk);
+  endfunction
+
   // A transaction with n_beats poisoned beats adds poison_rsp at the NI of router: one per
   // packet with a poisoned beat.
   function void expect_poison_rsp(int unsigned router, int unsigned n_beats);
@@ -673,7 +679,9 @@ class ori_top_err_sb;
           // A link-layer record alone: checked by link_record() above.
         end else if (!r[i].status[1] || !released) begin
           fail($sformatf("record without capture, timeout or link status: %s", r[i].sprint()));
-        end else if (n_uncorr_fired() == 0 && route_expected == 0 && !timeouts_expected) begin
+        end else if (n_uncorr_fired() == 0 && route_expected == 0 && !timeouts_expected && !axi5_at(
+                r[i].router
+            )) begin
           fail($sformatf("overflow without a provoked error: %s", r[i].sprint()));
         end else begin
           n_ovf_only++;

@@ -148,7 +148,9 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
     ori_axi_item                q         [$];
     bit          [        15:0] exp       [$];
     bit          [MaxStrbW-1:0] strb_mask;
+    bit          [MaxDataW-1:0] data_mask;
     strb_mask = (MaxStrbW'(1) << (cfg.data_w / 8)) - 1;
+    data_mask = (MaxDataW'(1) << cfg.data_w) - 1;
     s5        = find_si(1'b1, 1'b0);
     sl        = find_si(1'b0, 1'b1);
     if (!cfg.mi_axi5[0] || s5 < 0 || sl < 0) begin
@@ -189,7 +191,7 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
         if (seen.wpoison_at(
                 k
             ) != (k == 3 || k == 9) || ((seen.wstrb[k] ^ w5.wstrb[k]) & strb_mask) != 0 ||
-                seen.wdata[k] != w5.wdata[k])
+                ((seen.wdata[k] ^ w5.wdata[k]) & data_mask) != 0)
           fail($sformatf(
                "WPOISON to an AXI5 SI: beat %0d WPOISON %0d or data/strobes differ",
                k,
