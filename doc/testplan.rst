@@ -1670,6 +1670,18 @@ hub top-level builds and differ in plusargs only.
 fabric: every check bit the fabric drives at those ports is checked in every valid cycle, and
 no poison, ``data_chk`` or ``addr_chk`` may appear (no injection of the agents there).
 
+Status of the AXI5 tests (seed 1, ``dv/run_test.sh``, on the AXI5 RTL of this release; builds
+of 1,163 CPU-s for the edge fabric and 617 CPU-s for the hub under a loaded machine, shared
+by every top-level test of the fabric): ``top_axi5_chk_edge`` passed (run 47.0 CPU-s; 65
+``data_chk`` and ``addr_chk`` events counted as predicted, captures read: 3 WDATACHK, 4
+RDATACHK, 5 address check; 64 poisoned beats predicted and seen; 3,752 cycles of check bits
+checked, none wrong); ``top_axi5_off_hub`` passed (run 25.4 CPU-s; 8 requests with the AXI5
+fields driven, all OKAY; the payload cases as in ``top_err_payload_hub``);
+``top_err_soak_edge`` passed with the extensions on (run 231.0 CPU-s; 20,000 transactions,
+161,682 cycles of check bits checked, none wrong, no AXI5 event); ``top_random_edge`` (12,443
+cycles checked) and ``top_hub`` passed on the same builds (runs 204.0 and 18.8 CPU-s).
+TOP_AXI5_POISON_STATUS
+
 Results of the top-level error tests (seed 1, ``dv/run_test.sh``, on main before the network
 interfaces' redesign and before the router hooks were merged; the edge, edge YX and soak runs
 were not completed when this was written): ``top_hub``, ``top_err_payload_hub``,

@@ -7,7 +7,8 @@
 // fabric drives are checked against the reference model in every cycle their valid is high,
 // on every lane whatever the strobes: with fabric_is_mgr (the monitor of an SI port) AWADDRCHK,
 // ARADDRCHK and WDATACHK, otherwise (the monitor of an MI port) RDATACHK. Each cycle with a
-// wrong check bit adds one to chk_errors and is reported with $error (the first 20).
+// wrong check bit adds one to chk_errors and is reported with $error (the first 20; printed
+// as expected instead when chk_expected is set, for a self-check of the agents).
 class ori_axi_monitor;
 
   string name;
@@ -38,6 +39,7 @@ class ori_axi_monitor;
   int unsigned strb_w;
   int unsigned chk_errors;
   int unsigned chk_cycles;  // cycles whose check bits were checked
+  bit chk_expected;  // wrong check bits are expected (a self-check of the agents): no $error
 
   function new(string name, virtual ori_axi_if vif);
     this.name     = name;
@@ -50,6 +52,7 @@ class ori_axi_monitor;
     strb_w        = 8;
     chk_errors    = 0;
     chk_cycles    = 0;
+    chk_expected  = 1'b0;
     reset_counts();
   endfunction
 
@@ -218,7 +221,8 @@ class ori_axi_monitor;
 
   function void chk_fail(string msg);
     chk_errors++;
-    if (chk_errors <= 20) $error("%s: cycle %0d: %s", name, vif.cycle, msg);
+    if (chk_expected) $display("%s: cycle %0d: %s (expected)", name, vif.cycle, msg);
+    else if (chk_errors <= 20) $error("%s: cycle %0d: %s", name, vif.cycle, msg);
   endfunction
 
   function void print_handshakes();
