@@ -1627,6 +1627,18 @@ the end reads NI_EVT_CNT 8 and 9 of every node with an endpoint through the driv
 (``ori_noc_ni_evt_count``), which must equal the prediction. These tests share the edge and
 hub top-level builds and differ in plusargs only.
 
+``axi5_agent_selfcheck``
+  Requirement: the checks of the AXI5 tests below must be able to fail. The manager and the
+  subordinate agent back to back on one ``ori_axi_if`` with no design between them (64-bit
+  data, 32-bit addresses), two monitors as at an SI and at an MI. Checks: 200 random bursts
+  without injection give no wrong check bit and no poison; a flipped WDATACHK bit of each of
+  the 8 lanes, a flipped RDATACHK bit (from the subordinate) of each lane and a flipped
+  AWADDRCHK and ARADDRCHK bit of each of the 4 address bytes each make exactly one wrong cycle
+  at the monitor that watches that channel and none at the other; WPOISON on two beats of a
+  write and RPOISON on two beats of a read are recorded on exactly those beats. Figure:
+  ``RESULT axi5_agent_selfcheck_injections`` (24). Result (seed 1, ``dv/run_test.sh``):
+  passed, build 40.7 CPU-s, run 0.1 CPU-s.
+
 ``top_axi5_poison_edge``
   Requirement: architecture, "AXI5 poison and data check" (MI: a poisoned R beat leaves as
   RPOISON with RRESP as received; SI: a poisoned W beat is written with WPOISON and its data,
