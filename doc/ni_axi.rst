@@ -482,9 +482,13 @@ MI with ``Axi5`` (the field names are the MI's AXI port):
 MI without ``Axi5`` (AXI4-Lite, the hub, an AXI4 endpoint with the bit clear): ``r.poison``
 and ``r.datachk`` are driven 0, ``w.poison``, ``w.datachk`` and ``addrchk`` are ignored, and
 a poisoned R beat is SLVERR as before. None of the storage above is built (generate blocks),
-so such an MI has the area it had before the extension; the endpoint's top (``ori_noc_ep``)
-also ties the AXI5 fields to zero at both sides of its clock crossing, so the crossing's
-FIFO bits of those fields have constant inputs and no loads and are removed by synthesis.
+so such an MI has the area it had before the extension. The endpoint's top (``ori_noc_ep``)
+ties the AXI5 fields of its outputs toward the endpoint to zero after the clock crossing, and
+the NI ignores the AXI5 fields it receives, so every crossing FIFO bit of those fields has no
+load and synthesis removes it. Flops that keep a load but have a constant input (the decode
+stage's check flag, the AXI5 bits of the error log's capture record) are removed as constants
+by synthesis (a flop with a constant input and no reset, or a reset to that value; Yosys was
+seen to do so on a small example). The sensor hub's area was not measured after the change.
 
 Events
 ------
@@ -521,8 +525,8 @@ module                     function
 =========================  =====================================================================
 ``ori_ni_mi``              top: wiring of the units below, AXI4-Lite response mapping
 ``ori_ni_mi_req_front``    AXI4-Lite field mapping, per direction a two-entry AXI queue with
-                           the region match vector, burst check and handshake time stamp, the
-                           registered decode stage
+                           the region match vector, burst check, AXI5 address check and
+                           handshake time stamp, the registered decode stage
 ``ori_ni_mi_decode``       16 address regions: compare ports, select ports, node registers
 ``ori_ni_mi_check``        burst legality, combinational
 ``ori_ni_mi_issue``        issue stage: lookup inputs, issue check, round robin, response
@@ -531,13 +535,14 @@ module                     function
 ``ori_ni_mi_timeout``      per-slot tick counts and expiry; selection of the slot to answer
                            (timeout or declared loss); delivered-beat counts
 ``ori_ni_mi_req_pack``     request queue and VC2 serializer
-``ori_ni_mi_wbuf``         W buffer of 32 beats (two bursts) with segment bookkeeping
-``ori_ni_mi_wpath``        write-data path: W buffer and W packer
+``ori_ni_mi_wbuf``         W buffer of 32 beats (two bursts) with segment bookkeeping and the
+                           AXI5 poison flags
+``ori_ni_mi_wpath``        write-data path: AXI5 W check, W buffer and W packer
 ``ori_ni_mi_w_pack``       W order queue and VC1 packer, WLAST mismatch handling, W done
 ``ori_ni_mi_rsp_path``     response side: local responder and response merge, local-beat gate
 ``ori_ni_mi_local_rsp``    local DECERR and SLVERR responses, timeout and loss answers
 ``ori_ni_mi_rsp_merge``    response path: unpacker, parked B, merge with the local responses,
-                           ID lookup, B and R buffers
+                           ID lookup, AXI5 RDATACHK generation, B and R buffers
 ``ori_ni_mi_rsp_unpack``   VC0 unpacker: slot and epoch match, beat positions, padding, loss
                            detection request, late and unattributable packets
 ``ori_ni_mi_rsp_queue``    two- or three-input round robin and the output buffer (B or R)

@@ -406,14 +406,18 @@ Modules
 module                      function
 ==========================  ====================================================================
 ``ori_ni_si``               top: types, wiring, stray VC0 flits, AXI4-Lite selection
-``ori_ni_si_req_unpack``    VC2 unpacker: AR to the read entries, AW to the store
+``ori_ni_si_req_unpack``    VC2 unpacker: AR to the read entries, AW to the store; AXI5
+                            AxADDRCHK
 ``ori_ni_si_wstore``        pending-write store, per-source order FIFOs, side flops
-``ori_ni_si_w_unpack``      VC1 unpacker: pairing rules, beats, fill, drain, W wait timer
+``ori_ni_si_w_unpack``      VC1 unpacker: pairing rules, beats, fill, drain, W wait timer;
+                            AXI5 WPOISON and WDATACHK
 ``ori_ni_si_issue``         AW, W and AR queues toward the subordinate, flush
 ``ori_ni_si_btrack``        write entries: B lookup, SI's B answers, timers
-``ori_ni_si_rtrack``        read entries: R lookup, beat counts, SI's R answers, timers
+``ori_ni_si_rtrack``        read entries: R lookup, beat counts, SI's R answers, timers;
+                            AXI5 RPOISON and RDATACHK check
 ``ori_ni_si_timer``         per-entry tick counts and expiry (used by both trackers)
-``ori_ni_si_rbuf``          R buffer: runs, descriptors with ``{slot, epoch}``
+``ori_ni_si_rbuf``          R buffer: runs, descriptors with ``{slot, epoch}``; AXI5 poison
+                            bit per beat
 ``ori_ni_si_rsp_pack``      VC0 packer: B and R packets
 ``ori_ni_si_ctrl``          fence, quiesce, ``stat_o``, ``idle_o``, event pulses
 ``ori_ni_si_lite``          AXI4-Lite conversion (with ``ori_ni_si_lite_split``)
