@@ -648,7 +648,8 @@ class ori_rel_log_test;
     bit          err;
     logic [11:0] bad [$];
     logic [11:0] ro  [$];
-    bad = '{12'h214, 12'h218, 12'h21C, 12'h201, 12'h2FE, 12'h3C0, 12'h3FC};
+    // 0x3C0 and 0x3C4 are the NI event counters 8 and 9 (the AXI5 events); 0x3C8 up unmapped.
+    bad = '{12'h214, 12'h218, 12'h21C, 12'h201, 12'h2FE, 12'h3C8, 12'h3FC};
     for (int p = 0; p < int'(NumLogPorts); p++) begin
       bad.push_back(ErrCntBase + 12'(32 * p + 24));
       bad.push_back(ErrCntBase + 12'(32 * p + 28));
@@ -661,6 +662,8 @@ class ori_rel_log_test;
         ErrCapNi,
         NiCntBase + 12'h18,
         NiCntBase + 12'h1C,
+        12'h3C0,
+        12'h3C4,
         cnt_addr(2, 1)
     };
     foreach (bad[i]) begin
