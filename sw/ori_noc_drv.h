@@ -283,9 +283,10 @@ const char *ori_noc_strerror(int err);
 #define ORI_NOC_NI_EVT_CNT1_BASE 0x3C0u /* + 4 * (k - 8), k = 8 .. 9 (the AXI5 events) */
 #define ORI_NOC_NI_EVT_CNT0_KINDS 8u    /* counters in the first block */
 /* Node offset of NI event counter k. */
-#define ORI_NOC_NI_EVT_CNT_OFF(k)                                                              \
-  ((k) < ORI_NOC_NI_EVT_CNT0_KINDS ? ORI_NOC_NI_EVT_CNT_BASE + 4u * (k)                       \
-                                   : ORI_NOC_NI_EVT_CNT1_BASE + 4u * ((k) - ORI_NOC_NI_EVT_CNT0_KINDS))
+#define ORI_NOC_NI_EVT_CNT_OFF(k)                      \
+  ((k) < ORI_NOC_NI_EVT_CNT0_KINDS                     \
+       ? ORI_NOC_NI_EVT_CNT_BASE + 4u * (k)            \
+       : ORI_NOC_NI_EVT_CNT1_BASE + 4u * ((k) - ORI_NOC_NI_EVT_CNT0_KINDS))
 #define ORI_NOC_INJ_BASE 0x300u        /* + 32 * port: CTRL, HDR_MASK, PL_MASK0..3 */
 #define ORI_NOC_INJ_PORT_STRIDE 32u
 #define ORI_NOC_INJ_CTRL 0x0u

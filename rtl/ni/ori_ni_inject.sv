@@ -1,15 +1,13 @@
 // ori_ni_inject: injection side of the NI flit port. One class queue of two entries per message
 // class (VC = class); each cycle a round-robin among the classes whose front flit has a credit
 // for its VC picks one flit, builds its header {head, tail, poison, vc, dst, src = NodeId},
-// SECDED-encodes header and payload and writes the link register out_fwd_o. The packer's poison
-// marks a beat flit poisoned at the ingress (AXI5 WPOISON or a failed data check at an MI,
-// RPOISON or a failed RDATACHK at an SI); the packers of head and strobe flits drive it 0.
+// SECDED-encodes header and payload and writes the link register out_fwd_o; poison is the
+// packer's (a beat flit that an AXI5 interface poisons at the ingress, else 0).
 // Latency: a flit accepted in cycle t (inj_valid_i && inj_ready_o) is on out_fwd_o in cycle
 // t+2 at the earliest. The class queue is a register stage without bypass: the packer's logic
 // ends at the queue, and arbitration, select and encode start from its registers in t+1.
-// Handshakes: inj_ready_o[c] is the not-full flag of the class queue (a register decode, no path
-// from the credits or the arbiter); a class's flits leave in the order they were accepted, and
-// the packer presents each class's packet as consecutive flits head ... tail (asserted).
+// Handshakes: inj_ready_o[c] is the class queue's not-full flag (a register decode); a class's
+// flits leave in the order accepted, each packet as consecutive flits head ... tail (asserted).
 // Credits: one ori_credit_counter per VC, reset to Cfg.vc_depth (the router's input buffer); a
 // credit on out_bwd_i is usable in the cycle it arrives.
 // Error injection (reliability document): while inj_i.arm, the granted flit of VC inj_i.vc has

@@ -1,7 +1,8 @@
 // ori_ni_mi_events: event pulses of the manager interface (ori_pkg::ni_evt_t). Up to three
 // sources of one kind fire in one cycle (discard: VC0 unpacker, stray heads on VC1 and VC2;
-// protocol error: issue stage and W packer; address check: AW and AR queues); the surplus is kept in a pending count per kind
-// and pulsed in the following cycles, one per cycle, so every event reaches the counters.
+// protocol error: issue stage and W packer; address check: AW and AR queues); the surplus is
+// kept in a pending count per kind and pulsed in the following cycles, one per cycle, so every
+// event reaches the counters.
 // A pending count saturates at PendMax: events beyond it in a burst of more than PendMax
 // cycles with two or more sources are lost (sustained stray traffic only).
 // Latency: a single event pulses in its own cycle (combinational); pending ones one per cycle.

@@ -9,9 +9,9 @@
 // first below the delivered count or above len drains it (discard_o). A truncated packet, or
 // one with last that ends before RLAST, is completed with SLVERR beats (to RLAST with last,
 // else to its announced count); beats after RLAST are drained. A live head of a younger slot
-// waits and raises lost_req_o for its tag. With Axi5 a poisoned beat keeps the packet's resp
-// and leaves with r_poison_o set instead of SLVERR (missing and padded beats stay SLVERR). Other heads are drained: late_drop_o (a B or an R
+// waits and raises lost_req_o for its tag. Other heads are drained: late_drop_o (a B or an R
 // packet with last) when the slot is free, answered, reused or of another epoch; discard_o.
+// With Axi5 a poisoned beat keeps the packet's resp and sets r_poison_o instead of SLVERR.
 // Handshakes: ej_valid_i/ej_ready_o, one flit per cycle; b, pb (parked B) and r valid/ready
 // toward the merge, whose ready is never low while a reservation is held. Latency:
 // combinational from the ejection channel to the B and R outputs (the merge registers them).

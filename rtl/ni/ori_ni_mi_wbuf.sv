@@ -1,11 +1,10 @@
 // ori_ni_mi_wbuf: W buffer of the manager interface, the store-and-forward buffer of the write
 // direction: Depth beats (two 16-beat bursts by default, at least one) behind the clock
-// crossing's W FIFO. W beats are taken from the AXI port whether or not their
-// AW has arrived; w_ready_o is the registered not-full flag.
-// A segment is the run of beats up to and including a WLAST (every beat on AXI4-Lite). Each
-// stored beat carries its index in its segment (saturating at MaxBurstBeats) and whether every
-// strobe of its segment up to and including it is set. The W packer keeps the buffer head at
-// the start of a segment and describes the burst at its front by len_i (beats minus one):
+// crossing's W FIFO. W beats are taken whether or not their AW has arrived; w_ready_o is the
+// registered not-full flag. A segment is the run of beats up to and including a WLAST (every
+// beat on AXI4-Lite). Each stored beat carries its index in its segment (saturating at
+// MaxBurstBeats) and whether every strobe of its segment up to and including it is set. The
+// W packer keeps the head at a segment start and names the front burst by len_i (beats - 1):
 //   complete_o  the burst can be sent: beat len_i is stored and in the head segment, or the
 //               head segment has ended early (a WLAST is stored)
 //   partial_o   a strobe flit is needed: some strobe of beats 0..len_i is clear, or the burst
@@ -17,9 +16,8 @@
 // Storage: WDATA in an ori_tech_ram_2p (register-file macros where the wrapper's rule puts
 // them), read at the pop: pop_data_o is the data of the beat popped in the previous cycle, held
 // until the next pop. Strobes, WUSER, WLAST and the segment state, which the packer reads
-// ahead of the head, are flops beside it. With Axi5 each beat also carries a poison flag
-// (WPOISON or a failed WDATACHK, from the W path), in flops beside the RAM and read at the pop
-// like the data: pop_poison_o belongs to pop_data_o. Without Axi5 it is 0 and no flop is built.
+// ahead of the head, are flops beside it. With Axi5 a poison flag per beat (flops, read at the
+// pop like the data: pop_poison_o belongs to pop_data_o); without it 0 and no flop.
 `include "ori_assert.svh"
 
 module ori_ni_mi_wbuf #(
