@@ -2,7 +2,7 @@
 # the top Makefile (run from the repository root).
 #   make model         self tests of the model (routing; counters and error capture, whose
 #                      parity-check matrix is compared with the NumPy reference secded_ref.py;
-#                      the link layer with retry),
+#                      the link layer with retry; the AXI5 poison and data check),
 #                      then a check that rtl/pkg/ori_route_tbl_pkg.sv is what the generator
 #                      writes today
 #   make tables        regenerate rtl/pkg/ori_route_tbl_pkg.sv and format it with Verible
@@ -59,12 +59,20 @@ $(ORI_MODEL_OUT)/secded_cols.txt: $(ORI_MODEL_DIR)/secded_ref.py
 	  [print(k, *[int(c) for c in s.build_h(k)[1]]) for k in (11, 13, 32, 64)]" > $@.tmp
 	mv $@.tmp $@
 
+$(ORI_MODEL_OUT)/ori_model_axi5_selftest: $(ORI_MODEL_DIR)/ori_model_axi5_selftest.cpp \
+    $(ORI_MODEL_DIR)/ori_model_axi5.cpp $(ORI_MODEL_DIR)/ori_model_axi5.h
+	@mkdir -p $(@D)
+	$(ORI_MODEL_CXX) $(ORI_MODEL_CXXFLAGS) -o $@ $(ORI_MODEL_DIR)/ori_model_axi5_selftest.cpp \
+	  $(ORI_MODEL_DIR)/ori_model_axi5.cpp
+
 model: $(ORI_MODEL_OUT)/ori_model_selftest $(ORI_MODEL_OUT)/ori_model_rel_selftest \
+    $(ORI_MODEL_OUT)/ori_model_axi5_selftest \
     $(ORI_MODEL_OUT)/ori_model_link_selftest $(ORI_MODEL_OUT)/secded_cols.txt \
     $(ORI_MODEL_OUT)/ori_gen_tables
 	$(ORI_MODEL_OUT)/ori_model_selftest
 	$(ORI_MODEL_OUT)/ori_model_rel_selftest $(ORI_MODEL_OUT)/secded_cols.txt
 	$(ORI_MODEL_OUT)/ori_model_link_selftest
+	$(ORI_MODEL_OUT)/ori_model_axi5_selftest
 	@$(ORI_MODEL_OUT)/ori_gen_tables > $(ORI_MODEL_OUT)/ori_route_tbl_pkg.sv
 	@verible-verilog-format $(ORI_VERIBLE_FLAGS) --inplace $(ORI_MODEL_OUT)/ori_route_tbl_pkg.sv
 	@diff -q $(ORI_MODEL_OUT)/ori_route_tbl_pkg.sv $(ORI_ROUTE_TBL_PKG) \
