@@ -1625,7 +1625,10 @@ writes, at the SI for RDATACHK), ``addr_chk`` (one per request at the MI) and ``
 beat), accepts an NI capture of these events only at a node where one is predicted, and at
 the end reads NI_EVT_CNT 8 and 9 of every node with an endpoint through the driver
 (``ori_noc_ni_evt_count``), which must equal the prediction. These tests share the edge and
-hub top-level builds and differ in plusargs only.
+hub top-level builds and differ in plusargs only. The model itself is checked by
+``ori_model_axi5_selftest`` (``make model``): the endpoints with the extensions, the parity of
+known bytes and every combination of the per-beat inputs against the rules of the
+specification as written out by hand (474 checks, all passing).
 
 ``axi5_agent_selfcheck``
   Requirement: the checks of the AXI5 tests below must be able to fail. The manager and the
