@@ -1685,21 +1685,23 @@ specification as written out by hand (474 checks, all passing).
 fabric: every check bit the fabric drives at those ports is checked in every valid cycle, and
 no poison, ``data_chk`` or ``addr_chk`` may appear (no injection of the agents there).
 
-Status of the AXI5 tests (seed 1, ``dv/run_test.sh``, on the AXI5 RTL of this release; builds
-of 1,163 to 1,306 CPU-s for the edge fabric and 617 CPU-s for the hub on a loaded machine,
-shared by every top-level test of the fabric): ``top_axi5_poison_edge`` passed (run 54.5
-CPU-s; 279 poisoned beats predicted and seen at the subordinates and managers, 38 WPOISON and
-37 RPOISON injections in the random phase, ``poison_rsp`` within its predicted range at every
-node; its first run failed on two faults of the bench, since fixed: the test compared the
-subordinate's data beyond the 64-bit data width, and the error scoreboard rejected an
-overflow-only record of an AXI5 node); ``top_axi5_chk_edge`` passed (runs 47.0 and 59.0 CPU-s; 65
-``data_chk`` and ``addr_chk`` events counted as predicted, captures read: 3 WDATACHK, 4
-RDATACHK, 5 address check; 64 poisoned beats predicted and seen; 3,752 cycles of check bits
-checked, none wrong); ``top_axi5_off_hub`` passed (run 25.4 CPU-s; 8 requests with the AXI5
-fields driven, all OKAY; the payload cases as in ``top_err_payload_hub``);
-``top_err_soak_edge`` passed with the extensions on (run 231.0 CPU-s; 20,000 transactions,
-161,682 cycles of check bits checked, none wrong, no AXI5 event); ``top_random_edge`` (12,443
-cycles checked) and ``top_hub`` passed on the same builds (runs 204.0 and 18.8 CPU-s).
+Status of the AXI5 tests (seed 1, ``dv/run_test.sh``, on the AXI5 RTL of this release, last
+on the sources of the branch's final commit; builds of 1,303 CPU-s for the edge fabric and
+678 CPU-s for the hub on a loaded machine, shared by every top-level test of the fabric):
+``top_axi5_poison_edge`` passed (run 49.8 CPU-s; 279 poisoned beats predicted and seen at
+the subordinates and managers, 38 WPOISON and 37 RPOISON injections in the random phase,
+``poison_rsp`` within its predicted range at every node; its first run failed on two faults
+of the bench, since fixed: the test compared the subordinate's data beyond the 64-bit data
+width, and the error scoreboard rejected an overflow-only record of an AXI5 node);
+``top_axi5_chk_edge`` passed (run 51.9 CPU-s; 65 ``data_chk`` and ``addr_chk`` events counted
+as predicted, captures read: 3 WDATACHK, 4 RDATACHK, 5 address check; 64 poisoned beats
+predicted and seen; 3,752 cycles of check bits checked, none wrong); ``top_axi5_off_hub``
+passed (run 20.8 CPU-s; 8 requests with the AXI5 fields driven, all OKAY; the payload cases
+as in ``top_err_payload_hub``); ``top_err_soak_edge`` passed with the extensions on (run 227.9
+CPU-s; 20,000 transactions, 161,682 cycles of check bits checked, none wrong, no AXI5 event).
+On the same builds ``top_random_edge`` (192.8 CPU-s, 12,443 cycles checked),
+``top_reset_edge`` (233.1 CPU-s, 50,627), ``top_timeout_edge`` (60.1 CPU-s), ``top_hub``
+(20.4 CPU-s) and ``top_err_payload_hub`` (10.3 CPU-s) passed.
 Not checked by these tests: an R beat that the subordinate answers with an error response
 and RPOISON (the scoreboard requires OKAY from the subordinates); a poisoned head or strobe
 flit with the extensions on (the edge fabric's link layer replays every uncorrectable flit);
