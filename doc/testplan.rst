@@ -375,6 +375,23 @@ failed elaboration check (```ORI_ASSERT_INIT``) stops the build.
   Not checked: errors of three or more bits (the code may miscorrect them, as the flit document
   states); data widths other than the four shipped ones; logic depth or timing.
 
+``axi5_parity_cells``
+  Requirement: architecture, "AXI5 poison and data check" (odd parity per data byte on every
+  lane, per address byte); common-cell document ``ori_byte_parity_gen``,
+  ``ori_byte_parity_chk``; AXI network interface document, "AXI5 poison and data check"
+  (``chk[i] = ~^byte[i]``, a last partial byte with its missing high bits zero). Reference:
+  the reference model's check bits (``ori_model_axi5_chk``). Checks, for both cells at
+  ``Width`` 32, 64 and 128 (the data widths: 4, 8 and 16 byte lanes) and 36 (an address with
+  a partial last byte), on every byte lane: all 256 values of the lane (random values
+  elsewhere), then 20,000 random words; the generator's check bits equal the model's on every
+  lane; the checker reports no lane (``fail_o`` 0, ``any_o`` 0) for the generated bits,
+  exactly lane ``i`` (and ``any_o``) for check bit ``i`` flipped, and exactly lane ``i`` for
+  each single data bit of lane ``i`` flipped. Figures: ``RESULT axi5_parity_cells_words``
+  (24,096), ``RESULT axi5_parity_cells_width_<w>`` (data-bit flips detected). Result (seed 1,
+  ``dv/run_test.sh axi5_parity_cells``): passed, build 12.1 CPU-s (part of it from the object
+  cache), run 1.1 CPU-s. Not checked: the NIs' use of the cells (the top-level AXI5 tests check
+  it at the ports); errors of two or more bits in one byte (odd parity cannot see them).
+
 ``fifo_random``
   Requirement: common-cell document ``ori_fifo`` (handshakes, level, clear, no fall-through,
   write and read in the same cycle); the house rule of reset under traffic.
@@ -1323,8 +1340,12 @@ no threshold is applied in this release):
        carried VC fills to every level, so 1,251 is an upper bound of the reachable bins
      - every top test; the most from ``top_saturate_hub``, ``top_err_soak_*``
    * - ``err_class``: header corrected, header uncorrectable, payload corrected, payload
-       uncorrectable, route, NI event x log port 0..5 x VC
-     - 108 (123 with the coverpoints); in the plan 87 (102): left out are route errors at log
+       uncorrectable, route, NI event, and the AXI5 classes WDATACHK, RDATACHK and address
+       check x log port 0..5 x VC (the AXI5 classes, sampled from the captures matched to a
+       prediction, at log port 5, VC 0 only: 3 bins of the plan; ``top_axi5_chk_edge``; the 51
+       other bins of these classes are left out as for NI events)
+     - 162 (180 with the coverpoints; 108 and 123 before the AXI5 classes); in the plan 90
+       (105): left out are route errors at log
        port 5 (route computation is at the router inputs 0 .. 4 only; 3 bins), route errors of
        VC2 at log port 1 (route errors need the route tables, which only the sensor hub has,
        and no request route of its tables enters a router on port 1, by the model's routes as
@@ -1626,6 +1647,119 @@ no array large enough for a macro), which ``top_random_edge_yx`` and ``top_rando
   same simulator): passed, 20,001 transactions each; 62, 47 and 56 error responses attributed
   to as many fired uncorrectable injections; 3, 1 and 3 overflow records after a released
   capture.
+
+AXI5 poison and data check (architecture, "AXI5 poison and data check"; AXI network
+interface and SI documents, "AXI5 poison and data check"). The AXI agents carry the AXI5
+fields on every port (``ori_axi_if``: ``w_poison``, ``w_datachk``, ``r_poison``,
+``r_datachk``, ``aw_addrchk``, ``ar_addrchk``); which ports have the extensions comes from the
+reference model (``ori_model_axi5_on``: the edge fabric's AXI4 interfaces, nothing on the
+hub), and the environment fails when a configuration constant (``Cfg.axi5``) disagrees. At an
+AXI5 port the manager agent drives WPOISON per beat on request and WDATACHK and AxADDRCHK as
+the model's odd parity of every lane and address byte, with the check bits a test chooses
+flipped (on every port, so that a port without the extensions can be shown to ignore them);
+the subordinate agent drives RDATACHK likewise, RPOISON or a flipped RDATACHK bit on
+the beats a test chooses (one read per request), and records WPOISON. The monitors check, in
+every cycle whose valid is high, the check bits that the fabric drives on every lane whatever
+the strobes: RDATACHK at the MIs, WDATACHK, AWADDRCHK and ARADDRCHK at the SIs (``AXI5 ...
+cycles of check bits checked`` at the end of every top-level test; a wrong bit fails the test).
+Ports without the extensions are not checked. The end-to-end scoreboard predicts every
+transaction's beats from the model (``ori_model_axi5_w_beat``, ``_bresp``, ``_r_beat``,
+``_addr_slverr``): RRESP per beat, RPOISON on exactly the predicted beats at an AXI5 MI (none
+without an injection), WPOISON on exactly the predicted beats at an AXI5 SI (none without an
+injection), the WSTRB 0 beats and B SLVERR of a poisoned write to an AXI4-Lite SI, and SLVERR
+from the MI, with no transfer at any SI, for a failed address check. The error scoreboard
+predicts ``data_chk`` (one per beat with a failed lane: at the MI for WDATACHK, also of local
+writes, at the SI for RDATACHK), ``addr_chk`` (one per request at the MI) and ``poison_rsp``
+(one per packet with a poisoned beat, so between one per transaction and one per poisoned
+beat), accepts an NI capture of these events only at a node where one is predicted, and at
+the end reads NI_EVT_CNT 8 and 9 of every node with an endpoint through the driver
+(``ori_noc_ni_evt_count``), which must equal the prediction. These tests share the edge and
+hub top-level builds and differ in plusargs only. The model itself is checked by
+``ori_model_axi5_selftest`` (``make model``): the endpoints with the extensions, the parity of
+known bytes and every combination of the per-beat inputs against the rules of the
+specification as written out by hand (474 checks, all passing).
+
+``axi5_agent_selfcheck``
+  Requirement: the checks of the AXI5 tests below must be able to fail. The manager and the
+  subordinate agent back to back on one ``ori_axi_if`` with no design between them (64-bit
+  data, 32-bit addresses), two monitors as at an SI and at an MI. Checks: 200 random bursts
+  without injection give no wrong check bit and no poison; a flipped WDATACHK bit of each of
+  the 8 lanes, a flipped RDATACHK bit (from the subordinate) of each lane and a flipped
+  AWADDRCHK and ARADDRCHK bit of each of the 4 address bytes each make exactly one wrong cycle
+  at the monitor that watches that channel and none at the other; WPOISON on two beats of a
+  write and RPOISON on two beats of a read are recorded on exactly those beats. Figure:
+  ``RESULT axi5_agent_selfcheck_injections`` (24). Result (seed 1, ``dv/run_test.sh``):
+  passed, build 40.7 CPU-s, run 0.1 CPU-s.
+
+``top_axi5_poison_edge``
+  Requirement: architecture, "AXI5 poison and data check" (MI: a poisoned R beat leaves as
+  RPOISON with RRESP as received; SI: a poisoned W beat is written with WPOISON and its data,
+  the B the subordinate's; without the extensions WSTRB 0 and SLVERR). Directed: WPOISON on
+  beats 3 and 9 of a 16-beat write of MI 0 to the first AXI5 SI: the subordinate sees WPOISON
+  on exactly those beats with the manager's data and strobes on every beat, B OKAY; WPOISON on
+  beat 1 of a 4-beat write to the first AXI4-Lite SI: that beat's single transfer has WSTRB 0,
+  the others the manager's strobes, B SLVERR; RPOISON from the AXI5 subordinate on beats 0 and
+  7 of an 8-beat read: RPOISON on exactly those beats at the manager, RRESP OKAY on every beat,
+  data as the subordinate sent it. Then random traffic of every MI to every SI (60
+  transactions per MI) with WPOISON (random beats) or subordinate RPOISON (random beats) on 20
+  % of the requests, every one predicted by the scoreboard. ``poison_rsp`` of every node in its
+  predicted range (nothing else poisons a beat on the edge fabric, whose link layer replays
+  uncorrectable flits).
+
+``top_axi5_chk_edge``
+  Requirement: architecture, "AXI5 poison and data check" (a failed data check poisons the beat
+  and is an error event, counted and captured; a failed address check is answered SLVERR
+  locally, never enters the network, and is logged). Directed, MI 0 and the first AXI5 SI: a
+  flipped WDATACHK bit of each byte lane (lane ``l`` on beat ``l mod 4`` of a 4-beat write):
+  WPOISON on that beat at the subordinate, B OKAY, one ``data_chk`` at the MI per write; a
+  flipped RDATACHK bit of each byte lane driven by the subordinate: RPOISON on that beat at the
+  manager, RRESP OKAY, one ``data_chk`` at the SI per read; a flipped AWADDRCHK and ARADDRCHK
+  bit of each address byte: B SLVERR, ``len + 1`` R beats SLVERR, no request reaches any
+  subordinate (monitor counts), one ``addr_chk`` at the MI per request. Then random traffic of
+  every MI with one of the five injections (WPOISON, WDATACHK, AxADDRCHK, RPOISON, RDATACHK;
+  WPOISON and WDATACHK also on DECERR and illegal writes, whose beats the MI checks and counts
+  too) on 10 % of the requests. Checks besides the scoreboards': the interrupt service read a
+  capture of each class (``data_chk`` at an MI, at an SI, ``addr_chk``).
+
+``top_axi5_off_hub``
+  Requirement: architecture, "AXI5 poison and data check" (AXI4-Lite interfaces and the hub keep
+  today's behaviour). The agents of the hub's AXI4 ports drive WPOISON, wrong WDATACHK,
+  AxADDRCHK and RDATACHK and RPOISON anyway (the agents drive the AXI5 fields on every port):
+  every response OKAY with its data
+  and no event, as the hub's interfaces have no extensions; then the cases of
+  ``top_err_payload_hub`` (a double-bit payload injection poisons a W beat: written with WSTRB
+  0, B SLVERR; an R beat: RRESP SLVERR) on the same build.
+
+``top_err_soak_edge`` runs with the AXI5 extensions on at every AXI4 interface of the edge
+fabric: every check bit the fabric drives at those ports is checked in every valid cycle, and
+no poison, ``data_chk`` or ``addr_chk`` may appear (no injection of the agents there).
+
+Status of the AXI5 tests (seed 1, ``dv/run_test.sh``, on the AXI5 RTL of this release, last
+on the sources of the branch's final commit; builds of 1,303 CPU-s for the edge fabric and
+678 CPU-s for the hub on a loaded machine, shared by every top-level test of the fabric):
+``top_axi5_poison_edge`` passed (run 49.8 CPU-s; 279 poisoned beats predicted and seen at
+the subordinates and managers, 38 WPOISON and 37 RPOISON injections in the random phase,
+``poison_rsp`` within its predicted range at every node; its first run failed on two faults
+of the bench, since fixed: the test compared the subordinate's data beyond the 64-bit data
+width, and the error scoreboard rejected an overflow-only record of an AXI5 node);
+``top_axi5_chk_edge`` passed (run 51.9 CPU-s; 65 ``data_chk`` and ``addr_chk`` events counted
+as predicted, captures read: 3 WDATACHK, 4 RDATACHK, 5 address check; 64 poisoned beats
+predicted and seen; 3,752 cycles of check bits checked, none wrong); ``top_axi5_off_hub``
+passed (run 20.8 CPU-s; 8 requests with the AXI5 fields driven, all OKAY; the payload cases
+as in ``top_err_payload_hub``); ``top_err_soak_edge`` passed with the extensions on (run 227.9
+CPU-s; 20,000 transactions, 161,682 cycles of check bits checked, none wrong, no AXI5 event).
+On the same builds ``top_random_edge`` (192.8 CPU-s, 12,443 cycles checked),
+``top_reset_edge`` (233.1 CPU-s, 50,627), ``top_timeout_edge`` (60.1 CPU-s), ``top_hub``
+(20.4 CPU-s) and ``top_err_payload_hub`` (10.3 CPU-s) passed.
+Not checked by these tests: an R beat that the subordinate answers with an error response
+and RPOISON (the scoreboard requires OKAY from the subordinates); a poisoned head or strobe
+flit with the extensions on (the edge fabric's link layer replays every uncorrectable flit);
+a failed address check together with a failed data check or a decode miss on the same request;
+AW and AR failing their address checks in the same cycle at one MI (possible in the random
+phase, not confirmed); ``poison_rsp`` exactly (one per R packet; how the SI packs a burst
+with poisoned beats is not modelled, so a range is checked). The WPOISON predictions of one
+SI address are matched to its transfers in send order, which holds for the writes of one
+manager and AXI ID (the windows of the traffic keep them apart otherwise).
 
 Results of the top-level error tests (seed 1, ``dv/run_test.sh``, on main before the network
 interfaces' redesign and before the router hooks were merged; the edge, edge YX and soak runs

@@ -21,6 +21,9 @@ module ori_axi_cdc #(
     parameter ori_pkg::cfg_t Cfg = ori_cfg_pkg::EdgeCfg,
     parameter bit EpIsManager = 1'b1,
     parameter bit Lite = 1'b0,  // AXI4-Lite endpoint: every W beat is last
+    // AXI5 poison and data check at this interface; without them the AXI5 fields are zero
+    // at the FIFO inputs, so their FIFO bits have constant inputs and synthesis removes them
+    parameter bit Axi5 = 1'b0,
     parameter type aw_chan_t = logic,
     parameter type w_chan_t = logic,
     parameter type b_chan_t = logic,
@@ -296,6 +299,29 @@ module ori_axi_cdc #(
   end
 
   // ------------------------------------------------------------------------------------------
+  // AXI5 fields: passed with Axi5, zero without
+  // ------------------------------------------------------------------------------------------
+  aw_chan_t aw_in;
+  w_chan_t  w_in;
+  ar_chan_t ar_in;
+  r_chan_t  r_in;
+
+  always_comb begin : axi5_fields
+    aw_in = axi_mgr_req_i.aw;
+    w_in  = axi_mgr_req_i.w;
+    ar_in = axi_mgr_req_i.ar;
+    r_in  = axi_sub_rsp_i.r;
+    if (!Axi5) begin
+      aw_in.addrchk = '0;
+      w_in.poison   = '0;
+      w_in.datachk  = '0;
+      ar_in.addrchk = '0;
+      r_in.poison   = '0;
+      r_in.datachk  = '0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
   // Manager to subordinate: AW, W, AR
   // ------------------------------------------------------------------------------------------
   ori_cdc_fifo #(
@@ -306,7 +332,7 @@ module ori_axi_cdc #(
       .wr_rst_ni (mgr_rst_n),
       .wr_valid_i(axi_mgr_req_i.aw_valid && aw_gate),
       .wr_ready_o(aw_fifo_ready),
-      .wr_data_i (axi_mgr_req_i.aw),
+      .wr_data_i (aw_in),
       .rd_clk_i  (sub_clk),
       .rd_rst_ni (sub_rst_n),
       .rd_valid_o(axi_sub_req_o.aw_valid),
@@ -322,7 +348,7 @@ module ori_axi_cdc #(
       .wr_rst_ni (mgr_rst_n),
       .wr_valid_i(axi_mgr_req_i.w_valid && w_gate),
       .wr_ready_o(w_fifo_ready),
-      .wr_data_i (axi_mgr_req_i.w),
+      .wr_data_i (w_in),
       .rd_clk_i  (sub_clk),
       .rd_rst_ni (sub_rst_n),
       .rd_valid_o(axi_sub_req_o.w_valid),
@@ -338,7 +364,7 @@ module ori_axi_cdc #(
       .wr_rst_ni (mgr_rst_n),
       .wr_valid_i(axi_mgr_req_i.ar_valid && ar_gate),
       .wr_ready_o(ar_fifo_ready),
-      .wr_data_i (axi_mgr_req_i.ar),
+      .wr_data_i (ar_in),
       .rd_clk_i  (sub_clk),
       .rd_rst_ni (sub_rst_n),
       .rd_valid_o(axi_sub_req_o.ar_valid),
@@ -376,7 +402,7 @@ module ori_axi_cdc #(
       .wr_rst_ni (sub_rst_n),
       .wr_valid_i(axi_sub_rsp_i.r_valid),
       .wr_ready_o(axi_sub_req_o.r_ready),
-      .wr_data_i (axi_sub_rsp_i.r),
+      .wr_data_i (r_in),
       .rd_clk_i  (mgr_clk),
       .rd_rst_ni (mgr_rst_n),
       .rd_valid_o(r_mgr_valid),

@@ -319,6 +319,7 @@ module ori_noc #(
         .Cfg       (Cfg),
         .PortEn    (ori_pkg::port_en(Cfg, r)),
         .Kind      (Kind),
+        .Axi5      (ori_pkg::ep_axi5(Cfg, r)),
         .hdr_t     (hdr_t),
         .flit_t    (flit_t),
         .link_fwd_t(link_fwd_t),
@@ -367,6 +368,7 @@ module ori_noc #(
     localparam ori_pkg::ep_e Kind = Cfg.ep[Router];
     localparam bit IsMi = ori_pkg::is_mi(Kind);
     localparam bit Lite = (Kind == ori_pkg::EpMiAxiLite) || (Kind == ori_pkg::EpSiAxiLite);
+    localparam bit Axi5 = ori_pkg::ep_axi5(Cfg, Router);
     localparam int unsigned Mi = IsMi ? mi_index(Router) : 0;
     localparam int unsigned Si = IsMi ? 0 : si_index(Router);
 
@@ -384,6 +386,7 @@ module ori_noc #(
           .Cfg        (Cfg),
           .EpIsManager(1'b1),
           .Lite       (Lite),
+          .Axi5       (Axi5),
           .aw_chan_t  (cdc_axi_aw_chan_t),
           .w_chan_t   (cdc_axi_w_chan_t),
           .b_chan_t   (cdc_axi_b_chan_t),
@@ -415,6 +418,7 @@ module ori_noc #(
       ori_axi_cdc #(
           .Cfg        (Cfg),
           .EpIsManager(1'b0),
+          .Axi5       (Axi5),
           .aw_chan_t  (cdc_axi_aw_chan_t),
           .w_chan_t   (cdc_axi_w_chan_t),
           .b_chan_t   (cdc_axi_b_chan_t),
@@ -447,6 +451,7 @@ module ori_noc #(
     ori_noc_ni #(
         .Cfg       (Cfg),
         .Kind      (Kind),
+        .Axi5      (Axi5),
         .hdr_t     (hdr_t),
         .flit_t    (flit_t),
         .link_fwd_t(link_fwd_t),

@@ -17,16 +17,17 @@
 `include "ori_assert.svh"
 
 module ori_noc_ni #(
-    parameter  ori_pkg::cfg_t Cfg        = ori_cfg_pkg::EdgeCfg,
-    parameter  ori_pkg::ep_e  Kind       = ori_pkg::EpMiAxi4,
-    parameter  type           hdr_t      = logic,
-    parameter  type           flit_t     = logic,
-    parameter  type           link_fwd_t = logic,
-    parameter  type           link_bwd_t = logic,
-    parameter  type           ni_flit_t  = logic,
-    parameter  type           axi_req_t  = logic,
-    parameter  type           axi_rsp_t  = logic,
-    localparam bit            IsMi       = ori_pkg::is_mi(Kind)
+    parameter ori_pkg::cfg_t Cfg = ori_cfg_pkg::EdgeCfg,
+    parameter ori_pkg::ep_e Kind = ori_pkg::EpMiAxi4,
+    parameter bit Axi5 = 1'b0,  // AXI5 poison and data check (AXI4 only)
+    parameter type hdr_t = logic,
+    parameter type flit_t = logic,
+    parameter type link_fwd_t = logic,
+    parameter type link_bwd_t = logic,
+    parameter type ni_flit_t = logic,
+    parameter type axi_req_t = logic,
+    parameter type axi_rsp_t = logic,
+    localparam bit IsMi = ori_pkg::is_mi(Kind)
 ) (
     // NoC clock and the NoC domain's synchronized reset
     input  logic                                       clk_i,
@@ -155,6 +156,7 @@ module ori_noc_ni #(
     ori_ni_mi #(
         .Cfg      (Cfg),
         .Lite     (Lite),
+        .Axi5     (Axi5),
         .axi_req_t(axi_req_t),
         .axi_rsp_t(axi_rsp_t),
         .ni_flit_t(ni_flit_t)
@@ -188,6 +190,7 @@ module ori_noc_ni #(
     ori_ni_si #(
         .Cfg      (Cfg),
         .Lite     (Lite),
+        .Axi5     (Axi5),
         .axi_req_t(axi_req_t),
         .axi_rsp_t(axi_rsp_t),
         .ni_flit_t(ni_flit_t)

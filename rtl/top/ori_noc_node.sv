@@ -14,9 +14,10 @@
 `include "ori_assert.svh"
 
 module ori_noc_node #(
-    parameter ori_pkg::cfg_t                         Cfg    = ori_cfg_pkg::EdgeCfg,
-    parameter logic          [ori_pkg::NumPorts-1:0] PortEn = '1,
-    parameter ori_pkg::ep_e                          Kind   = ori_pkg::EpMiAxi4
+    parameter ori_pkg::cfg_t Cfg = ori_cfg_pkg::EdgeCfg,
+    parameter logic [ori_pkg::NumPorts-1:0] PortEn = '1,
+    parameter ori_pkg::ep_e Kind = ori_pkg::EpMiAxi4,
+    parameter bit Axi5 = 1'b0  // the NI has AXI5
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -125,7 +126,8 @@ module ori_noc_node #(
       .Cfg      (Cfg),
       .RtrPortEn(PortEn),
       .HasNi    (HasNi),
-      .HasMi    (HasMi)
+      .HasMi    (HasMi),
+      .HasAxi5  (Axi5)
   ) u_err_log (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -13,14 +13,15 @@
 `include "ori_assert.svh"
 
 module ori_noc_router_node #(
-    parameter  ori_pkg::cfg_t                         Cfg        = ori_cfg_pkg::EdgeCfg,
-    parameter  logic          [ori_pkg::NumPorts-1:0] PortEn     = '1,
-    parameter  ori_pkg::ep_e                          Kind       = ori_pkg::EpMiAxi4,
-    parameter  type                                   hdr_t      = logic,
-    parameter  type                                   flit_t     = logic,
-    parameter  type                                   link_fwd_t = logic,
-    parameter  type                                   link_bwd_t = logic,
-    localparam int unsigned                           NumPorts   = ori_pkg::NumPorts
+    parameter ori_pkg::cfg_t Cfg = ori_cfg_pkg::EdgeCfg,
+    parameter logic [ori_pkg::NumPorts-1:0] PortEn = '1,
+    parameter ori_pkg::ep_e Kind = ori_pkg::EpMiAxi4,
+    parameter bit Axi5 = 1'b0,  // the NI has AXI5
+    parameter type hdr_t = logic,
+    parameter type flit_t = logic,
+    parameter type link_fwd_t = logic,
+    parameter type link_bwd_t = logic,
+    localparam int unsigned NumPorts = ori_pkg::NumPorts
 ) (
     // NoC clock (ungated) and its synchronized reset
     input  logic                               clk_i,
@@ -119,7 +120,8 @@ module ori_noc_router_node #(
   ori_noc_node #(
       .Cfg   (Cfg),
       .PortEn(PortEn),
-      .Kind  (Kind)
+      .Kind  (Kind),
+      .Axi5  (Axi5)
   ) u_node (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),

@@ -36,6 +36,8 @@ module ori_ni_node #(
     output ori_pkg::mi_perf_t              perf_o
 );
 
+  // AXI5 poison and data check, as the configuration gives them for this node
+  localparam bit Axi5 = ori_pkg::ep_axi5(Cfg, NodeId) && !Lite;
   localparam int unsigned AddrW = Cfg.axi_addr_w;
   localparam int unsigned DataW = Cfg.axi_data_w;
   localparam int unsigned IdW = Cfg.axi_id_w;
@@ -70,6 +72,7 @@ module ori_ni_node #(
     ori_ni_mi #(
         .Cfg      (Cfg),
         .Lite     (Lite),
+        .Axi5     (Axi5),
         .axi_req_t(axi_req_t),
         .axi_rsp_t(axi_rsp_t),
         .ni_flit_t(ni_flit_t)
@@ -108,6 +111,7 @@ module ori_ni_node #(
     ori_ni_si #(
         .Cfg      (Cfg),
         .Lite     (Lite),
+        .Axi5     (Axi5),
         .axi_req_t(axi_req_t),
         .axi_rsp_t(axi_rsp_t),
         .ni_flit_t(ni_flit_t)

@@ -126,6 +126,8 @@ module ori_tb_cdc_axi_harness #(
   ori_axi_cdc #(
       .Cfg        (Cfg),
       .EpIsManager(EpIsManager),
+      // Every field crosses, the AXI5 ones included, so the bench compares whole channels
+      .Axi5       (1'b1),
       .aw_chan_t  (tb_axi_aw_chan_t),
       .w_chan_t   (tb_axi_w_chan_t),
       .b_chan_t   (tb_axi_b_chan_t),

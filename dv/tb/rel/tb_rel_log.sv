@@ -32,7 +32,8 @@ module tb #(
       .Cfg      (Cfg),
       .RtrPortEn(PortEn),
       .HasNi    (HasNi),
-      .HasMi    (HasMi)
+      .HasMi    (HasMi),
+      .HasAxi5  (HasNi && ori_pkg::ep_axi5(Cfg, RouterId))
   ) dut (
       .clk_i         (clk),
       .rst_ni        (lif.rst_n),
