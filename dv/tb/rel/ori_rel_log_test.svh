@@ -610,7 +610,8 @@ class ori_rel_log_test;
     clear(2'b11);
     for (int k = 0; k < int'(ori_rel_log_model::NumNiEvt); k++) begin
       what = $sformatf("NI event bit %0d alone", k);
-      ni_pulse(ori_pkg::ni_evt_t'(8'(1 << k)));
+      // Unsigned, so that bit 7 is not sign-extended into the AXI5 bits 8 and 9.
+      ni_pulse(ori_pkg::ni_evt_t'(8'(32'd1 << k)));
       check_regs(what);
       check_summary(what, 4);
       rd(ErrCapKind, d);
