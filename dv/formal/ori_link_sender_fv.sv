@@ -4,7 +4,11 @@
 // control-word injections and the backward word (any word; the checker's assumptions restrict
 // grants to credit_avail_o and good backward words to credible credit counts); the offer
 // follows the grant by Lookahead - 1 cycles (built here). A reset in the first cycle. The
-// properties are those of ori_link_sender_sva_chk in their immediate form.
+// properties are those of ori_link_sender_sva_chk in their immediate form, without PreRule:
+// the marks of a new flit are checked against the detector unit's verdict, and that verdict
+// against the flit document's code by the detector's own proof (link_pre_det.sby). The unit
+// has no state and the same inputs here and in the sender, so the two proofs together give
+// the marks against the code.
 `include "ori_typedef.svh"
 `include "ori_fv_prop.svh"
 
@@ -96,6 +100,22 @@ module ori_link_sender_fv #(
     assign rb_pre[e]  = u_dut.rb_q[e].pre;
   end
 
+  // The detector's verdict on the offered flit for the checker: a second instance of the unit
+  // on the sender's detector inputs (the same cells, merged with the sender's by the
+  // synthesis of the proof), so that the sender's marks are checked against the unit's
+  // function and the unit's function against the code once, in link_pre_det.sby.
+  logic [1:0] offer_pre;
+
+  ori_link_pre_det #(
+      .Cfg   (Cfg),
+      .flit_t(fv_flit_t)
+  ) u_pre_det (
+      .flit_i   (fv_flit_t'(nxt_flit_i[FlitW-1:0])),
+      .valid_i  (nxt_valid != '0),
+      .pre_hdr_o(offer_pre[0]),
+      .pre_pl_o (offer_pre[1])
+  );
+
   ori_link_sender_sva_chk #(
       .NumVc    (3),
       .SeqW     (3),
@@ -106,7 +126,8 @@ module ori_link_sender_fv #(
       .HdrK     (ori_pkg::hdr_w(Cfg)),
       .PlK      (Cfg.flit_data_w),
       .CtrlW    (CtrlW),
-      .BwdW     (20)
+      .BwdW     (20),
+      .PreRule  (1'b0)
   ) u_chk (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -114,6 +135,7 @@ module ori_link_sender_fv #(
       .credit_avail_i(avail),
       .nxt_valid_i   (nxt_valid),
       .nxt_flit_i    (nxt_flit_i[FlitW-1:0]),
+      .offer_pre_i   (offer_pre),
       .flit_flip_i   (flit_flip_i[FlitW-1:0]),
       .enter_valid_i (enter),
       .fwd_arm_i     (inj_i.fwd_arm),

@@ -19,10 +19,12 @@
 //   is the one loaded by the rules: pending entry or backlog first, else the new flit, else an
 //   idle word with seq = snd; gen = sgen; the marks pre_hdr and pre_pl; check bits of its data;
 //   the forward injection mask on a word carrying a flit); MarkRule (the marks of the link
-//   register's word are the detector's verdict on its flit as offered, the header and payload
-//   codewords uncorrectable by the flit document's code, first sending and replay alike, and
-//   zero on an idle word); LinkFlit (a word with a flit carries the entry's or the offered
-//   flit, XOR flit_flip_i of its loading cycle); EnterDecode; FireDecode; RetryDecode (a good
+//   register's word are the detector's verdict offer_pre_i on its flit as offered, first
+//   sending and replay alike, and zero on an idle word); PreDetRule (with PreRule: that
+//   verdict is the header and payload codewords uncorrectable by the flit document's code;
+//   without PreRule, in the sender proof, the detector's own proof link_pre_det.sby states
+//   it); LinkFlit (a word with a flit carries the entry's or the offered flit, XOR
+//   flit_flip_i of its loading cycle); EnterDecode; FireDecode; RetryDecode (a good
 //   NACK word of a new generation); ReplayDecode (the link register holds an entry below hi);
 //   EvtDecode (LinkErrFail in the cycle rcnt or bcnt reaches 8 the first time, else LinkErrBwd
 //   for a bad word, with exp_seq = ack and rcv_seq = the word's seq); FailedDecode.
@@ -31,7 +33,7 @@
 //   EntryLemma (every entry in ack .. wr equals the copy, its marks the verdict taken when it
 //   was offered),
 //   so that the induction closes. HdrK and PlK: the flit's header and payload data widths
-//   (flit = {header codeword, payload codeword}, each {check bits, data}).
+//   (flit = {header codeword, payload codeword}, each {check bits, data}), for PreDetRule.
 `include "ori_fv_prop.svh"
 `include "ori_link_code.svh"
 `include "ori_assert.svh"
@@ -47,6 +49,7 @@ module ori_link_sender_sva_chk #(
     parameter  int unsigned PlK       = 32,
     parameter  int unsigned CtrlW     = 14,
     parameter  int unsigned BwdW      = 20,
+    parameter  bit          PreRule   = 1'b1,
     localparam int unsigned RbDepth   = 4,
     localparam int unsigned Limit     = 8,
     localparam int unsigned CountW    = $clog2(Depth + 1)
@@ -58,6 +61,7 @@ module ori_link_sender_sva_chk #(
     input logic                [  NumVc-1:0]             credit_avail_i,
     input logic                [  NumVc-1:0]             nxt_valid_i,
     input logic                [  FlitW-1:0]             nxt_flit_i,
+    input logic                [        1:0]             offer_pre_i,     // {pre_pl, pre_hdr}
     input logic                [  FlitW-1:0]             flit_flip_i,
     input logic                [  NumVc-1:0]             enter_valid_i,
     input logic                                          fwd_arm_i,
@@ -90,36 +94,32 @@ module ori_link_sender_sva_chk #(
   localparam int unsigned IdxW = $clog2(RbDepth);
   localparam int unsigned SeqLo = NumVc * CredW;
 
-  localparam int unsigned HdrR = ori_fv_chk_w(HdrK);
-  localparam int unsigned PlR = ori_fv_chk_w(PlK);
-  localparam int unsigned HdrCwW = HdrK + HdrR;
-  localparam int unsigned PlCwW = PlK + PlR;
-
-  `ORI_ASSERT_INIT(FlitSplit, FlitW == HdrCwW + PlCwW)
-
   `ORI_FV_COLS(fwd, FwdK, FwdR, FwdK)
   `ORI_FV_COLS(bwd, BwdK, BwdR, BwdK)
-  `ORI_FV_COLS(hdr, HdrK, HdrR, HdrCwW)
-  `ORI_FV_COLS(pl, PlK, PlR, PlCwW)
 
-  // The detector's verdict on a flit: {payload uncorrectable, header uncorrectable} (a nonzero
-  // syndrome that is no column).
-  function automatic logic [1:0] marks_of(input logic [FlitW-1:0] f);
-    logic [HdrR-1:0] hs;
-    logic [ PlR-1:0] ps;
-    logic            hc;
-    logic            pc;
-    hs = '0;
-    ps = '0;
-    hc = 1'b0;
-    pc = 1'b0;
-    for (int unsigned i = 0; i < HdrCwW; i++) if (f[PlCwW+i]) hs ^= hdr_col[i];
-    for (int unsigned i = 0; i < PlCwW; i++) if (f[i]) ps ^= pl_col[i];
-    for (int unsigned i = 0; i < HdrCwW; i++) if (hs == hdr_col[i]) hc = 1'b1;
-    for (int unsigned i = 0; i < PlCwW; i++) if (ps == pl_col[i]) pc = 1'b1;
-    return {(ps != '0) && !pc, (hs != '0) && !hc};
-  endfunction
+  // The verdict on the offered flit: offer_pre_i, the detector's; with PreRule it is checked
+  // against the flit document's code here (PreDetRule of ori_link_pre_sva_chk). Without
+  // PreRule (the sender proof) that rule is the separate proof of the detector unit, and
+  // offer_pre_i must come from that unit on nxt_flit_i with nxt_valid_i != 0.
+  if (PreRule) begin : g_pre_rule
+    logic [1:0] spec;
 
+    ori_link_pre_sva_chk #(
+        .FlitW(FlitW),
+        .HdrK (HdrK),
+        .PlK  (PlK)
+    ) u_pre_chk (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(nxt_valid_i != '0),
+        .flit_i (nxt_flit_i),
+        .pre_i  (offer_pre_i),
+        .spec_o (spec)
+    );
+
+    logic unused_spec;
+    assign unused_spec = ^spec;
+  end
   // ------------------------------------------------------------------------------------------
   // Shadow state
   // ------------------------------------------------------------------------------------------
@@ -176,21 +176,21 @@ module ori_link_sender_sva_chk #(
     bwd_syn = bwd_i[BwdK+:BwdR];
     for (int unsigned i = 0; i < BwdK; i++) if (bwd_i[i]) bwd_syn ^= bwd_col[i];
     for (int unsigned v = 0; v < NumVc; v++) b_cum[v] = bwd_i[v*CredW+:CredW];
-    b_seq = bwd_i[SeqLo+:SeqW];
-    b_nack = bwd_i[SeqLo+SeqW];
-    b_gen = bwd_i[SeqLo+SeqW+1];
-    good = (bwd_syn == '0) && (SeqW'(b_seq - ack_q) <= SeqW'(hi_q - ack_q));
-    nack_start = good && b_nack && (b_gen != sgen_q);
-    progress = good && ((b_seq != ack_q) || (wr_q == ack_q));
-    pend = (snd_q != wr_q);
-    snd_idx = snd_q[IdxW-1:0];
-    exp_enter = pend ? sb_vc_q[snd_idx] : nxt_valid_i;
+    b_seq          = bwd_i[SeqLo+:SeqW];
+    b_nack         = bwd_i[SeqLo+SeqW];
+    b_gen          = bwd_i[SeqLo+SeqW+1];
+    good           = (bwd_syn == '0) && (SeqW'(b_seq - ack_q) <= SeqW'(hi_q - ack_q));
+    nack_start     = good && b_nack && (b_gen != sgen_q);
+    progress       = good && ((b_seq != ack_q) || (wr_q == ack_q));
+    pend           = (snd_q != wr_q);
+    snd_idx        = snd_q[IdxW-1:0];
+    exp_enter      = pend ? sb_vc_q[snd_idx] : nxt_valid_i;
     exp_enter_flit = pend ? sb_flit_q[snd_idx] : nxt_flit_i;
-    enter_any = pend || (nxt_valid_i != '0);
-    is_replay = pend && (snd_q != hi_q);
-    exp_marks = pend ? sb_pre_q[snd_idx] : ((nxt_valid_i != '0) ? marks_of(nxt_flit_i) : 2'b00);
-    fwd_data = {exp_marks, sgen_q, snd_q, exp_enter};
-    fwd_chk = '0;
+    enter_any      = pend || (nxt_valid_i != '0);
+    is_replay      = pend && (snd_q != hi_q);
+    exp_marks      = pend ? sb_pre_q[snd_idx] : ((nxt_valid_i != '0) ? offer_pre_i : 2'b00);
+    fwd_data       = {exp_marks, sgen_q, snd_q, exp_enter};
+    fwd_chk        = '0;
     for (int unsigned i = 0; i < FwdK; i++) if (fwd_data[i]) fwd_chk ^= fwd_col[i];
     exp_ctrl_d = {fwd_chk, fwd_data} ^ ((fwd_arm_i && enter_any) ? fwd_mask_i : '0);
     credible   = 1'b1;
@@ -254,7 +254,7 @@ module ori_link_sender_sva_chk #(
     if (nxt_valid_i != '0) begin
       sb_flit_q[wr_q[IdxW-1:0]] <= nxt_flit_i;
       sb_vc_q[wr_q[IdxW-1:0]]   <= nxt_valid_i;
-      sb_pre_q[wr_q[IdxW-1:0]]  <= marks_of(nxt_flit_i);
+      sb_pre_q[wr_q[IdxW-1:0]]  <= offer_pre_i;
     end
     if (enter_any) flit_q <= exp_enter_flit ^ flit_flip_i;
   end

@@ -1,5 +1,6 @@
 +incdir+dv/tb/link_retry
 +incdir+dv/formal
+dv/formal/ori_link_pre_sva_chk.sv
 dv/formal/ori_link_sender_sva_chk.sv
 dv/formal/ori_link_receiver_sva_chk.sv
 dv/common/ori_model_link_dpi_pkg.sv

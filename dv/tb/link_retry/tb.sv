@@ -211,6 +211,7 @@ module tb #(
       .credit_avail_i(lr.credit_avail),
       .nxt_valid_i   (lr.nxt_valid),
       .nxt_flit_i    (lr.nxt_flit[FlitW-1:0]),
+      .offer_pre_i   (u_tx.nxt_pre),
       .flit_flip_i   (lr.flit_flip[FlitW-1:0]),
       .enter_valid_i (lr.enter_valid),
       .fwd_arm_i     (lr.tx_inj.fwd_arm),
