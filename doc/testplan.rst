@@ -2098,6 +2098,11 @@ induction step). The run took 42 s in total on this machine when idle (``cdc_fif
 with the machine loaded twelve times over, and a CI run with the tests beside it ended it at
 the former limit of 240 s after 11 s of engine time, so the limit is 1,200 s of wall time.
 SymbiYosys measures it in wall time, so a loaded machine needs the margin.
+The last whole run (``make formal``, after the sender proof took the detector's rule into
+``link_pre_det.sby``; load average 21 to 25 on the 8 cores): every task of every proof PASS,
+3 min 56 s of wall time and 182 CPU-s for the target; ``cdc_fifo`` ``ptr`` 142 s (94 CPU-s),
+``link_pre_det`` ``edge`` 40 s, ``link_sender`` ``hub_l1`` and ``edge_l2`` 22 s each,
+``link_receiver`` ``hub`` 12 s, every other task 5 s or less.
 
 Each harness ``dv/formal/ori_<cell>_fv.sv`` instantiates the cell, leaves every input free and
 instantiates ``dv/formal/ori_<cell>_sva_chk.sv``, where the properties are written once,
@@ -2542,8 +2547,9 @@ layer on.
 
 Formal (``make formal``): ``link_receiver.sby`` and ``link_sender.sby`` prove the properties of
 ``ori_link_receiver_sva_chk`` and ``ori_link_sender_sva_chk`` by k-induction (smtbmc with
-yices, depth 4); each property is also run as a concurrent assertion in every link-pair test
-and, for the receiver, in ``formal_sva_link_receiver``.
+yices, depth 4), and ``link_pre_det.sby`` the rule of the sender's detector
+(``ori_link_pre_sva_chk``, depth 2); each property is also run as a concurrent assertion in
+every link-pair test and, for the receiver, in ``formal_sva_link_receiver``.
 
 ori_link_receiver (``link_receiver.sby``, task ``hub``)
   Sensor hub, every input free (any forward word, any flit, ``hdr_bad_i``, credits due,
@@ -2576,25 +2582,54 @@ ori_link_sender (``link_sender.sby``, tasks ``hub_l1`` and ``edge_l2``)
   ``<= hi - ack``, so a word that passes it by an undetected error is outside the proof).
   Properties: ``AvailDecode``, ``WindowBound``, ``PtrOrder``, ``LinkCtrl`` (the link
   register's control codeword as the document's priority loads it, with the marks),
-  ``MarkRule`` (the marks of the link register's word are the detector's verdict, by the flit
-  document's code, on its flit as offered, for the first sending and every replay, and zero on
-  an idle word, unless the control-word injection flipped them), ``LinkFlit``,
+  ``MarkRule`` (the marks of the link register's word are the detector's verdict on its flit
+  as offered, for the first sending and every replay, and zero on an idle word, unless the
+  control-word injection flipped them), ``LinkFlit``,
   ``EnterDecode``, ``FireDecode``, ``RetryDecode``, ``ReplayDecode``, ``EvtDecode``
   (``LinkErrFail`` in the cycle a count reaches 8 the first time, else ``LinkErrBwd`` for a bad
   word), ``FailedDecode``; lemmas on the sender's state by the document's names (``ack``,
   ``snd``, ``hi``, ``wr``, ``sgen``, counters, cumulative counts, ``rcnt``, ``bcnt``, every
   replay entry in ``ack .. wr`` with its marks equal to the verdict taken when it was
-  offered), which close the induction. Result after the marks were added (``sby`` on
-  ``link_sender.sby``, the project's 1,200 s limit, on a machine with a load average near 30):
-  ``hub_l1`` PASS (201 s); ``edge_l2`` basecase passed, induction TIMEOUT in three runs, so
-  undecided and a failure of ``make formal`` (known-issues list). Every property of the
-  checker, ``MarkRule`` among them, held as a concurrent assertion in every link-pair test on
-  both configurations.
+  offered), which close the induction.
+  The verdict on an offered flit: in the proof, that of a second ``ori_link_pre_det`` in the
+  harness on the sender's detector inputs (the offered flit, any VC offered); the proof's
+  synthesis merges it with the sender's own, so the induction no longer has to show the
+  sender's decoders (of the 72-bit payload codeword and the header codeword on the edge) equal
+  to the checker's statement of the code in every step. That the unit's verdict is the flit
+  document's code is ``PreDetRule``, proved once by ``link_pre_det.sby`` for the same two
+  configurations (the unit has no state; the two proofs together give ``MarkRule`` against
+  the code, as before). In the link-pair tests the checker takes the sender's own verdict and
+  checks ``PreDetRule`` on it as well.
+  Results: with the checker computing the code's verdict itself (before this split, as
+  recorded then), ``hub_l1`` PASS in 201 s and ``edge_l2`` undecided (basecase passed,
+  induction TIMEOUT at the 1,200 s limit in three runs). After the split, ``make formal`` on a machine with a load
+  average of 21 to 25 on its 8 cores: ``hub_l1`` PASS, 22 s of wall time (26 CPU-s);
+  ``edge_l2`` PASS, 22 s (15 CPU-s). Every property of the
+  checker, ``MarkRule`` and ``PreDetRule`` among them, ran as a concurrent assertion in the
+  link-pair tests run after the split and held: ``link_retry_prelink_edge``,
+  ``link_retry_prelink_hub`` and ``link_retry_soak_edge`` PASS (``formal_sva_link_receiver``
+  PASS as well); the other link-pair tests were not run again after it.
+
+ori_link_pre_det (``link_pre_det.sby``, tasks ``edge`` and ``hub``)
+  Edge fabric (header and 64-bit payload codewords) and sensor hub (32-bit payload), with
+  ``link_retry = 1`` as in the sender proof. Any flit, offered or not; reset in the first
+  cycle only. ``PreDetRule``: ``{pre_pl, pre_hdr}`` is ``{payload codeword uncorrectable,
+  header codeword uncorrectable}`` by the flit document's code (a nonzero syndrome that is no
+  column, from the specification's columns in ``ori_link_code.svh``, not the RTL's), and zero
+  while no flit is offered. k-induction, depth 2 (a step after the reset).
+  Result (``make formal``, same run): ``edge`` PASS, 40 s of wall time (31 CPU-s); ``hub``
+  PASS, 5 s (4 CPU-s).
 
 Both proofs were run once against a deliberately wrong copy of the design, not in the
 repository (these are deliberate test bugs): a sender that replays from the NACK's number plus
 one fails ``SndLemma``; a receiver that treats every word with a good control codeword as
-current fails ``EvtKind`` and ``NackNext``. The same two copies fail the link-pair tests
+current fails ``EvtKind`` and ``NackNext``. After the split, three more copies in the scratch build
+folder (deliberate test bugs, not in the repository): a detector that calls a payload
+uncorrectable on a nonzero syndrome of even weight (the parity shortcut, wrong for three or
+more flips) fails ``PreDetRule`` in ``link_pre_det.sby`` ``edge`` (basecase, step 1); a
+sender that stores zero marks in its entries fails ``EntryLemma`` in ``edge_l2`` (step 3); a
+sender whose detector sees the offered flit with bit 0 inverted fails ``EntryLemma`` and
+``LinkCtrl`` in ``edge_l2`` (step 3). These three were not run in simulation. The same two copies fail the link-pair tests
 ``link_retry_double_edge``, ``link_retry_replay_edge`` and ``link_retry_soak_edge`` (the
 per-cycle comparison with the model).
 
