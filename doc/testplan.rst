@@ -2629,7 +2629,10 @@ uncorrectable on a nonzero syndrome of even weight (the parity shortcut, wrong f
 more flips) fails ``PreDetRule`` in ``link_pre_det.sby`` ``edge`` (basecase, step 1); a
 sender that stores zero marks in its entries fails ``EntryLemma`` in ``edge_l2`` (step 3); a
 sender whose detector sees the offered flit with bit 0 inverted fails ``EntryLemma`` and
-``LinkCtrl`` in ``edge_l2`` (step 3). These three were not run in simulation. The same two copies fail the link-pair tests
+``LinkCtrl`` in ``edge_l2`` (step 3). The first copy also ran ``link_retry_prelink_edge``,
+which PASSED on it: that test makes no codeword with an odd-weight syndrome that is no column
+(three or more flips in one codeword), so only the proof catches this bug (known-issues list).
+The other two were not run in simulation. The same two copies fail the link-pair tests
 ``link_retry_double_edge``, ``link_retry_replay_edge`` and ``link_retry_soak_edge`` (the
 per-cycle comparison with the model).
 
