@@ -16,7 +16,8 @@ field     width                   meaning
 head      1                       first flit of a packet
 tail      1                       last flit of a packet (a single-flit packet has both)
 poison    1                       the packet's data is not trustworthy (section "Errors")
-vc        clog2(VCs) = 2          virtual channel, equal to the message class
+vc        2                       message class (``ori_pkg::vc_id_w``: clog2 of the three
+                                  classes, whatever ``vc_per_class``)
 dst       clog2(routers)          destination node ID = router index
 src       clog2(routers)          source node ID
 ========  ======================  ===========================================================
@@ -73,9 +74,12 @@ Link
 Per direction between an output port and the input port it faces:
 
 * forward ``link_fwd_t`` = ``{lnk, flit, valid[VCs-1:0]}``: ``valid`` is one-hot or zero; the
-  bit set names the VC buffer the flit goes to and the credit it consumed;
-* backward ``link_bwd_t`` = ``{lnk, credit[VCs-1:0]}``: one credit per VC per cycle, any
-  combination.
+  bit set names the physical VC (buffer) the flit goes to and the credit it consumed;
+* backward ``link_bwd_t`` = ``{lnk, credit[VCs-1:0]}``: one credit per physical VC per cycle,
+  any combination.
+
+``VCs`` is the physical VC count ``ori_pkg::num_vc(Cfg) = 3 * vc_per_class``: 3 on the mesh and
+the hub, 6 on the torus.
 
 ``lnk`` is the link layer's field (link document, "Link words"): with ``Cfg.link_retry = 0`` it
 is one bit, driven 0 and read by nothing, and everything in this section holds as written. With
@@ -89,8 +93,12 @@ are usable by the sender in the cycle they arrive (zero bubble). Without the lin
 valid and credit wires are not protected (see the known-issues list); with it they are covered
 by check bits and retry (link document).
 
-The header's ``vc`` field must agree with the one-hot ``valid``; credit accounting uses
-``valid`` only, so a corrupt header never disturbs it.
+The header's ``vc`` field (the class) must agree with the class of the one-hot ``valid``:
+the receiver (``ori_link_rx``, in routers and NIs) decodes the class of the valid as the OR of
+each class's ``vc_per_class`` valid bits and compares it with the header's ``vc`` after
+correction; a disagreement is ``ErrVcMismatch`` and the flit is treated as one with a bad header
+(router specification, "Errors"). Credit accounting uses ``valid`` only, so a corrupt header
+never disturbs it.
 
 Both ends of a link may run on gated clocks (router specification, "Clock gating"). A set
 ``valid`` bit or credit bit enables the receiver's clock gate combinationally in the cycle it
@@ -125,6 +133,27 @@ the input port, which is a route error (router specification, "Route computation
 Message classes
 ---------------
 
-As the reference paper maps them (section 3.3): VC0 responses (B, R), VC1 write data (W), VC2
-requests (AW, AR). The output VC equals the input VC, so a header never changes along its path;
-routers forward codewords as they are, except to set poison or to close a truncated packet.
+As the reference paper maps them (section 3.3): class 0 responses (B, R), class 1 write data
+(W), class 2 requests (AW, AR). The header's ``vc`` field is the class and is fixed end to end,
+so a header never changes along its path; routers forward codewords as they are, except to set
+poison or to close a truncated packet.
+
+Message classes and physical VCs
+--------------------------------
+
+Each class has ``vc_per_class`` physical VCs (``ori_pkg::cfg_t.vc_per_class``, 1 or 2; 2 on the
+torus, 1 on the mesh and the hub). Physical VC ``v = c * vc_per_class + s`` for class ``c`` and
+sub-VC ``s``: with one VC per class ``v = c`` (VC0 responses, VC1 write data, VC2 requests, as
+in the first release); with two, VC0 and VC1 are the responses' sub-VCs 0 and 1, VC2 and VC3
+write data's, VC4 and VC5 the requests'. The link's one-hot ``valid`` names the physical VC;
+the header names only the class, so moving a packet from sub-VC 0 to sub-VC 1 at a torus
+dateline (router specification, "Torus route computation") changes no header bit and no
+check bit.
+
+NI flit ports inject every class on its sub-VC 0 (``v = c * vc_per_class``) and accept flits on
+every physical VC of a class at ejection: a router ejects a packet on the sub-VC it arrived on.
+Per class the ejection side takes one packet at a time from the class's VC buffers (network
+document, "ori_ni_flit_port"), so the unpacker sees whole packets per class as before.
+
+Header check bits: the header's width does not depend on ``vc_per_class``; the edge-compute
+torus (16 routers) has the edge mesh's 13-bit header and (19,13) code.

@@ -11,7 +11,34 @@ input link of the other, in both directions. Topologies: X by Y mesh, ring of N 
 router i+1, West toward i-1), and the ring-with-mesh hybrid of *TPNoC: An Efficient Topology
 Reconfigurable NoC Generator*, section 5 (ring routers ``0 .. ring_size-1``, mesh routers after
 them, id = ring_size + y * mesh_x + x; the bridge joins ring router 0's South port to the first
-mesh router's West port). A port without a neighbour or endpoint is absent in the router.
+mesh router's West port), and the X by Y torus (architecture, "Torus with dateline VCs"). A
+port without a neighbour or endpoint is absent in the router.
+
+Torus wiring (``TopoTorus``): router ``r = y * mesh_x + x`` as on the mesh; ``ori_pkg::neighbor``
+adds the wraparound links, so East of ``(mesh_x-1, y)`` is ``(0, y)``, West of ``(0, y)`` is
+``(mesh_x-1, y)``, North of ``(x, mesh_y-1)`` is ``(x, 0)`` and South of ``(x, 0)`` is
+``(x, mesh_y-1)``; ``ori_pkg::neighbor_port`` faces East with West and North with South, as on
+the mesh. Every router therefore has all four network ports, and the generator below wires
+the wraparound links with the same rule as every other link (no case of its own); the
+elaboration check that each facing port leads back covers them. ``ori_cfg_pkg`` ships the
+torus as a third configuration:
+
+=====================  ===================================================================
+configuration          ``EdgeTorusCfg`` (``cfg_by_index(3)``, lint and elaboration index 3)
+=====================  ===================================================================
+topology, routing      4x4 torus, XY dimension order, minimal, ties to the positive direction
+endpoints, widths      as ``EdgeCfg``: MIs at routers 0-7, SIs at 8-15 (12 and 13 AXI4-Lite),
+                       64-bit payload and AXI data, 32-bit address, 8-bit ID
+VCs                    two per class (six physical VCs) of ``vc_depth = 4`` flits; NI
+                       ejection buffers of ``ni_depth = 6`` flits per physical VC
+link layer             with retry on every link (``link_retry = 1``), as the edge fabric
+=====================  ===================================================================
+
+The credit loop with the link layer is four cycles between routers, equal to the VC depth of
+4, so one VC streams one flit per cycle; toward an NI ejection port it is five, within the NI
+depth of 6. The torus links of a 4x4 layout are longer than the mesh's unless the layout is
+folded (architecture, "Torus with dateline VCs"); that is physical planning and not laid out
+here.
 
 .. code-block:: systemverilog
 
@@ -254,12 +281,14 @@ payload) -> link register (cycle ``t+1``), so the link word is on ``out_fwd_o`` 
   ``inj_ready_o`` is the not-full flag, a register decode, so there is no path from credits or
   arbitration back to the packer. With two entries one class still streams one flit per cycle
   (a write and a read in the same cycle keep the level).
-* Arbitration: ``ori_rr_arb`` over the classes whose front is valid and whose VC has a credit;
-  the pointer moves on every grant. One flit per cycle leaves the port.
+* Arbitration: ``ori_rr_arb`` over the classes whose front is valid and whose injection VC has
+  a credit; the pointer moves on every grant. One flit per cycle leaves the port. Class ``c``
+  injects on physical VC ``c * vc_per_class`` (its sub-VC 0; flit document, "Message classes
+  and physical VCs"); with ``vc_per_class = 2`` the sub-VC 1 credit counters are never consumed.
 * Header ``{head, tail, poison 0, vc = class, dst = node, src = NodeId}``; the packer's poison
   bit is not carried into the network.
-* Credits: one ``ori_credit_counter`` per VC (``Depth = Cfg.vc_depth``), consumed by the grant,
-  returned by ``out_bwd_i`` and usable in the cycle the credit arrives.
+* Credits: one ``ori_credit_counter`` per physical VC (``Depth = Cfg.vc_depth``), consumed by the
+  grant, returned by ``out_bwd_i`` and usable in the cycle the credit arrives.
 * Grant select: ``ori_onehot_mux`` on the class grant.
 * Link register: ``ori_link_tx``; ``valid`` is reset control state, the flit a datapath register
   loaded on a grant.
@@ -291,13 +320,22 @@ arrival.
 * Buffers: one ``ori_fifo`` of ``Cfg.ni_depth`` entries per VC, of ``ni_flit_t`` ``{head, tail,
   poison, node = src, payload}``. An arriving flit always finds space, since the router held a
   credit for it (assertion ``NoBufOverflow``).
+* Class merge (``vc_per_class = 2``): each class has two buffers, one per sub-VC, and a packet
+  may arrive on either. Per class a lock register (reset: unlocked) and a one-bit round-robin
+  pointer choose the buffer that ``ej_valid_o[c]``, ``ej_flit_o[c]`` and ``ej_ready_i[c]`` serve:
+  while locked, the locked buffer; while unlocked, a nonempty buffer, the one the pointer names
+  when both are nonempty (their fronts are heads then). A taken head without tail locks its
+  buffer, a taken tail unlocks and moves the pointer to the other buffer, so the unpacker sees
+  whole packets per class, one at a time, and neither sub-VC starves. ``ej_valid_o[c]`` is the
+  selected buffer's not-empty flag, a decode of registers. With ``vc_per_class = 1`` buffer
+  ``c`` serves class ``c`` directly, as in the first release.
 * Credit return (``ori_credit_return``, shared with the router input port): per VC the credits
   due in a cycle are the flit taken by the unpacker, the flit discarded at arrival and the owed
   count. One is registered onto ``in_bwd_o``, the rest stay in
   the owed count; buffered flits, owed credits and credits in flight together never exceed the
   buffer depth, which bounds the count (assertion ``OwedBounded``).
-* Events and idle (in ``ori_ni_flit_port``): ``perf_o.inj = out_fwd_o.valid`` (the
-  injection link register), ``perf_o.ej = ej_valid_o & ej_ready_i``; ``idle_o`` = the
+* Events and idle (in ``ori_ni_flit_port``): ``perf_o.inj[c]`` = the OR of class ``c``'s bits
+  of ``out_fwd_o.valid`` (the injection link register), ``perf_o.ej = ej_valid_o & ej_ready_i``; ``idle_o`` = the
   injection side's idle and, for the ejection side, ``ej_valid_o``, ``in_bwd_o.credit`` and
   ``in_fwd_i.valid`` all clear (a nonzero owed credit count always comes with the credit
   register set). Assertions ``IdleNoEvents`` and ``IdleStaysQuiet``.

@@ -33,8 +33,8 @@ offset          name             type  fields
 0x204           ERR_CLEAR        WO    ``[1]`` write 1: zero every error and NI event
                                        counter of this node; ``[0]`` has no effect
 0x208           ERR_CAP_KIND     RO    ``[2:0]`` ``err_type_e`` of the captured event,
-                                       ``[6:4]`` port (0..4 router ports, 5 NI), ``[9:8]``
-                                       VC
+                                       ``[6:4]`` port (0..4 router ports, 5 NI), ``[10:8]``
+                                       physical VC (0..5 with two VCs per class)
 0x20C           ERR_CAP_INFO     RO    ``[7:0]`` syndrome, ``[20:16]`` SrcID, ``[28:24]``
                                        DestID
 0x210           ERR_CAP_NI       RO    ``[7:0]`` the ``ni_evt_t`` bits of the captured NI
@@ -191,8 +191,8 @@ injection port), in the log node's range, 32 bytes per port:
 offset         name             type  fields
 =============  ===============  ====  ==================================================
 0x300 + 32*p   INJ_CTRL         RW    ``[0]`` arm, ``[1]`` every (0: the next flit
-                                      only, after which arm clears itself), ``[3:2]``
-                                      VC
+                                      only, after which arm clears itself), ``[4:2]``
+                                      physical VC
 0x304 + 32*p   INJ_HDR_MASK     RW    bits of the header codeword to flip
 0x308 + 32*p   INJ_PL_MASK0     RW    payload codeword bits 31..0 to flip
 0x30C + 32*p   INJ_PL_MASK1     RW    payload codeword bits 63..32
@@ -367,8 +367,10 @@ Injection registers and fire
 * Router (``ori_router_output``): the armed VC is compared with the one-hot ``vc_q`` of the
   flit entering the link register; the header codeword ``{hdr_chk, hdr}`` and the payload
   codeword ``{pl_chk, payload}`` of the crossbar output are XORed with the low bits of the
-  masks, after payload correction, poison and the crossbar. VC 3 matches no flit.
-* NI flit port (``ori_ni_inject``): the armed VC is compared with the one-hot class grant; the
+  masks, after payload correction, poison and the crossbar. A VC at or above the physical VC
+count (3 to 7 with one VC per class, 6 and 7 with two) matches no flit.
+* NI flit port (``ori_ni_inject``): the armed VC is compared with the one-hot physical VC of
+  the class grant (the class's sub-VC 0); the
   encoded codewords are XORed with the masks before the link register. ``valid`` and the
   credit wires are never changed, so credit accounting is unaffected; the receiver sees an
   ordinary soft error.

@@ -133,18 +133,102 @@ Route computation
   being forwarded (ErrRoute event) and the VC enters ``Discard`` unless the head is also the
   tail.
 
+Torus route computation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Topology ``TopoTorus`` (architecture, "Torus with dateline VCs"): ``mesh_x`` by ``mesh_y``
+routers, router ``r`` at ``x = r mod mesh_x``, ``y = r div mesh_x`` (from the constant
+coordinate table of ``ori_pkg``, built by counting), with wraparound links in both
+dimensions, so every router has North, East, South and West. The route is a function of the
+router's own coordinates and the destination's only, ``ori_pkg::torus_route(Cfg, own_x, own_y,
+dst_x, dst_y)``; with constant coordinates it is a table of the destination built at
+elaboration (no divide or modulo on signals), as on the mesh.
+
+Per dimension with ``k`` routers (``k = mesh_x`` for x, ``mesh_y`` for y), own coordinate ``a``
+and destination coordinate ``b``, both in ``0 .. k-1``:
+
+* ``dp = (b - a) mod k`` = ``b - a`` if ``b >= a``, else ``b - a + k`` (hops in the positive
+  direction);
+* ``dp == 0``: the dimension is done;
+* ``2 * dp <= k``: positive direction (East for x, North for y). Ties (``2 * dp == k``, the two
+  directions equally long) go to the positive direction;
+* ``2 * dp > k``: negative direction (West for x, South for y), ``k - dp`` hops.
+
+Dimension order as on the mesh: ``RouteXy`` takes the x step while x is not done, then the y
+step, then Local; ``RouteYx`` the other way round. The path is minimal: at most ``floor(k/2)``
+hops per dimension, four hops corner to corner on 4x4.
+
+The header is never changed; the route gives the output port and the VC step. The
+physical VC of a flit is ``v = c * vc_per_class + s`` for message class ``c`` (the header's
+``vc``) and sub-VC ``s``; with ``vc_per_class = 2``, ``s`` is 0 or 1 (flit document,
+"Message classes and physical VCs"). The dateline of a dimension is its wraparound link pair, between
+coordinates ``k-1`` and ``0``, in either direction; per router and output port
+``ori_pkg::torus_dateline(Cfg, own_x, own_y, port)`` is set for East at ``x == mesh_x-1``, West
+at ``x == 0``, North at ``y == mesh_y-1`` and South at ``y == 0`` (and never for Local). The
+sub-VC of the output VC, for a head flit on input port ``i`` and input sub-VC ``s_in``, routed
+to output port ``o``:
+
+===================================================  ======================================
+case                                                 output sub-VC
+===================================================  ======================================
+``o`` is Local (ejection)                            ``s_in`` (the ejection port accepts
+                                                     both VCs of a class)
+``o`` continues the input's dimension and direction  ``s_in OR dateline(o)``
+(``i`` West and ``o`` East, ``i`` East and ``o``
+West, ``i`` South and ``o`` North, ``i`` North and
+``o`` South)
+otherwise: injection (``i`` Local) or a turn into     ``dateline(o)``
+the other dimension
+===================================================  ======================================
+
+So a packet enters each dimension on sub-VC 0, moves to sub-VC 1 on the dateline link and stays
+there to the end of that dimension, starts on sub-VC 0 again after the turn, and ejects on the
+sub-VC it arrived on. The output class equals the input class: ``c_out = c_in``. A minimal path
+crosses a dimension's dateline at most once, so a sub-VC 1 channel never leads back to the
+dateline: within one class and dimension the sub-VC 0 channels form the chain ``0 -> 1 -> ..
+-> k-1`` (positive) or ``k-1 -> .. -> 0`` (negative) without the dateline link, the sub-VC 1
+channels a chain that starts at the dateline link, and dimension order orders the dimensions:
+the channel dependency graph is acyclic (architecture, "Torus with dateline VCs"; the C++ model
+checks it). Packets of one class from one source to one destination take one path with one
+VC per link, so they stay in order, as on the mesh.
+
+Because the sub-VC depends only on the input sub-VC (a constant of the input VC), the input
+port (a constant of the input unit) and the output port, the output VC of every (input VC,
+output port) pair is a constant of the router: the route's one-hot output port selects it, and
+the credit and free flags of stage 1 are read from that output VC by wiring alone, so stage 1
+keeps the mesh's logic depth. Where coordinates come from strap inputs instead of constants, the
+dateline terms are static comparisons of the straps and the selection stays a static
+multiplexer.
+
+Elaboration checks (``ori_pkg::cfg_is_legal``): ``vc_per_class`` is 1 or 2; the torus has
+``vc_per_class = 2``, ``RouteXy`` or ``RouteYx`` and ``mesh_x, mesh_y >= 3`` (with two routers
+in a dimension both directions would join the same pair of routers); the physical VC count fits
+the VC fields of the error events and injection controls (``ori_pkg::MaxVcW = 3`` bits).
+
+Route errors on the torus are those of the mesh: a destination beyond the router count, a
+destination equal to this router without a Local port, or an output port equal to the input
+port (which a minimal route never gives for a head that entered from a network port).
+
 Allocation
 ----------
 
-* VC allocation, separable; the output VC is fixed by the message class: input VC ``v`` asks for
-  output VC ``v`` of its output port. Per output VC a round-robin arbiter (``ori_rr_arb``) over
-  the input ports whose VC ``v`` asks for it; it grants only a free output VC. A granted output VC
+* VC allocation, separable; the output VC is fixed by the message class and the route: input
+  VC ``v`` (class ``c``, sub-VC ``s``) asks for the one output VC of class ``c`` that the route
+  gives for its output port (section "Torus route computation"; with ``vc_per_class = 1`` that
+  is output VC ``v``), still one candidate per class, so the input stage needs no arbiter. Per
+  output VC ``w`` of class ``c`` a round-robin arbiter (``ori_rr_arb``) over the
+  ``NumPorts * vc_per_class`` input VCs of class ``c`` (request index ``i * vc_per_class + s``
+  for input port ``i``) that ask for it; it grants only a free output VC. Both VCs of a class at
+  one input port may ask for the same output VC (a packet continuing on sub-VC 1 and one
+  crossing the dateline from sub-VC 0), and the arbiter grants one of them. A granted output VC
   is held by that input VC until its tail is granted in switch allocation. A single-flit packet
-  allocates and frees it in the same cycle.
+  allocates and frees it in the same cycle. With ``vc_per_class = 1`` the arbiter of output VC
+  ``v`` has the ``NumPorts`` requests of input VC ``v``, as in the first release.
 * Switch allocation, separable and input-first. Per input port, a round-robin among its VCs that
   hold a flit at the front, a route (locked, or computed this cycle for a head), and a credit for
-  their output VC; highest VC priority level first, round-robin among equal levels (all equal in
-  this release). Then per output port a round-robin among the input ports whose chosen VC
+  their output VC (the one the route gives); highest VC priority level first, round-robin among
+  equal levels (all equal in this release). The granted flit consumes a credit of, and a tail
+  releases, its output VC (not its input VC's index). Then per output port a round-robin among the input ports whose chosen VC
   targets it; requests of VCs that already hold their output VC (non-speculative) win over head
   flits whose VC allocation is in the same cycle (speculative). A speculative grant is used only
   if the VC allocation for it succeeds in the same cycle; otherwise the head retries
@@ -154,7 +238,9 @@ Allocation
 Credits and flow control
 ------------------------
 
-* Per output port and VC an ``ori_credit_counter``; a switch grant consumes a credit; a credit on
+* Per output port and physical VC (``num_vc = 3 * vc_per_class``: VC buffers, credit counters,
+  arbiters, link-layer cumulative credits, error-log VC fields and counters are all sized by it)
+  an ``ori_credit_counter``; a switch grant consumes a credit; a credit on
   ``out_bwd_i`` is usable in the cycle it arrives.
 * Per input VC the router returns one credit on ``in_bwd_o`` for every flit that leaves the
   buffer (switch grant, including bypass) and for every flit it discards (at arrival or in
@@ -177,10 +263,12 @@ Every input port checks header and payload of every flit.
 
 * Header, as the flit arrives (stage 1), with the one-hot ``valid`` naming the VC:
 
-  - syndrome zero and ``hdr.vc`` equal to the valid VC: good;
+  - syndrome zero and ``hdr.vc`` equal to the class of the valid VC (``v div vc_per_class``,
+    decoded as the OR of each class's valid bits): good;
   - single-bit error: corrected, event ``ErrHdrCorr``; the flit is stored with the corrected
     header codeword and is not allocated in this cycle;
-  - uncorrectable (``double``), or a good header whose ``vc`` disagrees with the valid VC: event
+  - uncorrectable (``double``), or a good header whose ``vc`` disagrees with the valid VC's
+    class: event
     ``ErrHdrUncorr`` (``ErrVcMismatch`` for the latter); treated as a bad header below.
 
 * Arrival state machine, per VC:
