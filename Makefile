@@ -14,8 +14,9 @@ SHELL := bash
 .SHELLFLAGS := -o pipefail -c
 JOBS ?= $(shell nproc)
 
-# Shipped configurations, by ori_cfg_pkg::cfg_by_index: 0 edge XY, 1 edge YX, 2 sensor hub.
-CONFIGS := 0 1 2
+# Shipped configurations, by ori_cfg_pkg::cfg_by_index: 0 edge XY, 1 edge YX, 2 sensor hub,
+# 3 edge-compute torus.
+CONFIGS := 0 1 2 3
 DESIGN_F := rtl/ori_noc.f
 LINT_TOP := ori_lint_top
 BUILD := build

@@ -1,6 +1,7 @@
 // ori_lint_top: lint and elaboration top for the shipped configurations, selected by index
-// (ori_cfg_pkg::cfg_by_index: 0 edge XY, 1 edge YX, 2 sensor hub). It instantiates the
-// configuration wrapper an SoC uses, ori_noc_edge (RouteYx = CfgSel == 1) or ori_noc_hub, and
+// (ori_cfg_pkg::cfg_by_index: 0 edge XY, 1 edge YX, 2 sensor hub, 3 edge-compute torus). It
+// instantiates the configuration wrapper an SoC uses, ori_noc_edge (RouteYx = CfgSel == 1),
+// ori_noc_hub or ori_noc_torus (the edge fabric's bundles), and
 // brings every port out, the bundles as plain vectors of the width of the configuration's
 // types, so that lint and Yosys see the whole design with nothing left unconnected.
 `include "ori_assert.svh"
@@ -61,10 +62,31 @@ module ori_lint_top #(
     input  logic                            scan_en_i
 );
 
-  `ORI_ASSERT_INIT(CfgSelInRange, CfgSel <= 2)
+  `ORI_ASSERT_INIT(CfgSelInRange, CfgSel <= 3)
 
   if (IsHub) begin : g_hub
     ori_noc_hub u_noc (
+        .clk_noc_i    (clk_noc_i),
+        .rst_noc_ni   (rst_noc_ni),
+        .clk_cfg_i    (clk_cfg_i),
+        .rst_cfg_ni   (rst_cfg_ni),
+        .apb_req_i    (apb_req_i),
+        .apb_rsp_o    (apb_rsp_o),
+        .clk_ep_i     (clk_ep_i),
+        .rst_ep_ni    (rst_ep_ni),
+        .mi_req_i     (mi_req_i),
+        .mi_rsp_o     (mi_rsp_o),
+        .si_req_o     (si_req_o),
+        .si_rsp_i     (si_rsp_i),
+        .irq_error_o  (irq_error_o),
+        .irq_timeout_o(irq_timeout_o),
+        .qreq_i       (qreq_i),
+        .qack_o       (qack_o),
+        .scan_mode_i  (scan_mode_i),
+        .scan_en_i    (scan_en_i)
+    );
+  end else if (CfgSel == 3) begin : g_torus
+    ori_noc_torus u_noc (
         .clk_noc_i    (clk_noc_i),
         .rst_noc_ni   (rst_noc_ni),
         .clk_cfg_i    (clk_cfg_i),

@@ -13,6 +13,8 @@
 // flit may bypass the buffer or take part in allocation in its arrival cycle.
 // Handshake: none; the sender's credit guarantees buffer space, so a valid flit is always
 // either accepted or discarded in the cycle it arrives.
+// The header's vc field is the message class; the one-hot valid names the physical VC, and
+// the header must name that VC's class (flit document, "Message classes and physical VCs").
 // Link layer (Cfg.link_retry, link document, "Receiver"): hdr_bad_o (uncorrectable header or
 // a vc field that disagrees with the valid bit, on the word as received) goes to the link
 // receiver, and only a flit it accepts (lnk_acc_i) enters the state machine; a rejected flit
@@ -71,6 +73,7 @@ module ori_link_rx #(
   `ORI_ASSERT_INIT(FlitTypeWidth, $bits(flit_t) == ori_pkg::flit_w(Cfg))
   `ORI_ASSERT_INIT(LinkTypeWidth, $bits(link_fwd_t) == ori_pkg::link_fwd_w(Cfg))
   `ORI_ASSERT_INIT(EvtVcFits, NumVc <= (1 << EvtVcW))
+  `ORI_ASSERT_INIT(VcPerClassLegal, NumVc == ori_pkg::NumClasses * Cfg.vc_per_class)
   `ORI_ASSERT_INIT(EvtSyndFits, HdrChkW <= ori_pkg::MaxSyndW)
   `ORI_ASSERT_INIT(EvtNodeFits, NodeW <= ori_pkg::MaxNodeW)
   `ORI_ASSERT_INIT(NodeIdInRange, NodeId < ori_pkg::num_routers(Cfg))
@@ -122,10 +125,25 @@ module ori_link_rx #(
   logic unused_hdr_poison;
   assign unused_hdr_poison = hdr_corr.poison;
 
-  // VC index of the one-hot valid; the header's vc field must agree with it.
-  logic [VcW-1:0] vc_idx;
+  // VC index of the one-hot valid (for the events) and its class, the OR of each class's
+  // valid bits; the header's vc field must agree with the class. With one VC per class the
+  // two are the same.
+  localparam int unsigned VcPerClass = Cfg.vc_per_class;
+  localparam int unsigned NumClasses = ori_pkg::NumClasses;
 
-  assign vc_idx = VcW'(ori_pkg::onehot_to_idx(ori_pkg::OnehotFnW'(raw_valid)));
+  logic [    EvtVcW-1:0] vc_idx;
+  logic [NumClasses-1:0] class_valid;
+  logic [       VcW-1:0] class_idx;
+
+  assign vc_idx = EvtVcW'(ori_pkg::onehot_to_idx(ori_pkg::OnehotFnW'(raw_valid)));
+
+  always_comb begin : valid_class
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      class_valid[c] = |raw_valid[c*VcPerClass+:VcPerClass];
+    end
+  end
+
+  assign class_idx = VcW'(ori_pkg::onehot_to_idx(ori_pkg::OnehotFnW'(class_valid)));
 
   // Classification shared by all VCs. A header is good when it is correctable and names the
   // VC it arrived on; a single-bit error is corrected first, so the corrected fields decide.
@@ -133,7 +151,7 @@ module ori_link_rx #(
   logic hdr_good;
   logic dst_ok;
 
-  assign hdr_vc_ok = (hdr_corr.vc == vc_idx);
+  assign hdr_vc_ok = (hdr_corr.vc == class_idx);
   assign hdr_good  = !hdr_double && hdr_vc_ok;
   assign dst_ok    = !CheckDst || (hdr_corr.dst == NodeW'(NodeId));
   assign hdr_bad_o = !hdr_good;
@@ -235,7 +253,7 @@ module ori_link_rx #(
       rebuild_hdr.head   = 1'b0;
       rebuild_hdr.tail   = 1'b1;
       rebuild_hdr.poison = 1'b1;
-      rebuild_hdr.vc     = VcW'(v);
+      rebuild_hdr.vc     = VcW'(ori_pkg::vc_class(Cfg, v));
       rebuild_hdr.dst    = arr_dst_q[v];
       rebuild_hdr.src    = arr_src_q[v];
     end

@@ -4,6 +4,9 @@
 // error); the payload of an accepted flit is corrected, or poison is set when it is
 // uncorrectable. Accepted flits are written {head, tail, poison, node = src, payload} into a
 // per-VC buffer of Cfg.ni_depth entries; ej_valid_o[c] is set while buffer c is not empty.
+// With two VCs per class (network document, "ori_ni_flit_port", class merge) a lock and a
+// one-bit round-robin pointer per class choose the buffer that serves the class, one whole
+// packet at a time; ej_valid_o[c] is then the chosen buffer's not-empty flag.
 // Latency: a flit that arrives in cycle t is offered on ej_valid_o in cycle t+1 (the buffer
 // has no fall-through). Handshake: ej_valid_o/ej_ready_i per class; a flit moves when both
 // are set.
@@ -45,7 +48,9 @@ module ori_ni_eject #(
     input  ori_pkg::link_inj_t                  link_inj_i,
     output logic                                link_inj_fire_o,
     output logic                                lnk_busy_o,
-    output logic                                lnk_wake_o        // control word changed
+    output logic                                lnk_wake_o,       // control word changed
+    // Every ejection buffer is empty (idle flag of the flit port)
+    output logic                                bufs_empty_o
 );
 
   localparam int unsigned NumVc = ori_pkg::num_vc(Cfg);
@@ -58,7 +63,8 @@ module ori_ni_eject #(
   localparam int unsigned BufLevelW = $clog2(BufDepth + 1);
   localparam int unsigned EvtVcW = $bits(pl_err_o.vc);
 
-  `ORI_ASSERT_INIT(VcIsClass, NumVc == NumClasses)
+  `ORI_ASSERT_INIT(VcPerClassLegal, NumVc == NumClasses * Cfg.vc_per_class)
+  `ORI_ASSERT_INIT(VcPerClassMax, Cfg.vc_per_class <= 2)
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + DataW)
   `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::link_bwd_w(Cfg))
   `ORI_ASSERT_INIT(EvtSyndFits, PlChkW <= ori_pkg::MaxSyndW)
@@ -164,8 +170,11 @@ module ori_ni_eject #(
   // ------------------------------------------------------------------------------------------
   // Per-VC ejection buffers
   // ------------------------------------------------------------------------------------------
-  logic [NumVc-1:0] buf_ready;
-  logic [NumVc-1:0] pop;
+  logic     [NumVc-1:0] buf_ready;
+  logic     [NumVc-1:0] buf_valid;
+  ni_flit_t [NumVc-1:0] buf_flit;
+  logic     [NumVc-1:0] pop;
+  logic     [NumVc-1:0] buf_rd_ready;
 
   for (genvar v = 0; v < NumVc; v++) begin : g_buf
     logic [BufLevelW-1:0] buf_level;
@@ -180,9 +189,9 @@ module ori_ni_eject #(
         .wr_valid_i(acc_valid[v]),
         .wr_ready_o(buf_ready[v]),
         .wr_data_i (ej_wr_flit),
-        .rd_valid_o(ej_valid_o[v]),
-        .rd_ready_i(ej_ready_i[v]),
-        .rd_data_o (ej_flit_o[v]),
+        .rd_valid_o(buf_valid[v]),
+        .rd_ready_i(buf_rd_ready[v]),
+        .rd_data_o (buf_flit[v]),
         .level_o   (buf_level)
     );
 
@@ -190,7 +199,82 @@ module ori_ni_eject #(
     assign unused_buf_level = ^buf_level;
   end
 
-  assign pop = ej_valid_o & ej_ready_i;
+  if (Cfg.vc_per_class == 1) begin : g_class_direct
+    // One buffer per class.
+    assign ej_valid_o   = buf_valid;
+    assign ej_flit_o    = buf_flit;
+    assign pop          = buf_valid & ej_ready_i;
+    assign buf_rd_ready = ej_ready_i;
+  end else begin : g_class_merge
+    // Per class: while locked the locked buffer serves; unlocked, a nonempty buffer, the
+    // pointer's when both are (both fronts are heads then). A taken head without tail locks
+    // its buffer; a taken tail unlocks and hands the pointer to the other buffer.
+    logic [NumClasses-1:0] lock_q;
+    logic [NumClasses-1:0] lock_d;
+    logic [NumClasses-1:0] lock_sub_q;
+    logic [NumClasses-1:0] lock_sub_d;
+    logic [NumClasses-1:0] ptr_q;
+    logic [NumClasses-1:0] ptr_d;
+    logic [NumClasses-1:0] sel_sub;
+    logic [NumClasses-1:0] take;
+
+    // Selection from registers only (the unpacker's ready may depend on ej_valid_o).
+    always_comb begin : class_select
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        if (lock_q[c]) begin
+          sel_sub[c] = lock_sub_q[c];
+        end else if (buf_valid[2*c] && buf_valid[2*c+1]) begin
+          sel_sub[c] = ptr_q[c];
+        end else begin
+          sel_sub[c] = buf_valid[2*c+1];
+        end
+        ej_valid_o[c] = sel_sub[c] ? buf_valid[2*c+1] : buf_valid[2*c];
+        ej_flit_o[c]  = sel_sub[c] ? buf_flit[2*c+1] : buf_flit[2*c];
+      end
+    end
+
+    always_comb begin : class_take
+      lock_d     = lock_q;
+      lock_sub_d = lock_sub_q;
+      ptr_d      = ptr_q;
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        take[c]    = ej_valid_o[c] && ej_ready_i[c];
+        pop[2*c]   = take[c] && !sel_sub[c];
+        pop[2*c+1] = take[c] && sel_sub[c];
+        if (take[c]) begin
+          if (ej_flit_o[c].tail) begin
+            lock_d[c] = 1'b0;
+            ptr_d[c]  = !sel_sub[c];
+          end else if (ej_flit_o[c].head) begin
+            lock_d[c]     = 1'b1;
+            lock_sub_d[c] = sel_sub[c];
+          end
+        end
+      end
+    end
+
+    assign buf_rd_ready = pop;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : class_merge_reg
+      if (!rst_ni) begin
+        lock_q     <= '0;
+        lock_sub_q <= '0;
+        ptr_q      <= '0;
+      end else begin
+        lock_q     <= lock_d;
+        lock_sub_q <= lock_sub_d;
+        ptr_q      <= ptr_d;
+      end
+    end
+
+    // An unlocked class takes only heads; a locked one serves its packet's buffer.
+    for (genvar c = 0; c < NumClasses; c++) begin : g_merge_assert
+      `ORI_ASSERT(UnlockedTakesHead, (take[c] && !lock_q[c]) |-> ej_flit_o[c].head, clk_i, rst_ni)
+      `ORI_ASSERT(LockedTakesBody, (take[c] && lock_q[c]) |-> !ej_flit_o[c].head, clk_i, rst_ni)
+    end
+  end
+
+  assign bufs_empty_o = (buf_valid == '0);
 
   // ------------------------------------------------------------------------------------------
   // Credit return register with owed count (ori_credit_return). Credits in flight, buffered

@@ -1,5 +1,6 @@
 // ori_ni_flit_port: the single boundary between a network interface's packer and unpacker and
-// the network, one channel per message class on each side (VC = class).
+// the network, one channel per message class on each side (injection on the class's sub-VC 0,
+// ejection from every VC of the class, merged per class a packet at a time).
 // Injection (ori_ni_inject): class queues of two entries (a register stage, no bypass),
 // round-robin among classes with a credit, SECDED encode, link register out_fwd_o; credits
 // from out_bwd_i, usable on arrival.
@@ -77,6 +78,7 @@ module ori_ni_flit_port #(
   logic ej_lnk_busy;
   logic inj_lnk_wake;
   logic ej_lnk_wake;
+  logic ej_bufs_empty;
 
   ori_ni_inject #(
       .Cfg       (Cfg),
@@ -126,7 +128,8 @@ module ori_ni_flit_port #(
       .link_inj_i     (link_inj_i),
       .link_inj_fire_o(link_inj_bwd_fire_o),
       .lnk_busy_o     (ej_lnk_busy),
-      .lnk_wake_o     (ej_lnk_wake)
+      .lnk_wake_o     (ej_lnk_wake),
+      .bufs_empty_o   (ej_bufs_empty)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -134,13 +137,18 @@ module ori_ni_flit_port #(
   // is idle with its buffers empty, no credit in its return register (a nonzero owed count
   // always comes with one) and no flit arriving.
   // ------------------------------------------------------------------------------------------
+  // perf_o.inj per class: the OR of the class's physical VCs of the link register.
+  localparam int unsigned VcPerClass = Cfg.vc_per_class;
+
   always_comb begin : perf_events
-    perf_o     = '0;
-    perf_o.inj = out_fwd_o.valid & {ori_pkg::num_vc(Cfg) {!link_perf_o.replay}};
-    perf_o.ej  = ej_valid_o & ej_ready_i;
+    perf_o = '0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      perf_o.inj[c] = (|out_fwd_o.valid[c*VcPerClass+:VcPerClass]) && !link_perf_o.replay;
+    end
+    perf_o.ej = ej_valid_o & ej_ready_i;
   end
 
-  assign ej_idle = (ej_valid_o == '0) && (in_bwd_o.credit == '0) && (in_fwd_i.valid == '0) &&
+  assign ej_idle = ej_bufs_empty && (in_bwd_o.credit == '0) && (in_fwd_i.valid == '0) &&
       !ej_lnk_busy;
   assign idle_o = inj_idle && ej_idle;
   assign link_wake_o = inj_lnk_wake || ej_lnk_wake;

@@ -1,5 +1,5 @@
 // ori_ni_inject: injection side of the NI flit port. One class queue of two entries per message
-// class (VC = class); each cycle a round-robin among the classes whose front flit has a credit
+// class (on the class's sub-VC 0, VC = class * vc_per_class); each cycle a round-robin among the classes whose front flit has a credit
 // for its VC picks one flit, builds its header {head, tail, poison 0, vc, dst, src = NodeId},
 // SECDED-encodes header and payload and writes the link register out_fwd_o.
 // Latency: a flit accepted in cycle t (inj_valid_i && inj_ready_o) is on out_fwd_o in cycle
@@ -65,7 +65,7 @@ module ori_ni_inject #(
   localparam int unsigned CreditW = $clog2(Cfg.vc_depth + 1);
   localparam int unsigned ArbIdxW = $clog2(NumClasses > 1 ? NumClasses : 2);
 
-  `ORI_ASSERT_INIT(VcIsClass, NumVc == NumClasses)
+  `ORI_ASSERT_INIT(VcPerClassLegal, NumVc == NumClasses * Cfg.vc_per_class)
   `ORI_ASSERT_INIT(NiFlitTypeWidth, $bits(ni_flit_t) == 3 + NodeW + DataW)
   `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::link_bwd_w(Cfg))
   `ORI_ASSERT_INIT(VcIdxFits, ArbIdxW <= VcW)
@@ -112,10 +112,27 @@ module ori_ni_inject #(
   // ------------------------------------------------------------------------------------------
   // Credits and class arbitration
   // ------------------------------------------------------------------------------------------
-  logic [  NumVc-1:0] credit_avail;
-  logic [  NumVc-1:0] arb_req;
-  logic [ArbIdxW-1:0] gnt_idx;
-  logic               gnt_valid;
+  logic [     NumVc-1:0] credit_avail;
+  logic [NumClasses-1:0] class_avail;  // credit of the class's injection VC
+  logic [NumClasses-1:0] arb_req;
+  logic [   ArbIdxW-1:0] gnt_idx;
+  logic                  gnt_valid;
+  logic [     NumVc-1:0] gnt_vc;  // the grant as a physical VC
+
+  // Class c injects on its sub-VC 0, physical VC c * vc_per_class (flit document, "Message
+  // classes and physical VCs"); the other sub-VC's credits are never consumed.
+  always_comb begin : injection_vc
+    gnt_vc = '0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      gnt_vc[ori_pkg::vc_of(Cfg, c, 0)] = gnt[c];
+      class_avail[c]                    = credit_avail[ori_pkg::vc_of(Cfg, c, 0)];
+    end
+  end
+
+  if (Cfg.vc_per_class > 1) begin : g_unused_sub_credit
+    logic unused_sub_credit;
+    assign unused_sub_credit = ^credit_avail;
+  end
 
   // Without the link layer: one counter per VC, a returned credit usable on arrival. With it
   // the sender's counters (below) drive credit_avail.
@@ -129,7 +146,7 @@ module ori_ni_inject #(
       ) u_credit (
           .clk_i    (clk_i),
           .rst_ni   (rst_ni),
-          .consume_i(gnt[v]),
+          .consume_i(gnt_vc[v]),
           .return_i (out_bwd_i.credit[v]),
           .avail_o  (credit_avail[v]),
           .full_o   (credit_full),
@@ -141,7 +158,7 @@ module ori_ni_inject #(
     end
   end
 
-  assign arb_req = front_valid & credit_avail;
+  assign arb_req = front_valid & class_avail;
 
   ori_rr_arb #(
       .NumReq   (NumClasses),
@@ -262,9 +279,9 @@ module ori_ni_inject #(
     ) u_link_sender (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .consume_i      (gnt),
+        .consume_i      (gnt_vc),
         .credit_avail_o (credit_avail),
-        .nxt_valid_i    (gnt),
+        .nxt_valid_i    (gnt_vc),
         .nxt_flit_i     (enc_flit),
         .flit_flip_i    (inj_flip),
         .enter_valid_o  (enter_vc),
@@ -283,7 +300,7 @@ module ori_ni_inject #(
     always_comb begin : link_next
       link_d       = '0;
       link_d.flit  = enc_flit ^ inj_flip;
-      link_d.valid = gnt;
+      link_d.valid = gnt_vc;
     end
 
     ori_link_tx #(
@@ -295,7 +312,7 @@ module ori_ni_inject #(
         .fwd_o (out_fwd_o)
     );
 
-    assign enter_vc        = gnt;
+    assign enter_vc        = gnt_vc;
     assign lnk_busy        = 1'b0;
     assign lnk_wake_o      = 1'b0;
     assign link_tx_evt_o   = '0;
@@ -320,7 +337,7 @@ module ori_ni_inject #(
   `ORI_ASSERT(IdleStaysEmpty, idle_o |=> ((front_valid == '0) && (out_fwd_o.valid == '0)), clk_i,
               rst_ni)
   `ORI_ASSERT_ONEHOT0(GntOnehot, gnt, clk_i, rst_ni)
-  `ORI_ASSERT(GntHasCredit, (gnt & ~credit_avail) == '0, clk_i, rst_ni)
+  `ORI_ASSERT(GntHasCredit, (gnt & ~class_avail) == '0, clk_i, rst_ni)
   `ORI_ASSERT(GntHasFlit, (gnt & ~front_valid) == '0, clk_i, rst_ni)
   `ORI_ASSERT(GntValidAgrees, gnt_valid == (|gnt), clk_i, rst_ni)
   `ORI_ASSERT(FireWithFlit, inj_fire_o |-> (enter_vc != '0), clk_i, rst_ni)

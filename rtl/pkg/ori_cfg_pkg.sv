@@ -6,6 +6,9 @@
 //     mesh 4-7, table-driven up-down routing, 32-bit flits and AXI data, 4-flit VC buffers,
 //     MIs at routers 1, 2 (AXI4) and 5 (AXI4-Lite), SIs at 3 (AXI4-Lite), 6 and 7 (AXI4),
 //     without the link layer (its area is kept for the layout gate, integration guide).
+//   EdgeTorusCfg: edge-compute torus, 4x4 torus with wraparound links, XY dimension order with
+//     dateline VCs (two VCs per class of four flits), the edge fabric's endpoints, widths, NI
+//     depth and link layer (network document, "ori_network").
 // No logic.
 package ori_cfg_pkg;
 
@@ -132,13 +135,38 @@ package ori_cfg_pkg;
       addr_map: hub_addr_map()
   };
 
+  localparam cfg_t EdgeTorusCfg = '{
+      topo: TopoTorus,
+      routing: RouteXy,
+      route_tbl: RouteTblNone,
+      mesh_x: 4,
+      mesh_y: 4,
+      ring_size: 0,
+      flit_data_w: 64,
+      axi_addr_w: 32,
+      axi_data_w: 64,
+      axi_id_w: 8,
+      axi_user_w: 1,
+      vc_per_class: 2,
+      vc_depth: 4,
+      ni_depth: 6,
+      mi_outstanding: 16,
+      si_outstanding: 16,
+      cdc_depth: 8,
+      mi_rbuf_beats: 128,
+      link_retry: 1'b1,
+      ep: edge_ep(),
+      addr_map: edge_addr_map()
+  };
+
   // Selection by index, for wrappers that take an integer parameter (lint and elaboration
-  // tops): 0 edge XY, 1 edge YX, 2 sensor hub.
+  // tops): 0 edge XY, 1 edge YX, 2 sensor hub, 3 edge-compute torus.
   function automatic cfg_t cfg_by_index(input int unsigned index);
     cfg_t cfg;
     unique case (index)
       0:       cfg = EdgeCfg;
       1:       cfg = EdgeYxCfg;
+      3:       cfg = EdgeTorusCfg;
       default: cfg = HubCfg;
     endcase
     return cfg;

@@ -13,8 +13,9 @@ package ori_pkg;
   localparam int unsigned MaxNodeW = 5;  // clog2(MaxRouters)
   localparam int unsigned NumPorts = 5;  // L, N, E, S, W
   localparam int unsigned PortW = 3;
-  localparam int unsigned NumClasses = 3;  // message classes, one VC each in this release
-  localparam int unsigned MaxVcPerClass = 1;
+  localparam int unsigned NumClasses = 3;  // message classes (header VC ID)
+  localparam int unsigned MaxVcPerClass = 2;  // physical VCs per class: 1, or 2 on the torus
+  localparam int unsigned MaxVcW = 3;  // VC fields of error events and injection controls
   localparam int unsigned NumAddrRegions = 16;  // MI address decoder regions
   localparam int unsigned CfgAddrW = 64;  // address fields in the configuration struct
 
@@ -31,8 +32,9 @@ package ori_pkg;
     PortWest  = 3'd4
   } port_e;
 
-  // Message classes and their VCs (reference paper section 3.3): responses on VC0, write data
-  // on VC1, requests on VC2. With one VC per class the VC ID equals the class.
+  // Message classes (reference paper section 3.3): responses, write data, requests. The
+  // header's VC ID is the class; the link's one-hot valid names the physical VC
+  // class * vc_per_class + sub-VC (flit document, "Message classes and physical VCs").
   typedef enum logic [1:0] {
     MsgRsp   = 2'd0,
     MsgWdata = 2'd1,
@@ -42,7 +44,8 @@ package ori_pkg;
   typedef enum logic [1:0] {
     TopoMesh   = 2'd0,
     TopoRing   = 2'd1,
-    TopoHybrid = 2'd2
+    TopoHybrid = 2'd2,
+    TopoTorus  = 2'd3   // mesh_x by mesh_y with wraparound links, dateline VCs
   } topo_e;
 
   typedef enum logic [1:0] {
@@ -87,15 +90,15 @@ package ori_pkg;
     topo_e                             topo;
     routing_e                          routing;
     route_tbl_e                        route_tbl;
-    int unsigned                       mesh_x;          // mesh columns (mesh, hybrid)
-    int unsigned                       mesh_y;          // mesh rows (mesh, hybrid)
+    int unsigned                       mesh_x;          // columns (mesh, hybrid, torus)
+    int unsigned                       mesh_y;          // rows (mesh, hybrid, torus)
     int unsigned                       ring_size;       // ring routers (ring, hybrid)
     int unsigned                       flit_data_w;     // flit payload bits
     int unsigned                       axi_addr_w;
     int unsigned                       axi_data_w;
     int unsigned                       axi_id_w;
     int unsigned                       axi_user_w;
-    int unsigned                       vc_per_class;    // 1 in this release
+    int unsigned                       vc_per_class;    // 1, or 2 (torus: 2)
     int unsigned                       vc_depth;        // flits per VC buffer
     int unsigned                       ni_depth;        // flits per NI ejection buffer
     int unsigned                       mi_outstanding;
@@ -122,17 +125,40 @@ package ori_pkg;
       TopoMesh:   result = cfg.mesh_x * cfg.mesh_y;
       TopoRing:   result = cfg.ring_size;
       TopoHybrid: result = cfg.ring_size + cfg.mesh_x * cfg.mesh_y;
+      TopoTorus:  result = cfg.mesh_x * cfg.mesh_y;
       default:    result = 0;
     endcase
     return result;
   endfunction
 
+  // Physical VCs: v = class * vc_per_class + sub-VC.
   function automatic int unsigned num_vc(input cfg_t cfg);
     return NumClasses * cfg.vc_per_class;
   endfunction
 
+  // Header VC ID: the message class, whatever vc_per_class.
   function automatic int unsigned vc_id_w(input cfg_t cfg);
-    return clog2_min1(num_vc(cfg));
+    return clog2_min1(NumClasses);
+  endfunction
+
+  // Class and sub-VC of physical VC v, by counting (no divide).
+  function automatic int unsigned vc_class(input cfg_t cfg, input int unsigned v);
+    int unsigned c;
+    c = 0;
+    for (int unsigned i = 1; i < NumClasses; i++) begin
+      if (v >= i * cfg.vc_per_class) c = i;
+    end
+    return c;
+  endfunction
+
+  function automatic int unsigned vc_sub(input cfg_t cfg, input int unsigned v);
+    return v - vc_class(cfg, v) * cfg.vc_per_class;
+  endfunction
+
+  // Physical VC of class c, sub-VC s.
+  function automatic int unsigned vc_of(input cfg_t cfg, input int unsigned c,
+                                        input int unsigned s);
+    return c * cfg.vc_per_class + s;
   endfunction
 
   function automatic int unsigned node_w(input cfg_t cfg);
@@ -232,6 +258,7 @@ package ori_pkg;
     bit result;
     unique case (cfg.topo)
       TopoMesh:   result = router < num_routers(cfg);
+      TopoTorus:  result = router < num_routers(cfg);
       TopoHybrid: result = (router >= cfg.ring_size) && (router < num_routers(cfg));
       default:    result = 1'b0;
     endcase
@@ -285,14 +312,24 @@ package ori_pkg;
       x = coord_x(cfg, router);
       y = coord_y(cfg, router);
       unique case (port)
-        PortNorth: if (y + 1 < cfg.mesh_y) result = int'(mesh_router(cfg, x, y + 1));
-        PortSouth: if (y > 0) result = int'(mesh_router(cfg, x, y - 1));
-        PortEast:  if (x + 1 < cfg.mesh_x) result = int'(mesh_router(cfg, x + 1, y));
+        PortNorth: begin
+          if (y + 1 < cfg.mesh_y) result = int'(mesh_router(cfg, x, y + 1));
+          else if (cfg.topo == TopoTorus) result = int'(mesh_router(cfg, x, 0));
+        end
+        PortSouth: begin
+          if (y > 0) result = int'(mesh_router(cfg, x, y - 1));
+          else if (cfg.topo == TopoTorus) result = int'(mesh_router(cfg, x, cfg.mesh_y - 1));
+        end
+        PortEast: begin
+          if (x + 1 < cfg.mesh_x) result = int'(mesh_router(cfg, x + 1, y));
+          else if (cfg.topo == TopoTorus) result = int'(mesh_router(cfg, 0, y));
+        end
         PortWest: begin
           if (x > 0) result = int'(mesh_router(cfg, x - 1, y));
           else if (cfg.topo == TopoHybrid && router == mesh_base(cfg)) result = 0;
+          else if (cfg.topo == TopoTorus) result = int'(mesh_router(cfg, cfg.mesh_x - 1, y));
         end
-        default:   result = -1;
+        default: result = -1;
       endcase
     end else if (router < cfg.ring_size && (cfg.topo == TopoRing || cfg.topo == TopoHybrid)) begin
       unique case (port)
@@ -340,6 +377,116 @@ package ori_pkg;
     port_e port;
   } route_entry_t;
 
+  // ------------------------------------------------------------------------------------------
+  // Torus route computation (router document, "Torus route computation"). Functions of the
+  // router's own coordinates and the destination's, so that they serve constant coordinates
+  // (a table built at elaboration) as well as coordinates from strap inputs.
+  // ------------------------------------------------------------------------------------------
+  // Step of one dimension with k routers from coordinate a toward b: 0 done, 1 positive,
+  // 2 negative. Minimal; ties (2 * dp == k) go to the positive direction.
+  function automatic int unsigned torus_dim_step(input int unsigned k, input int unsigned a,
+                                                 input int unsigned b);
+    int unsigned dp;
+    int unsigned step;
+    dp = (b >= a) ? (b - a) : (b + k - a);
+    if (dp == 0) step = 0;
+    else if (2 * dp <= k) step = 1;
+    else step = 2;
+    return step;
+  endfunction
+
+  // Output port of a head flit at (own_x, own_y) for the destination (dst_x, dst_y):
+  // dimension order XY or YX, minimal per dimension, Local when both are done.
+  function automatic port_e torus_route(input cfg_t cfg, input int unsigned own_x,
+                                        input int unsigned own_y, input int unsigned dst_x,
+                                        input int unsigned dst_y);
+    int unsigned step_x;
+    int unsigned step_y;
+    port_e       port_x;
+    port_e       port_y;
+    port_e       result;
+    step_x = torus_dim_step(cfg.mesh_x, own_x, dst_x);
+    step_y = torus_dim_step(cfg.mesh_y, own_y, dst_y);
+    port_x = (step_x == 1) ? PortEast : PortWest;
+    port_y = (step_y == 1) ? PortNorth : PortSouth;
+    if (cfg.routing == RouteYx) begin
+      if (step_y != 0) result = port_y;
+      else if (step_x != 0) result = port_x;
+      else result = PortLocal;
+    end else begin
+      if (step_x != 0) result = port_x;
+      else if (step_y != 0) result = port_y;
+      else result = PortLocal;
+    end
+    return result;
+  endfunction
+
+  // The output port's link is its dimension's dateline (the wraparound link between
+  // coordinates k-1 and 0, either direction). Never on a mesh or for Local.
+  function automatic bit torus_dateline(input cfg_t cfg, input int unsigned own_x,
+                                        input int unsigned own_y, input port_e port);
+    bit result;
+    result = 1'b0;
+    if (cfg.topo == TopoTorus) begin
+      unique case (port)
+        PortEast:  result = (own_x + 1 == cfg.mesh_x);
+        PortWest:  result = (own_x == 0);
+        PortNorth: result = (own_y + 1 == cfg.mesh_y);
+        PortSouth: result = (own_y == 0);
+        default:   result = 1'b0;
+      endcase
+    end
+    return result;
+  endfunction
+
+  // The output port continues the input port's dimension and direction.
+  function automatic bit port_straight(input port_e in_port, input port_e out_port);
+    bit result;
+    unique case (out_port)
+      PortEast:  result = (in_port == PortWest);
+      PortWest:  result = (in_port == PortEast);
+      PortNorth: result = (in_port == PortSouth);
+      PortSouth: result = (in_port == PortNorth);
+      default:   result = 1'b0;
+    endcase
+    return result;
+  endfunction
+
+  // Output sub-VC of a head flit on input sub-VC sub_in, from in_port to out_port: Local keeps
+  // the sub-VC (ejection accepts both), a straight hop keeps it or steps to 1 on the dateline,
+  // injection and a turn start on 0 (1 on a dateline link). With one VC per class always 0.
+  function automatic int unsigned out_sub_vc(input cfg_t cfg, input int unsigned own_x,
+                                             input int unsigned own_y, input port_e in_port,
+                                             input int unsigned sub_in, input port_e out_port);
+    int unsigned result;
+    result = 0;
+    if (cfg.vc_per_class > 1) begin
+      if (out_port == PortLocal) begin
+        result = sub_in;
+      end else if (torus_dateline(cfg, own_x, own_y, out_port)) begin
+        result = 1;
+      end else if (port_straight(in_port, out_port)) begin
+        result = sub_in;
+      end
+    end
+    return result;
+  endfunction
+
+  // Output physical VC of input physical VC v of a router's in_port, routed to out_port. The
+  // class is kept.
+  function automatic int unsigned out_vc(input cfg_t cfg, input int unsigned router,
+                                         input port_e in_port, input int unsigned v,
+                                         input port_e out_port);
+    return vc_of(
+        cfg,
+        vc_class(
+            cfg, v
+        ),
+        out_sub_vc(
+            cfg, coord_x(cfg, router), coord_y(cfg, router), in_port, vc_sub(cfg, v), out_port)
+    );
+  endfunction
+
   typedef enum logic {
     PhaseUp   = 1'b0,  // injected locally or arrived over an up link: may still go up
     PhaseDown = 1'b1   // arrived over a down link: may only go down
@@ -385,7 +532,7 @@ package ori_pkg;
 
   typedef struct packed {
     logic                   arm;
-    logic [1:0]             vc;
+    logic [MaxVcW-1:0]      vc;        // physical VC
     logic [InjHdrMaskW-1:0] hdr_mask;  // header codeword bits, {hdr_chk, hdr}
     logic [InjPlMaskW-1:0]  pl_mask;   // payload codeword bits, {pl_chk, payload}
   } inj_t;
@@ -415,7 +562,7 @@ package ori_pkg;
 
   typedef struct packed {
     err_type_e           kind;      // ErrNone: no event this cycle
-    logic [1:0]          vc;        // from the link's one-hot valid
+    logic [MaxVcW-1:0]   vc;        // physical VC, from the link's one-hot valid
     logic [MaxSyndW-1:0] syndrome;  // header or payload syndrome, zero-extended
     logic [MaxNodeW-1:0] src;       // as received (or rebuilt), zero-extended
     logic [MaxNodeW-1:0] dst;
@@ -525,15 +672,20 @@ package ori_pkg;
     bit ok;
     ok = 1'b1;
     ok &= (num_routers(cfg) >= 2) && (num_routers(cfg) <= MaxRouters);
-    ok &= (cfg.vc_per_class == MaxVcPerClass);
+    ok &= (cfg.vc_per_class >= 1) && (cfg.vc_per_class <= MaxVcPerClass);
+    ok &= (num_vc(cfg) <= (1 << MaxVcW));
     ok &= (cfg.vc_depth >= 4);  // covers the credit loop (3 cycles, 4 with the link layer)
     ok &= (cfg.ni_depth >= 4);
     ok &= (cfg.flit_data_w >= 16) && (cfg.flit_data_w <= 120);  // syndrome fits MaxSyndW
     ok &= (cfg.topo != TopoMesh) || (cfg.routing == RouteXy) || (cfg.routing == RouteYx);
-    ok &= (cfg.topo == TopoMesh) || (cfg.routing == RouteUpdown);
+    ok &= (cfg.topo == TopoMesh) || (cfg.topo == TopoTorus) || (cfg.routing == RouteUpdown);
+    // Torus: dateline VCs, dimension order, at least three routers per dimension.
+    ok &= (cfg.topo != TopoTorus) || (cfg.vc_per_class == 2);
+    ok &= (cfg.topo != TopoTorus) || (cfg.routing == RouteXy) || (cfg.routing == RouteYx);
+    ok &= (cfg.topo != TopoTorus) || ((cfg.mesh_x >= 3) && (cfg.mesh_y >= 3));
     ok &= (cfg.routing != RouteUpdown) || (cfg.route_tbl != RouteTblNone);
     ok &= (cfg.topo != TopoHybrid) || ((cfg.mesh_x >= 1) && (cfg.mesh_y >= 1));
-    ok &= (cfg.topo == TopoMesh) || (cfg.ring_size >= 3);
+    ok &= (cfg.topo == TopoMesh) || (cfg.topo == TopoTorus) || (cfg.ring_size >= 3);
     ok &= (cfg.cdc_depth >= 8) && ((cfg.cdc_depth & (cfg.cdc_depth - 1)) == 0);
     ok &= (cfg.mi_outstanding >= 1) && (cfg.mi_outstanding <= 16);
     ok &= (cfg.mi_rbuf_beats >= 16);  // one whole burst (MaxBurstBeats, below)

@@ -124,6 +124,7 @@ module ori_router #(
   logic  [NumPorts-1:0][   NumVc-1:0]               sa_req;
   logic  [NumPorts-1:0][   NumVc-1:0]               sa_nonspec;
   logic  [NumPorts-1:0][   NumVc-1:0][NumPorts-1:0] req_port;
+  logic  [NumPorts-1:0][   NumVc-1:0][   NumVc-1:0] req_ovc;  // output VC of req_port
   logic  [NumPorts-1:0][   NumVc-1:0]               front_ok;
   logic  [NumPorts-1:0][   NumVc-1:0]               front_tail;
   logic  [NumPorts-1:0][   NumVc-1:0]               va_gnt;
@@ -171,6 +172,7 @@ module ori_router #(
           .sa_req_o      (sa_req[p]),
           .sa_nonspec_o  (sa_nonspec[p]),
           .port_o        (req_port[p]),
+          .ovc_o         (req_ovc[p]),
           .front_ok_o    (front_ok[p]),
           .front_tail_o  (front_tail[p]),
           .credit_avail_i(credit_avail),
@@ -200,6 +202,7 @@ module ori_router #(
       assign sa_req[p]              = '0;
       assign sa_nonspec[p]          = '0;
       assign req_port[p]            = '0;
+      assign req_ovc[p]             = '0;
       assign front_ok[p]            = '0;
       assign front_tail[p]          = '0;
       assign st2_flit[p]            = '0;
@@ -215,14 +218,16 @@ module ori_router #(
   // Allocators
   // ------------------------------------------------------------------------------------------
   ori_router_vc_alloc #(
-      .NumPorts(NumPorts),
-      .NumVc   (NumVc),
-      .PortEn  (PortEn)
+      .NumPorts  (NumPorts),
+      .NumVc     (NumVc),
+      .VcPerClass(Cfg.vc_per_class),
+      .PortEn    (PortEn)
   ) u_vc_alloc (
       .clk_i    (clk_gated),
       .rst_ni   (rst_ni),
       .req_i    (va_req),
       .port_i   (req_port),
+      .ovc_i    (req_ovc),
       .ok_i     (front_ok),
       .gnt_o    (va_gnt),
       .release_i(out_release),
@@ -232,15 +237,17 @@ module ori_router #(
   );
 
   ori_router_sw_alloc #(
-      .NumPorts(NumPorts),
-      .NumVc   (NumVc),
-      .PortEn  (PortEn)
+      .NumPorts  (NumPorts),
+      .NumVc     (NumVc),
+      .VcPerClass(Cfg.vc_per_class),
+      .PortEn    (PortEn)
   ) u_sw_alloc (
       .clk_i    (clk_gated),
       .rst_ni   (rst_ni),
       .req_i    (sa_req),
       .nonspec_i(sa_nonspec),
       .port_i   (req_port),
+      .ovc_i    (req_ovc),
       .va_gnt_i (va_gnt),
       .ok_i     (front_ok),
       .tail_i   (front_tail),

@@ -15,6 +15,9 @@
 // Hooks: stall_o (credit stall per output port) and busy_o (state that needs the clock), both
 // combinational from registers and the existing request terms, for the counter node and the
 // clock gate of ori_router.
+// Output VC (router document, "Torus route computation"): a constant of the input VC and the
+// output port, OvcOnehot below; the credit and free flags of stage 1 are read from it by wiring
+// and ovc_o names it to the allocators (with one VC per class, output VC = input VC).
 // Link layer (Cfg.link_retry, link document): ori_link_receiver checks the control word,
 // sequence and payload beside route computation; its late acceptance gates the arrival state
 // machine, hence the buffer write and front_ok; it returns cumulative credits on in_bwd_o.
@@ -46,6 +49,7 @@ module ori_router_input #(
     output logic [NumVc-1:0] sa_req_o,
     output logic [NumVc-1:0] sa_nonspec_o,
     output logic [NumVc-1:0][NumPorts-1:0] port_o,
+    output logic [NumVc-1:0][NumVc-1:0] ovc_o,  // one-hot output VC of port_o
     output logic [NumVc-1:0] front_ok_o,
     output logic [NumVc-1:0] front_tail_o,
     // Output VC state, per output port and VC
@@ -78,6 +82,7 @@ module ori_router_input #(
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
   `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::link_bwd_w(Cfg))
   `ORI_ASSERT_INIT(EvtVcFits, NumVc <= (1 << EvtVcW))
+  `ORI_ASSERT_INIT(VcPerClassLegal, NumVc == ori_pkg::NumClasses * Cfg.vc_per_class)
 
   // Departure state of one VC.
   typedef enum logic [1:0] {
@@ -198,15 +203,33 @@ module ori_router_input #(
   logic       [NumVc-1:0][NumPorts-1:0] lock_port_q;
   logic       [NumVc-1:0][NumPorts-1:0] lock_port_d;
 
-  // Credit and output VC state per output port, for each VC (column of the [out][vc] arrays).
-  logic       [NumVc-1:0][NumPorts-1:0] avail_col;
-  logic       [NumVc-1:0][NumPorts-1:0] free_col;
+  // Output VC of input VC v toward output port o, one-hot: the class is kept, the sub-VC is the
+  // route's VC step (ori_pkg::out_vc). A constant, so reading a flag of it is wiring.
+  typedef logic [NumVc-1:0][NumPorts-1:0][NumVc-1:0] ovc_tbl_t;
+
+  function automatic ovc_tbl_t ovc_table();
+    ovc_tbl_t tbl;
+    tbl = '0;
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      for (int unsigned o = 0; o < NumPorts; o++) begin
+        tbl[v][o][ori_pkg::out_vc(Cfg, RouterId, InPort, v, ori_pkg::port_e'(o))] = 1'b1;
+      end
+    end
+    return tbl;
+  endfunction
+
+  localparam ovc_tbl_t OvcOnehot = ovc_table();
+
+  // Credit and output VC state per output port, for each input VC: the flags of its output VC
+  // toward that port (with one VC per class the column v of the [out][vc] arrays).
+  logic [NumVc-1:0][NumPorts-1:0] avail_col;
+  logic [NumVc-1:0][NumPorts-1:0] free_col;
 
   always_comb begin : output_state_columns
     for (int unsigned v = 0; v < NumVc; v++) begin
       for (int unsigned o = 0; o < NumPorts; o++) begin
-        avail_col[v][o] = credit_avail_i[o][v];
-        free_col[v][o]  = vc_free_i[o][v];
+        avail_col[v][o] = |(credit_avail_i[o] & OvcOnehot[v][o]);
+        free_col[v][o]  = |(vc_free_i[o] & OvcOnehot[v][o]);
       end
     end
   end
@@ -226,6 +249,17 @@ module ori_router_input #(
                         (head_ok && |(front_port[v] & avail_col[v] & free_col[v]));
       sa_nonspec_o[v] = active;
       port_o[v] = active ? lock_port_q[v] : front_port[v];
+    end
+  end
+
+  // Output VC of the requested port. The allocators read it only where the class has more
+  // than one VC; with one VC per class it is input VC v whenever port_o[v] is set.
+  always_comb begin : output_vc
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      ovc_o[v] = '0;
+      for (int unsigned o = 0; o < NumPorts; o++) begin
+        ovc_o[v] = ovc_o[v] | (OvcOnehot[v][o] & {NumVc{port_o[v][o]}});
+      end
     end
   end
 

@@ -1,7 +1,8 @@
 // ori_router_route: route computation of one router input port for one destination.
-// Dimension order (XY, YX): the output port of every destination is a constant of the router
-// and the input port, computed at elaboration from ori_pkg::coord_x/coord_y; the logic is a
-// decoder of dst_i with no arithmetic on signals. Up-down: the entry table[dst][phase] of the
+// Dimension order (XY, YX; mesh, and minimal per dimension on the torus, ori_pkg::torus_route):
+// the output port of every destination is a constant of the router and the input port,
+// computed at elaboration from ori_pkg::coord_x/coord_y; the logic is a decoder of dst_i with
+// no arithmetic on signals. The torus's VC step is a constant of the output port (input unit). Up-down: the entry table[dst][phase] of the
 // route table, with the phase fixed by the input port (ori_route_tbl_pkg::in_phase) and the
 // entry's even parity checked.
 // err_o flags a route error: parity error or invalid entry, destination beyond the router
@@ -55,7 +56,9 @@ module ori_router_route #(
       dst_x = ori_pkg::coord_x(Cfg, d);
       dst_y = ori_pkg::coord_y(Cfg, d);
       out   = ori_pkg::PortLocal;
-      if (Cfg.routing == ori_pkg::RouteYx) begin
+      if (Cfg.topo == ori_pkg::TopoTorus) begin
+        out = ori_pkg::torus_route(Cfg, my_x, my_y, dst_x, dst_y);
+      end else if (Cfg.routing == ori_pkg::RouteYx) begin
         if (dst_y > my_y) out = ori_pkg::PortNorth;
         else if (dst_y < my_y) out = ori_pkg::PortSouth;
         else if (dst_x > my_x) out = ori_pkg::PortEast;

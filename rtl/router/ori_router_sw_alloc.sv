@@ -8,14 +8,17 @@
 // bypassing flit's header was clean) and, if speculative, its VC allocation succeeded in this
 // cycle. Only used grants consume a credit, leave the input, release a tail's output VC and
 // advance the pointers. A granted but unused output port stays idle for the cycle.
+// The credit consumed and the VC a tail releases are those of the chosen VC's output VC (ovc_i;
+// with one VC per class the input VC itself).
 // Combinational from the requests and the arbiter pointers; in_sel_o (the input-stage choice)
 // is earlier than the used grant and loads the stage-1 data register.
 `include "ori_assert.svh"
 
 module ori_router_sw_alloc #(
-    parameter int unsigned                NumPorts = ori_pkg::NumPorts,
-    parameter int unsigned                NumVc    = ori_pkg::NumClasses,
-    parameter logic        [NumPorts-1:0] PortEn   = '1                    // present ports
+    parameter int unsigned NumPorts = ori_pkg::NumPorts,
+    parameter int unsigned NumVc = ori_pkg::NumClasses,
+    parameter int unsigned VcPerClass = 1,  // physical VCs per class
+    parameter logic [NumPorts-1:0] PortEn = '1  // present ports
 ) (
     // Clock and reset
     input  logic                                            clk_i,
@@ -24,6 +27,7 @@ module ori_router_sw_alloc #(
     input  logic [NumPorts-1:0][   NumVc-1:0]               req_i,
     input  logic [NumPorts-1:0][   NumVc-1:0]               nonspec_i,  // holds its output VC
     input  logic [NumPorts-1:0][   NumVc-1:0][NumPorts-1:0] port_i,     // one-hot output port
+    input  logic [NumPorts-1:0][   NumVc-1:0][   NumVc-1:0] ovc_i,      // one-hot output VC
     input  logic [NumPorts-1:0][   NumVc-1:0]               va_gnt_i,   // VC allocation, now
     input  logic [NumPorts-1:0][   NumVc-1:0]               ok_i,       // the flit is confirmed
     input  logic [NumPorts-1:0][   NumVc-1:0]               tail_i,     // the flit is a tail
@@ -63,6 +67,7 @@ module ori_router_sw_alloc #(
   logic [NumPorts-1:0]               in_nonspec;
   logic [NumPorts-1:0]               in_va_gnt;
   logic [NumPorts-1:0]               in_ok;
+  logic [NumPorts-1:0][   NumVc-1:0] in_ovc;  // output VC of the chosen VC
   // Output stage results.
   logic [NumPorts-1:0][NumPorts-1:0] out_gnt;  // [out][in]
   logic [NumPorts-1:0][NumPorts-1:0] gnt_by_in;  // [in][out]
@@ -123,6 +128,25 @@ module ori_router_sw_alloc #(
       assign in_nonspec[i] = chosen.nonspec;
       assign in_va_gnt[i]  = chosen.va_gnt;
       assign in_ok[i]      = chosen.ok;
+
+      // Output VC of the chosen VC: the input-stage grant itself with one VC per class.
+      if (VcPerClass == 1) begin : g_ovc_same
+        assign in_ovc[i] = in_gnt[i];
+
+        logic unused_ovc;
+        assign unused_ovc = ^ovc_i[i];
+      end else begin : g_ovc_sel
+        ori_onehot_mux #(
+            .NumIn (NumVc),
+            .data_t(logic [NumVc-1:0])
+        ) u_ovc_mux (
+            .clk_i (clk_i),
+            .rst_ni(rst_ni),
+            .sel_i (in_gnt[i]),
+            .data_i(ovc_i[i]),
+            .data_o(in_ovc[i])
+        );
+      end
     end else begin : g_absent
       assign in_gnt[i]     = '0;
       assign in_valid[i]   = 1'b0;
@@ -130,9 +154,11 @@ module ori_router_sw_alloc #(
       assign in_nonspec[i] = 1'b0;
       assign in_va_gnt[i]  = 1'b0;
       assign in_ok[i]      = 1'b0;
+      assign in_ovc[i]     = '0;
 
       logic unused_req;
-      assign unused_req = ^{req_i[i], nonspec_i[i], port_i[i], va_gnt_i[i], ok_i[i], tail_i[i]};
+      assign unused_req = ^{req_i[i], nonspec_i[i], port_i[i], ovc_i[i], va_gnt_i[i], ok_i[i],
+                            tail_i[i]};
     end
   end
 
@@ -194,8 +220,12 @@ module ori_router_sw_alloc #(
       for (int unsigned i = 0; i < NumPorts; i++) begin
         out_sel_o[o][i] = out_gnt[o][i] && used[i];
         if (out_sel_o[o][i]) begin
-          consume_o[o] = consume_o[o] | in_gnt[i];
-          release_o[o] = release_o[o] | (in_gnt[i] & tail_i[i]);
+          consume_o[o] = consume_o[o] | in_ovc[i];
+          if (VcPerClass == 1) begin
+            release_o[o] = release_o[o] | (in_gnt[i] & tail_i[i]);
+          end else begin
+            release_o[o] = release_o[o] | (in_ovc[i] & {NumVc{|(in_gnt[i] & tail_i[i])}});
+          end
         end
       end
     end
