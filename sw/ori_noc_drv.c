@@ -126,10 +126,12 @@ int ori_noc_init(ori_noc_t *noc, void *hal_ctx)
   f->link_retry = FIELD(CFG_EP, LINK_RETRY, ep);
 
   /* The readback must describe a fabric the router specification allows. */
-  if (f->topo > ORI_NOC_TOPO_HYBRID || f->routing > ORI_NOC_ROUTE_UPDOWN ||
+  if (f->topo > ORI_NOC_TOPO_TORUS || f->routing > ORI_NOC_ROUTE_UPDOWN ||
       f->num_routers < 2 || f->num_routers > ORI_NOC_MAX_ROUTERS ||
       ori_noc_topo_num_routers(f) != f->num_routers ||
-      ((f->topo == ORI_NOC_TOPO_MESH) != (f->routing != ORI_NOC_ROUTE_UPDOWN)) ||
+      ((f->topo == ORI_NOC_TOPO_MESH || f->topo == ORI_NOC_TOPO_TORUS) !=
+       (f->routing != ORI_NOC_ROUTE_UPDOWN)) ||
+      (f->topo == ORI_NOC_TOPO_TORUS && (f->mesh_x < 3 || f->mesh_y < 3)) ||
       f->num_mi + f->num_si != f->num_ep || f->num_ep > f->num_routers) {
     return fail(noc, ORI_NOC_ECONFIG, 0, REG_CFG_TOPO, 0, topo);
   }

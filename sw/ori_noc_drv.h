@@ -85,7 +85,8 @@ typedef enum { ORI_NOC_PHASE_UP = 0, ORI_NOC_PHASE_DOWN = 1 } ori_noc_phase_e;
 typedef enum {
   ORI_NOC_TOPO_MESH = 0,
   ORI_NOC_TOPO_RING = 1,
-  ORI_NOC_TOPO_HYBRID = 2
+  ORI_NOC_TOPO_HYBRID = 2,
+  ORI_NOC_TOPO_TORUS = 3 /* mesh_x by mesh_y with wraparound links, dateline VCs */
 } ori_noc_topo_e;
 typedef enum {
   ORI_NOC_ROUTE_XY = 0,
@@ -155,8 +156,8 @@ typedef struct {
   uint32_t topo;    /* ori_noc_topo_e */
   uint32_t routing; /* ori_noc_routing_e */
   uint32_t num_routers;
-  uint32_t mesh_x; /* mesh columns (mesh, hybrid) */
-  uint32_t mesh_y; /* mesh rows (mesh, hybrid) */
+  uint32_t mesh_x; /* columns (mesh, hybrid, torus) */
+  uint32_t mesh_y; /* rows (mesh, hybrid, torus) */
   uint32_t ring_size; /* ring routers (ring, hybrid) */
   uint32_t flit_data_w;
   uint32_t axi_data_w;
@@ -716,6 +717,12 @@ uint32_t ori_noc_topo_num_routers(const ori_noc_fabric_t *fabric);
 int ori_noc_topo_neighbor(const ori_noc_fabric_t *fabric, uint32_t router, uint32_t port);
 /* Port of the neighbour that faces back to this router, -1 without a neighbour. */
 int ori_noc_topo_facing_port(const ori_noc_fabric_t *fabric, uint32_t router, uint32_t port);
+/* Output port of a head flit at router `router` for destination `dst` on a dimension-order
+ * fabric (mesh or torus; router specification, "Route computation" and "Torus route
+ * computation": XY or YX, on the torus minimal per dimension with ties to the positive
+ * direction); ORI_NOC_PORT_LOCAL when router == dst; negative for an up-down fabric or a
+ * router or destination out of range. */
+int ori_noc_topo_dor_port(const ori_noc_fabric_t *fabric, uint32_t router, uint32_t dst);
 
 #ifdef __cplusplus
 }

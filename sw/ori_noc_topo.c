@@ -4,6 +4,8 @@
  * Mesh router id = base + y * mesh_x + x (base 0 for a mesh, ring_size for the hybrid);
  * North is +y, East +x. Ring router i: East to i + 1, West to i - 1, modulo the ring size.
  * Hybrid bridge: ring router 0 South and the first mesh router West face each other.
+ * Torus: the mesh's ids and ports plus the wraparound links, East of column mesh_x - 1 to
+ * column 0 and North of row mesh_y - 1 to row 0 (and back).
  */
 #include "ori_noc_drv.h"
 
@@ -16,7 +18,7 @@ static int is_mesh_router(const ori_noc_fabric_t *f, uint32_t router, uint32_t *
 {
   uint32_t base;
   uint32_t idx;
-  if (f->topo == ORI_NOC_TOPO_MESH) {
+  if (f->topo == ORI_NOC_TOPO_MESH || f->topo == ORI_NOC_TOPO_TORUS) {
     base = 0;
   } else if (f->topo == ORI_NOC_TOPO_HYBRID) {
     base = f->ring_size;
@@ -40,6 +42,7 @@ uint32_t ori_noc_topo_num_routers(const ori_noc_fabric_t *fabric)
 {
   switch (fabric->topo) {
     case ORI_NOC_TOPO_MESH: return fabric->mesh_x * fabric->mesh_y;
+    case ORI_NOC_TOPO_TORUS: return fabric->mesh_x * fabric->mesh_y;
     case ORI_NOC_TOPO_RING: return fabric->ring_size;
     case ORI_NOC_TOPO_HYBRID: return fabric->ring_size + fabric->mesh_x * fabric->mesh_y;
     default: return 0;
@@ -51,18 +54,22 @@ int ori_noc_topo_neighbor(const ori_noc_fabric_t *fabric, uint32_t router, uint3
   uint32_t x;
   uint32_t y;
   const uint32_t base = (fabric->topo == ORI_NOC_TOPO_HYBRID) ? fabric->ring_size : 0;
+  const int torus = (fabric->topo == ORI_NOC_TOPO_TORUS);
   if (is_mesh_router(fabric, router, &x, &y)) {
     switch (port) {
       case ORI_NOC_PORT_NORTH:
-        return (y + 1 < fabric->mesh_y) ? (int)(base + (y + 1) * fabric->mesh_x + x) : -1;
+        if (y + 1 < fabric->mesh_y) return (int)(base + (y + 1) * fabric->mesh_x + x);
+        return torus ? (int)x : -1;
       case ORI_NOC_PORT_SOUTH:
-        return (y > 0) ? (int)(base + (y - 1) * fabric->mesh_x + x) : -1;
+        if (y > 0) return (int)(base + (y - 1) * fabric->mesh_x + x);
+        return torus ? (int)((fabric->mesh_y - 1) * fabric->mesh_x + x) : -1;
       case ORI_NOC_PORT_EAST:
-        return (x + 1 < fabric->mesh_x) ? (int)(router + 1) : -1;
+        if (x + 1 < fabric->mesh_x) return (int)(router + 1);
+        return torus ? (int)(router - x) : -1;
       case ORI_NOC_PORT_WEST:
         if (x > 0) return (int)(router - 1);
         if (fabric->topo == ORI_NOC_TOPO_HYBRID && router == base) return 0;
-        return -1;
+        return torus ? (int)(router + fabric->mesh_x - 1) : -1;
       default: return -1;
     }
   }
@@ -97,6 +104,42 @@ int ori_noc_topo_facing_port(const ori_noc_fabric_t *fabric, uint32_t router, ui
   }
 }
 
+/* Step of one dimension with k routers from coordinate a toward b: 0 done, 1 positive,
+ * 2 negative; the torus's is minimal with ties to the positive direction. */
+static uint32_t dim_step(int torus, uint32_t k, uint32_t a, uint32_t b)
+{
+  uint32_t dp;
+  if (a == b) return 0;
+  if (!torus) return (b > a) ? 1u : 2u;
+  dp = (b >= a) ? (b - a) : (b + k - a);
+  return (2u * dp <= k) ? 1u : 2u;
+}
+
+int ori_noc_topo_dor_port(const ori_noc_fabric_t *fabric, uint32_t router, uint32_t dst)
+{
+  uint32_t rx;
+  uint32_t ry;
+  uint32_t dx;
+  uint32_t dy;
+  uint32_t sx;
+  uint32_t sy;
+  int torus;
+  if (fabric == NULL) return -1;
+  if (fabric->topo != ORI_NOC_TOPO_MESH && fabric->topo != ORI_NOC_TOPO_TORUS) return -1;
+  if (fabric->routing != ORI_NOC_ROUTE_XY && fabric->routing != ORI_NOC_ROUTE_YX) return -1;
+  if (!is_mesh_router(fabric, router, &rx, &ry)) return -1;
+  if (!is_mesh_router(fabric, dst, &dx, &dy)) return -1;
+  torus = (fabric->topo == ORI_NOC_TOPO_TORUS);
+  sx = dim_step(torus, fabric->mesh_x, rx, dx);
+  sy = dim_step(torus, fabric->mesh_y, ry, dy);
+  if (fabric->routing == ORI_NOC_ROUTE_YX && sy != 0) {
+    return (sy == 1) ? ORI_NOC_PORT_NORTH : ORI_NOC_PORT_SOUTH;
+  }
+  if (sx != 0) return (sx == 1) ? ORI_NOC_PORT_EAST : ORI_NOC_PORT_WEST;
+  if (sy != 0) return (sy == 1) ? ORI_NOC_PORT_NORTH : ORI_NOC_PORT_SOUTH;
+  return ORI_NOC_PORT_LOCAL;
+}
+
 /* A hop from router a to router b is up when b has the lower level, or the same level and
  * the lower router index; the reverse direction is down. */
 static int hop_is_up(const uint8_t *level, uint32_t a, uint32_t b)
@@ -118,7 +161,9 @@ int ori_noc_updown_compute(const ori_noc_fabric_t *fabric, const uint8_t *ep_kin
   uint32_t d;
 
   if (fabric == NULL || ep_kind == NULL || tbl == NULL) return ORI_NOC_EINVAL;
-  if (fabric->topo == ORI_NOC_TOPO_MESH) return ORI_NOC_ENOTABLE;
+  if (fabric->topo == ORI_NOC_TOPO_MESH || fabric->topo == ORI_NOC_TOPO_TORUS) {
+    return ORI_NOC_ENOTABLE;
+  }
   if (fabric->topo != ORI_NOC_TOPO_RING && fabric->topo != ORI_NOC_TOPO_HYBRID) {
     return ORI_NOC_EINVAL;
   }

@@ -430,6 +430,56 @@ static void test_load_verify(void)
   CHECK_EQ(ori_noc_updown_load(n, &g_tbl), ORI_NOC_ENOTABLE, "load on a mesh");
 }
 
+/* Torus topology helpers: wraparound neighbours and facing ports, dimension-order routes
+ * (minimal per dimension, ties to the positive direction), no up-down tables. */
+static void test_torus(void)
+{
+  ori_noc_fabric_t fab;
+  uint8_t ep[ORI_NOC_MAX_ROUTERS];
+  uint32_t r;
+  memset(&fab, 0, sizeof(fab));
+  memset(ep, 0, sizeof(ep));
+  fab.topo = ORI_NOC_TOPO_TORUS;
+  fab.routing = ORI_NOC_ROUTE_XY;
+  fab.mesh_x = 4;
+  fab.mesh_y = 4;
+  fab.num_routers = 16;
+  CHECK_EQ(ori_noc_topo_num_routers(&fab), 16, "torus router count");
+  CHECK_EQ(ori_noc_topo_neighbor(&fab, 3, ORI_NOC_PORT_EAST), 0, "torus 3.East wraps to 0");
+  CHECK_EQ(ori_noc_topo_neighbor(&fab, 0, ORI_NOC_PORT_WEST), 3, "torus 0.West wraps to 3");
+  CHECK_EQ(ori_noc_topo_neighbor(&fab, 13, ORI_NOC_PORT_NORTH), 1, "torus 13.North wraps to 1");
+  CHECK_EQ(ori_noc_topo_neighbor(&fab, 2, ORI_NOC_PORT_SOUTH), 14, "torus 2.South wraps to 14");
+  CHECK_EQ(ori_noc_topo_neighbor(&fab, 5, ORI_NOC_PORT_EAST), 6, "torus 5.East is 6");
+  CHECK_EQ(ori_noc_topo_facing_port(&fab, 3, ORI_NOC_PORT_EAST), ORI_NOC_PORT_WEST,
+           "torus 3.East faces West");
+  for (r = 0; r < 16; r++) {
+    uint32_t p;
+    for (p = ORI_NOC_PORT_NORTH; p <= ORI_NOC_PORT_WEST; p++) {
+      const int n = ori_noc_topo_neighbor(&fab, r, p);
+      const int fp = ori_noc_topo_facing_port(&fab, r, p);
+      CHECK_EQ(n >= 0 && fp >= 0, 1, "torus: every network port has a neighbour");
+      if (n >= 0 && fp >= 0) {
+        CHECK_EQ(ori_noc_topo_neighbor(&fab, (uint32_t)n, (uint32_t)fp), (int)r,
+                 "torus: the facing port leads back");
+      }
+    }
+  }
+  CHECK_EQ(ori_noc_topo_dor_port(&fab, 0, 3), ORI_NOC_PORT_WEST, "torus 0 to 3: West, one hop");
+  CHECK_EQ(ori_noc_topo_dor_port(&fab, 0, 2), ORI_NOC_PORT_EAST, "torus 0 to 2: tie, East");
+  CHECK_EQ(ori_noc_topo_dor_port(&fab, 0, 15), ORI_NOC_PORT_WEST, "torus 0 to 15: x first");
+  CHECK_EQ(ori_noc_topo_dor_port(&fab, 3, 15), ORI_NOC_PORT_SOUTH, "torus 3 to 15: South");
+  CHECK_EQ(ori_noc_topo_dor_port(&fab, 1, 9), ORI_NOC_PORT_NORTH, "torus 1 to 9: tie, North");
+  CHECK_EQ(ori_noc_topo_dor_port(&fab, 6, 6), ORI_NOC_PORT_LOCAL, "torus 6 to 6: Local");
+  fab.routing = ORI_NOC_ROUTE_YX;
+  CHECK_EQ(ori_noc_topo_dor_port(&fab, 0, 15), ORI_NOC_PORT_SOUTH, "torus YX 0 to 15: y first");
+  fab.routing = ORI_NOC_ROUTE_XY;
+  fab.topo = ORI_NOC_TOPO_MESH;
+  CHECK_EQ(ori_noc_topo_neighbor(&fab, 3, ORI_NOC_PORT_EAST), -1, "mesh 3.East: none");
+  CHECK_EQ(ori_noc_topo_dor_port(&fab, 0, 3), ORI_NOC_PORT_EAST, "mesh 0 to 3: East");
+  fab.topo = ORI_NOC_TOPO_TORUS;
+  CHECK_EQ(ori_noc_updown_compute(&fab, ep, &g_tbl), ORI_NOC_ENOTABLE, "compute on a torus");
+}
+
 static void test_strerror(void)
 {
   int e;
@@ -448,6 +498,7 @@ int main(void)
   test_regions();
   test_compute();
   test_load_verify();
+  test_torus();
   test_strerror();
   printf("%u passed, %u failed\n", g_pass, g_fail);
   return g_fail == 0 ? 0 : 1;
