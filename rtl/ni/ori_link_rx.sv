@@ -11,15 +11,12 @@
 // the arrival header registers update at the end of the arrival cycle. acc_clean_o is set for
 // an accepted flit whose header arrived with zero syndrome and was not rebuilt: only such a
 // flit may bypass the buffer or take part in allocation in its arrival cycle.
-// Handshake: none; the sender's credit guarantees buffer space, so a valid flit is always
-// either accepted or discarded in the cycle it arrives.
-// The header's vc field is the message class; the one-hot valid names the physical VC, and
-// the header must name that VC's class (flit document, "Message classes and physical VCs").
+// Handshake: none (the sender's credit guarantees space): accepted or discarded on arrival.
+// The header's vc (the class) must be the class of the physical VC the one-hot valid names.
 // Link layer (Cfg.link_retry, link document, "Receiver"): hdr_bad_o (uncorrectable header or
 // a vc field that disagrees with the valid bit, on the word as received) goes to the link
 // receiver, and only a flit it accepts (lnk_acc_i) enters the state machine; a rejected flit
-// is neither accepted nor discarded here and raises no event. Without the link layer
-// lnk_acc_i is ignored.
+// is neither accepted nor discarded here and raises no event; lnk_acc_i unused without it.
 `include "ori_assert.svh"
 
 module ori_link_rx #(

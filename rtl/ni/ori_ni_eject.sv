@@ -8,13 +8,11 @@
 // one-bit round-robin pointer per class choose the buffer that serves the class, one whole
 // packet at a time; ej_valid_o[c] is then the chosen buffer's not-empty flag.
 // Latency: a flit that arrives in cycle t is offered on ej_valid_o in cycle t+1 (the buffer
-// has no fall-through). Handshake: ej_valid_o/ej_ready_i per class; a flit moves when both
-// are set.
+// has no fall-through). Handshake: ej_valid_o/ej_ready_i per class, a move when both are set.
 // Credits: in_bwd_o is a register. One credit per VC is due for each flit the unpacker takes
 // and for each flit discarded at arrival; when two fall due in one cycle the second waits in a
 // per-VC owed count and is sent in a later cycle, so no credit is lost.
-// Error events: hdr_err_o (header side, from ori_link_rx) and pl_err_o (payload side) are
-// combinational in the arrival cycle.
+// Events: hdr_err_o (ori_link_rx) and pl_err_o combinational in the arrival cycle.
 // Link layer (Cfg.link_retry, link document): ori_link_receiver accepts or rejects each flit
 // beside the header check (a rejected flit is neither buffered nor reported here) and returns
 // cumulative credits on in_bwd_o; lnk_busy_o is its state that needs the clock, lnk_wake_o its

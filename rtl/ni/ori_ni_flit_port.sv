@@ -9,9 +9,8 @@
 // Cfg.ni_depth entries, credit return register in_bwd_o.
 // Latency: accepted on inj_* in cycle t -> out_fwd_o in t+2; arrival on in_fwd_i in cycle t
 // -> ej_valid_o in t+1. Handshakes: valid/ready per class on both sides.
-// Error events of the ejection port: hdr_err_o and pl_err_o, one cycle each, in the arrival
-// cycle. Error injection (inj_i, inj_fire_o) on the injection link register, after encoding;
-// inj_i defaults to zero (no injection) where an instance leaves it unconnected.
+// Ejection events hdr_err_o, pl_err_o in the arrival cycle. Error injection (inj_i, inj_fire_o)
+// on the injection link register after encoding; inj_i defaults to zero where unconnected.
 // perf_o: per class, a flit on the injection link register (inj) and a flit taken by the
 // unpacker (ej). idle_o: nothing queued, buffered, in the link register or due back as a credit,
 // and nothing offered or arriving, so no register changes at the next edge (NI clock gate).

@@ -1,7 +1,7 @@
 // ori_ni_inject: injection side of the NI flit port. One class queue of two entries per message
-// class (on the class's sub-VC 0, VC = class * vc_per_class); each cycle a round-robin among the classes whose front flit has a credit
-// for its VC picks one flit, builds its header {head, tail, poison 0, vc, dst, src = NodeId},
-// SECDED-encodes header and payload and writes the link register out_fwd_o.
+// class (injected on the class's sub-VC 0, VC = class * vc_per_class); each cycle a round-robin
+// among the classes whose front flit has a credit for its VC picks one flit, builds its header
+// {head, tail, poison 0, vc = class, dst, src = NodeId}, encodes it and writes out_fwd_o.
 // Latency: a flit accepted in cycle t (inj_valid_i && inj_ready_o) is on out_fwd_o in cycle
 // t+2 at the earliest. The class queue is a register stage without bypass: the packer's logic
 // ends at the queue, and arbitration, select and encode start from its registers in t+1.

@@ -9,15 +9,12 @@
 // raised from the raw link valid; the allocators use a grant only with front_ok_o, which
 // includes the header check, so a flit whose header was corrected competes from the buffer.
 // Stage-1 register: the used switch grant's flit and VC. Stage 2: ori_router_pl_check.
-// Credits: one credit per flit that leaves or is discarded, registered on in_bwd_o
-// (ori_credit_return); a second credit of a VC in the same cycle is owed and sent later.
+// Credits: one per flit that leaves or is discarded, registered on in_bwd_o (ori_credit_return).
 // Header-side events: the link checker's first; a route event waits for a cycle without one.
-// Hooks: stall_o (credit stall per output port) and busy_o (state that needs the clock), both
-// combinational from registers and the existing request terms, for the counter node and the
-// clock gate of ori_router.
-// Output VC (router document, "Torus route computation"): a constant of the input VC and the
-// output port, OvcOnehot below; the credit and free flags of stage 1 are read from it by wiring
-// and ovc_o names it to the allocators (with one VC per class, output VC = input VC).
+// Hooks: stall_o (credit stall per output port), busy_o (state that needs the clock), from
+// registers and the request terms, for the counter node and the clock gate.
+// Output VC (router document, "Torus route computation"): a constant per input VC and output
+// port (OvcOnehot); stage 1 reads its credit and free flags by wiring, ovc_o names it.
 // Link layer (Cfg.link_retry, link document): ori_link_receiver checks the control word,
 // sequence and payload beside route computation; its late acceptance gates the arrival state
 // machine, hence the buffer write and front_ok; it returns cumulative credits on in_bwd_o.

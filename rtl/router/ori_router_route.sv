@@ -2,9 +2,9 @@
 // Dimension order (XY, YX; mesh, and minimal per dimension on the torus, ori_pkg::torus_route):
 // the output port of every destination is a constant of the router and the input port,
 // computed at elaboration from ori_pkg::coord_x/coord_y; the logic is a decoder of dst_i with
-// no arithmetic on signals. The torus's VC step is a constant of the output port (input unit). Up-down: the entry table[dst][phase] of the
-// route table, with the phase fixed by the input port (ori_route_tbl_pkg::in_phase) and the
-// entry's even parity checked.
+// no arithmetic on signals; the torus's VC step is a constant per output port (input unit).
+// Up-down: the entry table[dst][phase] of the route table, with the phase fixed by the input
+// port (ori_route_tbl_pkg::in_phase) and the entry's even parity checked.
 // err_o flags a route error: parity error or invalid entry, destination beyond the router
 // count, a destination equal to this router without a Local port, or an output port that is
 // absent or equal to the input port. port_o is one-hot, or zero with err_o.
