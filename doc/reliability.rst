@@ -191,8 +191,8 @@ injection port), in the log node's range, 32 bytes per port:
 offset         name             type  fields
 =============  ===============  ====  ==================================================
 0x300 + 32*p   INJ_CTRL         RW    ``[0]`` arm, ``[1]`` every (0: the next flit
-                                      only, after which arm clears itself), ``[4:2]``
-                                      physical VC
+                                      only, after which arm clears itself), ``[3:2]``
+                                      physical VC (0..3)
 0x304 + 32*p   INJ_HDR_MASK     RW    bits of the header codeword to flip
 0x308 + 32*p   INJ_PL_MASK0     RW    payload codeword bits 31..0 to flip
 0x30C + 32*p   INJ_PL_MASK1     RW    payload codeword bits 63..32
@@ -367,8 +367,9 @@ Injection registers and fire
 * Router (``ori_router_output``): the armed VC is compared with the one-hot ``vc_q`` of the
   flit entering the link register; the header codeword ``{hdr_chk, hdr}`` and the payload
   codeword ``{pl_chk, payload}`` of the crossbar output are XORed with the low bits of the
-  masks, after payload correction, poison and the crossbar. A VC at or above the physical VC
-count (3 to 7 with one VC per class, 6 and 7 with two) matches no flit.
+  masks, after payload correction, poison and the crossbar. VC 3 matches no flit with one VC
+per class; with two (the torus) INJ_CTRL reaches physical VCs 0 to 3 only, so the requests'
+VCs 4 and 5 cannot be injected on (a known limitation of the two-bit field).
 * NI flit port (``ori_ni_inject``): the armed VC is compared with the one-hot physical VC of
   the class grant (the class's sub-VC 0); the
   encoded codewords are XORed with the masks before the link register. ``valid`` and the

@@ -101,7 +101,7 @@ module ori_err_log_inj #(
       always_comb begin : inj_out
         inj_o[p]          = '0;
         inj_o[p].arm      = ctrl_q.arm;
-        inj_o[p].vc       = ctrl_q.vc;
+        inj_o[p].vc       = $bits(inj_o[p].vc)'(ctrl_q.vc);
         inj_o[p].hdr_mask = HdrMaskW'(hdr_mask_q);
         inj_o[p].pl_mask  = PlMaskW'(pl_mask_q);
       end

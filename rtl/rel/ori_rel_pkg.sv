@@ -74,11 +74,11 @@ package ori_rel_pkg;
   // ERR_CAP_KIND reads CapKindNi when the capture is an NI event.
   localparam logic [2:0] CapKindNi = 3'd7;
 
-  // INJ_CTRL, as the register's low bits: [4:2] physical VC, [1] every, [0] arm.
+  // INJ_CTRL, as the register's low bits: [3:2] VC, [1] every, [0] arm.
   typedef struct packed {
-    logic [ori_pkg::MaxVcW-1:0] vc;
-    logic                       every;
-    logic                       arm;
+    logic [1:0] vc;
+    logic       every;
+    logic       arm;
   } inj_ctrl_t;
 
   // ------------------------------------------------------------------------------------------
