@@ -8,6 +8,8 @@
 // Indices 4 and 5 have it on (link document): 4 is the shipped edge XY fabric, 5 the sensor
 // hub with it, a bench configuration only; the link layer changes no route and no zero-load
 // latency, so model_index gives the reference model the index of the same fabric (0, 2).
+// Indices 6 and 7: the edge-compute torus with and without the link layer, for smoke runs
+// (the reference model stands in with the mesh, model_index).
 package ori_net_cfg_pkg;
 
   import ori_pkg::*;
@@ -63,6 +65,7 @@ package ori_net_cfg_pkg;
   localparam cfg_t HubRetryCfg = with_retry(ori_cfg_pkg::HubCfg);
   localparam cfg_t EdgeVcLayerCfg = without_retry(ori_cfg_pkg::EdgeCfg);
   localparam cfg_t EdgeYxVcLayerCfg = without_retry(ori_cfg_pkg::EdgeYxCfg);
+  localparam cfg_t TorusVcLayerCfg = without_retry(ori_cfg_pkg::EdgeTorusCfg);
 
   function automatic cfg_t net_cfg(input int unsigned index);
     cfg_t cfg;
@@ -72,6 +75,8 @@ package ori_net_cfg_pkg;
       2:       cfg = ori_cfg_pkg::HubCfg;
       4:       cfg = EdgeRetryCfg;
       5:       cfg = HubRetryCfg;
+      6:       cfg = ori_cfg_pkg::EdgeTorusCfg;
+      7:       cfg = TorusVcLayerCfg;
       default: cfg = Ring6Cfg;
     endcase
     return cfg;
@@ -82,6 +87,10 @@ package ori_net_cfg_pkg;
     unique case (index)
       4:       return 0;
       5:       return 2;
+      // The reference model has no torus yet: the mesh of the same routers stands in (its
+      // paths are at least as long as the torus's), for smoke runs of the torus only.
+      6:       return 0;
+      7:       return 0;
       default: return index;
     endcase
   endfunction

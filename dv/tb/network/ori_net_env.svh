@@ -178,7 +178,7 @@ class ori_net_env;
     if (sb.outstanding != 0) fail($sformatf("%s: %0d packets not delivered", what, sb.outstanding));
     for (int unsigned e = 0; e < num_ep; e++) begin
       if (snk[e].in_packet()) fail($sformatf("%s: partial packet at %s", what, snk[e].name));
-      for (int unsigned v = 0; v < NumCls; v++) begin
+      for (int unsigned v = 0; v < ori_pkg::num_vc(cfg); v++) begin
         if (mon.inj_balance[e][v] != 0) begin
           fail($sformatf(
                "%s: endpoint %0d VC %0d: %0d flits into the router without credit back",

@@ -164,10 +164,16 @@ module ori_net_harness #(
 
     // A flit sent again from the replay buffer (link_perf_t.replay, in the cycle the link
     // register holds it) took its credit at its first sending: only first sendings count.
-    assign mon.inj_valid[e] = ni_to_net_fwd[e].valid & {NumVc{~ni_link_perf_o[e].replay}};
-    assign mon.ej_valid[e] = net_to_ni_fwd[e].valid & {NumVc{~net_link_perf_o[ep_router(
+    localparam int unsigned MonVc = $bits(mon.inj_valid[0]);
+
+    assign mon.inj_valid[e] = MonVc'(ni_to_net_fwd[e].valid & {NumVc{~ni_link_perf_o[e].replay}});
+    assign mon.ej_valid[e] = MonVc'(net_to_ni_fwd[e].valid & {NumVc{~net_link_perf_o[ep_router(
         Cfg, e
-    )][PortLocal].replay}};
+    )][PortLocal].replay}});
+    for (genvar v = NumVc; v < int'(MonVc); v++) begin : gen_mon_unused_vc
+      assign mon.inj_credit[e][v] = '0;
+      assign mon.ej_credit[e][v]  = '0;
+    end
 
     if (Cfg.link_retry) begin : gen_cum
       // Cumulative count of VC v: bits [CredW*v +: CredW] of the backward codeword (link

@@ -14,7 +14,8 @@ interface ori_net_mon_if (
 );
 
   localparam int unsigned MaxEp = ori_pkg::MaxRouters;
-  localparam int unsigned NumVc = ori_pkg::NumClasses;
+  // Physical VCs: up to two per class (the torus); unused VCs stay zero.
+  localparam int unsigned NumVc = ori_pkg::NumClasses * ori_pkg::MaxVcPerClass;
   // Credits returned per VC and cycle: at most two with the link layer (link document,
   // "Receiver": a flit that left the buffer and an accepted flit discarded).
   localparam int unsigned CreditCntW = 3;
