@@ -472,25 +472,35 @@ package ori_pkg;
     return result;
   endfunction
 
-  // Output physical VC of input physical VC v of a router's in_port, routed to out_port. The
-  // class is kept.
-  function automatic int unsigned out_vc(input cfg_t cfg, input int unsigned router,
-                                         input port_e in_port, input int unsigned v,
-                                         input port_e out_port);
-    return vc_of(
-        cfg,
-        vc_class(
-            cfg, v
-        ),
-        out_sub_vc(
-            cfg, coord_x(cfg, router), coord_y(cfg, router), in_port, vc_sub(cfg, v), out_port)
-    );
+  // Output physical VC of input physical VC v of in_port at (own_x, own_y), routed to
+  // out_port. The class is kept.
+  function automatic int unsigned out_vc(input cfg_t cfg, input int unsigned own_x,
+                                         input int unsigned own_y, input port_e in_port,
+                                         input int unsigned v, input port_e out_port);
+    int unsigned sub;
+    sub = out_sub_vc(cfg, own_x, own_y, in_port, vc_sub(cfg, v), out_port);
+    return vc_of(cfg, vc_class(cfg, v), sub);
   endfunction
 
   typedef enum logic {
     PhaseUp   = 1'b0,  // injected locally or arrived over an up link: may still go up
     PhaseDown = 1'b1   // arrived over a down link: may only go down
   } route_phase_e;
+
+  // ------------------------------------------------------------------------------------------
+  // Position straps of a router node (integration guide, "Straps"): the constants of a router
+  // position, as inputs tied at the top instead of parameters, so that the router nodes of one
+  // shape (port set, endpoint kind) are one module. Quasi-static: tied to constants, never
+  // changing while the clock runs. Filled by ori_strap_pkg::router_strap.
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [MaxNodeW-1:0]                node;   // router index: DestID / SrcID
+    logic [MaxNodeW-1:0]                chain;  // status-chain stop index
+    logic [MaxNodeW-1:0]                x;      // mesh column (0 off the mesh)
+    logic [MaxNodeW-1:0]                y;      // mesh row (0 off the mesh)
+    route_phase_e [NumPorts-1:0]        phase;  // phase label per input port (up-down)
+    route_entry_t [MaxRouters-1:0][1:0] tbl;    // route-table reset entries [dst][phase]
+  } strap_t;
 
   // ------------------------------------------------------------------------------------------
   // Node register port: one access at a time from the status chain to a router or NI.

@@ -13,28 +13,32 @@
 // Header-side events: the link checker's first; a route event waits for a cycle without one.
 // Hooks: stall_o (credit stall per output port), busy_o (state that needs the clock), from
 // registers and the request terms, for the counter node and the clock gate.
-// Output VC (router document, "Torus route computation"): a constant per input VC and output
-// port (OvcOnehot); stage 1 reads its credit and free flags by wiring, ovc_o names it.
+// Output VC (router document, "Torus route computation"): per input VC and output port a
+// function of the coordinate straps (ovc_onehot); stage 1 selects its flags with it.
 // Link layer (Cfg.link_retry, link document): ori_link_receiver checks the control word,
 // sequence and payload beside route computation; its late acceptance gates the arrival state
 // machine, hence the buffer write and front_ok; it returns cumulative credits on in_bwd_o.
 `include "ori_assert.svh"
 
 module ori_router_input #(
-    parameter  ori_pkg::cfg_t  Cfg        = ori_cfg_pkg::EdgeCfg,
-    parameter  int unsigned    RouterId   = 0,
-    parameter  ori_pkg::port_e InPort     = ori_pkg::PortLocal,
-    parameter  type            hdr_t      = logic,
-    parameter  type            flit_t     = logic,
-    parameter  type            link_fwd_t = logic,
-    parameter  type            link_bwd_t = logic,
-    localparam int unsigned    NumPorts   = ori_pkg::NumPorts,
-    localparam int unsigned    NumVc      = ori_pkg::num_vc(Cfg),
-    localparam int unsigned    NumRouters = ori_pkg::num_routers(Cfg)
+    parameter  ori_pkg::cfg_t                          Cfg        = ori_cfg_pkg::EdgeCfg,
+    parameter  logic           [ori_pkg::NumPorts-1:0] PortEn     = '1,
+    parameter  ori_pkg::port_e                         InPort     = ori_pkg::PortLocal,
+    parameter  type                                    hdr_t      = logic,
+    parameter  type                                    flit_t     = logic,
+    parameter  type                                    link_fwd_t = logic,
+    parameter  type                                    link_bwd_t = logic,
+    localparam int unsigned                            NumPorts   = ori_pkg::NumPorts,
+    localparam int unsigned                            NumVc      = ori_pkg::num_vc(Cfg),
+    localparam int unsigned                            NumRouters = ori_pkg::num_routers(Cfg)
 ) (
     // Clock and reset
     input logic clk_i,
     input logic rst_ni,
+    // Position straps: mesh coordinates of the router, phase label of this port
+    input logic [ori_pkg::MaxNodeW-1:0] my_x_i,
+    input logic [ori_pkg::MaxNodeW-1:0] my_y_i,
+    input ori_pkg::route_phase_e phase_i,
     // Input link
     input link_fwd_t in_fwd_i,
     output link_bwd_t in_bwd_o,
@@ -101,7 +105,6 @@ module ori_router_input #(
 
   ori_link_rx #(
       .Cfg       (Cfg),
-      .NodeId    (RouterId),
       .CheckDst  (1'b0),
       .hdr_t     (hdr_t),
       .flit_t    (flit_t),
@@ -109,6 +112,8 @@ module ori_router_input #(
   ) u_link_rx (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      // No destination check at a router input: the node index is not read.
+      .node_i     ('0),
       .in_fwd_i   (in_fwd_i),
       .hdr_bad_o  (arr_hdr_bad),
       .lnk_acc_i  (lnk_acc),
@@ -129,10 +134,13 @@ module ori_router_input #(
   logic                acc_rt_err;
 
   ori_router_route #(
-      .Cfg     (Cfg),
-      .RouterId(RouterId),
-      .InPort  (InPort)
+      .Cfg   (Cfg),
+      .PortEn(PortEn),
+      .InPort(InPort)
   ) u_route_raw (
+      .my_x_i     (my_x_i),
+      .my_y_i     (my_y_i),
+      .phase_i    (phase_i),
       .dst_i      (in_fwd_i.flit.hdr.dst),
       .tbl_entry_i(tbl_entry_i),
       .tbl_par_i  (tbl_par_i),
@@ -141,10 +149,13 @@ module ori_router_input #(
   );
 
   ori_router_route #(
-      .Cfg     (Cfg),
-      .RouterId(RouterId),
-      .InPort  (InPort)
+      .Cfg   (Cfg),
+      .PortEn(PortEn),
+      .InPort(InPort)
   ) u_route_acc (
+      .my_x_i     (my_x_i),
+      .my_y_i     (my_y_i),
+      .phase_i    (phase_i),
       .dst_i      (acc_flit.hdr.dst),
       .tbl_entry_i(tbl_entry_i),
       .tbl_par_i  (tbl_par_i),
@@ -195,27 +206,26 @@ module ori_router_input #(
   // ------------------------------------------------------------------------------------------
   // Allocation requests
   // ------------------------------------------------------------------------------------------
-  dep_state_e [NumVc-1:0]               dep_state_q;
-  dep_state_e [NumVc-1:0]               dep_state_d;
-  logic       [NumVc-1:0][NumPorts-1:0] lock_port_q;
-  logic       [NumVc-1:0][NumPorts-1:0] lock_port_d;
+  dep_state_e [NumVc-1:0]                          dep_state_q;
+  dep_state_e [NumVc-1:0]                          dep_state_d;
+  logic       [NumVc-1:0][NumPorts-1:0]            lock_port_q;
+  logic       [NumVc-1:0][NumPorts-1:0]            lock_port_d;
 
   // Output VC of input VC v toward output port o, one-hot: the class is kept, the sub-VC is the
-  // route's VC step (ori_pkg::out_vc). A constant, so reading a flag of it is wiring.
-  typedef logic [NumVc-1:0][NumPorts-1:0][NumVc-1:0] ovc_tbl_t;
+  // route's VC step (ori_pkg::out_vc). It depends on the coordinate straps only (the dateline
+  // terms), so it is quasi-static and off the path from the link: stage 1 selects a credit or
+  // free flag with it as a static multiplexer. With one VC per class it is the constant v.
+  logic       [NumVc-1:0][NumPorts-1:0][NumVc-1:0] ovc_onehot;
 
-  function automatic ovc_tbl_t ovc_table();
-    ovc_tbl_t tbl;
-    tbl = '0;
+  always_comb begin : output_vc_table
+    ovc_onehot = '0;
     for (int unsigned v = 0; v < NumVc; v++) begin
       for (int unsigned o = 0; o < NumPorts; o++) begin
-        tbl[v][o][ori_pkg::out_vc(Cfg, RouterId, InPort, v, ori_pkg::port_e'(o))] = 1'b1;
+        ovc_onehot[v][o][
+            ori_pkg::out_vc(Cfg, 32'(my_x_i), 32'(my_y_i), InPort, v, ori_pkg::port_e'(o))] = 1'b1;
       end
     end
-    return tbl;
-  endfunction
-
-  localparam ovc_tbl_t OvcOnehot = ovc_table();
+  end
 
   // Credit and output VC state per output port, for each input VC: the flags of its output VC
   // toward that port (with one VC per class the column v of the [out][vc] arrays).
@@ -225,8 +235,8 @@ module ori_router_input #(
   always_comb begin : output_state_columns
     for (int unsigned v = 0; v < NumVc; v++) begin
       for (int unsigned o = 0; o < NumPorts; o++) begin
-        avail_col[v][o] = |(credit_avail_i[o] & OvcOnehot[v][o]);
-        free_col[v][o]  = |(vc_free_i[o] & OvcOnehot[v][o]);
+        avail_col[v][o] = |(credit_avail_i[o] & ovc_onehot[v][o]);
+        free_col[v][o]  = |(vc_free_i[o] & ovc_onehot[v][o]);
       end
     end
   end
@@ -255,7 +265,7 @@ module ori_router_input #(
     for (int unsigned v = 0; v < NumVc; v++) begin
       ovc_o[v] = '0;
       for (int unsigned o = 0; o < NumPorts; o++) begin
-        ovc_o[v] = ovc_o[v] | (OvcOnehot[v][o] & {NumVc{port_o[v][o]}});
+        ovc_o[v] = ovc_o[v] | (ovc_onehot[v][o] & {NumVc{port_o[v][o]}});
       end
     end
   end
