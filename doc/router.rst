@@ -155,9 +155,9 @@ Topology ``TopoTorus`` (architecture, "Torus with dateline VCs"): ``mesh_x`` by 
 routers, router ``r`` at ``x = r mod mesh_x``, ``y = r div mesh_x`` (from the constant
 coordinate table of ``ori_pkg``, built by counting), with wraparound links in both
 dimensions, so every router has North, East, South and West. The route is a function of the
-router's own coordinates and the destination's only, ``ori_pkg::torus_route(Cfg, own_x, own_y,
-dst_x, dst_y)``; with constant coordinates it is a table of the destination built at
-elaboration (no divide or modulo on signals), as on the mesh.
+router's own coordinates (the position straps ``x``, ``y``) and the destination's (constants
+per destination), ``ori_pkg::torus_route(Cfg, own_x, own_y, dst_x, dst_y)``, evaluated per
+destination as on the mesh (no divide or modulo on signals).
 
 Per dimension with ``k`` routers (``k = mesh_x`` for x, ``mesh_y`` for y), own coordinate ``a``
 and destination coordinate ``b``, both in ``0 .. k-1``:
@@ -207,13 +207,16 @@ the channel dependency graph is acyclic (architecture, "Torus with dateline VCs"
 checks it). Packets of one class from one source to one destination take one path with one
 VC per link, so they stay in order, as on the mesh.
 
-Because the sub-VC depends only on the input sub-VC (a constant of the input VC), the input
-port (a constant of the input unit) and the output port, the output VC of every (input VC,
-output port) pair is a constant of the router: the route's one-hot output port selects it, and
-the credit and free flags of stage 1 are read from that output VC by wiring alone, so stage 1
-keeps the mesh's logic depth. Where coordinates come from strap inputs instead of constants, the
-dateline terms are static comparisons of the straps and the selection stays a static
-multiplexer.
+The sub-VC depends only on the input sub-VC (a constant of the input VC), the input port (a
+constant of the input unit), the output port and the dateline terms, which are comparisons of
+the coordinate straps with constants. So the output VC of every (input VC, output port) pair
+is quasi-static like the straps (``ovc_onehot`` of ``ori_router_input``): it settles after
+reset, and stage 1 selects the credit and free flags of the output VC with it as a static
+multiplexer, off the path from the link; the route's one-hot output port then picks the pair
+as on the mesh. With one VC per class the table is the constant ``v``. Likewise the torus
+route of each destination is ``ori_pkg::torus_route`` of the straps and the destination's
+constant coordinates (sums and compares of the straps with constants, no divide or modulo),
+and the path from ``dst_i`` is the mesh's multiplexer. No timing run of the torus was made.
 
 Elaboration checks (``ori_pkg::cfg_is_legal``): ``vc_per_class`` is 1 or 2; the torus has
 ``vc_per_class = 2``, ``RouteXy`` or ``RouteYx`` and ``mesh_x, mesh_y >= 3`` (with two routers
