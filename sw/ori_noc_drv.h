@@ -580,10 +580,11 @@ typedef struct {
   uint32_t failed; /* LINK_FAILED bit of the port: that sender reports its link failed */
 } ori_noc_link_cnt_t;
 
-/* Link-word layout of a fabric (link specification, "Link words"): one valid bit per VC (3),
- * 3-bit sequence numbers, cumulative credit counts of clog2(vc_depth + 1) bits (the driver
- * reads no NI buffer depth; the link width takes the larger of the two depths, so this holds
- * where the NI depth is at most the VC depth, as on both shipped configurations). */
+/* Link-word layout of a fabric (link specification, "Link words"): one valid bit per physical
+ * VC (3, or 6 on the torus), 3-bit sequence numbers, cumulative credit counts of
+ * clog2(vc_depth + 1) bits (the driver reads no NI buffer depth; the link width takes the
+ * larger of the two depths, so this holds where clog2 of both plus one agree: the NI depth is
+ * at most the VC depth on the mesh and the hub, and on the torus 4 and 6 both give 3 bits). */
 #define ORI_NOC_LINK_SEQ_W 3u
 typedef struct {
   uint32_t num_vc;

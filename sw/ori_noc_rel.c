@@ -240,7 +240,7 @@ static int read_log(ori_noc_t *noc, uint32_t node, uint32_t status, uint32_t fla
     if (rc != ORI_NOC_OK) return rc;
     rec->kind = (uint8_t)(rec->cap_kind_raw & 0x7u);
     rec->port = (uint8_t)((rec->cap_kind_raw >> 4) & 0x7u);
-    rec->vc = (uint8_t)((rec->cap_kind_raw >> 8) & 0x3u);
+    rec->vc = (uint8_t)((rec->cap_kind_raw >> 8) & 0x7u); /* physical VC, [10:8] */
     rec->syndrome = (uint8_t)(rec->cap_info_raw & 0xFFu);
     rec->src = (uint8_t)((rec->cap_info_raw >> 16) & 0x1Fu);
     rec->dst = (uint8_t)((rec->cap_info_raw >> 24) & 0x1Fu);
@@ -704,7 +704,8 @@ int ori_noc_link_status(ori_noc_t *noc, uint32_t router, uint32_t *status)
 int ori_noc_link_layout(const ori_noc_fabric_t *fabric, ori_noc_link_layout_t *layout)
 {
   if (fabric == NULL || layout == NULL || fabric->vc_depth == 0) return ORI_NOC_EINVAL;
-  layout->num_vc = ORI_NOC_NUM_CLASSES;
+  /* Physical VCs: two per class on the torus (dateline VCs), one elsewhere. */
+  layout->num_vc = ORI_NOC_NUM_CLASSES * ((fabric->topo == ORI_NOC_TOPO_TORUS) ? 2u : 1u);
   layout->seq_w = ORI_NOC_LINK_SEQ_W;
   layout->cred_w = clog2(fabric->vc_depth + 1u);
   layout->fwd_data_w = layout->num_vc + layout->seq_w + 1u;
