@@ -33,8 +33,8 @@ offset          name             type  fields
 0x204           ERR_CLEAR        WO    ``[1]`` write 1: zero every error and NI event
                                        counter of this node; ``[0]`` has no effect
 0x208           ERR_CAP_KIND     RO    ``[2:0]`` ``err_type_e`` of the captured event,
-                                       ``[6:4]`` port (0..4 router ports, 5 NI), ``[9:8]``
-                                       VC
+                                       ``[6:4]`` port (0..4 router ports, 5 NI), ``[10:8]``
+                                       physical VC (0..5 with two VCs per class)
 0x20C           ERR_CAP_INFO     RO    ``[7:0]`` syndrome, ``[20:16]`` SrcID, ``[28:24]``
                                        DestID
 0x210           ERR_CAP_NI       RO    ``[9:0]`` the ``ni_evt_t`` bits of the captured NI
@@ -197,7 +197,7 @@ offset         name             type  fields
 =============  ===============  ====  ==================================================
 0x300 + 32*p   INJ_CTRL         RW    ``[0]`` arm, ``[1]`` every (0: the next flit
                                       only, after which arm clears itself), ``[3:2]``
-                                      VC, ``[4]`` site (0: the output link register,
+                                      physical VC (0..3), ``[4]`` site (0: the output link register,
                                       1: before the replay buffer; below); reset 0
 0x304 + 32*p   INJ_HDR_MASK     RW    bits of the header codeword to flip
 0x308 + 32*p   INJ_PL_MASK0     RW    payload codeword bits 31..0 to flip
@@ -406,9 +406,12 @@ Injection registers and fire
   VC is compared with ``vc_q`` (the flit offered to the sender) and the header codeword
   ``{hdr_chk, hdr}`` and the payload codeword ``{pl_chk, payload}`` of the crossbar output are
   XORed with the low bits of the masks before the sender's ``nxt_flit_i``. Both after payload
-  correction, poison and the crossbar. VC 3 matches no flit.
+  correction, poison and the crossbar. VC 3 matches no flit with one VC per class; with two
+  (the torus) INJ_CTRL reaches physical VCs 0 to 3 only, so the requests' VCs 4 and 5 cannot be
+  injected on (a known limitation of the two-bit field).
 * NI flit port (``ori_ni_inject``): site 0 compares the armed VC with the VC entering the link
-  register (the class grant, or the sender's ``enter_valid_o``), site 1 with the class grant;
+  register (the physical VC of the class grant, the class's sub-VC 0, or the sender's
+  ``enter_valid_o``), site 1 with the physical VC of the class grant;
   the encoded codewords are XORed with the masks before the link register (site 0) or before
   the sender's ``nxt_flit_i`` (site 1). ``valid`` and the
   credit wires are never changed, so credit accounting is unaffected; the receiver sees an

@@ -1,5 +1,6 @@
 // ori_ni_flit_port: the single boundary between a network interface's packer and unpacker and
-// the network, one channel per message class on each side (VC = class).
+// the network, one channel per message class on each side (injection on the class's sub-VC 0,
+// ejection from every VC of the class, merged per class a packet at a time).
 // Injection (ori_ni_inject): class queues of two entries (a register stage, no bypass),
 // round-robin among classes with a credit, SECDED encode, link register out_fwd_o; credits
 // from out_bwd_i, usable on arrival.
@@ -8,9 +9,8 @@
 // Cfg.ni_depth entries, credit return register in_bwd_o.
 // Latency: accepted on inj_* in cycle t -> out_fwd_o in t+2; arrival on in_fwd_i in cycle t
 // -> ej_valid_o in t+1. Handshakes: valid/ready per class on both sides.
-// Error events of the ejection port: hdr_err_o and pl_err_o, one cycle each, in the arrival
-// cycle. Error injection (inj_i, inj_fire_o) on the injection link register, after encoding;
-// inj_i defaults to zero (no injection) where an instance leaves it unconnected.
+// Ejection events hdr_err_o, pl_err_o in the arrival cycle. Error injection (inj_i, inj_fire_o)
+// on the injection link register after encoding; inj_i defaults to zero where unconnected.
 // perf_o: per class, a flit on the injection link register (inj) and a flit taken by the
 // unpacker (ej). idle_o: nothing queued, buffered, in the link register or due back as a credit,
 // and nothing offered or arriving, so no register changes at the next edge (NI clock gate).
@@ -78,6 +78,7 @@ module ori_ni_flit_port #(
   logic ej_lnk_busy;
   logic inj_lnk_wake;
   logic ej_lnk_wake;
+  logic ej_bufs_empty;
 
   ori_ni_inject #(
       .Cfg       (Cfg),
@@ -127,7 +128,8 @@ module ori_ni_flit_port #(
       .link_inj_i     (link_inj_i),
       .link_inj_fire_o(link_inj_bwd_fire_o),
       .lnk_busy_o     (ej_lnk_busy),
-      .lnk_wake_o     (ej_lnk_wake)
+      .lnk_wake_o     (ej_lnk_wake),
+      .bufs_empty_o   (ej_bufs_empty)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -135,13 +137,18 @@ module ori_ni_flit_port #(
   // is idle with its buffers empty, no credit in its return register (a nonzero owed count
   // always comes with one) and no flit arriving.
   // ------------------------------------------------------------------------------------------
+  // perf_o.inj per class: the OR of the class's physical VCs of the link register.
+  localparam int unsigned VcPerClass = Cfg.vc_per_class;
+
   always_comb begin : perf_events
-    perf_o     = '0;
-    perf_o.inj = out_fwd_o.valid & {ori_pkg::num_vc(Cfg) {!link_perf_o.replay}};
-    perf_o.ej  = ej_valid_o & ej_ready_i;
+    perf_o = '0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      perf_o.inj[c] = (|out_fwd_o.valid[c*VcPerClass+:VcPerClass]) && !link_perf_o.replay;
+    end
+    perf_o.ej = ej_valid_o & ej_ready_i;
   end
 
-  assign ej_idle = (ej_valid_o == '0) && (in_bwd_o.credit == '0) && (in_fwd_i.valid == '0) &&
+  assign ej_idle = ej_bufs_empty && (in_bwd_o.credit == '0) && (in_fwd_i.valid == '0) &&
       !ej_lnk_busy;
   assign idle_o = inj_idle && ej_idle;
   assign link_wake_o = inj_lnk_wake || ej_lnk_wake;

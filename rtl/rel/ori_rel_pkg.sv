@@ -92,7 +92,7 @@ package ori_rel_pkg;
   typedef struct packed {
     logic [2:0]                   kind;      // err_type_e, or CapKindNi
     logic [LogPortW-1:0]          port;      // log port
-    logic [1:0]                   vc;
+    logic [ori_pkg::MaxVcW-1:0]   vc;        // physical VC
     logic [ori_pkg::MaxSyndW-1:0] syndrome;
     logic [ori_pkg::MaxNodeW-1:0] src;
     logic [ori_pkg::MaxNodeW-1:0] dst;

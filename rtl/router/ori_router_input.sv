@@ -9,12 +9,12 @@
 // raised from the raw link valid; the allocators use a grant only with front_ok_o, which
 // includes the header check, so a flit whose header was corrected competes from the buffer.
 // Stage-1 register: the used switch grant's flit and VC. Stage 2: ori_router_pl_check.
-// Credits: one credit per flit that leaves or is discarded, registered on in_bwd_o
-// (ori_credit_return); a second credit of a VC in the same cycle is owed and sent later.
+// Credits: one per flit that leaves or is discarded, registered on in_bwd_o (ori_credit_return).
 // Header-side events: the link checker's first; a route event waits for a cycle without one.
-// Hooks: stall_o (credit stall per output port) and busy_o (state that needs the clock), both
-// combinational from registers and the existing request terms, for the counter node and the
-// clock gate of ori_router.
+// Hooks: stall_o (credit stall per output port), busy_o (state that needs the clock), from
+// registers and the request terms, for the counter node and the clock gate.
+// Output VC (router document, "Torus route computation"): per input VC and output port a
+// function of the coordinate straps (ovc_onehot); stage 1 selects its flags with it.
 // Link layer (Cfg.link_retry, link document): ori_link_receiver checks the control word,
 // sequence and payload beside route computation; its late acceptance gates the arrival state
 // machine, hence the buffer write and front_ok; it returns cumulative credits on in_bwd_o.
@@ -50,6 +50,7 @@ module ori_router_input #(
     output logic [NumVc-1:0] sa_req_o,
     output logic [NumVc-1:0] sa_nonspec_o,
     output logic [NumVc-1:0][NumPorts-1:0] port_o,
+    output logic [NumVc-1:0][NumVc-1:0] ovc_o,  // one-hot output VC of port_o
     output logic [NumVc-1:0] front_ok_o,
     output logic [NumVc-1:0] front_tail_o,
     // Output VC state, per output port and VC
@@ -82,6 +83,7 @@ module ori_router_input #(
   `ORI_ASSERT_INIT(CfgLegal, ori_pkg::cfg_is_legal(Cfg))
   `ORI_ASSERT_INIT(LinkBwdTypeWidth, $bits(link_bwd_t) == ori_pkg::link_bwd_w(Cfg))
   `ORI_ASSERT_INIT(EvtVcFits, NumVc <= (1 << EvtVcW))
+  `ORI_ASSERT_INIT(VcPerClassLegal, NumVc == ori_pkg::NumClasses * Cfg.vc_per_class)
 
   // Departure state of one VC.
   typedef enum logic [1:0] {
@@ -206,20 +208,37 @@ module ori_router_input #(
   // ------------------------------------------------------------------------------------------
   // Allocation requests
   // ------------------------------------------------------------------------------------------
-  dep_state_e [NumVc-1:0]               dep_state_q;
-  dep_state_e [NumVc-1:0]               dep_state_d;
-  logic       [NumVc-1:0][NumPorts-1:0] lock_port_q;
-  logic       [NumVc-1:0][NumPorts-1:0] lock_port_d;
+  dep_state_e [NumVc-1:0]                          dep_state_q;
+  dep_state_e [NumVc-1:0]                          dep_state_d;
+  logic       [NumVc-1:0][NumPorts-1:0]            lock_port_q;
+  logic       [NumVc-1:0][NumPorts-1:0]            lock_port_d;
 
-  // Credit and output VC state per output port, for each VC (column of the [out][vc] arrays).
-  logic       [NumVc-1:0][NumPorts-1:0] avail_col;
-  logic       [NumVc-1:0][NumPorts-1:0] free_col;
+  // Output VC of input VC v toward output port o, one-hot: the class is kept, the sub-VC is the
+  // route's VC step (ori_pkg::out_vc). It depends on the coordinate straps only (the dateline
+  // terms), so it is quasi-static and off the path from the link: stage 1 selects a credit or
+  // free flag with it as a static multiplexer. With one VC per class it is the constant v.
+  logic       [NumVc-1:0][NumPorts-1:0][NumVc-1:0] ovc_onehot;
+
+  always_comb begin : output_vc_table
+    ovc_onehot = '0;
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      for (int unsigned o = 0; o < NumPorts; o++) begin
+        ovc_onehot[v][o][
+            ori_pkg::out_vc(Cfg, 32'(my_x_i), 32'(my_y_i), InPort, v, ori_pkg::port_e'(o))] = 1'b1;
+      end
+    end
+  end
+
+  // Credit and output VC state per output port, for each input VC: the flags of its output VC
+  // toward that port (with one VC per class the column v of the [out][vc] arrays).
+  logic [NumVc-1:0][NumPorts-1:0] avail_col;
+  logic [NumVc-1:0][NumPorts-1:0] free_col;
 
   always_comb begin : output_state_columns
     for (int unsigned v = 0; v < NumVc; v++) begin
       for (int unsigned o = 0; o < NumPorts; o++) begin
-        avail_col[v][o] = credit_avail_i[o][v];
-        free_col[v][o]  = vc_free_i[o][v];
+        avail_col[v][o] = |(credit_avail_i[o] & ovc_onehot[v][o]);
+        free_col[v][o]  = |(vc_free_i[o] & ovc_onehot[v][o]);
       end
     end
   end
@@ -239,6 +258,17 @@ module ori_router_input #(
                         (head_ok && |(front_port[v] & avail_col[v] & free_col[v]));
       sa_nonspec_o[v] = active;
       port_o[v] = active ? lock_port_q[v] : front_port[v];
+    end
+  end
+
+  // Output VC of the requested port. The allocators read it only where the class has more
+  // than one VC; with one VC per class it is input VC v whenever port_o[v] is set.
+  always_comb begin : output_vc
+    for (int unsigned v = 0; v < NumVc; v++) begin
+      ovc_o[v] = '0;
+      for (int unsigned o = 0; o < NumPorts; o++) begin
+        ovc_o[v] = ovc_o[v] | (ovc_onehot[v][o] & {NumVc{port_o[v][o]}});
+      end
     end
   end
 

@@ -1,9 +1,9 @@
 // ori_router_route: route computation of one router input port for one destination.
-// Dimension order (XY, YX): per destination the output port from the destination's mesh
-// coordinates (constants of the configuration, ori_pkg::coord_x/coord_y) against the router's
-// own (my_x_i, my_y_i: position straps); the straps are quasi-static, so the per-destination
-// compares settle once after reset and the path from dst_i is one multiplexer of their
-// results, with no arithmetic on signals. Up-down: the entry table[dst][phase] of the route
+// Dimension order (XY, YX; on the torus minimal per dimension, ori_pkg::torus_route): per
+// destination the output port from the destination's coordinates (constants of the
+// configuration, ori_pkg::coord_x/coord_y) against the router's own (my_x_i, my_y_i: position
+// straps); the straps are quasi-static, so the per-destination compares settle once after
+// reset and the path from dst_i is one multiplexer of their results. Up-down: the entry table[dst][phase] of the route
 // table, with the phase of the input port (phase_i, a strap) selecting the table row beside
 // the destination path, and the entry's even parity checked.
 // err_o flags a route error: parity error or invalid entry, destination beyond the router
@@ -94,7 +94,11 @@ module ori_router_route #(
         dst_x = CoordW'(ori_pkg::coord_x(Cfg, d));
         dst_y = CoordW'(ori_pkg::coord_y(Cfg, d));
         out   = NumPorts'(1) << ori_pkg::PortLocal;
-        if (Cfg.routing == ori_pkg::RouteYx) begin
+        if (Cfg.topo == ori_pkg::TopoTorus) begin
+          // Compares and sums of the straps with constants of the destination, no divide.
+          out = NumPorts'(1) <<
+              ori_pkg::torus_route(Cfg, 32'(my_x_i), 32'(my_y_i), 32'(dst_x), 32'(dst_y));
+        end else if (Cfg.routing == ori_pkg::RouteYx) begin
           if (dst_y > my_y_i) out = NumPorts'(1) << ori_pkg::PortNorth;
           else if (dst_y < my_y_i) out = NumPorts'(1) << ori_pkg::PortSouth;
           else if (dst_x > my_x_i) out = NumPorts'(1) << ori_pkg::PortEast;
