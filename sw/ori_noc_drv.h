@@ -609,8 +609,8 @@ typedef struct {
   uint32_t num_vc;
   uint32_t seq_w;
   uint32_t cred_w;     /* bits of one cumulative credit count */
-  uint32_t fwd_data_w; /* forward control word {gen, seq, valid} */
-  uint32_t fwd_w;      /* forward control codeword, check bits included (12 on both) */
+  uint32_t fwd_data_w; /* forward control word {pre_pl, pre_hdr, gen, seq, valid} */
+  uint32_t fwd_w;      /* forward control codeword, check bits included (14 on both) */
   uint32_t bwd_data_w; /* backward word {gen, nack, seq, cum[vc]} */
   uint32_t bwd_w;      /* backward codeword, check bits included (20 on both) */
 } ori_noc_link_layout_t;
@@ -627,7 +627,9 @@ typedef enum {
                                  before it; with nack set it also names the replay start) */
   ORI_NOC_LINK_BWD_NACK = 6,  /* backward: NACK bit */
   ORI_NOC_LINK_BWD_GEN = 7,   /* backward: replay generation */
-  ORI_NOC_LINK_BWD_CHK = 8    /* backward: check bits */
+  ORI_NOC_LINK_BWD_CHK = 8,   /* backward: check bits */
+  ORI_NOC_LINK_FWD_PRE_HDR = 9, /* forward: header mark of an error that entered the link */
+  ORI_NOC_LINK_FWD_PRE_PL = 10  /* forward: payload mark of an error that entered the link */
 } ori_noc_link_field_e;
 
 /* Mask bits of field `field` (VC `vc` for VALID and CREDIT, else 0): bit i of `bits` is bit i

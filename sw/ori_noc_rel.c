@@ -709,7 +709,8 @@ int ori_noc_link_layout(const ori_noc_fabric_t *fabric, ori_noc_link_layout_t *l
   layout->num_vc = ORI_NOC_NUM_CLASSES * ((fabric->topo == ORI_NOC_TOPO_TORUS) ? 2u : 1u);
   layout->seq_w = ORI_NOC_LINK_SEQ_W;
   layout->cred_w = clog2(fabric->vc_depth + 1u);
-  layout->fwd_data_w = layout->num_vc + layout->seq_w + 1u;
+  /* {pre_pl, pre_hdr, gen, seq, valid}: link specification, "Link words". */
+  layout->fwd_data_w = layout->num_vc + layout->seq_w + 3u;
   layout->fwd_w = layout->fwd_data_w + secded_chk_w(layout->fwd_data_w);
   layout->bwd_data_w = layout->num_vc * layout->cred_w + layout->seq_w + 2u;
   layout->bwd_w = layout->bwd_data_w + secded_chk_w(layout->bwd_data_w);
@@ -736,6 +737,8 @@ int ori_noc_link_field_mask(const ori_noc_fabric_t *fabric, uint32_t field, uint
     case ORI_NOC_LINK_FWD_SEQ: lsb = l.num_vc; width = l.seq_w; break;
     case ORI_NOC_LINK_FWD_GEN: lsb = l.num_vc + l.seq_w; width = 1; break;
     case ORI_NOC_LINK_FWD_CHK: lsb = l.fwd_data_w; width = l.fwd_w - l.fwd_data_w; break;
+    case ORI_NOC_LINK_FWD_PRE_HDR: lsb = l.num_vc + l.seq_w + 1u; width = 1; break;
+    case ORI_NOC_LINK_FWD_PRE_PL: lsb = l.num_vc + l.seq_w + 2u; width = 1; break;
     case ORI_NOC_LINK_BWD_CREDIT: lsb = vc * l.cred_w; width = l.cred_w; break;
     case ORI_NOC_LINK_BWD_ACK: lsb = l.num_vc * l.cred_w; width = l.seq_w; break;
     case ORI_NOC_LINK_BWD_NACK: lsb = l.num_vc * l.cred_w + l.seq_w; width = 1; break;

@@ -572,11 +572,11 @@ static void test_link_layout(void)
   start(0);
   CHECK_EQ(ori_noc_link_layout(&g_noc.fabric, &l), ORI_NOC_OK, "layout edge");
   CHECK_EQ(l.cred_w, 3, "edge: credit count 3 bits (depth 6)");
-  CHECK_EQ(l.fwd_data_w, 7, "edge: forward data 7 bits");
-  CHECK_EQ(l.fwd_w, 12, "edge: forward codeword 12 bits");
+  CHECK_EQ(l.fwd_data_w, 9, "edge: forward data 9 bits");
+  CHECK_EQ(l.fwd_w, 14, "edge: forward codeword 14 bits");
   CHECK_EQ(l.bwd_data_w, 14, "edge: backward data 14 bits");
   CHECK_EQ(l.bwd_w, 20, "edge: backward codeword 20 bits");
-  /* Forward codeword [2:0] valid, [5:3] seq, [6] gen, [11:7] check. */
+  /* Forward codeword [2:0] valid, [5:3] seq, [6] gen, [7] pre_hdr, [8] pre_pl, [13:9] check. */
   CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_FWD_VALID, 2, 1, &m), ORI_NOC_OK,
            "valid VC 2");
   CHECK_EQ(m, 0x004u, "valid VC 2 is bit 2");
@@ -588,7 +588,13 @@ static void test_link_layout(void)
   CHECK_EQ(m, 0x040u, "forward gen is bit 6");
   CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_FWD_CHK, 0, 0x1F, &m), ORI_NOC_OK,
            "forward check bits");
-  CHECK_EQ(m, 0xF80u, "forward check bits 11:7");
+  CHECK_EQ(m, 0x3E00u, "forward check bits 13:9");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_FWD_PRE_HDR, 0, 1, &m),
+           ORI_NOC_OK, "header mark");
+  CHECK_EQ(m, 0x080u, "header mark is bit 7");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_FWD_PRE_PL, 0, 1, &m),
+           ORI_NOC_OK, "payload mark");
+  CHECK_EQ(m, 0x100u, "payload mark is bit 8");
   /* Backward codeword [8:0] cum (3 per VC), [11:9] seq, [12] nack, [13] gen, [19:14] check. */
   CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_BWD_CREDIT, 1, 0x1, &m),
            ORI_NOC_OK, "credit VC 1 bit 0");
@@ -611,11 +617,11 @@ static void test_link_layout(void)
            ORI_NOC_EINVAL, "valid VC 3");
   CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, ORI_NOC_LINK_BWD_NACK, 1, 1, &m),
            ORI_NOC_EINVAL, "nack with a VC");
-  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, 9, 0, 1, &m), ORI_NOC_EINVAL, "field 9");
+  CHECK_EQ(ori_noc_link_field_mask(&g_noc.fabric, 11, 0, 1, &m), ORI_NOC_EINVAL, "field 11");
   start(1);
   CHECK_EQ(ori_noc_link_layout(&g_noc.fabric, &l), ORI_NOC_OK, "layout hub");
   CHECK_EQ(l.cred_w, 3, "hub: credit count 3 bits (depth 4)");
-  CHECK_EQ(l.fwd_w, 12, "hub: forward codeword 12 bits");
+  CHECK_EQ(l.fwd_w, 14, "hub: forward codeword 14 bits");
   CHECK_EQ(l.bwd_w, 20, "hub: backward codeword 20 bits");
 }
 
