@@ -41,5 +41,28 @@ package ori_model_dpi_pkg;
     input int src,
     input int dst
   );
+  // Torus dateline step: sub-VC of the output VC of a head at router on in_port with input
+  // sub-VC s_in for dst (0 off the torus; -1 route error).
+  import "DPI-C" function int ori_model_out_subvc(
+    input int cfg,
+    input int router,
+    input int in_port,
+    input int s_in,
+    input int dst
+  );
+  // Sub-VC a packet from src to dst is ejected on; -1 without a path.
+  import "DPI-C" function int ori_model_eject_subvc(
+    input int cfg,
+    input int src,
+    input int dst
+  );
+  // Datelines crossed from src to dst: bit 0 x, bit 1 y; -1 without a path.
+  import "DPI-C" function int ori_model_dateline_dims(
+    input int cfg,
+    input int src,
+    input int dst
+  );
+  // Sub-VCs per class: 2 on the torus, 1 otherwise.
+  import "DPI-C" function int ori_model_subvcs(input int cfg);
 
 endpackage

@@ -33,6 +33,10 @@ const std::vector<Config>& configs() {
       {2, "sensor hub, ring of 4 bridged to a 2x2 mesh, up-down", Topo::kHybrid,
        Routing::kUpdown, 2, 2, 4, endpoints(8, {1, 2, 3, 5, 6, 7})},
       {3, "test ring of 6, up-down", Topo::kRing, Routing::kUpdown, 0, 0, 6, all_endpoints(6)},
+      // Edge-compute torus (architecture, "Torus with dateline VCs"): 4x4 with wraparound
+      // links, two sub-VCs per class; 5 is the same torus with YX order.
+      {4, "edge-compute torus, 4x4, XY", Topo::kTorus, Routing::kXy, 4, 4, 0, all_endpoints(16)},
+      {5, "torus, 4x4, YX", Topo::kTorus, Routing::kYx, 4, 4, 0, all_endpoints(16)},
   };
   return list;
 }
@@ -70,28 +74,44 @@ int route_step(const Config& cfg, const Tables* tables, int router, int in_port,
   return out;
 }
 
-// Walk from src (injected at Local, up phase) toward dst. Returns the routers on the path, or
-// -1; the router-to-router channels used (router * kNumPorts + out port) go to channels.
-int walk(const Config& cfg, const Tables* tables, int src, int dst, std::vector<int>* channels) {
+// Walk from src (injected at Local on sub-VC 0, up phase) toward dst. Returns the routers on
+// the path, or -1; the router-to-router channels used ((router * kNumPorts + out port) * 2 +
+// sub-VC) go to channels, the ejection sub-VC to eject_subvc.
+int walk(const Config& cfg, const Tables* tables, int src, int dst, std::vector<int>* channels,
+         int* eject_subvc) {
   if (!valid_router(cfg, src) || !valid_router(cfg, dst)) return -1;
+  if (eject_subvc != nullptr) *eject_subvc = 0;
   if (src == dst) return 1;
   const int n = num_routers(cfg);
   int router = src;
   int in_port = kPortLocal;
+  int subvc = 0;
   int count = 1;
   bool first = true;
   while (count <= n) {
     int out = route_step(cfg, tables, router, in_port, dst, !first);
     first = false;
     if (out < 0) return -1;
-    if (out == kPortLocal) return (router == dst) ? count : -1;
-    if (channels != nullptr) channels->push_back(router * kNumPorts + out);
+    subvc = out_subvc(cfg, router, in_port, subvc, out);
+    if (subvc < 0) return -1;
+    if (out == kPortLocal) {
+      if (eject_subvc != nullptr) *eject_subvc = subvc;
+      return (router == dst) ? count : -1;
+    }
+    if (channels != nullptr) channels->push_back((router * kNumPorts + out) * 2 + subvc);
     int next = neighbor(cfg, router, out);
     in_port = neighbor_port(cfg, router, out);
     router = next;
     ++count;
   }
   return -1;  // longer than the router count: the tables loop
+}
+
+// Torus step in one dimension of k routers from a to b: +1 positive, -1 negative, 0 done.
+int torus_dir(int k, int a, int b) {
+  const int dp = (b >= a) ? b - a : b - a + k;
+  if (dp == 0) return 0;
+  return (2 * dp <= k) ? 1 : -1;
 }
 
 std::string pair_text(int src, int dst) {
@@ -114,6 +134,7 @@ const Config* config_by_index(int index) {
 int num_routers(const Config& cfg) {
   switch (cfg.topo) {
     case Topo::kMesh:
+    case Topo::kTorus:
       return cfg.mesh_x * cfg.mesh_y;
     case Topo::kRing:
       return cfg.ring_size;
@@ -127,7 +148,7 @@ int mesh_base(const Config& cfg) { return cfg.topo == Topo::kHybrid ? cfg.ring_s
 
 bool is_mesh_router(const Config& cfg, int router) {
   if (!valid_router(cfg, router)) return false;
-  if (cfg.topo == Topo::kMesh) return true;
+  if (cfg.topo == Topo::kMesh || cfg.topo == Topo::kTorus) return true;
   if (cfg.topo == Topo::kHybrid) return router >= cfg.ring_size;
   return false;
 }
@@ -152,6 +173,21 @@ int neighbor(const Config& cfg, int router, int port) {
     const int x = coord_x(cfg, router);
     const int y = coord_y(cfg, router);
     const int base = mesh_base(cfg);
+    if (cfg.topo == Topo::kTorus) {
+      // Wraparound links in both dimensions (network specification).
+      switch (port) {
+        case kPortNorth:
+          return ((y + 1) % cfg.mesh_y) * cfg.mesh_x + x;
+        case kPortSouth:
+          return ((y + cfg.mesh_y - 1) % cfg.mesh_y) * cfg.mesh_x + x;
+        case kPortEast:
+          return y * cfg.mesh_x + (x + 1) % cfg.mesh_x;
+        case kPortWest:
+          return y * cfg.mesh_x + (x + cfg.mesh_x - 1) % cfg.mesh_x;
+        default:
+          return -1;
+      }
+    }
     switch (port) {
       case kPortNorth:
         return (y + 1 < cfg.mesh_y) ? base + (y + 1) * cfg.mesh_x + x : -1;
@@ -209,8 +245,12 @@ bool port_present(const Config& cfg, int router, int port) {
 
 int dor_port(const Config& cfg, int router, int dst) {
   if (!is_mesh_router(cfg, router) || !is_mesh_router(cfg, dst)) return -1;
-  const int dx = coord_x(cfg, dst) - coord_x(cfg, router);
-  const int dy = coord_y(cfg, dst) - coord_y(cfg, router);
+  int dx = coord_x(cfg, dst) - coord_x(cfg, router);
+  int dy = coord_y(cfg, dst) - coord_y(cfg, router);
+  if (cfg.topo == Topo::kTorus) {
+    dx = torus_dir(cfg.mesh_x, coord_x(cfg, router), coord_x(cfg, dst));
+    dy = torus_dir(cfg.mesh_y, coord_y(cfg, router), coord_y(cfg, dst));
+  }
   const int port_x = dx > 0 ? kPortEast : (dx < 0 ? kPortWest : -1);
   const int port_y = dy > 0 ? kPortNorth : (dy < 0 ? kPortSouth : -1);
   if (cfg.routing == Routing::kXy) {
@@ -223,6 +263,42 @@ int dor_port(const Config& cfg, int router, int dst) {
     return -1;
   }
   return kPortLocal;
+}
+
+int subvcs(const Config& cfg) { return cfg.topo == Topo::kTorus ? 2 : 1; }
+
+bool is_dateline(const Config& cfg, int router, int port) {
+  if (cfg.topo != Topo::kTorus || !valid_router(cfg, router)) return false;
+  const int x = coord_x(cfg, router);
+  const int y = coord_y(cfg, router);
+  switch (port) {
+    case kPortEast:
+      return x == cfg.mesh_x - 1;
+    case kPortWest:
+      return x == 0;
+    case kPortNorth:
+      return y == cfg.mesh_y - 1;
+    case kPortSouth:
+      return y == 0;
+    default:
+      return false;
+  }
+}
+
+int out_subvc(const Config& cfg, int router, int in_port, int s_in, int out_port) {
+  if (!valid_router(cfg, router) || in_port < 0 || in_port >= kNumPorts || out_port < 0 ||
+      out_port >= kNumPorts || s_in < 0 || s_in >= subvcs(cfg)) {
+    return -1;
+  }
+  if (cfg.topo != Topo::kTorus || !cfg.dateline) return 0;
+  if (out_port == kPortLocal) return s_in;
+  const int line = is_dateline(cfg, router, out_port) ? 1 : 0;
+  // Continuing the input's dimension and direction: the input faces the opposite side.
+  const bool straight = (in_port == kPortWest && out_port == kPortEast) ||
+                        (in_port == kPortEast && out_port == kPortWest) ||
+                        (in_port == kPortSouth && out_port == kPortNorth) ||
+                        (in_port == kPortNorth && out_port == kPortSouth);
+  return straight ? (s_in | line) : line;
 }
 
 std::vector<int> bfs_levels(const Config& cfg) {
@@ -330,7 +406,19 @@ int route(const Config& cfg, const Tables* tables, int router, int in_port, int 
 }
 
 int path_len(const Config& cfg, const Tables* tables, int src, int dst) {
-  return walk(cfg, tables, src, dst, nullptr);
+  return walk(cfg, tables, src, dst, nullptr, nullptr);
+}
+
+bool path_hops(const Config& cfg, const Tables* tables, int src, int dst, std::vector<Hop>* hops,
+               int* eject_subvc) {
+  std::vector<int> channels;
+  const int len = walk(cfg, tables, src, dst, &channels, eject_subvc);
+  if (len < 0) return false;
+  if (hops != nullptr) {
+    hops->clear();
+    for (int ch : channels) hops->push_back(Hop{ch / 2 / kNumPorts, (ch / 2) % kNumPorts, ch % 2});
+  }
+  return true;
 }
 
 int latency_budget(const Config& cfg, const Tables* tables, int src, int dst) {
@@ -378,14 +466,14 @@ CheckResult check_tables(const Config& cfg, const Tables* tables) {
   }
   // Walk every endpoint to every other router. Endpoint destinations must be reached; every
   // walk's consecutive channels are edges of the channel dependency graph.
-  const int num_ch = n * kNumPorts;
+  const int num_ch = n * kNumPorts * 2;
   std::vector<std::vector<int>> deps(static_cast<std::size_t>(num_ch));
   for (int s = 0; s < n; ++s) {
     if (!has_endpoint(cfg, s)) continue;
     for (int d = 0; d < n; ++d) {
       if (d == s) continue;
       std::vector<int> channels;
-      const int len = walk(cfg, tables, s, d, &channels);
+      const int len = walk(cfg, tables, s, d, &channels, nullptr);
       if (len < 0 && has_endpoint(cfg, d)) {
         fail("endpoint pair " + pair_text(s, d) + " not reached");
       }

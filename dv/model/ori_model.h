@@ -2,8 +2,10 @@
 //
 // Written from the specification (architecture, network and router documents), never from
 // the RTL. It describes the configurations itself, derives the topology (neighbours and facing
-// ports), computes dimension-order routes and the up-down tables with their input-port phase
-// labels, checks tables for legality and gives path lengths and the latency budget.
+// ports), computes dimension-order routes (mesh and torus, with the torus's dateline sub-VC
+// step) and the up-down tables with their input-port phase labels, checks the channel
+// dependency graph of every configuration over (link, physical VC) and gives path lengths and
+// the latency budget.
 //
 // Port numbering is the RTL's: Local 0, North 1 (+y), East 2 (+x), South 3, West 4.
 #ifndef ORI_MODEL_H
@@ -29,10 +31,10 @@ enum Phase : int {
   kPhaseDown = 1
 };
 
-enum class Topo { kMesh, kRing, kHybrid };
+enum class Topo { kMesh, kRing, kHybrid, kTorus };
 enum class Routing { kXy, kYx, kUpdown };
 
-// Configuration description, index 0..3 of doc/model.rst.
+// Configuration description, index 0..5 of doc/model.rst.
 struct Config {
   int index;
   const char* name;
@@ -42,9 +44,15 @@ struct Config {
   int mesh_y;     // mesh rows (mesh, hybrid)
   int ring_size;  // ring routers (ring, hybrid)
   std::vector<bool> has_ep;  // endpoint present, per router
+  // Torus only: the dateline sub-VC step (router specification, "Torus route computation").
+  // false only in the self test's torus without datelines, whose dependency graph is cyclic.
+  bool dateline = true;
 };
 
-constexpr int kNumConfigs = 4;
+constexpr int kNumConfigs = 6;
+// Torus configurations of the model: 4 the edge-compute torus (4x4, XY), 5 the same with YX.
+constexpr int kCfgTorusXy = 4;
+constexpr int kCfgTorusYx = 5;
 
 // nullptr when the index is out of range.
 const Config* config_by_index(int index);
@@ -68,7 +76,21 @@ bool has_endpoint(const Config& cfg, int router);
 // ---------------------------------------------------------------------------------------------
 // Dimension-order routing (mesh): output port toward dst, Local when dst == router.
 // ---------------------------------------------------------------------------------------------
+// On the torus: minimal per dimension, ties to the positive direction (router specification,
+// "Torus route computation").
 int dor_port(const Config& cfg, int router, int dst);
+
+// Sub-VC (0 or 1) of the output VC of a head flit on in_port with input sub-VC s_in routed to
+// out_port (router specification, "Torus route computation"): Local keeps s_in; continuing the
+// input's dimension and direction gives s_in OR dateline(out); injection or a turn gives
+// dateline(out). Always 0 off the torus and on a torus without datelines; -1 for arguments out
+// of range.
+int out_subvc(const Config& cfg, int router, int in_port, int s_in, int out_port);
+// Dateline output port: East at x == mesh_x-1, West at x == 0, North at y == mesh_y-1, South
+// at y == 0 (torus only).
+bool is_dateline(const Config& cfg, int router, int port);
+// Sub-VCs per class: 2 on the torus, 1 otherwise.
+int subvcs(const Config& cfg);
 
 // ---------------------------------------------------------------------------------------------
 // Up-down tables
@@ -110,6 +132,18 @@ Tables build_updown_tables(const Config& cfg);
 // ---------------------------------------------------------------------------------------------
 int route(const Config& cfg, const Tables* tables, int router, int in_port, int dst);
 
+// One hop of a walk: router, output port and sub-VC of the channel used.
+struct Hop {
+  int router;
+  int port;
+  int subvc;
+};
+// The router-to-router hops of the path from src (injected at Local on sub-VC 0) to dst; false
+// when the walk meets a route error or does not arrive within the router count. eject_subvc
+// (may be null) is the sub-VC the packet is ejected on.
+bool path_hops(const Config& cfg, const Tables* tables, int src, int dst, std::vector<Hop>* hops,
+               int* eject_subvc);
+
 // Routers on the path from src to dst, both included (1 when src == dst); -1 when the walk
 // meets a route error or does not arrive within the router count.
 int path_len(const Config& cfg, const Tables* tables, int src, int dst);
@@ -119,7 +153,10 @@ int latency_budget(const Config& cfg, const Tables* tables, int src, int dst);
 // ---------------------------------------------------------------------------------------------
 // Legality check (doc/model.rst): phase labels as the link orientation, no down-to-up turn,
 // every endpoint reaches every other endpoint by following the tables, acyclic channel
-// dependency graph. For dimension order the last two parts are checked on dor_port.
+// dependency graph. For dimension order the last two parts are checked on dor_port. The
+// channels of the graph are (link, sub-VC): every route with its VC step, so on the torus the
+// dateline sub-VCs; one class is checked, since classes never share a VC and every class
+// routes alike.
 // ---------------------------------------------------------------------------------------------
 struct CheckResult {
   bool ok = true;

@@ -2,6 +2,8 @@
 // Compile together with ori_model.cpp, for example as sources on the verilator command line.
 // Every function returns -1 for an argument out of range (configuration index, router, port,
 // destination or phase).
+#include <vector>
+
 #include "ori_model.h"
 
 namespace {
@@ -73,6 +75,46 @@ int ori_model_latency_budget(int cfg, int src, int dst) {
   const ori::Model* m = model_of(cfg);
   if (m == nullptr) return -1;
   return ori::latency_budget(*m->cfg, m->tables_or_null(), src, dst);
+}
+
+// Sub-VC (0 or 1) of the output VC of a head flit at router on in_port with input sub-VC s_in
+// for dst (the torus's dateline step; 0 off the torus); -1 for a route error.
+int ori_model_out_subvc(int cfg, int router, int in_port, int s_in, int dst) {
+  const ori::Model* m = model_of(cfg);
+  if (m == nullptr) return -1;
+  const int out = ori::route(*m->cfg, m->tables_or_null(), router, in_port, dst);
+  if (out < 0) return -1;
+  return ori::out_subvc(*m->cfg, router, in_port, s_in, out);
+}
+
+// Sub-VC a packet from src to dst is ejected on; -1 without a path.
+int ori_model_eject_subvc(int cfg, int src, int dst) {
+  const ori::Model* m = model_of(cfg);
+  if (m == nullptr) return -1;
+  int s = 0;
+  if (!ori::path_hops(*m->cfg, m->tables_or_null(), src, dst, nullptr, &s)) return -1;
+  return s;
+}
+
+// Datelines the path from src to dst crosses: bit 0 the x dimension's (an East or West hop on
+// a dateline port), bit 1 the y dimension's; 0 off the torus, -1 without a path.
+int ori_model_dateline_dims(int cfg, int src, int dst) {
+  const ori::Model* m = model_of(cfg);
+  if (m == nullptr) return -1;
+  std::vector<ori::Hop> hops;
+  if (!ori::path_hops(*m->cfg, m->tables_or_null(), src, dst, &hops, nullptr)) return -1;
+  int dims = 0;
+  for (const ori::Hop& h : hops) {
+    if (!ori::is_dateline(*m->cfg, h.router, h.port)) continue;
+    dims |= (h.port == ori::kPortEast || h.port == ori::kPortWest) ? 1 : 2;
+  }
+  return dims;
+}
+
+// Sub-VCs per class: 2 on the torus, 1 otherwise.
+int ori_model_subvcs(int cfg) {
+  const ori::Model* m = model_of(cfg);
+  return m == nullptr ? -1 : ori::subvcs(*m->cfg);
 }
 
 }  // extern "C"

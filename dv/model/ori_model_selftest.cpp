@@ -64,7 +64,7 @@ void test_sizes() {
   expect_eq("routers edge YX", ori_model_num_routers(kEdgeYx), 16);
   expect_eq("routers hub", ori_model_num_routers(kHub), 8);
   expect_eq("routers ring6", ori_model_num_routers(kRing6), 6);
-  expect_eq("routers cfg 4 out of range", ori_model_num_routers(4), -1);
+  expect_eq("routers cfg 6 out of range", ori_model_num_routers(6), -1);
   expect_eq("routers cfg -1 out of range", ori_model_num_routers(-1), -1);
 }
 

@@ -8,8 +8,8 @@
 // Indices 4 and 5 have it on (link document): 4 is the shipped edge XY fabric, 5 the sensor
 // hub with it, a bench configuration only; the link layer changes no route and no zero-load
 // latency, so model_index gives the reference model the index of the same fabric (0, 2).
-// Indices 6 and 7: the edge-compute torus with and without the link layer, for smoke runs
-// (the reference model stands in with the mesh, model_index).
+// Indices 6 and 7: the edge-compute torus with and without the link layer; the reference model
+// runs on its torus configuration 4 (model_index).
 package ori_net_cfg_pkg;
 
   import ori_pkg::*;
@@ -87,10 +87,9 @@ package ori_net_cfg_pkg;
     unique case (index)
       4:       return 0;
       5:       return 2;
-      // The reference model has no torus yet: the mesh of the same routers stands in (its
-      // paths are at least as long as the torus's), for smoke runs of the torus only.
-      6:       return 0;
-      7:       return 0;
+      // The edge-compute torus (4x4, XY) of the reference model.
+      6:       return 4;
+      7:       return 4;
       default: return index;
     endcase
   endfunction

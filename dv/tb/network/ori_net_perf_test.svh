@@ -12,7 +12,7 @@
 // accepted throughput = flits ejected in the window per node and cycle. Zero-load reference:
 // the same metric at rate 0.01. A point whose measured packets are not delivered within the
 // drain limit is saturated; its network is reset before the next point.
-// Sweep 0.05 to 0.6 in steps of 0.05, stopped two points past three times the zero-load
+// Sweep 0.05 to 1.0 in steps of 0.05, stopped two points past three times the zero-load
 // latency, then bisection between the last point below and the first above; the saturation
 // throughput is the accepted throughput of the highest rate whose latency stays at or below
 // three times zero-load.
@@ -21,6 +21,12 @@
 // at 0.01 included, with errors; the figures are then printed as RESULT lines of their own
 // (prefix link_err_), reported against the error-free targets without failing the test on
 // them, since the requirements give no target under errors.
+// On the torus (architecture, "Torus with dateline VCs") every RESULT line has the prefix
+// torus_, and the farthest pair's head latency (the longest minimal path of the reference
+// model) is a RESULT line with the target of 2 per router plus 4 over that path; the target
+// of accepted load before three times zero-load of at least 1.5 times the mesh's compares two
+// runs and is checked by make test on the RESULT lines of network_perf_edge and
+// network_perf_torus (dv/tests/perf_ratio_check.sh).
 class ori_net_perf_test;
 
   localparam int unsigned PktLen = 4;
@@ -51,7 +57,7 @@ class ori_net_perf_test;
       int unsigned per;
       if ($value$plusargs("NET_INJ_PER=%d", per)) with_errors = (per != 0);
     end
-    prefix = with_errors ? "link_err_" : "";
+    prefix = {env.cfg.topo == ori_pkg::TopoTorus ? "torus_" : "", with_errors ? "link_err_" : ""};
   endfunction
 
   protected function void fail(string msg);
@@ -71,6 +77,17 @@ class ori_net_perf_test;
     int           corner_budget;
     int           corner_se;
     int           corner_de;
+    int           far_len;
+    int           far_lat;
+    int           far_budget;
+    int           far_src;
+    int           far_dst;
+    int           len;
+    far_len          = 0;
+    far_lat          = 0;
+    far_budget       = 0;
+    far_src          = 0;
+    far_dst          = 0;
     corner           = 0;
     lat_min          = '1;
     lat_max          = 0;
@@ -111,6 +128,15 @@ class ori_net_perf_test;
         if (lat + 2 == budget) exact++;
         if (lat < lat_min) lat_min = lat;
         if (lat > lat_max) lat_max = lat;
+        len =
+            ori_model_dpi_pkg::ori_model_path_len(int'(env.cfg_idx), int'(pkt.src), int'(pkt.dst));
+        if (len > far_len || (len == far_len && int'(lat) > far_lat)) begin
+          far_len    = len;
+          far_lat    = int'(lat);
+          far_budget = budget;
+          far_src    = int'(pkt.src);
+          far_dst    = int'(pkt.dst);
+        end
         if (se == corner_se && de == corner_de) begin
           corner        = lat;
           corner_budget = budget;
@@ -120,7 +146,11 @@ class ori_net_perf_test;
     env.sb.keep_done = 1'b0;
     $display("zero-load head latency: %0d pairs, %0d..%0d cycles, %0d over budget, %0d at 2n+2",
              env.num_ep * (env.num_ep - 1), lat_min, lat_max, over, exact);
-    $display("RESULT zero_load_latency_corner %0d cycles target <= %0d", corner, corner_budget);
+    $display("RESULT %0szero_load_latency_corner %0d cycles target <= %0d", prefix, corner,
+             corner_budget);
+    $display(
+        "RESULT %0szero_load_latency_farthest %0d cycles target <= %0d (%0d to %0d, %0d routers)",
+        prefix, far_lat, far_budget, far_src, far_dst, far_len);
   endtask
 
   protected function int unsigned total_rx_flits();
@@ -206,6 +236,8 @@ class ori_net_perf_test;
     real         best_rate;
     int unsigned past;
     int unsigned i_0p1;
+    bit          torus;
+    torus          = env.cfg.topo == ori_pkg::TopoTorus;
     env.mon.inj_en = 1'b0;
     zero_load_heads(corner);
     if (corner > 18) fail($sformatf("corner-to-corner head latency %0d > 18", corner));
@@ -219,7 +251,7 @@ class ori_net_perf_test;
 
     past  = 0;
     i_0p1 = 0;
-    for (int unsigned k = 1; k <= 12; k++) begin
+    for (int unsigned k = 1; k <= 20; k++) begin
       sweep_point(real'(k) * 0.05);
       if (k == 2) i_0p1 = sweep_rate.size() - 1;
       if (above_knee(sweep_rate.size() - 1)) past++;
@@ -261,15 +293,15 @@ class ori_net_perf_test;
     $display("RESULT %savg_latency_0p1 %0.2f cycles target <= 1.25 * zero_load %0.2f%s", prefix,
              lat_0p1, zero_load, with_errors ? " (reported)" : "");
     $display("RESULT %szero_load_reference %0.2f cycles (at offered 0.01)", prefix, zero_load);
-    $display("RESULT %ssaturation_throughput %0.3f flits/node/cycle target >= 0.30%s", prefix,
-             best_acc, with_errors ? " (reported)" : "");
+    $display("RESULT %ssaturation_throughput %0.3f flits/node/cycle target >= %0s%s", prefix,
+             best_acc, torus ? "1.5 * mesh (make test)" : "0.30", with_errors ? " (reported)" : "");
     if (with_errors) begin
       // No target under errors: reported only.
     end else if (lat_0p1 > 1.25 * zero_load) begin
       fail($sformatf(
            "average latency at 0.1 flits/node/cycle %0.2f > 1.25 * %0.2f", lat_0p1, zero_load));
     end
-    if (!with_errors && best_acc < 0.30) begin
+    if (!with_errors && !torus && best_acc < 0.30) begin
       fail($sformatf("saturation throughput %0.3f < 0.30 flits/node/cycle", best_acc));
     end
     env.check_quiescent("load sweep");

@@ -1,5 +1,5 @@
 // ori_net_tb_pkg: classes of the network bench (dv/tb/network): the environment, its
-// scoreboard and the tests (traffic, saturate, perf, gating), on the NI-side agent
+// scoreboard and the tests (traffic, saturate, perf, gating, dateline), on the NI-side agent
 // (ori_ni_agent_pkg) and the reference model over DPI (ori_model_dpi_pkg).
 package ori_net_tb_pkg;
 
@@ -11,5 +11,6 @@ package ori_net_tb_pkg;
   `include "ori_net_saturate_test.svh"
   `include "ori_net_perf_test.svh"
   `include "ori_net_gating_test.svh"
+  `include "ori_net_dateline_test.svh"
 
 endpackage

@@ -4,10 +4,10 @@
 // endpoint links are copied into ori_net_mon_if for the credit balance check, and every error
 // event of the routers and NI ejection ports, every link-layer event and every link-layer
 // retry, replay or failed flag is reported and counted (a fault-free run must have none).
-// Node register ports are idle. Plusargs: +NET_TEST=traffic|saturate|perf|gating selects the
-// test; +NET_MAX_CYCLES=n the global watchdog (default 2,000,000 cycles), after which the test
-// fails; +NET_CLKGATE sets every router's clkgate_en_i (clock gates may switch off; default
-// off), and the bench then prints the cycles each router's clock was gated off;
+// Node register ports are idle. Plusargs: +NET_TEST=traffic|saturate|perf|gating|dateline
+// selects the test; +NET_MAX_CYCLES=n the global watchdog (default 2,000,000 cycles), after
+// which the test fails; +NET_CLKGATE sets every router's clkgate_en_i (clock gates may switch
+// off; default off), and the bench then prints the cycles each router's clock was gated off;
 // +NET_INJ_PER=n injects uncorrectable errors on every link, one per n flits on average
 // (ori_net_err_inj; with the link layer on: every one must end in a replay, and the errors,
 // replays and the rate are printed).
@@ -318,6 +318,7 @@ module tb #(
     ori_net_saturate_test saturate;
     ori_net_perf_test     perf;
     ori_net_gating_test   gating;
+    ori_net_dateline_test dateline;
     string                test_name;
     int unsigned          failures;
     if (!$value$plusargs("NET_TEST=%s", test_name)) test_name = "traffic";
@@ -350,6 +351,11 @@ module tb #(
         perf = new(env);
         perf.run();
         failures += perf.errors;
+      end
+      "dateline": begin
+        dateline = new(env);
+        dateline.run();
+        failures += dateline.errors;
       end
       "gating": begin
         gating = new(env, u_gate, NumRouters);
