@@ -68,6 +68,9 @@ lint-format:
 # (test.f, optional plusargs, seed and prepare); a new folder needs no conversion. The build
 # is keyed by test.f, the coverage switch and the C++ compiler (ORI_CXX, Clang by default;
 # dv/run_test.sh).
+# The torus's saturation target is relative to the mesh's: when network_perf_torus runs, the
+# ratio of its saturation RESULT line to network_perf_edge's is checked and added to the
+# results (dv/tb/network/ori_net_perf_ratio.sh); a missing line fails the target.
 # Order: the first test of each simulator goes ahead, heaviest build first (whole fabric,
 # then the edge network, then the rest; sensor-hub builds a step lighter), and the tests that
 # reuse a simulator follow all of them, so that no job slot waits on a build that another
@@ -98,6 +101,10 @@ test: model sw
 	read -r builds bcpu rcpu < <(cat $(patsubst %,$(BUILD)/tests/%/cpu,$(TESTS)) 2>/dev/null \
 	  | awk '$$1 > 0 { n++ } { b += $$1; r += $$2 } END { printf "%d %.0f %.0f", n, b, r }'); \
 	grep -h '^RESULT' $(BUILD)/tests/*/run.log 2>/dev/null | sort > $(BUILD)/results.txt || true; \
+	if [[ " $(TESTS) " == *" network_perf_torus "* ]]; then \
+	  if ! bash dv/tb/network/ori_net_perf_ratio.sh $(BUILD) >> $(BUILD)/results.txt; then \
+	    echo "FAILED: torus saturation ratio (dv/tb/network/ori_net_perf_ratio.sh)"; \
+	    tail -1 $(BUILD)/results.txt; unexpected=$$((unexpected+1)); fi; fi; \
 	cat $(BUILD)/results.txt; \
 	echo "CPU: $$builds builds $$bcpu s, runs $$rcpu s, together $$((bcpu+rcpu)) s"; \
 	echo "$$pass passed, $$fail failed"; \

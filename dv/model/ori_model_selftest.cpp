@@ -4,6 +4,7 @@
 // the DPI-C functions. Prints "N passed, N failed" and exits non-zero on any failure.
 #include <cstdio>
 #include <string>
+#include <vector>
 
 #include "ori_model.h"
 #include "ori_model_axi.h"
@@ -17,6 +18,10 @@ int ori_model_table_entry(int cfg, int router, int dst, int phase);
 int ori_model_in_phase(int cfg, int router, int port);
 int ori_model_check_tables(int cfg);
 int ori_model_latency_budget(int cfg, int src, int dst);
+int ori_model_out_subvc(int cfg, int router, int in_port, int s_in, int dst);
+int ori_model_eject_subvc(int cfg, int src, int dst);
+int ori_model_dateline_dims(int cfg, int src, int dst);
+int ori_model_subvcs(int cfg);
 int ori_model_axi_reset_map(int cfg);
 int ori_model_axi_set_region(int cfg, int idx, int64_t base, int64_t limit, int dest,
                              int enable);
@@ -52,6 +57,8 @@ constexpr int kEdgeXy = 0;
 constexpr int kEdgeYx = 1;
 constexpr int kHub = 2;
 constexpr int kRing6 = 3;
+constexpr int kTorusXy = ori::kCfgTorusXy;
+constexpr int kTorusYx = ori::kCfgTorusYx;
 
 using ori::kPortEast;
 using ori::kPortLocal;
@@ -376,6 +383,141 @@ void test_page_decode() {
 
 }  // namespace
 
+// Torus (router specification, "Torus route computation"; architecture, "Torus with dateline
+// VCs"): wraparound neighbours, minimal dimension order with ties to the positive direction,
+// the dateline sub-VC step, and the channel dependency graph over (link, sub-VC), acyclic with
+// datelines and cyclic without, on 4x4 and on other sizes.
+ori::Config torus_of(int x, int y, ori::Routing order, bool dateline) {
+  ori::Config cfg = *ori::config_by_index(kTorusXy);
+  cfg.mesh_x = x;
+  cfg.mesh_y = y;
+  cfg.routing = order;
+  cfg.has_ep.assign(static_cast<std::size_t>(x * y), true);
+  cfg.dateline = dateline;
+  return cfg;
+}
+
+void test_torus() {
+  expect_eq("torus routers", ori_model_num_routers(kTorusXy), 16);
+  expect_eq("torus sub-VCs", ori_model_subvcs(kTorusXy), 2);
+  expect_eq("mesh sub-VCs", ori_model_subvcs(kEdgeXy), 1);
+  expect_eq("torus 3 East wraps", ori_model_neighbor(kTorusXy, 3, kPortEast), 0);
+  expect_eq("torus 0 West wraps", ori_model_neighbor(kTorusXy, 0, kPortWest), 3);
+  expect_eq("torus 12 North wraps", ori_model_neighbor(kTorusXy, 12, kPortNorth), 0);
+  expect_eq("torus 0 South wraps", ori_model_neighbor(kTorusXy, 0, kPortSouth), 12);
+  expect_eq("torus 5 North", ori_model_neighbor(kTorusXy, 5, kPortNorth), 9);
+  // Minimal per dimension: 0 -> 3 is one hop West over the wrap; 0 -> 2 a tie, East.
+  expect_eq("torus XY 0->3", ori_model_route(kTorusXy, 0, kPortLocal, 3), kPortWest);
+  expect_eq("torus XY 0->2 tie", ori_model_route(kTorusXy, 0, kPortLocal, 2), kPortEast);
+  expect_eq("torus XY 1->3", ori_model_route(kTorusXy, 1, kPortLocal, 3), kPortEast);
+  expect_eq("torus XY 3->1 tie", ori_model_route(kTorusXy, 3, kPortLocal, 1), kPortEast);
+  expect_eq("torus XY 0->15", ori_model_route(kTorusXy, 0, kPortLocal, 15), kPortWest);
+  expect_eq("torus XY 3->15 from East", ori_model_route(kTorusXy, 3, kPortEast, 15),
+            kPortSouth);
+  expect_eq("torus YX 0->15", ori_model_route(kTorusYx, 0, kPortLocal, 15), kPortSouth);
+  expect_eq("torus XY 0->8 tie", ori_model_route(kTorusXy, 0, kPortLocal, 8), kPortNorth);
+  expect_eq("torus XY 5 Local to 5", ori_model_route(kTorusXy, 5, kPortLocal, 5), -1);
+  expect_eq("torus XY dst 16", ori_model_route(kTorusXy, 5, kPortLocal, 16), -1);
+  // Path lengths: corner to corner 3 routers, the farthest pairs 5 (budget 14).
+  expect_eq("torus len 0->15", ori_model_path_len(kTorusXy, 0, 15), 3);
+  expect_eq("torus len 0->10", ori_model_path_len(kTorusXy, 0, 10), 5);
+  expect_eq("torus budget 0->10", ori_model_latency_budget(kTorusXy, 0, 10), 14);
+  int far = 0;
+  for (int s = 0; s < 16; ++s) {
+    for (int d = 0; d < 16; ++d) {
+      const int len = ori_model_path_len(kTorusXy, s, d);
+      if (len > far) far = len;
+    }
+  }
+  expect_eq("torus farthest pair routers", far, 5);
+  // VC step: injection on a dateline port gives sub-VC 1, elsewhere 0; straight on keeps it;
+  // a turn starts again from the dateline of the new port; ejection keeps it.
+  expect_eq("subvc 3 Local->East", ori_model_out_subvc(kTorusXy, 3, kPortLocal, 0, 0), 1);
+  expect_eq("subvc 0 Local->West", ori_model_out_subvc(kTorusXy, 0, kPortLocal, 0, 3), 1);
+  expect_eq("subvc 1 Local->East", ori_model_out_subvc(kTorusXy, 1, kPortLocal, 0, 2), 0);
+  expect_eq("subvc 0 West->East s1", ori_model_out_subvc(kTorusXy, 0, kPortWest, 1, 1), 1);
+  expect_eq("subvc 1 West->East s0", ori_model_out_subvc(kTorusXy, 1, kPortWest, 0, 2), 0);
+  expect_eq("subvc 3 East->South s1 turn", ori_model_out_subvc(kTorusXy, 3, kPortEast, 1, 15),
+            1);
+  expect_eq("subvc 7 West->North s1 turn", ori_model_out_subvc(kTorusXy, 7, kPortWest, 1, 11),
+            0);
+  expect_eq("subvc eject s1", ori_model_out_subvc(kTorusXy, 3, kPortEast, 1, 3), 1);
+  expect_eq("subvc eject s0", ori_model_out_subvc(kTorusXy, 3, kPortEast, 0, 3), 0);
+  expect_eq("subvc mesh", ori_model_out_subvc(kEdgeXy, 3, kPortLocal, 0, 15), 0);
+  expect_eq("subvc s_in out of range", ori_model_out_subvc(kTorusXy, 3, kPortEast, 2, 3), -1);
+  expect_eq("eject 0->3", ori_model_eject_subvc(kTorusXy, 0, 3), 1);
+  expect_eq("eject 2->0", ori_model_eject_subvc(kTorusXy, 2, 0), 1);
+  expect_eq("eject 0->15", ori_model_eject_subvc(kTorusXy, 0, 15), 1);
+  expect_eq("eject 0->10", ori_model_eject_subvc(kTorusXy, 0, 10), 0);
+  expect_eq("eject 2->9", ori_model_eject_subvc(kTorusXy, 2, 9), 0);
+  expect_eq("datelines 0->15", ori_model_dateline_dims(kTorusXy, 0, 15), 3);
+  expect_eq("datelines 2->8", ori_model_dateline_dims(kTorusXy, 2, 8), 1);
+  expect_eq("datelines 5->10", ori_model_dateline_dims(kTorusXy, 5, 10), 0);
+  expect_eq("datelines 14->2", ori_model_dateline_dims(kTorusXy, 14, 2), 2);
+  expect_eq("datelines mesh", ori_model_dateline_dims(kEdgeXy, 0, 15), 0);
+  // Dependency graph of every model configuration: acyclic (the shipped ones and the ring).
+  for (int c = 0; c < ori::kNumConfigs; ++c) {
+    expect_eq("check config " + std::to_string(c), ori_model_check_tables(c), 1);
+  }
+  // Every path: minimal per dimension, at most one dateline crossing per dimension, sub-VC 1
+  // only after the crossing and until the turn.
+  int bad = 0;
+  for (int x = 3; x <= 6; ++x) {
+    for (int y = 3; y <= 5; ++y) {
+      for (ori::Routing order : {ori::Routing::kXy, ori::Routing::kYx}) {
+        const ori::Config cfg = torus_of(x, y, order, true);
+        const std::string name = "torus " + std::to_string(x) + "x" + std::to_string(y) +
+                                 (order == ori::Routing::kXy ? " XY" : " YX");
+        const ori::CheckResult with = ori::check_tables(cfg, nullptr);
+        expect_true(name + " acyclic with datelines", with.ok);
+        const ori::Config bare = torus_of(x, y, order, false);
+        const ori::CheckResult without = ori::check_tables(bare, nullptr);
+        // With three routers in a dimension a minimal path takes one hop in it, so no channel of
+        // the dimension waits on another: only from four up do the rings close into a cycle.
+        if (x >= 4 || y >= 4) {
+          expect_true(name + " cycle reported without datelines",
+                      !without.ok && has_error(without, "cycle"));
+        } else {
+          expect_true(name + " acyclic without datelines (one hop per dimension)", without.ok);
+        }
+        const int n = x * y;
+        for (int s = 0; s < n; ++s) {
+          for (int d = 0; d < n; ++d) {
+            std::vector<ori::Hop> hops;
+            int ej = -1;
+            if (!ori::path_hops(cfg, nullptr, s, d, &hops, &ej)) {
+              ++bad;
+              continue;
+            }
+            auto ring = [](int k, int a, int b) {
+              const int dp = (b - a + k) % k;
+              return dp < k - dp ? dp : k - dp;
+            };
+            const int want = ring(x, ori::coord_x(cfg, s), ori::coord_x(cfg, d)) +
+                             ring(y, ori::coord_y(cfg, s), ori::coord_y(cfg, d));
+            if (static_cast<int>(hops.size()) != want) ++bad;
+            int crossings[2] = {0, 0};
+            int prev_dim = -1;
+            int prev_sub = 0;
+            for (const ori::Hop& h : hops) {
+              const int dim = (h.port == kPortEast || h.port == kPortWest) ? 0 : 1;
+              const bool line = ori::is_dateline(cfg, h.router, h.port);
+              if (line) ++crossings[dim];
+              const int want_sub = (dim == prev_dim ? prev_sub : 0) | (line ? 1 : 0);
+              if (h.subvc != want_sub) ++bad;
+              prev_dim = dim;
+              prev_sub = h.subvc;
+            }
+            if (crossings[0] > 1 || crossings[1] > 1) ++bad;
+            if (ej != (hops.empty() ? 0 : hops.back().subvc)) ++bad;
+          }
+        }
+      }
+    }
+  }
+  expect_eq("bad torus paths", bad, 0);
+}
+
 int main() {
   test_sizes();
   test_topology();
@@ -384,6 +526,7 @@ int main() {
   test_ring6_tables();
   test_illegal_tables();
   test_every_pair();
+  test_torus();
   test_page_decode();
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;

@@ -26,7 +26,7 @@
 // model) is a RESULT line with the target of 2 per router plus 4 over that path; the target
 // of accepted load before three times zero-load of at least 1.5 times the mesh's compares two
 // runs and is checked by make test on the RESULT lines of network_perf_edge and
-// network_perf_torus (dv/tests/perf_ratio_check.sh).
+// network_perf_torus (dv/tb/network/ori_net_perf_ratio.sh).
 class ori_net_perf_test;
 
   localparam int unsigned PktLen = 4;
