@@ -8,8 +8,11 @@ from SystemVerilog tests over DPI-C.
 Configurations
 --------------
 
-The model describes the configurations itself (it does not read the RTL packages). The index
-matches ``ori_cfg_pkg::cfg_by_index`` and extends it with a test-only ring:
+The model describes the configurations itself (it does not read the RTL packages). Indices 0
+to 2 match ``ori_cfg_pkg::cfg_by_index``; 3 is a test-only ring; the edge-compute torus, index
+3 of ``ori_cfg_pkg::cfg_by_index``, is the model's index 4 (the network bench maps its
+configurations 6 and 7 to it, ``ori_net_cfg_pkg::model_index``), and 5 is the same torus with
+YX order (a configuration of the route-unit bench only):
 
 =====  ===================================================================================
 index  configuration
@@ -18,6 +21,8 @@ index  configuration
 1      edge-compute, 4x4 mesh, YX
 2      sensor hub: ring 0-1-2-3 bridged (0.South to 4.West) to 2x2 mesh 4-7, up-down
 3      test ring of 6 routers (East to i+1, West to i-1), up-down, endpoints at every router
+4      edge-compute torus, 4x4 with wraparound links, XY, two sub-VCs per class
+5      torus 4x4, YX, two sub-VCs per class
 =====  ===================================================================================
 
 Up-down tables
@@ -62,6 +67,17 @@ DPI functions
    import "DPI-C" function int ori_model_check_tables(input int cfg);
    // zero-load head-flit latency budget of the requirements: 2 per router plus 4
    import "DPI-C" function int ori_model_latency_budget(input int cfg, input int src, input int dst);
+   // torus VC step: sub-VC (0, 1) of the output VC of a head at router on in_port with input
+   // sub-VC s_in for dst; 0 off the torus, -1 for a route error
+   import "DPI-C" function int ori_model_out_subvc(input int cfg, input int router,
+                                                   input int in_port, input int s_in,
+                                                   input int dst);
+   // sub-VC a packet from src to dst is ejected on; -1 without a path
+   import "DPI-C" function int ori_model_eject_subvc(input int cfg, input int src, input int dst);
+   // datelines the path crosses: bit 0 x, bit 1 y; -1 without a path
+   import "DPI-C" function int ori_model_dateline_dims(input int cfg, input int src, input int dst);
+   // sub-VCs per class: 2 on the torus, 1 otherwise
+   import "DPI-C" function int ori_model_subvcs(input int cfg);
 
 Model internals
 ---------------
@@ -77,7 +93,7 @@ in ``model.mk``). Everything is built with ``g++ -std=c++17 -O2 -Wall -Wextra -W
 **Configurations.** Each index carries topology, routing, mesh size, ring size and the set of
 routers with an endpoint: 0 and 1 the 4x4 mesh with an endpoint at every router; 2 the hub with
 endpoints at routers 1, 2, 3, 5, 6 and 7 (none at 0 and 4); 3 the six-router ring with an
-endpoint at every router.
+endpoint at every router; 4 and 5 the 4x4 torus with an endpoint at every router.
 
 **Topology.** Mesh router ``id = base + y * mesh_x + x`` (base 0 for the mesh, ``ring_size`` for
 the hybrid); North is +y, East +x. Ring router ``i``: East to ``i+1``, West to ``i-1``, modulo
@@ -88,6 +104,17 @@ endpoint.
 
 **Dimension order.** XY: East or West while the x coordinates differ, then North or South; YX
 the other way round; equal coordinates give Local.
+
+**Torus** (router specification, "Torus route computation"; architecture, "Torus with dateline
+VCs"). Router ``id = y * mesh_x + x`` as on the mesh, with wraparound links: East of
+``x = mesh_x-1`` is ``x = 0``, North of ``y = mesh_y-1`` is ``y = 0`` (and back), facing ports as
+on the mesh. Per dimension of ``k`` routers from ``a`` to ``b``: ``dp = (b - a) mod k``; done at
+``dp = 0``, positive (East, North) for ``2 * dp <= k`` (ties positive), else negative; XY or YX
+order as on the mesh. VC step (``out_subvc``): a dateline port is East at ``x = mesh_x-1``, West
+at ``x = 0``, North at ``y = mesh_y-1``, South at ``y = 0``; the output sub-VC is the input's for
+Local, ``s_in OR dateline(o)`` when the output continues the input's dimension and direction
+(input West, output East, and so on), and ``dateline(o)`` on injection or a turn. The physical
+VC is ``class * 2 + sub-VC``; the class is kept. Walks start on sub-VC 0 at Local.
 
 **Up-down tables.** Levels are the breadth-first distances from router 0 over the links. A link
 from ``a`` to ``b`` is up when ``b`` has the lower level, or the same level and the lower index.
@@ -122,12 +149,19 @@ error or a walk longer than the router count. ``ori_model_latency_budget`` is
    the entry selected by the input's label is invalid, Local, or a down link;
 3. every endpoint reaches every other endpoint by walking the routing function;
 4. the channel dependency graph is acyclic: its nodes are the router-to-router channels
-   ``(router, output port)``, its edges the consecutive channel pairs of the walks from every
-   endpoint to every other router (walks that end in a route error contribute the channels they
-   used); a depth-first search looks for a cycle.
+   ``(router, output port, sub-VC)``, i.e. (link, physical VC) of one class (classes never share
+   a VC and route alike, so one class stands for all), its edges the consecutive channel pairs
+   of the walks from every endpoint to every other router, each hop on the sub-VC of the VC
+   step (walks that end in a route error contribute the channels they used); a depth-first
+   search looks for a cycle. Off the torus every channel is on sub-VC 0, as before.
 
 On the dimension-order configurations there are no tables; items 3 and 4 are checked on the
-XY or YX routing function. ``ori_gen_tables`` refuses to write the package when its tables fail
+XY or YX routing function, on the torus with its VC step. The check passes for every model
+configuration (edge XY, edge YX, hub up-down, test ring, torus XY and YX); for a torus without
+datelines (every hop on sub-VC 0, ``Config::dateline = false``, a self-test configuration, no
+switch of the RTL) it reports the cycle of the wraparound rings from four routers per dimension
+up (with three, a minimal path takes one hop per dimension and no ring channel waits on another,
+so there is no cycle to report). ``ori_gen_tables`` refuses to write the package when its tables fail
 the check.
 
 **Generated package.** ``ori_route_tbl_pkg`` holds, per table set, one function per phase with a
@@ -204,8 +238,16 @@ to 10 goes East under XY and North under YX); path lengths (7 routers corner to 
 18); the hub's and ring's levels, phase labels, tie-breaks and invalid entries; that the default
 tables of all four configurations pass the legality check; and that deliberately illegal tables
 are rejected: a down-to-up turn, an invalid entry on a used path, a forwarding loop, a wrong phase
-label, a ring that sends every packet East (dependency cycle), tables of the wrong size. Result
-when this section was written: 142 passed, 0 failed.
+label, a ring that sends every packet East (dependency cycle), tables of the wrong size. Torus:
+wraparound neighbours; first hops worked out by hand (0 to 3 West over the wrap, the ties 0 to 2
+and 0 to 8 positive, 0 to 15 West under XY and South under YX); path lengths (corner to corner 3
+routers, the farthest pairs 5, budget 14); sub-VC steps of injection, straight-on, turn and
+ejection; ejection sub-VCs and datelines crossed of given pairs; and on tori of 3 to 6 by 3 to
+5, XY and YX, that every path is minimal per dimension, crosses each dateline at most once and
+carries the sub-VC the VC step gives hop by hop, that the dependency graph is acyclic with
+datelines, and that without datelines a cycle is reported (from four routers per dimension up)
+or, at 3x3, not. Result of ``make model`` when this section was written: 267 passed, 0
+failed.
 
 AXI network interfaces
 ----------------------

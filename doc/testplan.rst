@@ -76,6 +76,13 @@ the tests that check it; the sections below give what each test checks and what 
    * - zero-load latency, load latency, saturation throughput
      - ``network_perf_edge``; with the link layer on: ``network_perf_edge_retry``
      -
+   * - torus with dateline VCs (architecture, "Torus with dateline VCs"): routes and VC step,
+       dependency graph, latency and saturation targets, saturation under the watchdog,
+       traffic across both datelines
+     - ``make model`` (torus part), ``router_route_torus``, ``network_perf_torus``,
+       ``network_saturate_torus_s1`` to ``_s3``, ``network_dateline_torus``
+     - the torus with the link layer on (network bench configuration 6); the torus at the top
+       level through the driver; the sub-VC of each flit link by link
    * - streaming utilization >= 90 %
      - ``top_perf_edge``
      -
@@ -112,6 +119,69 @@ the tests that check it; the sections below give what each test checks and what 
        ``top_link_soak_edge``, ``top_link_stuck_edge``, ``top_link_regs_edge``
      - the NI flit port bench with ``link_retry = 1``; errors of four or more bits in one
        codeword; a forward path stuck in every cycle at the top level
+
+Torus with dateline VCs
+-----------------------
+
+Requirement: architecture, "Torus with dateline VCs"; router specification, "Torus route
+computation"; the edge-compute torus (``ori_cfg_pkg::EdgeTorusCfg``, 4x4, XY, two VCs per
+class). Reference: the C++ model's torus (model document, configurations 4 and 5: wraparound
+neighbours, minimal dimension order per dimension with ties to the positive direction, the
+dateline sub-VC step) and its channel dependency graph over (link, physical VC). The network
+bench runs the torus as its configuration 7 (the link layer off, as the mesh's
+``network_perf_edge`` on configuration 0) with the model's configuration 4; configuration 6
+(with the link layer, as shipped) has no test of its own here.
+
+``make model`` (model self test, torus part)
+  Checks: routes, path lengths and VC steps of the 4x4 torus worked out by hand; on tori of 3
+  to 6 by 3 to 5, XY and YX, every path minimal per dimension, each dateline crossed at most
+  once, the sub-VC of every hop as the VC step gives it; the dependency graph of every model
+  configuration (edge XY, edge YX, hub up-down, test ring, torus XY and YX) acyclic; a torus
+  without datelines (a model configuration of the self test, not an RTL switch) reported as
+  cyclic from four routers per dimension up, acyclic at 3x3 (one hop per dimension).
+  Not checked: the RTL's VC step against the graph (the graph is the model's; the RTL's step is
+  compared with the model's by ``router_route_torus``).
+
+``router_route_torus``
+  Bench ``dv/tb/route`` (top ``tb``): ``ori_router_route`` of the edge-compute torus and of the
+  same torus with YX order, one instance per input port, the coordinate straps driven by the
+  bench. Checks: for every router position, input port and destination value the one-hot port
+  or the route error against ``ori_model_route`` (configurations 4 and 5); for every such route
+  and every input physical VC, ``ori_pkg::out_vc`` (from which the input unit builds its
+  output-VC table) against the model's sub-VC step and the kept class.
+  Not checked: the input unit's output-VC table itself and the VC allocation by output VC
+  (covered end to end only, by the network tests below); the route unit on a torus other than
+  4x4.
+
+``network_perf_torus``
+  Requirement: zero-load head-flit latency at most 2 cycles per router plus 4 over the longest
+  minimal path (14 cycles on 4x4); average latency of uniform random 4-flit packets at 0.1
+  flits/node/cycle within 25 percent of zero-load; accepted load before three times zero-load
+  at least 1.5 times the mesh's, in the same make test run as ``network_perf_edge``.
+  Checks: the perf test of ``network_perf_edge`` on the torus (every pair against the model's
+  budget on the torus path; the sweep goes up to 1.0 flits/node/cycle on both fabrics), with
+  ``RESULT`` lines prefixed ``torus_`` and ``RESULT torus_zero_load_latency_farthest`` (the
+  pair of the longest model path); the ratio to the mesh's saturation figure is checked by
+  ``make test`` (``dv/tb/network/ori_net_perf_ratio.sh``, ``RESULT torus_saturation_ratio``),
+  which fails when either run's line is missing. Every packet is checked by the scoreboard.
+  Not checked: the ratio when the test runs alone through ``dv/run_test.sh`` (it
+  then needs the mesh's run log beside it); the torus with the link layer (configuration 6).
+
+``network_saturate_torus_s1``, ``network_saturate_torus_s2``, ``network_saturate_torus_s3``
+  Requirement: saturating all-to-all traffic on the torus under the forward-progress watchdog.
+  Checks: those of ``network_saturate_hub`` on the torus, seeds 11, 23 and 37, one build.
+  Not checked: deadlock freedom in general (three seeds and one workload; the routing
+  function's freedom from deadlock is the model's dependency-graph check).
+
+``network_dateline_torus``
+  Requirement: every router sends across both datelines at once. Bench ``+NET_TEST=dateline``.
+  Checks: each source streams 4-flit packets on all three classes to the destination whose
+  model path crosses both datelines (longest such path), or where none does (on 4x4 the
+  routers at x = 1 or y = 1) the one crossing the most; 4,000 cycles, sinks ready for the
+  first half and 50 percent in the second; watchdog, scoreboard, drain, quiescence and the
+  credit probe; fails when no source crosses both.
+  Not checked: the sub-VC a flit travels on, link by link (only delivery, order and the per-VC
+  credit balances at the endpoints).
 
 Router
 ------
