@@ -561,16 +561,18 @@ and a global limit when the test does not end.
   ready, head latency from the source's ``inj_valid && inj_ready`` cycle to the destination's
   ``ej_valid && ej_ready`` cycle, each pair against ``ori_model_latency_budget``; the number
   of pairs at the specification's 2 per router plus 2 is printed
-  (``RESULT zero_load_latency_corner``, router 0 to router 15). Load: 4-flit packets, class
+  (``RESULT zero_load_latency_corner``, router 0 to router 15; ``RESULT
+  zero_load_latency_farthest``, the pair of the longest model path). Load: 4-flit packets, class
   uniform over three, Bernoulli packet creation per node at rate / 4 per cycle, destination
   uniform over the other 15 nodes, sinks always ready; each point on an empty network with
   1,000 cycles of warm-up and a 2,000-cycle window (8,000 for the zero-load reference at rate
   0.01), then injection stops and the network drains; packets created in the window are
   measured from their creation cycle (the first cycle their source can present them, source
   queueing included) to tail ejection; accepted throughput = flits ejected in the window per
-  node and cycle. Sweep 0.05 to 0.6 in steps of 0.05, stopped two points past three times the
+  node and cycle. Sweep 0.05 to 1.0 in steps of 0.05 (up to 1.0 since the torus's sweep shares
+  the test), stopped two points past three times the
   zero-load latency, then three bisection steps between the highest rate at or below that
-  line and the lowest above it (between 0.6 and 1.0 when the sweep stays below it); a point
+  line and the lowest above it (none when the sweep stays below it); a point
   whose measured packets do not drain within 6,000 cycles counts as above the line and is
   followed by a reset. ``RESULT avg_latency_0p1`` (rate 0.10) against 1.25 times the
   zero-load reference; ``RESULT saturation_throughput``: the accepted throughput of the
