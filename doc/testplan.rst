@@ -149,6 +149,10 @@ bench runs the torus as its configuration 7 (the link layer off, as the mesh's
   or the route error against ``ori_model_route`` (configurations 4 and 5); for every such route
   and every input physical VC, ``ori_pkg::out_vc`` (from which the input unit builds its
   output-VC table) against the model's sub-VC step and the kept class.
+  Result: passes, 14,848 checks; build 70 CPU-s, run under 1 s. Two deliberate test bugs,
+  each applied to a copy of ``ori_pkg`` outside the repository and never to the product: ties
+  to the negative direction (``2 * dp < k``), and the sub-VC kept on a turn; the bench fails on
+  both (route errors from router 0 to 2, VC errors from the first position on).
   Not checked: the input unit's output-VC table itself and the VC allocation by output VC
   (covered end to end only, by the network tests below); the route unit on a torus other than
   4x4.
@@ -166,10 +170,26 @@ bench runs the torus as its configuration 7 (the link layer off, as the mesh's
   which fails when either run's line is missing. Every packet is checked by the scoreboard.
   Not checked: the ratio when the test runs alone through ``dv/run_test.sh`` (it
   then needs the mesh's run log beside it); the torus with the link layer (configuration 6).
+  Figures of ``network_perf_torus`` and ``network_perf_edge`` (``bash dv/run_test.sh``, one
+  after the other on the same commit, the ratio by ``dv/tb/network/ori_net_perf_ratio.sh`` on
+  their run logs, as ``make test`` does; a full ``make test`` run was not made): torus
+  farthest pair (0 to 10, 5 routers) 13 cycles, target 14, met; corner to corner 9 cycles
+  (budget 10); every one of the 240 pairs within its budget; zero-load reference 12.25 cycles,
+  0.1 flits/node/cycle 12.94 cycles, target 15.31, met; saturation 0.656 flits/node/cycle
+  (knee between offered 0.6500 and 0.6562) against the mesh's 0.608 (knee between 0.6063 and
+  0.6125), ratio 1.08, target 1.5, NOT MET: ``make test`` fails on it. Both fabrics knee far
+  below the channel limit of uniform random traffic on 4x4 (the mesh's bisection allows about
+  1 flit/node/cycle, the torus's twice that, both capped by injection at 1), so the knee is
+  set by the routers and not by the links, and the torus's extra links add little; the second
+  VC of a class is the dateline VC and adds no buffering that a packet can choose. Not
+  analysed further. CPU: torus build 916 s, run 97 s; mesh build 483 s, run 52 s.
 
 ``network_saturate_torus_s1``, ``network_saturate_torus_s2``, ``network_saturate_torus_s3``
   Requirement: saturating all-to-all traffic on the torus under the forward-progress watchdog.
   Checks: those of ``network_saturate_hub`` on the torus, seeds 11, 23 and 37, one build.
+  Result (``bash dv/run_test.sh``, reusing the build of ``network_perf_torus``): all three
+  pass, no watchdog, 55,764, 55,233 and 55,519 packets checked; 0.697, 0.690 and 0.693
+  flits/node/cycle delivered (for information); runs 95 to 96 CPU-s each.
   Not checked: deadlock freedom in general (three seeds and one workload; the routing
   function's freedom from deadlock is the model's dependency-graph check).
 
@@ -180,6 +200,8 @@ bench runs the torus as its configuration 7 (the link layer off, as the mesh's
   routers at x = 1 or y = 1) the one crossing the most; 4,000 cycles, sinks ready for the
   first half and 50 percent in the second; watchdog, scoreboard, drain, quiescence and the
   credit probe; fails when no source crosses both.
+  Result: passes; 9 of the 16 routers cross both datelines (x and y in 0, 2, 3), the other 7
+  one or none; 5,010 packets sent, 10,866 checked with the credit probe's; run 67 CPU-s.
   Not checked: the sub-VC a flit travels on, link by link (only delivery, order and the per-VC
   credit balances at the endpoints).
 
