@@ -76,6 +76,13 @@ the tests that check it; the sections below give what each test checks and what 
    * - zero-load latency, load latency, saturation throughput
      - ``network_perf_edge``; with the link layer on: ``network_perf_edge_retry``
      -
+   * - torus with dateline VCs (architecture, "Torus with dateline VCs"): routes and VC step,
+       dependency graph, latency and saturation targets, saturation under the watchdog,
+       traffic across both datelines
+     - ``make model`` (torus part), ``router_route_torus``, ``network_perf_torus``,
+       ``network_saturate_torus_s1`` to ``_s3``, ``network_dateline_torus``
+     - the torus with the link layer on (network bench configuration 6); the torus at the top
+       level through the driver; the sub-VC of each flit link by link
    * - streaming utilization >= 90 %
      - ``top_perf_edge``
      -
@@ -115,6 +122,91 @@ the tests that check it; the sections below give what each test checks and what 
        injection site before the replay buffer
      - the NI flit port bench with ``link_retry = 1``; errors of four or more bits in one
        codeword; a forward path stuck in every cycle at the top level
+
+Torus with dateline VCs
+-----------------------
+
+Requirement: architecture, "Torus with dateline VCs"; router specification, "Torus route
+computation"; the edge-compute torus (``ori_cfg_pkg::EdgeTorusCfg``, 4x4, XY, two VCs per
+class). Reference: the C++ model's torus (model document, configurations 4 and 5: wraparound
+neighbours, minimal dimension order per dimension with ties to the positive direction, the
+dateline sub-VC step) and its channel dependency graph over (link, physical VC). The network
+bench runs the torus as its configuration 7 (the link layer off, as the mesh's
+``network_perf_edge`` on configuration 0) with the model's configuration 4; configuration 6
+(with the link layer, as shipped) has no test of its own here.
+
+``make model`` (model self test, torus part)
+  Checks: routes, path lengths and VC steps of the 4x4 torus worked out by hand; on tori of 3
+  to 6 by 3 to 5, XY and YX, every path minimal per dimension, each dateline crossed at most
+  once, the sub-VC of every hop as the VC step gives it; the dependency graph of every model
+  configuration (edge XY, edge YX, hub up-down, test ring, torus XY and YX) acyclic; a torus
+  without datelines (a model configuration of the self test, not an RTL switch) reported as
+  cyclic from four routers per dimension up, acyclic at 3x3 (one hop per dimension).
+  Not checked: the RTL's VC step against the graph (the graph is the model's; the RTL's step is
+  compared with the model's by ``router_route_torus``).
+
+``router_route_torus``
+  Bench ``dv/tb/route`` (top ``tb``): ``ori_router_route`` of the edge-compute torus and of the
+  same torus with YX order, one instance per input port, the coordinate straps driven by the
+  bench. Checks: for every router position, input port and destination value the one-hot port
+  or the route error against ``ori_model_route`` (configurations 4 and 5); for every such route
+  and every input physical VC, ``ori_pkg::out_vc`` (from which the input unit builds its
+  output-VC table) against the model's sub-VC step and the kept class.
+  Result: passes, 14,848 checks; build 70 CPU-s, run under 1 s. Two deliberate test bugs,
+  each applied to a copy of ``ori_pkg`` outside the repository and never to the product: ties
+  to the negative direction (``2 * dp < k``), and the sub-VC kept on a turn; the bench fails on
+  both (route errors from router 0 to 2, VC errors from the first position on).
+  Not checked: the input unit's output-VC table itself and the VC allocation by output VC
+  (covered end to end only, by the network tests below); the route unit on a torus other than
+  4x4.
+
+``network_perf_torus``
+  Requirement: zero-load head-flit latency at most 2 cycles per router plus 4 over the longest
+  minimal path (14 cycles on 4x4); average latency of uniform random 4-flit packets at 0.1
+  flits/node/cycle within 25 percent of zero-load; accepted load before three times zero-load
+  at least 1.5 times the mesh's, in the same make test run as ``network_perf_edge``.
+  Checks: the perf test of ``network_perf_edge`` on the torus (every pair against the model's
+  budget on the torus path; the sweep goes up to 1.0 flits/node/cycle on both fabrics), with
+  ``RESULT`` lines prefixed ``torus_`` and ``RESULT torus_zero_load_latency_farthest`` (the
+  pair of the longest model path); the ratio to the mesh's saturation figure is checked by
+  ``make test`` (``dv/tb/network/ori_net_perf_ratio.sh``, ``RESULT torus_saturation_ratio``),
+  which fails when either run's line is missing. Every packet is checked by the scoreboard.
+  Not checked: the ratio when the test runs alone through ``dv/run_test.sh`` (it
+  then needs the mesh's run log beside it); the torus with the link layer (configuration 6).
+  Figures of ``network_perf_torus`` and ``network_perf_edge`` (``bash dv/run_test.sh``, one
+  after the other on the same commit, the ratio by ``dv/tb/network/ori_net_perf_ratio.sh`` on
+  their run logs, as ``make test`` does; a full ``make test`` run was not made): torus
+  farthest pair (0 to 10, 5 routers) 13 cycles, target 14, met; corner to corner 9 cycles
+  (budget 10); every one of the 240 pairs within its budget; zero-load reference 12.25 cycles,
+  0.1 flits/node/cycle 12.94 cycles, target 15.31, met; saturation 0.656 flits/node/cycle
+  (knee between offered 0.6500 and 0.6562) against the mesh's 0.608 (knee between 0.6063 and
+  0.6125), ratio 1.08, target 1.5, NOT MET: ``make test`` fails on it. Both fabrics knee far
+  below the channel limit of uniform random traffic on 4x4 (the mesh's bisection allows about
+  1 flit/node/cycle, the torus's twice that, both capped by injection at 1), so the knee is
+  set by the routers and not by the links, and the torus's extra links add little; the second
+  VC of a class is the dateline VC and adds no buffering that a packet can choose. Not
+  analysed further. CPU: torus build 916 s, run 97 s; mesh build 483 s, run 52 s.
+
+``network_saturate_torus_s1``, ``network_saturate_torus_s2``, ``network_saturate_torus_s3``
+  Requirement: saturating all-to-all traffic on the torus under the forward-progress watchdog.
+  Checks: those of ``network_saturate_hub`` on the torus, seeds 11, 23 and 37, one build.
+  Result (``bash dv/run_test.sh``, reusing the build of ``network_perf_torus``): all three
+  pass, no watchdog, 55,764, 55,233 and 55,519 packets checked; 0.697, 0.690 and 0.693
+  flits/node/cycle delivered (for information); runs 95 to 96 CPU-s each.
+  Not checked: deadlock freedom in general (three seeds and one workload; the routing
+  function's freedom from deadlock is the model's dependency-graph check).
+
+``network_dateline_torus``
+  Requirement: every router sends across both datelines at once. Bench ``+NET_TEST=dateline``.
+  Checks: each source streams 4-flit packets on all three classes to the destination whose
+  model path crosses both datelines (longest such path), or where none does (on 4x4 the
+  routers at x = 1 or y = 1) the one crossing the most; 4,000 cycles, sinks ready for the
+  first half and 50 percent in the second; watchdog, scoreboard, drain, quiescence and the
+  credit probe; fails when no source crosses both.
+  Result: passes; 9 of the 16 routers cross both datelines (x and y in 0, 2, 3), the other 7
+  one or none; 5,010 packets sent, 10,866 checked with the credit probe's; run 67 CPU-s.
+  Not checked: the sub-VC a flit travels on, link by link (only delivery, order and the per-VC
+  credit balances at the endpoints).
 
 Router
 ------
@@ -511,16 +603,18 @@ and a global limit when the test does not end.
   ready, head latency from the source's ``inj_valid && inj_ready`` cycle to the destination's
   ``ej_valid && ej_ready`` cycle, each pair against ``ori_model_latency_budget``; the number
   of pairs at the specification's 2 per router plus 2 is printed
-  (``RESULT zero_load_latency_corner``, router 0 to router 15). Load: 4-flit packets, class
+  (``RESULT zero_load_latency_corner``, router 0 to router 15; ``RESULT
+  zero_load_latency_farthest``, the pair of the longest model path). Load: 4-flit packets, class
   uniform over three, Bernoulli packet creation per node at rate / 4 per cycle, destination
   uniform over the other 15 nodes, sinks always ready; each point on an empty network with
   1,000 cycles of warm-up and a 2,000-cycle window (8,000 for the zero-load reference at rate
   0.01), then injection stops and the network drains; packets created in the window are
   measured from their creation cycle (the first cycle their source can present them, source
   queueing included) to tail ejection; accepted throughput = flits ejected in the window per
-  node and cycle. Sweep 0.05 to 0.6 in steps of 0.05, stopped two points past three times the
+  node and cycle. Sweep 0.05 to 1.0 in steps of 0.05 (up to 1.0 since the torus's sweep shares
+  the test), stopped two points past three times the
   zero-load latency, then three bisection steps between the highest rate at or below that
-  line and the lowest above it (between 0.6 and 1.0 when the sweep stays below it); a point
+  line and the lowest above it (none when the sweep stays below it); a point
   whose measured packets do not drain within 6,000 cycles counts as above the line and is
   followed by a reset. ``RESULT avg_latency_0p1`` (rate 0.10) against 1.25 times the
   zero-load reference; ``RESULT saturation_throughput``: the accepted throughput of the
