@@ -70,7 +70,9 @@ lint-format:
 # dv/run_test.sh).
 # The torus's saturation target is relative to the mesh's: when network_perf_torus runs, the
 # ratio of its saturation RESULT line to network_perf_edge's is checked and added to the
-# results (dv/tb/network/ori_net_perf_ratio.sh); a missing line fails the target.
+# results (dv/tb/network/ori_net_perf_ratio.sh); a missing line fails the target, and so does
+# a missed ratio unless torus_saturation_ratio stands in $(KNOWN_FAILING) (a missed target of
+# the known-issues list).
 # Order: the first test of each simulator goes ahead, heaviest build first (whole fabric,
 # then the edge network, then the rest; sensor-hub builds a step lighter), and the tests that
 # reuse a simulator follow all of them, so that no job slot waits on a build that another
@@ -102,7 +104,10 @@ test: model sw
 	  | awk '$$1 > 0 { n++ } { b += $$1; r += $$2 } END { printf "%d %.0f %.0f", n, b, r }'); \
 	grep -h '^RESULT' $(BUILD)/tests/*/run.log 2>/dev/null | sort > $(BUILD)/results.txt || true; \
 	if [[ " $(TESTS) " == *" network_perf_torus "* ]]; then \
-	  if ! bash dv/tb/network/ori_net_perf_ratio.sh $(BUILD) >> $(BUILD)/results.txt; then \
+	  bash dv/tb/network/ori_net_perf_ratio.sh $(BUILD) >> $(BUILD)/results.txt; r=$$?; \
+	  if [[ $$r -eq 2 ]] && grep -q '^torus_saturation_ratio\b' $(KNOWN_FAILING); then \
+	    echo "known missed target: torus_saturation_ratio"; \
+	  elif [[ $$r -ne 0 ]]; then \
 	    echo "FAILED: torus saturation ratio (dv/tb/network/ori_net_perf_ratio.sh)"; \
 	    tail -1 $(BUILD)/results.txt; unexpected=$$((unexpected+1)); fi; fi; \
 	cat $(BUILD)/results.txt; \

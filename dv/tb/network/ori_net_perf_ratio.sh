@@ -3,8 +3,8 @@
 # times zero-load at least 1.5 times the mesh's, from the RESULT lines of the two network-bench
 # runs of make test: network_perf_edge (the mesh) and network_perf_torus. Usage:
 #   ori_net_perf_ratio.sh BUILD_DIR
-# Prints a RESULT line and exits 0 when the target is met; a missing run log or RESULT line,
-# an unparsed figure or a mesh figure of zero fails.
+# Prints a RESULT line; exits 0 when the target is met and 2 when it is measured and missed; a
+# missing run log or RESULT line, an unparsed figure or a mesh figure of zero exits 1.
 set -uo pipefail
 build="${1:-build}"
 mesh_log="${build}/tests/network_perf_edge/run.log"
@@ -24,5 +24,5 @@ awk -v m="${mesh}" -v t="${torus}" 'BEGIN {
   r = t / m
   printf "RESULT torus_saturation_ratio %.2f (torus %s / mesh %s flits/node/cycle) target >= 1.5 %s\n", \
     r, t, m, (r >= 1.5 ? "met" : "NOT MET")
-  exit (r >= 1.5) ? 0 : 1
+  exit (r >= 1.5) ? 0 : 2
 }'
