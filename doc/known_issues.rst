@@ -8,40 +8,59 @@ Failing tests
 -------------
 
 ``dv/tests/known_failing.txt`` lists the tests that may fail ``make test`` without failing
-it; it must always match this section. Each stays in the suite:
+it, and the one missed target that ``make test`` checks by name; it must always match this
+section. Each stays in the suite:
 
-- ``top_err_header_edge``, ``top_err_payload_edge`` (edge fabric, which now ships with the
-  link layer; history with ``top_err_soak_edge``, which no longer fails): before the error
-  scoreboard knew the link layer, ``top_err_soak_edge`` failed every interrupt-service record that carries only the link-layer log
-  ("record without capture or timeout": ERR_STATUS.link set, a ``LinkErrHdr`` or
-  ``LinkErrPl`` capture in LINK_CAP; 8 such failures, the only ones of the run). With
-  the link layer an uncorrectable flit injected on a link is rejected by the receiver and
-  replayed (link document, "Receiver"), reported as a link event, not as a router error, and
-  no error response follows; the test's checks (every uncorrectable injection explains one
-  transaction answered SLVERR, injected = corrected + uncorrectable in each port's error
-  counters, every record a predicted capture) are those of the fabric without the link layer.
-  By the link document this is a test expectation rather than an RTL fault (none of these runs
-  reported a response with wrong data): the error scoreboard and the injection sequence do
-  not know the link layer. ``top_err_header_edge`` and ``top_err_payload_edge`` make the same
-  predictions and fail for the same reason (``top_err_payload_edge`` was run: "W case: W1 not
-  SLVERR", "beat 5 written with WSTRB 0xff, expected 0", link-only records, error counters
-  of the NI ports reading 0 for the double-bit payload injections it made and those
-  injections unexplained, the damaged flits having been replayed clean; ``top_err_header_edge`` was not run with the link layer
-  on). ``top_err_single_edge`` (single-bit errors, corrected in place also with the link
-  layer) passed with it. Since then the error scoreboard and the injection sequence predict
-  the link layer (a replay, link counters from the model's link pair, link-log records
-  accepted; the machinery of ``top_link_soak_edge``), and ``top_err_soak_edge`` passes with
-  them (seed 1, 175 CPU-s: 20,000 transactions, 38 injections fired, the 16 uncorrectable ones
-  each replayed, predicted by the model and seen in a link-log record, the 22 single-bit ones
-  counted as corrected, no error response or timeout from any) and has left the known-failing
-  list; the poison and discard that ``top_err_header_edge`` and
-  ``top_err_payload_edge`` are written to provoke cannot be reached by a link injection with
-  the link layer on, whatever the scoreboard predicts.
+- ``torus_saturation_ratio`` (not a test: the ratio that ``make test`` computes from the
+  RESULT lines of ``network_perf_torus`` and ``network_perf_edge``,
+  ``dv/tb/network/ori_net_perf_ratio.sh``): the torus accepts 0.656 flits/node/cycle before
+  its average latency passes three times zero load, the mesh 0.608 in the same run, a ratio of
+  1.08 against the target of at least 1.5 (architecture, "Torus with dateline VCs"). First
+  attempt; the cause is not analysed (see "Missed targets"). A ratio that cannot be computed
+  (a missing run or RESULT line) still fails ``make test``.
+
+``top_err_header_edge`` and ``top_err_payload_edge``, listed before because with the link
+layer on the edge fabric their injections on a link were replayed and the poison and drain
+they check could not be reached, now arm their injections at the site before the replay
+buffer (reliability document, "Error injection") and pass; they left the list.
 
 
 Missed targets
 --------------
 
+- Torus saturation (architecture, "Torus with dateline VCs"; ``network_perf_torus`` beside
+  ``network_perf_edge`` in one ``make test``): accepted load before three times zero load
+  0.656 flits/node/cycle on the torus against 0.608 on the mesh, 1.08 times the mesh's
+  against at least 1.5; first attempt. Not analysed; by reasoning only, both fabrics level off
+  well below their link limits for uniform random traffic (about 1 flit/node/cycle on the
+  mesh's bisection, 2 on the torus's), which points at the routers or the flit ports rather
+  than the links, and the second VC of a class is used only after a dateline, so it adds no
+  buffering a packet can choose. The other torus figures are met: farthest pair (router 0 to
+  10, 5 routers) 13 cycles against at most 14, corner to corner 9, 12.94 cycles at 0.1
+  flits/node/cycle against a zero load of 12.25 (within 25 %).
+- AXI4 MI partition of the sensor hub at synthesis (``make synth-mi``, the MI with its flit
+  port, hierarchical synthesis as in ``make synth``): 42,967 cells (router 2: 42,953; the
+  AXI4-Lite MI 41,966) against the aim of at most 36,000, and above the requirements' limit
+  of 40,000 per partition; the MI alone 38,244 (40,740 before). Two cuts were kept: one
+  address compare port shared by AW and AR (decoder 7,937 to 6,121 cells) and a per-slot head
+  flag in the tag table (8,619 to 7,721). Measured and not kept: one shared tag lookup (more
+  cells), expiry by equality (no gain, changes behaviour when the limit is rewritten); the
+  latency time stamps cost about 2,180 cells (a feature); the tag table's per-entry state
+  (864 bits) is below the 1,024-bit threshold of the memory rule, so it stays in flops.
+  Closing the gap needs a change of the specification (latency stamps, outstanding slots,
+  regions) or of the MI's structure. After the two cuts this is listed as a miss.
+- Distinct partitions of the sensor hub: 15 (seven router-node port sets, four NI kinds, three
+  crossing kinds, the register unit) against the aim of at most eight; 19 before the straps.
+  The port set and the endpoint kind stay parameters (the shape); a router of a smaller port
+  set built as the five-port one would exceed the partition limit (the 3-port router node is
+  31,126 cells).
+- Edge top-level build with the straps (``top_random_edge``, ``dv/run_test.sh``): the
+  generated C++ grew from 268,969,743 to 282,106,133 bytes (+4.9 %), since that build inlines
+  every module and so still makes a class per position; build CPU 935 s before, 1,231 s after
+  on a machine about seven times more loaded, so not comparable. With the Verilator control
+  file that keeps the units out of inlining (``dv/sim/verilator_sim.vlt``) the C++ is 188 MB
+  with 9 router classes for 16 routers, but that variant's compile and simulation times were
+  not measured and the edge tests do not use it.
 - CI budget: the whole ``.ci/run`` within 100 CPU-minutes and 75 minutes of wall time on two
   CPUs: missed after a second round of build-cost work. Best figure: about 331 CPU-minutes
   (twice: the confirmation run on the landed tree, all six targets passing, took 55 min 7 s
@@ -79,9 +98,13 @@ Missed targets
 - The unit cells of ``make synth`` come from instance names: the combinational cells of the
   chain stops and of the NI flit ports' injection side are counted as top-level logic
   (13,743 cells), so those two units read low.
-- ``make synth`` of the edge fabric was not rerun on the changed RTL (its figures are of the
-  earlier RTL): the shared machine had 1 to 4 GB of memory free during the hub's run, and the
-  edge's earlier synthesis took 2 h 38 min at 4.6 GB.
+- ``make synth`` of the edge fabric was not rerun to a result on the changed RTL (its figures
+  are of the earlier RTL): a run of the shipped fabric with the link layer (``make synth
+  SYNTH_DESIGNS=edge SYNTH_STAGE=1_synth SYNTH_CORES=2``, on the RTL before the partition
+  modules) was still flattening after 2 h 10 min of wall time and about 25 min of CPU on a
+  machine loaded 16 to 33 and was stopped; no cells per unit and no paths exist from it. A
+  target that names the worst paths of given instances (``make synth-paths-<d>``) was tried
+  on the register unit's netlist only.
 
 Not measured:
 
@@ -95,53 +118,62 @@ Not measured:
 - ``make synth`` has not been run on the edge fabric with the link layer, which adds 12,720 cells to each router (52,141 to 64,861 for router 5,
   ``make synth-router``; the other routers and the 16 link-layer logs, NI senders and
   receivers not measured): its area, and the timing of the link layer's paths (the receiver's
-  checks beside stage 1, the gate enable's wake-up compares), are not known.
+  checks beside stage 1, the gate enable's wake-up compares), are not known; nor are those
+  of the torus, the sender's detector in stage 2, the straps' route compares and the AXI5
+  parity logic.
 
 Features not yet built
 ----------------------
 
-- Sensor-hub layout (``make pnr``): not passed. One partition passed its sign-off: the register
-  unit (``make pnr-part-cfg PNR_PARTS=cfg``, then ``make pnr-table PNR_PARTS=cfg``: 2,760
-  cells, 409.8 um2, worst setup slack +1,050.4 ps at WC and +1,242.2 ps at BC, worst hold
-  slack +27.4 ps at BC and +60.3 ps at WC, no router DRC violation, no unrouted net, 25 min
-  17 s, 3.2 GiB peak), after a fault of ``syn/pnr.mk`` that stopped every sign-off step
-  (``/usr/bin/time`` handed a variable assignment) was fixed. The second
-  run of the router partition (router 1 with its status node; ``make pnr-part-router_node
-  PNR_PARTS=router_node PNR_CORES=2``, the largest partition, 31,126 cells and 4,331.9 um2 at
-  synthesis) passed clock-tree synthesis (worst setup slack +276.9 ps, WC) and global routing
-  (44 min 53 s, 1.1 GB; +199.4 ps setup at WC and +33.1 ps hold at BC on estimated parasitics)
-  and then failed: its detailed routing was killed by the machine's out-of-memory killer at
-  20:29 UTC after 48 min 42 s at 7.25 GB (first iteration at 20 %, no violation so far; less
-  than 0.1 GB free on the shared machine), as the first run was in global routing. The
-  detailed router's memory (3.2 GB at 10 %, 7.25 GB at 20 % of its first iteration, against
-  1.1 GB in global routing) was not examined. Detailed routing was resumed twice from the
-  global-routed database with the flow's step targets: once killed by the out-of-memory
-  killer at 10.6 GB in its second iteration while a CI run shared the machine, once with 8
-  threads, where the first iteration ended after 25 min 59 s (1 h 19 min of CPU, peak 10.6 GB)
-  with 9,690 violations (mostly M2 end-of-line keep-out, spacing and shorts, normal for a first
-  iteration) and the run was stopped in its second iteration so that the confirmation CI run
-  could finish before the session's end. Best slack after routing, DRC count, sign-off at
-  WC and BC and ``pnr-smoke`` on the routed netlist: not measured (``make pnr-smoke`` fails: no
-  netlist). Run time 1 h 52 min in all (1 h 4 min through global routing); peak memory 7.25 GB.
-  The MI crossing (10,300
-  cells) was synthesized only, its layout not started (it could not end in the time, one
-  layout at a time). The top level is
-  not laid out: ``ori_noc_hub`` has no module per partition (the router with its status node,
-  the register block with its APB crossing), so the BLOCKS top cannot be built, and the AXI4
-  MIs are above 40,000 cells. Position constants (route-table reset entries, input-port
-  phases, coordinates, node and chain indices) are parameters, so the hub has 19 distinct
-  partitions; as strap inputs, 16. The smoke test through the C driver on the hub's netlist,
-  and the release, wait on the layout.
-- Netlist smoke test (``pnr-smoke``): not run on a routed netlist (none exists). With the RTL
-  in place of the netlist and the inputs driven 100 ps after the rising edge the bench passes
-  (72 of 72 flits); driven at the falling edge it had lost the first flit on each input port
-  after an idle gap with the router's clock gate enabled. Whether that was the bench's input
-  change while the gate's latch is open or the gate's wake-up was not analysed. On the
-  partition's synthesized netlist (run by hand) the bench fails with 253 errors: chain
-  responses and flits a cycle apart from the RTL, some flits with codeword errors. Probably a
-  zero-delay race between the flops behind the clock-gate cell and those on the ungated clock
-  in the cell-model simulation (not verified; a netlist fault is not excluded), so the bench
-  cannot yet judge a netlist.
+- Sensor-hub layout (``make pnr``): not passed, after its second attempt; release 1.0 is not
+  declared. What stands:
+
+  * The RTL now defines the partitions (``ori_noc`` is built from ``ori_noc_router_node``,
+    ``ori_noc_ni``, ``ori_axi_cdc`` and ``ori_noc_cfg``, integration guide, "Partitions and
+    straps") and the layout settings of all 15 distinct hub partitions exist
+    (``syn/pnr/<partition>/``). Four one-instance modules in ``syn/pnr`` fix the hub's
+    parameters and types for the flow (which cannot set a type parameter); they add no
+    connection and no logic.
+  * Signed off: only the register unit in its earlier form (``ori_pnr_cfg``, rerun with the
+    cache: 2,760 cells, 409.8 um2, 31.6 % utilization, setup +1,050.4 ps at WC, hold +27.4 ps
+    at BC, no DRC violation, no unrouted net; 1 h 32 min 52 s of wall time and 40 min 38 s of
+    CPU on a machine loaded 16 to 33, detailed routing 1 h 23 min at 3.15 GB peak). The new
+    register unit ``ori_noc_cfg`` reached global routing (27 min 14 s, 8 min 3 s of CPU,
+    0.45 GB) and was stopped in detailed routing; its cache entry resumes from there.
+  * Synthesized only (cells): router nodes r0 27,540, r1/r2 32,170, r3 30,971, r4 27,579, r5
+    32,020, r6 30,069, r7 30,739; crossings MI AXI4 10,300, MI AXI4-Lite 10,278, SI 10,372;
+    register unit 2,654. The four NI partitions were not synthesized by ``make pnr``; the
+    AXI4 MI with its flit port is 42,967 cells by ``make synth-mi`` ("Missed targets"), so
+    that partition cannot be laid out within the requirements' 40,000.
+  * No router node or NI was routed: their detailed routes need about 10 GB each and a free
+    machine, which this work did not have. ``pnr-top`` fails: every router shape has the same
+    macro name, and the hub's parameterized instances cannot be mapped to the partition
+    macros yet (RTL or flow work).
+  * The smoke test with the partitions' clock gates operating and the routed design's delays
+    (``make pnr-smoke``: each routed partition's RTL in Verilator and its routed netlist in
+    Icarus Verilog with the flow's SDF, outputs compared cycle by cycle) passed on the routed
+    register unit at WC and BC over 2,000 NoC cycles (250,909 known bits compared, 0
+    differences, 246 output toggles), and failed with 2,000 differences on a copy whose
+    driver of ``clkgate_en_o`` was made an inverter (``make pnr-smoke-plant``, a deliberate
+    test bug on a copy under ``build/``). That planted change inverts an output that never
+    changes, the weakest case; no change of an internal gate was tried. The smoke stimulus is
+    random and breaks the protocols, so the RTL side runs with its assertions off and covers
+    little (about one APB transfer per eight configuration cycles). The router and NI smoke
+    settings have never run. Icarus does not evaluate timing checks; state-dependent delays
+    of the SDF are made unconditional (the last entry wins) and timing-check entries are
+    dropped in the copy it reads. Crossings are simulated with the endpoint clock at 4,000 ps,
+    half a period out of phase with the NoC clock, not at arbitrary phases. The smoke
+    simulation runs at about 10 cycles per CPU second for 2,800 cells, so a router node would
+    take about an hour (extrapolated, not measured). The smoke test through the C driver on
+    the assembled hub netlist was not built (no assembled netlist exists).
+  * Partition results are kept outside the work tree (``/var/tmp/ori_pnr_cache/<p>-<key>``,
+    the key a hash of the partition's sources, settings and flow version): an unchanged
+    partition is reused and a stopped one resumes at its last completed step (checked on the
+    register unit). The key covers all of ``rtl/``, so any RTL change lays out every partition
+    again. A flow failure shows in the make target's exit status, not in the table. The total
+    time of a full run from nothing is not measured.
+  * Strap inputs are ports of each partition; the partition SDCs do not yet declare them
+    quasi-static (false paths or case analysis).
 - Link layer with retry on the sensor hub: off (``HubCfg``: its area is kept for the layout
   gate; a hub with the link layer is not offered), so the hub's error soak and interrupt tests
   run without it and only the edge-compute fabric's top-level tests (``top_err_soak_edge``,
@@ -177,8 +209,12 @@ Features not yet built
   with pass and fail as in ``dv/tests/known_failing.txt``; ``top_random_edge_macro`` and
   ``top_random_edge_yx`` (their own build) were not rerun, and the RESULT lines of the
   top-level and clock-crossing tests were not compared with a run before the change.
-- Second-release features: torus, online route-table reconfiguration, AXI QoS regulators,
-  AXI5 poison and data-check parity.
+- Second-release features not built: online route-table reconfiguration around failed links
+  (table routing on the mesh and torus, out-of-service links, the driver's reroute), quality
+  of service (header urgency, urgency arbitration, QoS generators, outstanding limits, AxQOS to
+  the subordinates); the torus at the top level (see "Design weaknesses", Torus). Their shared
+  definitions (header urgency, table mode) are not yet in the packages. The torus and the AXI5
+  poison and data check are built.
 - The SDC has no clock-gating constraints of its own: ``ori_tech_clkgate`` maps onto the
   platform's integrated clock-gate cell under ``SYNTHESIS``, whose liberty description carries
   the gating checks; the timing runs time the gated clocks as ideal clocks before placement.
@@ -233,6 +269,105 @@ Flit, link and router:
 - A depth-1 ``ori_fifo`` runs at half throughput (no unit uses depth 1). ``flit_data_w`` is
   limited to 120 bits by the error-event syndrome field. A packet addressed to its own router
   is a route error.
+
+Link layer, errors that enter the link (link document, "Errors that enter the link"):
+
+- A detector at each sender (``ori_link_pre_det``) marks a flit whose header or payload
+  codeword is uncorrectable as offered (``pre_hdr``, ``pre_pl`` in the checked forward control
+  word, kept per replay entry), and the receiver passes a marked flit, or a poisoned flit
+  with a damaged payload, to the error path instead of a NACK. It adds about 13 logic levels
+  to router stage 2 after the crossbar (the payload decoder's XOR tree and flag, a select,
+  one XOR into the check bits); stage 1 gains two AND-OR levels on the receiver's accept.
+  Neither depth was timed (no ``make synth`` or ``make synth-router`` ran on this RTL).
+- Not marked, so still a NACK loop that ends in a failed link: an upset in the replay
+  buffer's own flops; a header damaged before the link by three or more bits into a
+  correctable codeword with the wrong VC field. The NI's marks come from its injection mask
+  (``PreExt``), so an upset inside the NI's own registers is not detected there.
+- A poisoned flit whose payload is damaged on the link raises ``LinkErrPl`` and counts in the
+  link log without a NACK (its payload is not replayed clean). The scoreboard of the
+  link-pair bench does not compare the payload in that case.
+- Pre-existing, not fixed: the stage-2 poison path re-encodes the header from its stored bits,
+  so a header upset in a VC buffer together with an uncorrectable payload leaves as a valid
+  codeword of a wrong header. A header error that arises before a link is reported at the
+  next router's input, as without the link layer.
+- ``top_err_prelink_edge`` always damages the read's R head flit (the injection is armed
+  before the read), so its read is answered SLVERR on every beat by the MI timeout; a
+  poisoned single R beat on a router-to-router link is left to ``top_err_payload_*``, whose
+  damage is on the link into the NI. The defect was reproduced on the link-pair bench with a
+  copy of the old receiver (a deliberate test bug), not at the top level on the old RTL.
+- The sender's mark rule is proved in two parts (``link_pre_det.sby`` proves the detector's
+  verdict against the code, ``link_sender.sby`` the marks against the detector's output);
+  both run in ``make formal`` and must keep the same configurations. The sender's own
+  ``PreMatchesFlit`` assertion is not in a proof (the RTL's assertions are read with
+  ``SYNTHESIS`` defined). A detector that takes a nonzero even-weight syndrome as
+  uncorrectable passes ``link_retry_prelink_edge`` (no test makes an error of three or more
+  bits) and is caught by the proof only. The NI's detector has no proof of its own.
+
+AXI5 poison and data check (AXI network interface document, "AXI5 poison and data check"):
+
+- Poison travels per beat, so on data wider than 64 bits (no shipped width) one poisoned
+  64-bit granule poisons the whole beat. Only addresses carry check bits (no AxID, AxLEN or
+  other fields). A beat poisoned at the ingress is not logged again if it later meets an
+  uncorrectable payload error in the network (ports skip flits already poisoned).
+- ERR_CAP_INFO carries no failing lane or address for the AXI5 events, and no configuration
+  register tells software which endpoints have the AXI5 extensions.
+- The parity logic adds about four XOR levels on the MI path from ejection into the R buffer
+  and on the SI paths from R intake and from the W and request unpackers; not timed. The hub's
+  area after the change is not measured (a flattened flop count: 60,685 bits before, 60,719
+  after, which overstates the growth); without AXI5 the crossing zeroes the AXI5 fields at its
+  FIFO inputs so that synthesis removes their bits (checked on a small Yosys case only).
+- On the edge fabric every manager and subordinate must drive correct check bits, or an
+  ``ori_byte_parity_gen`` must sit at the boundary (integration guide).
+- ``poison_rsp`` events are checked as a range (one per transaction up to one per poisoned
+  beat), since the model does not know how the SI packs a burst into R packets; WPOISON
+  expectations and subordinate injections are matched per SI address in send order, which
+  holds for one manager and ID. Not tested: RPOISON together with an error response from the
+  subordinate; a poisoned head or strobe flit with AXI5 on; an address-check failure together
+  with a data-check failure or a decode miss on one request; AW and AR address-check failures
+  in the same cycle at one MI; a planted RTL bug.
+- ``ori_ni_mi``'s two address channels share one compare port: after an AW and an AR are
+  taken in the same cycle the AW reaches decode one cycle later and both channels are not
+  ready for one cycle; no figure measures reads and writes streaming together, and the timing
+  of the shared compare path is not measured.
+
+Torus (architecture, "Torus with dateline VCs"):
+
+- The torus runs on the network bench only: no top-level test (random AXI, streaming, the
+  error soak, the reference placement) and no covergroup bins of the VC step or the
+  datelines; ``ori_top_harness`` instantiates only ``ori_noc_edge`` or ``ori_noc_hub``, and the
+  top bench's configuration index clashes with the model's (index 3 is the test ring in the
+  model, the torus in ``ori_cfg_pkg``). No test runs the torus with the link layer (bench
+  configuration 6). ``make synth`` has not run on it, so its cells per router are not
+  reported beside the mesh router's.
+- The network bench does not check which sub-VC a flit takes on each link or at ejection; the
+  torus tests check delivery, order and per-VC credit balances, and ``router_route_torus``
+  checks the route and VC-step function, not the input unit's output-VC table.
+- INJ_CTRL keeps its two-bit VC field, so on the torus error injection reaches physical VCs 0
+  to 3 only, not the requests' VCs 4 and 5. The configuration readback has no field for the
+  VCs per class (the register block was not regenerated); the driver infers two from the
+  topology, and sizes the link credit field from the VC depth alone (right on the torus only
+  because depths 4 and 6 both give 3 bits).
+- A router's Local input has sub-VC 1 buffers that the NI never fills (three buffers of four
+  flits per router). The NI ejection merge of a class's two VCs, one whole packet at a time,
+  is argued deadlock-free by reasoning only. The VC allocator arbitrates over 10 requests per
+  output VC instead of 5, and the straps add output-VC multiplexers; not timed.
+- Every pair is one cycle above the pipeline's ``2 per router plus 2`` (mesh 17 for 7
+  routers, torus 13 for 5), within the ``2 per router plus 4`` budget, as on the mesh before.
+- ``err_evt_t.vc`` and the error capture's VC field are three bits on every configuration;
+  the extra bit is constant zero on the mesh and the hub (its flop should be removed by
+  synthesis; not checked).
+
+Partitions and position straps (integration guide, "Partitions and straps"):
+
+- Route computation compares each destination's constant coordinates against the strap
+  coordinates: in a scratch synthesis of the route unit alone (not a make target) the path
+  from ``dst_i`` grew from 81.4 to 133.7 ps and 7 to 29 cells; the whole router's stage 1 was
+  not timed. The NI's ejection destination check compares against a strap too (not timed).
+  The route-table reset entries are read from the straps until an entry's first write (a
+  written flag per entry, since the cells have no asynchronous-load flop); its area is not
+  synthesized.
+- ``ori_network`` (the network bench's router-only network) and ``ori_noc`` both hold the
+  loops that join router ports; the two must be kept alike.
 
 Manager interface (MI):
 
