@@ -1,7 +1,8 @@
 # Oriole-NoC
 
 A virtual-channel wormhole network on chip in hand-written, parameterized SystemVerilog: a 4x4
-mesh for the edge-compute SoC and a ring-with-mesh hybrid for the sensor hub, from one source.
+mesh for the edge-compute SoC, a 4x4 torus with dateline VCs, and a ring-with-mesh hybrid for the
+sensor hub, from one source.
 Two-cycle routers, SECDED on every flit, AXI4 and AXI4-Lite network interfaces, clock-domain
 crossing at every interface, an APB4 register block with a status chain to every router, and a
 C driver. Router pipeline, flit format, channel-to-VC mapping and routing follow *TPNoC: An
@@ -55,11 +56,32 @@ status chain and clock crossing are the team's own specification (doc/).
   original order, replay generations for a lost NACK, link failure after 8 replays without
   progress; per-port counters, first link-error capture and control-wire injection in the
   status node, read and programmed by the driver; clock-gate wake-up from the link wires
-  without a lost cycle. Tested on link pairs, a router, the network bench and the edge
-  top-level smoke tests, with formal proofs of sender and receiver; no top-level test injects
-  link errors yet (known-issues list).
-- Network generation: X-by-Y mesh, ring of N, and the ring-with-mesh hybrid, from the
-  configuration struct; absent ports pruned.
+  without a lost cycle. An error already in a flit when it enters a link (a soft error in a
+  buffer or stage register, or a packet poisoned upstream) is not a link error: a detector at
+  each sender marks an uncorrectable header or payload in the checked control word, and the
+  receiver hands a marked or poisoned flit to the error path (poison, drain, capture) instead
+  of a NACK, so such an error poisons one transaction and leaves the link up
+  (``top_err_prelink_edge``); a second error-injection site before the replay buffer reaches
+  that path on every configuration. Tested on link pairs, a router, the network bench and the edge
+  top-level tests (link-register and control-wire injections, a failed link, the log
+  registers, the error soak), with formal proofs of sender, receiver and the sender's
+  detector.
+- Network generation: X-by-Y mesh, X-by-Y torus with wraparound links, ring of N, and the
+  ring-with-mesh hybrid, from the configuration struct; absent ports pruned. Torus: minimal
+  dimension-order routing (XY or YX, ties to the positive direction) with two VCs per message
+  class, a packet moving to a class's VC 1 when it crosses a dimension's dateline and back to
+  VC 0 on a turn; the header's VC ID stays the class and the link's one-hot valid names the
+  physical VC. Tested on the network bench (route unit against the model for every pair,
+  latency and load figures, saturating all-to-all traffic on three seeds, every router across
+  both datelines at once); the C++ model checks the channel dependency graph of every
+  configuration and finds the cycle of a torus without datelines. Not yet at the top level
+  (known-issues list).
+- Partitions and straps: ``ori_noc`` is built from four partition modules and wires
+  (``ori_noc_router_node``: router with its status node; ``ori_noc_ni``: MI or SI with its
+  flit port and clock gate; ``ori_axi_cdc``; ``ori_noc_cfg``: the register unit with its APB
+  crossing); position constants (node and chain index, coordinates, phase labels,
+  route-table reset entries) are strap inputs tied at the top, so equal modules share one
+  layout (integration guide, "Partitions and straps").
 - Network interfaces: packer and unpacker for 1- to 16-beat INCR, WRAP and FIXED bursts,
   narrow transfers and strobes (strobe flits only for partial strobes), store-and-forward at the
   packer. Every request carries its MI outstanding-table slot and the slot's epoch, and every
@@ -76,7 +98,13 @@ status chain and clock crossing are the team's own specification (doc/).
   overflow, W paired with its AW by slot and epoch with deterministic rules for lost AW and W
   packets, a subordinate response timeout of its own that answers SLVERR and fences a hung
   subordinate (later requests answered SLVERR, W drained) until software clears it, 16
-  outstanding reads and writes. AXI4-Lite variants of both, per interface.
+  outstanding reads and writes. AXI4-Lite variants of both, per interface. AXI5 poison and
+  data check per AXI4 interface (on for every AXI4 interface of the edge fabric and the
+  torus): WPOISON and RPOISON carried as flit poison per beat, WDATACHK and RDATACHK (odd
+  parity per byte) checked at ingress (a failure poisons the beat and is an error event) and
+  generated at egress from the SECDED-checked payload, AWADDRCHK and ARADDRCHK checked at the
+  MI (a failure is answered SLVERR without entering the network) and generated at the SI;
+  counted and captured in the node's error log.
 - Bring-up and power hooks: per router output port busy-cycle (the router-utilization probe of
   the reference paper, section 4.2), flit and credit-stall counters, flits per class at every
   NI flit port, per MI read and write counts with latency sum and maximum, gated cycles per
@@ -108,24 +136,30 @@ status chain and clock crossing are the team's own specification (doc/).
   models of the macros (two edge top-level tests run on them).
 - syn/: SDC for the three clocks with each crossing constraint and its reason,
   OpenROAD-flow-scripts settings for ASAP7, `make synth` (synthesis, floorplan, timing at
-  both corners, a per-unit report; figures below), and `make pnr`, the sensor hub's layout in
-  partitions, with per-partition settings and SDCs, a sign-off script and a report table; no
-  partition has been signed off yet and the top level is not laid out (known-issues list).
+  both corners, a per-unit report; figures below), `make synth-mi` (one hub MI with its flit
+  port, cells per submodule), and `make pnr`, the sensor hub's layout in the partitions that
+  the RTL defines: per-partition settings and SDCs for all 15 distinct partitions, results
+  kept outside the work tree keyed by sources and settings (reused when unchanged, resumed at
+  the last completed step), a sign-off script that also writes SDF, a report table with time
+  and peak memory per step, and a smoke test that simulates each routed partition on the
+  platform's cell models with its routed delays against its RTL, cycle by cycle. The gate is
+  not passed and the top level is not laid out (figures below; known-issues list).
 
 Not built yet, and every other open item: [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Configurations
 
-| | Edge-compute (`ori_noc_edge`) | Sensor hub (`ori_noc_hub`) |
-|---|---|---|
-| topology | 4x4 mesh, routers 0-15 | ring 0-1-2-3 bridged to 2x2 mesh 4-7 |
-| routing | XY or YX (parameter `RouteYx`) | up-down, table driven |
-| flit payload / AXI data | 64 / 64 bits | 32 / 32 bits |
-| VC buffers | 3 VCs x 6 flits | 3 VCs x 4 flits |
-| link layer with retry (`link_retry`) | on | off (layout budget of the partitions) |
-| managers (MI) | routers 0-7, AXI4 | routers 1, 2 (AXI4), 5 (AXI4-Lite) |
-| subordinates (SI) | routers 8-15; 12 and 13 AXI4-Lite | 3 (AXI4-Lite), 6, 7 (AXI4) |
-| clocks | NoC 500 MHz, endpoints 400 MHz, APB 100 MHz | same |
+| | Edge-compute (`ori_noc_edge`) | Edge-compute torus (`ori_noc_torus`) | Sensor hub (`ori_noc_hub`) |
+|---|---|---|---|
+| topology | 4x4 mesh, routers 0-15 | 4x4 torus, wraparound links | ring 0-1-2-3 bridged to 2x2 mesh 4-7 |
+| routing | XY or YX (parameter `RouteYx`) | XY, minimal per dimension, dateline VCs | up-down, table driven |
+| flit payload / AXI data | 64 / 64 bits | 64 / 64 bits | 32 / 32 bits |
+| VC buffers | 3 VCs x 6 flits | 6 VCs (2 per class) x 4 flits | 3 VCs x 4 flits |
+| link layer with retry (`link_retry`) | on | on | off (layout budget of the partitions) |
+| AXI5 poison and data check (`axi5`) | every AXI4 interface | every AXI4 interface | none |
+| managers (MI) | routers 0-7, AXI4 | as the edge fabric | routers 1, 2 (AXI4), 5 (AXI4-Lite) |
+| subordinates (SI) | routers 8-15; 12 and 13 AXI4-Lite | as the edge fabric | 3 (AXI4-Lite), 6, 7 (AXI4) |
+| clocks | NoC 500 MHz, endpoints 400 MHz, APB 100 MHz | same | same |
 
 Configuration constants are in `rtl/pkg/ori_cfg_pkg.sv`; `ori_pkg::cfg_t` holds every parameter.
 
