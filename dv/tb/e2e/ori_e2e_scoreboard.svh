@@ -97,6 +97,10 @@ class ori_e2e_scoreboard;
              exp
              ));
       end
+      // No beat is poisoned in this bench: RPOISON 0 on every beat (recorded at an AXI5 MI).
+      if (it.rpoison_at(n)) begin
+        fail($sformatf("manager %0d: %s beat %0d with RPOISON", t.mgr, it.sprint(), n));
+      end
       if (t.expect_code < 0) continue;
       lanes = ori_axi_burst::lane_mask(it.addr, int'(it.len), int'(it.size), it.burst, n, strb_w);
       for (int unsigned b = 0; b < strb_w; b++) begin

@@ -12,6 +12,7 @@ package ori_e2e_tb_pkg;
   import ori_axi_agent_pkg::ori_axi_manager;
   import ori_axi_agent_pkg::ori_axi_lite_manager;
   import ori_axi_agent_pkg::ori_axi_subordinate;
+  import ori_axi_agent_pkg::ori_axi_monitor;
   import ori_si_tb_pkg::ori_si_sub;
   import ori_si_tb_pkg::ori_si_lite_sub;
   import ori_si_tb_pkg::ori_si_resp_map;

@@ -34,6 +34,9 @@ class ori_e2e_test;
   int unsigned           sub_ep                                                              [$];
   bit                    excl[int];  // manager * 64 + subordinate: pairs that get no traffic
   int unsigned           n_ep;
+  // AXI5: a monitor on every port with the extensions (ori_model_axi5_on), checking the check
+  // bits the fabric drives there (RDATACHK at an MI; AWADDRCHK, ARADDRCHK, WDATACHK at an SI).
+  ori_axi_monitor        chk_mons                                                            [$];
 
   function new(ori_pkg::cfg_t noc_cfg, int unsigned noc_cfg_idx, virtual ori_e2e_ctl_if ctl_vif);
     ctl       = ctl_vif;
@@ -51,7 +54,20 @@ class ori_e2e_test;
     ori_axi_lite_manager ml;
     ori_si_sub           s;
     ori_si_lite_sub      sl;
+    ori_axi_monitor      mon;
+    bit                  axi5;
     if (clk_vif == null) clk_vif = vif;
+    axi5 = ori_model_axi5_dpi_pkg::ori_model_axi5_on(int'(cfg_idx), int'(r)) != 0 &&
+        cfg.ep[r] != ori_pkg::EpMiAxiLite && cfg.ep[r] != ori_pkg::EpSiAxiLite;
+    if (axi5) begin
+      mon               = new($sformatf("chk%0d", r), vif);
+      mon.record        = 1'b0;
+      mon.axi5          = 1'b1;
+      mon.fabric_is_mgr = ori_pkg::is_si(cfg.ep[r]);
+      mon.addr_w        = cfg.axi_addr_w;
+      mon.strb_w        = cfg.axi_data_w / 8;
+      chk_mons.push_back(mon);
+    end
     if (ori_pkg::is_mi(cfg.ep[r])) begin
       if (cfg.ep[r] == ori_pkg::EpMiAxiLite) begin
         ml = new($sformatf("mi%0d", r), vif, cfg.axi_addr_w, cfg.axi_data_w, cfg.axi_user_w);
@@ -60,6 +76,7 @@ class ori_e2e_test;
         m = new($sformatf("mi%0d", r), vif, cfg.axi_addr_w, cfg.axi_data_w, cfg.axi_id_w,
                 cfg.axi_user_w);
       end
+      m.axi5 = axi5;
       mgrs.push_back(m);
       mgr_ep.push_back(n_ep);
       mgr_router.push_back(r);
@@ -72,6 +89,7 @@ class ori_e2e_test;
       end else begin
         s = new($sformatf("si%0d", r), vif, cfg.axi_addr_w, cfg.axi_data_w, cfg.axi_id_w,
                 cfg.axi_user_w);
+        s.axi5 = axi5;
         subs.push_back(s);
         sb.subs[r] = s;
       end
@@ -87,6 +105,14 @@ class ori_e2e_test;
     e = sb.errors;
     foreach (mgrs[i]) e += mgrs[i].errors;
     foreach (subs[i]) e += subs[i].wlast_errors;
+    foreach (chk_mons[i]) begin
+      e += chk_mons[i].chk_errors;
+      if (chk_mons[i].chk_cycles == 0 && (chk_mons[i].n_r != 0 || chk_mons[i].n_aw != 0 ||
+                                          chk_mons[i].n_ar != 0)) begin
+        $error("axi5: %s saw traffic but checked no check bits", chk_mons[i].name);
+        e++;
+      end
+    end
     return e;
   endfunction
 
@@ -280,6 +306,12 @@ class ori_e2e_test;
       automatic int unsigned k = i;
       fork
         subs[k].run();
+      join_none
+    end
+    foreach (chk_mons[i]) begin
+      automatic int unsigned k = i;
+      fork
+        chk_mons[k].run();
       join_none
     end
   endfunction

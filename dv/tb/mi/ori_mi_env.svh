@@ -11,6 +11,7 @@ class ori_mi_env;
   ori_pkg::cfg_t        cfg;
   int                   cfg_idx;
   bit                   lite;
+  bit                   mi_axi5;
   ori_ni_layout         lay;
   ori_axi_manager       mgr;
   ori_axi_monitor       mon;
@@ -31,6 +32,7 @@ class ori_mi_env;
     this.cfg      = cfg;
     this.cfg_idx  = cfg_idx;
     this.lite     = lite;
+    mi_axi5       = 1'b0;
     lay           = new(cfg.flit_data_w, cfg.axi_addr_w, cfg.axi_data_w, cfg.axi_user_w);
     if (lite) begin
       lm  = new("mgr", axi_vif, cfg.axi_addr_w, cfg.axi_data_w, cfg.axi_user_w);
@@ -47,6 +49,19 @@ class ori_mi_env;
     bg            = new(cfg);
     result_prefix = lite ? "mi_lite" : "mi";
     result_prefix = {result_prefix, fabric_name()};
+  endfunction
+
+  // The MI's router: with the AXI5 extensions there (the model's ori_model_axi5_on), the
+  // manager records RPOISON, the monitor checks RDATACHK on every R beat and the scoreboard
+  // expects RPOISON with RRESP as received for a beat that arrives poisoned.
+  function void set_node(int node);
+    mi_axi5           = !lite && ori_model_axi5_dpi_pkg::ori_model_axi5_on(cfg_idx, node) != 0;
+    mgr.axi5          = mi_axi5;
+    mon.axi5          = mi_axi5;
+    mon.fabric_is_mgr = 1'b0;
+    mon.addr_w        = cfg.axi_addr_w;
+    mon.strb_w        = cfg.axi_data_w / 8;
+    sb.mi_axi5        = mi_axi5;
   endfunction
 
   // Suffix of the RESULT names: the fabric of the configuration.
@@ -142,7 +157,7 @@ class ori_mi_env;
 
   function int unsigned errors();
     int unsigned n;
-    n = mgr.errors + sb.errors;
+    n = mgr.errors + sb.errors + mon.chk_errors;
     foreach (emus[i]) n += emus[i].errors;
     n += bg.errors;
     return n;

@@ -31,6 +31,7 @@ class ori_mi_rec;
   bit released;  // its tag and in-flight count have been released in the scoreboard
   bit timed_out;  // completed at the AXI port with the timeout's SLVERR
   bit data_chk[$];  // per R beat: compare data (not poisoned, not truncated)
+  bit exp_rpoison[$];  // per R beat: RPOISON expected (an AXI5 MI's poisoned beat)
   // R packets built by the emulator, in order: beats per packet and, flat, each beat's
   // expected response, data and data check; taken into the item's expectations as each head
   // reaches the MI (with the model's padding).
@@ -38,6 +39,7 @@ class ori_mi_rec;
   bit [1:0] seg_resp[$];
   bit [MaxDataW-1:0] seg_data[$];
   bit seg_chk[$];
+  bit seg_rpoison[$];
 
   function new(ori_axi_item it);
     this.it     = it;

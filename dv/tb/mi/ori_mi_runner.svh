@@ -99,6 +99,14 @@ class ori_mi_runner;
     if (test == null) $fatal(1, "unknown +mi_test=%s", name);
     test.run();
     errs = test.errors + env.errors();
+    if (env.mi_axi5) begin
+      $display("axi5: RDATACHK checked in %0d cycles, %0d wrong", env.mon.chk_cycles,
+               env.mon.chk_errors);
+      if (env.mon.chk_cycles == 0 && env.mon.n_r != 0) begin
+        $error("axi5: R beats seen but RDATACHK never checked");
+        errs++;
+      end
+    end
     $display("events: proto_err %0d decerr %0d poison_rsp %0d discard %0d", ctl.n_proto,
              ctl.n_decerr, ctl.n_poison, ctl.n_discard);
     $display("events: timeout %0d late_drop %0d lost_rsp %0d", ctl.n_timeout, ctl.n_late_drop,

@@ -44,6 +44,7 @@ class ori_mi_scoreboard;
   ori_ni_layout lay;
   int cfg_idx;
   bit lite;
+  bit mi_axi5;  // the MI carries the AXI5 extensions (ori_model_axi5_on of its router)
   int unsigned max_os;
   ori_mi_rec recs[int];
   ori_mi_rec req_q[int][$];  // per req_key(direction, destination): request not yet seen
@@ -86,6 +87,7 @@ class ori_mi_scoreboard;
     this.cfg_idx  = cfg_idx;
     this.lite     = lite;
     this.max_os   = max_os;
+    mi_axi5       = 1'b0;
     errors        = 0;
     n_checked     = 0;
     n_net         = 0;
@@ -280,6 +282,7 @@ class ori_mi_scoreboard;
         r.it.exp_resp.push_back(ori_pkg::AxiRespSlverr);
         r.it.exp_rdata.push_back('0);
         r.data_chk.push_back(1'b1);
+        r.exp_rpoison.push_back(1'b0);
       end
     end
     for (int unsigned k = 0; k < n; k++) begin
@@ -287,10 +290,12 @@ class ori_mi_scoreboard;
         r.it.exp_resp.push_back(r.seg_resp[0]);
         r.it.exp_rdata.push_back(r.seg_data[0]);
         r.data_chk.push_back(r.seg_chk[0]);
+        r.exp_rpoison.push_back(r.seg_rpoison[0]);
       end
       void'(r.seg_resp.pop_front());
       void'(r.seg_data.pop_front());
       void'(r.seg_chk.pop_front());
+      void'(r.seg_rpoison.pop_front());
     end
   endfunction
 
@@ -552,6 +557,9 @@ class ori_mi_scoreboard;
             fail($sformatf(
                  "%s beat %0d: RRESP %0d, expected local %0d", it.sprint(), k, it.resp[k], code));
           end
+          if (it.rpoison_at(k)) begin
+            fail($sformatf("%s beat %0d: RPOISON on a local answer", it.sprint(), k));
+          end
         end
       end
       return;
@@ -632,6 +640,20 @@ class ori_mi_scoreboard;
                it.exp_rdata[k]
                ));
         end
+        if (it.rpoison_at(k) != ((k < r.exp_rpoison.size()) && r.exp_rpoison[k])) begin
+          fail($sformatf(
+               "%s (%s) beat %0d: RPOISON %0d, expected %0d",
+               it.sprint(),
+               what,
+               k,
+               it.rpoison_at(
+                   k
+               ),
+               (k < r.exp_rpoison.size()) && r.exp_rpoison[k]
+               ));
+        end
+      end else if (it.rpoison_at(k)) begin
+        fail($sformatf("%s (%s) beat %0d: RPOISON on a beat not delivered", it.sprint(), what, k));
       end else if (it.resp[k] != ori_pkg::AxiRespSlverr) begin
         fail($sformatf(
              "%s (%s) beat %0d: RRESP %0d, expected SLVERR (not delivered)",

@@ -354,6 +354,7 @@ class ori_mi_si_emu;
     int unsigned                lose_mask;
     int                         last_sent;
     ori_ni_rsp_t                f;
+    int                         r5;
     beats     = r.it.beats();
     fpb       = lay.flits_per_beat();
     lose_mask = sb.plan_r_lose.exists(int'(r.it.serial)) ? sb.plan_r_lose[int'(r.it.serial)] : 0;
@@ -374,6 +375,8 @@ class ori_mi_si_emu;
     r.it.exp_resp.delete();
     r.it.exp_rdata.delete();
     r.data_chk.delete();
+    r.exp_rpoison.delete();
+    r.seg_rpoison.delete();
     r.seg_beats.delete();
     r.seg_resp.delete();
     r.seg_data.delete();
@@ -422,12 +425,26 @@ class ori_mi_si_emu;
                       ori_ni_layout::bits_t'(d >> (fl * lay.flit_w)), r,
                       (int'(s) == last_sent) && is_tail && fl + 1 == fpb);
           end
+          if (poisoned && sb.mi_axi5) begin
+            // An AXI5 MI passes a beat that arrives poisoned with RPOISON, its data and RRESP
+            // as received (the model's outcome for a beat poisoned in the network; the
+            // emulator's poison stands for the network's, so the SI's extensions do not enter).
+            r5 = ori_model_axi5_dpi_pkg::ori_model_axi5_r_beat(1, 1, 0, 0, 1, int'(resp));
+            r.seg_resp.push_back(2'(r5));
+            r.seg_chk.push_back(1'b1);
+            r.seg_rpoison.push_back((r5 & ori_model_axi5_dpi_pkg::R5Rpoison) != 0);
+          end else begin
+            r.seg_resp.push_back(poisoned ? ori_pkg::AxiRespSlverr : resp);
+            r.seg_chk.push_back(!poisoned);
+            r.seg_rpoison.push_back(1'b0);
+          end
         end else begin
-          poisoned = 1'b1;  // missing after a truncation
+          // Missing after a truncation: SLVERR without RPOISON, with or without AXI5.
+          r.seg_resp.push_back(ori_pkg::AxiRespSlverr);
+          r.seg_chk.push_back(1'b0);
+          r.seg_rpoison.push_back(1'b0);
         end
-        r.seg_resp.push_back(poisoned ? ori_pkg::AxiRespSlverr : resp);
         r.seg_data.push_back(d);
-        r.seg_chk.push_back(!poisoned);
       end
       n_r_pkts++;
     end

@@ -98,6 +98,7 @@ module tb #(
     ctl.prescale      = 63;
     ctl.timeout_limit = ori_pkg::TimeoutW'(1000);
     env               = new(axi, fl, ctl, Cfg, int'(CfgSel), Lite);
+    env.set_node(int'(NodeId));
     fork
       env.run();
     join_none

@@ -147,6 +147,7 @@ module tb #(
     ctl.timeout_limit = ori_pkg::TimeoutW'(1000);
     #1ps;
     env = new(axi, null, ctl, Cfg, int'(CfgSel), Lite);
+    env.set_node(int'(NodeId));
     for (int e = 0; e < NumEp; e++) begin
       if (si_vif[e] != null) env.add_si(si_vif[e], int'(ori_pkg::ep_router(Cfg, e)), NodeId);
       if (bg_vif[e] != null) env.bg.add(bg_vif[e], int'(ori_pkg::ep_router(Cfg, e)));

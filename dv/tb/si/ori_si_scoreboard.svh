@@ -372,6 +372,19 @@ class ori_si_scoreboard;
           fail($sformatf(
                "%s beat %0d: WSTRB %0h, expected %0h", t.sprint(), n, s.wstrb[n], t.exp_strb(n)));
         end
+        if (s.wpoison_at(n) != t.exp_wpoison(n)) begin
+          fail($sformatf(
+               "%s beat %0d: WPOISON %0d, expected %0d",
+               t.sprint(),
+               n,
+               s.wpoison_at(
+                   n
+               ),
+               t.exp_wpoison(
+                   n
+               )
+               ));
+        end
         m = lane_bits(t.exp_strb(n));
         if ((s.wdata[n] & m) != (t.wdata[n] & m)) begin
           fail($sformatf(
@@ -396,7 +409,7 @@ class ori_si_scoreboard;
         continue;
       end
       b        = b_rx_q[kk][i];
-      exp_resp = t.faulty() ? ori_pkg::AxiRespSlverr : s.resp[0];
+      exp_resp = t.exp_bresp(s.resp[0]);
       if (b.resp != exp_resp || b.user != 0 || b.slot != t.slot || b.epoch != t.epoch) begin
         fail($sformatf("%s: %s, expected resp %0d user 0", t.sprint(), b.sprint(), exp_resp));
       end

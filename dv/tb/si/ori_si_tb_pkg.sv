@@ -11,6 +11,7 @@ package ori_si_tb_pkg;
   import ori_axi_agent_pkg::ori_axi_item;
   import ori_axi_agent_pkg::ori_axi_burst;
   import ori_axi_agent_pkg::ori_axi_subordinate;
+  import ori_axi_agent_pkg::ori_axi_monitor;
   import ori_axi_agent_pkg::ori_axi_lite_subordinate;
   import ori_ni_agent_pkg::ori_ni_packet;
   import ori_ni_agent_pkg::ori_ni_sink;

@@ -21,35 +21,40 @@
 // this class (one per file) and override run_mode.
 class ori_si_test;
 
-  ori_pkg::cfg_t              cfg;
-  int unsigned                node_id;
-  bit                         lite;
-  virtual ori_ni_ctl_if       tvif;
-  virtual ori_ni_if           nvif;
-  virtual ori_axi_if          avif;
-  ori_ni_layout               lay;
-  ori_si_flit_drv             drv;
-  ori_ni_sink                 sink;
-  ori_axi_subordinate         sub;
-  ori_si_scoreboard           sb;
-  int unsigned                srcs           [$];
-  int unsigned                serial;
-  int unsigned                pois_os[int];
-  bit                         stop;
-  bit                         vc2_toggle;
-  int unsigned                next_wslot;
+  ori_pkg::cfg_t cfg;
+  int unsigned node_id;
+  bit lite;
+  virtual ori_ni_ctl_if tvif;
+  virtual ori_ni_if nvif;
+  virtual ori_axi_if avif;
+  ori_ni_layout lay;
+  ori_si_flit_drv drv;
+  ori_ni_sink sink;
+  ori_axi_subordinate sub;
+  // AXI5 (the SI's router has the extensions, AXI4 only): the subordinate agent records
+  // WPOISON and chk_mon checks AWADDRCHK, ARADDRCHK and WDATACHK on the SI's outputs.
+  bit axi5;
+  ori_axi_monitor chk_mon;
+  static int cfg_sel = 0;  // configuration index, set by the bench's top
+  ori_si_scoreboard sb;
+  int unsigned srcs[$];
+  int unsigned serial;
+  int unsigned pois_os[int];
+  bit stop;
+  bit vc2_toggle;
+  int unsigned next_wslot;
   // AXI4-Lite reference memory and the write slots whose contents are known
-  bit                   [7:0] ref_mem[bit         [63:0]];
-  int unsigned                clean_slots    [$];
-  int unsigned                n_txn;
-  int                         last_wr_os_max;
-  int                         last_rd_os_max;
-  int unsigned                n_poison_w;
-  int unsigned                n_trunc_w;
-  int unsigned                n_aw_poison;
-  int unsigned                max_mid_stall;
-  int unsigned                n_w_heads;
-  bit                         aw_first;
+  bit [7:0] ref_mem[bit [63:0]];
+  int unsigned clean_slots[$];
+  int unsigned n_txn;
+  int last_wr_os_max;
+  int last_rd_os_max;
+  int unsigned n_poison_w;
+  int unsigned n_trunc_w;
+  int unsigned n_aw_poison;
+  int unsigned max_mid_stall;
+  int unsigned n_w_heads;
+  bit aw_first;
 
   function new(ori_pkg::cfg_t noc_cfg, int unsigned node, bit is_lite, virtual ori_ni_ctl_if tb_vif,
                virtual ori_ni_if ni_vif, virtual ori_axi_if axi_vif);
@@ -72,6 +77,16 @@ class ori_si_test;
       sub = s4;
     end
     sb = new(cfg, lay, nvif, avif, sink, sub, lite);
+    axi5 = !lite && ori_model_axi5_dpi_pkg::ori_model_axi5_on(cfg_sel, int'(node)) != 0;
+    ori_si_txn::axi5_si = axi5;
+    ori_si_txn::fpb = lay.flits_per_beat();
+    sub.axi5 = axi5;
+    chk_mon = new("si_chk_mon", avif);
+    chk_mon.record = 1'b0;
+    chk_mon.axi5 = axi5;
+    chk_mon.fabric_is_mgr = 1'b1;
+    chk_mon.addr_w = cfg.axi_addr_w;
+    chk_mon.strb_w = cfg.axi_data_w / 8;
     for (int unsigned r = 0; r < ori_pkg::num_routers(cfg); r++) begin
       if (ori_pkg::is_mi(cfg.ep[r])) srcs.push_back(r);
     end
@@ -89,7 +104,17 @@ class ori_si_test;
   endfunction
 
   function int unsigned errors();
-    return sb.errors + sink.framing_errors;
+    int unsigned n;
+    n = sb.errors + sink.framing_errors + chk_mon.chk_errors;
+    if (axi5) begin
+      $display("axi5: AWADDRCHK, ARADDRCHK and WDATACHK checked in %0d cycles, %0d wrong",
+               chk_mon.chk_cycles, chk_mon.chk_errors);
+      if (chk_mon.chk_cycles == 0) begin
+        $error("axi5: the SI's check bits were never checked");
+        n++;
+      end
+    end
+    return n;
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -362,6 +387,7 @@ class ori_si_test;
       drv.run();
       sink.run();
       sub.run();
+      if (axi5) chk_mon.run();
       sb.run();
       vc2_holds();
     join_none
@@ -639,7 +665,8 @@ class ori_si_test;
         for (int unsigned n = 0; n < t.beats(); n++) begin
           exp_resp = ori_si_resp_map::worst(exp_resp, ori_si_resp_map::w_resp(word_addr(t, n)));
         end
-        if (t.lock || t.faulty()) exp_resp = t.lock ? ori_pkg::AxiRespOkay : ori_pkg::AxiRespSlverr;
+        if (t.lock) exp_resp = ori_pkg::AxiRespOkay;
+        else exp_resp = t.exp_bresp(exp_resp);
         if (!sb.b_rx.exists(kk) || i >= sb.b_rx[kk].size()) begin
           sb.fail($sformatf("%s: no B packet", t.sprint()));
         end else if (sb.b_rx[kk][i].resp != exp_resp) begin

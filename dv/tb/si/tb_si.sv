@@ -113,6 +113,7 @@ module tb #(
     if (!$value$plusargs("si_test=%s", mode)) mode = "random";
     $display("ori_ni_si bench: configuration %0d, node %0d, Lite %0d, mode %s", CfgSel, NodeId,
              Lite, mode);
+    ori_si_tb_pkg::ori_si_test::cfg_sel = int'(CfgSel);
     case (mode)
       "pairing": begin
         t_pairing = new(Cfg, NodeId, Lite, tb_if, ni_bus, axi_bus);
