@@ -739,9 +739,20 @@ unless a test sets another), quiesce, fence clear and the event counts.
   phase; VC2 held now and then so that W packets come ahead of their AW; 6 % of the writes with
   poisoned beats, 4 % truncated): outgoing ID ``{source, tag}``; AW/AR fields; WSTRB, WDATA,
   WUSER of beat 0, WLAST; one B per write with its tag, slot and epoch and the subordinate's
-  response (SLVERR for poisoned or truncated); R packets per burst with tag, slot, epoch, beats,
-  data, a new packet exactly where RRESP changes, ``last`` on the final packet. ``RESULT
-  si_w_ahead_of_aw`` (target at least 1).
+  response (SLVERR for truncated or lost W packets; for poisoned beats as below); R packets per
+  burst with tag, slot, epoch, beats, data, a new packet exactly where RRESP changes, ``last``
+  on the final packet. ``RESULT si_w_ahead_of_aw`` (target at least 1).
+  Poisoned W beats (architecture, "AXI5 poison and data check"; expected values from the AXI5
+  model, ``ori_model_axi5_w_beat`` and ``_bresp``): at an SI with the extensions (the edge
+  fabric's AXI4 SIs, so ``si_*_edge`` at router 9) a poisoned beat is expected with WPOISON, its
+  data and its strobes, and the B is the subordinate's; without them (``si_*_hub``, AXI4-Lite)
+  WSTRB 0 and B SLVERR as before. A truncating tail that carries a whole beat (one flit per
+  beat) is a poisoned beat, and a tail on the last beat's only flit leaves the packet complete;
+  the beats after the tail (and a truncated beat of several flits) stay WSTRB 0 with B SLVERR.
+  WPOISON is checked on every beat at the subordinate (0 wherever not predicted), and at an
+  AXI5 SI a monitor checks AWADDRCHK, ARADDRCHK and WDATACHK in every valid cycle (``axi5: ...
+  checked in N cycles``; a wrong bit, or no cycle checked, fails the test). This applies to
+  every test of this bench (``si_*``).
 
 ``si_directed_edge`` (edge, SI at router 9)
   Checks: W before AW with VC2 held; poisoned and truncated W packets; poisoned AW heads (a
@@ -909,7 +920,11 @@ reference model over DPI and ``ori_e2e_scoreboard``'s reference memory, as befor
   subordinate read data (VC2 backs up behind reads while W packets move on VC1) and heavy
   backpressure. Every B and R response (RESP per beat, RDATA in the beat's lanes, RLAST, ID and
   order per ID through the agents' matching) against the prediction; each subordinate's memory
-  against the reference after each phase; no protocol violation on any AXI port. Figure:
+  against the reference after each phase; no protocol violation on any AXI port. At every port
+  with the AXI5 extensions (edge fabric, model ``ori_model_axi5_on``) a monitor checks the check
+  bits the fabric drives (RDATACHK at the MIs; AWADDRCHK, ARADDRCHK, WDATACHK at the SIs) in
+  every valid cycle, and no R beat may carry RPOISON (nothing is poisoned in this bench); this
+  holds for every ``e2e_*`` test. Figure:
   ``RESULT e2e_w_ahead_of_aw`` (target at least 1).
   No ``timeout``, ``late_drop``, ``discard``, ``lost_rsp`` or ``sub_timeout`` event at any MI or
   SI.
@@ -1990,6 +2005,15 @@ scoreboard mismatch, agent protocol error or failed assertion.
   every AXI and flit channel; the emulator answers out of order across tags after 0..40 cycles
   with 10 % error responses, 5 % poisoned R beats, 10 % RRESP changes inside a burst, 5 %
   truncated final R packets; every request's slot and epoch against the model.
+  Poisoned R beats (architecture, "AXI5 poison and data check"; expected values from the AXI5
+  model, ``ori_model_axi5_r_beat``): at an MI with the extensions (``mi_*_edge``, MI at router
+  0) a beat that arrives poisoned (also the beat of a truncating tail) is expected with RPOISON,
+  its data and RRESP as received; beats missing after a truncation, pad beats and local answers
+  stay SLVERR without RPOISON; at an MI without them (``mi_*_hub``, AXI4-Lite) SLVERR as
+  before. RPOISON is checked on every beat of every test of this bench (also ``mi_net_*``), and
+  at an AXI5 MI the monitor checks RDATACHK on every R beat (``axi5: RDATACHK checked in N
+  cycles ...; M R beats with RPOISON``; a wrong bit fails the test, and so does a random test
+  with poisoned beats injected and none checked with RPOISON).
   Not checked: poisoned B flits and lost responses (``mi_lost_rsp_*``, ``mi_timeout_*``);
   node-register reprogramming of the regions; AxREADY low during a same-ID stall.
 

@@ -100,8 +100,12 @@ class ori_mi_runner;
     test.run();
     errs = test.errors + env.errors();
     if (env.mi_axi5) begin
-      $display("axi5: RDATACHK checked in %0d cycles, %0d wrong", env.mon.chk_cycles,
-               env.mon.chk_errors);
+      $display("axi5: RDATACHK checked in %0d cycles, %0d wrong; %0d R beats with RPOISON",
+               env.mon.chk_cycles, env.mon.chk_errors, env.sb.n_rpoison);
+      if (env.emu.poison_r_pct != 0 && env.sb.n_rpoison == 0) begin
+        $error("axi5: poisoned R beats injected but none checked with RPOISON");
+        errs++;
+      end
       if (env.mon.chk_cycles == 0 && env.mon.n_r != 0) begin
         $error("axi5: R beats seen but RDATACHK never checked");
         errs++;

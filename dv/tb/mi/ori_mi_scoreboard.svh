@@ -45,6 +45,7 @@ class ori_mi_scoreboard;
   int cfg_idx;
   bit lite;
   bit mi_axi5;  // the MI carries the AXI5 extensions (ori_model_axi5_on of its router)
+  int unsigned n_rpoison;  // R beats checked with RPOISON expected
   int unsigned max_os;
   ori_mi_rec recs[int];
   ori_mi_rec req_q[int][$];  // per req_key(direction, destination): request not yet seen
@@ -88,6 +89,7 @@ class ori_mi_scoreboard;
     this.lite     = lite;
     this.max_os   = max_os;
     mi_axi5       = 1'b0;
+    n_rpoison     = 0;
     errors        = 0;
     n_checked     = 0;
     n_net         = 0;
@@ -640,6 +642,7 @@ class ori_mi_scoreboard;
                it.exp_rdata[k]
                ));
         end
+        if ((k < r.exp_rpoison.size()) && r.exp_rpoison[k]) n_rpoison++;
         if (it.rpoison_at(k) != ((k < r.exp_rpoison.size()) && r.exp_rpoison[k])) begin
           fail($sformatf(
                "%s (%s) beat %0d: RPOISON %0d, expected %0d",
