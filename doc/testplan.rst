@@ -1727,6 +1727,29 @@ with poisoned beats is not modelled, so a range is checked). The WPOISON predict
 SI address are matched to its transfers in send order, which holds for the writes of one
 manager and AXI ID (the windows of the traffic keep them apart otherwise).
 
+NI unit benches on the AXI5 RTL (seed 1, ``dv/run_test.sh``, builds shared per bench). Before
+their update, ``mi_random_edge`` failed (an OKAY beat that arrived poisoned expected as SLVERR)
+and ``si_random_edge`` failed (a poisoned W beat expected with WSTRB 0 and B SLVERR), both
+expectations of the interfaces without the extensions. After it (rows of the MI, SI and
+end-to-end benches above) these passed: ``mi_random_edge`` (127 R beats checked with RPOISON,
+21,542 cycles of RDATACHK checked, none wrong), ``mi_directed_edge``, ``mi_lost_rsp_edge``,
+``mi_pages_edge``, ``mi_quiesce_edge``, ``mi_region_edge``, ``mi_rready_edge``,
+``mi_split_r_edge``, ``mi_stray_edge``, ``mi_stream_edge``, ``mi_timeout_edge``,
+``mi_timeout_off_edge``, ``mi_wlast_edge`` (these twelve on the bench before the RPOISON
+count was added, otherwise the same checks), ``mi_reset_edge``, ``mi_net_directed_edge``,
+``mi_net_random_edge``, ``mi_net_reset_edge``, ``mi_net_rready_edge``, ``mi_net_stream_edge``,
+every ``si_*_edge`` test and ``si_lite_edge``, ``si_ctrl_events``, ``cdc_axi_mi``,
+``cdc_axi_si``, ``e2e_random_edge``, ``e2e_fence_edge``, ``e2e_lite_edge``,
+``e2e_timeout_edge``, ``ni_eject_edge``, ``ni_eject_errors_edge``, ``ni_inject_edge`` and
+``ni_link_rx_edge_dst``. No fault of the RTL was found by them. The hub tests of these benches
+(``mi_*_hub``, ``mi_lite_*_hub``, ``si_*_hub``, ``e2e_random_hub``, ``ni_*_hub``,
+``ni_link_rx_hub_nodst``) had not completed on the updated benches when this was written.
+Not checked by these benches: RPOISON of a timeout answer at the MI (the timeout check looks at
+RRESP only); WPOISON at the subordinates of the end-to-end bench (nothing is poisoned there;
+only RPOISON 0 at the managers is checked), whose number of cycles of check bits checked is
+not printed (a monitor that saw traffic and checked nothing fails the test); the SI bench does
+not print how many beats it checked with WPOISON.
+
 Results of the top-level error tests (seed 1, ``dv/run_test.sh``, on main before the network
 interfaces' redesign and before the router hooks were merged; the edge, edge YX and soak runs
 were not completed when this was written): ``top_hub``, ``top_err_payload_hub``,
