@@ -1738,7 +1738,9 @@ end-to-end benches above) these passed: ``mi_random_edge`` (127 R beats checked 
 ``mi_timeout_off_edge``, ``mi_wlast_edge`` (these twelve on the bench before the RPOISON
 count was added, otherwise the same checks), ``mi_reset_edge``, ``mi_net_directed_edge``,
 ``mi_net_random_edge``, ``mi_net_reset_edge``, ``mi_net_rready_edge``, ``mi_net_stream_edge``,
-every ``si_*_edge`` test and ``si_lite_edge``, ``si_ctrl_events``, ``cdc_axi_mi``,
+every ``si_*_edge`` test, ``si_lite_edge`` (on the bench before a truncating tail that
+carries a whole beat was taken as a poisoned beat, a change that does not alter the
+expectations of an AXI4-Lite SI), ``si_ctrl_events``, ``cdc_axi_mi``,
 ``cdc_axi_si``, ``e2e_random_edge``, ``e2e_fence_edge``, ``e2e_lite_edge``,
 ``e2e_timeout_edge``, ``ni_eject_edge``, ``ni_eject_errors_edge``, ``ni_inject_edge`` and
 ``ni_link_rx_edge_dst``. No fault of the RTL was found by them. The hub tests of these benches
