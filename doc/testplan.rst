@@ -1743,9 +1743,12 @@ carries a whole beat was taken as a poisoned beat, a change that does not alter 
 expectations of an AXI4-Lite SI), ``si_ctrl_events``, ``cdc_axi_mi``,
 ``cdc_axi_si``, ``e2e_random_edge``, ``e2e_fence_edge``, ``e2e_lite_edge``,
 ``e2e_timeout_edge``, ``ni_eject_edge``, ``ni_eject_errors_edge``, ``ni_inject_edge`` and
-``ni_link_rx_edge_dst``. No fault of the RTL was found by them. The hub tests of these benches
-(``mi_*_hub``, ``mi_lite_*_hub``, ``si_*_hub``, ``e2e_random_hub``, ``ni_*_hub``,
-``ni_link_rx_hub_nodst``) had not completed on the updated benches when this was written.
+``ni_link_rx_edge_dst``; of the hub tests ``mi_directed_hub``, ``mi_lost_rsp_hub``,
+``mi_pages_hub``, ``mi_split_r_hub``, ``mi_timeout_hub``, ``si_random_hub``,
+``si_order_full_hub`` and ``si_pairing_hub``. No fault of the RTL was found by them. Not run
+on the updated benches when this was written (the session ended first): ``mi_random_hub``,
+``mi_lite_directed_hub``, ``mi_lite_pages_hub``, ``mi_lite_random_hub``, ``e2e_random_hub``,
+``ni_eject_hub``, ``ni_eject_errors_hub``, ``ni_inject_hub``, ``ni_link_rx_hub_nodst``.
 Not checked by these benches: RPOISON of a timeout answer at the MI (the timeout check looks at
 RRESP only); WPOISON at the subordinates of the end-to-end bench (nothing is poisoned there;
 only RPOISON 0 at the managers is checked), whose number of cycles of check bits checked is
