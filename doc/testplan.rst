@@ -836,9 +836,20 @@ unless a test sets another), quiesce, fence clear and the event counts.
   phase; VC2 held now and then so that W packets come ahead of their AW; 6 % of the writes with
   poisoned beats, 4 % truncated): outgoing ID ``{source, tag}``; AW/AR fields; WSTRB, WDATA,
   WUSER of beat 0, WLAST; one B per write with its tag, slot and epoch and the subordinate's
-  response (SLVERR for poisoned or truncated); R packets per burst with tag, slot, epoch, beats,
-  data, a new packet exactly where RRESP changes, ``last`` on the final packet. ``RESULT
-  si_w_ahead_of_aw`` (target at least 1).
+  response (SLVERR for truncated or lost W packets; for poisoned beats as below); R packets per
+  burst with tag, slot, epoch, beats, data, a new packet exactly where RRESP changes, ``last``
+  on the final packet. ``RESULT si_w_ahead_of_aw`` (target at least 1).
+  Poisoned W beats (architecture, "AXI5 poison and data check"; expected values from the AXI5
+  model, ``ori_model_axi5_w_beat`` and ``_bresp``): at an SI with the extensions (the edge
+  fabric's AXI4 SIs, so ``si_*_edge`` at router 9) a poisoned beat is expected with WPOISON, its
+  data and its strobes, and the B is the subordinate's; without them (``si_*_hub``, AXI4-Lite)
+  WSTRB 0 and B SLVERR as before. A truncating tail that carries a whole beat (one flit per
+  beat) is a poisoned beat, and a tail on the last beat's only flit leaves the packet complete;
+  the beats after the tail (and a truncated beat of several flits) stay WSTRB 0 with B SLVERR.
+  WPOISON is checked on every beat at the subordinate (0 wherever not predicted), and at an
+  AXI5 SI a monitor checks AWADDRCHK, ARADDRCHK and WDATACHK in every valid cycle (``axi5: ...
+  checked in N cycles``; a wrong bit, or no cycle checked, fails the test). This applies to
+  every test of this bench (``si_*``).
 
 ``si_directed_edge`` (edge, SI at router 9)
   Checks: W before AW with VC2 held; poisoned and truncated W packets; poisoned AW heads (a
@@ -1006,7 +1017,11 @@ reference model over DPI and ``ori_e2e_scoreboard``'s reference memory, as befor
   subordinate read data (VC2 backs up behind reads while W packets move on VC1) and heavy
   backpressure. Every B and R response (RESP per beat, RDATA in the beat's lanes, RLAST, ID and
   order per ID through the agents' matching) against the prediction; each subordinate's memory
-  against the reference after each phase; no protocol violation on any AXI port. Figure:
+  against the reference after each phase; no protocol violation on any AXI port. At every port
+  with the AXI5 extensions (edge fabric, model ``ori_model_axi5_on``) a monitor checks the check
+  bits the fabric drives (RDATACHK at the MIs; AWADDRCHK, ARADDRCHK, WDATACHK at the SIs) in
+  every valid cycle, and no R beat may carry RPOISON (nothing is poisoned in this bench); this
+  holds for every ``e2e_*`` test. Figure:
   ``RESULT e2e_w_ahead_of_aw`` (target at least 1).
   No ``timeout``, ``late_drop``, ``discard``, ``lost_rsp`` or ``sub_timeout`` event at any MI or
   SI.
@@ -1855,6 +1870,34 @@ with poisoned beats is not modelled, so a range is checked). The WPOISON predict
 SI address are matched to its transfers in send order, which holds for the writes of one
 manager and AXI ID (the windows of the traffic keep them apart otherwise).
 
+NI unit benches on the AXI5 RTL (seed 1, ``dv/run_test.sh``, builds shared per bench). Before
+their update, ``mi_random_edge`` failed (an OKAY beat that arrived poisoned expected as SLVERR)
+and ``si_random_edge`` failed (a poisoned W beat expected with WSTRB 0 and B SLVERR), both
+expectations of the interfaces without the extensions. After it (rows of the MI, SI and
+end-to-end benches above) these passed: ``mi_random_edge`` (127 R beats checked with RPOISON,
+21,542 cycles of RDATACHK checked, none wrong), ``mi_directed_edge``, ``mi_lost_rsp_edge``,
+``mi_pages_edge``, ``mi_quiesce_edge``, ``mi_region_edge``, ``mi_rready_edge``,
+``mi_split_r_edge``, ``mi_stray_edge``, ``mi_stream_edge``, ``mi_timeout_edge``,
+``mi_timeout_off_edge``, ``mi_wlast_edge`` (these twelve on the bench before the RPOISON
+count was added, otherwise the same checks), ``mi_reset_edge``, ``mi_net_directed_edge``,
+``mi_net_random_edge``, ``mi_net_reset_edge``, ``mi_net_rready_edge``, ``mi_net_stream_edge``,
+every ``si_*_edge`` test, ``si_lite_edge`` (on the bench before a truncating tail that
+carries a whole beat was taken as a poisoned beat, a change that does not alter the
+expectations of an AXI4-Lite SI), ``si_ctrl_events``, ``cdc_axi_mi``,
+``cdc_axi_si``, ``e2e_random_edge``, ``e2e_fence_edge``, ``e2e_lite_edge``,
+``e2e_timeout_edge``, ``ni_eject_edge``, ``ni_eject_errors_edge``, ``ni_inject_edge`` and
+``ni_link_rx_edge_dst``; of the hub tests ``mi_directed_hub``, ``mi_lost_rsp_hub``,
+``mi_pages_hub``, ``mi_split_r_hub``, ``mi_timeout_hub``, ``si_random_hub``,
+``si_order_full_hub`` and ``si_pairing_hub``. No fault of the RTL was found by them. Not run
+on the updated benches when this was written (the session ended first): ``mi_random_hub``,
+``mi_lite_directed_hub``, ``mi_lite_pages_hub``, ``mi_lite_random_hub``, ``e2e_random_hub``,
+``ni_eject_hub``, ``ni_eject_errors_hub``, ``ni_inject_hub``, ``ni_link_rx_hub_nodst``.
+Not checked by these benches: RPOISON of a timeout answer at the MI (the timeout check looks at
+RRESP only); WPOISON at the subordinates of the end-to-end bench (nothing is poisoned there;
+only RPOISON 0 at the managers is checked), whose number of cycles of check bits checked is
+not printed (a monitor that saw traffic and checked nothing fails the test); the SI bench does
+not print how many beats it checked with WPOISON.
+
 Results of the top-level error tests (seed 1, ``dv/run_test.sh``, on main before the network
 interfaces' redesign and before the router hooks were merged; the edge, edge YX and soak runs
 were not completed when this was written): ``top_hub``, ``top_err_payload_hub``,
@@ -2133,6 +2176,15 @@ scoreboard mismatch, agent protocol error or failed assertion.
   every AXI and flit channel; the emulator answers out of order across tags after 0..40 cycles
   with 10 % error responses, 5 % poisoned R beats, 10 % RRESP changes inside a burst, 5 %
   truncated final R packets; every request's slot and epoch against the model.
+  Poisoned R beats (architecture, "AXI5 poison and data check"; expected values from the AXI5
+  model, ``ori_model_axi5_r_beat``): at an MI with the extensions (``mi_*_edge``, MI at router
+  0) a beat that arrives poisoned (also the beat of a truncating tail) is expected with RPOISON,
+  its data and RRESP as received; beats missing after a truncation, pad beats and local answers
+  stay SLVERR without RPOISON; at an MI without them (``mi_*_hub``, AXI4-Lite) SLVERR as
+  before. RPOISON is checked on every beat of every test of this bench (also ``mi_net_*``), and
+  at an AXI5 MI the monitor checks RDATACHK on every R beat (``axi5: RDATACHK checked in N
+  cycles ...; M R beats with RPOISON``; a wrong bit fails the test, and so does a random test
+  with poisoned beats injected and none checked with RPOISON).
   Not checked: poisoned B flits and lost responses (``mi_lost_rsp_*``, ``mi_timeout_*``);
   node-register reprogramming of the regions; AxREADY low during a same-ID stall.
 
