@@ -539,6 +539,8 @@ module                     function
 ``ori_ni_mi_tags``         tag table and outstanding table (order within tag, epoch, stamp)
 ``ori_ni_mi_timeout``      per-slot tick counts and expiry; selection of the slot to answer
                            (timeout or declared loss); delivered-beat counts
+``ori_ni_mi_tx``           transmit side: request packer and write-data path, their queue
+                           pushes from the issue grant
 ``ori_ni_mi_req_pack``     request queue and VC2 serializer
 ``ori_ni_mi_wbuf``         W buffer of 32 beats (two bursts) with segment bookkeeping and the
                            AXI5 poison flags

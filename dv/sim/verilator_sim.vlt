@@ -57,6 +57,7 @@ no_inline -module "ori_ni_mi_rsp_queue"
 no_inline -module "ori_ni_mi_rsp_unpack"
 no_inline -module "ori_ni_mi_tags"
 no_inline -module "ori_ni_mi_timeout"
+no_inline -module "ori_ni_mi_tx"
 no_inline -module "ori_ni_mi_w_pack"
 no_inline -module "ori_ni_mi_wbuf"
 no_inline -module "ori_ni_mi_wpath"

@@ -9,6 +9,7 @@ rtl/ni/ori_ni_mi_req_pack.sv
 rtl/ni/ori_ni_mi_wbuf.sv
 rtl/ni/ori_ni_mi_w_pack.sv
 rtl/ni/ori_ni_mi_wpath.sv
+rtl/ni/ori_ni_mi_tx.sv
 rtl/ni/ori_ni_mi_local_rsp.sv
 rtl/ni/ori_ni_mi_rsp_unpack.sv
 rtl/ni/ori_ni_mi_rbuf.sv

@@ -339,48 +339,8 @@ module ori_ni_mi #(
   assign r_last_done = r_done && axi_rsp_o.r.last;
 
   // ------------------------------------------------------------------------------------------
-  // Request packer (VC2)
+  // Transmit side: request packer (VC2), W buffer and W packer (VC1)
   // ------------------------------------------------------------------------------------------
-  logic req_valid;
-  logic req_idle;
-
-  assign req_valid = issue_valid && !sel.local_rsp;
-
-  logic unused_sel_chk;  // read by the issue stage's events
-  assign unused_sel_chk = sel.chk_err;
-
-  ori_ni_mi_req_pack #(
-      .Cfg      (Cfg),
-      .ni_flit_t(ni_flit_t)
-  ) u_req_pack (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (req_valid),
-      .ready_o    (req_ready),
-      .read_i     (issue_dir),
-      .tag_i      (sel_tag),
-      .slot_i     (ori_pkg::SlotW'(free_slot)),
-      .epoch_i    (free_epoch),
-      .dest_i     (sel.dest),
-      .len_i      (sel.ax.len),
-      .size_i     (sel.ax.size),
-      .burst_i    (sel.ax.burst),
-      .lock_i     (sel.ax.lock),
-      .cache_i    (sel.ax.cache),
-      .prot_i     (sel.ax.prot),
-      .qos_i      (sel.ax.qos),
-      .user_i     (sel.ax.user),
-      .addr_i     (sel.ax.addr),
-      .inj_valid_o(inj_valid_o[ori_pkg::MsgReq]),
-      .inj_ready_i(inj_ready_i[ori_pkg::MsgReq]),
-      .inj_flit_o (inj_flit_o[ori_pkg::MsgReq]),
-      .idle_o     (req_idle)
-  );
-
-  // ------------------------------------------------------------------------------------------
-  // Write data: W buffer and W packer (VC1)
-  // ------------------------------------------------------------------------------------------
-  logic             ord_valid;
   logic             w_ready;
   logic             lbp_valid;
   logic             lbp_ready;
@@ -389,50 +349,53 @@ module ori_ni_mi #(
   logic [RespW-1:0] lbp_resp;
   logic             w_proto_err;
   logic             w_data_chk;
+  logic             req_idle;
   logic             wpath_idle;
 
-  assign ord_valid = issue_valid && (issue_dir == 1'(DirW));
-
-  ori_ni_mi_wpath #(
+  ori_ni_mi_tx #(
       .Cfg      (Cfg),
       .Lite     (Lite),
       .Axi5     (Axi5),
+      .dec_t    (dec_t),
       .ni_flit_t(ni_flit_t)
-  ) u_wpath (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .w_valid_i   (axi_req_i.w_valid),
-      .w_ready_o   (w_ready),
-      .w_data_i    (axi_req_i.w.data),
-      .w_strb_i    (axi_req_i.w.strb),
-      .w_last_i    (axi_req_i.w.last),
-      .w_user_i    (axi_req_i.w.user),
-      .w_poison_i  (axi_req_i.w.poison),
-      .w_datachk_i (axi_req_i.w.datachk),
-      .ord_valid_i (ord_valid),
-      .ord_ready_o (ord_ready),
-      .ord_slot_i  (free_slot),
-      .ord_epoch_i (free_epoch),
-      .ord_tag_i   (sel_tag),
-      .ord_dest_i  (sel.dest),
-      .ord_len_i   (sel.ax.len),
-      .ord_local_i (sel.local_rsp),
-      .ord_resp_i  (sel.resp),
-      .inj_valid_o (inj_valid_o[ori_pkg::MsgWdata]),
-      .inj_ready_i (inj_ready_i[ori_pkg::MsgWdata]),
-      .inj_flit_o  (inj_flit_o[ori_pkg::MsgWdata]),
-      .lb_valid_o  (lbp_valid),
-      .lb_ready_i  (lbp_ready),
-      .lb_slot_o   (lbp_slot),
-      .lb_tag_o    (lbp_tag),
-      .lb_resp_o   (lbp_resp),
-      .werr_set_o  (werr_set),
-      .werr_slot_o (werr_slot),
-      .wdone_o     (wdone),
-      .wdone_slot_o(wdone_slot),
-      .proto_err_o (w_proto_err),
-      .data_chk_o  (w_data_chk),
-      .idle_o      (wpath_idle)
+  ) u_tx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_valid_i  (issue_valid),
+      .issue_dir_i    (issue_dir),
+      .sel_i          (sel),
+      .sel_tag_i      (sel_tag),
+      .free_slot_i    (free_slot),
+      .free_epoch_i   (free_epoch),
+      .req_ready_o    (req_ready),
+      .ord_ready_o    (ord_ready),
+      .w_valid_i      (axi_req_i.w_valid),
+      .w_ready_o      (w_ready),
+      .w_data_i       (axi_req_i.w.data),
+      .w_strb_i       (axi_req_i.w.strb),
+      .w_last_i       (axi_req_i.w.last),
+      .w_user_i       (axi_req_i.w.user),
+      .w_poison_i     (axi_req_i.w.poison),
+      .w_datachk_i    (axi_req_i.w.datachk),
+      .req_inj_valid_o(inj_valid_o[ori_pkg::MsgReq]),
+      .req_inj_ready_i(inj_ready_i[ori_pkg::MsgReq]),
+      .req_inj_flit_o (inj_flit_o[ori_pkg::MsgReq]),
+      .w_inj_valid_o  (inj_valid_o[ori_pkg::MsgWdata]),
+      .w_inj_ready_i  (inj_ready_i[ori_pkg::MsgWdata]),
+      .w_inj_flit_o   (inj_flit_o[ori_pkg::MsgWdata]),
+      .lb_valid_o     (lbp_valid),
+      .lb_ready_i     (lbp_ready),
+      .lb_slot_o      (lbp_slot),
+      .lb_tag_o       (lbp_tag),
+      .lb_resp_o      (lbp_resp),
+      .werr_set_o     (werr_set),
+      .werr_slot_o    (werr_slot),
+      .wdone_o        (wdone),
+      .wdone_slot_o   (wdone_slot),
+      .proto_err_o    (w_proto_err),
+      .data_chk_o     (w_data_chk),
+      .req_idle_o     (req_idle),
+      .w_idle_o       (wpath_idle)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -617,8 +580,6 @@ module ori_ni_mi #(
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  `ORI_ASSERT(ReqPushWhenReady, req_valid |-> req_ready, clk_i, rst_ni)
-  `ORI_ASSERT(OrdPushWhenReady, ord_valid |-> ord_ready, clk_i, rst_ni)
   `ORI_ASSERT(LarPushWhenReady, lar_valid |-> lar_ready, clk_i, rst_ni)
   `ORI_ASSERT(BRespHeld, (axi_rsp_o.b_valid && !axi_req_i.b_ready) |=> axi_rsp_o.b_valid, clk_i,
               rst_ni)
