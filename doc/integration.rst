@@ -1371,10 +1371,11 @@ figures to compare), ``JOBS=4``, ``VERILATOR_JOBS=2``:
   files: 38.5 MB of run-once code, 50 MB of per-cycle code and 5.5 MB of headers, from 1,492
   inlined module instances, 4,185 concurrent assertions and 36,166 unrolled loop iterations;
   single functions reach 26,000 lines. The size follows from flattening: 16 routers with 64
-  input ports of three six-entry 97-bit VC buffers each, all different modules once RouterId
-  and the present ports are parameters. Verilator's hierarchical verilation of ``ori_router``
-  stops with an internal error on the type parameters, and ``-fno-inline`` leaves 70 MB,
-  because the generated code is per instance either way.
+  input ports of three six-entry 97-bit VC buffers each, all different modules when the router index
+  and the present ports are parameters (as at these measurements; the router index is now a strap
+  input, the present ports still a parameter). Verilator's hierarchical verilation of ``ori_router``
+  stops with an internal error on the type parameters, and ``-fno-inline`` leaves 70 MB, because the
+  generated code is per instance either way.
 * C++ build of that bench, same generated sources, ``make -j2``: 790 CPU-s with everything at
   ``-O1`` (before); 595 CPU-s with the run-once code at ``-O0``; 541 CPU-s (-32 %) with
   ``--output-split-cfuncs 3000`` as well (now). Verilation itself is about 61 CPU-s in both. Its

@@ -101,8 +101,8 @@ An AXI4 subordinate port facing a manager.
 
    module ori_ni_mi #(
      parameter ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
-     parameter int unsigned   NodeId    = 0,
      parameter bit            Lite      = 1'b0,   // AXI4-Lite variant
+     parameter bit            Axi5      = 1'b0,   // AXI5 poison, data check
      parameter type           axi_req_t = logic,
      parameter type           axi_rsp_t = logic,
      parameter type           ni_flit_t = logic
@@ -417,12 +417,13 @@ reserves one beat.
 AXI5 poison and data check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Architecture, "AXI5 poison and data check". An AXI4 interface carries the AXI5 extensions when
-its endpoint's bit ``Cfg.axi5[r]`` is set (``ori_pkg::ep_axi5``; legal only on ``EpMiAxi4``
-and ``EpSiAxi4``, checked by ``cfg_is_legal``). The NI derives ``Axi5`` from ``Cfg`` and
-``NodeId``; it is not a port or a parameter of its own. Shipped: on every AXI4 interface of
-the edge fabric (``EdgeCfg``, ``EdgeYxCfg``: MIs 0 - 7, SIs 8 - 11 and 14 - 15); off on the
-AXI4-Lite interfaces and on the whole sensor hub.
+Architecture, "AXI5 poison and data check". An AXI4 interface carries the AXI5 extensions when its
+endpoint's bit ``Cfg.axi5[r]`` is set (``ori_pkg::ep_axi5``; legal only on ``EpMiAxi4`` and
+``EpSiAxi4``, checked by ``cfg_is_legal``). ``Axi5`` is a shape parameter of the NI (``ori_ni_mi``,
+``ori_ni_si``) and of the partitions around it; ``ori_noc`` gives it per position as
+``ori_pkg::ep_axi5(Cfg, r)``. Shipped: on every AXI4 interface of the edge fabric (``EdgeCfg``,
+``EdgeYxCfg``: MIs 0 - 7, SIs 8 - 11 and 14 - 15); off on the AXI4-Lite interfaces and on the whole
+sensor hub.
 
 Fields (``ORI_TYPEDEF_AXI``, widths from the bundle's parameters; ``ori_pkg::axi_poison_w``,
 ``axi_datachk_w``, ``axi_addrchk_w``):
@@ -480,16 +481,16 @@ MI with ``Axi5`` (the field names are the MI's AXI port):
 * Storage: the W buffer's poison flag is one flop per entry; the R buffer's beat grows by
   ``1 + DataW / 8`` bits (76 to 85 bits on the edge fabric, still two ``fakeregfile_128x64``).
 
-MI without ``Axi5`` (AXI4-Lite, the hub, an AXI4 endpoint with the bit clear): ``r.poison``
-and ``r.datachk`` are driven 0, ``w.poison``, ``w.datachk`` and ``addrchk`` are ignored, and
-a poisoned R beat is SLVERR as before. None of the storage above is built (generate blocks),
-so such an MI has the area it had before the extension. The endpoint's top (``ori_noc_ep``)
-ties the AXI5 fields of its outputs toward the endpoint to zero after the clock crossing, and
-the NI ignores the AXI5 fields it receives, so every crossing FIFO bit of those fields has no
-load and synthesis removes it. Flops that keep a load but have a constant input (the decode
-stage's check flag, the AXI5 bits of the error log's capture record) are removed as constants
-by synthesis (a flop with a constant input and no reset, or a reset to that value; Yosys was
-seen to do so on a small example). The sensor hub's area was not measured after the change.
+MI without ``Axi5`` (AXI4-Lite, the hub, an AXI4 endpoint with the bit clear): ``r.poison`` and
+``r.datachk`` are driven 0, ``w.poison``, ``w.datachk`` and ``addrchk`` are ignored, and a poisoned
+R beat is SLVERR as before. None of the storage above is built (generate blocks), so such an MI has
+the area it had before the extension. The clock crossing (``ori_axi_cdc`` with ``Axi5`` clear) ties
+the AXI5 fields to zero at the inputs of its FIFOs in both directions, and the NI ignores the AXI5
+fields it receives, so every crossing FIFO bit of those fields is constant and synthesis removes it.
+Flops that keep a load but have a constant input (the decode stage's check flag, the AXI5 bits of
+the error log's capture record) are removed as constants by synthesis (a flop with a constant input
+and no reset, or a reset to that value; Yosys was seen to do so on a small example). The sensor
+hub's area was not measured after the change.
 
 Events
 ------

@@ -15,8 +15,8 @@ An AXI4 manager port facing a subordinate.
 
    module ori_ni_si #(
      parameter ori_pkg::cfg_t Cfg       = ori_cfg_pkg::EdgeCfg,
-     parameter int unsigned   NodeId    = 8,
      parameter bit            Lite      = 1'b0,
+     parameter bit            Axi5      = 1'b0,   // AXI5 poison and data check
      parameter type           axi_req_t = logic,
      parameter type           axi_rsp_t = logic,
      parameter type           ni_flit_t = logic
@@ -329,9 +329,9 @@ cycles; the count saturates at 15.
 AXI5 poison and data check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``Axi5`` (``ori_pkg::ep_axi5(Cfg, NodeId)``, AXI4 SIs only; fields, parity rule and the
-per-beat network poison as in the AXI network interface document, "AXI5 poison and data
-check"):
+With ``Axi5`` (a shape parameter, ``ori_pkg::ep_axi5(Cfg, r)`` of the position ``r`` from
+``ori_noc``, AXI4 SIs only; fields, parity rule and the per-beat network poison as in the AXI
+network interface document, "AXI5 poison and data check"):
 
 * W: a beat whose data flit arrives poisoned (poisoned at the MI for WPOISON or a failed
   WDATACHK, or by the first port that found its payload uncorrectable) is written with every

@@ -277,7 +277,7 @@ Block diagram
 
 .. code-block:: text
 
-                                    ori_err_log (RouterId r)
+                                    ori_err_log (node_i = r)
    rtr_hdr_err_i[p], rtr_pl_err_i[p] --+
    ni_hdr_err_i, ni_pl_err_i (port 5) -+--> entry registers --+--> ori_err_log_cnt (counters)
    ni_evt_i ---------------------------+    (kind reset,      +--> ori_err_log_cap (capture,
@@ -300,13 +300,12 @@ Log ports and presence
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Log port ``p`` = 0 .. 4 is the router's input port ``p`` (counters) or output port ``p``
-(injection); log port 5 is the NI flit port (ejection events, injection port). A router port
-is present when ``ori_pkg::port_en(Cfg, RouterId)`` has its bit set; port 5 and the NI event
-counters exist when ``HasNi`` is set (default: the router has an endpoint); ``HasMi`` (default:
-the endpoint is an MI) adds the MI pass-through. For absent ports no register is built: their
-counters and injection registers read zero, writes to those injection registers are accepted
-and have no effect, their ``inj_t`` outputs are zero and their event and fire inputs are
-ignored.
+(injection); log port 5 is the NI flit port (ejection events, injection port). A router port is
+present when its bit of the parameter ``RtrPortEn`` is set (``ori_noc_node`` gives the router's port
+set); port 5 and the NI event counters exist when ``HasNi`` is set (the router has an endpoint);
+``HasMi`` (the endpoint is an MI) adds the MI pass-through. For absent ports no register is built:
+their counters and injection registers read zero, writes to those injection registers are accepted
+and have no effect, their ``inj_t`` outputs are zero and their event and fire inputs are ignored.
 
 Event entry and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -375,17 +374,20 @@ Node registers
 Summary chain
 ~~~~~~~~~~~~~
 
-``summary_o`` is a reset register of ``summary_i`` ORed with ``{group bit RouterId, timeout
-flag, error flag}`` (``ori_rel_pkg::sum_t``: bit 0 error, bit 1 timeout, as IRQ_STATUS, and
+``summary_o`` is a reset register of ``summary_i`` ORed with ``{group bit node_i, timeout flag,
+error flag}`` (``ori_rel_pkg::sum_t``: bit 0 error, bit 1 timeout, as IRQ_STATUS, and
 ``group[MaxRouters-1:0]`` for ERR_GROUP). The error flag is capture valid, overflow, counter
-overflow or ``link_flag_i``; the group bit is the error flag or the timeout flag, that is
-ERR_STATUS nonzero. Group bits of router indices above a node are zero at its input and
-constant zero in its register (synthesis removes those flops), so node ``r`` carries ``r + 1``
-live group bits. With the nodes chained 0 .. N-1 a flag of node ``r`` reaches ``ori_cfg``
-``N - r`` cycles after the cycle its flag register changes; the response word of the node
-access that changed it reaches the chain master in the same cycle, and ``pready`` follows one
-cycle later, so a register read that starts after that ``pready`` sees the new summary (the
-guarantee of the register document, "Interrupts").
+overflow or ``link_flag_i``; the group bit is the error flag or the timeout flag, that is ERR_STATUS
+nonzero. Group bits of router indices above a node are zero at its input. The node's router index is
+a strap input (``node_i``), not a parameter: where synthesis sees the strap as a constant (the top
+synthesized flat), those bits are constant zero in its register, synthesis removes those flops and
+node ``r`` carries ``r + 1`` live group bits; where a router node is synthesized as a partition with
+its straps at its ports, every one of its ``MaxRouters`` group bits keeps a flop (not measured).
+With the nodes chained 0 .. N-1 a flag of node ``r`` reaches ``ori_cfg`` ``N - r`` cycles after the
+cycle its flag register changes; the response word of the node access that changed it reaches the
+chain master in the same cycle, and ``pready`` follows one cycle later, so a register read that
+starts after that ``pready`` sees the new summary (the guarantee of the register document,
+"Interrupts").
 
 Injection registers and fire
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

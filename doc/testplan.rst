@@ -2944,7 +2944,7 @@ Eight mutants survived the unit tests of the first run and are killed by tests a
 or by tests added to their unit's list: ``si_reset_events_edge`` (3), ``si_fence_epoch_edge``
 (15, 23), ``si_fence_rd_edge`` (16), ``router_gating_stall_edge_r5`` (28),
 ``router_perf_edge_r0`` (19, a router with absent ports), ``mi_region_edge`` (20),
-``top_timeout_hub`` (25, the only test that reaches ``ori_noc_ep``). The killing checks are
+``top_timeout_hub`` (25, the timeout tick register of ``ori_noc_ni``). The killing checks are
 the benches' scoreboards and protocol checkers and the RTL's own assertions; none is a time
 limit. The class column is the draw's: it drew 15 lines from its control pattern and 15 from
 the rest, and some of the latter are control logic by reading (16, 23, 28, 29: timers, the
