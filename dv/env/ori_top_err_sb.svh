@@ -245,10 +245,10 @@ class ori_top_err_sb;
              ));
       end
     end
-    $display(
-        "ERRSB AXI5: %0d data_chk and addr_chk events counted as predicted; captures %s%0d %s%0d %s%0d",
-        n, "WDATACHK ", n_axi5_caps[Axi5WdataChk], "RDATACHK ", n_axi5_caps[Axi5RdataChk],
-        "address check ", n_axi5_caps[Axi5AddrChk]);
+    $display("ERRSB AXI5: %0d %s; captures %s%0d %s%0d %s%0d", n,
+             "data_chk and addr_chk events counted as predicted", "WDATACHK ",
+             n_axi5_caps[Axi5WdataChk], "RDATACHK ", n_axi5_caps[Axi5RdataChk], "address check ",
+             n_axi5_caps[Axi5AddrChk]);
   endtask
 
   function void fail(string msg);

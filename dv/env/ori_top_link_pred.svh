@@ -13,9 +13,9 @@
 // events and failures, replays started, and flits sent again (which depend on what else the
 // link carries, so the bench checks those against a range: see ori_top_err_sb), and the flits
 // the receiver accepted as errors before the link (acc_pre: cases 4b and 4e of the link
-// document). Every flit of the stream must be accepted once. stuck(n) runs the backward word bad in every cycle for n
-// cycles (a backward-word injection with the every bit set) and gives the cycle of the
-// failure event after the arming and the number of backward-word events.
+// document). Every flit of the stream must be accepted once. stuck(n) runs the backward word
+// bad in every cycle for n cycles (a backward-word injection with the every bit set) and gives
+// the cycle of the failure event after the arming and the number of backward-word events.
 class ori_top_link_pred;
 
   // Injection kinds
@@ -190,7 +190,7 @@ class ori_top_link_pred;
 
   function string sprint();
     return $sformatf(
-        "ctrl %0d seq %0d hdr %0d pl %0d bwd %0d fail %0d retries %0d replayed %0d, %0d accepted as errors before the link",
+        "ctrl %0d seq %0d hdr %0d pl %0d bwd %0d fail %0d retries %0d replayed %0d, %0d %s",
         rx_evt[1],
         rx_evt[2],
         rx_evt[3],
@@ -199,7 +199,8 @@ class ori_top_link_pred;
         tx_evt[6],
         retries,
         replayed,
-        acc_pre
+        acc_pre,
+        "accepted as errors before the link"
     );
   endfunction
 

@@ -9,9 +9,10 @@
 // AXI5 (axi5_pct, axi5_kinds): that percent of the requests to an SI from an AXI5 manager carry
 // one injection of a kind drawn from axi5_kinds (Axi5Kind* bits): WPOISON on random beats, a
 // flipped WDATACHK bit (random beat and lane), a flipped AxADDRCHK bit (random address
-// byte; requests to an SI only), or, on a read from an AXI5 subordinate, RPOISON on random beats or a flipped RDATACHK
-// bit (random beat and lane) that the subordinate agent drives; the scoreboard predicts each
-// from the model. Kinds that do not apply to a request are not drawn for it.
+// byte; requests to an SI only), or, on a read from an AXI5 subordinate, RPOISON on random
+// beats or a flipped RDATACHK bit (random beat and lane) that the subordinate agent drives; the
+// scoreboard predicts each from the model. Kinds that do not apply to a request are not drawn
+// for it.
 class ori_top_traffic_vseq;
 
   ori_top_env  env;
@@ -132,7 +133,8 @@ class ori_top_traffic_vseq;
       end
       2: it.addrchk_flip = MaxAddrChkW'(1) << $urandom_range(env.cfg.addr_w / 8 - 1);
       3: begin
-        sub.r_poison_map[it.addr] = 16'(1 << beat) | (16'($urandom()) & 16'((1 << (it.len + 1)) - 1));
+        sub.r_poison_map[it.addr] = 16'(1 << beat) |
+            (16'($urandom()) & 16'((1 << (it.len + 1)) - 1));
       end
       default: begin
         sub.r_chk_beat[it.addr]  = beat;

@@ -242,24 +242,30 @@ module ori_link_receiver_sva_chk #(
   `ORI_FV_ASSERT(EvtSeq, clk_i, rst_ni, !clean || evt_seq_ok)
   `ORI_FV_ASSERT(FireRule, clk_i, rst_ni, bwd_fire_i == bwd_arm_i)
   // Errors that enter the link: the marked and poisoned cases are accepted without a NACK,
-  // link errors are still rejected and NACKed.
+  // link errors are still rejected and NACKed. Case terms of the properties below:
+  logic               marked_pl_case;  // payload fails, header clean, payload mark
+  logic               poison_pl_case;  // payload fails, header clean, no mark, header poisoned
+  logic               link_err_case;  // a header or payload link error (NACKed)
+  ori_pkg::link_err_e link_err_kind;  // the event kind of that link error
+  logic               mark_idle_case;  // an idle control word that carries a mark
+  assign marked_pl_case = flit_in && !hdr_bad_i && pl_bad && pre_pl;
+  assign poison_pl_case = flit_in && !hdr_bad_i && pl_bad && !pre_pl && hdr_poison_i;
+  assign link_err_case  = flit_in && (hdr_link || pl_nack);
+  assign link_err_kind  = hdr_link ? ori_pkg::LinkErrHdr : ori_pkg::LinkErrPl;
+  assign mark_idle_case = (fwd_syn == '0) && (valid == '0) && (pre_hdr || pre_pl);
   `ORI_FV_ASSERT(
       MarkedHdrAcc, clk_i, rst_ni,
       !clean || !(flit_in && hdr_bad_i && pre_hdr) || (acc_i && evt_i.kind == ori_pkg::LinkErrNone))
-  `ORI_FV_ASSERT(
-      MarkedPlAcc, clk_i, rst_ni,
-      !clean || !(flit_in && !hdr_bad_i && pl_bad && pre_pl) || (acc_i && evt_i.kind == ori_pkg::LinkErrNone))
-  `ORI_FV_ASSERT(
-      PoisonPlAcc, clk_i, rst_ni,
-      !clean || !(flit_in && !hdr_bad_i && pl_bad && !pre_pl && hdr_poison_i) || (acc_i && evt_i.kind == ori_pkg::LinkErrPl))
-  `ORI_FV_ASSERT(
-      LinkErrNack, clk_i, rst_ni,
-      !clean || !(flit_in && (hdr_link || pl_nack)) || (!acc_i && (evt_i.kind == (hdr_link ? ori_pkg::LinkErrHdr : ori_pkg::LinkErrPl))))
+  `ORI_FV_ASSERT(MarkedPlAcc, clk_i, rst_ni,
+                 !clean || !marked_pl_case || (acc_i && evt_i.kind == ori_pkg::LinkErrNone))
+  `ORI_FV_ASSERT(PoisonPlAcc, clk_i, rst_ni,
+                 !clean || !poison_pl_case || (acc_i && evt_i.kind == ori_pkg::LinkErrPl))
+  `ORI_FV_ASSERT(LinkErrNack, clk_i, rst_ni,
+                 !clean || !link_err_case || (!acc_i && (evt_i.kind == link_err_kind)))
   `ORI_FV_ASSERT(MarkedNoNack, clk_i, rst_ni,
                  !clean2 || !marked_acc_q || (rgen == bwd_q[SeqLo+SeqW+1] && !drop))
-  `ORI_FV_ASSERT(
-      MarkIdleCtrl, clk_i, rst_ni,
-      !clean || !((fwd_syn == '0) && (valid == '0) && (pre_hdr || pre_pl)) || (!acc_i && evt_i.kind == ori_pkg::LinkErrCtrl))
+  `ORI_FV_ASSERT(MarkIdleCtrl, clk_i, rst_ni,
+                 !clean || !mark_idle_case || (!acc_i && evt_i.kind == ori_pkg::LinkErrCtrl))
 
 `ifndef FORMAL
   // Totals over the whole run, across resets (simulation only).

@@ -8,7 +8,8 @@
 //   ori_axi_monitor           passive transaction rebuild and channel counters; on an AXI5
 //                             interface the check of the check bits the fabric drives
 //   ori_axi5                  AXI5 check bits (odd parity per byte, from the reference model)
-// Compile ori_axi_if.sv and ori_model_axi5_dpi_pkg before this package (dv/agents/axi/axi_agent.f gives the order).
+// Compile ori_axi_if.sv and ori_model_axi5_dpi_pkg before this package
+// (dv/agents/axi/axi_agent.f gives the order).
 // Random values come from $urandom and $urandom_range on the simulation's fixed seed.
 package ori_axi_agent_pkg;
 

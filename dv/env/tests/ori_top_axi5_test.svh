@@ -125,10 +125,9 @@ class ori_top_axi5_test extends ori_top_err_payload_test;
     vseq.axi5_kinds = kinds;
     vseq.run();
     drain(400000);
-    $display(
-        "%0t AXI5 random: %0d requests, injections WPOISON %0d WDATACHK %0d ADDRCHK %0d %s%0d %s%0d",
-        $time, vseq.sent, vseq.axi5_sent[0], vseq.axi5_sent[1], vseq.axi5_sent[2], "RPOISON ",
-        vseq.axi5_sent[3], "RDATACHK ", vseq.axi5_sent[4]);
+    $display("%0t AXI5 random: %0d requests, %s %0d WDATACHK %0d ADDRCHK %0d %s%0d %s%0d", $time,
+             vseq.sent, "injections WPOISON", vseq.axi5_sent[0], vseq.axi5_sent[1],
+             vseq.axi5_sent[2], "RPOISON ", vseq.axi5_sent[3], "RDATACHK ", vseq.axi5_sent[4]);
     for (int unsigned k = 0; k < 5; k++) begin
       if ((kinds & (1 << k)) != 0 && vseq.axi5_sent[k] == 0)
         fail($sformatf("random traffic made no injection of kind %0d", k));

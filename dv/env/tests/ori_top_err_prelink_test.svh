@@ -98,9 +98,9 @@ class ori_top_err_prelink_test extends ori_top_base_test;
            ));
     end
     $display(
-        "%0t PRELINK %s: link %0d/%0d -> %0d/%0d: retries %0d, replayed %0d, LinkErrHdr %0d, LinkErrPl %0d (unchanged), no link failed",
-        $time, what, x.tx_router, x.tx_port, x.rx_router, x.rx_port, after[0], after[1], after[2],
-        after[3]);
+        "%0t PRELINK %s: link %0d/%0d -> %0d/%0d: retries %0d, replayed %0d, %s %0d, %s %0d %s",
+        $time, what, x.tx_router, x.tx_port, x.rx_router, x.rx_port, after[0], after[1],
+        "LinkErrHdr", after[2], "LinkErrPl", after[3], "(unchanged), no link failed");
   endtask
 
   // 8 reads from m to s over the same link after the case: all OKAY.

@@ -118,12 +118,13 @@ class ori_lr_sb;
     end
     if (!ok) begin
       fail($sformatf(
-           "cycle %0d VC %0d: accepted %h, expected %h: %s (lost, duplicated, reordered or corrupted)",
+           "cycle %0d VC %0d: accepted %h, expected %h: %s %s",
            cyc,
            v,
            wire_flit,
            e,
-           why
+           why,
+           "(lost, duplicated, reordered or corrupted)"
            ));
     end
     void'(expq[v].pop_front());

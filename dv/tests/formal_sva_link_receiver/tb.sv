@@ -181,8 +181,9 @@ module tb #(
       inj.bwd_mask = ori_pkg::LinkInjMaskW'(1) << $urandom_range(BwdW - 1);
     end
     $display(
-        "accepted %0d (marked or poisoned cases %0d), NACKs %0d, events ctrl %0d seq %0d hdr %0d pl %0d",
-        accepted, marked, nacks, kinds_seen[1], kinds_seen[2], kinds_seen[3], kinds_seen[4]);
+        "accepted %0d (marked or poisoned cases %0d), NACKs %0d, %s %0d seq %0d hdr %0d pl %0d",
+        accepted, marked, nacks, "events ctrl", kinds_seen[1], kinds_seen[2], kinds_seen[3],
+        kinds_seen[4]);
     if (accepted < 1000 || nacks < 100 || marked < 5 || kinds_seen[1] == 0 || kinds_seen[2] == 0 ||
         kinds_seen[3] == 0 || kinds_seen[4] == 0) begin
       $error("the stimulus did not reach accepts, NACKs and every receiver event kind");
