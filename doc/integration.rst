@@ -983,6 +983,43 @@ and latency cycle closes that gap; reaching it needs changes of the specificatio
 outstanding transactions, fewer address regions, narrower counters) or of the router's and
 NIs' structure, which are not made here (known-issues list).
 
+AXI4 MI of the sensor hub
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-mi`` (``syn/synth.mk``; outside CI) synthesizes one AXI4 MI of the hub with its
+NI flit port (``syn/mi/ori_syn_mi.sv``, the MI as ``ori_noc_ni`` joins it; ``SYNTH_MI_NODE``
+selects router 1 or 2, ``SYNTH_MI_NODE=5 SYNTH_MI_LITE=1`` the AXI4-Lite MI) hierarchically as
+``make synth`` does, and prints the cells per kept module. Cells of router 1's MI before and
+after sharing one address compare port between AW and AR and keeping a head flag per
+outstanding slot (AXI network interface document, "Request path"); the baseline was measured
+with the same wrapper on a copy of the earlier RTL:
+
+=============================================  ===========  ===========
+instance                                       before       after
+=============================================  ===========  ===========
+tag table (``u_tags``)                         8,619        7,721
+address decoder (``u_decode``)                 7,937        6,121
+MI own logic (``u_ni_mi``)                     6,725        6,765
+response merge                                 4,777        4,722
+W buffer                                       4,472        4,267
+timeout unit                                   4,410        4,381
+request front end                              3,011        3,478
+R buffer control                               789          789
+**MI**                                         **40,740**   **38,244**
+flit port, ejection side                       3,157        3,157
+flit port, injection side (the wrapper's top)  1,566        1,566
+**MI with its flit port**                      **45,463**   **42,967**
+=============================================  ===========  ===========
+
+Router 2's MI: 40,740 to 38,244, with its flit port 45,449 to 42,953; the AXI4-Lite MI (router
+5): 39,292 to 36,984, with its flit port 44,274 to 41,966. The wrapper counts the same RTL about
+140 cells above ``make synth``'s per-instance figures (40,597 and 40,621 for the MI alone).
+The partition aim of 36,000 cells and the requirements' limit of 40,000 are missed for the MI
+with its flit port (known-issues list). The timing of the shared compare path was not measured
+(synthesis only). The MI changes were measured with the AXI5 extensions absent (the hub has
+none); they were made before the AXI5 and torus changes, on which ``make synth-mi`` was not
+rerun.
+
 Router area with the link layer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

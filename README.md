@@ -244,16 +244,28 @@ paths of the hub end at an SI's NI clock-gate hysteresis register (from its cros
 read pointer) and at the MI tag table's counters; those of the edge at the NI clock gates'
 enables. All are before placement.
 
-Layout (`make pnr`, the release gate on the sensor hub): not passed. The router partition
-(router 1 with its status node, 31,126 cells at synthesis, the largest partition) went through
-clock-tree synthesis (+276.9 ps at WC) and global routing (+199.4 ps setup at WC, +33.1 ps hold
-at BC, on estimated parasitics) by `make pnr-part-router_node`; its detailed routing was then
-killed by the shared machine's out-of-memory killer after 48 min at 7.25 GB, so it has no
-routed slack, DRC count or sign-off. The register unit passed its partition sign-off
-(`make pnr-part-cfg`, `make pnr-table PNR_PARTS=cfg`): 2,760 cells, worst setup slack
-+1,050.4 ps at WC, worst hold slack +27.4 ps at BC, no DRC violation, every net routed, 25 min.
-The MI crossing was synthesized only, and the top level is not laid out (integration guide,
-"Layout"; known-issues list).
+The AXI4 MI of the hub after sharing one address compare port between AW and AR and keeping a
+head flag per outstanding slot (`make synth-mi`, the MI with its flit port, hierarchical
+synthesis as in `make synth`): MI 38,244 cells (40,740 before), MI with its flit port 42,967
+(45,463 before); tag table 7,721, address decoder 6,121, the MI's own logic 6,765, response
+merge 4,722, timeout unit 4,381, W buffer 4,267, request front end 3,478, flit port 4,723. The
+aim of at most 36,000 per partition, and the requirements' limit of 40,000, are missed
+(known-issues list). `make synth` of the whole hub was not rerun on this RTL.
+
+Layout (`make pnr`, the release gate on the sensor hub): not passed; release 1.0 is not
+declared. The RTL now defines the partitions; the hub has 15 distinct ones (seven router-node
+port sets, four NI kinds, three crossing kinds, the register unit), each with its settings in
+`syn/pnr/`. At synthesis the router nodes are 27,540 to 32,170 cells, the crossings 10,278 to
+10,372, the register unit 2,654. Signed off: the register unit in its earlier form (2,760
+cells, 409.8 um2, 31.6 % utilization, worst setup slack +1,050.4 ps at WC, worst hold slack
++27.4 ps at BC, no DRC violation, every net routed; 1 h 33 min of wall time and 41 min of CPU
+on a loaded machine, 3.15 GB peak in detailed routing), and its routed netlist passed the smoke
+test (`make pnr-smoke`: its RTL in Verilator against the routed netlist in Icarus Verilog with
+the flow's SDF at WC and BC, the clock gate operating, 2,000 NoC cycles, 0 differences in
+250,909 bits) while a copy with one inverted gate failed it (`make pnr-smoke-plant`). No
+router node, NI or crossing was routed (their detailed routes need about 10 GB each on a free
+machine), and the top level is not assembled (integration guide, "Layout"; known-issues
+list).
 
 ## Build and test
 
@@ -261,7 +273,8 @@ The MI crossing was synthesized only, and the top level is not laid out (integra
 make lint test elab coverage formal mutants
 ```
 
-- `make lint`: Verilator `-Wall` and slang on `ori_noc_edge` (XY and YX) and `ori_noc_hub`,
+- `make lint`: Verilator `-Wall` and slang on `ori_noc_edge` (XY and YX), `ori_noc_hub` and
+  `ori_noc_torus`,
   Verible format check, and a check that the generated register files match their source.
 - `make test`: every test in `dv/tests/` (unit, network and top-level; directed and random on
   fixed seeds, assertions on, random initial state, resets as levels from power-up), the
@@ -276,12 +289,14 @@ make lint test elab coverage formal mutants
   target, the exclusions of `dv/coverage/exclusions` and the test plan's cover points
   (`dv/coverage/ori_cov_report.py`; `make coverage-report` reads the data of an earlier run).
 - `make formal`: SymbiYosys proofs of the arbiter, credit counter, FIFO, CDC FIFO pointers and
-  the link layer's sender and receiver.
+  the link layer's sender, receiver and the sender's detector of errors that enter the link.
 - `make mutants`: the 30 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs,
   drawn once at a fixed seed) applied to a copy of `rtl/` behind a run-time select and run
   against their units' tests; fails on a survivor that is neither killed, proved nor waived.
 - Outside CI: `make seeds` (the random tests on 20 further seeds), `make synth`,
-  `make synth-router` (one edge router with the link layer off and on), `make pnr`,
+  `make synth-router` (one edge router with the link layer off and on), `make synth-mi` (one
+  hub MI with its flit port), `make pnr`, `make pnr-smoke-plant` (the smoke test against a
+  netlist copy with a deliberate one-gate change),
   `make tables`, `make regs` (regenerate the up-down table package and the register block).
 
 `.ci/run` installs the Python packages (NumPy, PeakRDL) and runs the same command, lint, elab,
