@@ -19,6 +19,34 @@ section. Each stays in the suite:
   attempt; the cause is not analysed (see "Missed targets"). A ratio that cannot be computed
   (a missing run or RESULT line) still fails ``make test``.
 
+- ``top_err_payload_edge``: its checks predate the AXI5 extensions, which the edge fabric's
+  AXI4 interfaces now have. By the AXI network interface document ("AXI5 poison and data
+  check") an AXI5 SI writes a beat poisoned in the network with WPOISON and its data (the B is
+  the subordinate's), and an AXI5 MI returns a poisoned R beat with RPOISON and RRESP as
+  received; the test still expects WSTRB 0 on the beat and SLVERR for the write, and an R beat
+  answered SLVERR, and the top-level scoreboard predicts WPOISON and RPOISON only for the
+  poison the AXI agents send, so it reports the network-born poison as unexpected ("W1 not
+  SLVERR", "beat 5 written with WSTRB 0xff", "WPOISON on beats 0x0020, expected 0x0000",
+  "RPOISON 1 on beat 0, expected 0", "0 reads affected, expected 1" in the last ``.ci/run``).
+  The run shows the behaviour that the specification gives (WPOISON on exactly the injected
+  beat, RPOISON on the damaged R beat). The rewrite needs the error scoreboard to attribute
+  WPOISON and RPOISON beats at AXI5 interfaces to injections as it attributes error
+  responses, and the refmem to treat a poisoned beat's bytes as unknown; not done. The same
+  gap means no top-level test checks a network-born poisoned beat at an AXI5 interface (the
+  sensor hub's ``top_err_payload_hub`` checks the SLVERR behaviour without AXI5; the AXI5 tests
+  check poison sent by the agents).
+- ``rel_inject_router_edge_r5`` and ``rel_inject_router_hub_r5`` (the router's error-injection
+  bench): since the torus change an injection armed on VC 2 at router 5's output ports 0, 3
+  and 4 never fires within 4,000 cycles, and the every-flit windows on VC 2 flip no flit;
+  every other VC and port passes. Found at integration: the test passes on the partition and
+  strap change before the torus and fails on the torus change alone (before the link-layer and
+  AXI5 merges), so the cause lies in the torus change of the router (its output-VC table, VC
+  allocation by output VC or switch allocation) or in what the bench assumes of it; it was not
+  analysed. The router, network and top-level tests of the mesh and the hub pass on the same
+  RTL (``router_random_*``, ``router_errors_*``, ``network_perf_edge``, ``top_random_edge``,
+  ``top_hub``), so whether VC 2 flits at those ports are affected outside this bench is not
+  known.
+
 ``top_err_header_edge`` and ``top_err_payload_edge``, listed before because with the link
 layer on the edge fabric their injections on a link were replayed and the poison and drain
 they check could not be reached, now arm their injections at the site before the replay
