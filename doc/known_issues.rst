@@ -50,8 +50,9 @@ section. Each stays in the suite:
 ``top_err_header_edge`` and ``top_err_payload_edge``, listed before because with the link
 layer on the edge fabric their injections on a link were replayed and the poison and drain
 they check could not be reached, now arm their injections at the site before the replay
-buffer (reliability document, "Error injection") and pass; they left the list.
-
+buffer (reliability document, "Error injection"). ``top_err_header_edge`` passes and left the
+list; ``top_err_payload_edge`` passed on the link-layer change alone and fails since the AXI5
+extensions were turned on for the edge fabric (above).
 
 Missed targets
 --------------
