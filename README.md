@@ -182,6 +182,10 @@ Measured by `make test` (fixed seeds, Verilator); targets are the requirements'.
 | RTL coverage, lines / branches, in total (`make coverage`; every unit at or above 90 %) | 97.9 % / 98.6 % | >= 90 % in total and per unit | all tests |
 | mutants killed, proved or waived (`make mutants`) | 30 of 30 (28 / 1 / 1) | every one; at most 2 waived | unit tests |
 | router zero-load latency, clock gate on and off | 2 cycles | <= 2 | `router_perf_gating_*` |
+| torus: zero-load head-flit latency, farthest pair (router 0 to 10, 5 routers; link layer off, bench configuration) | 13 cycles | <= 14 | `network_perf_torus` |
+| torus: zero-load corner to corner | 9 cycles | reported | `network_perf_torus` |
+| torus: average latency at 0.1 flits/node/cycle | 12.94 cycles (zero load 12.25) | within 25 % of zero load | `network_perf_torus` |
+| torus: accepted load before average latency passes 3x zero load, against the mesh's in the same `make test` | 0.656 against 0.608 flits/node/cycle: 1.08 times (missed) | >= 1.5 times the mesh's | `network_perf_torus`, `network_perf_edge` |
 
 Latency sweep of `network_perf_edge` (edge mesh, XY, link layer off, uniform random 4-flit
 packets over the three classes, Bernoulli injection, latency from creation to tail ejection;
