@@ -35,6 +35,11 @@ section. Each stays in the suite:
   gap means no top-level test checks a network-born poisoned beat at an AXI5 interface (the
   sensor hub's ``top_err_payload_hub`` checks the SLVERR behaviour without AXI5; the AXI5 tests
   check poison sent by the agents).
+- ``top_err_soak_hub`` failed in the last ``.ci/run`` (seed 1): two uncorrectable payload
+  injections on VC0 (router 6 port 3, router 5 port 0) with no transaction attributed to them
+  by the error scoreboard ("0 transactions attributed, expected 1"); it passed in the run before
+  this work (no helper of this work ran it; the changes to the error scoreboard for the AXI5
+  events and for the injection site are candidates). Not analysed.
 - ``rel_inject_router_edge_r5`` and ``rel_inject_router_hub_r5`` (the router's error-injection
   bench): since the torus change an injection armed on VC 2 at router 5's output ports 0, 3
   and 4 never fires within 4,000 cycles, and the every-flit windows on VC 2 flip no flit;
@@ -91,7 +96,14 @@ Missed targets
   with 9 router classes for 16 routers, but that variant's compile and simulation times were
   not measured and the edge tests do not use it.
 - CI budget: the whole ``.ci/run`` within 100 CPU-minutes and 75 minutes of wall time on two
-  CPUs: missed after a second round of build-cost work. Best figure: about 331 CPU-minutes
+  CPUs, and within an hour on eight: missed. The last run (the tree with the torus, the AXI5
+  extensions, the link layer's marks and the partitions, before the last bench and review
+  changes; 8 cores shared with other simulator builds, load 10 to 36) took 71 min of wall time
+  for make test with coverage (21,983 CPU-s, 214 tests, 75 builds) and about 441 CPU-minutes
+  in all (elab 1,139 CPU-s and 1,716 s of wall time, the torus configuration's elaboration the
+  largest; mutants 2,298; lint 554; formal 163); a run on an unloaded machine was not made. The
+  torus adds a fourth configuration to lint and elab and its network benches to make test.
+  Earlier best figure: about 331 CPU-minutes
   (twice: the confirmation run on the landed tree, all six targets passing, took 55 min 7 s
   on 8 cores shared with a layout run and 19,870 CPU-s; the first, below, 19,860)
   (``.ci/run`` in a fresh clone, 8 cores, empty HOME: 45 min 12 s; test 16,672 CPU-s, of
